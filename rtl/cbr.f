@@ -1,0 +1,24 @@
+rtl/pkg/cbr_pkg.sv
+rtl/pkg/cbr_ecc_pkg.sv
+rtl/if/cbr_macro_if.sv
+rtl/if/cbr_bank_if.sv
+rtl/if/cbr_host_if.sv
+rtl/if/cbr_cam_if.sv
+rtl/if/cbr_cam_upd_if.sv
+rtl/if/cbr_pe_if.sv
+rtl/if/cbr_hostlog_if.sv
+rtl/if/cbr_rec_if.sv
+rtl/ecc/cbr_secded_enc.sv
+rtl/ecc/cbr_secded_dec.sv
+rtl/ecc/cbr_crc32.sv
+rtl/host/cbr_remap_cam.sv
+rtl/host/cbr_line_buffer.sv
+rtl/host/cbr_ahb_port.sv
+rtl/bank/cbr_macro_seq.sv
+rtl/bank/cbr_sense_ref.sv
+rtl/bank/cbr_bank_arb.sv
+rtl/bank/cbr_pe_engine.sv
+rtl/bank/cbr_bank.sv
+rtl/rec/cbr_record_store.sv
+rtl/regs/cbr_apb_regs.sv
+rtl/top/cbr_top.sv

@@ -1,0 +1,32 @@
+// =============================================================================
+// cbr_hostlog_if.sv : host ECC events to the register block
+// =============================================================================
+
+interface cbr_hostlog_if;
+  import cbr_pkg::*;
+
+  logic                 corr_event;
+  logic [  HADDR_W-1:0] corr_addr;
+  logic                 uncorr_event;
+  logic [  HADDR_W-1:0] uncorr_addr;
+  logic [   SYND_W-1:0] uncorr_syndrome;
+  logic [NUM_BANKS-1:0] access;
+
+  modport host(
+      output corr_event,
+      output corr_addr,
+      output uncorr_event,
+      output uncorr_addr,
+      output uncorr_syndrome,
+      output access
+  );
+
+  modport regs(
+      input corr_event,
+      input corr_addr,
+      input uncorr_event,
+      input uncorr_addr,
+      input uncorr_syndrome,
+      input access
+  );
+endinterface

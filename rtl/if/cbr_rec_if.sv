@@ -1,0 +1,56 @@
+// =============================================================================
+// cbr_rec_if.sv : record writes and log state of one bank's record store
+// =============================================================================
+
+interface cbr_rec_if;
+  import cbr_pkg::*;
+
+  // record write request, one at a time
+  logic                     cmd_valid;
+  logic                     cmd_ready;
+  spare_table_t             cmd_table;
+  logic                     done;
+  logic                     committed;
+  logic                     error;
+
+  // state
+  logic                     ready;
+  logic                     busy;
+  spare_table_t             table_;
+  logic         [SEQ_W-1:0] seq;
+  logic         [ SLOT_W:0] next_slot;
+  logic                     boot_rewrite;
+  logic                     rec_error;
+
+  modport store(
+      input cmd_valid,
+      output cmd_ready,
+      input cmd_table,
+      output done,
+      output committed,
+      output error,
+      output ready,
+      output busy,
+      output table_,
+      output seq,
+      output next_slot,
+      output boot_rewrite,
+      output rec_error
+  );
+
+  modport issuer(
+      output cmd_valid,
+      input cmd_ready,
+      output cmd_table,
+      input done,
+      input committed,
+      input error,
+      input ready,
+      input busy,
+      input table_,
+      input seq,
+      input next_slot,
+      input boot_rewrite,
+      input rec_error
+  );
+endinterface

@@ -1,0 +1,240 @@
+// =============================================================================
+// cbr_pkg.sv : array sizes, address fields and shared types
+// =============================================================================
+
+package cbr_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Array geometry
+  // ---------------------------------------------------------------------------
+  localparam int unsigned NUM_BANKS = 2;
+  localparam int unsigned BANK_W = 1;
+  localparam int unsigned MAIN_SECTORS = 256;
+  localparam int unsigned SPARES = 8;
+  localparam int unsigned SPARE_W = 3;
+  localparam int unsigned LINES = 512;
+  localparam int unsigned LINE_W = 9;
+  localparam int unsigned INFO_LINES = 1024;
+  localparam int unsigned LSECT_W = 8;
+  localparam int unsigned PSECT_W = 9;
+  localparam int unsigned PSECT_SPARE_BASE = 256;
+  localparam int unsigned PSECT_INFO_BASE = 264;
+  localparam int unsigned PSECT_LAST = 265;
+
+  // ---------------------------------------------------------------------------
+  // Line and codeword
+  // ---------------------------------------------------------------------------
+  localparam int unsigned DATA_W = 128;
+  localparam int unsigned CHECK_W = 9;
+  localparam int unsigned CODE_W = 137;
+  localparam int unsigned SYND_W = 9;
+
+  typedef logic [DATA_W-1:0] line_t;
+  typedef logic [CHECK_W-1:0] check_t;
+  typedef logic [CODE_W-1:0] codeword_t;  // [127:0] data, [136:128] check
+
+  // ---------------------------------------------------------------------------
+  // Host and macro addresses
+  // ---------------------------------------------------------------------------
+  localparam int unsigned HADDR_W = 22;
+  localparam int unsigned MADDR_W = 18;
+  localparam int unsigned LINE_ADDR_W = 18;  // bank, sector, line of a host address
+
+  typedef struct packed {
+    logic [BANK_W-1:0]  bank;
+    logic [LSECT_W-1:0] sector;
+    logic [LINE_W-1:0]  line;
+    logic [1:0]         word;
+    logic [1:0]         byte_offset;
+  } haddr_t;
+
+  typedef struct packed {
+    logic [BANK_W-1:0]  bank;
+    logic [LSECT_W-1:0] sector;
+    logic [LINE_W-1:0]  line;
+  } lline_t;
+
+  typedef struct packed {
+    logic [PSECT_W-1:0] psect;
+    logic [LINE_W-1:0]  line;
+  } maddr_t;
+
+  // ---------------------------------------------------------------------------
+  // Sense reference
+  // ---------------------------------------------------------------------------
+  localparam int unsigned REF_W = 8;
+
+  typedef logic [REF_W-1:0] ref_t;
+
+  typedef enum logic [1:0] {
+    VOTE_1 = 2'd0,
+    VOTE_3 = 2'd1,
+    VOTE_5 = 2'd2
+  } vote_e;
+
+  // Settle-done is ignored this long after a code change, longer than the
+  // macro's worst drop delay of three cycles.
+  localparam int unsigned SETTLE_BLANK = 4;
+
+  // ---------------------------------------------------------------------------
+  // Bank clients and operations
+  // ---------------------------------------------------------------------------
+  localparam int unsigned NUM_CLIENTS = 6;
+  localparam int unsigned CLIENT_W = 3;
+
+  typedef enum logic [CLIENT_W-1:0] {
+    CL_HOST   = 3'd0,
+    CL_PE     = 3'd1,
+    CL_REC    = 3'd2,
+    CL_REPAIR = 3'd3,
+    CL_BIST   = 3'd4,
+    CL_TEST   = 3'd5
+  } client_e;
+
+  typedef enum logic [1:0] {
+    OP_READ  = 2'd0,
+    OP_PROG  = 2'd1,
+    OP_ERASE = 2'd2
+  } bank_op_e;
+
+  typedef enum logic [1:0] {
+    RSP_OK             = 2'd0,
+    RSP_HV_TIMEOUT     = 2'd1,
+    RSP_SETTLE_TIMEOUT = 2'd2,
+    RSP_ABORTED        = 2'd3
+  } bank_rsp_e;
+
+  // ---------------------------------------------------------------------------
+  // Program and erase commands
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    PE_PROG  = 2'd0,
+    PE_ERASE = 2'd1
+  } pe_op_e;
+
+  typedef enum logic [2:0] {
+    PE_OK             = 3'd0,
+    PE_NOT_BLANK      = 3'd1,
+    PE_EXHAUSTED      = 3'd2,
+    PE_HV_TIMEOUT     = 3'd3,
+    PE_SETTLE_TIMEOUT = 3'd4,
+    PE_ABORTED        = 3'd5
+  } pe_status_e;
+
+  localparam int unsigned PULSE_CNT_W = 8;
+
+  // ---------------------------------------------------------------------------
+  // Remap CAM and spare table
+  // ---------------------------------------------------------------------------
+  localparam int unsigned CAM_ENTRIES = NUM_BANKS * SPARES;
+  localparam int unsigned CAM_LOOKUPS = 4;
+
+  // CAM lookup ports
+  localparam int unsigned LK_AHB_ADDR = 0;
+  localparam int unsigned LK_AHB_HELD = 1;
+  localparam int unsigned LK_REGS = 2;
+  localparam int unsigned LK_SPARE = 3;
+
+  typedef enum logic [1:0] {
+    SPARE_FREE    = 2'd0,
+    SPARE_MAPPED  = 2'd1,
+    SPARE_RETIRED = 2'd2,
+    SPARE_BAD     = 2'd3
+  } spare_state_e;
+
+  typedef struct packed {
+    spare_state_e       state;
+    logic [LSECT_W-1:0] lsect;
+  } spare_entry_t;
+
+  typedef spare_entry_t [SPARES-1:0] spare_table_t;
+
+  // ---------------------------------------------------------------------------
+  // Repair record and log
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SEQ_W = 12;
+  localparam int unsigned LOG_SLOTS = 64;
+  localparam int unsigned SLOT_W = 6;
+  localparam int unsigned RECORD_COPIES = 3;
+  localparam logic [3:0] RECORD_TYPE = 4'hA;
+
+  typedef struct packed {
+    logic [3:0]       rtype;
+    logic [SEQ_W-1:0] seq;
+    spare_table_t     table_;
+    logic [31:0]      crc;
+  } record_t;
+
+  // ---------------------------------------------------------------------------
+  // Configuration from the register block
+  // ---------------------------------------------------------------------------
+  localparam int unsigned RD_WAIT_W = 5;
+  localparam int unsigned SETTLE_W = 12;
+  localparam int unsigned TIMEOUT_W = 16;
+  localparam int unsigned PULSE_W = 20;
+  localparam int unsigned SUSPEND_W = 8;
+  localparam int unsigned PREEMPT_W = 4;
+
+  typedef struct packed {
+    logic [RD_WAIT_W-1:0]   rd_wait;
+    ref_t                   nominal_ref;
+    ref_t                   pv_offset;
+    ref_t                   ev_offset;
+    logic [SETTLE_W-1:0]    settle_min;
+    logic [TIMEOUT_W-1:0]   settle_timeout;
+    logic [TIMEOUT_W-1:0]   hv_timeout;
+    logic [SUSPEND_W-1:0]   suspend_cycles;
+    logic [PULSE_W-1:0]     resume_min;
+    logic [PREEMPT_W-1:0]   preempt_limit;
+    logic [PULSE_W-1:0]     prog_pulse;
+    logic [PULSE_W-1:0]     erase_pulse;
+    logic [PULSE_CNT_W-1:0] prog_max_pulses;
+    logic [PULSE_CNT_W-1:0] erase_max_pulses;
+  } cfg_t;
+
+  localparam logic [RD_WAIT_W-1:0] RD_WAIT_RESET = 5'd11;
+  localparam ref_t NOMINAL_REF_RESET = 8'd128;
+  localparam ref_t PV_OFFSET_RESET = 8'd16;
+  localparam ref_t EV_OFFSET_RESET = 8'd16;
+  localparam logic [SETTLE_W-1:0] SETTLE_MIN_RESET = 12'd8;
+  localparam logic [TIMEOUT_W-1:0] SETTLE_TIMEOUT_RESET = 16'd1024;
+  localparam logic [TIMEOUT_W-1:0] HV_TIMEOUT_RESET = 16'd4096;
+  localparam logic [SUSPEND_W-1:0] SUSPEND_CYCLES_RESET = 8'd16;
+  localparam logic [PULSE_W-1:0] RESUME_MIN_RESET = 20'd256;
+  localparam logic [PREEMPT_W-1:0] PREEMPT_LIMIT_RESET = 4'd2;
+  localparam logic [PULSE_W-1:0] PROG_PULSE_RESET = 20'd64;
+  localparam logic [PULSE_W-1:0] ERASE_PULSE_RESET = 20'd4096;
+  localparam logic [PULSE_CNT_W-1:0] PROG_MAX_PULSES_RESET = 8'd16;
+  localparam logic [PULSE_CNT_W-1:0] ERASE_MAX_PULSES_RESET = 8'd16;
+
+  localparam cfg_t CFG_RESET = '{
+      rd_wait: RD_WAIT_RESET,
+      nominal_ref: NOMINAL_REF_RESET,
+      pv_offset: PV_OFFSET_RESET,
+      ev_offset: EV_OFFSET_RESET,
+      settle_min: SETTLE_MIN_RESET,
+      settle_timeout: SETTLE_TIMEOUT_RESET,
+      hv_timeout: HV_TIMEOUT_RESET,
+      suspend_cycles: SUSPEND_CYCLES_RESET,
+      resume_min: RESUME_MIN_RESET,
+      preempt_limit: PREEMPT_LIMIT_RESET,
+      prog_pulse: PROG_PULSE_RESET,
+      erase_pulse: ERASE_PULSE_RESET,
+      prog_max_pulses: PROG_MAX_PULSES_RESET,
+      erase_max_pulses: ERASE_MAX_PULSES_RESET
+  };
+
+  // ---------------------------------------------------------------------------
+  // Address helpers
+  // ---------------------------------------------------------------------------
+  function automatic lline_t host_line(input logic [HADDR_W-1:0] addr);
+    haddr_t fields;
+    fields = haddr_t'(addr);
+    return '{bank: fields.bank, sector: fields.sector, line: fields.line};
+  endfunction
+
+  function automatic logic [PSECT_W-1:0] spare_psect(input logic [SPARE_W-1:0] spare);
+    return PSECT_W'(PSECT_SPARE_BASE) + PSECT_W'(spare);
+  endfunction
+
+endpackage

@@ -1,0 +1,341 @@
+// =============================================================================
+// cbr_top.sv : flash test, repair and margin subsystem top level
+// =============================================================================
+
+module cbr_top
+  import cbr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // AHB5 read port
+    input  logic        hsel,
+    input  logic [31:0] haddr,
+    input  logic [ 1:0] htrans,
+    input  logic [ 2:0] hsize,
+    input  logic [ 2:0] hburst,
+    input  logic [ 6:0] hprot,
+    input  logic        hwrite,
+    input  logic [31:0] hwdata,
+    input  logic        hmastlock,
+    input  logic        hnonsec,
+    input  logic        hexcl,
+    input  logic [ 3:0] hmaster,
+    input  logic        hready,
+    output logic        hreadyout,
+    output logic        hresp,
+    output logic [31:0] hrdata,
+    output logic        hexokay,
+
+    // APB4 register port
+    input  logic        psel,
+    input  logic        penable,
+    input  logic [11:0] paddr,
+    input  logic        pwrite,
+    input  logic [31:0] pwdata,
+    input  logic [ 3:0] pstrb,
+    input  logic [ 2:0] pprot,
+    output logic        pready,
+    output logic [31:0] prdata,
+    output logic        pslverr,
+
+    // IEEE 1149.1 test access port
+    input  logic tck,
+    input  logic trst_n,
+    input  logic tms,
+    input  logic tdi,
+    output logic tdo,
+    output logic tdo_en,
+
+    // flash macro, one slice per bank
+    output logic [NUM_BANKS-1:0]              fm_rd_strobe,
+    output logic [NUM_BANKS-1:0][MADDR_W-1:0] fm_addr,
+    input  logic [NUM_BANKS-1:0][ CODE_W-1:0] fm_rdata,
+    output logic [NUM_BANKS-1:0][  REF_W-1:0] fm_ref_code,
+    input  logic [NUM_BANKS-1:0]              fm_settle_done,
+    output logic [NUM_BANKS-1:0]              fm_hv_req,
+    output logic [NUM_BANKS-1:0]              fm_hv_mode,
+    input  logic [NUM_BANKS-1:0]              fm_hv_ready,
+    output logic [NUM_BANKS-1:0]              fm_prog_en,
+    output logic [NUM_BANKS-1:0][ CODE_W-1:0] fm_prog_mask,
+    output logic [NUM_BANKS-1:0]              fm_erase_en,
+
+    // status
+    output logic                 irq,
+    output logic [NUM_BANKS-1:0] bank_ready
+);
+
+  // ---------------------------------------------------------------------------
+  // Interfaces
+  // ---------------------------------------------------------------------------
+  cfg_t cfg;
+
+  cbr_cam_if lk_ahb_addr ();
+  cbr_cam_if lk_ahb_held ();
+  cbr_cam_if lk_regs ();
+  cbr_cam_if lk_spare ();
+
+  cbr_cam_upd_if cam_upd_0 ();
+  cbr_cam_upd_if cam_upd_1 ();
+
+  logic [CAM_ENTRIES-1:0]              cam_act_valid;
+  logic [CAM_ENTRIES-1:0][LSECT_W-1:0] cam_act_lsect;
+
+  cbr_hostlog_if hostlog ();
+
+  cbr_host_if host_0 ();
+  cbr_host_if host_1 ();
+
+  cbr_macro_if macro_0 ();
+  cbr_macro_if macro_1 ();
+
+  cbr_bank_if rec_rd_0 ();
+  cbr_bank_if rec_rd_1 ();
+  cbr_bank_if repair_rd_0 ();
+  cbr_bank_if repair_rd_1 ();
+  cbr_bank_if bist_rd_0 ();
+  cbr_bank_if bist_rd_1 ();
+  cbr_bank_if test_rd_0 ();
+  cbr_bank_if test_rd_1 ();
+
+  cbr_pe_if rec_pe_0 ();
+  cbr_pe_if rec_pe_1 ();
+  cbr_pe_if repair_pe_0 ();
+  cbr_pe_if repair_pe_1 ();
+  cbr_pe_if user_pe_0 ();
+  cbr_pe_if user_pe_1 ();
+
+  cbr_rec_if rec_regs_0 ();
+  cbr_rec_if rec_regs_1 ();
+  cbr_rec_if rec_repair_0 ();
+  cbr_rec_if rec_repair_1 ();
+
+  // ---------------------------------------------------------------------------
+  // Host read port and remap CAM
+  // ---------------------------------------------------------------------------
+  cbr_ahb_port u_ahb_port (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .hsel     (hsel),
+      .haddr    (haddr),
+      .htrans   (htrans),
+      .hsize    (hsize),
+      .hburst   (hburst),
+      .hprot    (hprot),
+      .hwrite   (hwrite),
+      .hwdata   (hwdata),
+      .hmastlock(hmastlock),
+      .hnonsec  (hnonsec),
+      .hexcl    (hexcl),
+      .hmaster  (hmaster),
+      .hready   (hready),
+      .hreadyout(hreadyout),
+      .hresp    (hresp),
+      .hrdata   (hrdata),
+      .hexokay  (hexokay),
+      .lk_addr  (lk_ahb_addr),
+      .lk_held  (lk_ahb_held),
+      .bank_0   (host_0),
+      .bank_1   (host_1),
+      .log      (hostlog)
+  );
+
+  cbr_remap_cam u_remap_cam (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lk_ahb_addr(lk_ahb_addr),
+      .lk_ahb_held(lk_ahb_held),
+      .lk_regs    (lk_regs),
+      .lk_spare   (lk_spare),
+      .upd_0      (cam_upd_0),
+      .upd_1      (cam_upd_1),
+      .act_valid  (cam_act_valid),
+      .act_lsect  (cam_act_lsect)
+  );
+
+  // reserved lookup port
+  assign lk_spare.bank  = '0;
+  assign lk_spare.lsect = '0;
+
+  // ---------------------------------------------------------------------------
+  // Banks
+  // ---------------------------------------------------------------------------
+  cbr_bank #(
+      .BANK_ID(0)
+  ) u_bank_0 (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .ready          (rec_regs_0.ready),
+      .swap_invalidate(cam_upd_0.swapped),
+      .macro          (macro_0),
+      .host           (host_0),
+      .rec_rd         (rec_rd_0),
+      .repair_rd      (repair_rd_0),
+      .bist_rd        (bist_rd_0),
+      .test_rd        (test_rd_0),
+      .rec_pe         (rec_pe_0),
+      .repair_pe      (repair_pe_0),
+      .user_pe        (user_pe_0)
+  );
+
+  cbr_bank #(
+      .BANK_ID(1)
+  ) u_bank_1 (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .ready          (rec_regs_1.ready),
+      .swap_invalidate(cam_upd_1.swapped),
+      .macro          (macro_1),
+      .host           (host_1),
+      .rec_rd         (rec_rd_1),
+      .repair_rd      (repair_rd_1),
+      .bist_rd        (bist_rd_1),
+      .test_rd        (test_rd_1),
+      .rec_pe         (rec_pe_1),
+      .repair_pe      (repair_pe_1),
+      .user_pe        (user_pe_1)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Repair-record stores
+  // ---------------------------------------------------------------------------
+  cbr_record_store #(
+      .BANK_ID(0)
+  ) u_record_store_0 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .rd        (rec_rd_0),
+      .pe        (rec_pe_0),
+      .cam       (cam_upd_0),
+      .rec_regs  (rec_regs_0),
+      .rec_repair(rec_repair_0)
+  );
+
+  cbr_record_store #(
+      .BANK_ID(1)
+  ) u_record_store_1 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .rd        (rec_rd_1),
+      .pe        (rec_pe_1),
+      .cam       (cam_upd_1),
+      .rec_regs  (rec_regs_1),
+      .rec_repair(rec_repair_1)
+  );
+
+  assign bank_ready[0] = rec_regs_0.ready;
+  assign bank_ready[1] = rec_regs_1.ready;
+
+  // ---------------------------------------------------------------------------
+  // Register block
+  // ---------------------------------------------------------------------------
+  cbr_apb_regs u_apb_regs (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .psel         (psel),
+      .penable      (penable),
+      .paddr        (paddr),
+      .pwrite       (pwrite),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .pready       (pready),
+      .prdata       (prdata),
+      .pslverr      (pslverr),
+      .cfg          (cfg),
+      .lk           (lk_regs),
+      .cam_act_valid(cam_act_valid),
+      .cam_act_lsect(cam_act_lsect),
+      .pe_0         (user_pe_0),
+      .pe_1         (user_pe_1),
+      .raw_0        (test_rd_0),
+      .raw_1        (test_rd_1),
+      .rec_0        (rec_regs_0),
+      .rec_1        (rec_regs_1),
+      .hostlog      (hostlog),
+      .irq          (irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Clients of later units, idle
+  // ---------------------------------------------------------------------------
+  assign repair_rd_0.req_valid       = 1'b0;
+  assign repair_rd_0.req_op          = OP_READ;
+  assign repair_rd_0.req_addr        = '0;
+  assign repair_rd_0.req_ref         = '0;
+  assign repair_rd_0.req_votes       = VOTE_1;
+  assign repair_rd_0.req_mask        = '0;
+  assign repair_rd_1.req_valid       = 1'b0;
+  assign repair_rd_1.req_op          = OP_READ;
+  assign repair_rd_1.req_addr        = '0;
+  assign repair_rd_1.req_ref         = '0;
+  assign repair_rd_1.req_votes       = VOTE_1;
+  assign repair_rd_1.req_mask        = '0;
+
+  assign bist_rd_0.req_valid         = 1'b0;
+  assign bist_rd_0.req_op            = OP_READ;
+  assign bist_rd_0.req_addr          = '0;
+  assign bist_rd_0.req_ref           = '0;
+  assign bist_rd_0.req_votes         = VOTE_1;
+  assign bist_rd_0.req_mask          = '0;
+  assign bist_rd_1.req_valid         = 1'b0;
+  assign bist_rd_1.req_op            = OP_READ;
+  assign bist_rd_1.req_addr          = '0;
+  assign bist_rd_1.req_ref           = '0;
+  assign bist_rd_1.req_votes         = VOTE_1;
+  assign bist_rd_1.req_mask          = '0;
+
+  assign repair_pe_0.cmd_valid       = 1'b0;
+  assign repair_pe_0.cmd_op          = PE_PROG;
+  assign repair_pe_0.cmd_addr        = '0;
+  assign repair_pe_0.cmd_data        = '0;
+  assign repair_pe_0.cmd_lsect_valid = 1'b0;
+  assign repair_pe_0.cmd_lsect       = '0;
+  assign repair_pe_1.cmd_valid       = 1'b0;
+  assign repair_pe_1.cmd_op          = PE_PROG;
+  assign repair_pe_1.cmd_addr        = '0;
+  assign repair_pe_1.cmd_data        = '0;
+  assign repair_pe_1.cmd_lsect_valid = 1'b0;
+  assign repair_pe_1.cmd_lsect       = '0;
+
+  assign rec_repair_0.cmd_valid      = 1'b0;
+  assign rec_repair_0.cmd_table      = '0;
+  assign rec_repair_1.cmd_valid      = 1'b0;
+  assign rec_repair_1.cmd_table      = '0;
+
+  // TAP not built, port held idle
+  assign tdo                         = 1'b0;
+  assign tdo_en                      = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // Macro pins
+  // ---------------------------------------------------------------------------
+  assign fm_rd_strobe[0]             = macro_0.rd_strobe;
+  assign fm_addr[0]                  = macro_0.addr;
+  assign macro_0.rdata               = fm_rdata[0];
+  assign fm_ref_code[0]              = macro_0.ref_code;
+  assign macro_0.settle_done         = fm_settle_done[0];
+  assign fm_hv_req[0]                = macro_0.hv_req;
+  assign fm_hv_mode[0]               = macro_0.hv_mode;
+  assign macro_0.hv_ready            = fm_hv_ready[0];
+  assign fm_prog_en[0]               = macro_0.prog_en;
+  assign fm_prog_mask[0]             = macro_0.prog_mask;
+  assign fm_erase_en[0]              = macro_0.erase_en;
+
+  assign fm_rd_strobe[1]             = macro_1.rd_strobe;
+  assign fm_addr[1]                  = macro_1.addr;
+  assign macro_1.rdata               = fm_rdata[1];
+  assign fm_ref_code[1]              = macro_1.ref_code;
+  assign macro_1.settle_done         = fm_settle_done[1];
+  assign fm_hv_req[1]                = macro_1.hv_req;
+  assign fm_hv_mode[1]               = macro_1.hv_mode;
+  assign macro_1.hv_ready            = fm_hv_ready[1];
+  assign fm_prog_en[1]               = macro_1.prog_en;
+  assign fm_prog_mask[1]             = macro_1.prog_mask;
+  assign fm_erase_en[1]              = macro_1.erase_en;
+
+endmodule
