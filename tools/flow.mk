@@ -1,0 +1,21 @@
+# =============================================================================
+# flow.mk : commands of the simulator, synthesis, router and checker
+# =============================================================================
+
+# simulator
+SIM            ?= poppy sim --timescale 1ns/1ps
+SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module cbr_top
+
+# elaboration checks: no latch, loop, undriven or multiply driven net
+ELAB_CMD = gatesyn lint --top cbr_top --rules chip --no-latches -f $(RTL_F)
+
+# synthesis
+SYNTH_TOOL = gatesyn
+
+# place and route under the flow scripts
+PNR_EXE = laypnr
+
+# equivalence of netlists against the RTL
+EQ_TOOL = eqcheck
+
+TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
