@@ -227,12 +227,6 @@ package cbr_pkg;
   // ---------------------------------------------------------------------------
   // Address helpers
   // ---------------------------------------------------------------------------
-  function automatic lline_t host_line(input logic [HADDR_W-1:0] addr);
-    haddr_t fields;
-    fields = haddr_t'(addr);
-    return '{bank: fields.bank, sector: fields.sector, line: fields.line};
-  endfunction
-
   function automatic logic [PSECT_W-1:0] spare_psect(input logic [SPARE_W-1:0] spare);
     return PSECT_W'(PSECT_SPARE_BASE) + PSECT_W'(spare);
   endfunction

@@ -1,0 +1,66 @@
+# =============================================================================
+# Makefile : lint, test, elaboration and implementation targets
+# =============================================================================
+
+include tools/flow.mk
+
+RTL_F   := rtl/cbr.f
+CHK_F   := rtl/cbr_chk.f
+TB_F    := dv/tb.f
+MODEL_C := dv/model/cbr_flash_model.c
+BUILD   := build
+JOBS    ?= $(shell nproc)
+PYTHON  ?= python3
+
+
+
+.PHONY: all ci tools-check lint lint-verilator lint-slang test test-unit test-top elab model clean
+
+all: lint test elab
+
+ci: tools-check lint elab test
+
+tools-check:
+	$(TOOL_VERSIONS)
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --timescale 1ns/1ps lint/waivers.vlt \
+	  -f $(RTL_F) --top-module cbr_top
+
+lint-slang:
+	slang --timescale 1ns/1ps -f $(RTL_F) --top cbr_top
+	slang --timescale 1ns/1ps -f $(RTL_F) -f $(CHK_F) --top cbr_top
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+UNIT_BENCHES := $(sort $(wildcard dv/unit/*/bench.f))
+
+test: test-unit test-top
+
+test-unit:
+	$(PYTHON) dv/run_units.py --sim "$(SIM)" --build $(BUILD)/unit $(UNIT_BENCHES)
+
+test-top:
+	$(PYTHON) dv/run_tests.py --sim "$(SIM)" --random-init "$(call SIM_RANDOM_INIT,SEED)" \
+	  --build $(BUILD)/tests -j $(JOBS)
+
+# -----------------------------------------------------------------------------
+# Elaboration
+# -----------------------------------------------------------------------------
+elab:
+	$(ELAB_CMD)
+
+# -----------------------------------------------------------------------------
+# Protocol models, outside CI
+# -----------------------------------------------------------------------------
+model:
+	bash dv/murphi/run.sh $(BUILD)/murphi
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,15 @@
+// =============================================================================
+// waivers.vlt : lint waivers of the shipped build
+// =============================================================================
+`verilator_config
+
+// The package keeps the whole array geometry for the later units and the
+// testbench, so some constants are not yet read by the RTL.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/cbr_pkg.sv"
+
+// The test access port is a later unit. Its inputs are reserved at the top.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cbr_top.sv" -match "*Signal is not used: 't*"
+
+// The idle timer of the later patrol scheduler is the only reader of the host
+// access strobes.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cbr_hostlog_if.sv" -match "*'access'*"
