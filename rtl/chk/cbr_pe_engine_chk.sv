@@ -1,0 +1,284 @@
+// =============================================================================
+// cbr_pe_engine_chk.sv : program and erase engine assertions and bind
+// =============================================================================
+
+module cbr_pe_engine_chk
+  import cbr_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input ref_t                   nominal_ref,
+    input ref_t                   pv_offset,
+    input ref_t                   ev_offset,
+    input logic [PULSE_CNT_W-1:0] prog_max_pulses,
+    input logic [PULSE_CNT_W-1:0] erase_max_pulses,
+
+    input logic                         cmd_valid,
+    input logic                         cmd_ready,
+    input pe_op_e                       cmd_op,
+    input maddr_t                       cmd_addr,
+    input line_t                        cmd_data,
+    input logic                         busy,
+    input logic                         done,
+    input pe_status_e                   status,
+    input logic       [PULSE_CNT_W-1:0] pulses,
+
+    input logic      req_valid,
+    input logic      req_ready,
+    input bank_op_e  req_op,
+    input maddr_t    req_addr,
+    input ref_t      req_ref,
+    input vote_e     req_votes,
+    input codeword_t req_mask,
+    input logic      rsp_valid,
+
+    input logic hv_hold
+);
+
+  localparam int unsigned COUNT_W = PULSE_CNT_W + 1;
+  localparam int unsigned OUTSTANDING_W = 4;
+
+  // ---------------------------------------------------------------------------
+  // Command shadow
+  // ---------------------------------------------------------------------------
+  logic                          accept;
+  logic                          req_accept;
+  logic                          pulse_accept;
+  codeword_t                     code;
+  codeword_t                     target;
+  pe_op_e                        op;
+  maddr_t                        addr;
+  ref_t                          ev_code;
+  ref_t                          pv_code;
+  logic      [  PULSE_CNT_W-1:0] limit;
+  logic      [      COUNT_W-1:0] pulse_requests;
+  logic      [OUTSTANDING_W-1:0] outstanding;
+
+  assign accept       = cmd_valid && cmd_ready;
+  assign req_accept   = req_valid && req_ready;
+  assign pulse_accept = req_accept && (req_op != OP_READ);
+
+  cbr_secded_enc u_enc (
+      .data(cmd_data),
+      .code(code)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op             <= PE_PROG;
+      addr           <= '0;
+      target         <= '0;
+      ev_code        <= '0;
+      pv_code        <= '0;
+      limit          <= '0;
+      pulse_requests <= '0;
+    end else begin
+      if (accept) begin
+        op             <= cmd_op;
+        addr           <= cmd_addr;
+        target         <= code;
+        ev_code        <= (ev_offset > nominal_ref) ? '0 : nominal_ref - ev_offset;
+        pv_code        <= (9'(nominal_ref) + 9'(pv_offset) > 9'd255) ? '1 : nominal_ref + pv_offset;
+        limit          <= (cmd_op == PE_ERASE) ? erase_max_pulses : prog_max_pulses;
+        pulse_requests <= '0;
+      end else if (pulse_accept) begin
+        pulse_requests <= pulse_requests + COUNT_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) outstanding <= '0;
+    else outstanding <= outstanding + OUTSTANDING_W'(req_accept) - OUTSTANDING_W'(rsp_valid);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Command handshake
+  // ---------------------------------------------------------------------------
+  a_ready_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_ready |-> !busy)
+  else $error("cmd_ready while busy");
+
+  a_accept_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |=> busy)
+  else $error("busy not raised after an accepted command");
+
+  a_done_single :
+  assert property (@(posedge clk) disable iff (!rst_n) done |=> !done)
+  else $error("done longer than one cycle");
+
+  a_done_ends_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> !busy && $past(busy))
+  else $error("done without a command ending");
+
+  a_busy_falls_done :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(busy) |-> done)
+  else $error("busy dropped without done");
+
+  a_status_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !done |-> $stable(status))
+  else $error("status changed outside done");
+
+  a_pulses_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> $stable(pulses))
+  else $error("pulse count changed while idle");
+
+  // ---------------------------------------------------------------------------
+  // Bank requests
+  // ---------------------------------------------------------------------------
+  a_req_in_command :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> busy)
+  else $error("bank request outside a command");
+
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=> req_valid &&
+      $stable(
+      req_op
+  ) && $stable(
+      req_addr
+  ) && $stable(
+      req_ref
+  ) && $stable(
+      req_mask
+  ))
+  else $error("bank request dropped or changed before it was accepted");
+
+  a_single_vote :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> req_votes == VOTE_1)
+  else $error("engine read with more than one vote");
+
+  a_op_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |->
+      req_op != ((op == PE_PROG) ? OP_ERASE : OP_PROG))
+  else $error("pulse of the wrong kind for the command");
+
+  a_addr_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |->
+      (op == PE_PROG) ? (req_addr == addr) : (req_addr.psect == addr.psect))
+  else $error("bank request to an address outside the command");
+
+  a_read_ref :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && req_op == OP_READ |->
+      req_ref == ev_code || (op == PE_PROG && req_ref == pv_code))
+  else $error("verify read at a code other than erase or program verify");
+
+  a_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> outstanding != '0)
+  else $error("response with no request outstanding");
+
+  a_done_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> !req_valid && outstanding == '0)
+  else $error("command ended with a request in flight");
+
+  // ---------------------------------------------------------------------------
+  // Pulses and high voltage
+  // ---------------------------------------------------------------------------
+  a_pulse_hv :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && req_op != OP_READ |-> hv_hold)
+  else $error("pulse request without hv_hold");
+
+  a_hv_in_command :
+  assert property (@(posedge clk) disable iff (!rst_n) hv_hold |-> busy)
+  else $error("hv_hold outside a command");
+
+  a_hv_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      hv_hold
+  ) |-> req_valid && req_op != OP_READ)
+  else $error("hv_hold raised without a pulse request");
+
+  a_hv_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(hv_hold) |-> done)
+  else $error("hv_hold dropped before the command ended");
+
+  a_mask_target :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && req_op == OP_PROG |->
+      (req_mask & target) == '0)
+  else $error("program pulse on a cell whose target is 1");
+
+  a_mask_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && req_op == OP_PROG |->
+      req_mask != '0)
+  else $error("program pulse with an empty mask");
+
+  a_pulse_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) pulse_requests <= COUNT_W'(limit))
+  else $error("more pulses than the command limit");
+
+  a_pulses_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) done && status inside {PE_OK, PE_NOT_BLANK,
+      PE_EXHAUSTED} |-> COUNT_W'(pulses) == pulse_requests)
+  else $error("reported pulse count differs from the pulses requested");
+
+  a_exhausted_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) done && status == PE_EXHAUSTED |->
+      pulses == limit)
+  else $error("exhausted before the pulse limit");
+
+  a_not_blank_no_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) done && status == PE_NOT_BLANK |->
+      pulse_requests == '0 && op == PE_PROG)
+  else $error("not-blank status after a pulse or on an erase");
+
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {cmd_ready, busy, done, status, pulses, req_valid, hv_hold}
+  ))
+  else $error("engine control output unknown after reset");
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_prog_ok :
+  cover property (@(posedge clk) disable iff (!rst_n) done && op == PE_PROG && status == PE_OK &&
+      pulses != '0);
+  c_prog_no_pulse :
+  cover property (@(posedge clk) disable iff (!rst_n) done && op == PE_PROG && status == PE_OK &&
+      pulses == '0);
+  c_not_blank :
+  cover property (@(posedge clk) disable iff (!rst_n) done && status == PE_NOT_BLANK);
+  c_prog_exhausted :
+  cover property (@(posedge clk) disable iff (!rst_n) done && op == PE_PROG &&
+      status == PE_EXHAUSTED);
+  c_erase_retry :
+  cover property (@(posedge clk) disable iff (!rst_n) done && op == PE_ERASE && status == PE_OK &&
+      pulses > 8'd1);
+  c_erase_exhausted :
+  cover property (@(posedge clk) disable iff (!rst_n) done && op == PE_ERASE &&
+      status == PE_EXHAUSTED);
+  c_hv_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) done && status == PE_HV_TIMEOUT);
+  c_settle_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) done && status == PE_SETTLE_TIMEOUT);
+  c_reads_overlap :
+  cover property (@(posedge clk) disable iff (!rst_n) outstanding > OUTSTANDING_W'(1));
+
+endmodule
+
+bind cbr_pe_engine cbr_pe_engine_chk u_pe_engine_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .nominal_ref     (cfg.nominal_ref),
+    .pv_offset       (cfg.pv_offset),
+    .ev_offset       (cfg.ev_offset),
+    .prog_max_pulses (cfg.prog_max_pulses),
+    .erase_max_pulses(cfg.erase_max_pulses),
+    .cmd_valid       (cmd.cmd_valid),
+    .cmd_ready       (cmd.cmd_ready),
+    .cmd_op          (cmd.cmd_op),
+    .cmd_addr        (cmd.cmd_addr),
+    .cmd_data        (cmd.cmd_data),
+    .busy            (cmd.busy),
+    .done            (cmd.done),
+    .status          (cmd.status),
+    .pulses          (cmd.pulses),
+    .req_valid       (rd.req_valid),
+    .req_ready       (rd.req_ready),
+    .req_op          (rd.req_op),
+    .req_addr        (rd.req_addr),
+    .req_ref         (rd.req_ref),
+    .req_votes       (rd.req_votes),
+    .req_mask        (rd.req_mask),
+    .rsp_valid       (rd.rsp_valid),
+    .hv_hold         (hv_hold)
+);
