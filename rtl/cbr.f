@@ -20,5 +20,6 @@ rtl/bank/cbr_bank_arb.sv
 rtl/bank/cbr_pe_engine.sv
 rtl/bank/cbr_bank.sv
 rtl/rec/cbr_record_store.sv
+rtl/regs/cbr_reg_cmd.sv
 rtl/regs/cbr_apb_regs.sv
 rtl/top/cbr_top.sv

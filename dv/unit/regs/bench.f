@@ -1,0 +1,12 @@
+rtl/pkg/cbr_pkg.sv
+rtl/if/cbr_cam_if.sv
+rtl/if/cbr_pe_if.sv
+rtl/if/cbr_bank_if.sv
+rtl/if/cbr_rec_if.sv
+rtl/if/cbr_hostlog_if.sv
+rtl/regs/cbr_reg_cmd.sv
+rtl/regs/cbr_apb_regs.sv
+rtl/chk/cbr_apb_regs_chk.sv
+dv/tb/cbr_regs_pkg.sv
+dv/unit/regs/cbr_apb_regs_tb.sv
+--top cbr_apb_regs_tb

@@ -1,0 +1,842 @@
+// =============================================================================
+// cbr_apb_regs_tb.sv : unit testbench of the APB4 register block
+// =============================================================================
+
+module cbr_apb_regs_tb;
+  import cbr_pkg::*;
+  import cbr_regs_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+  localparam int unsigned ENGINE_CYCLES = 6;
+  localparam int unsigned RAW_CYCLES = 5;
+  localparam int unsigned REC_CYCLES = 7;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #1.176 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  logic                                psel;
+  logic                                penable;
+  logic [           11:0]              paddr;
+  logic                                pwrite;
+  logic [           31:0]              pwdata;
+  logic [            3:0]              pstrb;
+  logic [            2:0]              pprot;
+  logic                                pready;
+  logic [           31:0]              prdata;
+  logic                                pslverr;
+  cfg_t                                cfg;
+  logic                                irq;
+  logic [CAM_ENTRIES-1:0]              cam_act_valid;
+  logic [CAM_ENTRIES-1:0][LSECT_W-1:0] cam_act_lsect;
+
+  cbr_cam_if lk ();
+  cbr_pe_if pe[NUM_BANKS] ();
+  cbr_bank_if raw[NUM_BANKS] ();
+  cbr_rec_if rec[NUM_BANKS] ();
+  cbr_hostlog_if hostlog ();
+
+  cbr_apb_regs u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .psel         (psel),
+      .penable      (penable),
+      .paddr        (paddr),
+      .pwrite       (pwrite),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .pready       (pready),
+      .prdata       (prdata),
+      .pslverr      (pslverr),
+      .cfg          (cfg),
+      .lk           (lk),
+      .cam_act_valid(cam_act_valid),
+      .cam_act_lsect(cam_act_lsect),
+      .pe_0         (pe[0]),
+      .pe_1         (pe[1]),
+      .raw_0        (raw[0]),
+      .raw_1        (raw[1]),
+      .rec_0        (rec[0]),
+      .rec_1        (rec[1]),
+      .hostlog      (hostlog),
+      .irq          (irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stubs
+  // ---------------------------------------------------------------------------
+  // CAM: one mapped sector
+  logic               cam_on;
+  logic [ BANK_W-1:0] cam_bank;
+  logic [LSECT_W-1:0] cam_lsect;
+  logic [PSECT_W-1:0] cam_psect;
+
+  assign lk.hit   = cam_on && lk.bank == cam_bank && lk.lsect == cam_lsect;
+  assign lk.psect = cam_psect;
+
+  // host ECC events
+  logic               log_corr;
+  logic [HADDR_W-1:0] log_corr_addr;
+  logic               log_uncorr;
+  logic [HADDR_W-1:0] log_uncorr_addr;
+  logic [ SYND_W-1:0] log_uncorr_syndrome;
+
+  assign hostlog.corr_event      = log_corr;
+  assign hostlog.corr_addr       = log_corr_addr;
+  assign hostlog.uncorr_event    = log_uncorr;
+  assign hostlog.uncorr_addr     = log_uncorr_addr;
+  assign hostlog.uncorr_syndrome = log_uncorr_syndrome;
+  assign hostlog.access          = '0;
+
+  // stub controls and what the stubs saw
+  logic         [NUM_BANKS-1:0] engine_hold_busy;
+  pe_status_e                   engine_status      [NUM_BANKS];
+  logic         [          7:0] engine_pulses      [NUM_BANKS];
+  int                           engine_commands    [NUM_BANKS];
+  pe_op_e                       seen_op            [NUM_BANKS];
+  maddr_t                       seen_addr          [NUM_BANKS];
+  line_t                        seen_data          [NUM_BANKS];
+  logic                         seen_lsect_valid   [NUM_BANKS];
+  logic         [  LSECT_W-1:0] seen_lsect         [NUM_BANKS];
+
+  int                           raw_requests       [NUM_BANKS];
+  maddr_t                       seen_raw_addr      [NUM_BANKS];
+  ref_t                         seen_raw_ref       [NUM_BANKS];
+  vote_e                        seen_raw_votes     [NUM_BANKS];
+  codeword_t                    raw_voted_value;
+  line_t                        raw_data_value;
+  bank_rsp_e                    raw_status_value;
+  logic                         raw_single_value;
+  logic                         raw_double_value;
+  logic         [   SYND_W-1:0] raw_syndrome_value;
+
+  logic         [NUM_BANKS-1:0] rec_ready_value;
+  logic         [NUM_BANKS-1:0] rec_hold_busy;
+  logic         [NUM_BANKS-1:0] rec_commit_value;
+  logic         [NUM_BANKS-1:0] rec_error_flag;
+  spare_table_t                 rec_table_value    [NUM_BANKS];
+  logic         [    SEQ_W-1:0] rec_seq_value      [NUM_BANKS];
+  logic         [     SLOT_W:0] rec_slot_value     [NUM_BANKS];
+  logic         [NUM_BANKS-1:0] rec_rewrite_value;
+  int                           rec_commands       [NUM_BANKS];
+  spare_table_t                 seen_table         [NUM_BANKS];
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_stub
+    int engine_left;
+    int raw_left;
+    int rec_left;
+
+    // program and erase engine
+    assign pe[bank].cmd_ready = engine_left == 0 && !engine_hold_busy[bank];
+    assign pe[bank].busy = engine_left != 0 || engine_hold_busy[bank];
+    assign pe[bank].status = engine_status[bank];
+    assign pe[bank].pulses = engine_pulses[bank];
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        engine_left   <= 0;
+        pe[bank].done <= 1'b0;
+      end else begin
+        pe[bank].done <= engine_left == 1;
+        if (engine_left != 0) engine_left <= engine_left - 1;
+        if (pe[bank].cmd_valid && pe[bank].cmd_ready) begin
+          engine_left            <= ENGINE_CYCLES;
+          engine_commands[bank]  <= engine_commands[bank] + 1;
+          seen_op[bank]          <= pe[bank].cmd_op;
+          seen_addr[bank]        <= pe[bank].cmd_addr;
+          seen_data[bank]        <= pe[bank].cmd_data;
+          seen_lsect_valid[bank] <= pe[bank].cmd_lsect_valid;
+          seen_lsect[bank]       <= pe[bank].cmd_lsect;
+        end
+      end
+    end
+
+    // raw read client of the bank
+    assign raw[bank].req_ready = raw[bank].req_valid && raw_left == 0;
+    assign raw[bank].rsp_raw = ~raw_voted_value;
+    assign raw[bank].rsp_voted = raw_voted_value;
+    assign raw[bank].rsp_data = raw_data_value;
+    assign raw[bank].rsp_status = raw_status_value;
+    assign raw[bank].rsp_single = raw_single_value;
+    assign raw[bank].rsp_double = raw_double_value;
+    assign raw[bank].rsp_syndrome = raw_syndrome_value;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        raw_left            <= 0;
+        raw[bank].rsp_valid <= 1'b0;
+      end else begin
+        raw[bank].rsp_valid <= raw_left == 1;
+        if (raw_left != 0) raw_left <= raw_left - 1;
+        if (raw[bank].req_valid && raw[bank].req_ready) begin
+          raw_left             <= RAW_CYCLES;
+          raw_requests[bank]   <= raw_requests[bank] + 1;
+          seen_raw_addr[bank]  <= raw[bank].req_addr;
+          seen_raw_ref[bank]   <= raw[bank].req_ref;
+          seen_raw_votes[bank] <= raw[bank].req_votes;
+        end
+      end
+    end
+
+    // record store
+    assign rec[bank].cmd_ready = rec_left == 0 && !rec_hold_busy[bank];
+    assign rec[bank].ready = rec_ready_value[bank];
+    assign rec[bank].busy = rec_left != 0 || rec_hold_busy[bank];
+    assign rec[bank].table_ = rec_table_value[bank];
+    assign rec[bank].seq = rec_seq_value[bank];
+    assign rec[bank].next_slot = rec_slot_value[bank];
+    assign rec[bank].boot_rewrite = rec_rewrite_value[bank];
+    assign rec[bank].rec_error = rec_error_flag[bank];
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        rec_left            <= 0;
+        rec[bank].done      <= 1'b0;
+        rec[bank].committed <= 1'b0;
+        rec[bank].error     <= 1'b0;
+      end else begin
+        rec[bank].done      <= rec_left == 1;
+        rec[bank].committed <= rec_left == 1 && rec_commit_value[bank];
+        rec[bank].error     <= rec_left == 1 && !rec_commit_value[bank];
+        if (rec_left != 0) rec_left <= rec_left - 1;
+        if (rec[bank].cmd_valid && rec[bank].cmd_ready) begin
+          rec_left           <= REC_CYCLES;
+          rec_commands[bank] <= rec_commands[bank] + 1;
+          seen_table[bank]   <= rec[bank].cmd_table;
+        end
+      end
+    end
+  end : g_stub
+
+  // ---------------------------------------------------------------------------
+  // APB driver
+  // ---------------------------------------------------------------------------
+  int errors = 0;
+  int checks = 0;
+
+  task automatic check(input bit condition, input string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $error("%s", message);
+    end
+  endtask
+
+  task automatic apb_access(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb, output logic [31:0] rdata, output logic error);
+    @(posedge clk);
+    #0.1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    paddr   = addr;
+    pwrite  = write;
+    pwdata  = data;
+    pstrb   = write ? strb : 4'b0000;
+    pprot   = 3'($urandom);
+    @(posedge clk);
+    #0.1;
+    penable = 1'b1;
+    @(posedge clk);
+    check(pready === 1'b1, $sformatf("pready low at 0x%03h", addr));
+    rdata = prdata;
+    error = pslverr;
+    #0.1;
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = 12'($urandom);
+    pwdata  = $urandom;
+  endtask
+
+  task automatic write_reg(input logic [11:0] addr, input logic [31:0] data,
+                           input logic expect_error = 1'b0, input logic [3:0] strb = 4'hf);
+    logic [31:0] unused_data;
+    logic        error;
+    apb_access(1'b1, addr, data, strb, unused_data, error);
+    check(error === expect_error, $sformatf(
+          "write 0x%03h = 0x%08h: pslverr %b, expected %b", addr, data, error, expect_error));
+  endtask
+
+  task automatic read_reg(input logic [11:0] addr, output logic [31:0] data,
+                          input logic expect_error = 1'b0);
+    logic error;
+    apb_access(1'b0, addr, '0, 4'h0, data, error);
+    check(error === expect_error, $sformatf(
+          "read 0x%03h: pslverr %b, expected %b", addr, error, expect_error));
+  endtask
+
+  task automatic expect_reg(input logic [11:0] addr, input logic [31:0] expected,
+                            input logic [31:0] mask = '1);
+    logic [31:0] data;
+    read_reg(addr, data);
+    check((data & mask) === (expected & mask), $sformatf(
+          "read 0x%03h = 0x%08h, expected 0x%08h under mask 0x%08h", addr, data, expected, mask));
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic test_on();
+    write_reg(TEST_CTRL_OFFSET, TEST_KEY);
+  endtask
+
+  task automatic test_off();
+    write_reg(TEST_CTRL_OFFSET, 32'h0);
+  endtask
+
+  function automatic logic [11:0] pe_reg(input logic [11:0] offset, input int bank);
+    return offset + 12'(bank) * PE_STRIDE;
+  endfunction
+
+  function automatic logic [11:0] rec_reg(input logic [11:0] offset, input int bank);
+    return offset + 12'(bank) * REC_STRIDE;
+  endfunction
+
+  function automatic logic [31:0] pe_address(input logic phys, input int sect, input int line);
+    return (32'(phys) << PE_ADDR_PHYS_LSB) | (32'(sect) << PE_ADDR_SECT_LSB) |
+        (32'(line) << PE_ADDR_LINE_LSB);
+  endfunction
+
+  function automatic int find_reg(input logic [11:0] addr);
+    for (int index = 0; index < REG_COUNT; index++) begin
+      if (REG_ADDR[index] == addr) return index;
+    end
+    return -1;
+  endfunction
+
+  task automatic reset_dut(input int cycles);
+    rst_n = 1'b0;
+    wait_cycles(cycles);
+    #0.1;
+    rst_n = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  task automatic test_reset_values();
+    logic [31:0] data;
+    // test-mode registers first refuse, then show their reset values
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int index = 0; index < REG_COUNT; index++) begin
+        if (REG_TEST_MODE[index] && pass == 0) begin
+          read_reg(REG_ADDR[index], data, 1'b1);
+          check(data === '0, $sformatf("%s read data on a refused read", REG_NAME[index]));
+        end else if (REG_TEST_MODE[index] == (pass == 1)) begin
+          read_reg(REG_ADDR[index], data);
+          check((data & REG_RESET_MASK[index]) === (REG_RESET[index] & REG_RESET_MASK[index]),
+                $sformatf(
+                "%s reset 0x%08h, expected 0x%08h", REG_NAME[index], data, REG_RESET[index]));
+        end
+      end
+      if (pass == 0) test_on();
+    end
+    test_off();
+    check(cfg === CFG_RESET, "cfg port differs from the reset configuration");
+  endtask
+
+  task automatic test_read_write();
+    logic [31:0] value;
+    test_on();
+    for (int index = 0; index < REG_COUNT; index++) begin
+      if (REG_RW_MASK[index] != 0) begin
+        value = $urandom & ~REG_START_MASK[index];
+        write_reg(REG_ADDR[index], value);
+        expect_reg(REG_ADDR[index], value, REG_RW_MASK[index]);
+        write_reg(REG_ADDR[index], ~value & ~REG_START_MASK[index]);
+        expect_reg(REG_ADDR[index], ~value, REG_RW_MASK[index]);
+      end
+    end
+
+    // configuration output follows the registers
+    write_reg(CFG_RD_WAIT_OFFSET, 32'd7);
+    write_reg(CFG_PROG_PULSE_OFFSET, 32'h000A_BCDE);
+    write_reg(CFG_ERASE_MAX_PULSES_OFFSET, 32'hFFFF_FF21);
+    wait_cycles(1);
+    check(cfg.rd_wait == 5'd7, "cfg.rd_wait not written");
+    check(cfg.prog_pulse == 20'hABCDE, "cfg.prog_pulse not written");
+    check(cfg.erase_max_pulses == 8'h21, "cfg.erase_max_pulses not written");
+    test_off();
+  endtask
+
+  task automatic test_strobes();
+    logic [11:0] addr;
+    addr = pe_reg(PE_DATA_OFFSET, 1);
+    write_reg(addr, 32'h0000_0000);
+    write_reg(addr, 32'hA1B2_C3D4, 1'b0, 4'b0101);
+    expect_reg(addr, 32'h00B2_00D4);
+    write_reg(addr, 32'hFFFF_FFFF, 1'b0, 4'b0000);
+    expect_reg(addr, 32'h00B2_00D4);
+    write_reg(addr, 32'h5566_7788, 1'b0, 4'b1000);
+    expect_reg(addr, 32'h55B2_00D4);
+
+    // start bit only counts with its byte strobe
+    write_reg(pe_reg(PE_ADDR_OFFSET, 1), pe_address(0, 3, 4));
+    write_reg(pe_reg(PE_CTRL_OFFSET, 1), 32'h0000_0100, 1'b0, 4'b0001);
+    wait_cycles(4);
+    check(engine_commands[1] == 0, "start without its byte strobe issued a command");
+
+    // key needs every strobe
+    write_reg(TEST_CTRL_OFFSET, TEST_KEY, 1'b0, 4'b0111);
+    expect_reg(STATUS_OFFSET, 32'h0, STATUS_TEST_MODE_MASK);
+    test_on();
+    expect_reg(STATUS_OFFSET, STATUS_TEST_MODE_MASK, STATUS_TEST_MODE_MASK);
+    write_reg(TEST_CTRL_OFFSET, 32'h0, 1'b0, 4'b0000);
+    expect_reg(STATUS_OFFSET, STATUS_TEST_MODE_MASK, STATUS_TEST_MODE_MASK);
+    test_off();
+    expect_reg(STATUS_OFFSET, 32'h0, STATUS_TEST_MODE_MASK);
+  endtask
+
+  task automatic test_errors();
+    logic [31:0] data;
+    logic [31:0] kept;
+    int index;
+    // every unmapped word refuses reads and writes
+    test_on();
+    for (int word = 0; word < 1024; word++) begin
+      index = find_reg(12'(word * 4));
+      if (index < 0) begin
+        read_reg(12'(word * 4), data, 1'b1);
+        if (word % 7 == 0) write_reg(12'(word * 4), $urandom, 1'b1);
+      end else if (REG_READ_ONLY[index]) begin
+        read_reg(12'(word * 4), data);
+        write_reg(12'(word * 4), ~data, 1'b1);
+      end
+    end
+    // byte offsets are ignored
+    expect_reg(ID_OFFSET + 12'd3, ID_RESET);
+    test_off();
+
+    // a refused write changes nothing
+    write_reg(CFG_NOMINAL_REF_OFFSET, 32'd100);
+    write_reg(ID_OFFSET, 32'd0, 1'b1);
+    expect_reg(ID_OFFSET, ID_RESET);
+    expect_reg(CFG_NOMINAL_REF_OFFSET, 32'd100);
+    write_reg(CFG_NOMINAL_REF_OFFSET, 32'd128);
+
+    // test-mode registers are refused while test mode is off
+    test_on();
+    read_reg(rec_reg(REC_TABLE_OFFSET, 0), kept);
+    test_off();
+    write_reg(RAW_ADDR_OFFSET, 32'h1, 1'b1);
+    read_reg(RAW_STATUS_OFFSET, data, 1'b1);
+    write_reg(rec_reg(REC_TABLE_OFFSET, 0), 32'h155, 1'b1);
+    write_reg(rec_reg(REC_CTRL_OFFSET, 1), 32'h1, 1'b1);
+    read_reg(rec_reg(REC_STATUS_OFFSET, 1), data, 1'b1);
+    test_on();
+    expect_reg(rec_reg(REC_TABLE_OFFSET, 0), kept);
+    test_off();
+    check(rec_commands[1] == 0, "record write issued outside test mode");
+  endtask
+
+  task automatic test_lock();
+    logic [31:0] data;
+    test_on();
+    write_reg(TEST_LOCK_OFFSET, 32'h0);
+    expect_reg(STATUS_OFFSET, STATUS_TEST_MODE_MASK, STATUS_TEST_MODE_MASK | STATUS_TEST_LOCK_MASK);
+    write_reg(TEST_LOCK_OFFSET, 32'h1);
+    expect_reg(STATUS_OFFSET, STATUS_TEST_LOCK_MASK, STATUS_TEST_MODE_MASK | STATUS_TEST_LOCK_MASK);
+    expect_reg(TEST_LOCK_OFFSET, 32'h1);
+    write_reg(TEST_CTRL_OFFSET, TEST_KEY, 1'b1);
+    expect_reg(TEST_CTRL_OFFSET, 32'h0);
+    write_reg(TEST_CTRL_OFFSET, 32'h1234);
+    write_reg(TEST_LOCK_OFFSET, 32'h0);
+    expect_reg(TEST_LOCK_OFFSET, 32'h1);
+    read_reg(RAW_DATA_OFFSET, data, 1'b1);
+    write_reg(rec_reg(REC_TABLE_OFFSET, 1), 32'h1, 1'b1);
+
+    // physical commands need test mode
+    write_reg(pe_reg(PE_ADDR_OFFSET, 0), pe_address(1, 264, 0));
+    write_reg(pe_reg(PE_CTRL_OFFSET, 0), 32'h100, 1'b1);
+    wait_cycles(4);
+    check(engine_commands[0] == 0, "physical command issued while locked");
+
+    // only a system reset clears the lock, and the first access after it is taken
+    reset_dut(3);
+    write_reg(TEST_CTRL_OFFSET, TEST_KEY);
+    expect_reg(STATUS_OFFSET, STATUS_TEST_MODE_MASK, STATUS_TEST_MODE_MASK | STATUS_TEST_LOCK_MASK);
+    test_off();
+  endtask
+
+  task automatic wait_pe_done(input int bank);
+    logic [31:0] data;
+    for (int poll = 0; poll < 50; poll++) begin
+      read_reg(pe_reg(PE_STATUS_OFFSET, bank), data);
+      if (data & PE_STATUS_DONE_MASK) return;
+    end
+    check(1'b0, $sformatf("bank %0d command never ended", bank));
+  endtask
+
+  task automatic test_pe_commands();
+    int           count_before;
+    logic  [31:0] status;
+    line_t        data;
+
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      // logical program through a CAM hit
+      data = {$urandom, $urandom, $urandom, $urandom};
+      for (int word = 0; word < PE_DATA_COUNT; word++) begin
+        write_reg(pe_reg(PE_DATA_OFFSET, bank) + 12'(4 * word), data[32*word+:32]);
+      end
+      cam_on    = 1'b1;
+      cam_bank  = BANK_W'(bank);
+      cam_lsect = 8'd77;
+      cam_psect = 9'(PSECT_SPARE_BASE + 5);
+      write_reg(pe_reg(PE_ADDR_OFFSET, bank), pe_address(0, 77, 300));
+      count_before = engine_commands[bank];
+      write_reg(pe_reg(PE_CTRL_OFFSET, bank), 32'h100 | PE_CTRL_OP_PROGRAM);
+      write_reg(pe_reg(PE_CTRL_OFFSET, bank), 32'h100, 1'b1);
+      expect_reg(pe_reg(PE_STATUS_OFFSET, bank), PE_STATUS_BUSY_MASK, PE_STATUS_BUSY_MASK);
+      engine_status[bank] = PE_OK;
+      engine_pulses[bank] = 8'd3;
+      wait_pe_done(bank);
+      check(engine_commands[bank] == count_before + 1, "logical program not issued once");
+      check(seen_op[bank] == PE_PROG, "program issued with the wrong operation");
+      check(seen_addr[bank].psect == 9'(PSECT_SPARE_BASE + 5), "CAM hit not translated");
+      check(seen_addr[bank].line == 9'd300, "line not passed");
+      check(seen_data[bank] == data, "program data not passed");
+      check(seen_lsect_valid[bank] && seen_lsect[bank] == 8'd77, "logical sector not passed");
+      expect_reg(pe_reg(PE_STATUS_OFFSET, bank),
+                 PE_STATUS_DONE_MASK | (32'(PE_OK) << PE_STATUS_STATUS_LSB) |
+                     (32'd3 << PE_STATUS_PULSES_LSB),
+                 PE_STATUS_BUSY_MASK | PE_STATUS_DONE_MASK | PE_STATUS_STATUS_MASK |
+                     PE_STATUS_PULSES_MASK);
+
+      // logical erase through a CAM miss ends exhausted and leaves a candidate
+      write_reg(pe_reg(PE_ADDR_OFFSET, bank), pe_address(0, 12, 9));
+      engine_status[bank] = PE_EXHAUSTED;
+      engine_pulses[bank] = 8'd16;
+      write_reg(pe_reg(PE_CTRL_OFFSET, bank), 32'h100 | PE_CTRL_OP_ERASE);
+      wait_pe_done(bank);
+      check(seen_op[bank] == PE_ERASE, "erase issued with the wrong operation");
+      check(seen_addr[bank].psect == 9'd12, "CAM miss not passed as the main sector");
+      expect_reg(pe_reg(PE_CAND_OFFSET, bank), PE_CAND_VALID_MASK | 32'd12);
+      expect_reg(pe_reg(PE_STATUS_OFFSET, bank), 32'(PE_EXHAUSTED) << PE_STATUS_STATUS_LSB,
+                 PE_STATUS_STATUS_MASK);
+      write_reg(pe_reg(PE_CAND_OFFSET, bank), 32'h7FFF_FFFF);
+      expect_reg(pe_reg(PE_CAND_OFFSET, bank), PE_CAND_VALID_MASK, PE_CAND_VALID_MASK);
+      write_reg(pe_reg(PE_CAND_OFFSET, bank), PE_CAND_VALID_MASK);
+      expect_reg(pe_reg(PE_CAND_OFFSET, bank), 32'h0, PE_CAND_VALID_MASK);
+
+      // refusals: engine busy, bank not ready, sector out of range, physical outside test mode
+      count_before = engine_commands[bank];
+      engine_hold_busy[bank] = 1'b1;
+      write_reg(pe_reg(PE_CTRL_OFFSET, bank), 32'h100, 1'b1);
+      engine_hold_busy[bank] = 1'b0;
+      rec_ready_value[bank]  = 1'b0;
+      write_reg(pe_reg(PE_CTRL_OFFSET, bank), 32'h100, 1'b1);
+      rec_ready_value[bank] = 1'b1;
+      write_reg(pe_reg(PE_ADDR_OFFSET, bank), pe_address(0, 256, 0));
+      write_reg(pe_reg(PE_CTRL_OFFSET, bank), 32'h100, 1'b1);
+      write_reg(pe_reg(PE_ADDR_OFFSET, bank), pe_address(1, 260, 0));
+      write_reg(pe_reg(PE_CTRL_OFFSET, bank), 32'h100, 1'b1);
+      test_on();
+      write_reg(pe_reg(PE_ADDR_OFFSET, bank), pe_address(1, 266, 0));
+      write_reg(pe_reg(PE_CTRL_OFFSET, bank), 32'h100, 1'b1);
+      wait_cycles(4);
+      check(engine_commands[bank] == count_before, "refused start issued a command");
+
+      // physical program of the information block in test mode, exhausted leaves no candidate
+      write_reg(pe_reg(PE_ADDR_OFFSET, bank), pe_address(1, 265, 511));
+      write_reg(pe_reg(PE_CTRL_OFFSET, bank), 32'h100 | PE_CTRL_OP_PROGRAM);
+      wait_pe_done(bank);
+      test_off();
+      check(seen_addr[bank].psect == 9'd265 && seen_addr[bank].line == 9'd511,
+            "physical address not passed");
+      check(!seen_lsect_valid[bank], "physical command marked logical");
+      expect_reg(pe_reg(PE_CAND_OFFSET, bank), 32'h0, PE_CAND_VALID_MASK);
+      cam_on = 1'b0;
+    end
+
+    // done and error interrupts
+    expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_PE_DONE_MASK | IRQ_RAW_PE_ERROR_MASK,
+               IRQ_RAW_PE_DONE_MASK | IRQ_RAW_PE_ERROR_MASK);
+    write_reg(IRQ_RAW_OFFSET, '1);
+    expect_reg(IRQ_RAW_OFFSET, 32'h0);
+    engine_status[0] = PE_OK;
+    engine_status[1] = PE_OK;
+  endtask
+
+  task automatic test_raw_read();
+    logic [31:0] data;
+    logic [RAW_DATA_COUNT*32-1:0] padded;
+    int count_before;
+    test_on();
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      raw_voted_value = {$urandom, $urandom, $urandom, $urandom, $urandom};
+      raw_data_value = {$urandom, $urandom, $urandom, $urandom};
+      raw_status_value = RSP_SETTLE_TIMEOUT;
+      raw_single_value = 1'b1;
+      raw_double_value = 1'b0;
+      raw_syndrome_value = 9'(bank + 300);
+      count_before = raw_requests[bank];
+      write_reg(RAW_ADDR_OFFSET,
+                (32'(bank) << RAW_ADDR_BANK_LSB) | (32'd264 << RAW_ADDR_SECT_LSB) | 32'd37);
+      write_reg(RAW_CTRL_OFFSET, (32'd3 << RAW_CTRL_VOTES_LSB) | RAW_CTRL_START_MASK | 32'd90,
+                1'b1);
+      write_reg(RAW_CTRL_OFFSET,
+                (32'(RAW_CTRL_VOTES_FIVE) << RAW_CTRL_VOTES_LSB) | RAW_CTRL_START_MASK | 32'd90);
+      write_reg(RAW_CTRL_OFFSET, RAW_CTRL_START_MASK, 1'b1);
+      do read_reg(RAW_STATUS_OFFSET, data); while (!(data & RAW_STATUS_DONE_MASK));
+      check(raw_requests[bank] == count_before + 1, "raw read not issued once");
+      check(seen_raw_addr[bank] == maddr_t'{psect: 9'd264, line: 9'd37},
+            "raw address not passed");
+      check(seen_raw_ref[bank] == 8'd90 && seen_raw_votes[bank] == VOTE_5,
+            "raw reference or votes not passed");
+      check(
+          data === (RAW_STATUS_DONE_MASK | RAW_STATUS_SINGLE_MASK |
+                      (32'(RSP_SETTLE_TIMEOUT) << RAW_STATUS_STATUS_LSB) |
+                      (32'(bank + 300) << RAW_STATUS_SYNDROME_LSB)),
+          $sformatf("raw status 0x%08h", data));
+      padded = (RAW_DATA_COUNT * 32)'(raw_voted_value);
+      for (int word = 0; word < RAW_DATA_COUNT; word++) begin
+        expect_reg(RAW_DATA_OFFSET + 12'(4 * word), padded[32*word+:32]);
+      end
+      for (int word = 0; word < RAW_CORR_COUNT; word++) begin
+        expect_reg(RAW_CORR_OFFSET + 12'(4 * word), raw_data_value[32*word+:32]);
+      end
+    end
+    // sector above the information block
+    write_reg(RAW_ADDR_OFFSET, 32'd266 << RAW_ADDR_SECT_LSB);
+    write_reg(RAW_CTRL_OFFSET, RAW_CTRL_START_MASK, 1'b1);
+    test_off();
+  endtask
+
+  task automatic test_record_write();
+    logic [31:0] data;
+    spare_table_t table_value;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      // view of the store
+      for (int spare = 0; spare < SPARES; spare++) begin
+        rec_table_value[bank][spare] = '{
+            state: spare_state_e'(spare % 3),
+            lsect: 8'(spare * 29 + bank)
+        };
+      end
+      rec_seq_value[bank] = 12'(bank * 1000 + 77);
+      rec_slot_value[bank] = 7'(bank + 40);
+      rec_rewrite_value[bank] = 1'(bank);
+      expect_reg(rec_reg(REC_STATE_OFFSET, bank),
+                 (32'(bank * 1000 + 77) << REC_STATE_SEQ_LSB) |
+                     (32'(bank + 40) << REC_STATE_NEXT_SLOT_LSB) |
+                     (32'(bank) << REC_STATE_BOOT_REWRITE_LSB) | REC_STATE_READY_MASK);
+      for (int spare = 0; spare < SPARES; spare++) begin
+        expect_reg(rec_reg(REC_SPARE_OFFSET, bank) + 12'(4 * spare),
+                   (32'(spare % 3) << REC_SPARE_STATE_LSB) | (32'(spare * 29 + bank) & 32'hFF));
+      end
+
+      // write command
+      test_on();
+      for (int spare = 0; spare < SPARES; spare++) begin
+        table_value[spare] = '{state: spare_state_e'($urandom % 3), lsect: 8'($urandom)};
+        write_reg(rec_reg(REC_TABLE_OFFSET, bank) + 12'(4 * spare), {
+                  22'd0, table_value[spare].state, table_value[spare].lsect});
+      end
+      rec_hold_busy[bank] = 1'b1;
+      write_reg(rec_reg(REC_CTRL_OFFSET, bank), 32'h1, 1'b1);
+      rec_hold_busy[bank]   = 1'b0;
+      rec_ready_value[bank] = 1'b0;
+      write_reg(rec_reg(REC_CTRL_OFFSET, bank), 32'h1, 1'b1);
+      rec_ready_value[bank] = 1'b1;
+      check(rec_commands[bank] == 0, "refused record write issued");
+
+      rec_commit_value[bank] = 1'b1;
+      write_reg(rec_reg(REC_CTRL_OFFSET, bank), 32'h1);
+      write_reg(rec_reg(REC_TABLE_OFFSET, bank), 32'h0, 1'b1);
+      write_reg(rec_reg(REC_CTRL_OFFSET, bank), 32'h1, 1'b1);
+      do read_reg(rec_reg(REC_STATUS_OFFSET, bank), data); while (!(data & REC_STATUS_DONE_MASK));
+      check(data === (REC_STATUS_DONE_MASK | REC_STATUS_COMMITTED_MASK), $sformatf(
+            "record status 0x%08h", data));
+      check(rec_commands[bank] == 1 && seen_table[bank] == table_value, "record table not passed");
+      expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_RECORD_DONE_MASK,
+                 IRQ_RAW_RECORD_DONE_MASK | IRQ_RAW_RECORD_ERROR_MASK);
+
+      rec_commit_value[bank] = 1'b0;
+      write_reg(rec_reg(REC_CTRL_OFFSET, bank), 32'h1);
+      do read_reg(rec_reg(REC_STATUS_OFFSET, bank), data); while (!(data & REC_STATUS_DONE_MASK));
+      check(data === (REC_STATUS_DONE_MASK | REC_STATUS_ERROR_MASK), $sformatf(
+            "record status 0x%08h", data));
+      expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_RECORD_ERROR_MASK, IRQ_RAW_RECORD_ERROR_MASK);
+      test_off();
+      write_reg(IRQ_RAW_OFFSET, '1);
+
+      // record error flag rising
+      rec_error_flag[bank] = 1'b1;
+      wait_cycles(2);
+      expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_RECORD_ERROR_MASK);
+      write_reg(IRQ_RAW_OFFSET, IRQ_RAW_RECORD_ERROR_MASK);
+      expect_reg(IRQ_RAW_OFFSET, 32'h0);
+      expect_reg(rec_reg(REC_STATE_OFFSET, bank), REC_STATE_REC_ERROR_MASK,
+                 REC_STATE_REC_ERROR_MASK);
+      rec_error_flag[bank] = 1'b0;
+    end
+  endtask
+
+  task automatic pulse_corr(input logic [HADDR_W-1:0] addr);
+    @(posedge clk);
+    #0.1;
+    log_corr      = 1'b1;
+    log_corr_addr = addr;
+    @(posedge clk);
+    #0.1;
+    log_corr = 1'b0;
+  endtask
+
+  task automatic test_ecc_and_interrupts();
+    // counts, addresses and saturation
+    pulse_corr(22'h12344);
+    pulse_corr(22'h3FFFFC);
+    expect_reg(ECC_CORR_COUNT_OFFSET, 32'd2);
+    expect_reg(ECC_CORR_ADDR_OFFSET, 32'h3FFFFC);
+    @(posedge clk);
+    #0.1;
+    log_uncorr          = 1'b1;
+    log_uncorr_addr     = 22'h2A_AAA8;
+    log_uncorr_syndrome = 9'h155;
+    @(posedge clk);
+    #0.1;
+    log_uncorr = 1'b0;
+    expect_reg(ECC_UNCORR_COUNT_OFFSET, 32'd1);
+    expect_reg(ECC_UNCORR_ADDR_OFFSET, 32'h2A_AAA8);
+    expect_reg(ECC_UNCORR_SYND_OFFSET, 32'h155);
+    write_reg(ECC_CORR_ADDR_OFFSET, 32'h0, 1'b1);
+
+    @(posedge clk);
+    #0.1;
+    log_corr = 1'b1;
+    wait_cycles(70_000);
+    #0.1;
+    log_corr = 1'b0;
+    expect_reg(ECC_CORR_COUNT_OFFSET, 32'hFFFF);
+    write_reg(ECC_CORR_COUNT_OFFSET, 32'h0);
+    expect_reg(ECC_CORR_COUNT_OFFSET, 32'h0);
+    write_reg(ECC_UNCORR_COUNT_OFFSET, 32'hFFFF_FFFF, 1'b0, 4'b0000);
+    expect_reg(ECC_UNCORR_COUNT_OFFSET, 32'd1);
+    write_reg(ECC_UNCORR_COUNT_OFFSET, 32'h0);
+
+    // raw, enable, status and the pin
+    check(irq === 1'b0, "irq high with nothing enabled");
+    expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_ECC_CORR_MASK | IRQ_RAW_ECC_UNCORR_MASK);
+    expect_reg(IRQ_STATUS_OFFSET, 32'h0);
+    write_reg(IRQ_EN_OFFSET, IRQ_EN_ECC_UNCORR_MASK);
+    expect_reg(IRQ_STATUS_OFFSET, IRQ_STATUS_ECC_UNCORR_MASK);
+    check(irq === 1'b1, "irq low with an enabled event");
+    write_reg(IRQ_RAW_OFFSET, IRQ_RAW_ECC_UNCORR_MASK, 1'b0, 4'b1110);
+    check(irq === 1'b1, "clear without its byte strobe took effect");
+    write_reg(IRQ_RAW_OFFSET, IRQ_RAW_ECC_UNCORR_MASK);
+    check(irq === 1'b0, "irq high after the clear");
+    expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_ECC_CORR_MASK);
+    write_reg(IRQ_RAW_OFFSET, IRQ_RAW_ECC_CORR_MASK);
+
+    // an event in the cycle of its clear is kept
+    write_reg(IRQ_EN_OFFSET, IRQ_EN_ECC_CORR_MASK);
+    fork
+      write_reg(IRQ_RAW_OFFSET, IRQ_RAW_ECC_CORR_MASK);
+      begin
+        @(posedge clk);
+        #0.1;
+        log_corr = 1'b1;
+        @(posedge clk);
+        #0.1;
+        log_corr = 1'b0;
+      end
+    join
+    expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_ECC_CORR_MASK);
+    check(irq === 1'b1, "event lost in the cycle of its clear");
+    write_reg(IRQ_RAW_OFFSET, '1);
+    write_reg(IRQ_EN_OFFSET, 32'h0);
+    write_reg(ECC_CORR_COUNT_OFFSET, 32'h0);
+  endtask
+
+  task automatic test_cam_view();
+    for (int entry = 0; entry < CAM_ENTRIES; entry++) begin
+      cam_act_valid[entry] = 1'(entry % 2);
+      cam_act_lsect[entry] = 8'(entry * 13 + 1);
+    end
+    for (int entry = 0; entry < CAM_ENTRIES; entry++) begin
+      expect_reg(CAM_ENTRY_OFFSET + 12'(4 * entry),
+                 (32'(entry % 2) << CAM_ENTRY_VALID_LSB) | (32'(entry * 13 + 1) & 32'hFF));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+
+    psel = 1'b0;
+    penable = 1'b0;
+    paddr = '0;
+    pwrite = 1'b0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    cam_on = 1'b0;
+    cam_bank = '0;
+    cam_lsect = '0;
+    cam_psect = '0;
+    cam_act_valid = '0;
+    cam_act_lsect = '0;
+    log_corr = 1'b0;
+    log_corr_addr = '0;
+    log_uncorr = 1'b0;
+    log_uncorr_addr = '0;
+    log_uncorr_syndrome = '0;
+    engine_hold_busy = '0;
+    raw_voted_value = '0;
+    raw_data_value = '0;
+    raw_status_value = RSP_OK;
+    raw_single_value = 1'b0;
+    raw_double_value = 1'b0;
+    raw_syndrome_value = '0;
+    rec_ready_value = '1;
+    rec_hold_busy = '0;
+    rec_commit_value = '0;
+    rec_error_flag = '0;
+    rec_rewrite_value = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      engine_status[bank] = PE_OK;
+      engine_pulses[bank] = '0;
+      engine_commands[bank] = 0;
+      raw_requests[bank] = 0;
+      rec_commands[bank] = 0;
+      rec_table_value[bank] = '0;
+      rec_seq_value[bank] = '0;
+      rec_slot_value[bank] = '0;
+    end
+
+    reset_dut(4);
+    test_reset_values();
+    test_read_write();
+    test_strobes();
+    test_errors();
+    test_lock();
+    test_pe_commands();
+    test_raw_read();
+    test_record_write();
+    test_ecc_and_interrupts();
+    test_cam_view();
+
+    if (errors == 0) begin
+      $display("PASS cbr_apb_regs_tb: %0d checks", checks);
+    end else begin
+      $display("FAIL cbr_apb_regs_tb: %0d of %0d checks failed", errors, checks);
+    end
+    $finish;
+  end
+
+  // cycle watchdog
+  initial begin
+    wait_cycles(WATCHDOG_CYCLES);
+    $fatal(1, "watchdog: test did not end in %0d cycles", WATCHDOG_CYCLES);
+  end
+
+endmodule

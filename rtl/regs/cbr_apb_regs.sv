@@ -1,0 +1,477 @@
+// =============================================================================
+// cbr_apb_regs.sv : APB4 register block with test lock and interrupts
+// =============================================================================
+
+module cbr_apb_regs
+  import cbr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // APB4
+    input  logic        psel,
+    input  logic        penable,
+    // PPROT and the byte offset of PADDR are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [11:0] paddr,
+    input  logic        pwrite,
+    input  logic [31:0] pwdata,
+    input  logic [ 3:0] pstrb,
+    input  logic [ 2:0] pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        pready,
+    output logic [31:0] prdata,
+    output logic        pslverr,
+
+    // configuration
+    output cfg_t cfg,
+
+    // remap CAM
+          cbr_cam_if.user                                lk,
+    input logic           [CAM_ENTRIES-1:0]              cam_act_valid,
+    input logic           [CAM_ENTRIES-1:0][LSECT_W-1:0] cam_act_lsect,
+
+    // commands
+    cbr_pe_if.issuer   pe_0,
+    cbr_pe_if.issuer   pe_1,
+    cbr_bank_if.client raw_0,
+    cbr_bank_if.client raw_1,
+    cbr_rec_if.issuer  rec_0,
+    cbr_rec_if.issuer  rec_1,
+
+    // host ECC events
+    cbr_hostlog_if.regs hostlog,
+
+    output logic irq
+);
+
+  // ---------------------------------------------------------------------------
+  // Address map
+  // ---------------------------------------------------------------------------
+  localparam int unsigned ADDR_W = 12;
+  localparam logic [31:0] ID_VALUE = 32'hC0BA_0001;
+  localparam logic [31:0] TEST_KEY = 32'h7E57_C0DE;
+
+  localparam logic [6:0] GLOBAL_WINDOW = 7'b0000000;  // 0x000 to 0x01f
+  localparam logic [2:0] ID_INDEX = 3'd0;
+  localparam logic [2:0] STATUS_INDEX = 3'd1;
+  localparam logic [2:0] TEST_CTRL_INDEX = 3'd2;
+  localparam logic [2:0] TEST_LOCK_INDEX = 3'd3;
+  localparam logic [2:0] IRQ_RAW_INDEX = 3'd4;
+  localparam logic [2:0] IRQ_EN_INDEX = 3'd5;
+  localparam logic [2:0] IRQ_STATUS_INDEX = 3'd6;
+
+  localparam logic [5:0] CFG_WINDOW = 6'b000001;  // 0x040 to 0x07f
+  localparam logic [3:0] CFG_RD_WAIT_INDEX = 4'd0;
+  localparam logic [3:0] CFG_NOMINAL_REF_INDEX = 4'd1;
+  localparam logic [3:0] CFG_PV_OFFSET_INDEX = 4'd2;
+  localparam logic [3:0] CFG_EV_OFFSET_INDEX = 4'd3;
+  localparam logic [3:0] CFG_SETTLE_MIN_INDEX = 4'd4;
+  localparam logic [3:0] CFG_SETTLE_TIMEOUT_INDEX = 4'd5;
+  localparam logic [3:0] CFG_HV_TIMEOUT_INDEX = 4'd6;
+  localparam logic [3:0] CFG_SUSPEND_CYCLES_INDEX = 4'd7;
+  localparam logic [3:0] CFG_RESUME_MIN_INDEX = 4'd8;
+  localparam logic [3:0] CFG_PREEMPT_LIMIT_INDEX = 4'd9;
+  localparam logic [3:0] CFG_PROG_PULSE_INDEX = 4'd10;
+  localparam logic [3:0] CFG_ERASE_PULSE_INDEX = 4'd11;
+  localparam logic [3:0] CFG_PROG_MAX_PULSES_INDEX = 4'd12;
+  localparam logic [3:0] CFG_ERASE_MAX_PULSES_INDEX = 4'd13;
+
+  localparam logic [6:0] ECC_WINDOW = 7'b0000100;  // 0x080 to 0x09f
+  localparam logic [2:0] ECC_CORR_COUNT_INDEX = 3'd0;
+  localparam logic [2:0] ECC_CORR_ADDR_INDEX = 3'd1;
+  localparam logic [2:0] ECC_UNCORR_COUNT_INDEX = 3'd2;
+  localparam logic [2:0] ECC_UNCORR_ADDR_INDEX = 3'd3;
+  localparam logic [2:0] ECC_UNCORR_SYND_INDEX = 3'd4;
+
+  localparam logic [5:0] CAM_WINDOW = 6'b010000;  // 0x400 to 0x43f
+
+  localparam int unsigned CAM_VALID_BIT = 31;
+  localparam int unsigned ECC_COUNT_W = 16;
+
+  // ---------------------------------------------------------------------------
+  // Interrupt sources
+  // ---------------------------------------------------------------------------
+  localparam int unsigned IRQ_W = 11;
+  localparam int unsigned IRQ_ECC_CORR = 0;
+  localparam int unsigned IRQ_ECC_UNCORR = 1;
+  localparam int unsigned IRQ_PE_DONE = 2;
+  localparam int unsigned IRQ_PE_ERROR = 3;
+  localparam int unsigned IRQ_RECORD_DONE = 8;
+  localparam int unsigned IRQ_RECORD_ERROR = 9;
+
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
+                                        input logic [3:0] strb);
+    logic [31:0] result;
+    for (int lane = 0; lane < 4; lane++) begin
+      result[8*lane+:8] = strb[lane] ? data[8*lane+:8] : old[8*lane+:8];
+    end
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Access port
+  // ---------------------------------------------------------------------------
+  // Every master presents one request to this port, and the request is decoded,
+  // checked and stored in its own cycle. APB requests in its setup phase, so
+  // the registered response is on the bus in the access phase. A second master
+  // gets the port in cycles without an APB setup phase.
+  logic              acc_valid;
+  logic              acc_write;
+  logic [ADDR_W-1:2] acc_addr;
+  logic [      31:0] acc_wdata;
+  logic [       3:0] acc_strb;
+  logic              acc_hit;
+  logic [      31:0] acc_rdata;
+  logic              acc_error;
+  logic              acc_store;
+
+  logic              apb_setup;
+
+  assign apb_setup = psel && !penable;
+  assign acc_valid = apb_setup;
+  assign acc_write = pwrite;
+  assign acc_addr  = paddr[ADDR_W-1:2];
+  assign acc_wdata = pwdata;
+  assign acc_strb  = pwrite ? pstrb : 4'b0000;
+
+  // APB response
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pready  <= 1'b0;
+      prdata  <= '0;
+      pslverr <= 1'b0;
+    end else begin
+      pready  <= 1'b1;
+      pslverr <= apb_setup && acc_error;
+      if (apb_setup && !acc_write) begin
+        prdata <= acc_error ? '0 : acc_rdata;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Command registers
+  // ---------------------------------------------------------------------------
+  logic                 test_mode;
+  logic                 test_lock;
+  logic                 cmd_hit;
+  logic [         31:0] cmd_rdata;
+  logic                 cmd_error;
+  logic [NUM_BANKS-1:0] bank_ready;
+  logic [NUM_BANKS-1:0] engine_busy;
+  logic [NUM_BANKS-1:0] rec_busy;
+  logic                 raw_busy;
+  logic [NUM_BANKS-1:0] pe_done_event;
+  logic [NUM_BANKS-1:0] pe_error_event;
+  logic [NUM_BANKS-1:0] rec_done_event;
+  logic [NUM_BANKS-1:0] rec_error_event;
+
+  cbr_reg_cmd #(
+      .ADDR_W(ADDR_W)
+  ) u_cmd (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .acc_valid      (acc_valid),
+      .acc_write      (acc_write),
+      .acc_addr       (acc_addr),
+      .acc_wdata      (acc_wdata),
+      .acc_strb       (acc_strb),
+      .test_mode      (test_mode),
+      .acc_hit        (cmd_hit),
+      .acc_rdata      (cmd_rdata),
+      .acc_error      (cmd_error),
+      .lk             (lk),
+      .pe_0           (pe_0),
+      .pe_1           (pe_1),
+      .raw_0          (raw_0),
+      .raw_1          (raw_1),
+      .rec_0          (rec_0),
+      .rec_1          (rec_1),
+      .bank_ready     (bank_ready),
+      .engine_busy    (engine_busy),
+      .rec_busy       (rec_busy),
+      .raw_busy       (raw_busy),
+      .pe_done_event  (pe_done_event),
+      .pe_error_event (pe_error_event),
+      .rec_done_event (rec_done_event),
+      .rec_error_event(rec_error_event)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Decode
+  // ---------------------------------------------------------------------------
+  logic       global_window_hit;
+  logic [2:0] global_index;
+  logic       cfg_window_hit;
+  logic [3:0] cfg_index;
+  logic       ecc_window_hit;
+  logic [2:0] ecc_index;
+  logic       cam_window_hit;
+  logic [3:0] cam_index;
+
+  assign global_window_hit = acc_addr[11:5] == GLOBAL_WINDOW;
+  assign global_index      = acc_addr[4:2];
+  assign cfg_window_hit    = acc_addr[11:6] == CFG_WINDOW;
+  assign cfg_index         = acc_addr[5:2];
+  assign ecc_window_hit    = acc_addr[11:5] == ECC_WINDOW;
+  assign ecc_index         = acc_addr[4:2];
+  assign cam_window_hit    = acc_addr[11:6] == CAM_WINDOW;
+  assign cam_index         = acc_addr[5:2];
+
+  logic global_write;
+  logic cfg_write;
+  logic ecc_write;
+
+  assign acc_store    = acc_valid && acc_write && !acc_error;
+  assign global_write = acc_store && global_window_hit;
+  assign cfg_write    = acc_store && cfg_window_hit;
+  assign ecc_write    = acc_store && ecc_window_hit;
+
+  // ---------------------------------------------------------------------------
+  // Test mode and lock
+  // ---------------------------------------------------------------------------
+  logic key_written;
+  logic key_refused;
+
+  assign key_written = acc_valid && acc_write && global_window_hit &&
+                       global_index == TEST_CTRL_INDEX && acc_strb == 4'b1111 &&
+                       acc_wdata == TEST_KEY;
+  assign key_refused = key_written && test_lock;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      test_mode <= 1'b0;
+      test_lock <= 1'b0;
+    end else if (global_write) begin
+      if (global_index == TEST_CTRL_INDEX && |acc_strb) begin
+        test_mode <= key_written;
+      end
+      if (global_index == TEST_LOCK_INDEX && acc_strb[0] && acc_wdata[0]) begin
+        test_lock <= 1'b1;
+        test_mode <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+  // The merged words are full bus words, and only the bits of each field are kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] cfg_merged;
+  logic [31:0] irq_en_merged;
+  logic [31:0] irq_clear_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [31:0] cfg_word;
+
+  always_comb begin
+    cfg_word = '0;
+    case (cfg_index)
+      CFG_RD_WAIT_INDEX:          cfg_word[RD_WAIT_W-1:0] = cfg.rd_wait;
+      CFG_NOMINAL_REF_INDEX:      cfg_word[REF_W-1:0] = cfg.nominal_ref;
+      CFG_PV_OFFSET_INDEX:        cfg_word[REF_W-1:0] = cfg.pv_offset;
+      CFG_EV_OFFSET_INDEX:        cfg_word[REF_W-1:0] = cfg.ev_offset;
+      CFG_SETTLE_MIN_INDEX:       cfg_word[SETTLE_W-1:0] = cfg.settle_min;
+      CFG_SETTLE_TIMEOUT_INDEX:   cfg_word[TIMEOUT_W-1:0] = cfg.settle_timeout;
+      CFG_HV_TIMEOUT_INDEX:       cfg_word[TIMEOUT_W-1:0] = cfg.hv_timeout;
+      CFG_SUSPEND_CYCLES_INDEX:   cfg_word[SUSPEND_W-1:0] = cfg.suspend_cycles;
+      CFG_RESUME_MIN_INDEX:       cfg_word[PULSE_W-1:0] = cfg.resume_min;
+      CFG_PREEMPT_LIMIT_INDEX:    cfg_word[PREEMPT_W-1:0] = cfg.preempt_limit;
+      CFG_PROG_PULSE_INDEX:       cfg_word[PULSE_W-1:0] = cfg.prog_pulse;
+      CFG_ERASE_PULSE_INDEX:      cfg_word[PULSE_W-1:0] = cfg.erase_pulse;
+      CFG_PROG_MAX_PULSES_INDEX:  cfg_word[PULSE_CNT_W-1:0] = cfg.prog_max_pulses;
+      CFG_ERASE_MAX_PULSES_INDEX: cfg_word[PULSE_CNT_W-1:0] = cfg.erase_max_pulses;
+      default:                    cfg_word = '0;
+    endcase
+  end
+
+  assign cfg_merged = merge(cfg_word, acc_wdata, acc_strb);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg <= CFG_RESET;
+    end else if (cfg_write) begin
+      case (cfg_index)
+        CFG_RD_WAIT_INDEX:          cfg.rd_wait <= cfg_merged[RD_WAIT_W-1:0];
+        CFG_NOMINAL_REF_INDEX:      cfg.nominal_ref <= cfg_merged[REF_W-1:0];
+        CFG_PV_OFFSET_INDEX:        cfg.pv_offset <= cfg_merged[REF_W-1:0];
+        CFG_EV_OFFSET_INDEX:        cfg.ev_offset <= cfg_merged[REF_W-1:0];
+        CFG_SETTLE_MIN_INDEX:       cfg.settle_min <= cfg_merged[SETTLE_W-1:0];
+        CFG_SETTLE_TIMEOUT_INDEX:   cfg.settle_timeout <= cfg_merged[TIMEOUT_W-1:0];
+        CFG_HV_TIMEOUT_INDEX:       cfg.hv_timeout <= cfg_merged[TIMEOUT_W-1:0];
+        CFG_SUSPEND_CYCLES_INDEX:   cfg.suspend_cycles <= cfg_merged[SUSPEND_W-1:0];
+        CFG_RESUME_MIN_INDEX:       cfg.resume_min <= cfg_merged[PULSE_W-1:0];
+        CFG_PREEMPT_LIMIT_INDEX:    cfg.preempt_limit <= cfg_merged[PREEMPT_W-1:0];
+        CFG_PROG_PULSE_INDEX:       cfg.prog_pulse <= cfg_merged[PULSE_W-1:0];
+        CFG_ERASE_PULSE_INDEX:      cfg.erase_pulse <= cfg_merged[PULSE_W-1:0];
+        CFG_PROG_MAX_PULSES_INDEX:  cfg.prog_max_pulses <= cfg_merged[PULSE_CNT_W-1:0];
+        CFG_ERASE_MAX_PULSES_INDEX: cfg.erase_max_pulses <= cfg_merged[PULSE_CNT_W-1:0];
+        default:                    ;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Host ECC log
+  // ---------------------------------------------------------------------------
+  logic [ECC_COUNT_W-1:0] corr_count;
+  logic [    HADDR_W-1:0] corr_addr;
+  logic [ECC_COUNT_W-1:0] uncorr_count;
+  logic [    HADDR_W-1:0] uncorr_addr;
+  logic [     SYND_W-1:0] uncorr_syndrome;
+  logic                   corr_clear;
+  logic                   uncorr_clear;
+
+  assign corr_clear   = ecc_write && ecc_index == ECC_CORR_COUNT_INDEX && |acc_strb;
+  assign uncorr_clear = ecc_write && ecc_index == ECC_UNCORR_COUNT_INDEX && |acc_strb;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      corr_count      <= '0;
+      corr_addr       <= '0;
+      uncorr_count    <= '0;
+      uncorr_addr     <= '0;
+      uncorr_syndrome <= '0;
+    end else begin
+      if (corr_clear) begin
+        corr_count <= ECC_COUNT_W'(hostlog.corr_event);
+      end else if (hostlog.corr_event && !(&corr_count)) begin
+        corr_count <= corr_count + 1'b1;
+      end
+      if (hostlog.corr_event) begin
+        corr_addr <= hostlog.corr_addr;
+      end
+
+      if (uncorr_clear) begin
+        uncorr_count <= ECC_COUNT_W'(hostlog.uncorr_event);
+      end else if (hostlog.uncorr_event && !(&uncorr_count)) begin
+        uncorr_count <= uncorr_count + 1'b1;
+      end
+      if (hostlog.uncorr_event) begin
+        uncorr_addr     <= hostlog.uncorr_addr;
+        uncorr_syndrome <= hostlog.uncorr_syndrome;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Interrupts
+  // ---------------------------------------------------------------------------
+  logic [IRQ_W-1:0] irq_raw;
+  logic [IRQ_W-1:0] irq_en;
+  logic [IRQ_W-1:0] irq_event;
+  logic [IRQ_W-1:0] irq_clear;
+  logic [IRQ_W-1:0] irq_raw_next;
+  logic [IRQ_W-1:0] irq_en_next;
+
+  always_comb begin
+    irq_event                   = '0;
+    irq_event[IRQ_ECC_CORR]     = hostlog.corr_event;
+    irq_event[IRQ_ECC_UNCORR]   = hostlog.uncorr_event;
+    irq_event[IRQ_PE_DONE]      = |pe_done_event;
+    irq_event[IRQ_PE_ERROR]     = |pe_error_event;
+    irq_event[IRQ_RECORD_DONE]  = |rec_done_event;
+    irq_event[IRQ_RECORD_ERROR] = |rec_error_event;
+  end
+
+  assign irq_clear_word = merge('0, acc_wdata, acc_strb);
+  assign irq_clear = global_write && global_index == IRQ_RAW_INDEX ? irq_clear_word[IRQ_W-1:0] : '0;
+  assign irq_en_merged = merge(32'(irq_en), acc_wdata, acc_strb);
+
+  // an event in the cycle of its clear is kept
+  assign irq_raw_next = (irq_raw & ~irq_clear) | irq_event;
+  assign irq_en_next = global_write && global_index == IRQ_EN_INDEX ? irq_en_merged[IRQ_W-1:0] :
+      irq_en;
+
+  // irq comes from a flop that tracks IRQ_STATUS in the same cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_raw <= '0;
+      irq_en  <= '0;
+      irq     <= 1'b0;
+    end else begin
+      irq_raw <= irq_raw_next;
+      irq_en  <= irq_en_next;
+      irq     <= |(irq_raw_next & irq_en_next);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read data and errors
+  // ---------------------------------------------------------------------------
+  logic        local_hit;
+  logic [31:0] local_rdata;
+  logic        local_read_only;
+
+  always_comb begin
+    local_hit       = 1'b0;
+    local_rdata     = '0;
+    local_read_only = 1'b0;
+
+    if (global_window_hit) begin
+      local_hit = 1'b1;
+      case (global_index)
+        ID_INDEX: begin
+          local_rdata     = ID_VALUE;
+          local_read_only = 1'b1;
+        end
+        STATUS_INDEX: begin
+          local_rdata[1:0] = bank_ready;
+          local_rdata[3:2] = engine_busy;
+          local_rdata[5:4] = rec_busy;
+          local_rdata[6]   = raw_busy;
+          local_rdata[8]   = test_mode;
+          local_rdata[9]   = test_lock;
+          local_read_only  = 1'b1;
+        end
+        TEST_CTRL_INDEX: local_rdata[0] = test_mode;
+        TEST_LOCK_INDEX: local_rdata[0] = test_lock;
+        IRQ_RAW_INDEX:   local_rdata[IRQ_W-1:0] = irq_raw;
+        IRQ_EN_INDEX:    local_rdata[IRQ_W-1:0] = irq_en;
+        IRQ_STATUS_INDEX: begin
+          local_rdata[IRQ_W-1:0] = irq_raw & irq_en;
+          local_read_only        = 1'b1;
+        end
+        default:         local_hit = 1'b0;
+      endcase
+    end
+
+    if (cfg_window_hit) begin
+      local_hit   = cfg_index <= CFG_ERASE_MAX_PULSES_INDEX;
+      local_rdata = cfg_word;
+    end
+
+    if (ecc_window_hit) begin
+      local_hit       = 1'b1;
+      local_read_only = 1'b1;
+      case (ecc_index)
+        ECC_CORR_COUNT_INDEX: begin
+          local_rdata[ECC_COUNT_W-1:0] = corr_count;
+          local_read_only              = 1'b0;
+        end
+        ECC_CORR_ADDR_INDEX:   local_rdata[HADDR_W-1:0] = corr_addr;
+        ECC_UNCORR_COUNT_INDEX: begin
+          local_rdata[ECC_COUNT_W-1:0] = uncorr_count;
+          local_read_only              = 1'b0;
+        end
+        ECC_UNCORR_ADDR_INDEX: local_rdata[HADDR_W-1:0] = uncorr_addr;
+        ECC_UNCORR_SYND_INDEX: local_rdata[SYND_W-1:0] = uncorr_syndrome;
+        default:               local_hit = 1'b0;
+      endcase
+    end
+
+    if (cam_window_hit) begin
+      local_hit                  = 1'b1;
+      local_read_only            = 1'b1;
+      local_rdata[LSECT_W-1:0]   = cam_act_lsect[cam_index];
+      local_rdata[CAM_VALID_BIT] = cam_act_valid[cam_index];
+    end
+  end
+
+  assign acc_hit = local_hit || cmd_hit;
+  assign acc_rdata = local_rdata | cmd_rdata;
+  assign acc_error = acc_valid &&
+                     (!acc_hit || cmd_error || key_refused || (acc_write && local_read_only));
+
+endmodule
