@@ -1,0 +1,267 @@
+// =============================================================================
+// cbr_record_store_chk.sv : record store commit and handshake assertions
+// =============================================================================
+
+module cbr_record_store_chk
+  import cbr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic     rd_req_valid,
+    input logic     rd_req_ready,
+    input bank_op_e rd_req_op,
+    input maddr_t   rd_req_addr,
+    input ref_t     rd_req_ref,
+    input logic     rd_rsp_valid,
+
+    input logic       pe_cmd_valid,
+    input logic       pe_cmd_ready,
+    input pe_op_e     pe_cmd_op,
+    input maddr_t     pe_cmd_addr,
+    input line_t      pe_cmd_data,
+    input logic       pe_cmd_lsect_valid,
+    input logic       pe_done,
+    input pe_status_e pe_status,
+
+    input logic cam_sh_we,
+    input logic cam_swap,
+    input logic cam_swapped,
+
+    input logic regs_cmd_valid,
+    input logic regs_cmd_ready,
+    input logic regs_done,
+    input logic regs_committed,
+    input logic repair_cmd_valid,
+    input logic repair_cmd_ready,
+    input logic repair_done,
+    input logic repair_committed,
+
+    input logic            ready,
+    input logic            busy,
+    input logic            boot_rewrite,
+    input logic            rec_error,
+    input logic [SLOT_W:0] next_slot
+);
+
+  localparam int unsigned LOG_LINES = LOG_SLOTS * RECORD_COPIES;
+  localparam int unsigned COUNT_W = 8;
+
+  // ---------------------------------------------------------------------------
+  // Tracking
+  // ---------------------------------------------------------------------------
+  logic                     swap_seen;
+  logic                     swap_in_command;
+  logic                     pe_outstanding;
+  logic [       LINE_W-1:0] pe_last_line;
+  logic [              1:0] copies_ok;
+  logic [       SLOT_W-1:0] copies_slot;
+  logic [      COUNT_W-1:0] reads_outstanding;
+  logic                     command_accept;
+  logic [LINE_W-SLOT_W-1:0] done_copy;
+  logic [       SLOT_W-1:0] done_slot;
+
+  assign command_accept = (regs_cmd_valid && regs_cmd_ready) ||
+                          (repair_cmd_valid && repair_cmd_ready);
+  assign done_copy = pe_last_line[LINE_W-1:SLOT_W];
+  assign done_slot = pe_last_line[SLOT_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      swap_seen         <= 1'b0;
+      swap_in_command   <= 1'b0;
+      pe_outstanding    <= 1'b0;
+      pe_last_line      <= '0;
+      copies_ok         <= '0;
+      copies_slot       <= '0;
+      reads_outstanding <= '0;
+    end else begin
+      if (cam_swapped) swap_seen <= 1'b1;
+      if (command_accept) swap_in_command <= 1'b0;
+      else if (cam_swap) swap_in_command <= 1'b1;
+
+      if (pe_cmd_valid && pe_cmd_ready) begin
+        pe_outstanding <= 1'b1;
+        pe_last_line   <= pe_cmd_addr.line;
+      end else if (pe_done) begin
+        pe_outstanding <= 1'b0;
+      end
+
+      // run of verified copies 0, 1, 2 of one slot
+      if (command_accept) begin
+        copies_ok <= '0;
+      end else if (pe_done) begin
+        if (pe_status != PE_OK) copies_ok <= '0;
+        else if (done_copy == '0) begin
+          copies_ok   <= 2'd1;
+          copies_slot <= done_slot;
+        end else if (done_slot == copies_slot && done_copy == (LINE_W - SLOT_W)'(copies_ok)) begin
+          copies_ok <= copies_ok + 2'd1;
+        end else begin
+          copies_ok <= '0;
+        end
+      end
+
+      reads_outstanding <= reads_outstanding + COUNT_W'(rd_req_valid && rd_req_ready) -
+                           COUNT_W'(rd_rsp_valid);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ready and commit order
+  // ---------------------------------------------------------------------------
+  a_ready_after_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(ready) |-> swap_seen)
+  else $error("record store ready before the CAM swap");
+
+  a_ready_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) ready |=> ready)
+  else $error("record store ready dropped without a reset");
+
+  a_swap_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) cam_swap && ready |-> copies_ok == 2'd3)
+  else $error("CAM swap of a record write before three verified copies");
+
+  a_boot_swap_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cam_swap && !ready && boot_rewrite && !rec_error |-> copies_ok == 2'd3)
+  else $error("CAM swap of a boot rewrite before three verified copies");
+
+  a_committed_after_swap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (regs_done && regs_committed) || (repair_done && repair_committed) |-> swap_in_command)
+  else $error("record write committed without a CAM swap");
+
+  a_no_write_with_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cam_sh_we && cam_swap))
+  else $error("CAM shadow write and swap in one cycle");
+
+  // ---------------------------------------------------------------------------
+  // Log addressing
+  // ---------------------------------------------------------------------------
+  a_pe_log_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pe_cmd_valid |-> pe_cmd_op == PE_PROG && !pe_cmd_lsect_valid &&
+      pe_cmd_addr.psect == PSECT_W'(PSECT_INFO_BASE) && pe_cmd_addr.line < LINE_W'(LOG_LINES))
+  else $error("program command outside the record log");
+
+  a_rd_log_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid |-> rd_req_op == OP_READ &&
+      rd_req_addr.psect == PSECT_W'(PSECT_INFO_BASE) && rd_req_addr.line < LINE_W'(LOG_LINES))
+  else $error("read request outside the record log");
+
+  a_no_reads_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) ready |-> !rd_req_valid)
+  else $error("log read after the boot load");
+
+  a_next_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n) next_slot <= (SLOT_W + 1)'(LOG_SLOTS))
+  else $error("next slot out of range");
+
+  // ---------------------------------------------------------------------------
+  // Handshakes
+  // ---------------------------------------------------------------------------
+  a_pe_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pe_cmd_valid && !pe_cmd_ready |=>
+      pe_cmd_valid && $stable(
+      pe_cmd_addr
+  ) && $stable(
+      pe_cmd_data
+  ) && $stable(
+      pe_cmd_op
+  ))
+  else $error("program command changed before it was accepted");
+
+  a_pe_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) pe_cmd_valid |-> !pe_outstanding)
+  else $error("program command issued while one is outstanding");
+
+  a_pe_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) pe_done |-> pe_outstanding)
+  else $error("program done without a command");
+
+  a_rd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid && !rd_req_ready |=>
+      rd_req_valid && $stable(
+      rd_req_addr
+  ) && $stable(
+      rd_req_ref
+  ))
+  else $error("read request changed before it was accepted");
+
+  a_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid |-> reads_outstanding != '0)
+  else $error("read response without a request");
+
+  a_cmd_ready_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_cmd_ready || repair_cmd_ready |-> ready && !busy)
+  else $error("record command ready while busy or not ready");
+
+  a_repair_first :
+  assert property (@(posedge clk) disable iff (!rst_n) repair_cmd_valid |-> !regs_cmd_ready)
+  else $error("register command accepted over a repair command");
+
+  a_done_after_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_done || repair_done |-> $past(
+      busy
+  ) && !busy)
+  else $error("record done without a command in progress");
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        ready,
+        busy,
+        rd_req_valid,
+        pe_cmd_valid,
+        cam_sh_we,
+        cam_swap,
+        regs_cmd_ready,
+        repair_cmd_ready,
+        regs_done,
+        repair_done,
+        rec_error
+      }
+  ))
+  else $error("record store control output unknown");
+
+endmodule
+
+bind cbr_record_store cbr_record_store_chk u_record_store_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .rd_req_valid      (rd.req_valid),
+    .rd_req_ready      (rd.req_ready),
+    .rd_req_op         (rd.req_op),
+    .rd_req_addr       (rd.req_addr),
+    .rd_req_ref        (rd.req_ref),
+    .rd_rsp_valid      (rd.rsp_valid),
+    .pe_cmd_valid      (pe.cmd_valid),
+    .pe_cmd_ready      (pe.cmd_ready),
+    .pe_cmd_op         (pe.cmd_op),
+    .pe_cmd_addr       (pe.cmd_addr),
+    .pe_cmd_data       (pe.cmd_data),
+    .pe_cmd_lsect_valid(pe.cmd_lsect_valid),
+    .pe_done           (pe.done),
+    .pe_status         (pe.status),
+    .cam_sh_we         (cam.sh_we),
+    .cam_swap          (cam.swap),
+    .cam_swapped       (cam.swapped),
+    .regs_cmd_valid    (rec_regs.cmd_valid),
+    .regs_cmd_ready    (rec_regs.cmd_ready),
+    .regs_done         (rec_regs.done),
+    .regs_committed    (rec_regs.committed),
+    .repair_cmd_valid  (rec_repair.cmd_valid),
+    .repair_cmd_ready  (rec_repair.cmd_ready),
+    .repair_done       (rec_repair.done),
+    .repair_committed  (rec_repair.committed),
+    .ready             (rec_regs.ready),
+    .busy              (rec_regs.busy),
+    .boot_rewrite      (rec_regs.boot_rewrite),
+    .rec_error         (rec_regs.rec_error),
+    .next_slot         (rec_regs.next_slot)
+);
