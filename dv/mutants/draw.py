@@ -39,7 +39,7 @@ OPERATORS = [
 ]
 
 CONTROL = re.compile(r"\b(if|case|state|valid|ready|busy|done|grant|req|en|count|_q\b)")
-SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|logic\s+\w+;|localparam|parameter|typedef|\)|\(|end|begin|always|assert|assume|cover)")
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|logic\s+\w+;|localparam|parameter|typedef|\)|\(|end|begin|always|assert|assume|cover|for\s*\()")
 
 
 def candidates(path):
