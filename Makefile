@@ -14,11 +14,11 @@ PYTHON  ?= python3
 
 
 
-.PHONY: all ci tools-check lint lint-verilator lint-slang test test-unit test-top elab model clean
+.PHONY: all ci tools-check lint lint-verilator lint-slang test test-unit test-top test-regmap elab mutants model clean
 
 all: lint test elab
 
-ci: tools-check lint elab test
+ci: tools-check lint elab test mutants
 
 tools-check:
 	$(TOOL_VERSIONS)
@@ -41,7 +41,11 @@ lint-slang:
 # -----------------------------------------------------------------------------
 UNIT_BENCHES := $(sort $(wildcard dv/unit/*/bench.f))
 
-test: test-unit test-top
+test: test-regmap test-unit test-top
+
+# generated register views must match the map
+test-regmap:
+	$(PYTHON) sw/gen_regs.py --check
 
 test-unit:
 	$(PYTHON) dv/run_units.py --sim "$(SIM)" --build $(BUILD)/unit $(UNIT_BENCHES)
@@ -49,6 +53,12 @@ test-unit:
 test-top:
 	$(PYTHON) dv/run_tests.py --sim "$(SIM)" --random-init "$(call SIM_RANDOM_INIT,SEED)" \
 	  --build $(BUILD)/tests -j $(JOBS)
+
+# -----------------------------------------------------------------------------
+# Mutants: deliberate test bugs run on copies of the tree
+# -----------------------------------------------------------------------------
+mutants:
+	$(PYTHON) dv/mutants/run.py --sim "$(SIM)" --build $(BUILD)/mutants
 
 # -----------------------------------------------------------------------------
 # Elaboration
