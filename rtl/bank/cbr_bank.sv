@@ -1,0 +1,306 @@
+// =============================================================================
+// cbr_bank.sv : one flash bank's datapath and program-erase engine
+// =============================================================================
+
+module cbr_bank
+  import cbr_pkg::*;
+#(
+    parameter int unsigned BANK_ID = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input cfg_t cfg,
+    input logic ready,
+    input logic swap_invalidate,
+
+    cbr_macro_if.seq macro,
+    cbr_host_if.bank host,
+
+    cbr_bank_if.arb rec_rd,
+    cbr_bank_if.arb repair_rd,
+    cbr_bank_if.arb bist_rd,
+    cbr_bank_if.arb test_rd,
+
+    cbr_pe_if.engine rec_pe,
+    cbr_pe_if.engine repair_pe,
+    cbr_pe_if.engine user_pe
+);
+
+  localparam int unsigned TAG_W = 7;
+
+  // ---------------------------------------------------------------------------
+  // Program and erase command mux
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    PE_FROM_REC,
+    PE_FROM_REPAIR,
+    PE_FROM_USER
+  } pe_issuer_e;
+
+  cbr_pe_if pe_cmd ();
+  cbr_bank_if pe_rd ();
+
+  pe_issuer_e pe_select;
+  pe_issuer_e pe_owner_q;
+  logic       hv_hold;
+
+  always_comb begin
+    if (rec_pe.cmd_valid) begin
+      pe_select = PE_FROM_REC;
+    end else if (repair_pe.cmd_valid) begin
+      pe_select = PE_FROM_REPAIR;
+    end else begin
+      pe_select = PE_FROM_USER;
+    end
+  end
+
+  always_comb begin
+    unique case (pe_select)
+      PE_FROM_REC: begin
+        pe_cmd.cmd_valid       = rec_pe.cmd_valid;
+        pe_cmd.cmd_op          = rec_pe.cmd_op;
+        pe_cmd.cmd_addr        = rec_pe.cmd_addr;
+        pe_cmd.cmd_data        = rec_pe.cmd_data;
+        pe_cmd.cmd_lsect_valid = rec_pe.cmd_lsect_valid;
+        pe_cmd.cmd_lsect       = rec_pe.cmd_lsect;
+      end
+      PE_FROM_REPAIR: begin
+        pe_cmd.cmd_valid       = repair_pe.cmd_valid;
+        pe_cmd.cmd_op          = repair_pe.cmd_op;
+        pe_cmd.cmd_addr        = repair_pe.cmd_addr;
+        pe_cmd.cmd_data        = repair_pe.cmd_data;
+        pe_cmd.cmd_lsect_valid = repair_pe.cmd_lsect_valid;
+        pe_cmd.cmd_lsect       = repair_pe.cmd_lsect;
+      end
+      default: begin
+        pe_cmd.cmd_valid       = user_pe.cmd_valid;
+        pe_cmd.cmd_op          = user_pe.cmd_op;
+        pe_cmd.cmd_addr        = user_pe.cmd_addr;
+        pe_cmd.cmd_data        = user_pe.cmd_data;
+        pe_cmd.cmd_lsect_valid = user_pe.cmd_lsect_valid;
+        pe_cmd.cmd_lsect       = user_pe.cmd_lsect;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pe_owner_q <= PE_FROM_USER;
+    end else if (pe_cmd.cmd_valid && pe_cmd.cmd_ready) begin
+      pe_owner_q <= pe_select;
+    end
+  end
+
+  // handshake to the selected issuer, results to the accepted one
+  assign rec_pe.cmd_ready    = pe_cmd.cmd_ready & (pe_select == PE_FROM_REC);
+  assign repair_pe.cmd_ready = pe_cmd.cmd_ready & (pe_select == PE_FROM_REPAIR);
+  assign user_pe.cmd_ready   = pe_cmd.cmd_ready & (pe_select == PE_FROM_USER);
+
+  assign rec_pe.busy         = pe_cmd.busy & (pe_owner_q == PE_FROM_REC);
+  assign rec_pe.done         = pe_cmd.done & (pe_owner_q == PE_FROM_REC);
+  assign rec_pe.status       = pe_cmd.status;
+  assign rec_pe.pulses       = pe_cmd.pulses;
+
+  assign repair_pe.busy      = pe_cmd.busy & (pe_owner_q == PE_FROM_REPAIR);
+  assign repair_pe.done      = pe_cmd.done & (pe_owner_q == PE_FROM_REPAIR);
+  assign repair_pe.status    = pe_cmd.status;
+  assign repair_pe.pulses    = pe_cmd.pulses;
+
+  assign user_pe.busy        = pe_cmd.busy & (pe_owner_q == PE_FROM_USER);
+  assign user_pe.done        = pe_cmd.done & (pe_owner_q == PE_FROM_USER);
+  assign user_pe.status      = pe_cmd.status;
+  assign user_pe.pulses      = pe_cmd.pulses;
+
+  cbr_pe_engine #(
+      .BANK_ID(BANK_ID)
+  ) u_pe_engine (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cfg    (cfg),
+      .cmd    (pe_cmd),
+      .rd     (pe_rd),
+      .hv_hold(hv_hold)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Arbiter, sense reference and macro sequencer
+  // ---------------------------------------------------------------------------
+  ref_t                   ref_code;
+  logic                   settled;
+  logic                   settled_next;
+  logic                   settling;
+  logic                   settle_timeout;
+  logic                   settle_done;
+  logic                   code_change;
+  ref_t                   code_next;
+
+  logic                   rd_busy;
+  logic                   rd_busy_next;
+  logic                   cap_valid;
+  codeword_t              capture;
+  logic                   pulse_idle;
+  logic                   pulse_idle_next;
+  logic                   suspended;
+  logic                   hv_up;
+  logic                   hv_fail;
+  logic                   pulse_done;
+  bank_rsp_e              pulse_status;
+  logic                   pulse_began;
+  logic                   rd_issue;
+  maddr_t                 rd_addr;
+  logic                   pulse_start;
+  logic                   pulse_erase;
+  maddr_t                 pulse_addr;
+  codeword_t              pulse_mask;
+  logic                   host_pending;
+  logic                   hv_want;
+  logic                   hv_want_erase;
+  logic                   invalidate;
+
+  logic                   dec_in_valid;
+  codeword_t              dec_in_code;
+  logic      [ TAG_W-1:0] dec_in_tag;
+  logic      [SYND_W-1:0] dec_s1_syndrome;
+  logic                   dec_s1_single;
+  logic                   dec_s1_double;
+  logic                   dec_out_valid;
+  line_t                  dec_out_data;
+  codeword_t              dec_out_code;
+  codeword_t              dec_out_flip;
+  logic                   dec_out_single;
+  logic                   dec_out_double;
+  logic      [SYND_W-1:0] dec_out_syndrome;
+  logic      [ TAG_W-1:0] dec_out_tag;
+
+  // the line buffers drop on every pulse start and resume, and on a CAM swap
+  assign invalidate = pulse_began | swap_invalidate;
+
+  cbr_bank_arb #(
+      .TAG_W(TAG_W)
+  ) u_bank_arb (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (cfg),
+      .ready           (ready),
+      .host            (host),
+      .pe_rd           (pe_rd),
+      .rec_rd          (rec_rd),
+      .repair_rd       (repair_rd),
+      .bist_rd         (bist_rd),
+      .test_rd         (test_rd),
+      .invalidate      (invalidate),
+      .ref_code        (ref_code),
+      .settled         (settled),
+      .settled_next    (settled_next),
+      .settling        (settling),
+      .settle_timeout  (settle_timeout),
+      .code_change     (code_change),
+      .code_next       (code_next),
+      .rd_busy         (rd_busy),
+      .rd_busy_next    (rd_busy_next),
+      .cap_valid       (cap_valid),
+      .capture         (capture),
+      .pulse_idle      (pulse_idle),
+      .pulse_idle_next (pulse_idle_next),
+      .suspended       (suspended),
+      .hv_up           (hv_up),
+      .hv_fail         (hv_fail),
+      .pulse_done      (pulse_done),
+      .pulse_status    (pulse_status),
+      .rd_issue        (rd_issue),
+      .rd_addr         (rd_addr),
+      .pulse_start     (pulse_start),
+      .pulse_erase     (pulse_erase),
+      .pulse_addr      (pulse_addr),
+      .pulse_mask      (pulse_mask),
+      .host_pending    (host_pending),
+      .hv_want         (hv_want),
+      .hv_want_erase   (hv_want_erase),
+      .dec_in_valid    (dec_in_valid),
+      .dec_in_code     (dec_in_code),
+      .dec_in_tag      (dec_in_tag),
+      .dec_s1_syndrome (dec_s1_syndrome),
+      .dec_s1_single   (dec_s1_single),
+      .dec_s1_double   (dec_s1_double),
+      .dec_out_valid   (dec_out_valid),
+      .dec_out_data    (dec_out_data),
+      .dec_out_code    (dec_out_code),
+      .dec_out_flip    (dec_out_flip),
+      .dec_out_single  (dec_out_single),
+      .dec_out_double  (dec_out_double),
+      .dec_out_syndrome(dec_out_syndrome),
+      .dec_out_tag     (dec_out_tag)
+  );
+
+  cbr_sense_ref u_sense_ref (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .settle_done (settle_done),
+      .change      (code_change),
+      .change_code (code_next),
+      .ref_code    (ref_code),
+      .settled     (settled),
+      .settled_next(settled_next),
+      .settling    (settling),
+      .timeout     (settle_timeout)
+  );
+
+  cbr_macro_seq u_macro_seq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .macro          (macro),
+      .ref_code       (ref_code),
+      .settle_done    (settle_done),
+      .fast_strobe    (host.fast_strobe),
+      .fast_addr      (host.fast_addr),
+      .rd_issue       (rd_issue),
+      .rd_addr        (rd_addr),
+      .pulse_start    (pulse_start),
+      .pulse_erase    (pulse_erase),
+      .pulse_addr     (pulse_addr),
+      .pulse_mask     (pulse_mask),
+      .host_pending   (host_pending),
+      .hv_hold        (hv_hold),
+      .hv_want        (hv_want),
+      .hv_want_erase  (hv_want_erase),
+      .rd_busy        (rd_busy),
+      .rd_busy_next   (rd_busy_next),
+      .cap_valid      (cap_valid),
+      .capture        (capture),
+      .pulse_idle     (pulse_idle),
+      .pulse_idle_next(pulse_idle_next),
+      .suspended      (suspended),
+      .hv_up          (hv_up),
+      .hv_fail        (hv_fail),
+      .pulse_done     (pulse_done),
+      .pulse_status   (pulse_status),
+      .pulse_began    (pulse_began)
+  );
+
+  // ---------------------------------------------------------------------------
+  // SECDED decoder, shared by host reads and voted client reads
+  // ---------------------------------------------------------------------------
+  cbr_secded_dec #(
+      .TAG_W(TAG_W)
+  ) u_secded_dec (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (dec_in_valid),
+      .in_code     (dec_in_code),
+      .in_tag      (dec_in_tag),
+      .s1_syndrome (dec_s1_syndrome),
+      .s1_single   (dec_s1_single),
+      .s1_double   (dec_s1_double),
+      .out_valid   (dec_out_valid),
+      .out_data    (dec_out_data),
+      .out_code    (dec_out_code),
+      .out_flip    (dec_out_flip),
+      .out_single  (dec_out_single),
+      .out_double  (dec_out_double),
+      .out_syndrome(dec_out_syndrome),
+      .out_tag     (dec_out_tag)
+  );
+
+endmodule

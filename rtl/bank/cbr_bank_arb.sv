@@ -1,0 +1,604 @@
+// =============================================================================
+// cbr_bank_arb.sv : bank client arbiter, vote stage and response routing
+// =============================================================================
+
+module cbr_bank_arb
+  import cbr_pkg::*;
+#(
+    parameter int unsigned TAG_W = 7
+) (
+    input logic clk,
+    input logic rst_n,
+    input cfg_t cfg,
+    input logic ready,
+
+    // clients
+    cbr_host_if.bank host,
+    cbr_bank_if.arb  pe_rd,
+    cbr_bank_if.arb  rec_rd,
+    cbr_bank_if.arb  repair_rd,
+    cbr_bank_if.arb  bist_rd,
+    cbr_bank_if.arb  test_rd,
+
+    input logic invalidate,
+
+    // sense reference
+    input  ref_t ref_code,
+    input  logic settled,
+    input  logic settled_next,
+    input  logic settling,
+    input  logic settle_timeout,
+    output logic code_change,
+    output ref_t code_next,
+
+    // macro sequencer
+    input  logic      rd_busy,
+    input  logic      rd_busy_next,
+    input  logic      cap_valid,
+    input  codeword_t capture,
+    input  logic      pulse_idle,
+    input  logic      pulse_idle_next,
+    input  logic      suspended,
+    input  logic      hv_up,
+    input  logic      hv_fail,
+    input  logic      pulse_done,
+    input  bank_rsp_e pulse_status,
+    output logic      rd_issue,
+    output maddr_t    rd_addr,
+    output logic      pulse_start,
+    output logic      pulse_erase,
+    output maddr_t    pulse_addr,
+    output codeword_t pulse_mask,
+    output logic      host_pending,
+    output logic      hv_want,
+    output logic      hv_want_erase,
+
+    // decoder
+    output logic                   dec_in_valid,
+    output codeword_t              dec_in_code,
+    output logic      [ TAG_W-1:0] dec_in_tag,
+    input  logic      [SYND_W-1:0] dec_s1_syndrome,
+    input  logic                   dec_s1_single,
+    input  logic                   dec_s1_double,
+    input  logic                   dec_out_valid,
+    input  line_t                  dec_out_data,
+    input  codeword_t              dec_out_code,
+    input  codeword_t              dec_out_flip,
+    input  logic                   dec_out_single,
+    input  logic                   dec_out_double,
+    input  logic      [SYND_W-1:0] dec_out_syndrome,
+    input  logic      [ TAG_W-1:0] dec_out_tag
+);
+
+  // ---------------------------------------------------------------------------
+  // Types
+  // ---------------------------------------------------------------------------
+  localparam int unsigned VOTE_CNT_W = 3;
+
+  // client arrays cover every code of client_e, the spare codes tied off
+  localparam int unsigned SLOTS = 1 << CLIENT_W;
+
+  typedef logic [VOTE_CNT_W-1:0] vote_cnt_t;
+
+  // decoder tag, carried from the capture to the response
+  typedef struct packed {
+    logic      host;
+    logic      read;
+    client_e   client;
+    bank_rsp_e status;
+  } tag_t;
+
+  // read in flight, kept until the next issue
+  typedef struct packed {
+    logic      host;
+    client_e   client;
+    logic      first;
+    logic      last;
+    vote_cnt_t threshold;
+  } rd_tag_t;
+
+  function automatic vote_cnt_t vote_total(input vote_e votes);
+    unique case (votes)
+      VOTE_3:  return vote_cnt_t'(3);
+      VOTE_5:  return vote_cnt_t'(5);
+      default: return vote_cnt_t'(1);
+    endcase
+  endfunction
+
+  function automatic vote_cnt_t vote_threshold(input vote_e votes);
+    unique case (votes)
+      VOTE_3:  return vote_cnt_t'(2);
+      VOTE_5:  return vote_cnt_t'(3);
+      default: return vote_cnt_t'(1);
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Lower client requests as arrays
+  // ---------------------------------------------------------------------------
+  logic     [SLOTS-1:0] lo_valid;
+  logic     [SLOTS-1:0] lo_ready;
+  bank_op_e [SLOTS-1:0] lo_op;
+  maddr_t   [SLOTS-1:0] lo_addr;
+  ref_t     [SLOTS-1:0] lo_ref;
+  vote_e    [SLOTS-1:0] lo_votes;
+
+  assign lo_valid[SLOTS-1:NUM_CLIENTS] = '0;
+  assign lo_op[SLOTS-1:NUM_CLIENTS]    = '{default: OP_READ};
+  assign lo_addr[SLOTS-1:NUM_CLIENTS]  = '0;
+  assign lo_ref[SLOTS-1:NUM_CLIENTS]   = '0;
+  assign lo_votes[SLOTS-1:NUM_CLIENTS] = '{default: VOTE_1};
+
+  assign lo_valid[CL_HOST]             = 1'b0;
+  assign lo_op[CL_HOST]                = OP_READ;
+  assign lo_addr[CL_HOST]              = '0;
+  assign lo_ref[CL_HOST]               = '0;
+  assign lo_votes[CL_HOST]             = VOTE_1;
+
+  assign lo_valid[CL_PE]               = pe_rd.req_valid;
+  assign lo_op[CL_PE]                  = pe_rd.req_op;
+  assign lo_addr[CL_PE]                = pe_rd.req_addr;
+  assign lo_ref[CL_PE]                 = pe_rd.req_ref;
+  assign lo_votes[CL_PE]               = pe_rd.req_votes;
+
+  assign lo_valid[CL_REC]              = rec_rd.req_valid;
+  assign lo_op[CL_REC]                 = OP_READ;
+  assign lo_addr[CL_REC]               = rec_rd.req_addr;
+  assign lo_ref[CL_REC]                = rec_rd.req_ref;
+  assign lo_votes[CL_REC]              = rec_rd.req_votes;
+
+  assign lo_valid[CL_REPAIR]           = repair_rd.req_valid;
+  assign lo_op[CL_REPAIR]              = OP_READ;
+  assign lo_addr[CL_REPAIR]            = repair_rd.req_addr;
+  assign lo_ref[CL_REPAIR]             = repair_rd.req_ref;
+  assign lo_votes[CL_REPAIR]           = repair_rd.req_votes;
+
+  assign lo_valid[CL_BIST]             = bist_rd.req_valid;
+  assign lo_op[CL_BIST]                = OP_READ;
+  assign lo_addr[CL_BIST]              = bist_rd.req_addr;
+  assign lo_ref[CL_BIST]               = bist_rd.req_ref;
+  assign lo_votes[CL_BIST]             = bist_rd.req_votes;
+
+  assign lo_valid[CL_TEST]             = test_rd.req_valid;
+  assign lo_op[CL_TEST]                = OP_READ;
+  assign lo_addr[CL_TEST]              = test_rd.req_addr;
+  assign lo_ref[CL_TEST]               = test_rd.req_ref;
+  assign lo_votes[CL_TEST]             = test_rd.req_votes;
+
+  // ---------------------------------------------------------------------------
+  // Candidate among the lower clients
+  // ---------------------------------------------------------------------------
+  logic      fast_ok_q;
+  logic      ready_q;
+  vote_cnt_t group_count_q;
+  client_e   group_client_q;
+
+  logic      group_active;
+  logic      pick_valid;
+  client_e   pick;
+  bank_op_e  cand_op;
+  ref_t      cand_ref;
+  vote_e     cand_votes;
+  logic      cand_read;
+  logic      cand_pulse;
+
+  assign group_active = (group_count_q != '0);
+
+  // A started vote group keeps the bank until its last read so that its
+  // partial counts are never mixed with another client's reads.
+  always_comb begin
+    pick_valid = 1'b0;
+    pick       = CL_PE;
+    for (int c = NUM_CLIENTS - 1; c > int'(CL_HOST); c--) begin
+      if (lo_valid[c]) begin
+        pick_valid = 1'b1;
+        pick       = client_e'(c);
+      end
+    end
+    if (group_active) begin
+      pick_valid = lo_valid[group_client_q];
+      pick       = group_client_q;
+    end
+  end
+
+  assign cand_op    = lo_op[pick];
+  assign cand_ref   = lo_ref[pick];
+  assign cand_votes = lo_votes[pick];
+  assign cand_read  = pick_valid & (cand_op == OP_READ);
+  assign cand_pulse = pick_valid & (cand_op != OP_READ);
+
+  // ---------------------------------------------------------------------------
+  // Host priority and the starvation bound
+  // ---------------------------------------------------------------------------
+  logic    [SLOTS-1:0][PREEMPT_W-1:0] preempt_q;
+  logic                               preempt_armed_q;
+  client_e                            preempt_client_q;
+  logic                               pulse_busy;
+  logic                               protect;
+  logic                               host_wins;
+
+  assign pulse_busy   = ~pulse_idle;
+  assign host_pending = host.req_valid & ready;
+
+  // A client preempted preempt_limit times in a row goes ahead of the host
+  // for one read or vote group. Pulses leave the macro to the host alone.
+  assign protect      = cand_read & ~pulse_busy & (preempt_q[pick] >= cfg.preempt_limit);
+  assign host_wins    = host_pending & ~protect;
+
+  // ---------------------------------------------------------------------------
+  // Reference code
+  // ---------------------------------------------------------------------------
+  ref_t want_code;
+  logic change_now;
+
+  always_comb begin
+    if (settle_timeout || pulse_busy || host_wins || !cand_read) begin
+      want_code = cfg.nominal_ref;
+    end else begin
+      want_code = cand_ref;
+    end
+  end
+
+  // A code already applied but neither settled nor settling, as after reset
+  // or a time-out, is driven again to restart the settle.
+  assign change_now  = ~fast_ok_q & ~rd_busy & ((want_code != ref_code) | (~settled & ~settling));
+
+  assign code_change = change_now;
+  assign code_next   = want_code;
+
+  // ---------------------------------------------------------------------------
+  // Issue
+  // ---------------------------------------------------------------------------
+  logic      host_issue;
+  logic      lo_issue;
+  logic      timeout_accept;
+  logic      hv_reject;
+  logic      preempt_hit;
+  vote_cnt_t group_next;
+  logic      group_last;
+  maddr_t    sector_addr;
+
+  assign host_issue = host_wins
+                    & ~rd_busy
+                    & (pulse_idle | suspended)
+                    & settled
+                    & (ref_code == cfg.nominal_ref);
+
+  // Lower clients never act while fast_ok is high, because the host may
+  // strobe in that cycle and fast_strobe is too late to gate them. A lower
+  // request clears fast_ok for the next cycle.
+  assign lo_issue = ~fast_ok_q
+                  & ~host_wins
+                  & cand_read
+                  & ~rd_busy
+                  & pulse_idle
+                  & settled
+                  & (ref_code == cand_ref)
+                  & ~change_now;
+
+  assign pulse_start = ~fast_ok_q
+                     & ~host_wins
+                     & cand_pulse
+                     & ~rd_busy
+                     & pulse_idle
+                     & hv_up
+                     & ~hv_fail;
+
+  assign hv_reject = ~fast_ok_q & cand_pulse & pulse_idle & hv_fail;
+
+  assign timeout_accept = settle_timeout & cand_read & (cand_ref == ref_code);
+
+  assign preempt_hit = change_now
+                     & host_wins
+                     & ~pulse_busy
+                     & cand_read
+                     & (cand_ref == ref_code)
+                     & (ref_code != cfg.nominal_ref);
+
+  assign group_next = group_count_q + 1'b1;
+  assign group_last = (group_next >= vote_total(cand_votes));
+
+  assign rd_issue = host_issue | lo_issue;
+  assign rd_addr = host_issue ? host.req_addr : lo_addr[pick];
+
+  assign pulse_erase = (cand_op == OP_ERASE);
+  assign sector_addr = '{psect: pe_rd.req_addr.psect, line: '0};
+  assign pulse_addr = pulse_erase ? sector_addr : pe_rd.req_addr;
+  assign pulse_mask = pe_rd.req_mask;
+
+  assign hv_want = pe_rd.req_valid & (pe_rd.req_op != OP_READ);
+  assign hv_want_erase = (pe_rd.req_op == OP_ERASE);
+
+  always_comb begin
+    lo_ready = '0;
+    if ((lo_issue && group_last) || timeout_accept || pulse_start || hv_reject) begin
+      lo_ready[pick] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Group, preemption and read-in-flight state
+  // ---------------------------------------------------------------------------
+  rd_tag_t rd_tag_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group_count_q  <= '0;
+      group_client_q <= CL_PE;
+    end else if (timeout_accept || (lo_issue && group_last)) begin
+      group_count_q <= '0;
+    end else if (lo_issue) begin
+      group_count_q  <= group_next;
+      group_client_q <= pick;
+    end
+  end
+
+  // A preemption counts once the host read that caused it issues, so the
+  // host read that reaches the limit is still served.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      preempt_q        <= '0;
+      preempt_armed_q  <= 1'b0;
+      preempt_client_q <= CL_PE;
+    end else begin
+      for (int c = 0; c < SLOTS; c++) begin
+        if (lo_ready[c]) begin
+          preempt_q[c] <= '0;
+        end else if (preempt_armed_q && host_issue && (preempt_client_q == client_e'(c)) &&
+                     (preempt_q[c] != '1)) begin
+          preempt_q[c] <= preempt_q[c] + 1'b1;
+        end
+      end
+
+      if (preempt_hit) begin
+        preempt_armed_q  <= 1'b1;
+        preempt_client_q <= pick;
+      end else if (host_issue || lo_ready[preempt_client_q]) begin
+        preempt_armed_q <= 1'b0;
+      end
+    end
+  end
+
+  // The host strobe bypasses the arbiter, so its tag is loaded straight from
+  // fast_strobe.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_tag_q <= '{
+          host: 1'b0,
+          client: CL_PE,
+          first: 1'b1,
+          last: 1'b1,
+          threshold: vote_cnt_t'(1)
+      };
+    end else if (host.fast_strobe || host_issue) begin
+      rd_tag_q <= '{
+          host: 1'b1,
+          client: CL_HOST,
+          first: 1'b1,
+          last: 1'b1,
+          threshold: vote_cnt_t'(1)
+      };
+    end else if (lo_issue) begin
+      rd_tag_q <= '{
+          host: 1'b0,
+          client: pick,
+          first: ~group_active,
+          last: group_last,
+          threshold: vote_threshold(cand_votes)
+      };
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fast path permission
+  // ---------------------------------------------------------------------------
+  logic lo_pending;
+
+  assign lo_pending = (|lo_valid) | group_active;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fast_ok_q <= 1'b0;
+      ready_q   <= 1'b0;
+    end else begin
+      ready_q <= ready;
+      fast_ok_q <= ready
+                 & ~rd_busy_next
+                 & pulse_idle_next
+                 & ~change_now
+                 & settled_next
+                 & (ref_code == cfg.nominal_ref)
+                 & ~lo_pending
+                 & ~host.req_valid
+                 & ~settle_timeout;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Vote stage
+  // ---------------------------------------------------------------------------
+  vote_cnt_t [CODE_W-1:0] acc_q;
+  vote_cnt_t [CODE_W-1:0] acc_sum;
+  codeword_t              voted;
+
+  always_comb begin
+    for (int i = 0; i < CODE_W; i++) begin
+      acc_sum[i] = (rd_tag_q.first ? vote_cnt_t'(0) : acc_q[i]) + vote_cnt_t'(capture[i]);
+      voted[i]   = (acc_sum[i] >= rd_tag_q.threshold);
+    end
+  end
+
+  // Counts are data and need no reset, because the first read of a group
+  // ignores them.
+  always_ff @(posedge clk) begin
+    if (cap_valid && !rd_tag_q.host && !rd_tag_q.last) begin
+      acc_q <= acc_sum;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Status events without a read
+  // ---------------------------------------------------------------------------
+  logic      cap_use;
+  logic      timeout_ev_q;
+  client_e   timeout_client_q;
+  logic      pe_ev_q;
+  bank_rsp_e pe_status_q;
+  logic      timeout_inject;
+  logic      pe_inject;
+
+  assign cap_use        = cap_valid & (rd_tag_q.host | rd_tag_q.last);
+  assign timeout_inject = timeout_ev_q & ~cap_use;
+  assign pe_inject      = pe_ev_q & ~cap_use & ~timeout_ev_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timeout_ev_q     <= 1'b0;
+      timeout_client_q <= CL_PE;
+      pe_ev_q          <= 1'b0;
+      pe_status_q      <= RSP_OK;
+    end else begin
+      if (timeout_accept) begin
+        timeout_ev_q     <= 1'b1;
+        timeout_client_q <= pick;
+      end else if (timeout_inject) begin
+        timeout_ev_q <= 1'b0;
+      end
+
+      if (pulse_done) begin
+        pe_ev_q     <= 1'b1;
+        pe_status_q <= pulse_status;
+      end else if (hv_reject) begin
+        pe_ev_q     <= 1'b1;
+        pe_status_q <= RSP_HV_TIMEOUT;
+      end else if (pe_inject) begin
+        pe_ev_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decoder input
+  // ---------------------------------------------------------------------------
+  tag_t in_tag;
+  tag_t out_tag;
+
+  always_comb begin
+    if (cap_use) begin
+      in_tag = '{host: rd_tag_q.host, read: 1'b1, client: rd_tag_q.client, status: RSP_OK};
+    end else if (timeout_ev_q) begin
+      in_tag = '{host: 1'b0, read: 1'b0, client: timeout_client_q, status: RSP_SETTLE_TIMEOUT};
+    end else begin
+      in_tag = '{host: 1'b0, read: 1'b0, client: CL_PE, status: pe_status_q};
+    end
+  end
+
+  assign dec_in_valid       = cap_use | timeout_inject | pe_inject;
+  assign dec_in_code        = rd_tag_q.host ? capture : voted;
+  assign dec_in_tag         = TAG_W'(in_tag);
+  assign out_tag            = tag_t'(dec_out_tag);
+
+  // ---------------------------------------------------------------------------
+  // Host outputs
+  // ---------------------------------------------------------------------------
+  assign host.ready         = ready_q;
+  assign host.fast_ok       = fast_ok_q;
+  assign host.req_ready     = host_issue;
+  assign host.flag_valid    = cap_valid & rd_tag_q.host;
+  assign host.flag_single   = dec_s1_single;
+  assign host.flag_double   = dec_s1_double;
+  assign host.flag_syndrome = dec_s1_syndrome;
+  assign host.data_valid    = dec_out_valid & out_tag.host;
+  assign host.data          = dec_out_data;
+  assign host.invalidate    = invalidate;
+
+  // ---------------------------------------------------------------------------
+  // Client responses
+  // ---------------------------------------------------------------------------
+  logic      [SLOTS-1:0] rsp_valid;
+  codeword_t             rsp_voted;
+  logic                  rsp_single;
+  logic                  rsp_double;
+
+  always_comb begin
+    rsp_valid = '0;
+    if (dec_out_valid && !out_tag.host) begin
+      rsp_valid[out_tag.client] = 1'b1;
+    end
+  end
+
+  // the decoder returns the corrected codeword, the client wants the vote
+  assign rsp_voted              = dec_out_code ^ dec_out_flip;
+  assign rsp_single             = dec_out_single & out_tag.read;
+  assign rsp_double             = dec_out_double & out_tag.read;
+
+  assign pe_rd.req_ready        = lo_ready[CL_PE];
+  assign pe_rd.rsp_valid        = rsp_valid[CL_PE];
+  assign pe_rd.rsp_status       = out_tag.status;
+  assign pe_rd.rsp_raw          = capture;
+  assign pe_rd.rsp_voted        = rsp_voted;
+  assign pe_rd.rsp_data         = dec_out_data;
+  assign pe_rd.rsp_single       = rsp_single;
+  assign pe_rd.rsp_double       = rsp_double;
+  assign pe_rd.rsp_syndrome     = dec_out_syndrome;
+
+  assign rec_rd.req_ready       = lo_ready[CL_REC];
+  assign rec_rd.rsp_valid       = rsp_valid[CL_REC];
+  assign rec_rd.rsp_status      = out_tag.status;
+  assign rec_rd.rsp_raw         = capture;
+  assign rec_rd.rsp_voted       = rsp_voted;
+  assign rec_rd.rsp_data        = dec_out_data;
+  assign rec_rd.rsp_single      = rsp_single;
+  assign rec_rd.rsp_double      = rsp_double;
+  assign rec_rd.rsp_syndrome    = dec_out_syndrome;
+
+  assign repair_rd.req_ready    = lo_ready[CL_REPAIR];
+  assign repair_rd.rsp_valid    = rsp_valid[CL_REPAIR];
+  assign repair_rd.rsp_status   = out_tag.status;
+  assign repair_rd.rsp_raw      = capture;
+  assign repair_rd.rsp_voted    = rsp_voted;
+  assign repair_rd.rsp_data     = dec_out_data;
+  assign repair_rd.rsp_single   = rsp_single;
+  assign repair_rd.rsp_double   = rsp_double;
+  assign repair_rd.rsp_syndrome = dec_out_syndrome;
+
+  assign bist_rd.req_ready      = lo_ready[CL_BIST];
+  assign bist_rd.rsp_valid      = rsp_valid[CL_BIST];
+  assign bist_rd.rsp_status     = out_tag.status;
+  assign bist_rd.rsp_raw        = capture;
+  assign bist_rd.rsp_voted      = rsp_voted;
+  assign bist_rd.rsp_data       = dec_out_data;
+  assign bist_rd.rsp_single     = rsp_single;
+  assign bist_rd.rsp_double     = rsp_double;
+  assign bist_rd.rsp_syndrome   = dec_out_syndrome;
+
+  assign test_rd.req_ready      = lo_ready[CL_TEST];
+  assign test_rd.rsp_valid      = rsp_valid[CL_TEST];
+  assign test_rd.rsp_status     = out_tag.status;
+  assign test_rd.rsp_raw        = capture;
+  assign test_rd.rsp_voted      = rsp_voted;
+  assign test_rd.rsp_data       = dec_out_data;
+  assign test_rd.rsp_single     = rsp_single;
+  assign test_rd.rsp_double     = rsp_double;
+  assign test_rd.rsp_syndrome   = dec_out_syndrome;
+
+  // host slot of the client arrays, request fields a reader does not use,
+  // and configuration fields used elsewhere
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    rsp_valid[CL_HOST],
+    rsp_valid[SLOTS-1:NUM_CLIENTS],
+    lo_ready[CL_HOST],
+    lo_ready[SLOTS-1:NUM_CLIENTS],
+    rec_rd.req_op,
+    rec_rd.req_mask,
+    repair_rd.req_op,
+    repair_rd.req_mask,
+    bist_rd.req_op,
+    bist_rd.req_mask,
+    test_rd.req_op,
+    test_rd.req_mask,
+    cfg
+  };
+
+endmodule

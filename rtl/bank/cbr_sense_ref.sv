@@ -1,0 +1,96 @@
+// =============================================================================
+// cbr_sense_ref.sv : reference code register and settle tracking
+// =============================================================================
+
+module cbr_sense_ref
+  import cbr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input cfg_t cfg,
+
+    input logic settle_done,
+
+    input logic change,
+    input ref_t change_code,
+
+    output ref_t ref_code,
+    output logic settled,
+    output logic settled_next,
+    output logic settling,
+    output logic timeout
+);
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  ref_t                 code_q;
+  logic                 settled_q;
+  logic                 settling_q;
+  logic                 seen_low_q;
+  logic [TIMEOUT_W-1:0] elapsed_q;
+
+  logic [TIMEOUT_W-1:0] elapsed_inc;
+  logic                 blanked;
+  logic                 settle_set;
+  logic                 timed_out;
+
+  // ---------------------------------------------------------------------------
+  // Settle rules
+  // ---------------------------------------------------------------------------
+  // Elapsed counts the cycles since the change, the first cycle with the new
+  // code driven being 1. It saturates so a huge time-out cannot wrap.
+  assign elapsed_inc = (elapsed_q == '1) ? elapsed_q : elapsed_q + 1'b1;
+  assign blanked = (elapsed_inc <= TIMEOUT_W'(SETTLE_BLANK));
+
+  // A high settle_done only counts after a low one seen since the blanking
+  // ended, so a high left over from an earlier code never sets the flag.
+  assign settle_set = settling_q
+                    & ~blanked
+                    & seen_low_q
+                    & settle_done
+                    & (elapsed_inc >= TIMEOUT_W'(cfg.settle_min));
+
+  assign timed_out = settling_q & ~settle_set & (elapsed_inc >= cfg.settle_timeout);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      code_q     <= '0;
+      settled_q  <= 1'b0;
+      settling_q <= 1'b0;
+      seen_low_q <= 1'b0;
+      elapsed_q  <= '0;
+    end else if (change) begin
+      code_q     <= change_code;
+      settled_q  <= 1'b0;
+      settling_q <= 1'b1;
+      seen_low_q <= 1'b0;
+      elapsed_q  <= '0;
+    end else if (settling_q) begin
+      elapsed_q <= elapsed_inc;
+      if (!blanked && !settle_done) begin
+        seen_low_q <= 1'b1;
+      end
+      if (settle_set) begin
+        settled_q  <= 1'b1;
+        settling_q <= 1'b0;
+      end else if (timed_out) begin
+        settling_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign ref_code     = code_q;
+  assign settled      = settled_q;
+  assign settled_next = ~change & (settled_q | settle_set);
+  assign settling     = settling_q;
+  assign timeout      = timed_out;
+
+  // fields of the shared configuration used elsewhere
+  logic unused_cfg;
+  assign unused_cfg = ^cfg;
+
+endmodule

@@ -1,0 +1,186 @@
+// =============================================================================
+// cbr_bank_arb_chk.sv : bank arbiter handshake assertions and bind
+// =============================================================================
+
+module cbr_bank_arb_chk
+  import cbr_pkg::*;
+#(
+    parameter int unsigned LOWER = NUM_CLIENTS - 1,
+    parameter int unsigned REQ_W = $bits(
+        bank_op_e
+    ) + $bits(
+        maddr_t
+    ) + REF_W + $bits(
+        vote_e
+    ) + CODE_W
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [RD_WAIT_W-1:0] rd_wait,
+    input logic                 ready,
+
+    // host port
+    input logic fast_ok,
+    input logic fast_strobe,
+    input logic host_req_valid,
+    input logic host_req_ready,
+    input logic flag_valid,
+    input logic data_valid,
+
+    // lower clients, PE first
+    input logic [LOWER-1:0]            req_valid,
+    input logic [LOWER-1:0]            req_ready,
+    input logic [LOWER-1:0][REQ_W-1:0] req_bits,
+    input logic [LOWER-1:0]            rsp_valid,
+
+    // actions on the macro
+    input logic rd_issue,
+    input logic code_change,
+    input logic pulse_start
+);
+
+  localparam int unsigned HOST_COUNT_W = RD_WAIT_W + 2;
+  localparam int unsigned OUTSTANDING_W = 4;
+
+  // ---------------------------------------------------------------------------
+  // Host read timing shadow
+  // ---------------------------------------------------------------------------
+  logic                    host_issue;
+  logic                    host_track_q;
+  logic [HOST_COUNT_W-1:0] host_count_q;
+  logic [HOST_COUNT_W-1:0] flag_cycle;
+
+  assign host_issue = fast_strobe || host_req_ready;
+  assign flag_cycle = HOST_COUNT_W'(rd_wait) + 1'b1;
+
+  // cycle 1 is the strobe cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      host_track_q <= 1'b0;
+      host_count_q <= '0;
+    end else if (host_issue) begin
+      host_track_q <= 1'b1;
+      host_count_q <= HOST_COUNT_W'(1);
+    end else if (host_track_q) begin
+      host_count_q <= host_count_q + 1'b1;
+      if (host_count_q > flag_cycle) begin
+        host_track_q <= 1'b0;
+      end
+    end
+  end
+
+  a_fast_strobe_needs_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) fast_strobe |-> fast_ok);
+
+  a_fast_or_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fast_strobe && host_req_valid));
+
+  a_host_ready_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) host_req_ready |-> host_req_valid && ready);
+
+  a_host_held_until_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && host_req_valid && !host_req_ready |=> host_req_valid);
+
+  a_no_host_while_not_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) fast_ok |-> $past(ready));
+
+  a_flag_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flag_valid == (host_track_q && host_count_q == flag_cycle));
+
+  a_data_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      data_valid == (host_track_q && host_count_q == flag_cycle + 1'b1));
+
+  // ---------------------------------------------------------------------------
+  // Nothing else acts while the host may strobe
+  // ---------------------------------------------------------------------------
+  a_quiet_under_fast_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fast_ok |-> !code_change && !pulse_start && !(rd_issue && !host_req_ready));
+
+  a_one_action :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(fast_strobe && (rd_issue || code_change || pulse_start)));
+
+  // ---------------------------------------------------------------------------
+  // Lower client handshakes and responses
+  // ---------------------------------------------------------------------------
+  for (genvar c = 0; c < LOWER; c++) begin : g_client
+    logic [OUTSTANDING_W-1:0] outstanding_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        outstanding_q <= '0;
+      end else begin
+        outstanding_q <= outstanding_q + OUTSTANDING_W'(req_valid[c] && req_ready[c])
+                                       - OUTSTANDING_W'(rsp_valid[c]);
+      end
+    end
+
+    a_ready_needs_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) req_ready[c] |-> req_valid[c]);
+
+    a_request_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[c] && !req_ready[c] |=> req_valid[c] && $stable(
+        req_bits[c]
+    ));
+
+    a_response_expected :
+    assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[c] |-> outstanding_q != '0);
+
+    c_accepted :
+    cover property (@(posedge clk) disable iff (!rst_n) req_valid[c] && req_ready[c]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cover
+  // ---------------------------------------------------------------------------
+  c_fast_strobe :
+  cover property (@(posedge clk) disable iff (!rst_n) fast_strobe);
+  c_held_read :
+  cover property (@(posedge clk) disable iff (!rst_n) host_req_ready);
+  c_held_while_lower_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) host_req_ready && (|req_valid));
+
+endmodule
+
+bind cbr_bank_arb cbr_bank_arb_chk u_bank_arb_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rd_wait(cfg.rd_wait),
+    .ready(ready),
+    .fast_ok(host.fast_ok),
+    .fast_strobe(host.fast_strobe),
+    .host_req_valid(host.req_valid),
+    .host_req_ready(host.req_ready),
+    .flag_valid(host.flag_valid),
+    .data_valid(host.data_valid),
+    .req_valid({
+      test_rd.req_valid, bist_rd.req_valid, repair_rd.req_valid, rec_rd.req_valid, pe_rd.req_valid
+    }),
+    .req_ready({
+      test_rd.req_ready, bist_rd.req_ready, repair_rd.req_ready, rec_rd.req_ready, pe_rd.req_ready
+    }),
+    .req_bits({
+      {test_rd.req_op, test_rd.req_addr, test_rd.req_ref, test_rd.req_votes, test_rd.req_mask},
+      {bist_rd.req_op, bist_rd.req_addr, bist_rd.req_ref, bist_rd.req_votes, bist_rd.req_mask},
+      {
+        repair_rd.req_op,
+        repair_rd.req_addr,
+        repair_rd.req_ref,
+        repair_rd.req_votes,
+        repair_rd.req_mask
+      },
+      {rec_rd.req_op, rec_rd.req_addr, rec_rd.req_ref, rec_rd.req_votes, rec_rd.req_mask},
+      {pe_rd.req_op, pe_rd.req_addr, pe_rd.req_ref, pe_rd.req_votes, pe_rd.req_mask}
+    }),
+    .rsp_valid({
+      test_rd.rsp_valid, bist_rd.rsp_valid, repair_rd.rsp_valid, rec_rd.rsp_valid, pe_rd.rsp_valid
+    }),
+    .rd_issue(rd_issue),
+    .code_change(code_change),
+    .pulse_start(pulse_start)
+);
