@@ -23,9 +23,12 @@ ROOT = os.path.dirname(os.path.dirname(HERE))
 def apply(copy, row):
     path = os.path.join(copy, row["file"])
     lines = open(path).read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    # The line may have moved since the draw; take the nearest copy of its text.
+    drawn = int(row["line"]) - 1
+    places = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    if not places:
         return False
+    index = min(places, key=lambda number: abs(number - drawn))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     open(path, "w").write("\n".join(lines))

@@ -439,37 +439,40 @@ module cbr_reg_cmd
   // ---------------------------------------------------------------------------
   // Raw read
   // ---------------------------------------------------------------------------
-  logic      [       LINE_W-1:0] raw_line;
-  logic      [      PSECT_W-1:0] raw_sect;
-  logic      [       BANK_W-1:0] raw_bank;
+  logic      [ LINE_W-1:0]       raw_line;
+  logic      [PSECT_W-1:0]       raw_sect;
+  logic      [ BANK_W-1:0]       raw_bank;
   ref_t                          raw_ref;
-  logic      [              1:0] raw_votes;
+  logic      [        1:0]       raw_votes;
   logic                          raw_waiting;
-  logic      [       BANK_W-1:0] raw_active_bank;
+  logic      [ BANK_W-1:0]       raw_active_bank;
   logic                          raw_done;
   logic                          raw_single;
   logic                          raw_double;
   bank_rsp_e                     raw_status;
-  logic      [       SYND_W-1:0] raw_syndrome;
+  logic      [ SYND_W-1:0]       raw_syndrome;
   codeword_t                     raw_voted;
   line_t                         raw_corrected;
 
   logic                          raw_hit;
-  logic      [             31:0] raw_rdata;
+  logic      [       31:0]       raw_rdata;
   logic                          raw_read_only;
   logic                          raw_start_request;
   logic                          raw_refuse;
   logic                          raw_start;
   logic                          raw_ended;
   logic                          raw_write;
-  logic      [             31:0] raw_addr_word;
+  logic      [       31:0]       raw_addr_word;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [             31:0] raw_ctrl_word;  // only the field bits are kept
+  logic      [       31:0]       raw_ctrl_word;  // only the field bits are kept
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [CODE_WORDS*32-1:0] raw_voted_words;
+  logic      [        7:0][31:0] raw_voted_words;
+  logic      [        3:0][31:0] raw_corrected_words;
 
-  assign raw_busy        = |raw_req_valid || raw_waiting;
-  assign raw_voted_words = (CODE_WORDS * 32)'(raw_voted);
+  assign raw_busy            = |raw_req_valid || raw_waiting;
+  // Word arrays of 2^n entries keep the register index inside the array
+  assign raw_voted_words     = 256'(raw_voted);
+  assign raw_corrected_words = raw_corrected;
 
   always_comb begin
     raw_hit       = 1'b0;
@@ -494,9 +497,9 @@ module cbr_reg_cmd
         raw_rdata[5:4]   = raw_status;
         raw_rdata[24:16] = raw_syndrome;
       end else if (raw_index >= RAW_DATA_INDEX && raw_index < RAW_DATA_INDEX + 4'(CODE_WORDS)) begin
-        raw_rdata = raw_voted_words[32*32'(raw_index-RAW_DATA_INDEX)+:32];
+        raw_rdata = raw_voted_words[3'(raw_index-RAW_DATA_INDEX)];
       end else if (raw_index >= RAW_CORR_INDEX && raw_index < RAW_CORR_INDEX + 4'(DATA_WORDS)) begin
-        raw_rdata = raw_corrected[32*32'(raw_index-RAW_CORR_INDEX)+:32];
+        raw_rdata = raw_corrected_words[2'(raw_index-RAW_CORR_INDEX)];
       end else begin
         raw_hit = 1'b0;
       end
