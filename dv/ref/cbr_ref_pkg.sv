@@ -1,0 +1,499 @@
+// =============================================================================
+// cbr_ref_pkg.sv : transaction-level reference model of the subsystem
+// =============================================================================
+
+package cbr_ref_pkg;
+  import cbr_pkg::*;
+  import cbr_flash_dpi_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Result records
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    logic [DATA_W-1:0] data;
+    logic [CODE_W-1:0] corrected;
+    bit                single;
+    bit                double_error;
+    logic [SYND_W-1:0] syndrome;
+  } decode_t;
+
+  typedef struct {
+    logic [31:0]       data;
+    logic              resp;
+    bit                hit;
+    bit                single;
+    bit                double_error;
+    logic [SYND_W-1:0] syndrome;
+    int                latency;
+    int                psect;
+  } host_result_t;
+
+  typedef struct {
+    bit blank;
+    bit accepted;
+    bit clean;
+    logic [127:0] voted;
+  } slot_result_t;
+
+  class cbr_ref_model;
+
+    // -------------------------------------------------------------------------
+    // Configuration mirrored from the registers
+    // -------------------------------------------------------------------------
+    int rd_wait = int'(RD_WAIT_RESET);
+    int nominal_ref = int'(NOMINAL_REF_RESET);
+    int ev_offset = int'(EV_OFFSET_RESET);
+    int pv_offset = int'(PV_OFFSET_RESET);
+
+    // -------------------------------------------------------------------------
+    // SECDED tables
+    // -------------------------------------------------------------------------
+    // position[b] is the Hamming position of codeword bit b (0 for the overall
+    // parity bit), bit_at[p] the codeword bit at position p.
+    int position[CODE_W];
+    int bit_at[CODE_W];
+    logic [CHECK_W-1:0] mask;
+
+    // -------------------------------------------------------------------------
+    // Remap and record state
+    // -------------------------------------------------------------------------
+    int phys_of[NUM_BANKS][MAIN_SECTORS];
+    logic [9:0] spare_table[NUM_BANKS][SPARES];
+    int boot_slot[NUM_BANKS];
+    int boot_seq[NUM_BANKS];
+    bit boot_rewrite[NUM_BANKS];
+    int highest_nonblank[NUM_BANKS];
+
+    // -------------------------------------------------------------------------
+    // Line buffers, two per bank with logical tags
+    // -------------------------------------------------------------------------
+    bit buf_valid[NUM_BANKS][2];
+    int buf_tag[NUM_BANKS][2];
+    int buf_lru[NUM_BANKS];
+    logic [DATA_W-1:0] buf_data[NUM_BANKS][2];
+
+    // -------------------------------------------------------------------------
+    // Host ECC log
+    // -------------------------------------------------------------------------
+    int corr_count;
+    logic [HADDR_W-1:0] corr_addr;
+    int uncorr_count;
+    logic [HADDR_W-1:0] uncorr_addr;
+    logic [SYND_W-1:0] uncorr_syndrome;
+
+    int unsigned seed;
+
+    function new(input int unsigned seed_value = 1);
+      seed = seed_value;
+      build_code();
+      self_check();
+      clear_buffers();
+      clear_log();
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        for (int sector = 0; sector < MAIN_SECTORS; sector++) phys_of[bank][sector] = sector;
+        for (int spare = 0; spare < SPARES; spare++) spare_table[bank][spare] = '0;
+        boot_slot[bank]        = -1;
+        boot_seq[bank]         = 0;
+        boot_rewrite[bank]     = 1'b0;
+        highest_nonblank[bank] = -1;
+      end
+    endfunction
+
+    // =========================================================================
+    // SECDED
+    // =========================================================================
+    function void build_code();
+      int next_position;
+      for (int index = 0; index < CODE_W; index++) bit_at[index] = -1;
+      next_position = 3;
+      for (int index = 0; index < DATA_W; index++) begin
+        while ((next_position & (next_position - 1)) == 0) next_position++;
+        position[index] = next_position;
+        bit_at[next_position] = index;
+        next_position++;
+      end
+      for (int check = 0; check < 8; check++) begin
+        position[DATA_W+check] = 1 << check;
+        bit_at[1<<check] = DATA_W + check;
+      end
+      position[CODE_W-1] = 0;
+      mask = ~linear_check({DATA_W{1'b1}});
+    endfunction
+
+    function logic [CHECK_W-1:0] linear_check(input logic [DATA_W-1:0] data);
+      logic [CHECK_W-1:0] check;
+      int                 accumulated;
+      accumulated = 0;
+      for (int index = 0; index < DATA_W; index++) begin
+        if (data[index]) accumulated ^= position[index];
+      end
+      check[7:0] = accumulated[7:0];
+      check[8]   = ^{data, check[7:0]};
+      return check;
+    endfunction
+
+    function logic [CODE_W-1:0] encode(input logic [DATA_W-1:0] data);
+      return {linear_check(data) ^ mask, data};
+    endfunction
+
+    function decode_t decode(input logic [CODE_W-1:0] codeword);
+      decode_t              result;
+      logic    [CODE_W-1:0] linear;
+      int                   accumulated;
+      bit                   parity;
+      linear      = codeword ^ {mask, {DATA_W{1'b0}}};
+      accumulated = 0;
+      parity      = 1'b0;
+      for (int index = 0; index < CODE_W; index++) begin
+        if (linear[index]) begin
+          accumulated ^= position[index];
+          parity ^= 1'b1;
+        end
+      end
+      result.syndrome     = {parity, accumulated[7:0]};
+      result.corrected    = codeword;
+      result.single       = 1'b0;
+      result.double_error = 1'b0;
+      if (parity) begin
+        if (accumulated == 0) begin
+          result.corrected[CODE_W-1] = ~codeword[CODE_W-1];
+          result.single = 1'b1;
+        end else if (accumulated < CODE_W && bit_at[accumulated] >= 0) begin
+          result.corrected[bit_at[accumulated]] = ~codeword[bit_at[accumulated]];
+          result.single = 1'b1;
+        end else begin
+          result.double_error = 1'b1;
+        end
+      end else if (accumulated != 0) begin
+        result.double_error = 1'b1;
+      end
+      result.data = result.corrected[DATA_W-1:0];
+      return result;
+    endfunction
+
+    // Known answers: the CRC values are those of zlib for the same 12 bytes.
+    function void self_check();
+      decode_t result;
+      if (crc32(
+              96'hA001_1011_1213_1415_1617_1819
+          ) != 32'h8C3C_1F38 || crc32(
+              96'h0
+          ) != 32'h7BD5_C66F || crc32(
+              {96{1'b1}}
+          ) != 32'hBB99_FF8A) begin
+        $error("reference model CRC-32 disagrees with zlib");
+      end
+      if (encode({DATA_W{1'b1}}) != {CODE_W{1'b1}}) begin
+        $error("reference model: erased line is not a codeword");
+      end
+      for (int index = 0; index < CODE_W; index++) begin
+        result =
+            decode(encode(128'h0123_4567_89AB_CDEF_0F1E_2D3C_4B5A_6978) ^ (CODE_W'(1) << index));
+        if (!result.single || result.data != 128'h0123_4567_89AB_CDEF_0F1E_2D3C_4B5A_6978) begin
+          $error("reference model: single error on bit %0d not corrected", index);
+        end
+        result =
+            decode({CODE_W{1'b1}} ^ (CODE_W'(1) << index) ^ (CODE_W'(1) << ((index + 1) % CODE_W)));
+        if (!result.double_error) begin
+          $error("reference model: double error on bits %0d, %0d not detected", index,
+                 (index + 1) % CODE_W);
+        end
+      end
+    endfunction
+
+    // =========================================================================
+    // CRC-32 and records
+    // =========================================================================
+    // Reflected polynomial, initial value and final XOR of zlib, over the 12
+    // bytes of bits 127:32, most significant byte first.
+    function logic [31:0] crc32(input logic [95:0] body);
+      logic [31:0] crc;
+      logic [ 7:0] value;
+      crc = 32'hFFFF_FFFF;
+      for (int byte_index = 0; byte_index < 12; byte_index++) begin
+        value = body[95-8*byte_index-:8];
+        crc ^= {24'd0, value};
+        for (int step = 0; step < 8; step++) begin
+          crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
+        end
+      end
+      return ~crc;
+    endfunction
+
+    // entries[i] is {state[1:0], lsect[7:0]} of spare i
+    function logic [127:0] make_record(input int sequence_number,
+                                       input logic [9:0] entries[SPARES]);
+      logic [127:0] record;
+      record[127:124] = RECORD_TYPE;
+      record[123:112] = sequence_number[11:0];
+      for (int spare = 0; spare < SPARES; spare++) record[32+10*spare+:10] = entries[spare];
+      record[31:0] = crc32(record[127:32]);
+      return record;
+    endfunction
+
+    function bit record_accepted(input logic [127:0] record);
+      logic [1:0] state_a;
+      logic [1:0] state_b;
+      if ($isunknown(record)) return 1'b0;
+      if (record[127:124] != RECORD_TYPE) return 1'b0;
+      if (record[31:0] != crc32(record[127:32])) return 1'b0;
+      for (int spare = 0; spare < SPARES; spare++) begin
+        state_a = record[32+10*spare+8+:2];
+        if (state_a == 2'd3) return 1'b0;
+        for (int other = spare + 1; other < SPARES; other++) begin
+          state_b = record[32+10*other+8+:2];
+          if (state_a == 2'd1 && state_b == 2'd1 &&
+              record[32+10*spare+:8] == record[32+10*other+:8]) begin
+            return 1'b0;
+          end
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    // Codeword of a record line, ready for preload_line.
+    function logic [CODE_W-1:0] record_codeword(input int sequence_number,
+                                                input logic [9:0] entries[SPARES]);
+      return encode(make_record(sequence_number, entries));
+    endfunction
+
+    // =========================================================================
+    // Cells
+    // =========================================================================
+    function logic [CODE_W-1:0] read_cells(input int bank, input int psect, input int line,
+                                           input int code);
+      bit [CODE_W-1:0] data;
+      fm_read_line(bank, psect, line, code, 0.0, data);
+      return data;
+    endfunction
+
+    // =========================================================================
+    // Record log at boot
+    // =========================================================================
+    function slot_result_t read_slot(input int bank, input int slot);
+      slot_result_t result;
+      logic [CODE_W-1:0] erased_view;
+      decode_t copies[RECORD_COPIES];
+      result.blank = 1'b1;
+      for (int copy = 0; copy < RECORD_COPIES; copy++) begin
+        erased_view =
+            read_cells(bank, PSECT_INFO_BASE, LOG_SLOTS * copy + slot, nominal_ref - ev_offset);
+        if (erased_view != {CODE_W{1'b1}}) result.blank = 1'b0;
+      end
+      result.accepted = 1'b0;
+      result.clean    = 1'b0;
+      result.voted    = '1;
+      if (result.blank) return result;
+      for (int copy = 0; copy < RECORD_COPIES; copy++) begin
+        copies[copy] =
+            decode(read_cells(bank, PSECT_INFO_BASE, LOG_SLOTS * copy + slot, nominal_ref));
+      end
+      result.voted = (copies[0].data & copies[1].data) | (copies[0].data & copies[2].data)
+                   | (copies[1].data & copies[2].data);
+      result.accepted = record_accepted(result.voted);
+      result.clean = 1'b1;
+      for (int copy = 0; copy < RECORD_COPIES; copy++) begin
+        if (copies[copy].single || copies[copy].double_error || copies[copy].data != result.voted) begin
+          result.clean = 1'b0;
+        end
+      end
+      return result;
+    endfunction
+
+    // The accepted record in the highest slot gives the spare table.
+    function void boot_load(input int bank);
+      slot_result_t result;
+      bit           any_nonblank;
+      bit           chosen_clean;
+      boot_slot[bank]        = -1;
+      boot_seq[bank]         = 0;
+      highest_nonblank[bank] = -1;
+      any_nonblank           = 1'b0;
+      chosen_clean           = 1'b1;
+      for (int spare = 0; spare < SPARES; spare++) spare_table[bank][spare] = '0;
+      for (int slot = 0; slot < LOG_SLOTS; slot++) begin
+        result = read_slot(bank, slot);
+        if (result.blank) continue;
+        any_nonblank           = 1'b1;
+        highest_nonblank[bank] = slot;
+        if (result.accepted) begin
+          boot_slot[bank] = slot;
+          boot_seq[bank]  = int'(result.voted[123:112]);
+          chosen_clean    = result.clean;
+          for (int spare = 0; spare < SPARES; spare++) begin
+            spare_table[bank][spare] = result.voted[32+10*spare+:10];
+          end
+        end
+      end
+      boot_rewrite[bank] = any_nonblank && (boot_slot[bank] < 0 || !chosen_clean
+                                            || highest_nonblank[bank] > boot_slot[bank]);
+      for (int sector = 0; sector < MAIN_SECTORS; sector++) phys_of[bank][sector] = sector;
+      for (int spare = 0; spare < SPARES; spare++) begin
+        if (spare_table[bank][spare][9:8] == 2'd1) begin
+          phys_of[bank][spare_table[bank][spare][7:0]] = int'(PSECT_SPARE_BASE) + spare;
+        end
+      end
+    endfunction
+
+    // Called at every reset release: buffers and log clear, records reload.
+    function void on_reset();
+      clear_buffers();
+      clear_log();
+      for (int bank = 0; bank < NUM_BANKS; bank++) boot_load(bank);
+    endfunction
+
+    function int phys_sector(input int bank, input int sector);
+      return phys_of[bank][sector];
+    endfunction
+
+    // Slot that the next record write of a bank must use, -1 when the log is
+    // full. Records go only above the highest non-blank slot.
+    function int next_record_slot(input int bank);
+      int highest;
+      highest = -1;
+      for (int slot = 0; slot < LOG_SLOTS; slot++) begin
+        if (!read_slot(bank, slot).blank) highest = slot;
+      end
+      return highest + 1 < LOG_SLOTS ? highest + 1 : -1;
+    endfunction
+
+    // =========================================================================
+    // Program and erase outcomes
+    // =========================================================================
+    // Blank check of a program command: every cell that must stay 1 reads 1
+    // at the erase-verify code. A failing line ends with no pulse.
+    function bit program_blank_ok(input int bank, input int psect, input int line,
+                                  input logic [DATA_W-1:0] data);
+      logic [CODE_W-1:0] target;
+      logic [CODE_W-1:0] cells;
+      target = encode(data);
+      cells  = read_cells(bank, psect, line, nominal_ref - ev_offset);
+      return (target & ~cells) == '0;
+    endfunction
+
+    // Cells a program command still has to move: target 0 and reading 1 at
+    // the program-verify code. An empty mask means the line needs no pulse.
+    function logic [CODE_W-1:0] program_mask(input int bank, input int psect, input int line,
+                                             input logic [DATA_W-1:0] data);
+      logic [CODE_W-1:0] target;
+      target = encode(data);
+      return ~target & read_cells(bank, psect, line, nominal_ref + pv_offset);
+    endfunction
+
+    // A program passed verify when no target-0 cell reads 1 at the
+    // program-verify code; an erase when every cell of the sector reads 1 at
+    // the erase-verify code.
+    function bit program_verified(input int bank, input int psect, input int line,
+                                  input logic [DATA_W-1:0] data);
+      return program_mask(bank, psect, line, data) == '0;
+    endfunction
+
+    function bit erase_verified(input int bank, input int psect);
+      for (int line = 0; line < LINES; line++) begin
+        if (read_cells(bank, psect, line, nominal_ref - ev_offset) != {CODE_W{1'b1}}) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // =========================================================================
+    // Line buffers and host log
+    // =========================================================================
+    function void clear_buffers();
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        buf_valid[bank][0] = 1'b0;
+        buf_valid[bank][1] = 1'b0;
+        buf_tag[bank][0]   = -1;
+        buf_tag[bank][1]   = -1;
+        buf_lru[bank]      = 0;
+      end
+    endfunction
+
+    function void buffer_invalidate(input int bank);
+      buf_valid[bank][0] = 1'b0;
+      buf_valid[bank][1] = 1'b0;
+    endfunction
+
+    function void clear_log();
+      corr_count      = 0;
+      corr_addr       = '0;
+      uncorr_count    = 0;
+      uncorr_addr     = '0;
+      uncorr_syndrome = '0;
+    endfunction
+
+    function int line_tag(input logic [31:0] addr);
+      return int'(addr[21:4]);
+    endfunction
+
+    // Data the host should see at an address, with no effect on any state.
+    function decode_t host_line(input logic [31:0] addr);
+      int bank;
+      int psect;
+      bank  = int'(addr[21]);
+      psect = phys_of[bank][addr[20:13]];
+      return decode(read_cells(bank, psect, int'(addr[12:4]), nominal_ref));
+    endfunction
+
+    function logic [31:0] host_word(input logic [31:0] addr);
+      decode_t line;
+      line = host_line(addr);
+      return line.data[32*addr[3:2]+:32];
+    endfunction
+
+    // One host read as the design must serve it with the bank idle at the
+    // nominal code: buffer hit or miss, data, response, log and latency.
+    function host_result_t host_read(input logic [31:0] addr);
+      host_result_t result;
+      decode_t      line;
+      int           bank;
+      int           tag;
+      int           entry;
+      bank         = int'(addr[21]);
+      tag          = line_tag(addr);
+      result.psect = phys_of[bank][addr[20:13]];
+      result.hit   = 1'b0;
+      entry        = -1;
+      for (int index = 0; index < 2; index++) begin
+        if (buf_valid[bank][index] && buf_tag[bank][index] == tag) entry = index;
+      end
+      line                = host_line(addr);
+      result.data         = line.data[32*addr[3:2]+:32];
+      result.single       = line.single;
+      result.double_error = line.double_error;
+      result.syndrome     = line.syndrome;
+      if (entry >= 0) begin
+        result.data         = buf_data[bank][entry][32*addr[3:2]+:32];
+        result.hit          = 1'b1;
+        result.resp         = 1'b0;
+        result.single       = 1'b0;
+        result.double_error = 1'b0;
+        result.latency      = 1;
+        buf_lru[bank]       = 1 - entry;
+        return result;
+      end
+      result.latency = rd_wait + 3;
+      if (line.double_error) begin
+        result.resp = 1'b1;
+        uncorr_count++;
+        uncorr_addr     = {addr[21:2], 2'b00};
+        uncorr_syndrome = line.syndrome;
+        return result;
+      end
+      result.resp = 1'b0;
+      if (line.single) begin
+        corr_count++;
+        corr_addr = {addr[21:2], 2'b00};
+      end
+      if (!buf_valid[bank][0]) entry = 0;
+      else if (!buf_valid[bank][1]) entry = 1;
+      else entry = buf_lru[bank];
+      buf_valid[bank][entry] = 1'b1;
+      buf_tag[bank][entry]   = tag;
+      buf_data[bank][entry]  = line.data;
+      buf_lru[bank]          = 1 - entry;
+      return result;
+    endfunction
+
+  endclass
+
+endpackage

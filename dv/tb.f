@@ -1,0 +1,6 @@
+dv/model/cbr_flash_model.sv
+dv/ref/cbr_ref_pkg.sv
+dv/tb/cbr_regs_pkg.sv
+dv/bfm/cbr_ahb_bfm.sv
+dv/bfm/cbr_apb_bfm.sv
+dv/tb/cbr_tb.sv
