@@ -10,8 +10,8 @@ module cbr_remap_cam
 
     cbr_cam_if.cam lk_ahb_addr,
     cbr_cam_if.cam lk_ahb_held,
-    cbr_cam_if.cam lk_regs,
-    cbr_cam_if.cam lk_spare,
+    cbr_cam_if.cam lk_regs_0,
+    cbr_cam_if.cam lk_regs_1,
 
     cbr_cam_upd_if.cam upd_0,
     cbr_cam_upd_if.cam upd_1,
@@ -63,15 +63,15 @@ module cbr_remap_cam
   assign lk_ahb_held.hit           = lookup_result[LK_AHB_HELD].hit;
   assign lk_ahb_held.psect         = lookup_result[LK_AHB_HELD].psect;
 
-  assign lookup_bank[LK_REGS]      = lk_regs.bank;
-  assign lookup_lsect[LK_REGS]     = lk_regs.lsect;
-  assign lk_regs.hit               = lookup_result[LK_REGS].hit;
-  assign lk_regs.psect             = lookup_result[LK_REGS].psect;
+  assign lookup_bank[LK_REGS_0]    = lk_regs_0.bank;
+  assign lookup_lsect[LK_REGS_0]   = lk_regs_0.lsect;
+  assign lk_regs_0.hit             = lookup_result[LK_REGS_0].hit;
+  assign lk_regs_0.psect           = lookup_result[LK_REGS_0].psect;
 
-  assign lookup_bank[LK_SPARE]     = lk_spare.bank;
-  assign lookup_lsect[LK_SPARE]    = lk_spare.lsect;
-  assign lk_spare.hit              = lookup_result[LK_SPARE].hit;
-  assign lk_spare.psect            = lookup_result[LK_SPARE].psect;
+  assign lookup_bank[LK_REGS_1]    = lk_regs_1.bank;
+  assign lookup_lsect[LK_REGS_1]   = lk_regs_1.lsect;
+  assign lk_regs_1.hit             = lookup_result[LK_REGS_1].hit;
+  assign lk_regs_1.psect           = lookup_result[LK_REGS_1].psect;
 
   // ---------------------------------------------------------------------------
   // Active and shadow copies

@@ -132,8 +132,8 @@ package cbr_pkg;
   // CAM lookup ports
   localparam int unsigned LK_AHB_ADDR = 0;
   localparam int unsigned LK_AHB_HELD = 1;
-  localparam int unsigned LK_REGS = 2;
-  localparam int unsigned LK_SPARE = 3;
+  localparam int unsigned LK_REGS_0 = 2;
+  localparam int unsigned LK_REGS_1 = 3;
 
   typedef enum logic [1:0] {
     SPARE_FREE    = 2'd0,

@@ -27,7 +27,8 @@ module cbr_apb_regs
     output cfg_t cfg,
 
     // remap CAM
-          cbr_cam_if.user                                lk,
+          cbr_cam_if.user                                lk_0,
+          cbr_cam_if.user                                lk_1,
     input logic           [CAM_ENTRIES-1:0]              cam_act_valid,
     input logic           [CAM_ENTRIES-1:0][LSECT_W-1:0] cam_act_lsect,
 
@@ -181,7 +182,8 @@ module cbr_apb_regs
       .acc_hit        (cmd_hit),
       .acc_rdata      (cmd_rdata),
       .acc_error      (cmd_error),
-      .lk             (lk),
+      .lk_0           (lk_0),
+      .lk_1           (lk_1),
       .pe_0           (pe_0),
       .pe_1           (pe_1),
       .raw_0          (raw_0),

@@ -22,7 +22,8 @@ module cbr_reg_cmd
     output logic              acc_error,
 
     // units
-    cbr_cam_if.user    lk,
+    cbr_cam_if.user    lk_0,
+    cbr_cam_if.user    lk_1,
     cbr_pe_if.issuer   pe_0,
     cbr_pe_if.issuer   pe_1,
     cbr_bank_if.client raw_0,
@@ -118,6 +119,7 @@ module cbr_reg_cmd
   logic         [NUM_BANKS-1:0]                  cmd_valid;
   pe_op_e       [NUM_BANKS-1:0]                  cmd_op;
   maddr_t       [NUM_BANKS-1:0]                  cmd_addr;
+  logic         [NUM_BANKS-1:0][    PSECT_W-1:0] live_psect;
   line_t        [NUM_BANKS-1:0]                  cmd_data;
   logic         [NUM_BANKS-1:0]                  cmd_lsect_valid;
   logic         [NUM_BANKS-1:0][    LSECT_W-1:0] cmd_lsect;
@@ -148,13 +150,13 @@ module cbr_reg_cmd
 
   assign pe_0.cmd_valid       = cmd_valid[0];
   assign pe_0.cmd_op          = cmd_op[0];
-  assign pe_0.cmd_addr        = cmd_addr[0];
+  assign pe_0.cmd_addr        = '{psect: live_psect[0], line: cmd_addr[0].line};
   assign pe_0.cmd_data        = cmd_data[0];
   assign pe_0.cmd_lsect_valid = cmd_lsect_valid[0];
   assign pe_0.cmd_lsect       = cmd_lsect[0];
   assign pe_1.cmd_valid       = cmd_valid[1];
   assign pe_1.cmd_op          = cmd_op[1];
-  assign pe_1.cmd_addr        = cmd_addr[1];
+  assign pe_1.cmd_addr        = '{psect: live_psect[1], line: cmd_addr[1].line};
   assign pe_1.cmd_data        = cmd_data[1];
   assign pe_1.cmd_lsect_valid = cmd_lsect_valid[1];
   assign pe_1.cmd_lsect       = cmd_lsect[1];
@@ -374,9 +376,6 @@ module cbr_reg_cmd
         if (pe_translate[bank]) begin
           pe_translate[bank] <= 1'b0;
           cmd_valid[bank]    <= 1'b1;
-          if (cmd_lsect_valid[bank]) begin
-            cmd_addr[bank].psect <= lk.hit ? lk.psect : PSECT_W'(cmd_lsect[bank]);
-          end
         end
 
         if (cmd_valid[bank] && pe_cmd_ready[bank]) begin
@@ -424,17 +423,15 @@ module cbr_reg_cmd
     assign pe_error_event[bank] = pe_ended[bank] && pe_status[bank] != PE_OK;
   end : g_pe
 
-  // one slot translates at a time, because starts come from separate accesses
-  always_comb begin
-    lk.bank  = '0;
-    lk.lsect = cmd_lsect[0];
-    for (int bank = 1; bank < NUM_BANKS; bank++) begin
-      if (pe_translate[bank]) begin
-        lk.bank  = BANK_W'(bank);
-        lk.lsect = cmd_lsect[bank];
-      end
-    end
-  end
+  // Logical commands are looked up again in every cycle until the engine takes
+  // them, so a CAM swap while a command waits redirects it.
+  assign lk_0.bank = BANK_W'(0);
+  assign lk_0.lsect = cmd_lsect[0];
+  assign lk_1.bank = BANK_W'(1);
+  assign lk_1.lsect = cmd_lsect[1];
+
+  assign live_psect[0] = cmd_lsect_valid[0] ? lk_0.psect : cmd_addr[0].psect;
+  assign live_psect[1] = cmd_lsect_valid[1] ? lk_1.psect : cmd_addr[1].psect;
 
   // ---------------------------------------------------------------------------
   // Raw read

@@ -72,8 +72,8 @@ module cbr_top
 
   cbr_cam_if lk_ahb_addr ();
   cbr_cam_if lk_ahb_held ();
-  cbr_cam_if lk_regs ();
-  cbr_cam_if lk_spare ();
+  cbr_cam_if lk_regs_0 ();
+  cbr_cam_if lk_regs_1 ();
 
   cbr_cam_upd_if cam_upd_0 ();
   cbr_cam_upd_if cam_upd_1 ();
@@ -145,17 +145,13 @@ module cbr_top
       .rst_n      (rst_n),
       .lk_ahb_addr(lk_ahb_addr),
       .lk_ahb_held(lk_ahb_held),
-      .lk_regs    (lk_regs),
-      .lk_spare   (lk_spare),
+      .lk_regs_0  (lk_regs_0),
+      .lk_regs_1  (lk_regs_1),
       .upd_0      (cam_upd_0),
       .upd_1      (cam_upd_1),
       .act_valid  (cam_act_valid),
       .act_lsect  (cam_act_lsect)
   );
-
-  // reserved lookup port
-  assign lk_spare.bank  = '0;
-  assign lk_spare.lsect = '0;
 
   // ---------------------------------------------------------------------------
   // Banks
@@ -247,7 +243,8 @@ module cbr_top
       .prdata       (prdata),
       .pslverr      (pslverr),
       .cfg          (cfg),
-      .lk           (lk_regs),
+      .lk_0         (lk_regs_0),
+      .lk_1         (lk_regs_1),
       .cam_act_valid(cam_act_valid),
       .cam_act_lsect(cam_act_lsect),
       .pe_0         (user_pe_0),

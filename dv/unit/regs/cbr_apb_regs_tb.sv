@@ -34,7 +34,8 @@ module cbr_apb_regs_tb;
   logic [CAM_ENTRIES-1:0]              cam_act_valid;
   logic [CAM_ENTRIES-1:0][LSECT_W-1:0] cam_act_lsect;
 
-  cbr_cam_if lk ();
+  cbr_cam_if lk_0 ();
+  cbr_cam_if lk_1 ();
   cbr_pe_if pe[NUM_BANKS] ();
   cbr_bank_if raw[NUM_BANKS] ();
   cbr_rec_if rec[NUM_BANKS] ();
@@ -54,7 +55,8 @@ module cbr_apb_regs_tb;
       .prdata       (prdata),
       .pslverr      (pslverr),
       .cfg          (cfg),
-      .lk           (lk),
+      .lk_0         (lk_0),
+      .lk_1         (lk_1),
       .cam_act_valid(cam_act_valid),
       .cam_act_lsect(cam_act_lsect),
       .pe_0         (pe[0]),
@@ -76,8 +78,10 @@ module cbr_apb_regs_tb;
   logic [LSECT_W-1:0] cam_lsect;
   logic [PSECT_W-1:0] cam_psect;
 
-  assign lk.hit   = cam_on && lk.bank == cam_bank && lk.lsect == cam_lsect;
-  assign lk.psect = cam_psect;
+  assign lk_0.hit   = cam_on && lk_0.bank == cam_bank && lk_0.lsect == cam_lsect;
+  assign lk_0.psect = lk_0.hit ? cam_psect : {1'b0, lk_0.lsect};
+  assign lk_1.hit   = cam_on && lk_1.bank == cam_bank && lk_1.lsect == cam_lsect;
+  assign lk_1.psect = lk_1.hit ? cam_psect : {1'b0, lk_1.lsect};
 
   // host ECC events
   logic               log_corr;
