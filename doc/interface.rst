@@ -1,0 +1,559 @@
+======================================
+Cobaltite-BISR interface specification
+======================================
+
+1 Design
+========
+
+The subsystem sits between an MCU bus fabric and a dual-bank NOR flash macro.
+Host reads arrive over AHB5 and are served from a two-entry line buffer per bank
+or from the macro, through a 16-entry sector remap CAM and a (137,128) SECDED
+decoder. Each bank has a datapath of its own with an arbiter, a sense-reference
+sequencer, a macro sequencer and a program and erase engine. A record store per
+bank keeps the spare table as triple-redundant records in the information block
+and loads it at power-on. An APB4 register block configures the timing, issues
+program, erase and test commands and collects errors and interrupts.
+
+The design has one build. Its sizes are constants of ``cbr_pkg`` and follow
+from the array, as the following table gives.
+
+=============================  ==============================================
+Item                           Value
+=============================  ==============================================
+Banks                          2
+Main sectors per bank          256 of 8 KB (logical sectors 0 to 255)
+Spare sectors per bank         8 (physical sectors 256 to 263)
+Information block per bank     16 KB (physical sectors 264 and 265)
+Line                           128 data bits and 9 check bits (137 cells)
+Lines per sector               512
+Host byte address              22 bits: bank [21], sector [20:13], line [12:4]
+Macro line address             18 bits: physical sector [17:9], line [8:0]
+System clock                   425 MHz (2.353 ns)
+TCK                            up to 50 MHz, asynchronous to the system clock
+Macro access time              25 ns (RD_WAIT reset value 11)
+=============================  ==============================================
+
+A cell reads 1 when its threshold lies below the applied reference code. Erased
+cells read 1 and programmed cells read 0 at the nominal code.
+
+2 Ports
+=======
+
+All ports are flat. Every output except ``tdo`` is driven from a flop of the
+system clock domain. Port names are lower case.
+
+2.1 Clock and reset
+-------------------
+
+The following table lists the clock and reset ports.
+
+==========  =====  =====  ======================================================
+Port        Dir    Width  Description
+==========  =====  =====  ======================================================
+clk         in     1      system clock, 425 MHz
+rst_n       in     1      system reset, active low, synchronous to clk
+tck         in     1      JTAG test clock
+trst_n      in     1      JTAG reset, active low, asynchronous
+==========  =====  =====  ======================================================
+
+2.2 AHB5 read port
+------------------
+
+The AHB5 port is a read-only slave with a 32-bit data bus. The following table
+lists its ports.
+
+==========  =====  =====  ======================================================
+Port        Dir    Width  Description
+==========  =====  =====  ======================================================
+hsel        in     1      slave select
+haddr       in     32     byte address, bits [31:22] are ignored
+htrans      in     2      IDLE, BUSY, NONSEQ, SEQ
+hsize       in     3      transfer size, every size returns the whole word
+hburst      in     3      accepted, each beat is a single transfer
+hprot       in     7      ignored
+hwrite      in     1      a write gets the ERROR response
+hwdata      in     32     ignored
+hmastlock   in     1      ignored
+hnonsec     in     1      ignored
+hexcl       in     1      ignored, exclusive transfers are not supported
+hmaster     in     4      ignored
+hready      in     1      transfer done on the bus
+hreadyout   out    1      slave ready
+hresp       out    1      0 OKAY, 1 ERROR
+hrdata      out    32     read data
+hexokay     out    1      always low
+==========  =====  =====  ======================================================
+
+2.3 APB4 register port
+----------------------
+
+The following table lists the APB4 ports. The register map is given in
+section 9.
+
+==========  =====  =====  ======================================================
+Port        Dir    Width  Description
+==========  =====  =====  ======================================================
+psel        in     1      select
+penable     in     1      access phase
+paddr       in     12     byte address
+pwrite      in     1      write
+pwdata      in     32     write data
+pstrb       in     4      byte strobes
+pprot       in     3      ignored
+pready      out    1      always high (no wait states)
+prdata      out    32     read data
+pslverr     out    1      error response
+==========  =====  =====  ======================================================
+
+2.4 JTAG
+--------
+
+The test access port is a later unit. Until it is built, ``tdo`` and ``tdo_en``
+are held low and ``tck``, ``trst_n``, ``tms`` and ``tdi`` are not used.
+
+==========  =====  =====  ======================================================
+Port        Dir    Width  Description
+==========  =====  =====  ======================================================
+tms         in     1      test mode select
+tdi         in     1      test data in
+tdo         out    1      test data out
+tdo_en      out    1      output enable of tdo
+==========  =====  =====  ======================================================
+
+2.5 Flash macro
+---------------
+
+Each bank has one slice of the macro ports, indexed by bank. The following
+table lists them.
+
+===============  =====  ===========  ================================================
+Port             Dir    Width        Description
+===============  =====  ===========  ================================================
+fm_rd_strobe     out    [2]          one-cycle read strobe
+fm_addr          out    [2][18]      line address, physical sector [17:9], line [8:0]
+fm_rdata         in     [2][137]     read data, data [127:0], check [136:128]
+fm_ref_code      out    [2][8]       sense reference code
+fm_settle_done   in     [2]          reference settled
+fm_hv_req        out    [2]          high-voltage request
+fm_hv_mode       out    [2]          0 program, 1 erase
+fm_hv_ready      in     [2]          high voltage ready
+fm_prog_en       out    [2]          program pulse enable
+fm_prog_mask     out    [2][137]     cells to program, 1 applies the pulse
+fm_erase_en      out    [2]          erase pulse enable for the sector in fm_addr
+===============  =====  ===========  ================================================
+
+2.6 Status
+----------
+
+==========  =====  =====  ======================================================
+Port        Dir    Width  Description
+==========  =====  =====  ======================================================
+irq         out    1      OR of the enabled interrupt status bits
+bank_ready  out    2      bank has loaded its records and serves host reads
+==========  =====  =====  ======================================================
+
+3 Clocks and resets
+===================
+
+``rst_n`` is asserted at any time and released synchronously to ``clk``, as
+HRESETn is. It is used directly by every flop of the system domain, so every
+unit leaves reset on the same edge. An AHB address phase or an APB setup phase
+in the first cycle after ``rst_n`` rises is accepted.
+
+A system reset drops every pulse enable and the HV request on the next edge,
+aborts every operation, clears the line buffers and both copies of the CAM,
+and starts the record load of both banks again. While a bank loads its records,
+``bank_ready`` of that bank is low. AHB reads to it are held with wait states
+until it is ready. Program, erase, raw-read and record commands to it are
+refused with PSLVERR.
+
+The TCK domain holds only the later test access port. A reset of it has no
+effect on the system domain.
+
+4 Host read port
+================
+
+4.1 Transfers
+-------------
+
+A transfer is taken when ``hsel``, ``hready`` and ``htrans[1]`` are high at a
+rising edge of ``clk``. IDLE and BUSY transfers, and cycles with ``hsel`` low,
+get a zero-wait OKAY. A write gets a two-cycle ERROR response: ``hreadyout``
+low with ``hresp`` high, then both high. Byte and halfword reads return the
+whole aligned word. Each beat of a burst is handled as a single transfer.
+
+The block decodes ``haddr[21:0]``. Bit 21 selects the bank, bits [20:13] the
+logical sector and bits [12:4] the line. ``hrdata`` returns bits
+``[32*w+31:32*w]`` of the corrected line, where ``w`` is ``haddr[3:2]``.
+
+4.2 Latency
+-----------
+
+Cycle 0 is the address phase and cycle k is the k-th cycle of the data phase.
+The data phase ends in the cycle in which ``hreadyout`` is high. The following
+table gives the data-phase length with the bank idle at the nominal code.
+
+====================================================  ============
+Case                                                  Cycles
+====================================================  ============
+Line-buffer hit, remapped or not                      1
+Miss, remapped or not, correctable or uncorrectable   RD_WAIT + 3
+====================================================  ============
+
+A miss follows this schedule. The read strobe is high in cycle 1 and
+``fm_addr`` holds the physical line from cycle 1. The macro data is captured
+at the end of cycle RD_WAIT. The syndrome and error flags are formed in
+cycle RD_WAIT + 1. The corrected line is ready in cycle RD_WAIT + 2, when it
+is written into the return register and the line buffer. An uncorrectable
+line makes cycle RD_WAIT + 2 the first ERROR cycle and cycle RD_WAIT + 3 the
+second. Otherwise ``hreadyout`` rises in cycle RD_WAIT + 3 with OKAY.
+
+The CAM lookup is made from ``haddr`` in the address phase and its result is
+always used, so remapped and unremapped reads take exactly the same number of
+cycles.
+
+When the bank is busy, a missing read is held with wait states. The following
+table gives the extra wait before its strobe.
+
+=====================================  ==============================================
+Bank state at the address phase        Extra wait before the strobe
+=====================================  ==============================================
+another read in flight                 up to RD_WAIT + 1
+reference not nominal                  the read in flight, then one settle at nominal
+program pulse                          the rest of the pulse
+erase pulse                            SUSPEND_CYCLES, or the rest of RESUME_MIN
+records loading after reset            until ``bank_ready`` rises
+client preempted PREEMPT_LIMIT times   one settle and one read of that client
+=====================================  ==============================================
+
+4.3 Line buffers
+----------------
+
+Each bank has two 128-bit line buffers tagged with the logical line (bank,
+sector, line). A hit makes its entry the most recent. A miss fills the least
+recent entry, or an invalid one first, with the corrected line. An
+uncorrectable line is not filled.
+
+A program or erase pulse start in a bank and a CAM swap of that bank invalidate
+both entries of that bank in the same cycle. A tag compare never hits an entry
+that is invalidated or filled in that cycle. When an invalidation of the bank
+falls between the strobe of a read and its fill, the data is still returned to
+the host but the line is not filled.
+
+4.4 Held reads and remapping
+----------------------------
+
+A missing read that cannot strobe in cycle 1 keeps its logical line. Its
+physical sector is looked up in the CAM again in every cycle until the bank
+accepts it, and the bank accepts it only in the cycle in which it issues its
+strobe. A read held through the record load after reset, or through a CAM
+swap, therefore goes to the physical sector that is mapped when it is
+strobed.
+
+4.5 ECC events
+--------------
+
+A corrected single error returns the corrected word with OKAY. The register
+block counts it and keeps the host address of the word. An uncorrectable line
+returns ERROR. The register block keeps the host address and the syndrome. Both
+events raise their interrupt status bits.
+
+5 SECDED code
+=============
+
+The read code is a (137,128) extended Hamming code made affine. Codeword bits
+[127:0] hold the data and bits [136:128] the check bits.
+
+Each of codeword bits 0 to 135 has a Hamming position from 1 to 136. Check bit
+j (j from 0 to 7, codeword bit 128 + j) sits at position 2^j. Data bit i sits
+at the (i + 1)-th integer from 3 upward that is not a power of two, so data
+bit 0 is at position 3, data bit 4 at 9 and data bit 127 at 136. Linear check
+bit j is the XOR of the data bits whose position has bit j set. Check bit 8
+(codeword bit 136) is the parity of the 128 data bits and check bits 7:0.
+
+The encoder XORs the mask 0x188 into the nine check bits. The mask is the
+linear check bits of all-ones data, inverted, so an erased line of 137 ones is
+the codeword of all-ones data. The decoder removes the mask before it forms the
+syndrome. Syndrome bits 7:0 are the XOR of the positions of all set bits among
+codeword bits 0 to 135, and syndrome bit 8 is the parity of all 137 bits.
+
+The following table gives how the decoder classifies a syndrome s.
+
+=================================================  ==========================================
+Syndrome                                           Outcome
+=================================================  ==========================================
+s = 0                                              no error
+s[8] = 1 and s[7:0] <= 136                         single error, corrected (check bit 8 when
+                                                   s[7:0] = 0, else the bit at position s[7:0])
+any other nonzero s                                uncorrectable, data returned uncorrected
+=================================================  ==========================================
+
+An odd number of three or more errors can look like a single error and be
+miscorrected.
+
+6 Bank operation
+================
+
+6.1 Arbitration
+---------------
+
+Each bank serves its clients in this fixed priority: host reads, the program
+and erase engine, the record store, the repair engine, the margin BIST and test
+raw reads. A request carries the operation, the physical line, the reference
+code and the vote count (1, 3 or 5). Each client gets its responses in request
+order. Reads are spaced RD_WAIT + 1 cycles apart, and later reads are issued
+while earlier data is still in the vote and decode stages.
+
+A lower client never acts in a cycle in which the host fast path may strobe.
+A request that arrives at an idle bank therefore waits one cycle, so the fast
+path needs no arbitration.
+
+Every response carries the last raw read, the voted codeword, the corrected
+data and the single and double flags with the syndrome. A vote of 3 or 5 makes
+that many back-to-back reads at one code and takes the per-bit majority.
+
+6.2 Sense reference
+-------------------
+
+The reference code changes only when no read is between its strobe and its
+capture. The sequencer keeps a settled flag of its own. The flag is cleared in
+the cycle a new code is driven. ``fm_settle_done`` is ignored for four cycles
+after every code change, because the macro may take up to three cycles to drop
+it. After that it must be seen low and then high, SETTLE_MIN cycles must have
+passed since the change, and it must be high in the cycle the flag is set. A
+read is strobed only while the flag is set. A code that does not settle within
+SETTLE_TIMEOUT cycles ends the waiting request with a settle time-out status
+and the code returns to nominal.
+
+The code returns to NOMINAL_REF at the end of every operation that changed it,
+and at once when a host read is pending, whatever code is applied. While it
+returns to nominal for a host read, every lower client is held off. A lower
+client whose code change has been preempted by host reads PREEMPT_LIMIT times
+in a row completes its next read (or vote group) before the next host read is
+served. A preemption counts when the preempting host read issues, so at most
+PREEMPT_LIMIT + 1 host reads are served between two reads of a preempted
+client. Host reads always use the nominal code and one vote.
+
+A write of NOMINAL_REF takes the fast path away in the cycle the new value
+appears, so no host read is strobed at the old code after the change. The code
+then moves to the new nominal value and settles before the next host read.
+
+6.3 Macro sequencing
+--------------------
+
+The following table gives the rules of the macro pins of one bank.
+
+=======================  =================================================================
+Pin                      Rule
+=======================  =================================================================
+fm_rd_strobe             one cycle high, never during a pulse, never while not settled
+fm_addr                  stable from the strobe until the data is captured, and during pulses
+fm_ref_code              stable from every strobe until its data is captured
+fm_hv_req, fm_hv_mode    raised before the first pulse of a command, dropped at its end
+fm_prog_en               PROG_PULSE cycles, only with fm_hv_ready high
+fm_erase_en              ERASE_PULSE cycles in all, only with fm_hv_ready high
+fm_prog_mask             stable while fm_prog_en is high
+=======================  =================================================================
+
+The HV request waits HV_TIMEOUT cycles for ``fm_hv_ready``, after which the
+command ends with an HV time-out and the request is dropped. Reads are allowed
+while HV is up and no pulse is active. Program and erase enables are never high
+together.
+
+An erase pulse is suspended for a pending host read. The enable drops, the
+sequencer waits SUSPEND_CYCLES, serves the host reads that are pending and then
+resumes the pulse for its remaining time. A resumed pulse runs for at least
+RESUME_MIN cycles, or its whole remainder if that is shorter, before it can be
+suspended again. Program pulses are never suspended. The line buffers of the
+bank are invalidated in the first cycle of every pulse, including each resume
+of a suspended erase pulse. A drop of ``fm_hv_ready`` during a pulse ends the
+pulse at once with an HV time-out.
+
+7 Program and erase
+===================
+
+7.1 Program
+-----------
+
+A program command writes one 128-bit line, encoded to 137 cells. The engine
+first reads the line at the erase-verify code (NOMINAL_REF minus EV_OFFSET). A
+cell that must stay 1 and reads 0 makes the line not blank, and the command ends
+with NOT_BLANK and no pulse. A read at the program-verify code (NOMINAL_REF plus
+PV_OFFSET) then finds the cells that must become 0 and still read 1. Each pulse
+applies to those cells only and is followed by a verify read at the
+program-verify code. A line with no cell to program ends OK with no pulse.
+When cells still fail after PROG_MAX_PULSES pulses, the command ends EXHAUSTED.
+
+7.2 Erase
+---------
+
+An erase command pulses the whole sector and then reads every line at the
+erase-verify code, where every cell must read 1. At the first failing line the
+engine pulses again and resumes the verify at that line. When a line still fails
+after ERASE_MAX_PULSES pulses, the command ends EXHAUSTED.
+
+7.3 Status
+----------
+
+The following table lists the command status codes.
+
+=====  ===============  ===================================================
+Code   Name             Meaning
+=====  ===============  ===================================================
+0      OK               done, every cell verified
+1      NOT_BLANK        program refused, no pulse
+2      EXHAUSTED        pulse limit reached, sector is a repair candidate
+3      HV_TIMEOUT       high voltage not ready in time
+4      SETTLE_TIMEOUT   a verify code did not settle in time
+5      ABORTED          ended by a reset or a higher-priority abort
+=====  ===============  ===================================================
+
+A command is taken only while the engine is idle. Busy is high until the
+command ends, done is a one-cycle pulse, and the status and pulse count hold
+until the next command is taken. The pulse count counts the pulses that ended
+normally. The reference codes and pulse limits are taken from the
+configuration when the command is taken. An erase with ERASE_MAX_PULSES of 0
+ends EXHAUSTED with no pulse. Erase verify keeps up to four reads in flight and
+drops the answers of reads issued past a failing line.
+
+A logical command is looked up in the CAM again in every cycle until the
+engine takes it, so it runs on the mapping in force at that cycle.
+
+An EXHAUSTED command on a logical sector makes that sector a repair candidate,
+which the register block shows.
+
+8 Repair records
+================
+
+8.1 Record format
+-----------------
+
+A record is a snapshot of the spare table of one bank. The following table gives
+its 128 bits, which are stored as the data of one line.
+
+===========  ==========================================================
+Bits         Field
+===========  ==========================================================
+127:124      record type, 0xA
+123:112      sequence number
+111:32       spare i at bits [32+10*i+9 : 32+10*i], i = 0 to 7
+31:0         CRC-32 of bits 127:32
+===========  ==========================================================
+
+Each spare field holds the state in its upper two bits (0 free, 1 mapped,
+2 retired) and the logical sector in its lower eight. The CRC is the CRC-32 of
+zlib (reflected polynomial 0xEDB88320, initial value and final XOR 0xFFFFFFFF)
+over twelve bytes, sent most significant first, so the first byte is bits
+127:120. A record is accepted when its type and CRC match, no spare has state 3
+and no two mapped spares name the same logical sector.
+
+8.2 Log
+-------
+
+The log has 64 slots in physical sector 264. Copy c (0, 1 or 2) of slot k is
+line 64c + k. Physical sector 265 is reserved. Slots are written in order and
+never erased by the block.
+
+8.3 Boot load
+-------------
+
+After reset each bank reads all 64 slots. A slot is blank when every cell of its
+three copies reads 1 at the erase-verify code. For each slot that is not blank,
+the three copies are read at the nominal code and corrected, the three corrected
+records are voted bit by bit, and the voted record is tested for acceptance.
+The accepted record in the highest slot wins, whatever its sequence number. A
+slot is clean when its three copies decode without error and equal the voted
+record.
+
+The chosen table is written again before the bank becomes ready when the chosen
+slot is not clean, when a slot that is not blank lies above the chosen slot, or
+when no record was accepted while some slot is not blank. It is written with
+the chosen sequence number plus one (1 when none was chosen, with an empty
+table) into the lowest blank slot above the highest slot that is not blank. A
+slot that cannot be rewritten raises the record error and the bank still
+becomes ready with the chosen table. The table is then written into the CAM
+shadow and swapped, and only then does ``bank_ready`` rise.
+
+The boot runs in two passes. The first reads all 192 copies at the
+erase-verify code and the second reads the copies of the slots that are not
+blank at the nominal code. A read that ends with an error status counts as not
+blank in the first pass and as unclean in the second.
+
+A torn record costs at most one extra slot, because the rewrite makes a clean
+slot that is the highest one, and later boots choose it without a rewrite. A torn third copy can read clean on
+one boot and unclean on a later one, so its rewrite may come at that later
+boot. The mapping is the same on both, because the first two copies decide the
+vote.
+
+8.4 Record write
+----------------
+
+A record write takes a new spare table and writes it with the current sequence
+number plus one into the lowest blank slot above the highest slot that is not
+blank, copies 0, 1 and 2 in order, each as a program command with verify. The
+record is committed when all three copies end OK. A copy that fails abandons the
+slot and the record is written again in the next slot. When no slot is left, the
+write ends with a record error. After the commit the CAM shadow of the bank is
+written and swapped, which invalidates the line buffers of that bank.
+
+The record store is busy during the boot and during a write, and it refuses
+a write while it is busy or the bank is not ready. The record error flag stays
+set until reset. The next free slot moves above an abandoned slot even when the
+write later fails.
+
+8.5 Outcomes of a reset during a record write
+---------------------------------------------
+
+The following table gives the mapping after a reset in each phase of a record
+write.
+
+==========================  ===================================================
+Reset during                Mapping after the next boot
+==========================  ===================================================
+copy 0                      old, the slot fails the vote or reads blank
+copy 1 or copy 2            old or new, made final by the boot rewrite
+CAM swap after the commit   new
+==========================  ===================================================
+
+9 Registers
+===========
+
+The register map, with every field, reset value, access code and refusal, is
+given in the document Registers, which is generated from the one source of the
+map together with the C header for software.
+
+10 Requests that meet
+=====================
+
+The following table gives the outcome wherever two requests can meet on one
+address or resource.
+
+=============================================  ===========================================================
+Requests                                       Outcome
+=============================================  ===========================================================
+host read and any client read, one bank        host first, the client read follows
+host read and client code change               code returns to nominal first, client settles again later
+host read and erase pulse                      pulse suspended, read served, pulse resumed
+host read and program pulse                    read waits for the end of the pulse
+host read and CAM swap of that bank            read uses the mapping in force at its strobe
+user command and CAM swap of that bank         command uses the mapping in force when taken
+line fill and invalidation of that bank        fill dropped, data still returned
+record store and user program, one bank        record store first
+user command to a busy or not-ready bank       PSLVERR, no command
+two banks                                      independent, no ordering between them
+APB and JTAG bridge, one cycle                 the bridge is a later unit
+=============================================  ===========================================================
+
+11 Units not yet built
+======================
+
+The margin BIST, the fail-bit statistics, the repair engine, the test access
+port with its register bridge and the patrol scheduler are later units. Their
+client ports into the banks are held idle at the top level, and the JTAG
+outputs are held low.
+
+The repair engine must take these rules over from the review of the plan. A
+sector whose erase ended EXHAUSTED is relocated without a copy, because its
+lines would decode as double errors, and an erased spare is mapped in its
+place. A sector whose program ended EXHAUSTED is copied with the failing line
+written from the data of that command instead of being read from the source.
