@@ -230,6 +230,9 @@ module cbr_bank_arb
   // ---------------------------------------------------------------------------
   ref_t want_code;
   logic change_now;
+  logic at_nominal;
+
+  assign at_nominal = (ref_code == cfg.nominal_ref);
 
   always_comb begin
     if (settle_timeout || pulse_busy || host_wins || !cand_read) begin
@@ -258,11 +261,7 @@ module cbr_bank_arb
   logic      group_last;
   maddr_t    sector_addr;
 
-  assign host_issue = host_wins
-                    & ~rd_busy
-                    & (pulse_idle | suspended)
-                    & settled
-                    & (ref_code == cfg.nominal_ref);
+  assign host_issue = host_wins & ~rd_busy & (pulse_idle | suspended) & settled & at_nominal;
 
   // Lower clients never act while fast_ok is high, because the host may
   // strobe in that cycle and fast_strobe is too late to gate them. A lower
@@ -293,7 +292,7 @@ module cbr_bank_arb
                      & ~pulse_busy
                      & cand_read
                      & (cand_ref == ref_code)
-                     & (ref_code != cfg.nominal_ref);
+                     & ~at_nominal;
 
   assign group_next = group_count_q + 1'b1;
   assign group_last = (group_next >= vote_total(cand_votes));
@@ -407,7 +406,7 @@ module cbr_bank_arb
                  & pulse_idle_next
                  & ~change_now
                  & settled_next
-                 & (ref_code == cfg.nominal_ref)
+                 & at_nominal
                  & ~lo_pending
                  & ~host.req_valid
                  & ~settle_timeout;
@@ -502,7 +501,10 @@ module cbr_bank_arb
   // Host outputs
   // ---------------------------------------------------------------------------
   assign host.ready         = ready_q;
-  assign host.fast_ok       = fast_ok_q;
+  // fast_ok_q misses a NOMINAL_REF write in its first cycle, and the compare
+  // of the applied code masks the flag then. Both operands come from flops,
+  // which keeps the mask beside the HADDR lookup.
+  assign host.fast_ok       = fast_ok_q & at_nominal;
   assign host.req_ready     = host_issue;
   assign host.flag_valid    = cap_valid & rd_tag_q.host;
   assign host.flag_single   = dec_s1_single;

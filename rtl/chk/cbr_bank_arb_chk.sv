@@ -17,7 +17,12 @@ module cbr_bank_arb_chk
     input logic                 clk,
     input logic                 rst_n,
     input logic [RD_WAIT_W-1:0] rd_wait,
+    input ref_t                 nominal_ref,
     input logic                 ready,
+
+    // sense reference
+    input ref_t ref_code,
+    input logic settled,
 
     // host port
     input logic fast_ok,
@@ -81,6 +86,10 @@ module cbr_bank_arb_chk
   a_host_held_until_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && host_req_valid && !host_req_ready |=> host_req_valid);
+
+  a_fast_ok_at_nominal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fast_ok |-> settled && ref_code == nominal_ref);
 
   a_no_host_while_not_ready :
   assert property (@(posedge clk) disable iff (!rst_n) fast_ok |-> $past(ready));
@@ -151,7 +160,10 @@ bind cbr_bank_arb cbr_bank_arb_chk u_bank_arb_chk (
     .clk(clk),
     .rst_n(rst_n),
     .rd_wait(cfg.rd_wait),
+    .nominal_ref(cfg.nominal_ref),
     .ready(ready),
+    .ref_code(ref_code),
+    .settled(settled),
     .fast_ok(host.fast_ok),
     .fast_strobe(host.fast_strobe),
     .host_req_valid(host.req_valid),

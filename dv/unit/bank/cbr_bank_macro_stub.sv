@@ -20,9 +20,10 @@ module cbr_bank_macro_stub
   int unsigned     hv_ramp = 20;
   int unsigned     drop_delay = 0;  // 0 draws one to three cycles
   bit              hv_never = 0;
+  bit              hv_lost = 0;  // ready falls while the request stays high
   int              stuck_code = -1;  // this code never settles
   maddr_t          noise_addr = '0;
-  codeword_t       noise_masks                                    [$];
+  codeword_t       noise_masks                                              [$];
 
   // ---------------------------------------------------------------------------
   // State seen by the bench
@@ -42,9 +43,9 @@ module cbr_bank_macro_stub
   codeword_t       strobe_value;
 
   // cells
-  bit              erased                                         [int];
-  codeword_t       programmed                                     [int];
-  longint unsigned erase_run                                      [int];
+  bit              erased                                                   [int];
+  codeword_t       programmed                                               [int];
+  longint unsigned erase_run                                                [int];
   int unsigned     prog_run = 0;
   int unsigned     prog_runs = 0;
   maddr_t          prog_addr;
@@ -196,7 +197,7 @@ module cbr_bank_macro_stub
       hv_ready_q = 0;
     end else begin
       hv_count++;
-      hv_ready_q = !hv_never && (hv_count >= hv_ramp);
+      hv_ready_q = !hv_never && !hv_lost && (hv_count >= hv_ramp);
     end
     pins.hv_ready = hv_ready_q;
 

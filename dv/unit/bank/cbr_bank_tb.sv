@@ -103,26 +103,127 @@ module cbr_bank_tb;
       .port (repair_rd)
   );
 
-  // idle command issuers
+  // ---------------------------------------------------------------------------
+  // Program and erase issuers, in priority order
+  // ---------------------------------------------------------------------------
+  localparam int ISSUERS = 3;
+  localparam int ISSUER_REC = 0;
+  localparam int ISSUER_REPAIR = 1;
+  localparam int ISSUER_USER = 2;
+
+  logic       [ISSUERS-1:0] cmd_valid = '0;
+  pe_op_e                   cmd_op         [ISSUERS];
+  maddr_t                   cmd_addr       [ISSUERS];
+  line_t                    cmd_data       [ISSUERS];
+  logic       [ISSUERS-1:0] cmd_ready;
+  logic       [ISSUERS-1:0] pe_busy;
+  logic       [ISSUERS-1:0] pe_done;
+  pe_status_e               pe_status      [ISSUERS];
+  string                    issuer_name    [ISSUERS] = '{"rec", "repair", "user"};
+
   initial begin
-    rec_pe.cmd_valid          = 1'b0;
-    rec_pe.cmd_op             = PE_PROG;
-    rec_pe.cmd_addr           = '0;
-    rec_pe.cmd_data           = '0;
-    rec_pe.cmd_lsect_valid    = 1'b0;
-    rec_pe.cmd_lsect          = '0;
-    repair_pe.cmd_valid       = 1'b0;
-    repair_pe.cmd_op          = PE_PROG;
-    repair_pe.cmd_addr        = '0;
-    repair_pe.cmd_data        = '0;
-    repair_pe.cmd_lsect_valid = 1'b0;
-    repair_pe.cmd_lsect       = '0;
-    user_pe.cmd_valid         = 1'b0;
-    user_pe.cmd_op            = PE_PROG;
-    user_pe.cmd_addr          = '0;
-    user_pe.cmd_data          = '0;
-    user_pe.cmd_lsect_valid   = 1'b0;
-    user_pe.cmd_lsect         = '0;
+    for (int i = 0; i < ISSUERS; i++) begin
+      cmd_op[i]   = PE_PROG;
+      cmd_addr[i] = '0;
+      cmd_data[i] = '0;
+    end
+  end
+
+  assign rec_pe.cmd_valid          = cmd_valid[ISSUER_REC];
+  assign rec_pe.cmd_op             = cmd_op[ISSUER_REC];
+  assign rec_pe.cmd_addr           = cmd_addr[ISSUER_REC];
+  assign rec_pe.cmd_data           = cmd_data[ISSUER_REC];
+  assign rec_pe.cmd_lsect_valid    = 1'b0;
+  assign rec_pe.cmd_lsect          = '0;
+  assign repair_pe.cmd_valid       = cmd_valid[ISSUER_REPAIR];
+  assign repair_pe.cmd_op          = cmd_op[ISSUER_REPAIR];
+  assign repair_pe.cmd_addr        = cmd_addr[ISSUER_REPAIR];
+  assign repair_pe.cmd_data        = cmd_data[ISSUER_REPAIR];
+  assign repair_pe.cmd_lsect_valid = 1'b0;
+  assign repair_pe.cmd_lsect       = '0;
+  assign user_pe.cmd_valid         = cmd_valid[ISSUER_USER];
+  assign user_pe.cmd_op            = cmd_op[ISSUER_USER];
+  assign user_pe.cmd_addr          = cmd_addr[ISSUER_USER];
+  assign user_pe.cmd_data          = cmd_data[ISSUER_USER];
+  assign user_pe.cmd_lsect_valid   = 1'b0;
+  assign user_pe.cmd_lsect         = '0;
+
+  assign cmd_ready                 = {user_pe.cmd_ready, repair_pe.cmd_ready, rec_pe.cmd_ready};
+  assign pe_busy                   = {user_pe.busy, repair_pe.busy, rec_pe.busy};
+  assign pe_done                   = {user_pe.done, repair_pe.done, rec_pe.done};
+  assign pe_status[ISSUER_REC]     = rec_pe.status;
+  assign pe_status[ISSUER_REPAIR]  = repair_pe.status;
+  assign pe_status[ISSUER_USER]    = user_pe.status;
+
+  // ---------------------------------------------------------------------------
+  // Command ownership monitor
+  // ---------------------------------------------------------------------------
+  // The issuer whose command was taken last owns busy and done until its done.
+  // The others must see neither, and only the highest valid issuer is taken.
+  int              owner = -1;
+  bit              running = 0;
+  int unsigned     owner_errors = 0;
+  longint unsigned done_cycle       [ISSUERS];
+  int unsigned     done_count       [ISSUERS];
+
+  initial begin
+    for (int i = 0; i < ISSUERS; i++) begin
+      done_cycle[i] = 0;
+      done_count[i] = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owner   = -1;
+      running = 0;
+    end else begin
+      for (int i = 0; i < ISSUERS; i++) begin
+        bit own;
+        own = running && (i == owner);
+        if (pe_done[i] && !own) begin
+          $error("%s issuer saw done of a command it does not own", issuer_name[i]);
+          owner_errors++;
+        end
+        if (pe_busy[i] !== (own && !pe_done[i])) begin
+          $error("%s issuer busy %b, expected %b", issuer_name[i], pe_busy[i], own && !pe_done[i]);
+          owner_errors++;
+        end
+        if (pe_done[i] && own) begin
+          done_cycle[i] = u_stub.cycle;
+          done_count[i]++;
+          running = 0;
+        end
+      end
+
+      for (int i = 0; i < ISSUERS; i++) begin
+        if (cmd_valid[i] && cmd_ready[i]) begin
+          if (running) begin
+            $error("%s command taken while another runs", issuer_name[i]);
+            owner_errors++;
+          end
+          for (int j = 0; j < i; j++) begin
+            if (cmd_valid[j]) begin
+              $error("%s command taken ahead of %s", issuer_name[i], issuer_name[j]);
+              owner_errors++;
+            end
+          end
+          owner   = i;
+          running = 1;
+        end
+      end
+    end
+  end
+
+  // responses of the engine's own bank port, for pulse outcomes
+  bank_rsp_e       pe_rsp_status[$];
+  longint unsigned pe_rsp_cycle [$];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.pe_rd.rsp_valid) begin
+      pe_rsp_status.push_back(dut.pe_rd.rsp_status);
+      pe_rsp_cycle.push_back(u_stub.cycle);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -140,6 +241,11 @@ module cbr_bank_tb;
   logic            enable_q = 1'b0;
   int              erase_psect = -1;
   int unsigned     erase_wrong_addr = 0;
+  longint unsigned host_issue_cycle = 0;
+  longint unsigned ready_rise_cycle = 0;
+  longint unsigned prog_fall_cycle = 0;
+  logic            ready_q = 1'b0;
+  logic            prog_q = 1'b0;
 
   always @(posedge clk) begin
     if (macro.rd_strobe) begin
@@ -173,6 +279,19 @@ module cbr_bank_tb;
       prog_segments.push_back(prog_length);
       prog_length = 0;
     end
+
+    // cycle marks in the macro stub's numbering
+    if (rst_n && (host.fast_strobe || host.req_ready)) begin
+      host_issue_cycle = u_stub.cycle;
+    end
+    if (ready && !ready_q) begin
+      ready_rise_cycle = u_stub.cycle;
+    end
+    if (prog_q && !macro.prog_en) begin
+      prog_fall_cycle = u_stub.cycle;
+    end
+    ready_q = ready;
+    prog_q  = macro.prog_en;
 
     if (rst_n && (macro.prog_en || macro.erase_en) && !enable_q && !host.invalidate) begin
       missed_invalidates++;
@@ -287,12 +406,13 @@ module cbr_bank_tb;
   end
 
   typedef struct {
-    bit    fast;
-    int    wait_strobe;
-    int    length;
-    bit    single;
-    bit    double_error;
-    line_t data;
+    bit              fast;
+    int              wait_strobe;
+    longint unsigned issue_cycle;
+    int              length;
+    bit              single;
+    bit              double_error;
+    line_t           data;
   } host_result_t;
 
   // One transfer: address phase in cycle 0, the strobe in the cycle after
@@ -340,6 +460,7 @@ module cbr_bank_tb;
     check(data_at == issue + int'(cfg.rd_wait) + 2, $sformatf(
           "host data in cycle %0d after issue %0d, expected rd_wait + 2", data_at, issue));
     result.wait_strobe = issue;
+    result.issue_cycle = host_issue_cycle;
     result.length      = data_at + 1;
   endtask
 
@@ -364,22 +485,44 @@ module cbr_bank_tb;
     check(host.fast_ok, "fast_ok did not rise on an idle bank");
   endtask
 
-  task automatic pe_command(input pe_op_e op, input maddr_t addr, input line_t data,
-                            output pe_status_e status);
-    user_pe.cmd_valid <= 1'b1;
-    user_pe.cmd_op    <= op;
-    user_pe.cmd_addr  <= addr;
-    user_pe.cmd_data  <= data;
-    do @(posedge clk); while (!(user_pe.cmd_valid && user_pe.cmd_ready));
-    user_pe.cmd_valid <= 1'b0;
-    do @(posedge clk); while (!user_pe.done);
-    status = user_pe.status;
+  // Cycles from the first cycle of a new code to the first cycle in which a
+  // read may issue at it. The flag sets in the first cycle that settle-done
+  // is high past the blanking and SETTLE_MIN, counted from 1, and holds from
+  // the next cycle.
+  function automatic int settle_span();
+    int span;
+    span = int'(u_stub.settle_cycles) + 1;
+    if (span < int'(cfg.settle_min)) span = int'(cfg.settle_min);
+    if (span < int'(SETTLE_BLANK) + 2) span = int'(SETTLE_BLANK) + 2;
+    return span;
+  endfunction
+
+  task automatic pe_issue(input int issuer, input pe_op_e op, input maddr_t addr, input line_t data,
+                          input int unsigned limit, output pe_status_e status);
+    int unsigned count = 0;
+    cmd_valid[issuer] <= 1'b1;
+    cmd_op[issuer]    <= op;
+    cmd_addr[issuer]  <= addr;
+    cmd_data[issuer]  <= data;
+    do begin
+      @(posedge clk);
+      count++;
+    end while (!(cmd_valid[issuer] && cmd_ready[issuer]) && count < limit);
+    cmd_valid[issuer] <= 1'b0;
+    do begin
+      @(posedge clk);
+      count++;
+    end while (!pe_done[issuer] && count < limit);
+    check(count < limit, $sformatf(
+          "%s command did not end within %0d cycles", issuer_name[issuer], limit));
+    status = pe_status[issuer];
   endtask
 
   task automatic apply_reset(input int unsigned length);
     rst_n <= 1'b0;
     addr_phase <= 1'b0;
     host.req_valid <= 1'b0;
+    cmd_valid <= '0;
     u_bist.flush();
     u_test.flush();
     u_rec.flush();
@@ -422,6 +565,7 @@ module cbr_bank_tb;
 
   task automatic test_back_to_back();
     int unsigned first;
+    int          worst;
     $display("test: pipelined client reads");
     wait_cycles(2);
     first = strobe_cycles.size();
@@ -436,18 +580,25 @@ module cbr_bank_tb;
     end
     check(u_bist.responses == u_bist.accepted, "responses lost");
 
-    // host reads among client reads at nominal wait at most for one read
+    // Host reads among client reads at nominal wait at most for one read. The
+    // gap after each read sweeps the address phase over a whole read interval,
+    // so the worst case is met as well as bounded.
     first = u_bist.accepted;
     for (int i = 0; i < 60; i++) begin
       client_read("bist", line_addr(61, i), cfg.nominal_ref, VOTE_1);
     end
     wait (u_bist.accepted > first + 2);
-    for (int i = 0; i < 5; i++) begin
+    worst = 0;
+    for (int i = 0; i <= int'(cfg.rd_wait) + 1; i++) begin
       host_read_check(line_addr(62, i), 1'b0, r);
       check(r.wait_strobe <= int'(cfg.rd_wait) + 1, $sformatf(
             "held host read waited %0d cycles behind one read", r.wait_strobe));
+      if (r.wait_strobe > worst) worst = r.wait_strobe;
       wait_cycles(i);
     end
+    check(worst == int'(cfg.rd_wait) + 1, $sformatf(
+          "worst wait behind a read %0d, expected rd_wait + 1", worst));
+    $display("wait: read in flight, worst %0d, bound %0d", worst, cfg.rd_wait + 1);
     wait_clients_idle(2000);
     for (int i = 1; i < strobe_cycles.size(); i++) begin
       check(strobe_cycles[i] - strobe_cycles[i-1] > longint'(cfg.rd_wait), "strobes too close");
@@ -507,9 +658,10 @@ module cbr_bank_tb;
     @(posedge clk);
     start = cycle;
     host_read_check(line_addr(81, 3), 1'b0, r);
-    bound = int'(cfg.rd_wait) + 1 + u_stub.settle_cycles + 8;
+    bound = int'(cfg.rd_wait) + 2 + settle_span();
     check(r.wait_strobe <= int'(bound), $sformatf(
           "held host read waited %0d cycles, bound %0d", r.wait_strobe, bound));
+    $display("wait: code not nominal, %0d, bound %0d", r.wait_strobe, bound);
     wait_clients_idle(4000);
   endtask
 
@@ -542,9 +694,11 @@ module cbr_bank_tb;
     end
     check(most <= 3, $sformatf("%0d host reads between client reads, bound 3", most));
     check(most >= 2, "host never preempted the client, bound not exercised");
-    bound = 2 * (u_stub.settle_cycles + 8) + int'(cfg.rd_wait) + 2;
+    // a read in flight, a settle at the client code, its read, a settle back
+    bound = 2 * settle_span() + 2 * (int'(cfg.rd_wait) + 1) + 2;
     check(worst_wait <= int'(bound), $sformatf(
           "host waited %0d cycles, bound %0d", worst_wait, bound));
+    $display("wait: client preempted, worst %0d, bound %0d", worst_wait, bound);
     wait_clients_idle(4000);
   endtask
 
@@ -618,7 +772,7 @@ module cbr_bank_tb;
     cfg.hv_timeout  = 16'd200;
     first_segments  = erase_segments.size();
     fork
-      pe_command(PE_ERASE, line_addr(20, 0), '0, status);
+      pe_issue(ISSUER_USER, PE_ERASE, line_addr(20, 0), '0, 20000, status);
       begin
         wait (macro.hv_req);
         hv_rise = cycle;
@@ -652,18 +806,23 @@ module cbr_bank_tb;
     erase_psect      = 21;
     erase_wrong_addr = 0;
     fork
-      pe_command(PE_ERASE, line_addr(21, 0), '0, status);
+      pe_issue(ISSUER_USER, PE_ERASE, line_addr(21, 0), '0, 60000, status);
       begin
         wait (macro.erase_en);
         wait_cycles(500);
         host_read_check(line_addr(22, 1), 1'b0, r);
         check(r.wait_strobe >= int'(cfg.suspend_cycles), "host read inside the suspend wait");
-        check(r.wait_strobe <= int'(cfg.suspend_cycles) + 4, $sformatf(
+        check(r.wait_strobe <= int'(cfg.suspend_cycles) + 3, $sformatf(
               "suspend took %0d cycles", r.wait_strobe));
+        $display("wait: erase suspend, %0d, bound %0d", r.wait_strobe, cfg.suspend_cycles + 3);
         wait (macro.erase_en);
         wait_cycles(2);
         host_read_check(line_addr(22, 2), 1'b0, r);
         check(r.wait_strobe >= int'(cfg.resume_min), "resumed pulse suspended before resume_min");
+        check(r.wait_strobe <= int'(cfg.resume_min + cfg.suspend_cycles) + 2, $sformatf(
+              "host waited %0d cycles in a resumed segment", r.wait_strobe));
+        $display("wait: resumed erase, %0d, bound %0d", r.wait_strobe,
+                 cfg.resume_min + cfg.suspend_cycles + 2);
       end
     join
     check(status == PE_OK, $sformatf("erase ended %s", status.name()));
@@ -691,12 +850,16 @@ module cbr_bank_tb;
     data = {32'h0F0F_1234, 32'hFFFF_0000, 32'hA5A5_5A5A, 32'h0000_FFFF};
     first = prog_segments.size();
     fork
-      pe_command(PE_PROG, line_addr(21, 3), data, status);
+      pe_issue(ISSUER_USER, PE_PROG, line_addr(21, 3), data, 20000, status);
       begin
         wait (macro.prog_en);
         wait_cycles(10);
         host_read_check(line_addr(22, 5), 1'b0, r);
         check(r.wait_strobe >= 190, "host read went in during a program pulse");
+        check(r.issue_cycle == prog_fall_cycle, $sformatf(
+              "host read issued %0d cycles after the program pulse", r.issue_cycle - prog_fall_cycle
+              ));
+        $display("wait: program pulse, %0d, issued as the pulse ended", r.wait_strobe);
       end
     join
     check(status == PE_OK, $sformatf("program ended %s", status.name()));
@@ -735,6 +898,214 @@ module cbr_bank_tb;
         ready <= 1'b1;
       end
     join
+    check(r.issue_cycle == ready_rise_cycle, $sformatf(
+          "held read issued %0d cycles after ready rose", r.issue_cycle - ready_rise_cycle));
+    $display("wait: bank not ready, issued %0d cycles after ready",
+             r.issue_cycle - ready_rise_cycle);
+  endtask
+
+  task automatic test_pe_issuers();
+    pe_status_e  status;
+    pe_status_e  statuses  [ISSUERS];
+    line_t       data      [ISSUERS];
+    int unsigned first_done[ISSUERS];
+    $display("test: program and erase issuers");
+    cfg.erase_pulse = 20'd1000;
+    cfg.prog_pulse  = 20'd64;
+    for (int i = 0; i < ISSUERS; i++) begin
+      data[i]       = {32'h1357_9BDF ^ 32'(i), 32'hFFFF_0F0F, 32'(i) << 8, 32'h8000_0001};
+      first_done[i] = done_count[i];
+    end
+
+    // each issuer alone, results only on its own port
+    erase_psect = 24;
+    pe_issue(ISSUER_REPAIR, PE_ERASE, line_addr(24, 0), '0, 40000, status);
+    check(status == PE_OK, $sformatf("repair erase ended %s", status.name()));
+    pe_issue(ISSUER_REC, PE_PROG, line_addr(25, 0), '1, 20000, status);
+    check(status == PE_NOT_BLANK, $sformatf("record program of a used line ended %s", status.name()
+          ));
+    pe_issue(ISSUER_USER, PE_PROG, line_addr(24, 8), data[0], 20000, status);
+    check(status == PE_OK, $sformatf("user program ended %s", status.name()));
+
+    // all three at once are taken in priority order
+    fork
+      pe_issue(ISSUER_REC, PE_PROG, line_addr(24, 1), data[0], 20000, statuses[ISSUER_REC]);
+      pe_issue(ISSUER_REPAIR, PE_PROG, line_addr(24, 2), data[1], 20000, statuses[ISSUER_REPAIR]);
+      pe_issue(ISSUER_USER, PE_PROG, line_addr(24, 3), data[2], 20000, statuses[ISSUER_USER]);
+    join
+
+    // the monitor counts the last done on the same edge that ends the join
+    wait_cycles(1);
+    for (int i = 0; i < ISSUERS; i++) begin
+      check(statuses[i] == PE_OK, $sformatf(
+            "%s program ended %s", issuer_name[i], statuses[i].name()));
+      check(done_count[i] - first_done[i] == 2, $sformatf(
+            "%s saw %0d done pulses for two commands", issuer_name[i], done_count[i] - first_done[i]
+            ));
+    end
+    check(
+        done_cycle[ISSUER_REC] < done_cycle[ISSUER_REPAIR] &&
+          done_cycle[ISSUER_REPAIR] < done_cycle[ISSUER_USER],
+        "commands did not run in issuer priority order");
+
+    host_wait_fast_ok(400);
+    for (int i = 0; i < ISSUERS; i++) begin
+      host_read(line_addr(24, 1 + i), r);
+      check(r.data == data[i] && !r.single && !r.double_error, $sformatf(
+            "line programmed by %s reads back wrong", issuer_name[i]));
+    end
+    check(owner_errors == 0, "program and erase results reached the wrong issuer");
+  endtask
+
+  task automatic test_hv_lost();
+    pe_status_e      status;
+    int unsigned     first_rsp;
+    int unsigned     enable_after;
+    longint unsigned lost_at;
+    line_t           data;
+    $display("test: HV ready lost under a pulse");
+    cfg.prog_pulse  = 20'd200;
+    cfg.erase_pulse = 20'd1000;
+    cfg.hv_timeout  = 16'd100;
+    data            = {32'hC0DE_0001, 32'h0000_FFFF, 32'h5555_AAAA, 32'h0F0F_F0F0};
+
+    // program pulse: enable falls on the next edge, the command ends at once
+    fork
+      pe_issue(ISSUER_USER, PE_PROG, line_addr(24, 10), data, 4000, status);
+      begin
+        wait (macro.prog_en);
+        wait_cycles(30);
+        first_rsp = pe_rsp_status.size();
+        u_stub.hv_lost = 1;
+        #0.5;
+        check(macro.prog_en && !macro.hv_ready, "program pulse not running when HV ready fell");
+        @(posedge clk);
+        #0.5;
+        check(!macro.prog_en, "program enable high on the edge after HV ready fell");
+      end
+    join
+    check(status == PE_HV_TIMEOUT, $sformatf("program ended %s, expected HV time-out", status.name()
+          ));
+    check(pe_rsp_status.size() == first_rsp + 1, $sformatf(
+          "%0d engine responses after HV loss, expected 1", pe_rsp_status.size() - first_rsp));
+    if (pe_rsp_status.size() > first_rsp) begin
+      check(pe_rsp_status[first_rsp] == RSP_HV_TIMEOUT, $sformatf(
+            "pulse response %s, expected HV time-out", pe_rsp_status[first_rsp].name()));
+    end
+    wait_cycles(2);
+    check(!macro.hv_req, "HV request left high after the command ended");
+    u_stub.hv_lost = 0;
+
+    // the line takes a full program afterwards
+    pe_issue(ISSUER_USER, PE_PROG, line_addr(24, 10), data, 20000, status);
+    check(status == PE_OK, $sformatf("program after HV loss ended %s", status.name()));
+    host_wait_fast_ok(400);
+    host_read(line_addr(24, 10), r);
+    check(r.data == data && !r.single && !r.double_error, "line reads back wrong after HV loss");
+
+    // erase pulse
+    erase_psect = 27;
+    fork
+      pe_issue(ISSUER_REC, PE_ERASE, line_addr(27, 0), '0, 4000, status);
+      begin
+        wait (macro.erase_en);
+        wait_cycles(50);
+        first_rsp = pe_rsp_status.size();
+        u_stub.hv_lost = 1;
+        #0.5;
+        check(macro.erase_en && !macro.hv_ready, "erase pulse not running when HV ready fell");
+        @(posedge clk);
+        #0.5;
+        check(!macro.erase_en, "erase enable high on the edge after HV ready fell");
+      end
+    join
+    check(status == PE_HV_TIMEOUT, $sformatf("erase ended %s, expected HV time-out", status.name()
+          ));
+    check(
+        pe_rsp_status.size() == first_rsp + 1 && pe_rsp_status[pe_rsp_status.size()-1] ==
+          RSP_HV_TIMEOUT,
+        "erase pulse response is not a single HV time-out");
+    wait_cycles(2);
+    check(!macro.hv_req, "HV request left high after the erase ended");
+    u_stub.hv_lost = 0;
+
+    // HV lost while the erase is suspended for a host read: no resume, the
+    // wait for HV ready times out
+    erase_psect    = 28;
+    enable_after   = 0;
+    lost_at        = 0;
+    fork
+      pe_issue(ISSUER_USER, PE_ERASE, line_addr(28, 0), '0, 4000, status);
+      begin
+        wait (macro.erase_en);
+        wait_cycles(100);
+        fork
+          host_read_check(line_addr(29, 4), 1'b0, r);
+          begin
+            wait (host.req_ready);
+            @(posedge clk);
+            first_rsp      = pe_rsp_status.size();
+            u_stub.hv_lost = 1;
+            lost_at        = cycle;
+            while (macro.hv_req) begin
+              @(posedge clk);
+              if (macro.erase_en) enable_after++;
+            end
+            check(cycle - lost_at <= longint'(cfg.hv_timeout) + 4, $sformatf(
+                  "HV request dropped %0d cycles after HV loss, time-out %0d",
+                  cycle - lost_at,
+                  cfg.hv_timeout
+                  ));
+          end
+        join
+      end
+    join
+    check(status == PE_HV_TIMEOUT, $sformatf(
+          "suspended erase ended %s, expected HV time-out", status.name()));
+    check(enable_after == 0, "erase resumed without HV ready");
+    check(
+        pe_rsp_status.size() == first_rsp + 1 && pe_rsp_status[pe_rsp_status.size()-1] ==
+          RSP_HV_TIMEOUT,
+        "suspended erase response is not a single HV time-out");
+    u_stub.hv_lost = 0;
+    cfg.hv_timeout = HV_TIMEOUT_RESET;
+    check(owner_errors == 0, "program and erase results reached the wrong issuer");
+  endtask
+
+  task automatic test_nominal_change();
+    ref_t old_nominal;
+    ref_t new_nominal;
+    int   bound;
+    $display("test: NOMINAL_REF written in a host address phase");
+    old_nominal = cfg.nominal_ref;
+    new_nominal = old_nominal - 8'd4;
+    host_wait_fast_ok(400);
+    wait_cycles(3);
+
+    // the write lands on the edge that opens the address phase
+    cfg.nominal_ref <= new_nominal;
+    host_read_check(line_addr(30, 7), 1'b0, r);
+    bound = settle_span() + 2;
+    check(u_stub.strobe_code == new_nominal, $sformatf(
+          "host strobe at code %0d, new nominal %0d", u_stub.strobe_code, new_nominal));
+    check(u_stub.strobe_cycle >= u_stub.change_cycle + u_stub.settle_cycles,
+          "host strobe before the new nominal settled");
+    check(r.wait_strobe <= bound, $sformatf(
+          "host waited %0d cycles for the new nominal, bound %0d", r.wait_strobe, bound));
+    host_wait_fast_ok(400);
+    host_read_check(line_addr(30, 8), 1'b1, r);
+    check(u_stub.strobe_code == new_nominal, "fast read not at the new nominal");
+
+    // an idle bank drops fast_ok in the cycle of the write and follows it
+    @(posedge clk);
+    cfg.nominal_ref <= old_nominal;
+    #0.5;
+    check(!host.fast_ok, "fast_ok high in the cycle NOMINAL_REF changed");
+    wait_cycles(4);
+    check(macro.ref_code == old_nominal, "idle bank did not move to the new nominal");
+    host_wait_fast_ok(400);
+    host_read_check(line_addr(30, 9), 1'b1, r);
+    check(u_stub.strobe_code == old_nominal, "fast read not at the restored nominal");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -758,10 +1129,14 @@ module cbr_bank_tb;
     test_hv_timeout();
     test_erase_suspend();
     test_program_no_suspend();
+    test_pe_issuers();
+    test_hv_lost();
+    test_nominal_change();
     test_reset_and_ready();
 
     wait_cycles(20);
     errors += u_stub.errors + u_bist.errors + u_test.errors + u_rec.errors + u_repair.errors;
+    errors += owner_errors;
     if (errors == 0) begin
       $display("PASS cbr_bank_tb (%0d cycles, %0d strobes)", cycle, u_stub.strobes);
     end else begin
