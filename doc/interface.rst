@@ -213,18 +213,33 @@ always used, so remapped and unremapped reads take exactly the same number of
 cycles.
 
 When the bank is busy, a missing read is held with wait states. The following
-table gives the extra wait before its strobe.
+table gives the extra wait W before its strobe, so the strobe comes in cycle
+W + 1. R stands for RD_WAIT, S for SUSPEND_CYCLES, M for RESUME_MIN, P for
+PROG_PULSE and V for the vote count of the client. E is the settle span, the
+cycles from the first cycle of a new code on ``fm_ref_code`` to the first cycle
+in which a read may issue. E is the larger of SETTLE_MIN, 6 and one more than
+the cycles until ``fm_settle_done`` is first seen high again (86 with the
+macro's 200 ns settle).
 
-=====================================  ==============================================
-Bank state at the address phase        Extra wait before the strobe
-=====================================  ==============================================
-another read in flight                 up to RD_WAIT + 1
-reference not nominal                  the read in flight, then one settle at nominal
-program pulse                          the rest of the pulse
-erase pulse                            SUSPEND_CYCLES, or the rest of RESUME_MIN
-records loading after reset            until ``bank_ready`` rises
-client preempted PREEMPT_LIMIT times   one settle and one read of that client
-=====================================  ==============================================
+=========================================  ==================================================
+Bank state at the address phase            Extra wait W, at most
+=========================================  ==================================================
+another read in flight                     R + 1
+reference not nominal, read in flight      R + 2 + E
+reference not nominal, no read             E + 2
+program pulse                              the larger of the rest of P and E, plus 1
+first suspend of an erase pulse            S + 3
+erase pulse after an erase-verify read     the larger of S + 3 and E + 1
+resumed erase pulse                        M + S + 2, or the rest of the pulse plus 1
+records loading after reset                0 after ``bank_ready`` rises
+client preempted PREEMPT_LIMIT times       2E + V(R + 1) + R + 3
+=========================================  ==================================================
+
+A program pulse starts right after its program-verify read, and the code
+returns to nominal while the pulse runs, so a short pulse can leave the host
+waiting for the settle at nominal. When the nominal code never settles, the
+sequencer drives it again every SETTLE_TIMEOUT cycles and a held read waits
+until it settles.
 
 4.3 Line buffers
 ----------------
