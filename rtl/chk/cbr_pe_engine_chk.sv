@@ -92,46 +92,53 @@ module cbr_pe_engine_chk
     else outstanding <= outstanding + OUTSTANDING_W'(req_accept) - OUTSTANDING_W'(rsp_valid);
   end
 
+  // Every check also needs rst_n high in the previous cycle, because $past,
+  // $fell and |=> would otherwise look at values from before a reset edge.
+  // disable iff reads current values, so the flop goes into the antecedent.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
   // ---------------------------------------------------------------------------
   // Command handshake
   // ---------------------------------------------------------------------------
   a_ready_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_ready |-> !busy)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && cmd_ready |-> !busy)
   else $error("cmd_ready while busy");
 
   a_accept_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |=> busy)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && accept |=> busy)
   else $error("busy not raised after an accepted command");
 
   a_done_single :
-  assert property (@(posedge clk) disable iff (!rst_n) done |=> !done)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && done |=> !done)
   else $error("done longer than one cycle");
 
   a_done_ends_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> !busy && $past(busy))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && done |-> !busy && $past(busy))
   else $error("done without a command ending");
 
   a_busy_falls_done :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(busy) |-> done)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && $fell(busy) |-> done)
   else $error("busy dropped without done");
 
   a_status_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !done |-> $stable(status))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && !done |-> $stable(status))
   else $error("status changed outside done");
 
   a_pulses_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> $stable(pulses))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && !busy |-> $stable(pulses))
   else $error("pulse count changed while idle");
 
   // ---------------------------------------------------------------------------
   // Bank requests
   // ---------------------------------------------------------------------------
   a_req_in_command :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> busy)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && req_valid |-> busy)
   else $error("bank request outside a command");
 
   a_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=> req_valid &&
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && req_valid && !req_ready |=> req_valid &&
       $stable(
       req_op
   ) && $stable(
@@ -144,84 +151,84 @@ module cbr_pe_engine_chk
   else $error("bank request dropped or changed before it was accepted");
 
   a_single_vote :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> req_votes == VOTE_1)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && req_valid |-> req_votes == VOTE_1)
   else $error("engine read with more than one vote");
 
   a_op_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && req_valid |->
       req_op != ((op == PE_PROG) ? OP_ERASE : OP_PROG))
   else $error("pulse of the wrong kind for the command");
 
   a_addr_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && req_valid |->
       (op == PE_PROG) ? (req_addr == addr) : (req_addr.psect == addr.psect))
   else $error("bank request to an address outside the command");
 
   a_read_ref :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid && req_op == OP_READ |->
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && req_valid && req_op == OP_READ |->
       req_ref == ev_code || (op == PE_PROG && req_ref == pv_code))
   else $error("verify read at a code other than erase or program verify");
 
   a_rsp_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> outstanding != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && rsp_valid |-> outstanding != '0)
   else $error("response with no request outstanding");
 
   a_done_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> !req_valid && outstanding == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && done |-> !req_valid && outstanding == '0)
   else $error("command ended with a request in flight");
 
   // ---------------------------------------------------------------------------
   // Pulses and high voltage
   // ---------------------------------------------------------------------------
   a_pulse_hv :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid && req_op != OP_READ |-> hv_hold)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && req_valid && req_op != OP_READ |-> hv_hold)
   else $error("pulse request without hv_hold");
 
   a_hv_in_command :
-  assert property (@(posedge clk) disable iff (!rst_n) hv_hold |-> busy)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && hv_hold |-> busy)
   else $error("hv_hold outside a command");
 
   a_hv_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && $rose(
       hv_hold
   ) |-> req_valid && req_op != OP_READ)
   else $error("hv_hold raised without a pulse request");
 
   a_hv_fall :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(hv_hold) |-> done)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && $fell(hv_hold) |-> done)
   else $error("hv_hold dropped before the command ended");
 
   a_mask_target :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid && req_op == OP_PROG |->
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && req_valid && req_op == OP_PROG |->
       (req_mask & target) == '0)
   else $error("program pulse on a cell whose target is 1");
 
   a_mask_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid && req_op == OP_PROG |->
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && req_valid && req_op == OP_PROG |->
       req_mask != '0)
   else $error("program pulse with an empty mask");
 
   a_pulse_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) pulse_requests <= COUNT_W'(limit))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |-> pulse_requests <= COUNT_W'(limit))
   else $error("more pulses than the command limit");
 
   a_pulses_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) done && status inside {PE_OK, PE_NOT_BLANK,
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && status inside {PE_OK, PE_NOT_BLANK,
       PE_EXHAUSTED} |-> COUNT_W'(pulses) == pulse_requests)
   else $error("reported pulse count differs from the pulses requested");
 
   a_exhausted_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) done && status == PE_EXHAUSTED |->
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && status == PE_EXHAUSTED |->
       pulses == limit)
   else $error("exhausted before the pulse limit");
 
   a_not_blank_no_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) done && status == PE_NOT_BLANK |->
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && status == PE_NOT_BLANK |->
       pulse_requests == '0 && op == PE_PROG)
   else $error("not-blank status after a pulse or on an erase");
 
   a_control_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |-> !$isunknown(
       {cmd_ready, busy, done, status, pulses, req_valid, hv_hold}
   ))
   else $error("engine control output unknown after reset");
@@ -230,28 +237,28 @@ module cbr_pe_engine_chk
   // Cover points
   // ---------------------------------------------------------------------------
   c_prog_ok :
-  cover property (@(posedge clk) disable iff (!rst_n) done && op == PE_PROG && status == PE_OK &&
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && op == PE_PROG && status == PE_OK &&
       pulses != '0);
   c_prog_no_pulse :
-  cover property (@(posedge clk) disable iff (!rst_n) done && op == PE_PROG && status == PE_OK &&
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && op == PE_PROG && status == PE_OK &&
       pulses == '0);
   c_not_blank :
-  cover property (@(posedge clk) disable iff (!rst_n) done && status == PE_NOT_BLANK);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && status == PE_NOT_BLANK);
   c_prog_exhausted :
-  cover property (@(posedge clk) disable iff (!rst_n) done && op == PE_PROG &&
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && op == PE_PROG &&
       status == PE_EXHAUSTED);
   c_erase_retry :
-  cover property (@(posedge clk) disable iff (!rst_n) done && op == PE_ERASE && status == PE_OK &&
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && op == PE_ERASE && status == PE_OK &&
       pulses > 8'd1);
   c_erase_exhausted :
-  cover property (@(posedge clk) disable iff (!rst_n) done && op == PE_ERASE &&
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && op == PE_ERASE &&
       status == PE_EXHAUSTED);
   c_hv_timeout :
-  cover property (@(posedge clk) disable iff (!rst_n) done && status == PE_HV_TIMEOUT);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && status == PE_HV_TIMEOUT);
   c_settle_timeout :
-  cover property (@(posedge clk) disable iff (!rst_n) done && status == PE_SETTLE_TIMEOUT);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && status == PE_SETTLE_TIMEOUT);
   c_reads_overlap :
-  cover property (@(posedge clk) disable iff (!rst_n) outstanding > OUTSTANDING_W'(1));
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n_q && outstanding > OUTSTANDING_W'(1));
 
 endmodule
 
