@@ -22,6 +22,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 FILE_LISTS = ["rtl/cbr.f", "rtl/cbr_chk.f", "dv/tb.f"]
 MODEL_C = "dv/model/cbr_flash_model.c"
 RANDOM_INIT_WORD = "random-init"
+SIM_NOT_STARTED = "simulator did not start"
 
 
 class Test:
@@ -91,7 +92,7 @@ def run_one(test, args):
     except ValueError as error:
         with open(log_path, "w", encoding="utf-8") as log:
             log.write(f"{error}\n")
-        return test, False, str(error), 0.0
+        return test, False, f"{SIM_NOT_STARTED}: {error}", 0.0
     with open(log_path, "w", encoding="utf-8") as log:
         log.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
         log.flush()
@@ -103,7 +104,7 @@ def run_one(test, args):
             code = None
         except OSError as error:
             log.write(f"\ncould not start the simulator: {error}\n")
-            return test, False, "simulator did not start", time.monotonic() - start
+            return test, False, SIM_NOT_STARTED, time.monotonic() - start
     elapsed = time.monotonic() - start
     if code is None:
         return test, False, f"time-out after {args.timeout} s", elapsed
@@ -165,7 +166,7 @@ def main():
                 passed += 1
                 note = " (listed as known issue, now passes)" if test.name in known else ""
                 print(f"PASS  {test.label:32s} {elapsed:7.1f} s{note}", flush=True)
-            elif test.name in known:
+            elif test.name in known and not reason.startswith(SIM_NOT_STARTED):
                 known_failed += 1
                 print(f"KNOWN {test.label:32s} {reason} | {known[test.name]}", flush=True)
             else:

@@ -32,7 +32,10 @@
 // Reset. rst_n is low from time 0 until the test calls reset_dut(). It is
 // released at a falling edge, and reset_dut() returns right there, so a bus
 // call made next presents its first cycle at the first rising edge with
-// rst_n high. tck is held low and trst_n asserted until a JTAG master exists.
+// rst_n high. At the release the reference model loads the records from the
+// cells as they are then and clears its line buffers and ECC log, so every
+// backdoor preload must come before reset_dut(). tck is held low and trst_n
+// asserted until a JTAG master exists.
 //
 // Bench handles
 //   u_ahb        AHB5 master: read, write, burst_read, idle, other_slave,
@@ -280,8 +283,10 @@ module cbr_tb;
              max_cycles);
   end
 
-  // Pulses and swaps clear the line buffers, so the model hears of every
-  // pulse start on the pins.
+  // A pulse start clears the line buffers of its bank, so the model hears of
+  // each one from the pins. A CAM swap after a record write is not seen here:
+  // a test that commits a record calls ref_model.boot_load and
+  // buffer_invalidate itself.
   always @(posedge clk) begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       if (u_flash.pulse_start[bank]) ref_model.buffer_invalidate(bank);

@@ -12,6 +12,7 @@ module cbr_test;
     logic        resp;
     logic [31:0] addr;
     logic [31:0] original;
+    int          pulses;
 
     cbr_tb.begin_test("host_write");
     cbr_tb.preload_sector_random(0, 6, 32'h5001);
@@ -22,6 +23,7 @@ module cbr_test;
     cbr_tb.wait_bank_idle(0);
     cbr_tb.host_read_check(addr, "before writes", 1'b1, 3'd2, cycles);
     original = cbr_tb.ref_model.host_word(addr);
+    pulses   = cbr_tb.u_flash.prog_pulses[0] + cbr_tb.u_flash.erase_pulses[0];
 
     // every size, to a buffered line, an unbuffered line and the other bank
     for (int size = 0; size < 3; size++) begin
@@ -61,7 +63,7 @@ module cbr_test;
     cbr_tb.check_eq(cbr_tb.u_ahb.item_cycles[1], 1, "read after write hits");
     cbr_tb.check_eq(cbr_tb.u_ahb.item_data[3], cbr_tb.ref_model.host_word(addr + 32'd4),
                     "second read after write data");
-    cbr_tb.check_eq(cbr_tb.u_flash.prog_pulses[0] + cbr_tb.u_flash.erase_pulses[0], 0,
+    cbr_tb.check_eq(cbr_tb.u_flash.prog_pulses[0] + cbr_tb.u_flash.erase_pulses[0], pulses,
                     "no pulse from a write");
 
     cbr_tb.finish();
