@@ -475,7 +475,8 @@ never erased by the block.
 After reset each bank reads all 64 slots. A slot is blank when every cell of its
 three copies reads 1 at the erase-verify code. For each slot that is not blank,
 the three copies are read at the nominal code and corrected, the three corrected
-records are voted bit by bit, and the voted record is tested for acceptance.
+records are voted bit by bit (an uncorrectable copy votes with its data bits as
+read), and the voted record is tested for acceptance.
 The accepted record in the highest slot wins, whatever its sequence number. A
 slot is clean when its three copies decode without error and equal the voted
 record.
