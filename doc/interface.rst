@@ -473,7 +473,14 @@ never erased by the block.
 -------------
 
 After reset each bank reads all 64 slots. A slot is blank when every cell of its
-three copies reads 1 at the erase-verify code. For each slot that is not blank,
+three copies reads 1 at the blank-check code, which lies halfway between the
+erase-verify code and nominal (NOMINAL_REF minus EV_OFFSET / 2, rounded down).
+Erased cells sit below the erase-verify code, so read noise cannot make a blank
+slot look written. A torn pulse that moved cells past the blank-check code
+makes the slot not blank on every boot. A fainter tear can read blank, which is
+harmless, because every copy is programmed only after the program blank check
+at the erase-verify code, and a copy that fails it moves the record to the next
+slot. For each slot that is not blank,
 the three copies are read at the nominal code and corrected, the three corrected
 records are voted bit by bit (an uncorrectable copy votes with its data bits as
 read), and the voted record is tested for acceptance.
@@ -491,7 +498,7 @@ becomes ready with the chosen table. The table is then written into the CAM
 shadow and swapped, and only then does ``bank_ready`` rise.
 
 The boot runs in two passes. The first reads all 192 copies at the
-erase-verify code and the second reads the copies of the slots that are not
+blank-check code and the second reads the copies of the slots that are not
 blank at the nominal code. A read that ends with an error status counts as not
 blank in the first pass and as unclean in the second.
 

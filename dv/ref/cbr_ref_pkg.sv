@@ -277,7 +277,7 @@ package cbr_ref_pkg;
       result.blank = 1'b1;
       for (int copy = 0; copy < RECORD_COPIES; copy++) begin
         erased_view =
-            read_cells(bank, PSECT_INFO_BASE, LOG_SLOTS * copy + slot, nominal_ref - ev_offset);
+            read_cells(bank, PSECT_INFO_BASE, LOG_SLOTS * copy + slot, nominal_ref - ev_offset / 2);
         if (erased_view != {CODE_W{1'b1}}) result.blank = 1'b0;
       end
       result.accepted = 1'b0;

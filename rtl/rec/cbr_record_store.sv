@@ -172,18 +172,24 @@ module cbr_record_store
   // ---------------------------------------------------------------------------
   // Read requests
   // ---------------------------------------------------------------------------
-  ref_t erase_verify_ref;
+  ref_t blank_ref;
+  ref_t blank_offset;
   logic scanning;
   logic rd_fire;
 
-  assign erase_verify_ref = (cfg.nominal_ref >= cfg.ev_offset) ? cfg.nominal_ref - cfg.ev_offset
-                                                                : '0;
+  // The blank check reads halfway between the erase-verify code and nominal.
+  // Erased cells sit below the erase-verify code, so read noise there cannot
+  // make a blank slot look written, while a torn pulse that moved cells past
+  // the check code is still seen. A fainter tear is harmless because the
+  // program blank check at the erase-verify code guards every copy written.
+  assign blank_offset = cfg.ev_offset >> 1;
+  assign blank_ref = (cfg.nominal_ref >= blank_offset) ? cfg.nominal_ref - blank_offset : '0;
   assign scanning = (state_q == ST_BLANK_SCAN) || (state_q == ST_READ_SCAN);
 
   assign rd.req_valid = scanning && (issue_slot_q != SLOT_NONE);
   assign rd.req_op = OP_READ;
   assign rd.req_addr = log_line(issue_slot_q[SLOT_W-1:0], issue_copy_q);
-  assign rd.req_ref = (state_q == ST_BLANK_SCAN) ? erase_verify_ref : cfg.nominal_ref;
+  assign rd.req_ref = (state_q == ST_BLANK_SCAN) ? blank_ref : cfg.nominal_ref;
   assign rd.req_votes = VOTE_1;
   assign rd.req_mask = '0;
 

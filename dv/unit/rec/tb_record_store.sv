@@ -180,7 +180,7 @@ module tb_record_store;
   logic      rd_ready_random = 1'b0;
   ref_t      ev_ref;
 
-  assign ev_ref = (cfg.nominal_ref >= cfg.ev_offset) ? cfg.nominal_ref - cfg.ev_offset : '0;
+  assign ev_ref = (cfg.nominal_ref >= (cfg.ev_offset >> 1)) ? cfg.nominal_ref - (cfg.ev_offset >> 1) : '0;
   assign rd.req_ready = rd_ready_random;
   assign rd.rsp_syndrome = '0;
 
