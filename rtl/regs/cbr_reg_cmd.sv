@@ -263,6 +263,7 @@ module cbr_reg_cmd
   logic                                              pe_refuse;
   logic       [NUM_BANKS-1:0]                        pe_start;
   logic       [NUM_BANKS-1:0]                        pe_ended;
+  logic       [NUM_BANKS-1:0]                        pe_cancel;
 
   // accessed slot
   always_comb begin
@@ -308,7 +309,7 @@ module cbr_reg_cmd
                             acc_strb[1] && acc_wdata[PE_START_BIT];
   assign pe_refuse        = pe_start_request &&
                             (pe_slot_busy[pe_bank] || engine_busy[pe_bank] ||
-                             !bank_ready[pe_bank] ||
+                             !bank_ready[pe_bank] || rec_flag_error[pe_bank] ||
                              (start_phys && (!test_mode || start_sect > PSECT_W'(PSECT_LAST))) ||
                              (!start_phys && start_sect[PSECT_W-1]));
 
@@ -320,6 +321,11 @@ module cbr_reg_cmd
     assign slot_write = acc_store && pe_window_hit && pe_bank == BANK_W'(bank);
     assign pe_start[bank] = pe_start_request && !acc_error && pe_bank == BANK_W'(bank);
     assign pe_ended[bank] = pe_outstanding[bank] && pe_done[bank];
+
+    // A record error leaves a mapping that a later boot may change, so a
+    // command not yet taken by the engine is dropped.
+    assign pe_cancel[bank] = rec_flag_error[bank] &&
+        (pe_translate[bank] || (cmd_valid[bank] && !pe_cmd_ready[bank]));
     assign pe_slot_busy[bank] = pe_translate[bank] || cmd_valid[bank] || pe_outstanding[bank];
     assign next_op = acc_strb[0] ? acc_wdata[0] : pe_op[bank];
     assign addr_word = merge(
@@ -373,7 +379,10 @@ module cbr_reg_cmd
           cmd_lsect[bank]       <= pe_sect[bank][LSECT_W-1:0];
         end
 
-        if (pe_translate[bank]) begin
+        if (pe_cancel[bank]) begin
+          pe_translate[bank] <= 1'b0;
+          cmd_valid[bank]    <= 1'b0;
+        end else if (pe_translate[bank]) begin
           pe_translate[bank] <= 1'b0;
           cmd_valid[bank]    <= 1'b1;
         end
@@ -406,6 +415,10 @@ module cbr_reg_cmd
           pe_slot_done[bank]   <= 1'b1;
           pe_last_status[bank] <= pe_status[bank];
           pe_last_pulses[bank] <= pe_pulses[bank];
+        end else if (pe_cancel[bank]) begin
+          pe_slot_done[bank]   <= 1'b1;
+          pe_last_status[bank] <= PE_ABORTED;
+          pe_last_pulses[bank] <= '0;
         end
 
         // a new candidate in the cycle of a clear wins
@@ -419,8 +432,8 @@ module cbr_reg_cmd
       end
     end
 
-    assign pe_done_event[bank]  = pe_ended[bank];
-    assign pe_error_event[bank] = pe_ended[bank] && pe_status[bank] != PE_OK;
+    assign pe_done_event[bank]  = pe_ended[bank] || pe_cancel[bank];
+    assign pe_error_event[bank] = (pe_ended[bank] && pe_status[bank] != PE_OK) || pe_cancel[bank];
   end : g_pe
 
   // Logical commands are looked up again in every cycle until the engine takes
