@@ -356,10 +356,13 @@ module cbr_flash_model
   // Per-cycle behaviour, on values sampled at the rising edge
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
+    bit restored;
     cycle++;
+    restored = 1'b0;
 
     if (!powered && rst_n === 1'b0) begin
-      powered = 1'b1;
+      powered  = 1'b1;
+      restored = 1'b1;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         settle_q[bank]   = 1'b1;
         code_known[bank] = 1'b0;
@@ -369,7 +372,8 @@ module cbr_flash_model
 
     // Pins are not looked at until a rising edge with rst_n low has passed,
     // because before it the flops of the design hold their power-up values.
-    if (powered && started) begin
+    // The edge that restores power still shows the pins from before the cut.
+    if (powered && started && !restored) begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         sample_bank(bank);
       end
