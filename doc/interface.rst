@@ -521,7 +521,12 @@ written and swapped, which invalidates the line buffers of that bank.
 
 The record store is busy during the boot and during a write, and it refuses
 a write while it is busy or the bank is not ready. The record error flag stays
-set until reset. The next free slot moves above an abandoned slot even when the
+set until reset. While it is set, the bank takes no user program or erase
+command: a start gets PSLVERR, and a command not yet taken by the engine ends
+ABORTED. A failed write or rewrite can leave a slot that a later boot resolves
+either way, so data written meanwhile could land under a mapping that does not
+survive. Host reads and further record writes continue, and a record write
+that commits clears the doubt because its slot is the highest. The next free slot moves above an abandoned slot even when the
 write later fails.
 
 8.5 Outcomes of a reset during a record write
