@@ -239,7 +239,9 @@ A program pulse starts right after its program-verify read, and the code
 returns to nominal while the pulse runs, so a short pulse can leave the host
 waiting for the settle at nominal. When the nominal code never settles, the
 sequencer drives it again every SETTLE_TIMEOUT cycles and a held read waits
-until it settles.
+until it settles. A preempted client whose own code never settles keeps the
+bank for up to SETTLE_TIMEOUT cycles before its request ends with the settle
+time-out, and the host read waits for that.
 
 4.3 Line buffers
 ----------------

@@ -312,7 +312,10 @@ void fm_program(int bank, int psect, int line, const svBitVecVal *mask, double f
 }
 
 /* An erase pulse moves every cell of the sector down, but never below the
- * cell's own erased threshold, so repeated erases settle instead of drifting. */
+ * cell's own erased threshold, so repeated erases settle instead of drifting.
+ * A weak-tail cell whose erased threshold lies above the erase-verify level
+ * can still be erased to just under that level, so it costs pulses rather
+ * than making every sector unerasable. */
 void fm_erase(int bank, int psect, double fraction) {
   if (!valid_cell(bank, psect, 0, 0) || fraction <= 0.0) return;
   for (int line = 0; line < LINES; line++) {
@@ -320,6 +323,7 @@ void fm_erase(int bank, int psect, double fraction) {
     for (int bit = 0; bit < CELLS; bit++) {
       if (entry->stuck[bit]) continue;
       double floor_value = fresh_threshold(bank, psect, line, bit, 0);
+      if (floor_value > config.erased_cap) floor_value = config.erased_cap;
       double value =
           entry->threshold[bit] - fraction * step_amount(bank, psect, line, bit, DRAW_ERASE_STEP);
       if (entry->threshold[bit] < floor_value) {

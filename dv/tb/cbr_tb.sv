@@ -287,7 +287,9 @@ module cbr_tb;
   // each one from the pins. A CAM swap after a record write is not seen here:
   // a test that commits a record calls ref_model.boot_load and
   // buffer_invalidate itself.
-  always @(posedge clk) begin
+  // Sampled at the falling edge, because the model updates pulse_start on the
+  // rising edge itself and a read there races it.
+  always @(negedge clk) begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       if (u_flash.pulse_start[bank]) ref_model.buffer_invalidate(bank);
     end
