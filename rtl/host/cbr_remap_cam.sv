@@ -12,6 +12,7 @@ module cbr_remap_cam
     cbr_cam_if.cam lk_ahb_held,
     cbr_cam_if.cam lk_regs_0,
     cbr_cam_if.cam lk_regs_1,
+    cbr_cam_if.cam lk_bist,
 
     cbr_cam_upd_if.cam upd_0,
     cbr_cam_upd_if.cam upd_1,
@@ -72,6 +73,11 @@ module cbr_remap_cam
   assign lookup_lsect[LK_REGS_1]   = lk_regs_1.lsect;
   assign lk_regs_1.hit             = lookup_result[LK_REGS_1].hit;
   assign lk_regs_1.psect           = lookup_result[LK_REGS_1].psect;
+
+  assign lookup_bank[LK_BIST]      = lk_bist.bank;
+  assign lookup_lsect[LK_BIST]     = lk_bist.lsect;
+  assign lk_bist.hit               = lookup_result[LK_BIST].hit;
+  assign lk_bist.psect             = lookup_result[LK_BIST].psect;
 
   // ---------------------------------------------------------------------------
   // Active and shadow copies

@@ -127,13 +127,14 @@ package cbr_pkg;
   // Remap CAM and spare table
   // ---------------------------------------------------------------------------
   localparam int unsigned CAM_ENTRIES = NUM_BANKS * SPARES;
-  localparam int unsigned CAM_LOOKUPS = 4;
+  localparam int unsigned CAM_LOOKUPS = 5;
 
   // CAM lookup ports
   localparam int unsigned LK_AHB_ADDR = 0;
   localparam int unsigned LK_AHB_HELD = 1;
   localparam int unsigned LK_REGS_0 = 2;
   localparam int unsigned LK_REGS_1 = 3;
+  localparam int unsigned LK_BIST = 4;
 
   typedef enum logic [1:0] {
     SPARE_FREE    = 2'd0,
@@ -164,6 +165,41 @@ package cbr_pkg;
     spare_table_t     table_;
     logic [31:0]      crc;
   } record_t;
+
+  // ---------------------------------------------------------------------------
+  // Margin scan
+  // ---------------------------------------------------------------------------
+  localparam int unsigned FAIL_W = 17;
+  localparam int unsigned EDGE_W = 12;
+  localparam int unsigned MARGIN_W = 13;
+  localparam int unsigned FRAC_W = 4;
+  localparam int unsigned SCAN_EDGES = 4;
+  localparam int unsigned SCAN_LOG = 64;
+  localparam int unsigned SCAN_LOG_W = 6;
+  localparam int unsigned SIDE_PASSES_MAX = 16;
+
+  // Edge order: program side K = 1 and 16, then erase side K = 1 and 16
+  localparam int unsigned EDGE_P1 = 0;
+  localparam int unsigned EDGE_P16 = 1;
+  localparam int unsigned EDGE_E1 = 2;
+  localparam int unsigned EDGE_E16 = 3;
+
+  typedef logic [FAIL_W-1:0] fail_count_t;
+  typedef logic [EDGE_W-1:0] edge_t;  // code * 16 + sixteenths
+  typedef logic signed [MARGIN_W-1:0] margin_t;  // sixteenths of a step
+
+  typedef enum logic [2:0] {
+    SCAN_OK             = 3'd0,
+    SCAN_UNCORRECTABLE  = 3'd1,
+    SCAN_ABORTED        = 3'd2,
+    SCAN_SETTLE_TIMEOUT = 3'd3
+  } scan_status_e;
+
+  typedef struct packed {
+    ref_t        code;
+    fail_count_t fail_program;
+    fail_count_t fail_erase;
+  } scan_log_entry_t;
 
   // ---------------------------------------------------------------------------
   // Configuration from the register block

@@ -24,6 +24,7 @@ module tb_remap_cam;
   cbr_cam_if lk_ahb_held ();
   cbr_cam_if lk_regs_0 ();
   cbr_cam_if lk_regs_1 ();
+  cbr_cam_if lk_bist ();
   cbr_cam_upd_if upd_0 ();
   cbr_cam_upd_if upd_1 ();
 
@@ -35,8 +36,9 @@ module tb_remap_cam;
       .rst_n      (rst_n),
       .lk_ahb_addr(lk_ahb_addr),
       .lk_ahb_held(lk_ahb_held),
-      .lk_regs_0    (lk_regs_0),
-      .lk_regs_1   (lk_regs_1),
+      .lk_regs_0  (lk_regs_0),
+      .lk_regs_1  (lk_regs_1),
+      .lk_bist    (lk_bist),
       .upd_0      (upd_0),
       .upd_1      (upd_1),
       .act_valid  (act_valid),
@@ -59,14 +61,18 @@ module tb_remap_cam;
   assign lk_ahb_held.lsect         = lookup_lsect[LK_AHB_HELD];
   assign lookup_hit[LK_AHB_HELD]   = lk_ahb_held.hit;
   assign lookup_psect[LK_AHB_HELD] = lk_ahb_held.psect;
-  assign lk_regs_0.bank              = lookup_bank[LK_REGS_0];
-  assign lk_regs_0.lsect             = lookup_lsect[LK_REGS_0];
-  assign lookup_hit[LK_REGS_0]       = lk_regs_0.hit;
-  assign lookup_psect[LK_REGS_0]     = lk_regs_0.psect;
-  assign lk_regs_1.bank             = lookup_bank[LK_REGS_1];
-  assign lk_regs_1.lsect            = lookup_lsect[LK_REGS_1];
-  assign lookup_hit[LK_REGS_1]      = lk_regs_1.hit;
-  assign lookup_psect[LK_REGS_1]    = lk_regs_1.psect;
+  assign lk_regs_0.bank            = lookup_bank[LK_REGS_0];
+  assign lk_regs_0.lsect           = lookup_lsect[LK_REGS_0];
+  assign lookup_hit[LK_REGS_0]     = lk_regs_0.hit;
+  assign lookup_psect[LK_REGS_0]   = lk_regs_0.psect;
+  assign lk_regs_1.bank            = lookup_bank[LK_REGS_1];
+  assign lk_regs_1.lsect           = lookup_lsect[LK_REGS_1];
+  assign lookup_hit[LK_REGS_1]     = lk_regs_1.hit;
+  assign lookup_psect[LK_REGS_1]   = lk_regs_1.psect;
+  assign lk_bist.bank              = lookup_bank[LK_BIST];
+  assign lk_bist.lsect             = lookup_lsect[LK_BIST];
+  assign lookup_hit[LK_BIST]       = lk_bist.hit;
+  assign lookup_psect[LK_BIST]     = lk_bist.psect;
 
   logic [NUM_BANKS-1:0]              sh_we;
   logic [NUM_BANKS-1:0][SPARE_W-1:0] sh_spare;
