@@ -74,6 +74,7 @@ module cbr_top
   cbr_cam_if lk_ahb_held ();
   cbr_cam_if lk_regs_0 ();
   cbr_cam_if lk_regs_1 ();
+  cbr_cam_if lk_bist ();
 
   cbr_cam_upd_if cam_upd_0 ();
   cbr_cam_upd_if cam_upd_1 ();
@@ -147,6 +148,7 @@ module cbr_top
       .lk_ahb_held(lk_ahb_held),
       .lk_regs_0  (lk_regs_0),
       .lk_regs_1  (lk_regs_1),
+      .lk_bist    (lk_bist),
       .upd_0      (cam_upd_0),
       .upd_1      (cam_upd_1),
       .act_valid  (cam_act_valid),
@@ -272,6 +274,9 @@ module cbr_top
   assign repair_rd_1.req_ref         = '0;
   assign repair_rd_1.req_votes       = VOTE_1;
   assign repair_rd_1.req_mask        = '0;
+
+  assign lk_bist.bank                = '0;
+  assign lk_bist.lsect               = '0;
 
   assign bist_rd_0.req_valid         = 1'b0;
   assign bist_rd_0.req_op            = OP_READ;
