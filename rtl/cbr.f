@@ -8,6 +8,7 @@ rtl/if/cbr_cam_upd_if.sv
 rtl/if/cbr_pe_if.sv
 rtl/if/cbr_hostlog_if.sv
 rtl/if/cbr_rec_if.sv
+rtl/if/cbr_bist_if.sv
 rtl/ecc/cbr_secded_enc.sv
 rtl/ecc/cbr_secded_dec.sv
 rtl/ecc/cbr_crc32.sv
@@ -21,5 +22,6 @@ rtl/bank/cbr_pe_engine.sv
 rtl/bank/cbr_bank.sv
 rtl/rec/cbr_record_store.sv
 rtl/regs/cbr_reg_cmd.sv
+rtl/regs/cbr_reg_scan.sv
 rtl/regs/cbr_apb_regs.sv
 rtl/top/cbr_top.sv

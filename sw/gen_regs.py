@@ -37,9 +37,16 @@ ACCESS_TEXT = {
 # -----------------------------------------------------------------------------
 # Map loading and checks
 # -----------------------------------------------------------------------------
+FIELD_KEYS = {"name", "lsb", "width", "access", "reset", "text", "values"}
+
+
 class Field:
     def __init__(self, raw, access_override=None):
         self.name = raw["name"]
+        # an unquoted comma in a flow mapping splits the text into a stray key
+        unknown = set(raw) - FIELD_KEYS
+        if unknown:
+            raise ValueError(f"field {self.name}: unknown keys {sorted(unknown)}")
         self.lsb = int(raw["lsb"])
         self.width = int(raw["width"])
         self.access = access_override or raw["access"]

@@ -39,6 +39,7 @@ module cbr_apb_regs
     cbr_bank_if.client raw_1,
     cbr_rec_if.issuer  rec_0,
     cbr_rec_if.issuer  rec_1,
+    cbr_bist_if.issuer bist,
 
     // host ECC events
     cbr_hostlog_if.regs hostlog,
@@ -98,6 +99,8 @@ module cbr_apb_regs
   localparam int unsigned IRQ_ECC_UNCORR = 1;
   localparam int unsigned IRQ_PE_DONE = 2;
   localparam int unsigned IRQ_PE_ERROR = 3;
+  localparam int unsigned IRQ_SCAN_DONE = 4;
+  localparam int unsigned IRQ_WEAK_SECTOR = 5;
   localparam int unsigned IRQ_RECORD_DONE = 8;
   localparam int unsigned IRQ_RECORD_ERROR = 9;
 
@@ -137,19 +140,25 @@ module cbr_apb_regs
   assign acc_strb  = pwrite ? pstrb : 4'b0000;
 
   // APB response
+  logic [31:0] response_rdata;
+  logic [31:0] log_rdata;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pready  <= 1'b0;
-      prdata  <= '0;
-      pslverr <= 1'b0;
+      pready         <= 1'b0;
+      response_rdata <= '0;
+      pslverr        <= 1'b0;
     end else begin
       pready  <= 1'b1;
       pslverr <= apb_setup && acc_error;
       if (apb_setup && !acc_write) begin
-        prdata <= acc_error ? '0 : acc_rdata;
+        response_rdata <= acc_error ? '0 : acc_rdata;
       end
     end
   end
+
+  // step log words are zero outside the access phase of a log read
+  assign prdata = response_rdata | log_rdata;
 
   // ---------------------------------------------------------------------------
   // Command registers
@@ -167,6 +176,8 @@ module cbr_apb_regs
   logic [NUM_BANKS-1:0] pe_error_event;
   logic [NUM_BANKS-1:0] rec_done_event;
   logic [NUM_BANKS-1:0] rec_error_event;
+  logic [NUM_BANKS-1:0] scan_cand_event;
+  logic [  LSECT_W-1:0] scan_cand_lsect;
 
   cbr_reg_cmd #(
       .ADDR_W(ADDR_W)
@@ -197,7 +208,41 @@ module cbr_apb_regs
       .pe_done_event  (pe_done_event),
       .pe_error_event (pe_error_event),
       .rec_done_event (rec_done_event),
-      .rec_error_event(rec_error_event)
+      .rec_error_event(rec_error_event),
+      .scan_cand_event(scan_cand_event),
+      .scan_cand_lsect(scan_cand_lsect)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Margin scan registers
+  // ---------------------------------------------------------------------------
+  logic        scan_hit;
+  logic [31:0] scan_rdata;
+  logic        scan_error;
+  logic        scan_done_event;
+  logic        scan_weak_event;
+
+  cbr_reg_scan #(
+      .ADDR_W(ADDR_W)
+  ) u_scan (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .acc_valid      (acc_valid),
+      .acc_write      (acc_write),
+      .acc_addr       (acc_addr),
+      .acc_wdata      (acc_wdata),
+      .acc_strb       (acc_strb),
+      .test_mode      (test_mode),
+      .bank_ready     (bank_ready),
+      .acc_hit        (scan_hit),
+      .acc_rdata      (scan_rdata),
+      .acc_error      (scan_error),
+      .log_rdata      (log_rdata),
+      .bist           (bist),
+      .scan_done_event(scan_done_event),
+      .scan_weak_event(scan_weak_event),
+      .cand_event     (scan_cand_event),
+      .cand_lsect     (scan_cand_lsect)
   );
 
   // ---------------------------------------------------------------------------
@@ -373,6 +418,8 @@ module cbr_apb_regs
     irq_event[IRQ_ECC_UNCORR]   = hostlog.uncorr_event;
     irq_event[IRQ_PE_DONE]      = |pe_done_event;
     irq_event[IRQ_PE_ERROR]     = |pe_error_event;
+    irq_event[IRQ_SCAN_DONE]    = scan_done_event;
+    irq_event[IRQ_WEAK_SECTOR]  = scan_weak_event;
     irq_event[IRQ_RECORD_DONE]  = |rec_done_event;
     irq_event[IRQ_RECORD_ERROR] = |rec_error_event;
   end
@@ -471,9 +518,10 @@ module cbr_apb_regs
     end
   end
 
-  assign acc_hit = local_hit || cmd_hit;
-  assign acc_rdata = local_rdata | cmd_rdata;
+  assign acc_hit = local_hit || cmd_hit || scan_hit;
+  assign acc_rdata = local_rdata | cmd_rdata | scan_rdata;
   assign acc_error = acc_valid &&
-                     (!acc_hit || cmd_error || key_refused || (acc_write && local_read_only));
+                     (!acc_hit || cmd_error || scan_error || key_refused ||
+                      (acc_write && local_read_only));
 
 endmodule

@@ -39,7 +39,11 @@ module cbr_reg_cmd
     output logic [NUM_BANKS-1:0] pe_done_event,
     output logic [NUM_BANKS-1:0] pe_error_event,
     output logic [NUM_BANKS-1:0] rec_done_event,
-    output logic [NUM_BANKS-1:0] rec_error_event
+    output logic [NUM_BANKS-1:0] rec_error_event,
+
+    // repair candidates from margin scans
+    input logic [NUM_BANKS-1:0] scan_cand_event,
+    input logic [  LSECT_W-1:0] scan_cand_lsect
 );
 
   // ---------------------------------------------------------------------------
@@ -425,6 +429,9 @@ module cbr_reg_cmd
         if (pe_ended[bank] && pe_status[bank] == PE_EXHAUSTED && cmd_lsect_valid[bank]) begin
           cand_valid[bank] <= 1'b1;
           cand_lsect[bank] <= cmd_lsect[bank];
+        end else if (scan_cand_event[bank]) begin
+          cand_valid[bank] <= 1'b1;
+          cand_lsect[bank] <= scan_cand_lsect;
         end else if (slot_write && pe_index == PE_CAND_INDEX && acc_strb[3] &&
                      acc_wdata[CAND_VALID_BIT]) begin
           cand_valid[bank] <= 1'b0;
@@ -523,7 +530,8 @@ module cbr_reg_cmd
   assign raw_start_request = acc_valid && acc_write && raw_window_hit &&
                              raw_index == RAW_CTRL_INDEX && acc_strb[2] && acc_wdata[RAW_START_BIT];
   assign raw_refuse = raw_start_request &&
-                      (raw_busy || raw_ctrl_word[RAW_VOTES_LSB+:2] == VOTES_INVALID ||
+                      (raw_busy || !bank_ready[raw_bank] ||
+                       raw_ctrl_word[RAW_VOTES_LSB+:2] == VOTES_INVALID ||
                        raw_sect > PSECT_W'(PSECT_LAST));
   assign raw_write = acc_store && raw_window_hit;
   assign raw_start = raw_start_request && !acc_error;

@@ -111,6 +111,8 @@ module cbr_top
   cbr_rec_if rec_repair_0 ();
   cbr_rec_if rec_repair_1 ();
 
+  cbr_bist_if bist ();
+
   // ---------------------------------------------------------------------------
   // Host read port and remap CAM
   // ---------------------------------------------------------------------------
@@ -255,6 +257,7 @@ module cbr_top
       .raw_1        (test_rd_1),
       .rec_0        (rec_regs_0),
       .rec_1        (rec_regs_1),
+      .bist         (bist),
       .hostlog      (hostlog),
       .irq          (irq)
   );
@@ -303,6 +306,23 @@ module cbr_top
   assign repair_pe_1.cmd_data        = '0;
   assign repair_pe_1.cmd_lsect_valid = 1'b0;
   assign repair_pe_1.cmd_lsect       = '0;
+
+  assign bist.cmd_ready              = 1'b0;
+  assign bist.busy                   = 1'b0;
+  assign bist.done                   = 1'b0;
+  assign bist.status                 = SCAN_OK;
+  assign bist.weak_sector            = 1'b0;
+  assign bist.psect                  = '0;
+  assign bist.lsect                  = '0;
+  assign bist.lsect_valid            = 1'b0;
+  assign bist.edge_found             = '0;
+  assign bist.edge_at_nominal        = '0;
+  assign bist.edge_position          = '0;
+  assign bist.edge_margin            = '0;
+  assign bist.nominal_fp             = '0;
+  assign bist.nominal_fe             = '0;
+  assign bist.log_count              = '0;
+  assign bist.log_entry              = '0;
 
   assign rec_repair_0.cmd_valid      = 1'b0;
   assign rec_repair_0.cmd_table      = '0;

@@ -10,6 +10,7 @@ module cbr_apb_regs_tb;
   localparam int unsigned ENGINE_CYCLES = 6;
   localparam int unsigned RAW_CYCLES = 5;
   localparam int unsigned REC_CYCLES = 7;
+  localparam int unsigned SCAN_CYCLES = 40;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -40,6 +41,7 @@ module cbr_apb_regs_tb;
   cbr_bank_if raw[NUM_BANKS] ();
   cbr_rec_if rec[NUM_BANKS] ();
   cbr_hostlog_if hostlog ();
+  cbr_bist_if bist ();
 
   cbr_apb_regs u_dut (
       .clk          (clk),
@@ -65,6 +67,7 @@ module cbr_apb_regs_tb;
       .raw_1        (raw[1]),
       .rec_0        (rec[0]),
       .rec_1        (rec[1]),
+      .bist         (bist),
       .hostlog      (hostlog),
       .irq          (irq)
   );
@@ -216,6 +219,104 @@ module cbr_apb_regs_tb;
       end
     end
   end : g_stub
+
+  // margin scan engine: runs scan_cycles_value cycles, or ends at an abort
+  logic                             scan_running;
+  int                               scan_left;
+  int                               scan_cycles_value;
+  logic                             scan_hold_ready;
+  int                               scan_commands;
+  int                               abort_pulses;
+  logic            [    BANK_W-1:0] seen_scan_bank;
+  logic            [   PSECT_W-1:0] seen_scan_sect;
+  logic                             seen_scan_phys;
+  vote_e                            seen_scan_votes;
+  scan_status_e                     scan_status_value;
+  logic                             scan_weak_value;
+  logic            [SCAN_EDGES-1:0] edge_found_value;
+  logic            [SCAN_EDGES-1:0] edge_at_nominal_value;
+  edge_t           [SCAN_EDGES-1:0] edge_position_value;
+  margin_t         [SCAN_EDGES-1:0] edge_margin_value;
+  fail_count_t                      nominal_fp_value;
+  fail_count_t                      nominal_fe_value;
+  int                               scan_log_count_value;
+  scan_log_entry_t                  scan_log_value        [SCAN_LOG];
+  scan_log_entry_t                  scan_log_memory       [SCAN_LOG];
+
+  assign bist.cmd_ready = !scan_running && !scan_hold_ready;
+  assign bist.busy      = scan_running;
+
+  task automatic scan_finish(input scan_status_e status, input logic weak_sector);
+    scan_running     <= 1'b0;
+    bist.done        <= 1'b1;
+    bist.status      <= status;
+    bist.weak_sector <= weak_sector;
+    if (status != SCAN_ABORTED) begin
+      bist.edge_found      <= edge_found_value;
+      bist.edge_at_nominal <= edge_at_nominal_value;
+      bist.edge_position   <= edge_position_value;
+      bist.edge_margin     <= edge_margin_value;
+      bist.nominal_fp      <= nominal_fp_value;
+      bist.nominal_fe      <= nominal_fe_value;
+      bist.log_count       <= 7'(scan_log_count_value);
+      for (int entry = 0; entry < scan_log_count_value; entry++) begin
+        scan_log_memory[entry] <= scan_log_value[entry];
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scan_running         <= 1'b0;
+      scan_left            <= 0;
+      bist.done            <= 1'b0;
+      bist.status          <= SCAN_OK;
+      bist.weak_sector     <= 1'b0;
+      bist.psect           <= '0;
+      bist.lsect           <= '0;
+      bist.lsect_valid     <= 1'b0;
+      bist.edge_found      <= '0;
+      bist.edge_at_nominal <= '0;
+      bist.edge_position   <= '0;
+      bist.edge_margin     <= '0;
+      bist.nominal_fp      <= '0;
+      bist.nominal_fe      <= '0;
+      bist.log_count       <= '0;
+    end else begin
+      bist.done <= 1'b0;
+      if (bist.abort) abort_pulses <= abort_pulses + 1;
+      if (bist.cmd_valid && bist.cmd_ready) begin
+        scan_running     <= 1'b1;
+        scan_left        <= scan_cycles_value;
+        scan_commands    <= scan_commands + 1;
+        seen_scan_bank   <= bist.cmd_bank;
+        seen_scan_sect   <= bist.cmd_sect;
+        seen_scan_phys   <= bist.cmd_phys;
+        seen_scan_votes  <= bist.cmd_votes;
+        bist.psect       <= bist.cmd_phys ? bist.cmd_sect : bist.cmd_sect ^ 9'h0FF;
+        bist.lsect       <= bist.cmd_sect[LSECT_W-1:0];
+        bist.lsect_valid <= !bist.cmd_phys;
+        bist.status      <= SCAN_OK;
+        bist.weak_sector <= 1'b0;
+        bist.log_count   <= '0;
+        // unwritten entries are unknown, so a read that is not masked shows up
+        for (int entry = 0; entry < SCAN_LOG; entry++) scan_log_memory[entry] <= 'x;
+      end else if (scan_running) begin
+        if (bist.abort) begin
+          scan_finish(SCAN_ABORTED, 1'b0);
+        end else if (scan_left == 1) begin
+          scan_finish(scan_status_value, scan_weak_value);
+        end else begin
+          scan_left <= scan_left - 1;
+        end
+      end
+    end
+  end
+
+  // step log read port, one cycle of latency
+  always @(posedge clk) begin
+    bist.log_entry <= scan_log_memory[bist.log_index];
+  end
 
   // ---------------------------------------------------------------------------
   // APB driver
@@ -769,6 +870,288 @@ module cbr_apb_regs_tb;
     end
   endtask
 
+  // reads with no idle cycle between them
+  task automatic read_back_to_back(input logic [11:0] addrs[$], output logic [31:0] values[$]);
+    values.delete();
+    @(posedge clk);
+    foreach (addrs[index]) begin
+      #0.1;
+      psel    = 1'b1;
+      penable = 1'b0;
+      paddr   = addrs[index];
+      pwrite  = 1'b0;
+      pstrb   = 4'b0000;
+      @(posedge clk);
+      #0.1;
+      penable = 1'b1;
+      @(posedge clk);
+      check(pready === 1'b1 && pslverr === 1'b0, $sformatf(
+            "back-to-back read of 0x%03h not a clean zero-wait read", addrs[index]));
+      values.push_back(prdata);
+    end
+    #0.1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  function automatic logic [31:0] scan_ctrl(input logic phys, input int sect, input int bank,
+                                            input int votes);
+    return (32'(phys) << BIST_CTRL_PHYS_LSB) | (32'(sect) << BIST_CTRL_SECT_LSB) |
+        (32'(bank) << BIST_CTRL_BANK_LSB) | (32'(votes) << BIST_CTRL_VOTES_LSB);
+  endfunction
+
+  function automatic logic [31:0] scan_status_word(input logic done, input logic weak_sector,
+                                                   input scan_status_e status, input int count,
+                                                   input int psect);
+    return (32'(done) << BIST_STATUS_DONE_LSB) | (32'(weak_sector) << BIST_STATUS_WEAK_LSB) |
+        (32'(status) << BIST_STATUS_STATUS_LSB) | (32'(count) << BIST_STATUS_LOG_COUNT_LSB) |
+        (32'(psect) << BIST_STATUS_PSECT_LSB);
+  endfunction
+
+  function automatic logic [11:0] log_reg(input int entry, input logic erase_word);
+    return erase_word ? BIST_LOG_E_OFFSET + 12'(entry * BIST_LOG_E_STEP) :
+        BIST_LOG_P_OFFSET + 12'(entry * BIST_LOG_P_STEP);
+  endfunction
+
+  function automatic logic [31:0] log_word(input int entry, input logic erase_word);
+    if (entry >= scan_log_count_value) return 32'h0;
+    if (erase_word) return 32'(scan_log_value[entry].fail_erase) << BIST_LOG_E_FAIL_LSB;
+    return (32'(scan_log_value[entry].fail_program) << BIST_LOG_P_FAIL_LSB) |
+        (32'(scan_log_value[entry].code) << BIST_LOG_P_CODE_LSB);
+  endfunction
+
+  task automatic randomize_scan_results(input int log_count);
+    for (int edge_index = 0; edge_index < SCAN_EDGES; edge_index++) begin
+      edge_found_value[edge_index]      = 1'($urandom);
+      edge_at_nominal_value[edge_index] = 1'($urandom);
+      edge_position_value[edge_index]   = EDGE_W'($urandom);
+      edge_margin_value[edge_index]     = MARGIN_W'($urandom);
+    end
+    // the top bits of the counts, code and margin are set on purpose
+    edge_margin_value[0] = -MARGIN_W'(1);
+    nominal_fp_value = FAIL_W'($urandom) | (FAIL_W'(1) << (FAIL_W - 1));
+    nominal_fe_value = FAIL_W'($urandom);
+    scan_log_count_value = log_count;
+    for (int entry = 0; entry < SCAN_LOG; entry++) begin
+      scan_log_value[entry] = '{
+          code: ref_t'($urandom),
+          fail_program: FAIL_W'($urandom),
+          fail_erase: FAIL_W'($urandom)
+      };
+    end
+    scan_log_value[0].code = 8'hFF;
+    scan_log_value[0].fail_program = '1;
+    scan_log_value[0].fail_erase = '1;
+  endtask
+
+  task automatic wait_scan_done();
+    logic [31:0] data;
+    for (int poll = 0; poll < 800; poll++) begin
+      read_reg(BIST_STATUS_OFFSET, data);
+      if ((data & BIST_STATUS_DONE_MASK) != 0) return;
+    end
+    check(1'b0, "scan never ended");
+  endtask
+
+  task automatic test_scan_run();
+    logic [11:0] addrs        [$];
+    logic [31:0] values       [$];
+    int          count_before;
+
+    // limits drive the engine
+    write_reg(BIST_LIMIT_OFFSET,
+              (32'(13'h1FEC) << BIST_LIMIT_PROGRAM_LSB) | (32'd300 << BIST_LIMIT_ERASE_LSB));
+    check(bist.limit_program == -13'sd20 && bist.limit_erase == 13'sd300,
+          "limits not driven to the engine");
+    expect_reg(BIST_LIMIT_OFFSET,
+               (32'(13'h1FEC) << BIST_LIMIT_PROGRAM_LSB) | (32'd300 << BIST_LIMIT_ERASE_LSB));
+    write_reg(BIST_LIMIT_OFFSET, BIST_LIMIT_RESET);
+    check(bist.limit_program == 13'sd128 && bist.limit_erase == 13'sd128, "limits not restored");
+
+    // logical scan of bank 1 that ends weak
+    randomize_scan_results(37);
+    scan_status_value = SCAN_OK;
+    scan_weak_value = 1'b1;
+    scan_cycles_value = SCAN_CYCLES;
+    count_before = scan_commands;
+    write_reg(BIST_CTRL_OFFSET, scan_ctrl(0, 77, 1, BIST_CTRL_VOTES_FIVE) | BIST_CTRL_START_MASK);
+    expect_reg(BIST_STATUS_OFFSET, BIST_STATUS_BUSY_MASK,
+               BIST_STATUS_BUSY_MASK | BIST_STATUS_DONE_MASK);
+    write_reg(BIST_CTRL_OFFSET, scan_ctrl(0, 78, 0, BIST_CTRL_VOTES_ONE) | BIST_CTRL_START_MASK,
+              1'b1);
+    expect_reg(BIST_CTRL_OFFSET, scan_ctrl(0, 77, 1, BIST_CTRL_VOTES_FIVE));
+    wait_scan_done();
+    check(scan_commands == count_before + 1, "logical scan not issued once");
+    check(
+        seen_scan_bank == 1'b1 && seen_scan_sect == 9'd77 && !seen_scan_phys &&
+              seen_scan_votes == VOTE_5,
+        "scan command fields not passed");
+    expect_reg(BIST_STATUS_OFFSET, scan_status_word(1, 1, SCAN_OK, 37, 77 ^ 255));
+    expect_reg(BIST_NOMINAL_FP_OFFSET, 32'(nominal_fp_value));
+    expect_reg(BIST_NOMINAL_FE_OFFSET, 32'(nominal_fe_value));
+    for (int edge_index = 0; edge_index < SCAN_EDGES; edge_index++) begin
+      expect_reg(BIST_EDGE_OFFSET + 12'(BIST_EDGE_STEP * edge_index),
+                 (32'(edge_position_value[edge_index]) << BIST_EDGE_POSITION_LSB) | (32'($unsigned(
+                 edge_margin_value[edge_index]
+                 )) << BIST_EDGE_MARGIN_LSB) |
+                     (32'(edge_found_value[edge_index]) << BIST_EDGE_FOUND_LSB) |
+                     (32'(edge_at_nominal_value[edge_index]) << BIST_EDGE_AT_NOMINAL_LSB));
+    end
+    expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_SCAN_DONE_MASK | IRQ_RAW_WEAK_SECTOR_MASK,
+               IRQ_RAW_SCAN_DONE_MASK | IRQ_RAW_WEAK_SECTOR_MASK);
+    write_reg(IRQ_RAW_OFFSET, IRQ_RAW_SCAN_DONE_MASK | IRQ_RAW_WEAK_SECTOR_MASK);
+
+    // every step-log word, written or not
+    for (int entry = 0; entry < SCAN_LOG; entry++) begin
+      expect_reg(log_reg(entry, 1'b0), log_word(entry, 1'b0));
+      expect_reg(log_reg(entry, 1'b1), log_word(entry, 1'b1));
+    end
+
+    // log reads next to other reads with no idle cycle
+    addrs = '{
+        log_reg(5, 1'b0),
+        log_reg(6, 1'b1),
+        ID_OFFSET,
+        log_reg(36, 1'b1),
+        log_reg(37, 1'b0),
+        log_reg(0, 1'b0),
+        BIST_NOMINAL_FE_OFFSET,
+        log_reg(63, 1'b1)
+    };
+    read_back_to_back(addrs, values);
+    check(values[0] === log_word(5, 1'b0), "back-to-back log word 5 P");
+    check(values[1] === log_word(6, 1'b1), "back-to-back log word 6 E");
+    check(values[2] === ID_RESET, "ID after a log read");
+    check(values[3] === log_word(36, 1'b1), "back-to-back log word 36 E");
+    check(values[4] === 32'h0, "entry at LOG_COUNT not zero");
+    check(values[5] === log_word(0, 1'b0), "back-to-back log word 0 P");
+    check(values[6] === 32'(nominal_fe_value), "NOMINAL_FE after a log read");
+    check(values[7] === 32'h0, "entry 63 not zero");
+  endtask
+
+  task automatic test_scan_refusals();
+    int count_before;
+    count_before = scan_commands;
+    write_reg(BIST_CTRL_OFFSET, scan_ctrl(0, 12, 0, BIST_CTRL_VOTES_THREE));
+
+    // bank not ready, votes 3, physical outside test mode, logical above 255
+    rec_ready_value[0] = 1'b0;
+    write_reg(BIST_CTRL_OFFSET, scan_ctrl(0, 40, 0, BIST_CTRL_VOTES_ONE) | BIST_CTRL_START_MASK,
+              1'b1);
+    rec_ready_value[0] = 1'b1;
+    write_reg(BIST_CTRL_OFFSET, scan_ctrl(0, 40, 0, 3) | BIST_CTRL_START_MASK, 1'b1);
+    write_reg(BIST_CTRL_OFFSET, scan_ctrl(1, 40, 0, BIST_CTRL_VOTES_ONE) | BIST_CTRL_START_MASK,
+              1'b1);
+    write_reg(BIST_CTRL_OFFSET, scan_ctrl(0, 256, 0, BIST_CTRL_VOTES_ONE) | BIST_CTRL_START_MASK,
+              1'b1);
+
+    // information block, and start together with abort
+    test_on();
+    write_reg(BIST_CTRL_OFFSET, scan_ctrl(1, 264, 1, BIST_CTRL_VOTES_ONE) | BIST_CTRL_START_MASK,
+              1'b1);
+    write_reg(BIST_CTRL_OFFSET, scan_ctrl(1, 100, 1, BIST_CTRL_VOTES_ONE
+              ) | BIST_CTRL_START_MASK | BIST_CTRL_ABORT_MASK, 1'b1);
+    wait_cycles(4);
+    check(scan_commands == count_before, "refused scan start issued a command");
+    check(abort_pulses == 0, "refused start with abort sent an abort");
+    expect_reg(BIST_CTRL_OFFSET, scan_ctrl(0, 12, 0, BIST_CTRL_VOTES_THREE));
+
+    // start without its byte strobe
+    write_reg(BIST_CTRL_OFFSET, scan_ctrl(0, 5, 0, BIST_CTRL_VOTES_ONE) | BIST_CTRL_START_MASK,
+              1'b0, 4'b0111);
+    wait_cycles(4);
+    check(scan_commands == count_before, "start without its byte strobe issued a command");
+
+    // a command the engine has not taken yet is busy
+    scan_hold_ready = 1'b1;
+    write_reg(BIST_CTRL_OFFSET, scan_ctrl(1, 263, 1, BIST_CTRL_VOTES_THREE) | BIST_CTRL_START_MASK);
+    expect_reg(BIST_STATUS_OFFSET, BIST_STATUS_BUSY_MASK,
+               BIST_STATUS_BUSY_MASK | BIST_STATUS_DONE_MASK);
+    write_reg(BIST_CTRL_OFFSET, scan_ctrl(1, 263, 1, BIST_CTRL_VOTES_THREE) | BIST_CTRL_START_MASK,
+              1'b1);
+    check(scan_commands == count_before, "engine took a command while not ready");
+    test_off();
+    scan_hold_ready = 1'b0;
+
+    // last spare as a physical scan ends uncorrectable without a candidate
+    randomize_scan_results(3);
+    scan_status_value = SCAN_UNCORRECTABLE;
+    scan_weak_value   = 1'b0;
+    wait_scan_done();
+    check(scan_commands == count_before + 1, "physical scan not issued once");
+    check(
+        seen_scan_bank == 1'b1 && seen_scan_sect == 9'd263 && seen_scan_phys &&
+              seen_scan_votes == VOTE_3,
+        "physical scan fields not passed");
+    expect_reg(BIST_STATUS_OFFSET, scan_status_word(1, 0, SCAN_UNCORRECTABLE, 3, 263));
+    expect_reg(pe_reg(PE_CAND_OFFSET, 1), 32'h0, PE_CAND_VALID_MASK);
+    expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_SCAN_DONE_MASK,
+               IRQ_RAW_SCAN_DONE_MASK | IRQ_RAW_WEAK_SECTOR_MASK);
+    write_reg(IRQ_RAW_OFFSET, '1);
+  endtask
+
+  task automatic test_scan_abort_and_candidate();
+    logic [31:0] data;
+    int          count_before;
+
+    // abort of a running scan is one pulse and ends it
+    scan_cycles_value = 5000;
+    scan_status_value = SCAN_OK;
+    scan_weak_value   = 1'b1;
+    write_reg(BIST_CTRL_OFFSET, scan_ctrl(0, 200, 0, BIST_CTRL_VOTES_ONE) | BIST_CTRL_START_MASK);
+    wait_cycles(20);
+    check(scan_running === 1'b1, "scan not running count_before the abort");
+    count_before = abort_pulses;
+    write_reg(BIST_CTRL_OFFSET, BIST_CTRL_ABORT_MASK, 1'b0, 4'b1000);
+    wait_cycles(3);
+    check(abort_pulses == count_before + 1, $sformatf(
+          "abort high %0d cycles, expected 1", abort_pulses - count_before));
+    read_reg(BIST_STATUS_OFFSET, data);
+    check(data === scan_status_word(1, 0, SCAN_ABORTED, 0, 200 ^ 255), $sformatf(
+          "status after abort 0x%08h", data));
+    expect_reg(BIST_CTRL_OFFSET, scan_ctrl(0, 200, 0, BIST_CTRL_VOTES_ONE));
+    expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_SCAN_DONE_MASK,
+               IRQ_RAW_SCAN_DONE_MASK | IRQ_RAW_WEAK_SECTOR_MASK);
+    write_reg(IRQ_RAW_OFFSET, '1);
+
+    // abort with no scan running changes nothing here
+    count_before = scan_commands;
+    write_reg(BIST_CTRL_OFFSET, BIST_CTRL_ABORT_MASK);
+    wait_cycles(3);
+    check(scan_commands == count_before && !scan_running, "abort while idle started a scan");
+    expect_reg(BIST_STATUS_OFFSET, scan_status_word(1, 0, SCAN_ABORTED, 0, 200 ^ 255));
+    expect_reg(IRQ_RAW_OFFSET, 32'h0, IRQ_RAW_SCAN_DONE_MASK | IRQ_RAW_WEAK_SECTOR_MASK);
+
+    // uncorrectable logical scan leaves a candidate in its own bank
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      scan_cycles_value = SCAN_CYCLES;
+      scan_status_value = SCAN_UNCORRECTABLE;
+      scan_weak_value   = 1'b0;
+      randomize_scan_results(1);
+      write_reg(IRQ_EN_OFFSET, IRQ_EN_SCAN_DONE_MASK);
+      write_reg(BIST_CTRL_OFFSET, scan_ctrl(0, 45 + bank, bank, BIST_CTRL_VOTES_ONE
+                ) | BIST_CTRL_START_MASK);
+      check(irq === 1'b0, "irq high count_before the scan ended");
+      wait_scan_done();
+      check(irq === 1'b1, "irq low after an enabled scan end");
+      expect_reg(pe_reg(PE_CAND_OFFSET, bank), PE_CAND_VALID_MASK | 32'(45 + bank));
+      expect_reg(pe_reg(PE_CAND_OFFSET, 1 - bank), 32'h0, PE_CAND_VALID_MASK);
+      write_reg(pe_reg(PE_CAND_OFFSET, bank), PE_CAND_VALID_MASK);
+      expect_reg(pe_reg(PE_CAND_OFFSET, bank), 32'h0, PE_CAND_VALID_MASK);
+      write_reg(IRQ_RAW_OFFSET, '1);
+      check(irq === 1'b0, "irq high after the clear");
+      write_reg(IRQ_EN_OFFSET, 32'h0);
+    end
+
+    // a weak scan that ends OK leaves no candidate
+    scan_status_value = SCAN_OK;
+    scan_weak_value   = 1'b1;
+    write_reg(BIST_CTRL_OFFSET, scan_ctrl(0, 9, 0, BIST_CTRL_VOTES_ONE) | BIST_CTRL_START_MASK);
+    wait_scan_done();
+    expect_reg(pe_reg(PE_CAND_OFFSET, 0), 32'h0, PE_CAND_VALID_MASK);
+    write_reg(IRQ_RAW_OFFSET, '1);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -806,6 +1189,13 @@ module cbr_apb_regs_tb;
     rec_commit_value = '0;
     rec_error_flag = '0;
     rec_rewrite_value = '0;
+    scan_cycles_value = SCAN_CYCLES;
+    scan_hold_ready = 1'b0;
+    scan_commands = 0;
+    abort_pulses = 0;
+    scan_status_value = SCAN_OK;
+    scan_weak_value = 1'b0;
+    randomize_scan_results(0);
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       engine_status[bank] = PE_OK;
       engine_pulses[bank] = '0;
@@ -828,6 +1218,9 @@ module cbr_apb_regs_tb;
     test_record_write();
     test_ecc_and_interrupts();
     test_cam_view();
+    test_scan_run();
+    test_scan_refusals();
+    test_scan_abort_and_candidate();
 
     if (errors == 0) begin
       $display("PASS cbr_apb_regs_tb: %0d checks", checks);

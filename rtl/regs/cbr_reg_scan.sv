@@ -1,0 +1,327 @@
+// =============================================================================
+// cbr_reg_scan.sv : margin scan command, results and step log registers
+// =============================================================================
+
+module cbr_reg_scan
+  import cbr_pkg::*;
+#(
+    parameter int unsigned ADDR_W = 12
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // register access, write committed in the request cycle
+    input  logic                 acc_valid,
+    input  logic                 acc_write,
+    input  logic [   ADDR_W-1:2] acc_addr,
+    input  logic [         31:0] acc_wdata,
+    input  logic [          3:0] acc_strb,
+    input  logic                 test_mode,
+    input  logic [NUM_BANKS-1:0] bank_ready,
+    output logic                 acc_hit,
+    output logic [         31:0] acc_rdata,
+    output logic                 acc_error,
+
+    // step log word, for the cycle after its request
+    output logic [31:0] log_rdata,
+
+    // scan engine
+    cbr_bist_if.issuer bist,
+
+    // events
+    output logic                 scan_done_event,
+    output logic                 scan_weak_event,
+    output logic [NUM_BANKS-1:0] cand_event,
+    output logic [  LSECT_W-1:0] cand_lsect
+);
+
+  // ---------------------------------------------------------------------------
+  // Address map
+  // ---------------------------------------------------------------------------
+  localparam logic [5:0] BIST_WINDOW = 6'b010100;  // 0x500 to 0x53f
+  localparam logic [3:0] BIST_CTRL_INDEX = 4'd0;
+  localparam logic [3:0] BIST_STATUS_INDEX = 4'd1;
+  localparam logic [3:0] BIST_LIMIT_INDEX = 4'd2;
+  localparam logic [3:0] BIST_NOMINAL_FP_INDEX = 4'd3;
+  localparam logic [3:0] BIST_NOMINAL_FE_INDEX = 4'd4;
+  localparam logic [3:0] BIST_EDGE_INDEX = 4'd8;
+
+  localparam logic [2:0] LOG_WINDOW = 3'b011;  // 0x600 to 0x7ff, two words an entry
+
+  // field positions
+  localparam int unsigned CTRL_BANK_BIT = 12;
+  localparam int unsigned CTRL_PHYS_BIT = 15;
+  localparam int unsigned CTRL_VOTES_LSB = 16;
+  localparam int unsigned CTRL_START_BIT = 24;
+  localparam int unsigned CTRL_ABORT_BIT = 25;
+  localparam int unsigned STATUS_WEAK_BIT = 2;
+  localparam int unsigned STATUS_CODE_LSB = 4;
+  localparam int unsigned STATUS_COUNT_LSB = 8;
+  localparam int unsigned STATUS_PSECT_LSB = 16;
+  localparam int unsigned LIMIT_ERASE_LSB = 16;
+  localparam int unsigned EDGE_MARGIN_LSB = 16;
+  localparam int unsigned EDGE_FOUND_BIT = 30;
+  localparam int unsigned EDGE_AT_NOMINAL_BIT = 31;
+  localparam int unsigned LOG_CODE_LSB = 24;
+  localparam logic [1:0] VOTES_INVALID = 2'd3;
+  localparam logic [PSECT_W-1:0] SCAN_PSECT_LAST = PSECT_W'(PSECT_INFO_BASE - 1);
+  localparam margin_t LIMIT_RESET = MARGIN_W'(128);
+
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
+                                        input logic [3:0] strb);
+    logic [31:0] result;
+    for (int lane = 0; lane < 4; lane++) begin
+      result[8*lane+:8] = strb[lane] ? data[8*lane+:8] : old[8*lane+:8];
+    end
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Decode
+  // ---------------------------------------------------------------------------
+  logic                  acc_store;
+  logic                  bist_window_hit;
+  logic [           3:0] bist_index;
+  logic                  log_window_hit;
+  logic [SCAN_LOG_W-1:0] log_entry_index;
+  logic                  log_word;
+
+  assign acc_store       = acc_valid && acc_write && !acc_error;
+  assign bist_window_hit = acc_addr[11:6] == BIST_WINDOW;
+  assign bist_index      = acc_addr[5:2];
+  assign log_window_hit  = acc_addr[11:9] == LOG_WINDOW;
+  assign log_entry_index = acc_addr[8:3];
+  assign log_word        = acc_addr[2];
+
+  // ---------------------------------------------------------------------------
+  // Control and limits
+  // ---------------------------------------------------------------------------
+  logic    [PSECT_W-1:0] ctrl_sect;
+  logic    [ BANK_W-1:0] ctrl_bank;
+  logic                  ctrl_phys;
+  logic    [        1:0] ctrl_votes;
+  margin_t               limit_program;
+  margin_t               limit_erase;
+
+  logic    [       31:0] ctrl_word;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [       31:0] ctrl_merged;  // only the field bits are kept
+  logic    [       31:0] limit_merged;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [       31:0] limit_word;
+  logic    [PSECT_W-1:0] next_sect;
+  logic    [ BANK_W-1:0] next_bank;
+  logic                  next_phys;
+  logic    [        1:0] next_votes;
+
+  always_comb begin
+    ctrl_word                             = '0;
+    ctrl_word[PSECT_W-1:0]                = ctrl_sect;
+    ctrl_word[CTRL_BANK_BIT]              = ctrl_bank;
+    ctrl_word[CTRL_PHYS_BIT]              = ctrl_phys;
+    ctrl_word[CTRL_VOTES_LSB+:2]          = ctrl_votes;
+
+    limit_word                            = '0;
+    limit_word[MARGIN_W-1:0]              = limit_program;
+    limit_word[LIMIT_ERASE_LSB+:MARGIN_W] = limit_erase;
+  end
+
+  assign ctrl_merged  = merge(ctrl_word, acc_wdata, acc_strb);
+  assign limit_merged = merge(limit_word, acc_wdata, acc_strb);
+  assign next_sect    = ctrl_merged[PSECT_W-1:0];
+  assign next_bank    = ctrl_merged[CTRL_BANK_BIT];
+  assign next_phys    = ctrl_merged[CTRL_PHYS_BIT];
+  assign next_votes   = ctrl_merged[CTRL_VOTES_LSB+:2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_sect     <= '0;
+      ctrl_bank     <= '0;
+      ctrl_phys     <= 1'b0;
+      ctrl_votes    <= '0;
+      limit_program <= LIMIT_RESET;
+      limit_erase   <= LIMIT_RESET;
+    end else if (acc_store && bist_window_hit) begin
+      if (bist_index == BIST_CTRL_INDEX) begin
+        ctrl_sect  <= next_sect;
+        ctrl_bank  <= next_bank;
+        ctrl_phys  <= next_phys;
+        ctrl_votes <= next_votes;
+      end
+      if (bist_index == BIST_LIMIT_INDEX) begin
+        limit_program <= limit_merged[MARGIN_W-1:0];
+        limit_erase   <= limit_merged[LIMIT_ERASE_LSB+:MARGIN_W];
+      end
+    end
+  end
+
+  assign bist.limit_program = limit_program;
+  assign bist.limit_erase   = limit_erase;
+
+  // ---------------------------------------------------------------------------
+  // Command slot
+  // ---------------------------------------------------------------------------
+  logic              start_request;
+  logic              abort_request;
+  logic              start_refuse;
+  logic              start;
+  logic              scan_busy;
+  logic              cmd_valid;
+  logic              outstanding;
+  logic              scan_done;
+  logic              scan_ended;
+  logic              abort;
+  logic [BANK_W-1:0] scan_bank;
+
+  assign start_request = acc_valid && acc_write && bist_window_hit &&
+                         bist_index == BIST_CTRL_INDEX && acc_strb[3] && acc_wdata[CTRL_START_BIT];
+  assign abort_request = acc_valid && acc_write && bist_window_hit &&
+                         bist_index == BIST_CTRL_INDEX && acc_strb[3] && acc_wdata[CTRL_ABORT_BIT];
+  assign scan_busy = cmd_valid || outstanding || bist.busy;
+  assign start_refuse = start_request &&
+                        (scan_busy || !bank_ready[next_bank] || next_votes == VOTES_INVALID ||
+                         (next_phys && (!test_mode || next_sect > SCAN_PSECT_LAST)) ||
+                         (!next_phys && next_sect[PSECT_W-1]) || abort_request);
+  assign start = start_request && !acc_error;
+  assign scan_ended = outstanding && bist.done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_valid      <= 1'b0;
+      outstanding    <= 1'b0;
+      scan_done      <= 1'b0;
+      abort          <= 1'b0;
+      scan_bank      <= '0;
+      bist.cmd_bank  <= '0;
+      bist.cmd_sect  <= '0;
+      bist.cmd_phys  <= 1'b0;
+      bist.cmd_votes <= VOTE_1;
+    end else begin
+      abort <= abort_request && !acc_error;
+
+      if (start) begin
+        cmd_valid      <= 1'b1;
+        scan_done      <= 1'b0;
+        scan_bank      <= next_bank;
+        bist.cmd_bank  <= next_bank;
+        bist.cmd_sect  <= next_sect;
+        bist.cmd_phys  <= next_phys;
+        bist.cmd_votes <= vote_e'(next_votes);
+      end
+
+      if (cmd_valid && bist.cmd_ready) begin
+        cmd_valid   <= 1'b0;
+        outstanding <= 1'b1;
+      end
+
+      if (scan_ended) begin
+        outstanding <= 1'b0;
+        scan_done   <= 1'b1;
+      end
+    end
+  end
+
+  assign bist.cmd_valid  = cmd_valid;
+  assign bist.abort      = abort;
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+  assign scan_done_event = scan_ended;
+  assign scan_weak_event = scan_ended && bist.weak_sector;
+  assign cand_lsect      = bist.lsect;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_cand
+    assign cand_event[bank] = scan_ended && bist.status == SCAN_UNCORRECTABLE &&
+                              bist.lsect_valid && scan_bank == BANK_W'(bank);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Step log
+  // ---------------------------------------------------------------------------
+  // The engine answers a log index one cycle later, too late for the response
+  // register. The index is taken from the request cycle and the entry goes
+  // straight from the engine's output register to PRDATA in the access phase.
+  logic log_read;
+  logic log_read_valid;
+  logic log_read_word;
+
+  assign bist.log_index = log_entry_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      log_read       <= 1'b0;
+      log_read_valid <= 1'b0;
+      log_read_word  <= 1'b0;
+    end else begin
+      log_read       <= acc_valid && !acc_write && log_window_hit;
+      log_read_valid <= {1'b0, log_entry_index} < bist.log_count;
+      log_read_word  <= log_word;
+    end
+  end
+
+  always_comb begin
+    log_rdata = '0;
+    if (log_read && log_read_valid) begin
+      if (log_read_word) begin
+        log_rdata[FAIL_W-1:0] = bist.log_entry.fail_erase;
+      end else begin
+        log_rdata[FAIL_W-1:0]          = bist.log_entry.fail_program;
+        log_rdata[LOG_CODE_LSB+:REF_W] = bist.log_entry.code;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------------
+  logic [1:0] edge_index;
+  logic       read_only;
+
+  assign edge_index = acc_addr[3:2];
+
+  always_comb begin
+    acc_hit   = 1'b0;
+    acc_rdata = '0;
+    read_only = 1'b1;
+
+    if (bist_window_hit) begin
+      acc_hit = 1'b1;
+      case (bist_index)
+        BIST_CTRL_INDEX: begin
+          acc_rdata = ctrl_word;
+          read_only = 1'b0;
+        end
+        BIST_STATUS_INDEX: begin
+          acc_rdata[0]                              = scan_busy;
+          acc_rdata[1]                              = scan_done;
+          acc_rdata[STATUS_WEAK_BIT]                = bist.weak_sector;
+          acc_rdata[STATUS_CODE_LSB+:3]             = bist.status;
+          acc_rdata[STATUS_COUNT_LSB+:SCAN_LOG_W+1] = bist.log_count;
+          acc_rdata[STATUS_PSECT_LSB+:PSECT_W]      = bist.psect;
+        end
+        BIST_LIMIT_INDEX: begin
+          acc_rdata = limit_word;
+          read_only = 1'b0;
+        end
+        BIST_NOMINAL_FP_INDEX: acc_rdata[FAIL_W-1:0] = bist.nominal_fp;
+        BIST_NOMINAL_FE_INDEX: acc_rdata[FAIL_W-1:0] = bist.nominal_fe;
+        BIST_EDGE_INDEX, BIST_EDGE_INDEX + 4'd1, BIST_EDGE_INDEX + 4'd2, BIST_EDGE_INDEX + 4'd3: begin
+          acc_rdata[EDGE_W-1:0]                = bist.edge_position[edge_index];
+          acc_rdata[EDGE_MARGIN_LSB+:MARGIN_W] = bist.edge_margin[edge_index];
+          acc_rdata[EDGE_FOUND_BIT]            = bist.edge_found[edge_index];
+          acc_rdata[EDGE_AT_NOMINAL_BIT]       = bist.edge_at_nominal[edge_index];
+        end
+        default:               acc_hit = 1'b0;
+      endcase
+    end
+
+    if (log_window_hit) begin
+      acc_hit = 1'b1;
+    end
+  end
+
+  // errors are decided before any store, so a refused access changes nothing
+  assign acc_error = acc_valid && acc_hit && ((acc_write && read_only) || start_refuse);
+
+endmodule
