@@ -152,13 +152,13 @@ module cbr_reg_cmd
   assign pe_pulses[0]         = pe_0.pulses;
   assign pe_pulses[1]         = pe_1.pulses;
 
-  assign pe_0.cmd_valid       = cmd_valid[0];
+  assign pe_0.cmd_valid       = cmd_valid[0] && !rec_busy[0] && !rec_flag_error[0];
   assign pe_0.cmd_op          = cmd_op[0];
   assign pe_0.cmd_addr        = '{psect: live_psect[0], line: cmd_addr[0].line};
   assign pe_0.cmd_data        = cmd_data[0];
   assign pe_0.cmd_lsect_valid = cmd_lsect_valid[0];
   assign pe_0.cmd_lsect       = cmd_lsect[0];
-  assign pe_1.cmd_valid       = cmd_valid[1];
+  assign pe_1.cmd_valid       = cmd_valid[1] && !rec_busy[1] && !rec_flag_error[1];
   assign pe_1.cmd_op          = cmd_op[1];
   assign pe_1.cmd_addr        = '{psect: live_psect[1], line: cmd_addr[1].line};
   assign pe_1.cmd_data        = cmd_data[1];
@@ -268,6 +268,7 @@ module cbr_reg_cmd
   logic       [NUM_BANKS-1:0]                        pe_start;
   logic       [NUM_BANKS-1:0]                        pe_ended;
   logic       [NUM_BANKS-1:0]                        pe_cancel;
+  logic       [NUM_BANKS-1:0]                        pe_taken;
 
   // accessed slot
   always_comb begin
@@ -329,7 +330,12 @@ module cbr_reg_cmd
     // A record error leaves a mapping that a later boot may change, so a
     // command not yet taken by the engine is dropped.
     assign pe_cancel[bank] = rec_flag_error[bank] &&
-        (pe_translate[bank] || (cmd_valid[bank] && !pe_cmd_ready[bank]));
+        (pe_translate[bank] || (cmd_valid[bank] && !pe_taken[bank]));
+
+    // A user command waits while the record store is busy, so it never lands
+    // between the copies of a record.
+    assign pe_taken[bank] = cmd_valid[bank] && pe_cmd_ready[bank] && !rec_busy[bank] &&
+        !rec_flag_error[bank];
     assign pe_slot_busy[bank] = pe_translate[bank] || cmd_valid[bank] || pe_outstanding[bank];
     assign next_op = acc_strb[0] ? acc_wdata[0] : pe_op[bank];
     assign addr_word = merge(
@@ -391,7 +397,7 @@ module cbr_reg_cmd
           cmd_valid[bank]    <= 1'b1;
         end
 
-        if (cmd_valid[bank] && pe_cmd_ready[bank]) begin
+        if (pe_taken[bank]) begin
           cmd_valid[bank]      <= 1'b0;
           pe_outstanding[bank] <= 1'b1;
         end
