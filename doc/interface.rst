@@ -568,7 +568,7 @@ host read and program pulse                    read waits for the end of the pul
 host read and CAM swap of that bank            read uses the mapping in force at its strobe
 user command and CAM swap of that bank         command uses the mapping in force when taken
 line fill and invalidation of that bank        fill dropped, data still returned
-record write and user command, one bank       command waits for the whole write, ABORTED on error
+record write and user command, one bank        command waits for the whole write, ABORTED on error
 user command to a busy or not-ready bank       PSLVERR, no command
 two banks                                      independent, no ordering between them
 APB and JTAG bridge, one cycle                 the bridge is a later unit
