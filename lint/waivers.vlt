@@ -14,10 +14,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cbr_top.sv" -match "*Signal is not u
 // access strobes.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cbr_hostlog_if.sv" -match "*'access'*"
 
-// The margin scan engine is a later unit, so nothing reads its command inputs
-// yet. Remove this waiver when the engine is wired in.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cbr_bist_if.sv"
-
 // The abort strobe keeps the name the scan specification gives it. Verilator
 // renames the symbol in any C++ it writes, so the clash is harmless.
 lint_off -rule SYMRSVDWORD -file "*rtl/if/cbr_bist_if.sv" -match "*'abort'*"

@@ -12,6 +12,7 @@ rtl/if/cbr_bist_if.sv
 rtl/ecc/cbr_secded_enc.sv
 rtl/ecc/cbr_secded_dec.sv
 rtl/ecc/cbr_crc32.sv
+rtl/lib/cbr_ram_sp.sv
 rtl/host/cbr_remap_cam.sv
 rtl/host/cbr_line_buffer.sv
 rtl/host/cbr_ahb_port.sv
@@ -21,6 +22,9 @@ rtl/bank/cbr_bank_arb.sv
 rtl/bank/cbr_pe_engine.sv
 rtl/bank/cbr_bank.sv
 rtl/rec/cbr_record_store.sv
+rtl/bist/cbr_failbit_stats.sv
+rtl/bist/cbr_bist_search.sv
+rtl/bist/cbr_margin_bist.sv
 rtl/regs/cbr_reg_cmd.sv
 rtl/regs/cbr_reg_scan.sv
 rtl/regs/cbr_apb_regs.sv

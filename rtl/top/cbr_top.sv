@@ -263,6 +263,23 @@ module cbr_top
   );
 
   // ---------------------------------------------------------------------------
+  // Margin BIST
+  // ---------------------------------------------------------------------------
+  cbr_margin_bist u_margin_bist (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg),
+      .cmd        (bist),
+      .lk         (lk_bist),
+      .rd_0       (bist_rd_0),
+      .rd_1       (bist_rd_1),
+      .macro_0    (macro_0),
+      .macro_1    (macro_1),
+      .bank_ready (bank_ready),
+      .cam_swapped({cam_upd_1.swapped, cam_upd_0.swapped})
+  );
+
+  // ---------------------------------------------------------------------------
   // Clients of later units, idle
   // ---------------------------------------------------------------------------
   assign repair_rd_0.req_valid       = 1'b0;
@@ -278,22 +295,6 @@ module cbr_top
   assign repair_rd_1.req_votes       = VOTE_1;
   assign repair_rd_1.req_mask        = '0;
 
-  assign lk_bist.bank                = '0;
-  assign lk_bist.lsect               = '0;
-
-  assign bist_rd_0.req_valid         = 1'b0;
-  assign bist_rd_0.req_op            = OP_READ;
-  assign bist_rd_0.req_addr          = '0;
-  assign bist_rd_0.req_ref           = '0;
-  assign bist_rd_0.req_votes         = VOTE_1;
-  assign bist_rd_0.req_mask          = '0;
-  assign bist_rd_1.req_valid         = 1'b0;
-  assign bist_rd_1.req_op            = OP_READ;
-  assign bist_rd_1.req_addr          = '0;
-  assign bist_rd_1.req_ref           = '0;
-  assign bist_rd_1.req_votes         = VOTE_1;
-  assign bist_rd_1.req_mask          = '0;
-
   assign repair_pe_0.cmd_valid       = 1'b0;
   assign repair_pe_0.cmd_op          = PE_PROG;
   assign repair_pe_0.cmd_addr        = '0;
@@ -306,23 +307,6 @@ module cbr_top
   assign repair_pe_1.cmd_data        = '0;
   assign repair_pe_1.cmd_lsect_valid = 1'b0;
   assign repair_pe_1.cmd_lsect       = '0;
-
-  assign bist.cmd_ready              = 1'b0;
-  assign bist.busy                   = 1'b0;
-  assign bist.done                   = 1'b0;
-  assign bist.status                 = SCAN_OK;
-  assign bist.weak_sector            = 1'b0;
-  assign bist.psect                  = '0;
-  assign bist.lsect                  = '0;
-  assign bist.lsect_valid            = 1'b0;
-  assign bist.edge_found             = '0;
-  assign bist.edge_at_nominal        = '0;
-  assign bist.edge_position          = '0;
-  assign bist.edge_margin            = '0;
-  assign bist.nominal_fp             = '0;
-  assign bist.nominal_fe             = '0;
-  assign bist.log_count              = '0;
-  assign bist.log_entry              = '0;
 
   assign rec_repair_0.cmd_valid      = 1'b0;
   assign rec_repair_0.cmd_table      = '0;
