@@ -14,7 +14,7 @@ PYTHON  ?= python3
 
 
 
-.PHONY: all ci tools-check lint lint-verilator lint-slang test test-unit test-top test-regmap elab mutants model clean
+.PHONY: all ci tools-check lint lint-verilator lint-slang test test-unit test-top test-regmap test-scan-check elab mutants model clean
 
 all: lint test elab
 
@@ -41,7 +41,9 @@ lint-slang:
 # -----------------------------------------------------------------------------
 UNIT_BENCHES := $(sort $(wildcard dv/unit/*/bench.f))
 
-test: test-regmap test-unit test-top
+SCAN_DUMPS = $(BUILD)/tests/scan_exact_*.scan
+
+test: test-regmap test-unit test-top test-scan-check
 
 # generated register views must match the map
 test-regmap:
@@ -51,8 +53,13 @@ test-unit:
 	$(PYTHON) dv/run_units.py --sim "$(SIM)" --build $(BUILD)/unit $(UNIT_BENCHES)
 
 test-top:
+	rm -f $(SCAN_DUMPS)
 	$(PYTHON) dv/run_tests.py --sim "$(SIM)" --random-init "$(call SIM_RANDOM_INIT,SEED)" \
 	  --build $(BUILD)/tests -j $(JOBS)
+
+# interpolated edges against a double-precision evaluation
+test-scan-check: test-top
+	$(PYTHON) dv/scripts/check_scan.py $(SCAN_DUMPS)
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate test bugs run on copies of the tree

@@ -343,6 +343,70 @@ int fm_random(int range) {
   return (int)(noise_next() % (uint64_t)range);
 }
 
+/* ---------------------------------------------------------------------------
+ * Margin scan counts
+ * ---------------------------------------------------------------------------
+ * The expected codewords of a sector are loaded line by line, then one call
+ * counts F_P and F_E at every code from 0 to 256 from the noise-free
+ * thresholds. Code 256 is the virtual end above the last real code.
+ */
+#define SCAN_CODES 257
+
+static svBitVecVal scan_expected[LINES][WORDS];
+static int scan_fail_program[SCAN_CODES];
+static int scan_fail_erase[SCAN_CODES];
+
+void fm_scan_expect(int line, const svBitVecVal *codeword) {
+  if (line < 0 || line >= LINES) return;
+  for (int word = 0; word < WORDS; word++) scan_expected[line][word] = codeword[word];
+}
+
+/* A cell reads 1 at code r exactly when its threshold is below r, so the
+ * first such code is floor(threshold) + 1, clamped to 0..256. */
+static int first_code_reading_one(double threshold) {
+  double first = floor(threshold) + 1.0;
+  if (first < 0.0) return 0;
+  if (first > 256.0) return 256;
+  return (int)first;
+}
+
+void fm_scan_profile(int bank, int psect) {
+  int first_program[SCAN_CODES];
+  int first_erase[SCAN_CODES];
+  int erased_cells = 0;
+  memset(first_program, 0, sizeof(first_program));
+  memset(first_erase, 0, sizeof(first_erase));
+  if (valid_cell(bank, psect, 0, 0)) {
+    for (int line = 0; line < LINES; line++) {
+      for (int bit = 0; bit < CELLS; bit++) {
+        int code = first_code_reading_one(cell_threshold(bank, psect, line, bit));
+        if (vec_bit(scan_expected[line], bit)) {
+          first_erase[code]++;
+          erased_cells++;
+        } else {
+          first_program[code]++;
+        }
+      }
+    }
+  }
+  int program_sum = 0;
+  int erase_sum = 0;
+  for (int code = 0; code < SCAN_CODES; code++) {
+    program_sum += first_program[code];
+    erase_sum += first_erase[code];
+    scan_fail_program[code] = program_sum;
+    scan_fail_erase[code] = erased_cells - erase_sum;
+  }
+}
+
+int fm_scan_fail_program(int code) {
+  return code >= 0 && code < SCAN_CODES ? scan_fail_program[code] : -1;
+}
+
+int fm_scan_fail_erase(int code) {
+  return code >= 0 && code < SCAN_CODES ? scan_fail_erase[code] : -1;
+}
+
 #ifdef __cplusplus
 }
 #endif
