@@ -202,6 +202,24 @@ package cbr_pkg;
   } scan_log_entry_t;
 
   // ---------------------------------------------------------------------------
+  // Repair
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    REPAIR_COPY    = 2'd0,
+    REPAIR_NO_COPY = 2'd1,
+    REPAIR_PATCH   = 2'd2
+  } repair_mode_e;
+
+  typedef enum logic [2:0] {
+    REPAIR_OK            = 3'd0,
+    REPAIR_NO_SPARE      = 3'd1,
+    REPAIR_UNCORRECTABLE = 3'd2,
+    REPAIR_RECORD_ERROR  = 3'd3,
+    REPAIR_REFUSED       = 3'd4,
+    REPAIR_FAILED_READ   = 3'd5
+  } repair_status_e;
+
+  // ---------------------------------------------------------------------------
   // Configuration from the register block
   // ---------------------------------------------------------------------------
   localparam int unsigned RD_WAIT_W = 5;

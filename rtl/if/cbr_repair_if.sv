@@ -1,0 +1,64 @@
+// =============================================================================
+// cbr_repair_if.sv : relocation command, state and command hold
+// =============================================================================
+
+interface cbr_repair_if;
+  import cbr_pkg::*;
+
+  // command
+  logic                           cmd_valid;
+  logic                           cmd_ready;
+  logic           [   BANK_W-1:0] cmd_bank;
+  logic           [  LSECT_W-1:0] cmd_lsect;
+  repair_mode_e                   cmd_mode;
+  logic           [   LINE_W-1:0] cmd_line;
+  line_t                          cmd_data;
+
+  // state and result, held until the next command
+  logic                           busy;
+  logic                           done;
+  repair_status_e                 status;
+  logic           [  SPARE_W-1:0] spare;
+  logic           [    SPARE_W:0] retired;
+  logic           [   LINE_W-1:0] fail_line;
+
+  // user commands to the relocated sector wait while this is high
+  logic           [NUM_BANKS-1:0] hold;
+  logic           [  LSECT_W-1:0] hold_lsect;
+
+  modport engine(
+      input cmd_valid,
+      output cmd_ready,
+      input cmd_bank,
+      input cmd_lsect,
+      input cmd_mode,
+      input cmd_line,
+      input cmd_data,
+      output busy,
+      output done,
+      output status,
+      output spare,
+      output retired,
+      output fail_line,
+      output hold,
+      output hold_lsect
+  );
+
+  modport issuer(
+      output cmd_valid,
+      input cmd_ready,
+      output cmd_bank,
+      output cmd_lsect,
+      output cmd_mode,
+      output cmd_line,
+      output cmd_data,
+      input busy,
+      input done,
+      input status,
+      input spare,
+      input retired,
+      input fail_line,
+      input hold,
+      input hold_lsect
+  );
+endinterface
