@@ -88,7 +88,7 @@ hexokay     out    1      always low
 ----------------------
 
 The following table lists the APB4 ports. The register map is given in
-section 9.
+section 10.
 
 ==========  =====  =====  ======================================================
 Port        Dir    Width  Description
@@ -439,10 +439,100 @@ engine takes it, so it runs on the mapping in force at that cycle.
 An EXHAUSTED command on a logical sector makes that sector a repair candidate,
 which the register block shows.
 
-8 Repair records
+8 Margin scan
+=============
+
+8.1 Scan sequence
+-----------------
+
+The margin BIST measures where the cells of one sector change state as the
+reference code moves. One engine serves both banks. A scan is started through
+the registers with a bank, a sector (logical, looked up in the CAM at the
+start, or physical in test mode) and a vote count of 1, 3 or 5. The physical
+sector is latched when the scan starts, and NOMINAL_REF and the margin limits
+are sampled then too.
+
+The golden pass reads all 512 lines at NOMINAL_REF and keeps the corrected data
+of each in a 512 x 128 RAM. The expected value of every cell is the encode of
+its golden line. For a reference code r, the program-state count F_P(r) is the
+number of cells expected 0 that read 1, and the erase-state count F_E(r) the
+number of cells expected 1 that read 0, over the 70,144 cells of the sector and
+on the voted reads. The golden pass gives both counts at nominal. Every later
+pass reads all 512 lines at one code and counts both. Each pass, the golden
+pass included, appends its code and counts to a step log of 64 entries.
+
+A double error in the golden pass ends the scan as UNCORRECTABLE, and a logical
+sector then becomes a repair candidate. Reads are issued back to back with up
+to four in flight, so a pass with single reads on an idle bank takes about
+512 x (RD_WAIT + 1) cycles.
+
+8.2 Edge search
+---------------
+
+Each state is searched for two criteria, K = 1 and K = 16 fail bits. The
+program side searches codes above nominal, where F_P rises, and the erase side
+codes below nominal, where F_E falls. Each criterion keeps a bracket of two
+codes. The end where the count is below K starts at nominal. The other end
+starts at the virtual code 256 on the program side and -1 on the erase side.
+When the count at nominal already reaches K, that edge is at nominal and its
+bracket is closed.
+
+The next code of a side is the midpoint, (lo + hi) >> 1, of its widest open
+bracket, with K = 1 first on a tie, so the first program pass at a nominal of
+128 is code 192 and the first erase pass code 63. After a pass at code c, each
+bracket of the side moves its end on the side where the count at c falls. A
+bracket is closed when its ends are adjacent codes. The program side runs first
+and a side ends when both brackets are closed or after 16 passes. An edge whose
+count never reached K (its end is still the virtual code) is not found.
+
+8.3 Interpolation and results
+-----------------------------
+
+For a found edge, a is the end of the bracket with F < K and b the adjacent
+code, and d is +1 on the program side and -1 on the erase side. The edge
+position, in sixteenths of a step, is 16a + d q with
+
+    q = floor(16 (K - F(a)) / (F(b) - F(a)))
+
+which lies between 0 and 16. q comes from a sequential restoring divider. The
+truncation puts the position within (-1/16, 0] of the exact value on the
+program side and within [0, +1/16) on the erase side. The margin, signed in
+sixteenths, is the position minus 16 x NOMINAL_REF on the program side and
+16 x NOMINAL_REF minus the position on the erase side. An edge at nominal has
+margin 0. A not-found edge reports position 0 and margin 0.
+
+A sector is weak when a found edge has a margin below its limit, the program
+limit for the program side and the erase limit for the erase side. Edges that
+are not found do not make a sector weak.
+
+8.4 End of a scan
+-----------------
+
+The following table gives how a scan ends.
+
+=================================================  ======================
+Event                                              Status
+=================================================  ======================
+both sides searched                                OK
+double error in the golden pass                    UNCORRECTABLE
+read response with a settle time-out               SETTLE_TIMEOUT
+pulse on the scanned sector (program or erase)     ABORTED
+CAM swap of the scanned bank                       ABORTED
+abort written to the registers                     ABORTED
+bank not ready                                     ABORTED
+=================================================  ======================
+
+When two causes meet in one cycle, the first in the order of the table from
+the second row down wins. Requests already presented to the bank are taken and
+their answers drained before done. Results and the weak flag are cleared when a
+scan starts. A scan that ends early reports no edges and keeps the log entries
+it made. Host reads to the scanned bank are served between scan reads and the
+golden RAM stays valid.
+
+9 Repair records
 ================
 
-8.1 Record format
+9.1 Record format
 -----------------
 
 A record is a snapshot of the spare table of one bank. The following table gives
@@ -464,14 +554,14 @@ over twelve bytes, sent most significant first, so the first byte is bits
 127:120. A record is accepted when its type and CRC match, no spare has state 3
 and no two mapped spares name the same logical sector.
 
-8.2 Log
+9.2 Log
 -------
 
 The log has 64 slots in physical sector 264. Copy c (0, 1 or 2) of slot k is
 line 64c + k. Physical sector 265 is reserved. Slots are written in order and
 never erased by the block.
 
-8.3 Boot load
+9.3 Boot load
 -------------
 
 After reset each bank reads all 64 slots. A slot is blank when every cell of its
@@ -510,7 +600,7 @@ one boot and unclean on a later one, so its rewrite may come at that later
 boot. The mapping is the same on both, because the first two copies decide the
 vote.
 
-8.4 Record write
+9.4 Record write
 ----------------
 
 A record write takes a new spare table and writes it with the current sequence
@@ -531,7 +621,7 @@ survive. Host reads and further record writes continue, and a record write
 that commits clears the doubt because its slot is the highest. The next free slot moves above an abandoned slot even when the
 write later fails.
 
-8.5 Outcomes of a reset during a record write
+9.5 Outcomes of a reset during a record write
 ---------------------------------------------
 
 The following table gives the mapping after a reset in each phase of a record
@@ -545,14 +635,14 @@ copy 1 or copy 2            old or new, made final by the boot rewrite
 CAM swap after the commit   new
 ==========================  ===================================================
 
-9 Registers
-===========
+10 Registers
+============
 
 The register map, with every field, reset value, access code and refusal, is
 given in the document Registers, which is generated from the one source of the
 map together with the C header for software.
 
-10 Requests that meet
+11 Requests that meet
 =====================
 
 The following table gives the outcome wherever two requests can meet on one
@@ -574,10 +664,10 @@ two banks                                      independent, no ordering between 
 APB and JTAG bridge, one cycle                 the bridge is a later unit
 =============================================  ===========================================================
 
-11 Units not yet built
+12 Units not yet built
 ======================
 
-The margin BIST, the fail-bit statistics, the repair engine, the test access
+The repair engine, the test access
 port with its register bridge and the patrol scheduler are later units. Their
 client ports into the banks are held idle at the top level, and the JTAG
 outputs are held low.
