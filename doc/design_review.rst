@@ -32,39 +32,40 @@ The following table lists the findings of the first review.
      - high
      - The code returns to nominal at the end of every operation that changed
        it and at once for a pending host read.
-     - TBD
+     - pe_program (host read in the cycle after the command ends), host_suspend, settle_dr8, scan_cases (host reads during a scan), bank unit bench
    * - DR-2
      - An erased line of 137 ones is not a codeword, so erased reads are
        flagged and count as fails.
      - high
      - Affine code: a fixed mask is XORed into the check bits.
-     - TBD
+     - SECDED unit bench (every single error, 20,000 double errors, all-ones data), host_erased, scan_exact
    * - DR-3
      - A fill written in the next address phase lets a read hit a half-replaced
        entry.
      - high
      - The fill lands one cycle before the next address phase can be sampled,
        and no compare hits an entry being filled or invalidated.
-     - TBD
+     - host_burst, host_lru, host_invalidate, host unit bench (fill kill, no hit in a fill or invalidate cycle)
    * - DR-4
      - A scan spans the record commit of a relocation and mixes two physical
        sectors.
      - medium
-     - The scan latches the physical sector and a swap of that sector aborts
+     - The scan latches the physical sector and any swap of its bank aborts
        it.
-     - not built yet (margin BIST and repair are later units)
+     - scan_cases (abort by a CAM swap); the patrol that skips sectors under
+       relocation is a later unit
    * - DR-5
      - A torn record copy decides the vote differently on later boots.
      - high
      - The boot rewrites the chosen snapshot into a blank slot before ready.
-     - TBD
+     - rec_power_loss (a cut in each of the 15 pulses, four noisy boots each), record-store unit bench
    * - DR-6
      - A torn slot reads blank on a later boot and hides the records above it.
      - high
      - Every boot reads all 64 slots, a slot is blank only when every cell
        reads 1 at the erase-verify code, and records go only above the highest
        slot that is not blank.
-     - TBD
+     - rec_torn, rec_boot, record-store unit bench
    * - DR-7
      - The bridge handshake replays or invents a request after a reset of one
        domain.
@@ -77,25 +78,25 @@ The following table lists the findings of the first review.
      - high
      - The sequencer keeps its own settled flag, set only after settle-done is
        seen low and then high.
-     - TBD
+     - settle_case5, settle_dr8, bank unit bench, sense-reference checker in every test
    * - DR-9
      - A reset synchronizer on the bus front end drops the transfer in the
        first cycle after reset.
      - high
      - rst_n is used directly in the system domain.
-     - TBD
+     - host_first_cycle, regs_first_cycle, reset_ahb_miss, reset_apb
    * - DR-10
      - An uncorrectable miss needs one more cycle and HRDATA passes through the
        corrector.
      - medium
      - The strobe is loaded at the end of the address phase and every AHB
        output comes from a flop.
-     - TBD
+     - host_remap and host_rd_wait (latency of good and uncorrectable misses, remapped and plain), synthesis timing (make synth)
    * - DR-11
      - Target 2 at the top level takes too long to simulate.
      - medium
      - Target 2 is measured in the BIST bench with one top-level scan.
-     - not built yet (margin BIST is a later unit)
+     - scan noise bench (200 sectors, one bank) and scan_noise_top
 
 3 Cases of the second review
 ============================
@@ -117,34 +118,34 @@ The following table lists the cases of the second review.
      - high
      - A held read is looked up again in every cycle and accepted only in the
        cycle of its strobe.
-     - TBD
+     - host_remap_first, host unit bench (held read redirected by a CAM change)
    * - R2-2
      - A torn record makes every boot rewrite a slot until the log is full.
      - high
      - The rewrite happens only when the chosen slot is unclean or a slot that
        is not blank lies above it, so a torn record costs one slot. A failed
        rewrite raises the record error and the bank still becomes ready.
-     - TBD
+     - rec_boot (no rewrite on the next boot), rec_power_loss, rec_full
    * - R2-3
      - The boot rewrite reuses the sequence number of a torn record that a
        later boot may accept.
      - high
      - The accepted record in the highest slot wins, whatever its sequence
        number.
-     - TBD
+     - rec_boot (the highest slot wins over a higher sequence number)
    * - R2-4
      - Host misses every few cycles preempt the verify settle of a program
        for ever.
      - high
      - After PREEMPT_LIMIT preemptions in a row the client completes one read
        first, and a resumed erase pulse runs at least RESUME_MIN cycles.
-     - TBD
+     - pe_starve, bank unit bench (preemption bound)
    * - R2-5
      - Settle-done from an aborted code change marks the nominal code settled.
      - high
      - Settle-done is ignored for four cycles after every change and must be
        high when the flag is set.
-     - TBD
+     - settle_case5, bank unit bench (aborted change)
    * - R2-6
      - A sector that exhausts its erase pulses cannot be relocated because its
        copy hits a double error.
@@ -153,3 +154,48 @@ The following table lists the cases of the second review.
        is skipped and an erased spare is mapped, and after an exhausted program
        the failing line is written from the command data.
      - not built yet (repair engine is a later unit)
+
+4 Findings of the protocol model and the tests
+==============================================
+
+The Murphi model of the repair protocol and the top-level tests found the
+following cases after the plan was fixed. The model's counterexamples M1 to
+M5 confirmed rules that were already in the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M6
+     - A record write or boot rewrite fails after a copy was pulsed, and user
+       programs go on under a mapping that a later boot may change.
+     - high
+     - After a record error the bank refuses user program and erase until
+       reset, and a command not yet taken ends ABORTED.
+     - rec_lock, Murphi model (run.sh shows the rule is needed)
+   * - T-1
+     - With read noise of half a step, erased cells just under the
+       erase-verify code made blank log slots read as written on some boots,
+       and each such boot rewrote the record above them until the log was
+       full.
+     - high
+     - The blank check reads halfway between the erase-verify code and
+       nominal.
+     - rec_power_loss
+   * - T-2
+     - A user program started between two copies of a record write ran in
+       the gap and ran to the end when the write then failed.
+     - medium
+     - A user command waits while the record store is busy.
+     - rec_lock
+   * - T-3
+     - A write of NOMINAL_REF in the address phase of a host miss let the fast
+       path strobe at the old code.
+     - high
+     - The fast path compares the applied code with NOMINAL_REF from flops.
+     - bank unit bench (nominal change case)
