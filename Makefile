@@ -12,6 +12,8 @@ BUILD   := build
 JOBS    ?= $(shell nproc)
 PYTHON  ?= python3
 
+include tools/synth.mk
+
 
 
 .PHONY: all ci tools-check lint lint-verilator lint-slang test test-unit test-top test-regmap test-scan-check elab mutants model clean
