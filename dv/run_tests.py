@@ -53,18 +53,26 @@ def read_list(path):
 
 
 def read_known(path):
+    """Failing tests of the known-issues list of the README.
+
+    The list is the section headed "Known issues". A line of the form
+    "- ``name``: reason" names a test by the name it has in the test list.
+    """
     known = {}
     if not os.path.exists(path):
-        return known
+        sys.exit(f"{path}: known-issues list not found")
+    in_section = False
     with open(path, encoding="utf-8") as handle:
-        for number, raw in enumerate(handle, 1):
-            line = raw.strip()
-            if not line or line.startswith("#"):
+        for raw in handle:
+            line = raw.rstrip()
+            if line.startswith("## "):
+                in_section = line[3:].strip().lower() == "known issues"
                 continue
-            if ":" not in line:
-                sys.exit(f"{path}:{number}: expected 'name: reason': {line}")
-            name, reason = line.split(":", 1)
-            known[name.strip()] = reason.strip()
+            if not in_section:
+                continue
+            match = re.match(r"^- ``([A-Za-z0-9_]+)``: (.+)$", line)
+            if match:
+                known[match.group(1)] = match.group(2)
     return known
 
 
@@ -131,7 +139,7 @@ def main():
     parser.add_argument("--random-init", default="",
                         help="options for a random start state; SEED is replaced by the seed")
     parser.add_argument("--list", default="dv/tests/list.txt")
-    parser.add_argument("--known", default="dv/known_issues.txt")
+    parser.add_argument("--known", default="README.md")
     parser.add_argument("--build", default="build/tests")
     parser.add_argument("--file-list", dest="file_lists", action="append",
                         help="file list to compile (repeatable), default: " + " ".join(FILE_LISTS))

@@ -1,0 +1,103 @@
+# Cobaltite-BISR
+
+Embedded-flash test, repair and margin subsystem for a 4 MB dual-bank NOR flash
+macro, in SystemVerilog. It serves host reads over AHB5 through a zero-cycle
+sector remap and a (137,128) SECDED decoder, programs and erases with verify,
+measures the program and erase margins of a sector with a reference-sweeping
+BIST, and keeps the spare mapping as triple-redundant records in the
+information block. The flash macro itself is outside the block.
+
+## Block diagram
+
+```
+ AHB5 ──> cbr_ahb_port ── line buffers (2 x 128 b per bank, logical tags, LRU)
+            │  address phase: CAM lookup and tag compare, strobe from the address phase
+            v
+       cbr_remap_cam (16 entries, active + shadow, one-cycle swap)
+            ^                         ^
+            │ shadow write, swap      │ record load and write
+            │                   cbr_record_store (x2) ── cbr_crc32
+ ┌──────────┴─────────── cbr_bank (x2) ──────────────────────────────────┐
+ │ cbr_bank_arb ──> cbr_sense_ref ──> cbr_macro_seq ──> flash macro pins   │
+ │   clients: host, P/E engine, record store, repair, BIST, test reads     │
+ │ cbr_pe_engine (program/erase, verify, retry)    cbr_secded_dec          │
+ └───────────────────────────────────────────────────────────────────────┘
+            ^
+ cbr_margin_bist ── cbr_bist_search, cbr_failbit_stats, golden RAM (cbr_ram_sp)
+ cbr_apb_regs (APB4) ── cbr_reg_cmd, cbr_reg_scan
+```
+
+## Features
+
+- AHB5 read port: a line-buffer hit returns in 1 cycle, a miss in RD_WAIT + 3
+  cycles, remapped or not, correctable or not. Writes get the two-cycle ERROR.
+- Remap CAM of 16 entries looked up in the address phase, with shadow writes
+  and an atomic swap while reads continue. Held reads are looked up again until
+  they are strobed.
+- (137,128) SECDED, affine so that an erased line is a codeword, with a
+  pipelined decoder, host error logging and interrupts.
+- Per-bank arbiter, sense-reference sequencer with its own settled flag and
+  1, 3 or 5 votes, macro sequencer with HV handshake and erase suspend, and a
+  program and erase engine with verify, retry and pulse limits.
+- Record store with boot load by vote and CRC-32, highest accepted slot, boot
+  rewrite of torn records, and record writes of three copies.
+- Margin BIST: golden pass, program and erase edge search for 1 and 16 fail
+  bits, 64-entry step log and interpolation to 1/16 step.
+- APB4 register block with test mode and lock, command slots, raw reads, record
+  commands, scan registers and interrupts. The C header is
+  `sw/include/cbr_regs.h`, generated from `sw/regs.yaml`.
+
+The specification is `doc/interface.rst` with the register map in
+`doc/registers.rst`. The review of the plan is `doc/design_review.rst`.
+
+## Building and testing
+
+The test command is `make ci`, which runs `tools-check`, `lint`, `elab`,
+`test` and `mutants`. Other targets are `synth`, `pnr`, `pnr-check`,
+`gate-reset`, `model` (the Murphi protocol model) and `clean`. The tools
+behind each step, with their versions, are listed in `tools/README.rst`.
+
+## Measured results
+
+The following table gives each figure with the make target that measured it.
+
+| Item | Target | Measured | Make target |
+|---|---|---|---|
+| Fail counts at every visited code, noise off (target 1) | equal to the reference model | equal in 22 scans of 11 sectors per seed | `test` (scan_exact) |
+| Edge against double-precision NumPy (target 1) | within 1/16 step | largest difference 0.050 step over 77 edges | `test` (scan check) |
+| Edge within one step, noise 0.5 step, majority of 5 (target 2) | at least 98% of sectors | 100% of 200 sectors | `test` (scan noise bench) |
+| Full two-state, two-criterion scan, single reads (target 3) | at most 230,000 cycles | 162,275 cycles | `test` (scan_cycles) |
+| Line-buffer hit, remapped and plain (target 4) | 1 cycle | 1 cycle | `test` (host_remap) |
+| Miss, good or uncorrectable, remapped and plain (target 4) | RD_WAIT + 3 | 14 cycles at RD_WAIT 11, equal for all four cases | `test` (host_remap) |
+| System clock, slow corner, after synthesis | 2.353 ns | met, worst slack +75.8 ps, 52,325 cells | `synth` |
+| Mutants | 30, at most two waived | 26 drawn so far, 22 killed, 2 waived as equivalent | `mutants` |
+
+## Known issues
+
+Failing tests:
+
+- none
+
+Features not yet built and open items:
+
+- The IEEE 1149.1 TAP with its register bridge, the patrol scheduler and the
+  repair engine are not built. Their ports into the banks are held idle, the
+  JTAG outputs are held low, and the scan, repair and patrol rules that need
+  them are listed in section 12 of the specification.
+- `make synth` exits 1 because the clock tck has no timed path until the TAP
+  exists. For the same reason `make pnr` stops after synthesis. The system
+  clock meets 2.353 ns.
+- Line and branch coverage, the formal proofs and the rest of the 30 mutants
+  join CI when every unit runs at the top level.
+- A full record log is not compacted into the second information sector, so
+  record writes end with a record error once all 64 slots are used. A torn
+  record costs at most one extra slot.
+- A macro whose reference never settles at the nominal code holds host reads,
+  because the host port has no error path for it.
+- A record write takes its spare table as given. A table with a duplicate
+  mapping or spare state 3 would be committed and then rejected at the next
+  boot.
+- Mutants M07 and M09 survive and are waived as equivalent, with the reasons in
+  `dv/mutants/waived.txt`. M22 and M25 (margin BIST) survive.
+- `rtl/regs/cbr_reg_cmd.sv` holds about 770 lines, over the 600-line guide for
+  one module.
