@@ -494,6 +494,51 @@ package cbr_ref_pkg;
       return result;
     endfunction
 
+
+    // =========================================================================
+    // Repair outcome
+    // =========================================================================
+    // Spare table and status that one repair of a logical sector must leave,
+    // from the table of the last boot_load. failing marks the spares whose
+    // erase or copy will exhaust, and source_double a source line that decodes
+    // as a double error. spare is the spare mapped, -1 when none.
+    function repair_status_e repair_predict(
+        input int bank, input int lsect, input repair_mode_e mode, input bit [SPARES-1:0] failing,
+        input bit source_double, output logic [9:0] entries[SPARES], output int spare,
+        output bit record_written);
+      int chosen;
+      entries        = spare_table[bank];
+      spare          = -1;
+      record_written = 1'b0;
+      forever begin
+        chosen = -1;
+        for (int index = SPARES - 1; index >= 0; index--) begin
+          if (entries[index][9:8] == 2'd0) chosen = index;
+        end
+        if (chosen < 0) begin
+          record_written = entries != spare_table[bank];
+          return REPAIR_NO_SPARE;
+        end
+        if (failing[chosen]) begin
+          entries[chosen][9:8] = 2'd2;
+          continue;
+        end
+        if (mode != REPAIR_NO_COPY && source_double) begin
+          entries = spare_table[bank];
+          return REPAIR_UNCORRECTABLE;
+        end
+        for (int index = 0; index < SPARES; index++) begin
+          if (entries[index][9:8] == 2'd1 && int'(entries[index][7:0]) == lsect) begin
+            entries[index][9:8] = 2'd2;
+          end
+        end
+        entries[chosen] = {2'd1, 8'(lsect)};
+        spare           = chosen;
+        record_written  = 1'b1;
+        return REPAIR_OK;
+      end
+    endfunction
+
   endclass
 
 endpackage
