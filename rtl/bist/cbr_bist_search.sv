@@ -87,41 +87,43 @@ module cbr_bist_search
   // Brackets
   // ---------------------------------------------------------------------------
   // The pass end has a count below K and the fail end a count of at least K.
-  state_e                       state;
-  side_e                        side;
-  code_s_t                      nominal_s;
-  margin_t                      limit_program_q;
-  margin_t                      limit_erase_q;
+  state_e                                        state;
+  side_e                                         side;
+  code_s_t                                       nominal_s;
+  margin_t                                       limit_program_q;
+  margin_t                                       limit_erase_q;
 
-  code_s_t     [SCAN_EDGES-1:0] pass_code;
-  code_s_t     [SCAN_EDGES-1:0] fail_code;
-  fail_count_t [SCAN_EDGES-1:0] pass_count;
-  fail_count_t [SCAN_EDGES-1:0] fail_count;
-  logic        [SCAN_EDGES-1:0] at_nominal;
+  code_s_t     [SCAN_EDGES-1:0]                  pass_code;
+  code_s_t     [SCAN_EDGES-1:0]                  fail_code;
+  fail_count_t [SCAN_EDGES-1:0]                  pass_count;
+  fail_count_t [SCAN_EDGES-1:0]                  fail_count;
+  logic        [SCAN_EDGES-1:0]                  at_nominal;
 
-  logic        [SIDE_EDGES-1:0] open_q;
-  code_s_t     [SIDE_EDGES-1:0] width_q;
-  code_s_t     [SIDE_EDGES-1:0] midpoint_q;
-  code_s_t                      code_q;
-  code_s_t     [SIDE_EDGES-1:0] side_width;
-  logic        [SIDE_EDGES-1:0] closer_fail;
-  logic        [SIDE_EDGES-1:0] closer_pass;
-  fail_count_t                  side_count;
-  fail_count_t [SCAN_EDGES-1:0] golden_count;
+  logic        [SIDE_EDGES-1:0]                  open_q;
+  code_s_t     [SIDE_EDGES-1:0]                  width_q;
+  code_s_t     [SIDE_EDGES-1:0]                  midpoint_q;
+  code_s_t                                       code_q;
+  code_s_t     [SIDE_EDGES-1:0]                  side_width;
+  logic        [SIDE_EDGES-1:0]                  closer_fail;
+  logic        [SIDE_EDGES-1:0]                  closer_pass;
+  fail_count_t                                   side_count;
+  fail_count_t [SCAN_EDGES-1:0]                  golden_count;
 
-  logic        [EDGE_IDX_W-1:0] edge_index;
-  logic                         edge_side;
-  logic                         edge_real;
-  logic                         edge_closed;
-  code_s_t                      edge_width;
-  fail_count_t                  edge_criterion;
-  wide_t                        edge_base;
-  wide_t                        edge_raw;
-  edge_t                        edge_clamped;
-  margin_t                      position_margin;
-  margin_t                      nominal_margin;
-  margin_t                      margin_now;
-  margin_t                      limit_now;
+  logic        [SCAN_EDGES-1:0]                  closed;
+  logic        [SCAN_EDGES-1:0]                  reached;
+  logic        [SCAN_EDGES-1:0]                  bracketed;
+  logic        [SCAN_EDGES-1:0][NUMERATOR_W-1:0] numerator;
+  fail_count_t [SCAN_EDGES-1:0]                  denominator;
+
+  logic        [EDGE_IDX_W-1:0]                  edge_index;
+  logic                                          edge_side;
+  wide_t                                         edge_base;
+  wide_t                                         edge_raw;
+  edge_t                                         edge_clamped;
+  margin_t                                       position_margin;
+  margin_t                                       nominal_margin;
+  margin_t                                       margin_now;
+  margin_t                                       limit_now;
 
   function automatic int unsigned edge_of(input side_e edge_side_of, input int unsigned k);
     return (edge_side_of == SIDE_ERASE) ? SIDE_EDGES + k : k;
@@ -156,13 +158,19 @@ module cbr_bist_search
   // ---------------------------------------------------------------------------
   // Edge under interpolation
   // ---------------------------------------------------------------------------
+  // The bracket tests of all four edges are registered when the search ends,
+  // because the edge_index mux, the width subtract and the divider load enable
+  // in one cycle left about 100 ps at the slow corner.
+  always_comb begin
+    for (int e = 0; e < SCAN_EDGES; e++) begin
+      closed[e]      = magnitude(fail_code[e] - pass_code[e]) <= code_s_t'(1);
+      reached[e]     = fail_code[e] != ((e < SIDE_EDGES) ? CODE_ABOVE : CODE_BELOW);
+      numerator[e]   = NUMERATOR_W'((criterion(32'(e)) - pass_count[e]) << FRAC_W);
+      denominator[e] = fail_count[e] - pass_count[e];
+    end
+  end
+
   assign edge_side = edge_index[EDGE_IDX_W-1];
-  assign edge_criterion = criterion(32'(edge_index));
-  assign edge_width = magnitude(fail_code[edge_index] - pass_code[edge_index]);
-  assign edge_closed = edge_width <= code_s_t'(1);
-  assign edge_real = edge_side ? (fail_code[edge_index] != CODE_BELOW) :
-      (fail_code[edge_index] != CODE_ABOVE);
-  assign edge_base = wide_t'(pass_code[edge_index]) <<< FRAC_W;
 
   // Positions and 16 * nominal both fit the signed margin width.
   assign position_margin = margin_t'({1'b0, edge_position[edge_index]});
@@ -202,6 +210,8 @@ module cbr_bist_search
       div_start       <= 1'b0;
       div_numerator   <= '0;
       div_denominator <= '0;
+      edge_base       <= '0;
+      bracketed       <= '0;
       edge_index      <= '0;
       edge_found      <= '0;
       edge_at_nominal <= '0;
@@ -279,6 +289,7 @@ module cbr_bist_search
                 side_passes <= '0;
                 state       <= S_MEASURE;
               end else begin
+                bracketed  <= closed & reached;
                 edge_index <= '0;
                 state      <= S_EDGE;
               end
@@ -301,10 +312,11 @@ module cbr_bist_search
               edge_at_nominal[edge_index] <= 1'b1;
               edge_position[edge_index]   <= {nominal_s[REF_W-1:0], FRAC_W'(0)};
               state                       <= S_MARGIN;
-            end else if (edge_closed && edge_real) begin
+            end else if (bracketed[edge_index]) begin
               div_start       <= 1'b1;
-              div_numerator   <= NUMERATOR_W'((edge_criterion - pass_count[edge_index]) << FRAC_W);
-              div_denominator <= fail_count[edge_index] - pass_count[edge_index];
+              div_numerator   <= numerator[edge_index];
+              div_denominator <= denominator[edge_index];
+              edge_base       <= wide_t'(pass_code[edge_index]) <<< FRAC_W;
               state           <= S_DIVIDE;
             end else begin
               state <= S_MARGIN;

@@ -204,6 +204,25 @@ module cbr_margin_bist
 
   assign golden_line = stage_golden ? stage_data : ram_rdata;
 
+  // The golden line is registered once more before its encode. The select
+  // fans out to all 128 bits, and with the RAM output and the encode in the
+  // same cycle the layout estimate left under 20 ps.
+  logic      expect_valid;
+  codeword_t expect_voted;
+  line_t     expect_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) expect_valid <= 1'b0;
+    else expect_valid <= stage_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid) begin
+      expect_voted <= stage_voted;
+      expect_data  <= golden_line;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Fail-bit statistics and search
   // ---------------------------------------------------------------------------
@@ -225,9 +244,9 @@ module cbr_margin_bist
   cbr_failbit_stats u_stats (
       .clk            (clk),
       .rst_n          (rst_n),
-      .in_valid       (stage_valid),
-      .in_voted       (stage_voted),
-      .in_golden      (golden_line),
+      .in_valid       (expect_valid),
+      .in_voted       (expect_voted),
+      .in_golden      (expect_data),
       .count_clear    (count_clear),
       .busy           (stats_busy),
       .count_program  (count_program),
@@ -281,12 +300,12 @@ module cbr_margin_bist
   logic               drained;
   logic [PSECT_W-1:0] scan_psect;
 
-  assign accept        = (state == ST_IDLE) && cmd.cmd_valid;
-  assign scan_psect    = cmd.cmd_phys ? cmd.cmd_sect : lk.psect;
-  assign pass_complete = (rsp_count == PASS_LINES) && !stage_valid && !stats_busy;
-  assign drained       = !req_valid && (inflight == '0) && !stage_valid && !stats_busy;
-  assign result_valid  = (state == ST_FLUSH) && pass_complete;
-  assign log_write     = result_valid;
+  assign accept = (state == ST_IDLE) && cmd.cmd_valid;
+  assign scan_psect = cmd.cmd_phys ? cmd.cmd_sect : lk.psect;
+  assign pass_complete = (rsp_count == PASS_LINES) && !stage_valid && !expect_valid && !stats_busy;
+  assign drained = !req_valid && (inflight == '0) && !stage_valid && !expect_valid && !stats_busy;
+  assign result_valid = (state == ST_FLUSH) && pass_complete;
+  assign log_write = result_valid;
   assign search_cancel = (state == ST_DRAIN) && drained;
 
   always_ff @(posedge clk) begin

@@ -25,9 +25,10 @@ module cbr_failbit_stats_chk
     input fail_count_t count_program,
     input fail_count_t count_erase,
 
-    input logic                log_clear,
-    input logic                log_write,
-    input logic [SCAN_LOG_W:0] log_count,
+    input logic                           log_clear,
+    input logic                           log_write,
+    input logic            [SCAN_LOG_W:0] log_count,
+    input scan_log_entry_t                log_q    [SCAN_LOG],
 
     input logic                          div_start,
     input logic        [NUMERATOR_W-1:0] div_numerator,
@@ -106,6 +107,22 @@ module cbr_failbit_stats_chk
   assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && log_write |-> !busy)
   else $error("step log written with a line still counting");
 
+  // Slots at and past log_count read as zero, so a stray write there never
+  // reaches the port. Every slot is held here instead, because its write
+  // enable also gates the clock of its flops.
+  scan_log_entry_t log_before[SCAN_LOG];
+
+  always_ff @(posedge clk) log_before <= log_q;
+
+  for (genvar slot = 0; slot < SCAN_LOG; slot++) begin : g_log_slot
+    localparam logic [SCAN_LOG_W:0] SLOT = (SCAN_LOG_W + 1)'(slot);
+
+    a_log_slot_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n_q && !(log_write && log_count == SLOT) |=> log_q[slot] === log_before[slot])
+    else $error("step log slot %0d written without an append", slot);
+  end
+
   // ---------------------------------------------------------------------------
   // Divider
   // ---------------------------------------------------------------------------
@@ -150,6 +167,7 @@ bind cbr_failbit_stats cbr_failbit_stats_chk u_failbit_stats_chk (
     .log_clear        (log_clear),
     .log_write        (log_write),
     .log_count        (log_count),
+    .log_q            (log_q),
     .div_start        (div_start),
     .div_numerator    (div_numerator),
     .div_denominator  (div_denominator),

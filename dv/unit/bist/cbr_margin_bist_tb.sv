@@ -59,6 +59,13 @@ module cbr_margin_bist_tb;
   cbr_pe_if rec_pe ();
   cbr_pe_if repair_pe ();
   cbr_pe_if user_pe ();
+  cbr_host_if host_1 ();
+  cbr_bank_if rec_rd_1 ();
+  cbr_bank_if repair_rd_1 ();
+  cbr_bank_if test_rd_1 ();
+  cbr_pe_if rec_pe_1 ();
+  cbr_pe_if repair_pe_1 ();
+  cbr_pe_if user_pe_1 ();
 
   logic [NUM_BANKS-1:0] bank_ready;
   logic [NUM_BANKS-1:0] cam_swapped;
@@ -96,6 +103,25 @@ module cbr_margin_bist_tb;
       .user_pe        (user_pe)
   );
 
+  cbr_bank #(
+      .BANK_ID(1)
+  ) u_bank_1 (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .ready          (bank_ready[1]),
+      .swap_invalidate(cam_swapped[1]),
+      .macro          (macro_1),
+      .host           (host_1),
+      .rec_rd         (rec_rd_1),
+      .repair_rd      (repair_rd_1),
+      .bist_rd        (bist_rd_1),
+      .test_rd        (test_rd_1),
+      .rec_pe         (rec_pe_1),
+      .repair_pe      (repair_pe_1),
+      .user_pe        (user_pe_1)
+  );
+
   logic [NUM_BANKS-1:0]              fm_rd_strobe;
   logic [NUM_BANKS-1:0][MADDR_W-1:0] fm_addr;
   logic [NUM_BANKS-1:0][ CODE_W-1:0] fm_rdata;
@@ -124,7 +150,7 @@ module cbr_margin_bist_tb;
       .fm_erase_en   (fm_erase_en)
   );
 
-  // bank 0 on the model, bank 1 pins quiet
+  // both banks on the model
   assign fm_rd_strobe[0]     = macro_0.rd_strobe;
   assign fm_addr[0]          = macro_0.addr;
   assign macro_0.rdata       = fm_rdata[0];
@@ -137,43 +163,27 @@ module cbr_margin_bist_tb;
   assign fm_prog_mask[0]     = macro_0.prog_mask;
   assign fm_erase_en[0]      = macro_0.erase_en;
 
-  assign fm_rd_strobe[1]     = 1'b0;
-  assign fm_addr[1]          = '0;
-  assign fm_ref_code[1]      = NOMINAL_REF_RESET;
-  assign fm_hv_req[1]        = 1'b0;
-  assign fm_hv_mode[1]       = 1'b0;
-  assign fm_prog_en[1]       = 1'b0;
-  assign fm_prog_mask[1]     = '0;
-  assign fm_erase_en[1]      = 1'b0;
-
-  assign macro_1.rd_strobe   = 1'b0;
-  assign macro_1.addr        = '0;
-  assign macro_1.rdata       = '0;
-  assign macro_1.ref_code    = NOMINAL_REF_RESET;
-  assign macro_1.settle_done = 1'b1;
-  assign macro_1.hv_req      = 1'b0;
-  assign macro_1.hv_mode     = 1'b0;
-  assign macro_1.hv_ready    = 1'b0;
-  assign macro_1.prog_en     = 1'b0;
-  assign macro_1.prog_mask   = '0;
-  assign macro_1.erase_en    = 1'b0;
-
-  // bank 1 never answers; its port must stay idle
-  assign bist_rd_1.req_ready = 1'b0;
-  assign bist_rd_1.rsp_valid = 1'b0;
-  assign bist_rd_1.rsp_status = RSP_OK;
-  assign bist_rd_1.rsp_raw = '0;
-  assign bist_rd_1.rsp_voted = '0;
-  assign bist_rd_1.rsp_data = '0;
-  assign bist_rd_1.rsp_single = 1'b0;
-  assign bist_rd_1.rsp_double = 1'b0;
-  assign bist_rd_1.rsp_syndrome = '0;
+  assign fm_rd_strobe[1]     = macro_1.rd_strobe;
+  assign fm_addr[1]          = macro_1.addr;
+  assign macro_1.rdata       = fm_rdata[1];
+  assign fm_ref_code[1]      = macro_1.ref_code;
+  assign macro_1.settle_done = fm_settle_done[1];
+  assign fm_hv_req[1]        = macro_1.hv_req;
+  assign fm_hv_mode[1]       = macro_1.hv_mode;
+  assign macro_1.hv_ready    = fm_hv_ready[1];
+  assign fm_prog_en[1]       = macro_1.prog_en;
+  assign fm_prog_mask[1]     = macro_1.prog_mask;
+  assign fm_erase_en[1]      = macro_1.erase_en;
 
   // ---------------------------------------------------------------------------
   // Other clients of the bank
   // ---------------------------------------------------------------------------
   assign host.fast_strobe = 1'b0;
   assign host.fast_addr = '0;
+  assign host_1.fast_strobe = 1'b0;
+  assign host_1.fast_addr = '0;
+  assign host_1.req_valid = 1'b0;
+  assign host_1.req_addr = '0;
 
   assign rec_rd.req_valid = 1'b0;
   assign rec_rd.req_op = OP_READ;
@@ -210,6 +220,45 @@ module cbr_margin_bist_tb;
   assign user_pe.cmd_op = PE_PROG;
   assign user_pe.cmd_lsect_valid = 1'b0;
   assign user_pe.cmd_lsect = '0;
+
+  // bank 1 serves the scan alone
+  assign rec_rd_1.req_valid = 1'b0;
+  assign rec_rd_1.req_op = OP_READ;
+  assign rec_rd_1.req_addr = '0;
+  assign rec_rd_1.req_ref = '0;
+  assign rec_rd_1.req_votes = VOTE_1;
+  assign rec_rd_1.req_mask = '0;
+  assign repair_rd_1.req_valid = 1'b0;
+  assign repair_rd_1.req_op = OP_READ;
+  assign repair_rd_1.req_addr = '0;
+  assign repair_rd_1.req_ref = '0;
+  assign repair_rd_1.req_votes = VOTE_1;
+  assign repair_rd_1.req_mask = '0;
+  assign test_rd_1.req_valid = 1'b0;
+  assign test_rd_1.req_op = OP_READ;
+  assign test_rd_1.req_addr = '0;
+  assign test_rd_1.req_ref = '0;
+  assign test_rd_1.req_votes = VOTE_1;
+  assign test_rd_1.req_mask = '0;
+
+  assign rec_pe_1.cmd_valid = 1'b0;
+  assign rec_pe_1.cmd_op = PE_PROG;
+  assign rec_pe_1.cmd_addr = '0;
+  assign rec_pe_1.cmd_data = '0;
+  assign rec_pe_1.cmd_lsect_valid = 1'b0;
+  assign rec_pe_1.cmd_lsect = '0;
+  assign repair_pe_1.cmd_valid = 1'b0;
+  assign repair_pe_1.cmd_op = PE_PROG;
+  assign repair_pe_1.cmd_addr = '0;
+  assign repair_pe_1.cmd_data = '0;
+  assign repair_pe_1.cmd_lsect_valid = 1'b0;
+  assign repair_pe_1.cmd_lsect = '0;
+  assign user_pe_1.cmd_valid = 1'b0;
+  assign user_pe_1.cmd_op = PE_PROG;
+  assign user_pe_1.cmd_addr = '0;
+  assign user_pe_1.cmd_data = '0;
+  assign user_pe_1.cmd_lsect_valid = 1'b0;
+  assign user_pe_1.cmd_lsect = '0;
 
   // ---------------------------------------------------------------------------
   // Remap lookup stand-in
@@ -249,16 +298,20 @@ module cbr_margin_bist_tb;
   edge_result_t     model_edges     [SCAN_EDGES];
   bit               model_weak;
 
+  // bank and votes of the last scan started
+  int               scan_bank = 0;
+  vote_e            scan_votes = VOTE_1;
+
   // Golden data is the corrected nominal read, and the expected cells its
   // encode, exactly as the scan takes them.
-  task automatic load_sector(input int psect, input int nominal);
+  task automatic load_sector(input int bank, input int psect, input int nominal);
     logic [CODE_W-1:0] cells;
     decode_t           decoded;
     golden_double      = 1'b0;
     golden_double_line = -1;
     for (int line = 0; line < LINES; line++) begin
       for (int index = 0; index < CODE_W; index++) begin
-        threshold[line][index] = fm_threshold(0, psect, line, index);
+        threshold[line][index] = fm_threshold(bank, psect, line, index);
         cells[index] = threshold[line][index] < real'(nominal);
       end
       decoded = ref_model.decode(cells);
@@ -394,11 +447,64 @@ module cbr_margin_bist_tb;
     end
   endtask
 
+  function automatic int vote_reads(input vote_e votes);
+    return (votes == VOTE_5) ? 5 : (votes == VOTE_3) ? 3 : 1;
+  endfunction
+
   task automatic read_log(input int index, output scan_log_entry_t entry);
     @(negedge clk);
     scan.log_index = SCAN_LOG_W'(index);
     @(negedge clk);
     entry = scan.log_entry;
+  endtask
+
+  // Every line of every pass takes exactly one strobe per vote on the scanned
+  // sector, and the other bank sees none.
+  task automatic check_reads(input string name);
+    int expected[int];
+    int seen    [int];
+    int other_bank;
+    int wrong;
+    int key;
+    for (int i = 0; i < model_steps.size(); i++) begin
+      for (int line = 0; line < LINES; line++) begin
+        key = model_steps[i].code * LINES + line;
+        if (!expected.exists(key)) expected[key] = 0;
+        expected[key] += vote_reads(scan_votes);
+      end
+    end
+
+    other_bank = 0;
+    for (int i = 0; i < u_flash.trace_bank.size(); i++) begin
+      if (u_flash.trace_bank[i] != scan_bank) begin
+        other_bank++;
+      end else if (u_flash.trace_psect[i] == int'(scan.psect)) begin
+        key = u_flash.trace_code[i] * LINES + u_flash.trace_line[i];
+        if (!seen.exists(key)) seen[key] = 0;
+        seen[key]++;
+      end
+    end
+    check(other_bank == 0, $sformatf("%s: %0d strobes on the bank not scanned", name, other_bank));
+
+    wrong = 0;
+    foreach (expected[k]) begin
+      if (!seen.exists(k) || seen[k] != expected[k]) begin
+        if (wrong == 0) begin
+          $display("%s: code %0d line %0d read %0d times, expected %0d", name, k / LINES,
+                   k % LINES, seen.exists(k) ? seen[k] : 0, expected[k]);
+        end
+        wrong++;
+      end
+    end
+    foreach (seen[k]) begin
+      if (!expected.exists(k)) begin
+        if (wrong == 0) begin
+          $display("%s: code %0d line %0d read outside the passes", name, k / LINES, k % LINES);
+        end
+        wrong++;
+      end
+    end
+    check(wrong == 0, $sformatf("%s: %0d lines with a wrong number of strobes", name, wrong));
   endtask
 
   // Log, nominal counts, edges, margins and weak flag against the model
@@ -421,8 +527,11 @@ module cbr_margin_bist_tb;
             entry.fail_program, entry.fail_erase, model_steps[i].code,
             model_steps[i].fail_program, model_steps[i].fail_erase));
     end
-    read_log(model_steps.size(), entry);
-    check(entry == '0, $sformatf("%s: entry past the log end reads nonzero", name));
+    for (int i = model_steps.size(); i < int'(SCAN_LOG); i++) begin
+      read_log(i, entry);
+      check(entry == '0, $sformatf("%s: entry %0d past the log end reads nonzero", name, i));
+    end
+    check_reads(name);
     exact_edges = 0;
     for (int e = 0; e < SCAN_EDGES; e++) begin
       check(scan.edge_found[e] == model_edges[e].found &&
@@ -455,12 +564,23 @@ module cbr_margin_bist_tb;
   // ---------------------------------------------------------------------------
   longint unsigned scan_cycles;
 
-  task automatic run_scan(input int sector, input bit phys, input vote_e votes);
+  task automatic clear_trace(input int bank, input vote_e votes);
+    u_flash.trace_cycle.delete();
+    u_flash.trace_bank.delete();
+    u_flash.trace_psect.delete();
+    u_flash.trace_line.delete();
+    u_flash.trace_code.delete();
+    scan_bank  = bank;
+    scan_votes = votes;
+  endtask
+
+  task automatic run_scan(input int bank, input int sector, input bit phys, input vote_e votes);
     longint unsigned start_cycle;
     @(negedge clk);
     while (!scan.cmd_ready) @(negedge clk);
+    clear_trace(bank, votes);
     scan.cmd_valid = 1'b1;
-    scan.cmd_bank  = '0;
+    scan.cmd_bank  = BANK_W'(bank);
     scan.cmd_sect  = PSECT_W'(sector);
     scan.cmd_phys  = phys;
     scan.cmd_votes = votes;
@@ -499,12 +619,12 @@ module cbr_margin_bist_tb;
     return {$urandom(), $urandom(), $urandom(), $urandom()};
   endfunction
 
-  task automatic fill_sector(input int psect);
+  task automatic fill_sector(input int bank, input int psect);
     for (int line = 0; line < LINES; line++) begin
       if (line == ERASED_LINE) begin
-        u_flash.preload_line(0, psect, line, '1);
+        u_flash.preload_line(bank, psect, line, '1);
       end else begin
-        u_flash.preload_line(0, psect, line, ref_model.encode(random_line()));
+        u_flash.preload_line(bank, psect, line, ref_model.encode(random_line()));
       end
     end
   endtask
@@ -547,6 +667,7 @@ module cbr_margin_bist_tb;
     void'($urandom(seed));
     ref_model = new(seed);
     u_flash.init(seed);
+    u_flash.trace_reads = 1'b1;
 
     cfg                = CFG_RESET;
     nominal            = int'(cfg.nominal_ref);
@@ -569,14 +690,14 @@ module cbr_margin_bist_tb;
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
 
-    fill_sector(SECTOR_MAIN);
-    fill_sector(SECTOR_SPARE);
+    fill_sector(0, SECTOR_MAIN);
+    fill_sector(0, SECTOR_SPARE);
 
     // full scan at the reset timing, cycle budget
     set_timing(int'(RD_WAIT_RESET), 25ns, 200ns);
-    load_sector(SECTOR_MAIN, nominal);
+    load_sector(0, SECTOR_MAIN, nominal);
     model_scan(nominal, 128, 128);
-    run_scan(SECTOR_MAIN, 1'b0, VOTE_1);
+    run_scan(0, SECTOR_MAIN, 1'b0, VOTE_1);
     check_scan("full scan", nominal);
     check(scan.psect == PSECT_W'(SECTOR_MAIN) && scan.lsect_valid && scan.lsect == LSECT_W'(SECTOR_MAIN),
           "full scan: sector fields");
@@ -589,7 +710,7 @@ module cbr_margin_bist_tb;
     // tight program limit makes the same sector weak
     scan.limit_program = margin_t'(FRAC * 64);
     model_scan(nominal, FRAC * 64, 128);
-    run_scan(SECTOR_MAIN, 1'b1, VOTE_1);
+    run_scan(0, SECTOR_MAIN, 1'b1, VOTE_1);
     check_scan("weak limit", nominal);
     check(!scan.lsect_valid, "physical scan reports a logical sector");
     scan.limit_program = margin_t'(128);
@@ -599,10 +720,10 @@ module cbr_margin_bist_tb;
     remap_lsect  = SECTOR_MAIN;
     remap_psect  = SECTOR_SPARE;
     host_traffic = 1'b1;
-    load_sector(SECTOR_SPARE, nominal);
+    load_sector(0, SECTOR_SPARE, nominal);
     model_scan(nominal, 128, 128);
     fork
-      run_scan(SECTOR_MAIN, 1'b0, VOTE_3);
+      run_scan(0, SECTOR_MAIN, 1'b0, VOTE_3);
       begin
         repeat (20000) @(negedge clk);
         program_line(SECTOR_OTHER, 3, random_line());
@@ -619,14 +740,22 @@ module cbr_margin_bist_tb;
     while (host.req_valid) @(negedge clk);
 
     // five votes
-    load_sector(SECTOR_MAIN, nominal);
+    load_sector(0, SECTOR_MAIN, nominal);
     model_scan(nominal, 128, 128);
-    run_scan(SECTOR_MAIN, 1'b0, VOTE_5);
+    run_scan(0, SECTOR_MAIN, 1'b0, VOTE_5);
     check_scan("votes 5", nominal);
+
+    // bank 1, three votes
+    fill_sector(1, SECTOR_MAIN);
+    load_sector(1, SECTOR_MAIN, nominal);
+    model_scan(nominal, 128, 128);
+    run_scan(1, SECTOR_MAIN, 1'b0, VOTE_3);
+    check_scan("bank 1 votes 3", nominal);
+    check(scan.psect == PSECT_W'(SECTOR_MAIN) && scan.lsect_valid, "bank 1: sector fields");
 
     // program side never reached, erase side at nominal
     u_flash.set_cells(88.0, 6.0, 320.0, 6.0, 0.0, 12.0);
-    fill_sector(SECTOR_SHIFTED);
+    fill_sector(0, SECTOR_SHIFTED);
     for (int i = 0; i < 20; i++) begin
       int line;
       int index;
@@ -637,15 +766,15 @@ module cbr_margin_bist_tb;
       while (!cells[index]) index++;
       u_flash.force_threshold(0, SECTOR_SHIFTED, line, index, 131.5);
     end
-    load_sector(SECTOR_SHIFTED, nominal);
+    load_sector(0, SECTOR_SHIFTED, nominal);
     model_scan(nominal, 128, 128);
-    run_scan(SECTOR_SHIFTED, 1'b1, VOTE_1);
+    run_scan(0, SECTOR_SHIFTED, 1'b1, VOTE_1);
     check_scan("program not found, erase at nominal", nominal);
     check(scan.edge_found[EDGE_P1] == 1'b0 && scan.edge_at_nominal[EDGE_E16], "shifted sector edges");
 
     // erase side never reached, program K = 1 at nominal
     u_flash.set_cells(-60.0, 6.0, 168.0, 6.0, 0.0, 12.0);
-    fill_sector(SECTOR_SHIFTED);
+    fill_sector(0, SECTOR_SHIFTED);
     for (int i = 0; i < 5; i++) begin
       int line;
       int index;
@@ -656,16 +785,16 @@ module cbr_margin_bist_tb;
       while (cells[index]) index++;
       u_flash.force_threshold(0, SECTOR_SHIFTED, line, index, 120.25);
     end
-    load_sector(SECTOR_SHIFTED, nominal);
+    load_sector(0, SECTOR_SHIFTED, nominal);
     model_scan(nominal, 128, 128);
-    run_scan(SECTOR_SHIFTED, 1'b1, VOTE_1);
+    run_scan(0, SECTOR_SHIFTED, 1'b1, VOTE_1);
     check_scan("erase not found, program K=1 at nominal", nominal);
     check(scan.edge_at_nominal[EDGE_P1] && !scan.edge_at_nominal[EDGE_P16] &&
           !scan.edge_found[EDGE_E1], "shifted sector edges");
     u_flash.set_cells(88.0, 6.0, 168.0, 6.0, 0.001, 12.0);
 
     // double error in the golden pass
-    fill_sector(SECTOR_DOUBLE);
+    fill_sector(0, SECTOR_DOUBLE);
     begin
       logic [CODE_W-1:0] cells;
       cells = u_flash.read_ideal(0, SECTOR_DOUBLE, 77, nominal);
@@ -676,9 +805,9 @@ module cbr_margin_bist_tb;
         end
       end
     end
-    load_sector(SECTOR_DOUBLE, nominal);
+    load_sector(0, SECTOR_DOUBLE, nominal);
     check(golden_double && golden_double_line == 77, "double error not set up");
-    run_scan(SECTOR_DOUBLE, 1'b1, VOTE_1);
+    run_scan(0, SECTOR_DOUBLE, 1'b1, VOTE_1);
     check(scan.status == SCAN_UNCORRECTABLE, $sformatf("golden double: status %s",
                                                        scan.status.name()));
     check(scan.log_count == '0 && scan.edge_found == '0 && !scan.weak_sector,
@@ -686,7 +815,7 @@ module cbr_margin_bist_tb;
 
     // program pulse on the scanned sector
     fork
-      run_scan(SECTOR_MAIN, 1'b1, VOTE_1);
+      run_scan(0, SECTOR_MAIN, 1'b1, VOTE_1);
       begin
         repeat (9000) @(negedge clk);
         program_line(SECTOR_MAIN, ERASED_LINE, random_line());
@@ -698,7 +827,7 @@ module cbr_margin_bist_tb;
 
     // CAM swap of the scanned bank
     fork
-      run_scan(SECTOR_MAIN, 1'b0, VOTE_1);
+      run_scan(0, SECTOR_MAIN, 1'b0, VOTE_1);
       begin
         repeat (12000) @(negedge clk);
         cam_swapped[0] = 1'b1;
@@ -710,7 +839,7 @@ module cbr_margin_bist_tb;
 
     // register abort
     fork
-      run_scan(SECTOR_MAIN, 1'b0, VOTE_1);
+      run_scan(0, SECTOR_MAIN, 1'b0, VOTE_1);
       begin
         repeat (3000) @(negedge clk);
         scan.abort = 1'b1;
@@ -726,7 +855,7 @@ module cbr_margin_bist_tb;
     begin
       int reads_before;
       reads_before = u_flash.reads[0];
-      run_scan(SECTOR_MAIN, 1'b0, VOTE_1);
+      run_scan(0, SECTOR_MAIN, 1'b0, VOTE_1);
       check(scan.status == SCAN_ABORTED && u_flash.reads[0] == reads_before,
             "scan of a bank that is not ready");
     end
@@ -734,7 +863,7 @@ module cbr_margin_bist_tb;
 
     // a search code that never settles
     u_flash.set_settle_time(5us);
-    run_scan(SECTOR_MAIN, 1'b0, VOTE_1);
+    run_scan(0, SECTOR_MAIN, 1'b0, VOTE_1);
     check(scan.status == SCAN_SETTLE_TIMEOUT, $sformatf("settle: status %s", scan.status.name()));
     check(scan.log_count == 1, "settle: golden pass not logged");
     u_flash.set_settle_time(20ns);
@@ -755,12 +884,13 @@ module cbr_margin_bist_tb;
     @(negedge clk);
     rst_n = 1'b1;
     check(!scan.busy && scan.cmd_ready, "engine busy after reset");
+    clear_trace(0, VOTE_1);
     scan.cmd_valid = 1'b1;
     @(negedge clk);
     scan.cmd_valid = 1'b0;
     check(scan.busy, "scan in the first cycle after reset not taken");
     while (!scan.done) @(negedge clk);
-    load_sector(SECTOR_MAIN, nominal);
+    load_sector(0, SECTOR_MAIN, nominal);
     model_scan(nominal, 128, 128);
     check_scan("scan after reset", nominal);
 
