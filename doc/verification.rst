@@ -1,0 +1,117 @@
+============
+Verification
+============
+
+1 Approach
+==========
+
+The block is verified against one transaction-level reference model written
+from the specification. The model predicts host read data, responses and
+latencies from the cell thresholds of the flash macro model and its own SECDED
+decoder, the spare mapping from its own decode of the record log, and scan
+counts and edges from the cell thresholds. Record CRCs are checked against
+values computed with zlib, and scan edges against a double-precision NumPy
+evaluation of the interpolation.
+
+The flash macro model gives each cell a threshold from a seeded hash of its
+position, with weak-cell tails, and keeps only lines that were touched. It
+models the access time (data unknown until 25 ns after the strobe), settling
+with a late drop of settle-done, the HV ramp, program and erase shifts per
+pulse, Gaussian read noise drawn only near the applied code, power loss at any
+cycle, and protocol checks on the pins.
+
+Bound checker modules carry the concurrent assertions of every unit and are on
+in every simulation. Unit benches test the codec, CRC, CAM, host port, bank
+datapath, program and erase engine, record store, register block, margin BIST
+and repair engine alone. The top-level tests drive ``cbr_top`` through AHB5 and
+APB4 bus-functional models. Several run from a random start state of the
+design.
+
+2 Top-level tests
+=================
+
+The following table lists the top-level tests by area. Each runs with the
+seeds given in ``dv/tests/list.txt``.
+
+==================  ===================================================================
+Area                Tests
+==================  ===================================================================
+Host read path      host_single, host_burst, host_lru, host_erased, host_ecc,
+                    host_write, host_idle_busy, host_banks, host_random, host_rd_wait
+Remap and swap      host_remap, host_remap_first, host_swap, host_invalidate
+Program and erase   pe_program, pe_erase, pe_exhaust, pe_hv_timeout, pe_both_banks,
+                    pe_starve, host_suspend, pe_raw_vote
+Records             rec_boot, rec_torn, rec_full, rec_lock, rec_power_loss
+Registers           regs_map, regs_pslverr, regs_irq, regs_first_cycle
+Resets              host_first_cycle, host_reset_short, reset_ahb_miss,
+                    reset_ahb_burst, reset_ahb_held, reset_apb, reset_pe_prog,
+                    reset_pe_erase, reset_jtag
+Reference settle    settle_case5, settle_dr8, settle_timeout
+Margin scan         scan_exact, scan_cycles, scan_cases, scan_noise_top
+Random              rand_mixed
+==================  ===================================================================
+
+3 Cover points
+==============
+
+The following table gives the cover points of the test plan and the tests that
+reach them.
+
+==========================================================  ==============================
+Cover point                                                  Reached by
+==========================================================  ==============================
+hit, fast miss and held miss, each remapped and plain        host_remap, host unit bench
+uncorrectable miss, remapped and plain                       host_remap
+fill dropped by an invalidation during the read              host_invalidate, host unit bench
+held read redirected by a CAM swap                           host_remap_first, host_swap
+transfer in the first cycle after each reset                 host_first_cycle, reset_apb
+host read against a pending code change                      settle_case5, settle_dr8
+preemption limit reached by a lower client                   pe_starve, bank unit bench
+erase suspended and resumed with the resume minimum          host_suspend, bank unit bench
+program NOT_BLANK, EXHAUSTED and HV time-out                 pe_program, pe_exhaust, pe_hv_timeout
+erase resumed at the first failing line                      pe_erase, program and erase unit bench
+vote of 3 and 5 under noise                                  pe_raw_vote, scan_noise_top
+record accepted, rejected by CRC, torn and rewritten          rec_boot, rec_torn, rec_power_loss
+power loss at every pulse of a record write                  rec_power_loss
+full log on write and on boot rewrite                        rec_full
+user command held by a record write and dropped on error     rec_lock
+scan edge at nominal, not found, found on both sides         scan_cases, scan_exact
+scan aborted by a pulse, a swap and the register abort       scan_cases
+golden-pass double error                                     scan_cases
+every PSLVERR case and every interrupt source                regs_pslverr, regs_irq
+==========================================================  ==============================
+
+4 Protocol model
+================
+
+The repair and record protocol is modelled in Murphi (``make model``). The
+model has one bank, two logical sectors, two spares of which one can be weak,
+two lines per sector, a log of three slots, one host reader and one programmer,
+and read noise on torn cells as a free choice at every boot. It checks that
+every logical sector maps to exactly one physical sector, that a remap takes
+effect only after its record is committed, that host reads return the latest
+programmed data, that a torn record resolves to the old or the new mapping and
+the same one on every later boot, and that nothing deadlocks.
+
+The full budget of two relocations and two user commands did not finish in
+6.5 minutes, so it runs as two cut-down configurations, two relocations with
+one user command (7.65 million states) and one relocation with two user
+commands (4.3 million states). The model leaves out user erase, host reads of
+the second sector, data values other than 0 and 1, line-buffer replacement
+(one entry), sequence numbers (the highest slot wins) and more than one failed
+copy per run. Six variants each turn one protocol rule off and must each find a
+counterexample, which they do.
+
+5 Mutants
+=========
+
+The deliberate test bugs of ``dv/mutants/table.csv`` are one-line faults drawn
+once per unit when that unit's own tests first passed. ``make mutants`` runs
+each on a copy of the tree against the test named in its row.
+
+6 Not run
+=========
+
+Line and branch coverage, the formal proofs and equivalence checking of the
+synthesized netlist are not part of ``make ci`` yet. The JTAG side of the
+erase-suspend corner case waits for the test access port.
