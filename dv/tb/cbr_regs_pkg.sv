@@ -31,6 +31,9 @@ package cbr_regs_pkg;
   localparam int unsigned STATUS_RAW_BUSY_LSB = 6;
   localparam int unsigned STATUS_RAW_BUSY_WIDTH = 1;
   localparam logic [31:0] STATUS_RAW_BUSY_MASK = 32'h00000040;
+  localparam int unsigned STATUS_REPAIR_BUSY_LSB = 7;
+  localparam int unsigned STATUS_REPAIR_BUSY_WIDTH = 1;
+  localparam logic [31:0] STATUS_REPAIR_BUSY_MASK = 32'h00000080;
   localparam int unsigned STATUS_TEST_MODE_LSB = 8;
   localparam int unsigned STATUS_TEST_MODE_WIDTH = 1;
   localparam logic [31:0] STATUS_TEST_MODE_MASK = 32'h00000100;
@@ -346,6 +349,16 @@ package cbr_regs_pkg;
   localparam int unsigned PE_CAND_LSECT_LSB = 0;
   localparam int unsigned PE_CAND_LSECT_WIDTH = 8;
   localparam logic [31:0] PE_CAND_LSECT_MASK = 32'h000000FF;
+  localparam int unsigned PE_CAND_LINE_LSB = 16;
+  localparam int unsigned PE_CAND_LINE_WIDTH = 9;
+  localparam logic [31:0] PE_CAND_LINE_MASK = 32'h01FF0000;
+  localparam int unsigned PE_CAND_KIND_LSB = 28;
+  localparam int unsigned PE_CAND_KIND_WIDTH = 2;
+  localparam logic [31:0] PE_CAND_KIND_MASK = 32'h30000000;
+  localparam int unsigned PE_CAND_KIND_ERASE = 0;
+  localparam int unsigned PE_CAND_KIND_PROGRAM = 1;
+  localparam int unsigned PE_CAND_KIND_SCAN_UNCORRECTABLE = 2;
+  localparam int unsigned PE_CAND_KIND_SCAN_WEAK = 3;
   localparam int unsigned PE_CAND_VALID_LSB = 31;
   localparam int unsigned PE_CAND_VALID_WIDTH = 1;
   localparam logic [31:0] PE_CAND_VALID_MASK = 32'h80000000;
@@ -630,9 +643,96 @@ package cbr_regs_pkg;
   localparam logic [31:0] BIST_LOG_E_FAIL_MASK = 32'h0001FFFF;
 
   // ---------------------------------------------------------------------------
+  // Repair
+  // ---------------------------------------------------------------------------
+
+  localparam logic [REG_ADDR_W-1:0] REPAIR_CTRL_OFFSET = 12'h800;
+  localparam logic [31:0] REPAIR_CTRL_RESET = 32'h00000000;
+  localparam int unsigned REPAIR_CTRL_LINE_LSB = 0;
+  localparam int unsigned REPAIR_CTRL_LINE_WIDTH = 9;
+  localparam logic [31:0] REPAIR_CTRL_LINE_MASK = 32'h000001FF;
+  localparam int unsigned REPAIR_CTRL_MODE_LSB = 12;
+  localparam int unsigned REPAIR_CTRL_MODE_WIDTH = 2;
+  localparam logic [31:0] REPAIR_CTRL_MODE_MASK = 32'h00003000;
+  localparam int unsigned REPAIR_CTRL_MODE_COPY = 0;
+  localparam int unsigned REPAIR_CTRL_MODE_NO_COPY = 1;
+  localparam int unsigned REPAIR_CTRL_MODE_PATCH = 2;
+  localparam int unsigned REPAIR_CTRL_SECT_LSB = 16;
+  localparam int unsigned REPAIR_CTRL_SECT_WIDTH = 9;
+  localparam logic [31:0] REPAIR_CTRL_SECT_MASK = 32'h01FF0000;
+  localparam int unsigned REPAIR_CTRL_BANK_LSB = 28;
+  localparam int unsigned REPAIR_CTRL_BANK_WIDTH = 1;
+  localparam logic [31:0] REPAIR_CTRL_BANK_MASK = 32'h10000000;
+  localparam int unsigned REPAIR_CTRL_START_LSB = 31;
+  localparam int unsigned REPAIR_CTRL_START_WIDTH = 1;
+  localparam logic [31:0] REPAIR_CTRL_START_MASK = 32'h80000000;
+
+  localparam logic [REG_ADDR_W-1:0] REPAIR_CFG_OFFSET = 12'h804;
+  localparam logic [31:0] REPAIR_CFG_RESET = 32'h00000000;
+  localparam int unsigned REPAIR_CFG_AUTO_REPAIR_LSB = 0;
+  localparam int unsigned REPAIR_CFG_AUTO_REPAIR_WIDTH = 1;
+  localparam logic [31:0] REPAIR_CFG_AUTO_REPAIR_MASK = 32'h00000001;
+
+  localparam logic [REG_ADDR_W-1:0] REPAIR_DATA_OFFSET = 12'h808;
+  localparam int unsigned REPAIR_DATA_COUNT = 4;
+  localparam int unsigned REPAIR_DATA_STEP = 4;
+  localparam logic [31:0] REPAIR_DATA_RESET = 32'h00000000;
+  localparam int unsigned REPAIR_DATA_VALUE_LSB = 0;
+  localparam int unsigned REPAIR_DATA_VALUE_WIDTH = 32;
+  localparam logic [31:0] REPAIR_DATA_VALUE_MASK = 32'hFFFFFFFF;
+
+  localparam logic [REG_ADDR_W-1:0] REPAIR_STATUS_OFFSET = 12'h818;
+  localparam logic [31:0] REPAIR_STATUS_RESET = 32'h00000000;
+  localparam int unsigned REPAIR_STATUS_BUSY_LSB = 0;
+  localparam int unsigned REPAIR_STATUS_BUSY_WIDTH = 1;
+  localparam logic [31:0] REPAIR_STATUS_BUSY_MASK = 32'h00000001;
+  localparam int unsigned REPAIR_STATUS_DONE_LSB = 1;
+  localparam int unsigned REPAIR_STATUS_DONE_WIDTH = 1;
+  localparam logic [31:0] REPAIR_STATUS_DONE_MASK = 32'h00000002;
+  localparam int unsigned REPAIR_STATUS_STATUS_LSB = 4;
+  localparam int unsigned REPAIR_STATUS_STATUS_WIDTH = 3;
+  localparam logic [31:0] REPAIR_STATUS_STATUS_MASK = 32'h00000070;
+  localparam int unsigned REPAIR_STATUS_STATUS_OK = 0;
+  localparam int unsigned REPAIR_STATUS_STATUS_NO_SPARE = 1;
+  localparam int unsigned REPAIR_STATUS_STATUS_UNCORRECTABLE = 2;
+  localparam int unsigned REPAIR_STATUS_STATUS_RECORD_ERROR = 3;
+  localparam int unsigned REPAIR_STATUS_STATUS_REFUSED = 4;
+  localparam int unsigned REPAIR_STATUS_STATUS_FAILED_READ = 5;
+  localparam int unsigned REPAIR_STATUS_RETIRED_LSB = 8;
+  localparam int unsigned REPAIR_STATUS_RETIRED_WIDTH = 4;
+  localparam logic [31:0] REPAIR_STATUS_RETIRED_MASK = 32'h00000F00;
+  localparam int unsigned REPAIR_STATUS_SPARE_LSB = 12;
+  localparam int unsigned REPAIR_STATUS_SPARE_WIDTH = 3;
+  localparam logic [31:0] REPAIR_STATUS_SPARE_MASK = 32'h00007000;
+  localparam int unsigned REPAIR_STATUS_FAIL_LINE_LSB = 16;
+  localparam int unsigned REPAIR_STATUS_FAIL_LINE_WIDTH = 9;
+  localparam logic [31:0] REPAIR_STATUS_FAIL_LINE_MASK = 32'h01FF0000;
+
+  localparam logic [REG_ADDR_W-1:0] REPAIR_CMD_OFFSET = 12'h81C;
+  localparam logic [31:0] REPAIR_CMD_RESET = 32'h00000000;
+  localparam int unsigned REPAIR_CMD_LINE_LSB = 0;
+  localparam int unsigned REPAIR_CMD_LINE_WIDTH = 9;
+  localparam logic [31:0] REPAIR_CMD_LINE_MASK = 32'h000001FF;
+  localparam int unsigned REPAIR_CMD_MODE_LSB = 12;
+  localparam int unsigned REPAIR_CMD_MODE_WIDTH = 2;
+  localparam logic [31:0] REPAIR_CMD_MODE_MASK = 32'h00003000;
+  localparam int unsigned REPAIR_CMD_MODE_COPY = 0;
+  localparam int unsigned REPAIR_CMD_MODE_NO_COPY = 1;
+  localparam int unsigned REPAIR_CMD_MODE_PATCH = 2;
+  localparam int unsigned REPAIR_CMD_SECT_LSB = 16;
+  localparam int unsigned REPAIR_CMD_SECT_WIDTH = 8;
+  localparam logic [31:0] REPAIR_CMD_SECT_MASK = 32'h00FF0000;
+  localparam int unsigned REPAIR_CMD_BANK_LSB = 28;
+  localparam int unsigned REPAIR_CMD_BANK_WIDTH = 1;
+  localparam logic [31:0] REPAIR_CMD_BANK_MASK = 32'h10000000;
+  localparam int unsigned REPAIR_CMD_AUTO_LSB = 31;
+  localparam int unsigned REPAIR_CMD_AUTO_WIDTH = 1;
+  localparam logic [31:0] REPAIR_CMD_AUTO_MASK = 32'h80000000;
+
+  // ---------------------------------------------------------------------------
   // Every register, banks and words expanded
   // ---------------------------------------------------------------------------
-  localparam int unsigned REG_COUNT = 245;
+  localparam int unsigned REG_COUNT = 253;
 
   localparam string REG_NAME[REG_COUNT] = '{
       "ID",
@@ -879,7 +979,15 @@ package cbr_regs_pkg;
       "BIST_LOG_P62",
       "BIST_LOG_E62",
       "BIST_LOG_P63",
-      "BIST_LOG_E63"
+      "BIST_LOG_E63",
+      "REPAIR_CTRL",
+      "REPAIR_CFG",
+      "REPAIR_DATA0",
+      "REPAIR_DATA1",
+      "REPAIR_DATA2",
+      "REPAIR_DATA3",
+      "REPAIR_STATUS",
+      "REPAIR_CMD"
   };
 
   localparam logic [REG_ADDR_W-1:0] REG_ADDR[REG_COUNT] = '{
@@ -1127,7 +1235,15 @@ package cbr_regs_pkg;
       12'h7F0,
       12'h7F4,
       12'h7F8,
-      12'h7FC
+      12'h7FC,
+      12'h800,
+      12'h804,
+      12'h808,
+      12'h80C,
+      12'h810,
+      12'h814,
+      12'h818,
+      12'h81C
   };
 
   localparam logic [31:0] REG_RESET[REG_COUNT] = '{
@@ -1375,12 +1491,20 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000
   };
 
   localparam logic [31:0] REG_RESET_MASK[REG_COUNT] = '{
       32'hFFFFFFFF,
-      32'h00000340,
+      32'h000003C0,
       32'h00000001,
       32'h00000001,
       32'h000007FF,
@@ -1412,7 +1536,7 @@ package cbr_regs_pkg;
       32'hFFFFFFFF,
       32'h00000101,
       32'h00FF0073,
-      32'h800000FF,
+      32'hB1FF00FF,
       32'h81FF01FF,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
@@ -1420,7 +1544,7 @@ package cbr_regs_pkg;
       32'hFFFFFFFF,
       32'h00000101,
       32'h00FF0073,
-      32'h800000FF,
+      32'hB1FF00FF,
       32'h11FF01FF,
       32'h000103FF,
       32'h01FF003F,
@@ -1623,7 +1747,15 @@ package cbr_regs_pkg;
       32'hFF01FFFF,
       32'h0001FFFF,
       32'hFF01FFFF,
-      32'h0001FFFF
+      32'h0001FFFF,
+      32'h91FF31FF,
+      32'h00000001,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'h01FF7F73,
+      32'h90FF31FF
   };
 
   localparam logic [31:0] REG_RW_MASK[REG_COUNT] = '{
@@ -1871,6 +2003,14 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
+      32'h11FF31FF,
+      32'h00000001,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'h00000000,
       32'h00000000
   };
 
@@ -1917,6 +2057,14 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h80000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -2367,6 +2515,14 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
+      32'h80000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000
   };
 
@@ -2615,6 +2771,14 @@ package cbr_regs_pkg;
       1'b1,
       1'b1,
       1'b1,
+      1'b1,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b1,
       1'b1
   };
 
@@ -2711,6 +2875,14 @@ package cbr_regs_pkg;
       1'b1,
       1'b1,
       1'b1,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
       1'b0,
       1'b0,
       1'b0,

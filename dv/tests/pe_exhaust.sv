@@ -102,7 +102,11 @@ module cbr_test;
     cbr_tb.check_eq(pulse_field(status), limit, "program stuck PULSES");
     cbr_tb.check_eq(cbr_tb.u_flash.prog_pulses[0] - prog_before, limit, "program macro pulses");
     reg_read(pe_reg(cbr_regs_pkg::PE_CAND_OFFSET, 0), status, "PE_CAND");
-    cbr_tb.check_eq(status, cbr_regs_pkg::PE_CAND_VALID_MASK | 32'd30, "candidate sector 30");
+    cbr_tb.check_eq(status,
+                    cbr_regs_pkg::PE_CAND_VALID_MASK |
+                        (32'(cbr_regs_pkg::PE_CAND_KIND_PROGRAM) << cbr_regs_pkg::PE_CAND_KIND_LSB) |
+                        (32'd3 << cbr_regs_pkg::PE_CAND_LINE_LSB) | 32'd30,
+                    "candidate sector 30 line 3");
     cbr_tb.check_eq(cbr_tb.fm_hv_req[0], 1'b0, "HV dropped after exhaustion");
 
     // Candidate clear

@@ -44,6 +44,7 @@ module cbr_apb_regs_chk
     input logic [NUM_BANKS-1:0] rec_start,
     input logic [NUM_BANKS-1:0] rec_slot_busy,
     input logic [NUM_BANKS-1:0] rec_busy,
+    input logic [NUM_BANKS-1:0] rec_error,
 
     // margin scan
     input logic                scan_start,
@@ -60,8 +61,38 @@ module cbr_apb_regs_chk
     input vote_e               scan_cmd_votes,
     input logic                scan_outstanding,
     input logic                scan_abort,
-    input logic  [       31:0] log_rdata
+    input logic  [       31:0] log_rdata,
+
+    // repair
+    input logic                                      repair_start,
+    input logic                                      repair_busy,
+    input logic         [   BANK_W-1:0]              repair_start_bank,
+    input logic         [  PSECT_W-1:0]              repair_start_sect,
+    input logic         [          1:0]              repair_start_mode,
+    input logic                                      auto_issue,
+    input logic         [   BANK_W-1:0]              auto_bank,
+    input logic                                      auto_repair,
+    input logic         [NUM_BANKS-1:0]              cand_valid,
+    input logic                                      repair_cmd_valid,
+    input logic                                      repair_cmd_ready,
+    input logic         [   BANK_W-1:0]              repair_cmd_bank,
+    input logic         [  LSECT_W-1:0]              repair_cmd_lsect,
+    input repair_mode_e                              repair_cmd_mode,
+    input logic         [   LINE_W-1:0]              repair_cmd_line,
+    input line_t                                     repair_cmd_data,
+    input logic                                      repair_outstanding,
+    input logic                                      repair_done,
+    input logic         [NUM_BANKS-1:0]              repair_hold,
+    input logic         [  LSECT_W-1:0]              repair_hold_lsect,
+    input logic         [NUM_BANKS-1:0]              pe_taken,
+    input logic         [NUM_BANKS-1:0]              cmd_lsect_valid,
+    input logic         [NUM_BANKS-1:0][LSECT_W-1:0] cmd_lsect
 );
+
+  // every check starts one cycle after reset
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
 
   // ---------------------------------------------------------------------------
   // APB
@@ -71,43 +102,47 @@ module cbr_apb_regs_chk
   else $error("pready low out of reset");
 
   a_access_after_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> $past(psel && !penable))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && psel && penable |-> $past(
+      psel && !penable
+  ))
   else $error("APB access phase without a setup phase");
 
   a_pslverr_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable && pready)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && pslverr |-> psel && penable && pready)
   else $error("pslverr outside an access phase");
 
   a_prdata_known :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pwrite |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && psel && penable && !pwrite |-> !$isunknown(
       prdata
   ))
   else $error("prdata unknown in a read access phase");
 
   a_outputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({pready, pslverr, irq}))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |-> !$isunknown(
+      {pready, pslverr, irq}
+  ))
   else $error("pready, pslverr or irq unknown");
 
   // ---------------------------------------------------------------------------
   // Interrupts
   // ---------------------------------------------------------------------------
   a_irq_status :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_raw & irq_en))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |-> irq == |(irq_raw & irq_en))
   else $error("irq differs from the OR of IRQ_STATUS");
 
   // ---------------------------------------------------------------------------
   // Test mode
   // ---------------------------------------------------------------------------
   a_lock_off :
-  assert property (@(posedge clk) disable iff (!rst_n) test_lock |-> !test_mode)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && test_lock |-> !test_mode)
   else $error("test mode on while locked");
 
   a_test_write :
-  assert property (@(posedge clk) disable iff (!rst_n) test_store |-> test_mode && !test_lock)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && test_store |-> test_mode && !test_lock)
   else $error("test-mode register written outside test mode");
 
   a_lock_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && $past(
       test_lock
   ) && $past(
       rst_n
@@ -118,21 +153,21 @@ module cbr_apb_regs_chk
   // Commands
   // ---------------------------------------------------------------------------
   a_one_translate :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pe_translate))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |-> $onehot0(pe_translate))
   else $error("two slots use the CAM lookup at once");
 
   a_raw_start :
-  assert property (@(posedge clk) disable iff (!rst_n) raw_start |-> !raw_busy)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && raw_start |-> !raw_busy)
   else $error("raw read started while busy");
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     a_pe_start :
-    assert property (@(posedge clk) disable iff (!rst_n) pe_start[bank] |->
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && pe_start[bank] |->
                      !engine_busy[bank] && bank_ready[bank] && !pe_slot_busy[bank])
     else $error("command issued to busy or not ready bank %0d", bank);
 
     a_pe_hold :
-    assert property (@(posedge clk) disable iff (!rst_n) cmd_valid[bank] && !cmd_ready[bank] |=>
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && cmd_valid[bank] && !cmd_ready[bank] |=>
                      cmd_valid[bank] && $stable(
         cmd_op[bank]
     ) && $stable(
@@ -143,7 +178,7 @@ module cbr_apb_regs_chk
     else $error("command of bank %0d changed before it was taken", bank);
 
     a_rec_start :
-    assert property (@(posedge clk) disable iff (!rst_n) rec_start[bank] |->
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && rec_start[bank] |->
                      !rec_busy[bank] && bank_ready[bank] && !rec_slot_busy[bank])
     else $error("record write issued to busy or not ready bank %0d", bank);
   end
@@ -152,76 +187,143 @@ module cbr_apb_regs_chk
   // Margin scan
   // ---------------------------------------------------------------------------
   a_scan_start :
-  assert property (@(posedge clk) disable iff (!rst_n) scan_start |->
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && scan_start |->
                    !scan_busy && bank_ready[scan_start_bank] && scan_start_votes != 2'd3 &&
                    (scan_start_phys ? test_mode && scan_start_sect < PSECT_W'(PSECT_INFO_BASE) :
-                                      scan_start_sect < PSECT_W'(MAIN_SECTORS)))
+                                      scan_start_sect < PSECT_W'(MAIN_SECTORS) &&
+                                      !(repair_hold[scan_start_bank] &&
+                                        scan_start_sect[LSECT_W-1:0] == repair_hold_lsect)))
   else $error("scan started against a refusal rule");
 
   a_scan_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) scan_cmd_valid && !scan_cmd_ready |=>
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && scan_cmd_valid && !scan_cmd_ready |=>
                    scan_cmd_valid && $stable(
       {scan_cmd_bank, scan_cmd_sect, scan_cmd_phys, scan_cmd_votes}
   ))
   else $error("scan command changed before it was taken");
 
   a_scan_single :
-  assert property (@(posedge clk) disable iff (!rst_n) !(scan_cmd_valid && scan_outstanding))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |-> !(scan_cmd_valid && scan_outstanding))
   else $error("scan command issued while a scan is outstanding");
 
   a_abort_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) scan_abort |=> !scan_abort)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && scan_abort |=> !scan_abort)
   else $error("scan abort longer than one cycle");
 
   a_log_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) |log_rdata |-> psel && penable && !pwrite)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && |log_rdata |-> psel && penable && !pwrite)
   else $error("step log word on prdata outside a read access phase");
+
+  // ---------------------------------------------------------------------------
+  // Repair
+  // ---------------------------------------------------------------------------
+  a_repair_start :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && repair_start |->
+                   !repair_busy && bank_ready[repair_start_bank] && !rec_busy[repair_start_bank] &&
+                   !rec_error[repair_start_bank] &&
+                   repair_start_sect < PSECT_W'(MAIN_SECTORS) && repair_start_mode != 2'd3)
+  else $error("repair started against a refusal rule");
+
+  a_auto_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && auto_issue |->
+                   auto_repair && cand_valid[auto_bank] && !repair_busy && !repair_start &&
+                   bank_ready[auto_bank] && !rec_busy[auto_bank] && !rec_error[auto_bank])
+  else $error("candidate issued while automatic repair may not take it");
+
+  a_repair_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && repair_cmd_valid &&
+                   !repair_cmd_ready |=> repair_cmd_valid && $stable(
+      {repair_cmd_bank, repair_cmd_lsect, repair_cmd_mode, repair_cmd_line, repair_cmd_data}
+  ))
+  else $error("repair command changed before it was taken");
+
+  a_repair_single :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |->
+                   !(repair_cmd_valid && repair_outstanding))
+  else $error("repair command issued while a repair is outstanding");
+
+  a_repair_done :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && repair_done |->
+                   repair_outstanding)
+  else $error("repair done without a command taken in an earlier cycle");
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_hold
+    a_held_command :
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && pe_taken[bank] |->
+                     !(repair_hold[bank] && cmd_lsect_valid[bank] &&
+                       cmd_lsect[bank] == repair_hold_lsect))
+    else $error("command of the relocated sector taken by the engine of bank %0d", bank);
+  end
 
 endmodule
 
 bind cbr_apb_regs cbr_apb_regs_chk u_cbr_apb_regs_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .psel            (psel),
-    .penable         (penable),
-    .pwrite          (pwrite),
-    .pready          (pready),
-    .prdata          (prdata),
-    .pslverr         (pslverr),
-    .irq             (irq),
-    .irq_raw         (irq_raw),
-    .irq_en          (irq_en),
-    .test_mode       (test_mode),
-    .test_lock       (test_lock),
-    .test_store      (u_cmd.acc_store && u_cmd.acc_hit && u_cmd.test_only),
-    .pe_start        (u_cmd.pe_start),
-    .pe_slot_busy    (u_cmd.pe_slot_busy),
-    .pe_translate    (u_cmd.pe_translate),
-    .engine_busy     (engine_busy),
-    .bank_ready      (bank_ready),
-    .cmd_valid       (u_cmd.cmd_valid),
-    .cmd_ready       (u_cmd.pe_cmd_ready),
-    .cmd_op          (u_cmd.cmd_op),
-    .cmd_addr        (u_cmd.cmd_addr),
-    .cmd_data        (u_cmd.cmd_data),
-    .raw_start       (u_cmd.raw_start),
-    .raw_busy        (raw_busy),
-    .rec_start       (u_cmd.rec_start),
-    .rec_slot_busy   (u_cmd.rec_slot_busy),
-    .rec_busy        (rec_busy),
-    .scan_start      (u_scan.start),
-    .scan_busy       (u_scan.scan_busy),
-    .scan_start_bank (u_scan.next_bank),
-    .scan_start_sect (u_scan.next_sect),
-    .scan_start_phys (u_scan.next_phys),
-    .scan_start_votes(u_scan.next_votes),
-    .scan_cmd_valid  (bist.cmd_valid),
-    .scan_cmd_ready  (bist.cmd_ready),
-    .scan_cmd_bank   (bist.cmd_bank),
-    .scan_cmd_sect   (bist.cmd_sect),
-    .scan_cmd_phys   (bist.cmd_phys),
-    .scan_cmd_votes  (bist.cmd_votes),
-    .scan_outstanding(u_scan.outstanding),
-    .scan_abort      (bist.abort),
-    .log_rdata       (log_rdata)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .psel              (psel),
+    .penable           (penable),
+    .pwrite            (pwrite),
+    .pready            (pready),
+    .prdata            (prdata),
+    .pslverr           (pslverr),
+    .irq               (irq),
+    .irq_raw           (irq_raw),
+    .irq_en            (irq_en),
+    .test_mode         (test_mode),
+    .test_lock         (test_lock),
+    .test_store        (u_cmd.acc_store && u_cmd.acc_hit && u_cmd.test_only),
+    .pe_start          (u_cmd.pe_start),
+    .pe_slot_busy      (u_cmd.pe_slot_busy),
+    .pe_translate      (u_cmd.pe_translate),
+    .engine_busy       (engine_busy),
+    .bank_ready        (bank_ready),
+    .cmd_valid         (u_cmd.cmd_valid),
+    .cmd_ready         (u_cmd.pe_cmd_ready),
+    .cmd_op            (u_cmd.cmd_op),
+    .cmd_addr          (u_cmd.cmd_addr),
+    .cmd_data          (u_cmd.cmd_data),
+    .raw_start         (u_cmd.raw_start),
+    .raw_busy          (raw_busy),
+    .rec_start         (u_cmd.rec_start),
+    .rec_slot_busy     (u_cmd.rec_slot_busy),
+    .rec_busy          (rec_busy),
+    .rec_error         (rec_flag_error),
+    .scan_start        (u_scan.start),
+    .scan_busy         (u_scan.scan_busy),
+    .scan_start_bank   (u_scan.next_bank),
+    .scan_start_sect   (u_scan.next_sect),
+    .scan_start_phys   (u_scan.next_phys),
+    .scan_start_votes  (u_scan.next_votes),
+    .scan_cmd_valid    (bist.cmd_valid),
+    .scan_cmd_ready    (bist.cmd_ready),
+    .scan_cmd_bank     (bist.cmd_bank),
+    .scan_cmd_sect     (bist.cmd_sect),
+    .scan_cmd_phys     (bist.cmd_phys),
+    .scan_cmd_votes    (bist.cmd_votes),
+    .scan_outstanding  (u_scan.outstanding),
+    .scan_abort        (bist.abort),
+    .log_rdata         (log_rdata),
+    .repair_start      (u_repair.start),
+    .repair_busy       (repair_busy),
+    .repair_start_bank (u_repair.next_bank),
+    .repair_start_sect (u_repair.next_sect),
+    .repair_start_mode (u_repair.next_mode),
+    .auto_issue        (u_repair.auto_issue),
+    .auto_bank         (u_repair.auto_bank),
+    .auto_repair       (u_repair.auto_repair),
+    .cand_valid        (u_repair.cand_valid),
+    .repair_cmd_valid  (repair.cmd_valid),
+    .repair_cmd_ready  (repair.cmd_ready),
+    .repair_cmd_bank   (repair.cmd_bank),
+    .repair_cmd_lsect  (repair.cmd_lsect),
+    .repair_cmd_mode   (repair.cmd_mode),
+    .repair_cmd_line   (repair.cmd_line),
+    .repair_cmd_data   (repair.cmd_data),
+    .repair_outstanding(u_repair.slot_outstanding),
+    .repair_done       (repair.done),
+    .repair_hold       (repair_hold),
+    .repair_hold_lsect (repair_hold_lsect),
+    .pe_taken          (u_cmd.pe_taken),
+    .cmd_lsect_valid   (u_cmd.cmd_lsect_valid),
+    .cmd_lsect         (u_cmd.cmd_lsect)
 );

@@ -33,13 +33,14 @@ module cbr_apb_regs
     input logic           [CAM_ENTRIES-1:0][LSECT_W-1:0] cam_act_lsect,
 
     // commands
-    cbr_pe_if.issuer   pe_0,
-    cbr_pe_if.issuer   pe_1,
+    cbr_pe_if.issuer pe_0,
+    cbr_pe_if.issuer pe_1,
     cbr_bank_if.client raw_0,
     cbr_bank_if.client raw_1,
-    cbr_rec_if.issuer  rec_0,
-    cbr_rec_if.issuer  rec_1,
+    cbr_rec_if.issuer rec_0,
+    cbr_rec_if.issuer rec_1,
     cbr_bist_if.issuer bist,
+    cbr_repair_if.issuer repair,
 
     // host ECC events
     cbr_hostlog_if.regs hostlog,
@@ -101,6 +102,8 @@ module cbr_apb_regs
   localparam int unsigned IRQ_PE_ERROR = 3;
   localparam int unsigned IRQ_SCAN_DONE = 4;
   localparam int unsigned IRQ_WEAK_SECTOR = 5;
+  localparam int unsigned IRQ_REPAIR_DONE = 6;
+  localparam int unsigned IRQ_REPAIR_FAILED = 7;
   localparam int unsigned IRQ_RECORD_DONE = 8;
   localparam int unsigned IRQ_RECORD_ERROR = 9;
 
@@ -163,86 +166,152 @@ module cbr_apb_regs
   // ---------------------------------------------------------------------------
   // Command registers
   // ---------------------------------------------------------------------------
-  logic                 test_mode;
-  logic                 test_lock;
-  logic                 cmd_hit;
-  logic [         31:0] cmd_rdata;
-  logic                 cmd_error;
-  logic [NUM_BANKS-1:0] bank_ready;
-  logic [NUM_BANKS-1:0] engine_busy;
-  logic [NUM_BANKS-1:0] rec_busy;
-  logic                 raw_busy;
-  logic [NUM_BANKS-1:0] pe_done_event;
-  logic [NUM_BANKS-1:0] pe_error_event;
-  logic [NUM_BANKS-1:0] rec_done_event;
-  logic [NUM_BANKS-1:0] rec_error_event;
-  logic [NUM_BANKS-1:0] scan_cand_event;
-  logic [  LSECT_W-1:0] scan_cand_lsect;
+  logic                                test_mode;
+  logic                                test_lock;
+  logic                                cmd_hit;
+  logic   [         31:0]              cmd_rdata;
+  logic                                cmd_error;
+  logic   [NUM_BANKS-1:0]              bank_ready;
+  logic   [NUM_BANKS-1:0]              engine_busy;
+  logic   [NUM_BANKS-1:0]              rec_busy;
+  logic                                raw_busy;
+  logic   [NUM_BANKS-1:0]              pe_done_event;
+  logic   [NUM_BANKS-1:0]              pe_error_event;
+  logic   [NUM_BANKS-1:0]              rec_done_event;
+  logic   [NUM_BANKS-1:0]              rec_error_event;
+  logic   [NUM_BANKS-1:0]              rec_flag_error;
+  logic   [NUM_BANKS-1:0]              repair_hold;
+  logic   [  LSECT_W-1:0]              repair_hold_lsect;
+
+  logic   [NUM_BANKS-1:0]              pe_cand_event;
+  pe_op_e [NUM_BANKS-1:0]              pe_cand_op;
+  logic   [NUM_BANKS-1:0]              pe_active;
+  logic   [NUM_BANKS-1:0][LSECT_W-1:0] pe_lsect;
+  logic   [NUM_BANKS-1:0][ LINE_W-1:0] pe_cand_line;
+  line_t  [NUM_BANKS-1:0]              pe_cand_data;
+
+  assign rec_flag_error[0] = rec_0.rec_error;
+  assign rec_flag_error[1] = rec_1.rec_error;
 
   cbr_reg_cmd #(
       .ADDR_W(ADDR_W)
   ) u_cmd (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .acc_valid      (acc_valid),
-      .acc_write      (acc_write),
-      .acc_addr       (acc_addr),
-      .acc_wdata      (acc_wdata),
-      .acc_strb       (acc_strb),
-      .test_mode      (test_mode),
-      .acc_hit        (cmd_hit),
-      .acc_rdata      (cmd_rdata),
-      .acc_error      (cmd_error),
-      .lk_0           (lk_0),
-      .lk_1           (lk_1),
-      .pe_0           (pe_0),
-      .pe_1           (pe_1),
-      .raw_0          (raw_0),
-      .raw_1          (raw_1),
-      .rec_0          (rec_0),
-      .rec_1          (rec_1),
-      .bank_ready     (bank_ready),
-      .engine_busy    (engine_busy),
-      .rec_busy       (rec_busy),
-      .raw_busy       (raw_busy),
-      .pe_done_event  (pe_done_event),
-      .pe_error_event (pe_error_event),
-      .rec_done_event (rec_done_event),
-      .rec_error_event(rec_error_event),
-      .scan_cand_event(scan_cand_event),
-      .scan_cand_lsect(scan_cand_lsect)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .acc_valid        (acc_valid),
+      .acc_write        (acc_write),
+      .acc_addr         (acc_addr),
+      .acc_wdata        (acc_wdata),
+      .acc_strb         (acc_strb),
+      .test_mode        (test_mode),
+      .acc_hit          (cmd_hit),
+      .acc_rdata        (cmd_rdata),
+      .acc_error        (cmd_error),
+      .lk_0             (lk_0),
+      .lk_1             (lk_1),
+      .pe_0             (pe_0),
+      .pe_1             (pe_1),
+      .raw_0            (raw_0),
+      .raw_1            (raw_1),
+      .rec_0            (rec_0),
+      .rec_1            (rec_1),
+      .bank_ready       (bank_ready),
+      .engine_busy      (engine_busy),
+      .rec_busy         (rec_busy),
+      .raw_busy         (raw_busy),
+      .pe_done_event    (pe_done_event),
+      .pe_error_event   (pe_error_event),
+      .rec_done_event   (rec_done_event),
+      .rec_error_event  (rec_error_event),
+      .pe_cand_event    (pe_cand_event),
+      .pe_cand_op       (pe_cand_op),
+      .pe_active        (pe_active),
+      .pe_lsect         (pe_lsect),
+      .pe_cand_line     (pe_cand_line),
+      .pe_cand_data     (pe_cand_data),
+      .repair_hold      (repair_hold),
+      .repair_hold_lsect(repair_hold_lsect)
   );
 
   // ---------------------------------------------------------------------------
   // Margin scan registers
   // ---------------------------------------------------------------------------
-  logic        scan_hit;
-  logic [31:0] scan_rdata;
-  logic        scan_error;
-  logic        scan_done_event;
-  logic        scan_weak_event;
+  logic                 scan_hit;
+  logic [         31:0] scan_rdata;
+  logic                 scan_error;
+  logic                 scan_done_event;
+  logic                 scan_weak_event;
+  logic [NUM_BANKS-1:0] scan_cand_event;
+  logic                 scan_cand_weak;
+  logic [  LSECT_W-1:0] scan_cand_lsect;
 
   cbr_reg_scan #(
       .ADDR_W(ADDR_W)
   ) u_scan (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .acc_valid      (acc_valid),
-      .acc_write      (acc_write),
-      .acc_addr       (acc_addr),
-      .acc_wdata      (acc_wdata),
-      .acc_strb       (acc_strb),
-      .test_mode      (test_mode),
-      .bank_ready     (bank_ready),
-      .acc_hit        (scan_hit),
-      .acc_rdata      (scan_rdata),
-      .acc_error      (scan_error),
-      .log_rdata      (log_rdata),
-      .bist           (bist),
-      .scan_done_event(scan_done_event),
-      .scan_weak_event(scan_weak_event),
-      .cand_event     (scan_cand_event),
-      .cand_lsect     (scan_cand_lsect)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .acc_valid        (acc_valid),
+      .acc_write        (acc_write),
+      .acc_addr         (acc_addr),
+      .acc_wdata        (acc_wdata),
+      .acc_strb         (acc_strb),
+      .test_mode        (test_mode),
+      .bank_ready       (bank_ready),
+      .repair_hold      (repair_hold),
+      .repair_hold_lsect(repair_hold_lsect),
+      .acc_hit          (scan_hit),
+      .acc_rdata        (scan_rdata),
+      .acc_error        (scan_error),
+      .log_rdata        (log_rdata),
+      .bist             (bist),
+      .scan_done_event  (scan_done_event),
+      .scan_weak_event  (scan_weak_event),
+      .cand_event       (scan_cand_event),
+      .cand_weak        (scan_cand_weak),
+      .cand_lsect       (scan_cand_lsect)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Repair registers and candidates
+  // ---------------------------------------------------------------------------
+  logic        repair_hit;
+  logic [31:0] repair_rdata;
+  logic        repair_error;
+  logic        repair_busy;
+  logic        repair_done_event;
+  logic        repair_failed_event;
+
+  cbr_reg_repair #(
+      .ADDR_W(ADDR_W)
+  ) u_repair (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .acc_valid          (acc_valid),
+      .acc_write          (acc_write),
+      .acc_addr           (acc_addr),
+      .acc_wdata          (acc_wdata),
+      .acc_strb           (acc_strb),
+      .acc_hit            (repair_hit),
+      .acc_rdata          (repair_rdata),
+      .acc_error          (repair_error),
+      .bank_ready         (bank_ready),
+      .rec_busy           (rec_busy),
+      .rec_flag_error     (rec_flag_error),
+      .pe_cand_event      (pe_cand_event),
+      .pe_cand_op         (pe_cand_op),
+      .pe_active          (pe_active),
+      .pe_lsect           (pe_lsect),
+      .pe_cand_line       (pe_cand_line),
+      .pe_cand_data       (pe_cand_data),
+      .scan_cand_event    (scan_cand_event),
+      .scan_cand_weak     (scan_cand_weak),
+      .scan_cand_lsect    (scan_cand_lsect),
+      .repair             (repair),
+      .hold               (repair_hold),
+      .hold_lsect         (repair_hold_lsect),
+      .repair_busy        (repair_busy),
+      .repair_done_event  (repair_done_event),
+      .repair_failed_event(repair_failed_event)
   );
 
   // ---------------------------------------------------------------------------
@@ -413,15 +482,17 @@ module cbr_apb_regs
   logic [IRQ_W-1:0] irq_en_next;
 
   always_comb begin
-    irq_event                   = '0;
-    irq_event[IRQ_ECC_CORR]     = hostlog.corr_event;
-    irq_event[IRQ_ECC_UNCORR]   = hostlog.uncorr_event;
-    irq_event[IRQ_PE_DONE]      = |pe_done_event;
-    irq_event[IRQ_PE_ERROR]     = |pe_error_event;
-    irq_event[IRQ_SCAN_DONE]    = scan_done_event;
-    irq_event[IRQ_WEAK_SECTOR]  = scan_weak_event;
-    irq_event[IRQ_RECORD_DONE]  = |rec_done_event;
-    irq_event[IRQ_RECORD_ERROR] = |rec_error_event;
+    irq_event                    = '0;
+    irq_event[IRQ_ECC_CORR]      = hostlog.corr_event;
+    irq_event[IRQ_ECC_UNCORR]    = hostlog.uncorr_event;
+    irq_event[IRQ_PE_DONE]       = |pe_done_event;
+    irq_event[IRQ_PE_ERROR]      = |pe_error_event;
+    irq_event[IRQ_SCAN_DONE]     = scan_done_event;
+    irq_event[IRQ_WEAK_SECTOR]   = scan_weak_event;
+    irq_event[IRQ_REPAIR_DONE]   = repair_done_event;
+    irq_event[IRQ_REPAIR_FAILED] = repair_failed_event;
+    irq_event[IRQ_RECORD_DONE]   = |rec_done_event;
+    irq_event[IRQ_RECORD_ERROR]  = |rec_error_event;
   end
 
   assign irq_clear_word = merge('0, acc_wdata, acc_strb);
@@ -470,6 +541,7 @@ module cbr_apb_regs
           local_rdata[3:2] = engine_busy;
           local_rdata[5:4] = rec_busy;
           local_rdata[6]   = raw_busy;
+          local_rdata[7]   = repair_busy;
           local_rdata[8]   = test_mode;
           local_rdata[9]   = test_lock;
           local_read_only  = 1'b1;
@@ -518,10 +590,10 @@ module cbr_apb_regs
     end
   end
 
-  assign acc_hit = local_hit || cmd_hit || scan_hit;
-  assign acc_rdata = local_rdata | cmd_rdata | scan_rdata;
+  assign acc_hit = local_hit || cmd_hit || scan_hit || repair_hit;
+  assign acc_rdata = local_rdata | cmd_rdata | scan_rdata | repair_rdata;
   assign acc_error = acc_valid &&
-                     (!acc_hit || cmd_error || scan_error || key_refused ||
+                     (!acc_hit || cmd_error || scan_error || repair_error || key_refused ||
                       (acc_write && local_read_only));
 
 endmodule

@@ -41,9 +41,17 @@ module cbr_reg_cmd
     output logic [NUM_BANKS-1:0] rec_done_event,
     output logic [NUM_BANKS-1:0] rec_error_event,
 
-    // repair candidates from margin scans
-    input logic [NUM_BANKS-1:0] scan_cand_event,
-    input logic [  LSECT_W-1:0] scan_cand_lsect
+    // logical command taken by the engine, and repair candidates
+    output logic   [NUM_BANKS-1:0]              pe_active,
+    output logic   [NUM_BANKS-1:0][LSECT_W-1:0] pe_lsect,
+    output logic   [NUM_BANKS-1:0]              pe_cand_event,
+    output pe_op_e [NUM_BANKS-1:0]              pe_cand_op,
+    output logic   [NUM_BANKS-1:0][ LINE_W-1:0] pe_cand_line,
+    output line_t  [NUM_BANKS-1:0]              pe_cand_data,
+
+    // sector under relocation
+    input logic [NUM_BANKS-1:0] repair_hold,
+    input logic [  LSECT_W-1:0] repair_hold_lsect
 );
 
   // ---------------------------------------------------------------------------
@@ -57,7 +65,6 @@ module cbr_reg_cmd
   localparam logic [3:0] PE_DATA_INDEX = 4'd1;
   localparam logic [3:0] PE_CTRL_INDEX = 4'd5;
   localparam logic [3:0] PE_STATUS_INDEX = 4'd6;
-  localparam logic [3:0] PE_CAND_INDEX = 4'd7;
 
   localparam logic [5:0] RAW_WINDOW = 6'b001000;  // 0x200 to 0x23f
   localparam logic [3:0] RAW_ADDR_INDEX = 4'd0;
@@ -80,7 +87,6 @@ module cbr_reg_cmd
   localparam int unsigned PE_START_BIT = 8;
   localparam int unsigned RAW_VOTES_LSB = 8;
   localparam int unsigned RAW_START_BIT = 16;
-  localparam int unsigned CAND_VALID_BIT = 31;
   localparam int unsigned SPARE_STATE_LSB = LSECT_W;
   localparam logic [1:0] VOTES_INVALID = 2'd3;
 
@@ -127,6 +133,7 @@ module cbr_reg_cmd
   line_t        [NUM_BANKS-1:0]                  cmd_data;
   logic         [NUM_BANKS-1:0]                  cmd_lsect_valid;
   logic         [NUM_BANKS-1:0][    LSECT_W-1:0] cmd_lsect;
+  logic         [NUM_BANKS-1:0]                  pe_held;
 
   logic         [NUM_BANKS-1:0]                  raw_req_valid;
   maddr_t                                        raw_req_addr;
@@ -152,13 +159,13 @@ module cbr_reg_cmd
   assign pe_pulses[0]         = pe_0.pulses;
   assign pe_pulses[1]         = pe_1.pulses;
 
-  assign pe_0.cmd_valid       = cmd_valid[0] && !rec_busy[0] && !rec_flag_error[0];
+  assign pe_0.cmd_valid       = cmd_valid[0] && !rec_busy[0] && !rec_flag_error[0] && !pe_held[0];
   assign pe_0.cmd_op          = cmd_op[0];
   assign pe_0.cmd_addr        = '{psect: live_psect[0], line: cmd_addr[0].line};
   assign pe_0.cmd_data        = cmd_data[0];
   assign pe_0.cmd_lsect_valid = cmd_lsect_valid[0];
   assign pe_0.cmd_lsect       = cmd_lsect[0];
-  assign pe_1.cmd_valid       = cmd_valid[1] && !rec_busy[1] && !rec_flag_error[1];
+  assign pe_1.cmd_valid       = cmd_valid[1] && !rec_busy[1] && !rec_flag_error[1] && !pe_held[1];
   assign pe_1.cmd_op          = cmd_op[1];
   assign pe_1.cmd_addr        = '{psect: live_psect[1], line: cmd_addr[1].line};
   assign pe_1.cmd_data        = cmd_data[1];
@@ -257,8 +264,6 @@ module cbr_reg_cmd
   logic       [NUM_BANKS-1:0]                        pe_slot_done;
   pe_status_e [NUM_BANKS-1:0]                        pe_last_status;
   logic       [NUM_BANKS-1:0][PULSE_CNT_W-1:0]       pe_last_pulses;
-  logic       [NUM_BANKS-1:0]                        cand_valid;
-  logic       [NUM_BANKS-1:0][    LSECT_W-1:0]       cand_lsect;
 
   logic                                              pe_hit;
   logic       [         31:0]                        pe_rdata;
@@ -295,10 +300,6 @@ module cbr_reg_cmd
           pe_rdata[23:16] = pe_last_pulses[pe_bank];
           pe_read_only    = 1'b1;
         end
-        PE_CAND_INDEX: begin
-          pe_rdata[LSECT_W-1:0]    = cand_lsect[pe_bank];
-          pe_rdata[CAND_VALID_BIT] = cand_valid[pe_bank];
-        end
         default:       pe_hit = 1'b0;
       endcase
     end
@@ -333,9 +334,13 @@ module cbr_reg_cmd
         (pe_translate[bank] || (cmd_valid[bank] && !pe_taken[bank]));
 
     // A user command waits while the record store is busy, so it never lands
-    // between the copies of a record.
+    // between the copies of a record. A logical command also waits while its
+    // sector is relocated, and the hold is checked in the cycle the engine
+    // would take it because a command may already wait when the repair starts.
+    assign pe_held[bank] = repair_hold[bank] && cmd_lsect_valid[bank] &&
+        cmd_lsect[bank] == repair_hold_lsect;
     assign pe_taken[bank] = cmd_valid[bank] && pe_cmd_ready[bank] && !rec_busy[bank] &&
-        !rec_flag_error[bank];
+        !rec_flag_error[bank] && !pe_held[bank];
     assign pe_slot_busy[bank] = pe_translate[bank] || cmd_valid[bank] || pe_outstanding[bank];
     assign next_op = acc_strb[0] ? acc_wdata[0] : pe_op[bank];
     assign addr_word = merge(
@@ -408,14 +413,12 @@ module cbr_reg_cmd
       end
     end
 
-    // result and repair candidate
+    // result
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         pe_slot_done[bank]   <= 1'b0;
         pe_last_status[bank] <= PE_OK;
         pe_last_pulses[bank] <= '0;
-        cand_valid[bank]     <= 1'b0;
-        cand_lsect[bank]     <= '0;
       end else begin
         if (pe_start[bank]) begin
           pe_slot_done[bank]   <= 1'b0;
@@ -430,22 +433,19 @@ module cbr_reg_cmd
           pe_last_status[bank] <= PE_ABORTED;
           pe_last_pulses[bank] <= '0;
         end
-
-        // a new candidate in the cycle of a clear wins
-        if (pe_ended[bank] && pe_status[bank] == PE_EXHAUSTED && cmd_lsect_valid[bank]) begin
-          cand_valid[bank] <= 1'b1;
-          cand_lsect[bank] <= cmd_lsect[bank];
-        end else if (scan_cand_event[bank]) begin
-          cand_valid[bank] <= 1'b1;
-          cand_lsect[bank] <= scan_cand_lsect;
-        end else if (slot_write && pe_index == PE_CAND_INDEX && acc_strb[3] &&
-                     acc_wdata[CAND_VALID_BIT]) begin
-          cand_valid[bank] <= 1'b0;
-        end
       end
     end
 
-    assign pe_done_event[bank]  = pe_ended[bank] || pe_cancel[bank];
+    // repair candidate
+    assign pe_cand_event[bank] = pe_ended[bank] && pe_status[bank] == PE_EXHAUSTED &&
+        cmd_lsect_valid[bank];
+    assign pe_cand_op[bank] = cmd_op[bank];
+    assign pe_active[bank] = pe_outstanding[bank] && cmd_lsect_valid[bank];
+    assign pe_lsect[bank] = cmd_lsect[bank];
+    assign pe_cand_line[bank] = cmd_addr[bank].line;
+    assign pe_cand_data[bank] = cmd_data[bank];
+
+    assign pe_done_event[bank] = pe_ended[bank] || pe_cancel[bank];
     assign pe_error_event[bank] = (pe_ended[bank] && pe_status[bank] != PE_OK) || pe_cancel[bank];
   end : g_pe
 
@@ -680,7 +680,8 @@ module cbr_reg_cmd
                              rec_index == REC_CTRL_INDEX && acc_strb[0] && acc_wdata[0];
   assign rec_refuse = acc_valid && acc_write && rec_window_hit &&
                       ((rec_start_request &&
-                        (rec_slot_busy[rec_bank] || rec_busy[rec_bank] || !bank_ready[rec_bank])) ||
+                        (rec_slot_busy[rec_bank] || rec_busy[rec_bank] || !bank_ready[rec_bank] ||
+                         repair_hold[rec_bank])) ||
                        (rec_index >= REC_TABLE_INDEX && rec_index < REC_TABLE_INDEX + 5'(SPARES) &&
                         rec_slot_busy[rec_bank]));
 

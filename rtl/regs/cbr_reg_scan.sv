@@ -18,6 +18,8 @@ module cbr_reg_scan
     input  logic [          3:0] acc_strb,
     input  logic                 test_mode,
     input  logic [NUM_BANKS-1:0] bank_ready,
+    input  logic [NUM_BANKS-1:0] repair_hold,
+    input  logic [  LSECT_W-1:0] repair_hold_lsect,
     output logic                 acc_hit,
     output logic [         31:0] acc_rdata,
     output logic                 acc_error,
@@ -32,6 +34,7 @@ module cbr_reg_scan
     output logic                 scan_done_event,
     output logic                 scan_weak_event,
     output logic [NUM_BANKS-1:0] cand_event,
+    output logic                 cand_weak,
     output logic [  LSECT_W-1:0] cand_lsect
 );
 
@@ -181,7 +184,9 @@ module cbr_reg_scan
   assign start_refuse = start_request &&
                         (scan_busy || !bank_ready[next_bank] || next_votes == VOTES_INVALID ||
                          (next_phys && (!test_mode || next_sect > SCAN_PSECT_LAST)) ||
-                         (!next_phys && next_sect[PSECT_W-1]) || abort_request);
+                         (!next_phys && next_sect[PSECT_W-1]) || abort_request ||
+                         (!next_phys && repair_hold[next_bank] &&
+                          next_sect[LSECT_W-1:0] == repair_hold_lsect));
   assign start = start_request && !acc_error;
   assign scan_ended = outstanding && bist.done;
 
@@ -230,10 +235,12 @@ module cbr_reg_scan
   assign scan_done_event = scan_ended;
   assign scan_weak_event = scan_ended && bist.weak_sector;
   assign cand_lsect      = bist.lsect;
+  assign cand_weak       = bist.status != SCAN_UNCORRECTABLE;
 
+  // the receiver drops a weak result unless automatic repair is on
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_cand
-    assign cand_event[bank] = scan_ended && bist.status == SCAN_UNCORRECTABLE &&
-                              bist.lsect_valid && scan_bank == BANK_W'(bank);
+    assign cand_event[bank] = scan_ended && bist.lsect_valid && scan_bank == BANK_W'(bank) &&
+                              (bist.status == SCAN_UNCORRECTABLE || bist.weak_sector);
   end
 
   // ---------------------------------------------------------------------------

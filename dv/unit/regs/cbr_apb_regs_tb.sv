@@ -11,6 +11,7 @@ module cbr_apb_regs_tb;
   localparam int unsigned RAW_CYCLES = 5;
   localparam int unsigned REC_CYCLES = 7;
   localparam int unsigned SCAN_CYCLES = 40;
+  localparam int unsigned REPAIR_CYCLES = 30;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -42,6 +43,7 @@ module cbr_apb_regs_tb;
   cbr_rec_if rec[NUM_BANKS] ();
   cbr_hostlog_if hostlog ();
   cbr_bist_if bist ();
+  cbr_repair_if repair ();
 
   cbr_apb_regs u_dut (
       .clk          (clk),
@@ -68,6 +70,7 @@ module cbr_apb_regs_tb;
       .rec_0        (rec[0]),
       .rec_1        (rec[1]),
       .bist         (bist),
+      .repair       (repair),
       .hostlog      (hostlog),
       .irq          (irq)
   );
@@ -102,6 +105,7 @@ module cbr_apb_regs_tb;
 
   // stub controls and what the stubs saw
   logic         [NUM_BANKS-1:0] engine_hold_busy;
+  logic         [NUM_BANKS-1:0] engine_hold_ready;
   pe_status_e                   engine_status      [NUM_BANKS];
   logic         [          7:0] engine_pulses      [NUM_BANKS];
   int                           engine_commands    [NUM_BANKS];
@@ -139,7 +143,8 @@ module cbr_apb_regs_tb;
     int rec_left;
 
     // program and erase engine
-    assign pe[bank].cmd_ready = engine_left == 0 && !engine_hold_busy[bank];
+    assign pe[bank].cmd_ready = engine_left == 0 && !engine_hold_busy[bank] &&
+        !engine_hold_ready[bank];
     assign pe[bank].busy = engine_left != 0 || engine_hold_busy[bank];
     assign pe[bank].status = engine_status[bank];
     assign pe[bank].pulses = engine_pulses[bank];
@@ -318,6 +323,73 @@ module cbr_apb_regs_tb;
     bist.log_entry <= scan_log_memory[bist.log_index];
   end
 
+  // repair engine: runs repair_cycles_value cycles, longer while repair_hold_busy
+  // is set, and holds the sector from the cycle after it takes a command
+  logic                         repair_running;
+  int                           repair_left;
+  int                           repair_cycles_value;
+  logic                         repair_hold_ready;
+  logic                         repair_hold_busy;
+  int                           repair_commands;
+  repair_status_e               repair_status_value;
+  logic           [SPARE_W-1:0] repair_spare_value;
+  logic           [  SPARE_W:0] repair_retired_value;
+  logic           [ LINE_W-1:0] repair_fail_line_value;
+  logic           [ BANK_W-1:0] seen_repair_bank;
+  logic           [LSECT_W-1:0] seen_repair_lsect;
+  repair_mode_e                 seen_repair_mode;
+  logic           [ LINE_W-1:0] seen_repair_line;
+  line_t                        seen_repair_data;
+  logic                         seen_repair_pe_busy;
+  logic           [ BANK_W-1:0] repair_bank_order      [$];
+
+  assign repair.cmd_ready = !repair_running && !repair_hold_ready;
+  assign repair.busy      = repair_running;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      repair_running    <= 1'b0;
+      repair_left       <= 0;
+      repair.done       <= 1'b0;
+      repair.status     <= REPAIR_OK;
+      repair.spare      <= '0;
+      repair.retired    <= '0;
+      repair.fail_line  <= '0;
+      repair.hold       <= '0;
+      repair.hold_lsect <= '0;
+    end else begin
+      repair.done <= 1'b0;
+      if (repair.cmd_valid && repair.cmd_ready) begin
+        repair_running      <= 1'b1;
+        repair_left         <= repair_cycles_value;
+        repair_commands     <= repair_commands + 1;
+        seen_repair_bank    <= repair.cmd_bank;
+        seen_repair_lsect   <= repair.cmd_lsect;
+        seen_repair_mode    <= repair.cmd_mode;
+        seen_repair_line    <= repair.cmd_line;
+        seen_repair_data    <= repair.cmd_data;
+        seen_repair_pe_busy <= pe[0].busy || pe[1].busy;
+        repair_bank_order.push_back(repair.cmd_bank);
+        repair.hold                  <= '0;
+        repair.hold[repair.cmd_bank] <= 1'b1;
+        repair.hold_lsect            <= repair.cmd_lsect;
+        // the results of the last command stay until the next one ends
+      end else if (repair_running) begin
+        if (repair_left > 1) begin
+          repair_left <= repair_left - 1;
+        end else if (!repair_hold_busy) begin
+          repair_running   <= 1'b0;
+          repair.done      <= 1'b1;
+          repair.status    <= repair_status_value;
+          repair.spare     <= repair_spare_value;
+          repair.retired   <= repair_retired_value;
+          repair.fail_line <= repair_fail_line_value;
+          repair.hold      <= '0;
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // APB driver
   // ---------------------------------------------------------------------------
@@ -383,8 +455,10 @@ module cbr_apb_regs_tb;
           "read 0x%03h = 0x%08h, expected 0x%08h under mask 0x%08h", addr, data, expected, mask));
   endtask
 
+  // ends just after an edge, so stub controls set next never race the clock
   task automatic wait_cycles(input int count);
     repeat (count) @(posedge clk);
+    #0.1;
   endtask
 
   task automatic test_on();
@@ -467,6 +541,7 @@ module cbr_apb_regs_tb;
     check(cfg.rd_wait == 5'd7, "cfg.rd_wait not written");
     check(cfg.prog_pulse == 20'hABCDE, "cfg.prog_pulse not written");
     check(cfg.erase_max_pulses == 8'h21, "cfg.erase_max_pulses not written");
+    write_reg(REPAIR_CFG_OFFSET, 32'h0);
     test_off();
   endtask
 
@@ -1134,7 +1209,9 @@ module cbr_apb_regs_tb;
       check(irq === 1'b0, "irq high count_before the scan ended");
       wait_scan_done();
       check(irq === 1'b1, "irq low after an enabled scan end");
-      expect_reg(pe_reg(PE_CAND_OFFSET, bank), PE_CAND_VALID_MASK | 32'(45 + bank));
+      expect_reg(pe_reg(PE_CAND_OFFSET, bank),
+                 PE_CAND_VALID_MASK | (32'(PE_CAND_KIND_SCAN_UNCORRECTABLE) << PE_CAND_KIND_LSB) |
+                     32'(45 + bank));
       expect_reg(pe_reg(PE_CAND_OFFSET, 1 - bank), 32'h0, PE_CAND_VALID_MASK);
       write_reg(pe_reg(PE_CAND_OFFSET, bank), PE_CAND_VALID_MASK);
       expect_reg(pe_reg(PE_CAND_OFFSET, bank), 32'h0, PE_CAND_VALID_MASK);
@@ -1149,6 +1226,477 @@ module cbr_apb_regs_tb;
     write_reg(BIST_CTRL_OFFSET, scan_ctrl(0, 9, 0, BIST_CTRL_VOTES_ONE) | BIST_CTRL_START_MASK);
     wait_scan_done();
     expect_reg(pe_reg(PE_CAND_OFFSET, 0), 32'h0, PE_CAND_VALID_MASK);
+    write_reg(IRQ_RAW_OFFSET, '1);
+  endtask
+
+
+  // ---------------------------------------------------------------------------
+  // Repair
+  // ---------------------------------------------------------------------------
+  function automatic logic [31:0] repair_ctrl(input int bank, input int sect,
+                                              input repair_mode_e mode, input int line);
+    return (32'(bank) << REPAIR_CTRL_BANK_LSB) | (32'(sect) << REPAIR_CTRL_SECT_LSB) |
+        (32'(mode) << REPAIR_CTRL_MODE_LSB) | (32'(line) << REPAIR_CTRL_LINE_LSB);
+  endfunction
+
+  function automatic logic [31:0] repair_cmd_word(input int bank, input int sect,
+                                                  input repair_mode_e mode, input int line,
+                                                  input logic auto_issue);
+    return (32'(bank) << REPAIR_CMD_BANK_LSB) | (32'(sect) << REPAIR_CMD_SECT_LSB) |
+        (32'(mode) << REPAIR_CMD_MODE_LSB) | (32'(line) << REPAIR_CMD_LINE_LSB) |
+        (32'(auto_issue) << REPAIR_CMD_AUTO_LSB);
+  endfunction
+
+  function automatic logic [31:0] repair_status_word(
+      input logic busy, input logic done, input repair_status_e status, input int retired,
+      input int spare, input int fail_line);
+    return (32'(busy) << REPAIR_STATUS_BUSY_LSB) | (32'(done) << REPAIR_STATUS_DONE_LSB) |
+        (32'(status) << REPAIR_STATUS_STATUS_LSB) |
+        (32'(retired) << REPAIR_STATUS_RETIRED_LSB) | (32'(spare) << REPAIR_STATUS_SPARE_LSB) |
+        (32'(fail_line) << REPAIR_STATUS_FAIL_LINE_LSB);
+  endfunction
+
+  function automatic logic [31:0] cand_word(input int kind, input int sect, input int line);
+    return PE_CAND_VALID_MASK | (32'(kind) << PE_CAND_KIND_LSB) |
+        (32'(line) << PE_CAND_LINE_LSB) | (32'(sect) << PE_CAND_LSECT_LSB);
+  endfunction
+
+  task automatic wait_repair_done();
+    logic [31:0] data;
+    for (int poll = 0; poll < 200; poll++) begin
+      read_reg(REPAIR_STATUS_OFFSET, data);
+      if ((data & REPAIR_STATUS_DONE_MASK) != 0) return;
+    end
+    check(1'b0, "repair never ended");
+  endtask
+
+  task automatic wait_repair_commands(input int count);
+    for (int cycle = 0; cycle < 200; cycle++) begin
+      if (repair_commands >= count) return;
+      wait_cycles(1);
+    end
+    check(1'b0, $sformatf("repair engine saw %0d commands, expected %0d", repair_commands, count));
+  endtask
+
+  task automatic write_patch_data(input line_t data);
+    for (int word = 0; word < REPAIR_DATA_COUNT; word++) begin
+      write_reg(REPAIR_DATA_OFFSET + 12'(REPAIR_DATA_STEP * word), data[32*word+:32]);
+    end
+  endtask
+
+  task automatic write_pe_data(input int bank, input line_t data);
+    for (int word = 0; word < PE_DATA_COUNT; word++) begin
+      write_reg(pe_reg(PE_DATA_OFFSET, bank) + 12'(4 * word), data[32*word+:32]);
+    end
+  endtask
+
+  // logical command that the engine stub ends with the given status
+  task automatic run_pe(input int bank, input logic erase, input int sect, input int line,
+                        input pe_status_e status);
+    engine_status[bank] = status;
+    write_reg(pe_reg(PE_ADDR_OFFSET, bank), pe_address(0, sect, line));
+    write_reg(pe_reg(PE_CTRL_OFFSET, bank), PE_CTRL_START_MASK | 32'(erase));
+    wait_pe_done(bank);
+    engine_status[bank] = PE_OK;
+  endtask
+
+  // logical scan that the engine stub ends with the given status
+  task automatic run_scan(input int bank, input int sect, input scan_status_e status,
+                          input logic weak_sector);
+    scan_cycles_value = SCAN_CYCLES;
+    scan_status_value = status;
+    scan_weak_value   = weak_sector;
+    write_reg(BIST_CTRL_OFFSET, scan_ctrl(0, sect, bank, BIST_CTRL_VOTES_ONE
+              ) | BIST_CTRL_START_MASK);
+    wait_scan_done();
+  endtask
+
+  task automatic test_repair_manual();
+    line_t data;
+    int    count_before;
+
+    // patch command of each bank, ended OK
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      data = {$urandom, $urandom, $urandom, $urandom};
+      write_patch_data(data);
+      for (int word = 0; word < REPAIR_DATA_COUNT; word++) begin
+        expect_reg(REPAIR_DATA_OFFSET + 12'(REPAIR_DATA_STEP * word), data[32*word+:32]);
+      end
+      repair_status_value  = REPAIR_OK;
+      repair_spare_value   = 3'(3 + bank);
+      repair_retired_value = 4'd1;
+      count_before         = repair_commands;
+      write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(bank, 200 + bank, REPAIR_PATCH, 77
+                ) | REPAIR_CTRL_START_MASK);
+      expect_reg(REPAIR_STATUS_OFFSET, REPAIR_STATUS_BUSY_MASK,
+                 REPAIR_STATUS_BUSY_MASK | REPAIR_STATUS_DONE_MASK);
+      expect_reg(STATUS_OFFSET, STATUS_REPAIR_BUSY_MASK, STATUS_REPAIR_BUSY_MASK);
+      expect_reg(REPAIR_CTRL_OFFSET, repair_ctrl(bank, 200 + bank, REPAIR_PATCH, 77));
+      expect_reg(REPAIR_CMD_OFFSET, repair_cmd_word(bank, 200 + bank, REPAIR_PATCH, 77, 0));
+      wait_repair_done();
+      check(repair_commands == count_before + 1, "repair command not issued once");
+      check(
+          seen_repair_bank == 1'(bank) && seen_repair_lsect == 8'(200 + bank) &&
+                seen_repair_mode == REPAIR_PATCH && seen_repair_line == 9'd77,
+          "repair command fields not passed");
+      check(seen_repair_data == data, "patch data not passed");
+      expect_reg(REPAIR_STATUS_OFFSET, repair_status_word(0, 1, REPAIR_OK, 1, 3 + bank, 0));
+      expect_reg(STATUS_OFFSET, 32'h0, STATUS_REPAIR_BUSY_MASK);
+      expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_REPAIR_DONE_MASK,
+                 IRQ_RAW_REPAIR_DONE_MASK | IRQ_RAW_REPAIR_FAILED_MASK);
+      write_reg(IRQ_RAW_OFFSET, '1);
+    end
+
+    // failures raise REPAIR_FAILED and drive the pin when enabled
+    write_reg(IRQ_EN_OFFSET, IRQ_EN_REPAIR_FAILED_MASK);
+    repair_status_value    = REPAIR_UNCORRECTABLE;
+    repair_spare_value     = 3'd6;
+    repair_retired_value   = 4'd2;
+    repair_fail_line_value = 9'h1A5;
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 5, REPAIR_COPY, 0) | REPAIR_CTRL_START_MASK);
+    expect_reg(REPAIR_STATUS_OFFSET, repair_status_word(1, 0, REPAIR_OK, 0, 0, 0));
+    check(irq === 1'b0, "irq high before the repair ended");
+    wait_repair_done();
+    check(seen_repair_mode == REPAIR_COPY && seen_repair_lsect == 8'd5,
+          "copy command fields not passed");
+    check(irq === 1'b1, "irq low after a failed repair");
+    expect_reg(REPAIR_STATUS_OFFSET, repair_status_word(0, 1, REPAIR_UNCORRECTABLE, 2, 6, 'h1A5));
+    expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_REPAIR_FAILED_MASK,
+               IRQ_RAW_REPAIR_DONE_MASK | IRQ_RAW_REPAIR_FAILED_MASK);
+    write_reg(IRQ_RAW_OFFSET, IRQ_RAW_REPAIR_FAILED_MASK);
+    check(irq === 1'b0, "irq high after the clear");
+
+    // every spare retired, and a refusal by the engine itself
+    repair_status_value  = REPAIR_NO_SPARE;
+    repair_retired_value = 4'd8;
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(1, 255, REPAIR_NO_COPY, 0) | REPAIR_CTRL_START_MASK);
+    wait_repair_done();
+    check(
+        seen_repair_mode == REPAIR_NO_COPY && seen_repair_bank == 1'b1 &&
+              seen_repair_lsect == 8'd255,
+        "no-copy command fields not passed");
+    expect_reg(REPAIR_STATUS_OFFSET, repair_status_word(0, 1, REPAIR_NO_SPARE, 8, 6, 'h1A5));
+    repair_status_value = REPAIR_REFUSED;
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(1, 0, REPAIR_COPY, 0) | REPAIR_CTRL_START_MASK);
+    wait_repair_done();
+    expect_reg(REPAIR_STATUS_OFFSET,
+               REPAIR_STATUS_DONE_MASK | (32'(REPAIR_REFUSED) << REPAIR_STATUS_STATUS_LSB),
+               REPAIR_STATUS_DONE_MASK | REPAIR_STATUS_STATUS_MASK);
+    expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_REPAIR_FAILED_MASK,
+               IRQ_RAW_REPAIR_DONE_MASK | IRQ_RAW_REPAIR_FAILED_MASK);
+    write_reg(IRQ_RAW_OFFSET, '1);
+    write_reg(IRQ_EN_OFFSET, 32'h0);
+    repair_status_value    = REPAIR_OK;
+    repair_retired_value   = '0;
+    repair_fail_line_value = '0;
+  endtask
+
+  task automatic test_repair_refusals();
+    logic [31:0] kept;
+    int          count_before;
+
+    count_before = repair_commands;
+    kept = repair_ctrl(0, 10, REPAIR_COPY, 3);
+    write_reg(REPAIR_CTRL_OFFSET, kept);
+
+    // sector above 255, mode 3, bank not ready, record store busy or in error
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 256, REPAIR_COPY, 0) | REPAIR_CTRL_START_MASK,
+              1'b1);
+    write_reg(REPAIR_CTRL_OFFSET, (32'd3 << REPAIR_CTRL_MODE_LSB) | REPAIR_CTRL_START_MASK, 1'b1);
+    rec_ready_value[1] = 1'b0;
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(1, 11, REPAIR_COPY, 0) | REPAIR_CTRL_START_MASK,
+              1'b1);
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 11, REPAIR_COPY, 0) | REPAIR_CTRL_START_MASK);
+    wait_repair_done();
+    rec_ready_value[1] = 1'b1;
+    rec_hold_busy[0]   = 1'b1;
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 12, REPAIR_COPY, 0) | REPAIR_CTRL_START_MASK,
+              1'b1);
+    rec_hold_busy[0]  = 1'b0;
+    rec_error_flag[1] = 1'b1;
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(1, 12, REPAIR_PATCH, 0) | REPAIR_CTRL_START_MASK,
+              1'b1);
+    rec_error_flag[1] = 1'b0;
+    expect_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 11, REPAIR_COPY, 0));
+    check(repair_commands == count_before + 1, "refused repair start issued a command");
+
+    // start without its byte strobe
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 13, REPAIR_COPY, 0) | REPAIR_CTRL_START_MASK, 1'b0,
+              4'b0111);
+    wait_cycles(6);
+    check(repair_commands == count_before + 1, "start without its byte strobe issued a command");
+
+    // a command the engine has not taken is pending, and a running one is busy
+    repair_hold_ready = 1'b1;
+    repair_hold_busy  = 1'b1;
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(1, 14, REPAIR_COPY, 0) | REPAIR_CTRL_START_MASK);
+    expect_reg(REPAIR_STATUS_OFFSET, REPAIR_STATUS_BUSY_MASK, REPAIR_STATUS_BUSY_MASK);
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 15, REPAIR_COPY, 0) | REPAIR_CTRL_START_MASK,
+              1'b1);
+    check(repair_commands == count_before + 1, "engine took a command while not ready");
+    repair_hold_ready = 1'b0;
+    wait_repair_commands(count_before + 2);
+    wait_cycles(REPAIR_CYCLES + 4);
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 15, REPAIR_COPY, 0) | REPAIR_CTRL_START_MASK,
+              1'b1);
+    expect_reg(REPAIR_STATUS_OFFSET, REPAIR_STATUS_BUSY_MASK,
+               REPAIR_STATUS_BUSY_MASK | REPAIR_STATUS_DONE_MASK);
+    repair_hold_busy = 1'b0;
+    wait_repair_done();
+    check(repair_commands == count_before + 2 && seen_repair_lsect == 8'd14,
+          "pending repair not issued once");
+
+    // the repair registers are not test-mode registers and write to read-only ones is refused
+    write_reg(REPAIR_STATUS_OFFSET, 32'h0, 1'b1);
+    write_reg(REPAIR_CMD_OFFSET, 32'h0, 1'b1);
+    write_reg(IRQ_RAW_OFFSET, '1);
+  endtask
+
+  task automatic test_auto_repair();
+    line_t data;
+    line_t other_data;
+    int    count_before;
+
+    // erase candidate waits for AUTO_REPAIR, then goes as NO_COPY
+    count_before = repair_commands;
+    run_pe(0, 1'b1, 33, 0, PE_EXHAUSTED);
+    expect_reg(pe_reg(PE_CAND_OFFSET, 0), cand_word(PE_CAND_KIND_ERASE, 33, 0));
+    wait_cycles(10);
+    check(repair_commands == count_before, "candidate issued without AUTO_REPAIR");
+    write_reg(REPAIR_CFG_OFFSET, REPAIR_CFG_AUTO_REPAIR_MASK);
+    wait_repair_commands(count_before + 1);
+    check(
+        seen_repair_bank == 1'b0 && seen_repair_lsect == 8'd33 &&
+              seen_repair_mode == REPAIR_NO_COPY,
+        "erase candidate not issued as NO_COPY");
+    expect_reg(pe_reg(PE_CAND_OFFSET, 0), 32'h0, PE_CAND_VALID_MASK);
+    expect_reg(REPAIR_CMD_OFFSET, repair_cmd_word(0, 33, REPAIR_NO_COPY, 0, 1));
+    wait_repair_done();
+    expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_REPAIR_DONE_MASK,
+               IRQ_RAW_REPAIR_DONE_MASK | IRQ_RAW_REPAIR_FAILED_MASK);
+    write_reg(IRQ_RAW_OFFSET, '1);
+
+    // program candidate keeps its line and data while the slot runs other commands
+    write_reg(REPAIR_CFG_OFFSET, 32'h0);
+    data = {$urandom, $urandom, $urandom, $urandom};
+    other_data = ~data;
+    write_pe_data(1, data);
+    run_pe(1, 1'b0, 91, 300, PE_EXHAUSTED);
+    expect_reg(pe_reg(PE_CAND_OFFSET, 1), cand_word(PE_CAND_KIND_PROGRAM, 91, 300));
+    write_pe_data(1, other_data);
+    run_pe(1, 1'b0, 92, 17, PE_OK);
+    check(seen_data[1] == other_data, "second program data not passed");
+    count_before = repair_commands;
+    write_reg(REPAIR_CFG_OFFSET, REPAIR_CFG_AUTO_REPAIR_MASK);
+    wait_repair_commands(count_before + 1);
+    check(
+        seen_repair_bank == 1'b1 && seen_repair_lsect == 8'd91 &&
+              seen_repair_mode == REPAIR_PATCH && seen_repair_line == 9'd300,
+        "program candidate not issued as PATCH");
+    check(seen_repair_data == data, "program candidate data not kept");
+    wait_repair_done();
+
+    // uncorrectable scan goes as COPY while AUTO_REPAIR is set
+    count_before = repair_commands;
+    run_scan(0, 120, SCAN_UNCORRECTABLE, 1'b0);
+    wait_repair_commands(count_before + 1);
+    check(
+        seen_repair_bank == 1'b0 && seen_repair_lsect == 8'd120 && seen_repair_mode == REPAIR_COPY,
+        "uncorrectable scan not issued as COPY");
+    wait_repair_done();
+
+    // weak scan: no candidate without AUTO_REPAIR, a SCAN_WEAK one with it
+    write_reg(REPAIR_CFG_OFFSET, 32'h0);
+    run_scan(1, 130, SCAN_OK, 1'b1);
+    expect_reg(pe_reg(PE_CAND_OFFSET, 1), 32'h0, PE_CAND_VALID_MASK);
+    write_reg(REPAIR_CFG_OFFSET, REPAIR_CFG_AUTO_REPAIR_MASK);
+    repair_hold_ready = 1'b1;
+    count_before      = repair_commands;
+    run_scan(1, 131, SCAN_OK, 1'b1);
+    expect_reg(pe_reg(PE_CAND_OFFSET, 1), cand_word(PE_CAND_KIND_SCAN_WEAK, 131, 0));
+    expect_reg(REPAIR_STATUS_OFFSET, REPAIR_STATUS_BUSY_MASK, REPAIR_STATUS_BUSY_MASK);
+    expect_reg(REPAIR_CMD_OFFSET, repair_cmd_word(1, 131, REPAIR_COPY, 0, 1));
+    repair_hold_ready = 1'b0;
+    wait_repair_commands(count_before + 1);
+    check(seen_repair_lsect == 8'd131 && seen_repair_mode == REPAIR_COPY,
+          "weak scan not issued as COPY");
+    expect_reg(pe_reg(PE_CAND_OFFSET, 1), 32'h0, PE_CAND_VALID_MASK);
+    wait_repair_done();
+
+    // a candidate replaced while its command waits for the engine stays
+    repair_hold_ready = 1'b1;
+    count_before      = repair_commands;
+    run_pe(0, 1'b1, 40, 0, PE_EXHAUSTED);
+    wait_cycles(2);
+    expect_reg(REPAIR_CMD_OFFSET, repair_cmd_word(0, 40, REPAIR_NO_COPY, 0, 1));
+    write_pe_data(0, data);
+    run_pe(0, 1'b0, 41, 5, PE_EXHAUSTED);
+    repair_hold_ready = 1'b0;
+    wait_repair_commands(count_before + 1);
+    check(seen_repair_lsect == 8'd40, "first candidate not issued first");
+    expect_reg(pe_reg(PE_CAND_OFFSET, 0), cand_word(PE_CAND_KIND_PROGRAM, 41, 5));
+    wait_repair_commands(count_before + 2);
+    check(
+        seen_repair_lsect == 8'd41 && seen_repair_mode == REPAIR_PATCH &&
+              seen_repair_line == 9'd5 && seen_repair_data == data,
+        "replacing candidate not issued after the first");
+    wait_repair_done();
+
+    // a candidate waits while its bank is not ready, its store busy or in error
+    write_reg(REPAIR_CFG_OFFSET, 32'h0);
+    run_pe(1, 1'b1, 60, 0, PE_EXHAUSTED);
+    count_before = repair_commands;
+    for (int cause = 0; cause < 3; cause++) begin
+      rec_ready_value[1] = cause != 0;
+      rec_hold_busy[1]   = cause == 1;
+      rec_error_flag[1]  = cause == 2;
+      write_reg(REPAIR_CFG_OFFSET, REPAIR_CFG_AUTO_REPAIR_MASK);
+      wait_cycles(10);
+      check(repair_commands == count_before, $sformatf(
+            "candidate issued to a bank that cannot take it, cause %0d", cause));
+      write_reg(REPAIR_CFG_OFFSET, 32'h0);
+    end
+    rec_ready_value[1] = 1'b1;
+    rec_hold_busy[1]   = 1'b0;
+    rec_error_flag[1]  = 1'b0;
+    expect_reg(pe_reg(PE_CAND_OFFSET, 1), cand_word(PE_CAND_KIND_ERASE, 60, 0));
+    write_reg(REPAIR_CFG_OFFSET, REPAIR_CFG_AUTO_REPAIR_MASK);
+    wait_repair_commands(count_before + 1);
+    check(seen_repair_lsect == 8'd60 && seen_repair_bank == 1'b1, "waiting candidate not issued");
+    wait_repair_done();
+    write_reg(REPAIR_CFG_OFFSET, 32'h0);
+    write_reg(IRQ_RAW_OFFSET, '1);
+  endtask
+
+  task automatic test_auto_repair_order();
+    int count_before;
+
+    // after a bank 0 candidate, both banks pending go bank 1 first, then bank 1 again
+    run_pe(0, 1'b1, 69, 0, PE_EXHAUSTED);
+    count_before = repair_commands;
+    write_reg(REPAIR_CFG_OFFSET, REPAIR_CFG_AUTO_REPAIR_MASK);
+    wait_repair_commands(count_before + 1);
+    wait_repair_done();
+    write_reg(REPAIR_CFG_OFFSET, 32'h0);
+    for (int round = 0; round < 2; round++) begin
+      run_pe(0, 1'b1, 70 + round, 0, PE_EXHAUSTED);
+      run_pe(1, 1'b1, 80 + round, 0, PE_EXHAUSTED);
+      count_before = repair_commands;
+      repair_bank_order.delete();
+      write_reg(REPAIR_CFG_OFFSET, REPAIR_CFG_AUTO_REPAIR_MASK);
+      wait_repair_commands(count_before + 2);
+      wait_repair_done();
+      check(
+          repair_bank_order.size() == 2 && repair_bank_order[0] == 1'b1 &&
+                repair_bank_order[1] == 1'b0,
+          $sformatf("candidates of both banks not issued in turn, round %0d", round));
+      expect_reg(pe_reg(PE_CAND_OFFSET, 0), 32'h0, PE_CAND_VALID_MASK);
+      expect_reg(pe_reg(PE_CAND_OFFSET, 1), 32'h0, PE_CAND_VALID_MASK);
+      write_reg(REPAIR_CFG_OFFSET, 32'h0);
+    end
+
+    // a start in the cycle the candidate becomes issuable goes first
+    run_pe(1, 1'b1, 90, 0, PE_EXHAUSTED);
+    rec_hold_busy[1] = 1'b1;
+    write_reg(REPAIR_CFG_OFFSET, REPAIR_CFG_AUTO_REPAIR_MASK);
+    count_before = repair_commands;
+    repair_bank_order.delete();
+    fork
+      write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 99, REPAIR_COPY, 0) | REPAIR_CTRL_START_MASK);
+      begin
+        @(posedge clk);
+        #0.1;
+        rec_hold_busy[1] = 1'b0;
+      end
+    join
+    wait_repair_commands(count_before + 2);
+    wait_repair_done();
+    check(
+        repair_bank_order.size() == 2 && repair_bank_order[0] == 1'b0 &&
+              repair_bank_order[1] == 1'b1,
+        "start did not go before the candidate");
+    check(seen_repair_lsect == 8'd90, "candidate not issued after the start");
+    write_reg(REPAIR_CFG_OFFSET, 32'h0);
+    write_reg(IRQ_RAW_OFFSET, '1);
+  endtask
+
+  task automatic test_repair_hold();
+    logic [31:0] data;
+    int          count_before;
+
+    // commands of other sectors and banks go on while bank 0 sector 50 is relocated
+    repair_hold_busy = 1'b1;
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 50, REPAIR_COPY, 0) | REPAIR_CTRL_START_MASK);
+    wait_cycles(3);
+    check(repair_running === 1'b1, "repair not running");
+    run_pe(0, 1'b0, 51, 2, PE_OK);
+    check(seen_lsect[0] == 8'd51, "command of another sector held");
+    run_pe(1, 1'b1, 50, 0, PE_OK);
+    check(seen_lsect[1] == 8'd50, "command of the other bank held");
+
+    // the relocated sector waits, and its scan is refused
+    count_before = engine_commands[0];
+    write_reg(pe_reg(PE_ADDR_OFFSET, 0), pe_address(0, 50, 0));
+    write_reg(pe_reg(PE_CTRL_OFFSET, 0), PE_CTRL_START_MASK | PE_CTRL_OP_ERASE);
+    wait_cycles(40);
+    check(engine_commands[0] == count_before, "command of the relocated sector taken");
+    expect_reg(pe_reg(PE_STATUS_OFFSET, 0), PE_STATUS_BUSY_MASK,
+               PE_STATUS_BUSY_MASK | PE_STATUS_DONE_MASK);
+    write_reg(BIST_CTRL_OFFSET, scan_ctrl(0, 50, 0, BIST_CTRL_VOTES_ONE) | BIST_CTRL_START_MASK,
+              1'b1);
+    run_scan(1, 50, SCAN_OK, 1'b0);
+    test_on();
+    write_reg(BIST_CTRL_OFFSET, scan_ctrl(1, 50, 0, BIST_CTRL_VOTES_ONE) | BIST_CTRL_START_MASK);
+    wait_scan_done();
+    test_off();
+    check(seen_scan_phys && seen_scan_sect == 9'd50, "physical scan of the sector refused");
+    repair_hold_busy = 1'b0;
+    wait_repair_done();
+    wait_pe_done(0);
+    check(
+        engine_commands[0] == count_before + 1 && seen_lsect[0] == 8'd50 && seen_op[0] == PE_ERASE,
+        "held command not taken after the repair");
+
+    // a command already waiting for the engine when the repair is issued waits too
+    engine_hold_ready[0] = 1'b1;
+    count_before = engine_commands[0];
+    write_reg(pe_reg(PE_ADDR_OFFSET, 0), pe_address(0, 60, 0));
+    write_reg(pe_reg(PE_CTRL_OFFSET, 0), PE_CTRL_START_MASK | PE_CTRL_OP_ERASE);
+    repair_hold_busy = 1'b1;
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 60, REPAIR_COPY, 0) | REPAIR_CTRL_START_MASK);
+    engine_hold_ready[0] = 1'b0;
+    wait_cycles(40);
+    check(engine_commands[0] == count_before, "waiting command taken during the repair");
+    repair_hold_busy = 1'b0;
+    wait_repair_done();
+    wait_pe_done(0);
+    check(engine_commands[0] == count_before + 1 && seen_lsect[0] == 8'd60,
+          "waiting command not taken after the repair");
+
+    // a sector is held while its repair waits for the engine
+    repair_hold_ready = 1'b1;
+    count_before = engine_commands[1];
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(1, 80, REPAIR_COPY, 0) | REPAIR_CTRL_START_MASK);
+    write_reg(pe_reg(PE_ADDR_OFFSET, 1), pe_address(0, 80, 0));
+    write_reg(pe_reg(PE_CTRL_OFFSET, 1), PE_CTRL_START_MASK | PE_CTRL_OP_ERASE);
+    write_reg(BIST_CTRL_OFFSET, scan_ctrl(0, 80, 1, BIST_CTRL_VOTES_ONE) | BIST_CTRL_START_MASK,
+              1'b1);
+    wait_cycles(20);
+    check(engine_commands[1] == count_before, "command taken while its repair was pending");
+    repair_hold_ready = 1'b0;
+    wait_repair_done();
+    wait_pe_done(1);
+    check(engine_commands[1] == count_before + 1 && seen_lsect[1] == 8'd80,
+          "command not taken after the pending repair");
+
+    // a repair issued while a command of the sector runs waits for its end
+    write_reg(pe_reg(PE_ADDR_OFFSET, 0), pe_address(0, 70, 0));
+    write_reg(pe_reg(PE_CTRL_OFFSET, 0), PE_CTRL_START_MASK | PE_CTRL_OP_ERASE);
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 70, REPAIR_COPY, 0) | REPAIR_CTRL_START_MASK);
+    wait_repair_done();
+    check(!seen_repair_pe_busy, "repair taken while a command of the sector ran");
+    read_reg(pe_reg(PE_STATUS_OFFSET, 0), data);
+    check((data & PE_STATUS_DONE_MASK) != 0, "command of the sector not ended");
     write_reg(IRQ_RAW_OFFSET, '1);
   endtask
 
@@ -1178,6 +1726,15 @@ module cbr_apb_regs_tb;
     log_uncorr_addr = '0;
     log_uncorr_syndrome = '0;
     engine_hold_busy = '0;
+    engine_hold_ready = '0;
+    repair_cycles_value = REPAIR_CYCLES;
+    repair_hold_ready = 1'b0;
+    repair_hold_busy = 1'b0;
+    repair_commands = 0;
+    repair_status_value = REPAIR_OK;
+    repair_spare_value = '0;
+    repair_retired_value = '0;
+    repair_fail_line_value = '0;
     raw_voted_value = '0;
     raw_data_value = '0;
     raw_status_value = RSP_OK;
@@ -1221,6 +1778,11 @@ module cbr_apb_regs_tb;
     test_scan_run();
     test_scan_refusals();
     test_scan_abort_and_candidate();
+    test_repair_manual();
+    test_repair_refusals();
+    test_auto_repair();
+    test_auto_repair_order();
+    test_repair_hold();
 
     if (errors == 0) begin
       $display("PASS cbr_apb_regs_tb: %0d checks", checks);

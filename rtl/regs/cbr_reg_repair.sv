@@ -1,0 +1,436 @@
+// =============================================================================
+// cbr_reg_repair.sv : repair command, candidates and automatic repair
+// =============================================================================
+
+module cbr_reg_repair
+  import cbr_pkg::*;
+#(
+    parameter int unsigned ADDR_W = 12
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // register access, write committed in the request cycle
+    input  logic              acc_valid,
+    input  logic              acc_write,
+    input  logic [ADDR_W-1:2] acc_addr,
+    input  logic [      31:0] acc_wdata,
+    input  logic [       3:0] acc_strb,
+    output logic              acc_hit,
+    output logic [      31:0] acc_rdata,
+    output logic              acc_error,
+
+    // bank state
+    input logic [NUM_BANKS-1:0] bank_ready,
+    input logic [NUM_BANKS-1:0] rec_busy,
+    input logic [NUM_BANKS-1:0] rec_flag_error,
+
+    // user commands and the candidates they make
+    input logic   [NUM_BANKS-1:0]              pe_active,
+    input logic   [NUM_BANKS-1:0][LSECT_W-1:0] pe_lsect,
+    input logic   [NUM_BANKS-1:0]              pe_cand_event,
+    input pe_op_e [NUM_BANKS-1:0]              pe_cand_op,
+    input logic   [NUM_BANKS-1:0][ LINE_W-1:0] pe_cand_line,
+    input line_t  [NUM_BANKS-1:0]              pe_cand_data,
+
+    // candidates from margin scans
+    input logic [NUM_BANKS-1:0] scan_cand_event,
+    input logic                 scan_cand_weak,
+    input logic [  LSECT_W-1:0] scan_cand_lsect,
+
+    // repair engine
+    cbr_repair_if.issuer repair,
+
+    // sector under relocation, and state and interrupt events
+    output logic [NUM_BANKS-1:0] hold,
+    output logic [  LSECT_W-1:0] hold_lsect,
+    output logic                 repair_busy,
+    output logic                 repair_done_event,
+    output logic                 repair_failed_event
+);
+
+  // ---------------------------------------------------------------------------
+  // Address map
+  // ---------------------------------------------------------------------------
+  localparam int unsigned DATA_WORDS = DATA_W / 32;
+  localparam int unsigned DATA_INDEX_W = $clog2(DATA_WORDS);
+
+  localparam logic [4:0] PE_WINDOW = 5'b00010;  // 0x100 to 0x17f, 0x40 a bank
+  localparam logic [3:0] PE_CAND_INDEX = 4'd7;
+
+  localparam logic [5:0] REPAIR_WINDOW = 6'b100000;  // 0x800 to 0x83f
+  localparam logic [3:0] REPAIR_CTRL_INDEX = 4'd0;
+  localparam logic [3:0] REPAIR_CFG_INDEX = 4'd1;
+  localparam logic [3:0] REPAIR_DATA_INDEX = 4'd2;
+  localparam logic [3:0] REPAIR_STATUS_INDEX = 4'd6;
+  localparam logic [3:0] REPAIR_CMD_INDEX = 4'd7;
+
+  // field positions
+  localparam int unsigned CAND_LINE_LSB = 16;
+  localparam int unsigned CAND_KIND_LSB = 28;
+  localparam int unsigned CAND_VALID_BIT = 31;
+  localparam int unsigned CTRL_MODE_LSB = 12;
+  localparam int unsigned CTRL_SECT_LSB = 16;
+  localparam int unsigned CTRL_BANK_BIT = 28;
+  localparam int unsigned CTRL_START_BIT = 31;
+  localparam int unsigned CMD_AUTO_BIT = 31;
+  localparam int unsigned STATUS_CODE_LSB = 4;
+  localparam int unsigned STATUS_RETIRED_LSB = 8;
+  localparam int unsigned STATUS_SPARE_LSB = 12;
+  localparam int unsigned STATUS_FAIL_LINE_LSB = 16;
+  localparam logic [1:0] MODE_INVALID = 2'd3;
+
+  typedef enum logic [1:0] {
+    CAND_ERASE              = 2'd0,
+    CAND_PROGRAM            = 2'd1,
+    CAND_SCAN_UNCORRECTABLE = 2'd2,
+    CAND_SCAN_WEAK          = 2'd3
+  } cand_kind_e;
+
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
+                                        input logic [3:0] strb);
+    logic [31:0] result;
+    for (int lane = 0; lane < 4; lane++) begin
+      result[8*lane+:8] = strb[lane] ? data[8*lane+:8] : old[8*lane+:8];
+    end
+    return result;
+  endfunction
+
+  function automatic repair_mode_e cand_mode(input cand_kind_e kind);
+    case (kind)
+      CAND_ERASE:   return REPAIR_NO_COPY;
+      CAND_PROGRAM: return REPAIR_PATCH;
+      default:      return REPAIR_COPY;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Decode
+  // ---------------------------------------------------------------------------
+  logic              acc_store;
+  logic              cand_window_hit;
+  logic [BANK_W-1:0] cand_bank;
+  logic              repair_window_hit;
+  logic [       3:0] repair_index;
+
+  assign acc_store         = acc_valid && acc_write && !acc_error;
+  assign cand_window_hit   = acc_addr[11:7] == PE_WINDOW && acc_addr[5:2] == PE_CAND_INDEX;
+  assign cand_bank         = acc_addr[6];
+  assign repair_window_hit = acc_addr[11:6] == REPAIR_WINDOW;
+  assign repair_index      = acc_addr[5:2];
+
+  // ---------------------------------------------------------------------------
+  // Command registers
+  // ---------------------------------------------------------------------------
+  logic [      LINE_W-1:0]       ctrl_line;
+  logic [             1:0]       ctrl_mode;
+  logic [     PSECT_W-1:0]       ctrl_sect;
+  logic [      BANK_W-1:0]       ctrl_bank;
+  logic                          auto_repair;
+  logic [  DATA_WORDS-1:0][31:0] patch_data;
+
+  logic [            31:0]       ctrl_word;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [            31:0]       ctrl_merged;  // only the field bits are kept
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [      LINE_W-1:0]       next_line;
+  logic [             1:0]       next_mode;
+  logic [     PSECT_W-1:0]       next_sect;
+  logic [      BANK_W-1:0]       next_bank;
+  logic [DATA_INDEX_W-1:0]       data_index;
+
+  always_comb begin
+    ctrl_word                         = '0;
+    ctrl_word[LINE_W-1:0]             = ctrl_line;
+    ctrl_word[CTRL_MODE_LSB+:2]       = ctrl_mode;
+    ctrl_word[CTRL_SECT_LSB+:PSECT_W] = ctrl_sect;
+    ctrl_word[CTRL_BANK_BIT]          = ctrl_bank;
+  end
+
+  assign ctrl_merged = merge(ctrl_word, acc_wdata, acc_strb);
+  assign next_line   = ctrl_merged[LINE_W-1:0];
+  assign next_mode   = ctrl_merged[CTRL_MODE_LSB+:2];
+  assign next_sect   = ctrl_merged[CTRL_SECT_LSB+:PSECT_W];
+  assign next_bank   = ctrl_merged[CTRL_BANK_BIT];
+  assign data_index  = DATA_INDEX_W'(repair_index - REPAIR_DATA_INDEX);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_line   <= '0;
+      ctrl_mode   <= '0;
+      ctrl_sect   <= '0;
+      ctrl_bank   <= '0;
+      auto_repair <= 1'b0;
+      patch_data  <= '0;
+    end else if (acc_store && repair_window_hit) begin
+      case (repair_index)
+        REPAIR_CTRL_INDEX: begin
+          ctrl_line <= next_line;
+          ctrl_mode <= next_mode;
+          ctrl_sect <= next_sect;
+          ctrl_bank <= next_bank;
+        end
+        REPAIR_CFG_INDEX: begin
+          if (acc_strb[0]) auto_repair <= acc_wdata[0];
+        end
+        REPAIR_DATA_INDEX, REPAIR_DATA_INDEX + 4'd1, REPAIR_DATA_INDEX + 4'd2,
+            REPAIR_DATA_INDEX + 4'd3: begin
+          patch_data[data_index] <= merge(patch_data[data_index], acc_wdata, acc_strb);
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Command slot
+  // ---------------------------------------------------------------------------
+  logic                         slot_valid;
+  logic                         slot_outstanding;
+  logic                         slot_auto;
+  logic         [   BANK_W-1:0] slot_bank;
+  logic         [  LSECT_W-1:0] slot_lsect;
+  repair_mode_e                 slot_mode;
+  logic         [   LINE_W-1:0] slot_line;
+  line_t                        slot_data;
+
+  logic                         start_request;
+  logic                         start_refuse;
+  logic                         start;
+  logic                         slot_taken;
+  logic                         user_active;
+  logic                         slot_ended;
+
+  logic         [NUM_BANKS-1:0] bank_open;
+  logic         [NUM_BANKS-1:0] cand_valid;
+  logic         [NUM_BANKS-1:0] auto_want;
+  logic                         auto_issue;
+  logic         [   BANK_W-1:0] auto_bank;
+  logic         [   BANK_W-1:0] auto_last;
+
+  assign repair_busy = slot_valid || slot_outstanding || repair.busy;
+  assign bank_open = bank_ready & ~rec_busy & ~rec_flag_error;
+
+  assign start_request = acc_valid && acc_write && repair_window_hit &&
+                         repair_index == REPAIR_CTRL_INDEX && acc_strb[3] &&
+                         acc_wdata[CTRL_START_BIT];
+  assign start_refuse = start_request &&
+                        (repair_busy || !bank_open[next_bank] || next_sect[PSECT_W-1] ||
+                         next_mode == MODE_INVALID);
+  assign start = start_request && !acc_error;
+  assign slot_taken = repair.cmd_valid && repair.cmd_ready;
+  assign slot_ended = slot_outstanding && repair.done;
+
+  // Any start request holds the candidates back for a cycle, so the issue
+  // does not wait for the refusal decode of the same access.
+  assign auto_want = {NUM_BANKS{auto_repair}} & cand_valid & bank_open;
+  assign auto_issue = |auto_want && !repair_busy && !start_request;
+  assign auto_bank = (auto_want[1] && (!auto_want[0] || auto_last == BANK_W'(0))) ? BANK_W'(1) :
+      BANK_W'(0);
+
+  // candidate fields, indexed by bank
+  cand_kind_e [NUM_BANKS-1:0]              cand_kind;
+  logic       [NUM_BANKS-1:0][LSECT_W-1:0] cand_lsect;
+  logic       [NUM_BANKS-1:0][ LINE_W-1:0] cand_line;
+  line_t      [NUM_BANKS-1:0]              cand_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid       <= 1'b0;
+      slot_outstanding <= 1'b0;
+      slot_auto        <= 1'b0;
+      slot_bank        <= '0;
+      slot_lsect       <= '0;
+      slot_mode        <= REPAIR_COPY;
+      slot_line        <= '0;
+      slot_data        <= '0;
+      auto_last        <= '0;
+    end else begin
+      if (start) begin
+        slot_valid <= 1'b1;
+        slot_auto  <= 1'b0;
+        slot_bank  <= next_bank;
+        slot_lsect <= next_sect[LSECT_W-1:0];
+        slot_mode  <= repair_mode_e'(next_mode);
+        slot_line  <= next_line;
+        slot_data  <= patch_data;
+      end else if (auto_issue) begin
+        slot_valid <= 1'b1;
+        slot_auto  <= 1'b1;
+        slot_bank  <= auto_bank;
+        slot_lsect <= cand_lsect[auto_bank];
+        slot_mode  <= cand_mode(cand_kind[auto_bank]);
+        slot_line  <= cand_line[auto_bank];
+        slot_data  <= cand_data[auto_bank];
+        auto_last  <= auto_bank;
+      end
+
+      if (slot_taken) begin
+        slot_valid       <= 1'b0;
+        slot_outstanding <= 1'b1;
+      end
+
+      if (slot_ended) begin
+        slot_outstanding <= 1'b0;
+      end
+    end
+  end
+
+  // The sector is held from the issue, so a user command cannot slip into the
+  // engine in the cycle the repair is taken.
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_hold
+    assign hold[bank] = repair.hold[bank] || (slot_valid && slot_bank == BANK_W'(bank));
+  end
+  assign hold_lsect = slot_valid ? slot_lsect : repair.hold_lsect;
+
+  // A user command of the sector taken in the cycle of the issue runs to its
+  // end before the engine sees the repair, so the copy reads its data.
+  assign user_active = pe_active[slot_bank] && pe_lsect[slot_bank] == slot_lsect;
+
+  assign repair.cmd_valid = slot_valid && !user_active;
+  assign repair.cmd_bank = slot_bank;
+  assign repair.cmd_lsect = slot_lsect;
+  assign repair.cmd_mode = slot_mode;
+  assign repair.cmd_line = slot_line;
+  assign repair.cmd_data = slot_data;
+
+  // result
+  logic                         result_done;
+  repair_status_e               result_status;
+  logic           [SPARE_W-1:0] result_spare;
+  logic           [  SPARE_W:0] result_retired;
+  logic           [ LINE_W-1:0] result_fail_line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result_done      <= 1'b0;
+      result_status    <= REPAIR_OK;
+      result_spare     <= '0;
+      result_retired   <= '0;
+      result_fail_line <= '0;
+    end else if (start || auto_issue) begin
+      result_done      <= 1'b0;
+      result_status    <= REPAIR_OK;
+      result_spare     <= '0;
+      result_retired   <= '0;
+      result_fail_line <= '0;
+    end else if (slot_ended) begin
+      result_done      <= 1'b1;
+      result_status    <= repair.status;
+      result_spare     <= repair.spare;
+      result_retired   <= repair.retired;
+      result_fail_line <= repair.fail_line;
+    end
+  end
+
+  assign repair_done_event   = slot_ended && repair.status == REPAIR_OK;
+  assign repair_failed_event = slot_ended && repair.status != REPAIR_OK;
+
+  // ---------------------------------------------------------------------------
+  // Candidates
+  // ---------------------------------------------------------------------------
+  logic [NUM_BANKS-1:0] cand_issued;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_cand
+    logic scan_new;
+    logic clear_write;
+    logic cand_taken;
+
+    assign scan_new = scan_cand_event[bank] && (!scan_cand_weak || auto_repair);
+    assign clear_write = acc_store && cand_window_hit && cand_bank == BANK_W'(bank) &&
+                         acc_strb[3] && acc_wdata[CAND_VALID_BIT];
+
+    // A candidate replaced while its command waits for the engine stays valid.
+    assign cand_taken = slot_taken && slot_auto && slot_bank == BANK_W'(bank) && cand_issued[bank];
+
+    // a new candidate in the cycle of a clear wins
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        cand_valid[bank]  <= 1'b0;
+        cand_issued[bank] <= 1'b0;
+        cand_kind[bank]   <= CAND_ERASE;
+        cand_lsect[bank]  <= '0;
+        cand_line[bank]   <= '0;
+        cand_data[bank]   <= '0;
+      end else begin
+        if (pe_cand_event[bank]) begin
+          cand_valid[bank]  <= 1'b1;
+          cand_issued[bank] <= 1'b0;
+          cand_lsect[bank]  <= pe_lsect[bank];
+          if (pe_cand_op[bank] == PE_PROG) begin
+            cand_kind[bank] <= CAND_PROGRAM;
+            cand_line[bank] <= pe_cand_line[bank];
+            cand_data[bank] <= pe_cand_data[bank];
+          end else begin
+            cand_kind[bank] <= CAND_ERASE;
+            cand_line[bank] <= '0;
+          end
+        end else if (scan_new) begin
+          cand_valid[bank]  <= 1'b1;
+          cand_issued[bank] <= 1'b0;
+          cand_kind[bank]   <= scan_cand_weak ? CAND_SCAN_WEAK : CAND_SCAN_UNCORRECTABLE;
+          cand_lsect[bank]  <= scan_cand_lsect;
+          cand_line[bank]   <= '0;
+        end else if (clear_write || cand_taken) begin
+          cand_valid[bank]  <= 1'b0;
+          cand_issued[bank] <= 1'b0;
+        end else if (auto_issue && auto_bank == BANK_W'(bank)) begin
+          cand_issued[bank] <= 1'b1;
+        end
+      end
+    end
+  end : g_cand
+
+  // ---------------------------------------------------------------------------
+  // Read data and errors
+  // ---------------------------------------------------------------------------
+  logic read_only;
+
+  always_comb begin
+    acc_hit   = 1'b0;
+    acc_rdata = '0;
+    read_only = 1'b0;
+
+    if (cand_window_hit) begin
+      acc_hit                          = 1'b1;
+      acc_rdata[LSECT_W-1:0]           = cand_lsect[cand_bank];
+      acc_rdata[CAND_LINE_LSB+:LINE_W] = cand_line[cand_bank];
+      acc_rdata[CAND_KIND_LSB+:2]      = cand_kind[cand_bank];
+      acc_rdata[CAND_VALID_BIT]        = cand_valid[cand_bank];
+    end
+
+    if (repair_window_hit) begin
+      acc_hit = 1'b1;
+      case (repair_index)
+        REPAIR_CTRL_INDEX: acc_rdata = ctrl_word;
+        REPAIR_CFG_INDEX:  acc_rdata[0] = auto_repair;
+        REPAIR_DATA_INDEX, REPAIR_DATA_INDEX + 4'd1, REPAIR_DATA_INDEX + 4'd2,
+            REPAIR_DATA_INDEX + 4'd3: begin
+          acc_rdata = patch_data[data_index];
+        end
+        REPAIR_STATUS_INDEX: begin
+          acc_rdata[0]                             = repair_busy;
+          acc_rdata[1]                             = result_done;
+          acc_rdata[STATUS_CODE_LSB+:3]            = result_status;
+          acc_rdata[STATUS_RETIRED_LSB+:SPARE_W+1] = result_retired;
+          acc_rdata[STATUS_SPARE_LSB+:SPARE_W]     = result_spare;
+          acc_rdata[STATUS_FAIL_LINE_LSB+:LINE_W]  = result_fail_line;
+          read_only                                = 1'b1;
+        end
+        REPAIR_CMD_INDEX: begin
+          acc_rdata[LINE_W-1:0]             = slot_line;
+          acc_rdata[CTRL_MODE_LSB+:2]       = slot_mode;
+          acc_rdata[CTRL_SECT_LSB+:LSECT_W] = slot_lsect;
+          acc_rdata[CTRL_BANK_BIT]          = slot_bank;
+          acc_rdata[CMD_AUTO_BIT]           = slot_auto;
+          read_only                         = 1'b1;
+        end
+        default:           acc_hit = 1'b0;
+      endcase
+    end
+  end
+
+  // errors are decided before any store, so a refused access changes nothing
+  assign acc_error = acc_valid && acc_hit && ((acc_write && read_only) || start_refuse);
+
+endmodule
