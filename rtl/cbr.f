@@ -26,7 +26,10 @@ rtl/rec/cbr_record_store.sv
 rtl/bist/cbr_failbit_stats.sv
 rtl/bist/cbr_bist_search.sv
 rtl/bist/cbr_margin_bist.sv
+rtl/repair/cbr_repair_copy.sv
+rtl/repair/cbr_repair.sv
 rtl/regs/cbr_reg_cmd.sv
 rtl/regs/cbr_reg_scan.sv
+rtl/regs/cbr_reg_repair.sv
 rtl/regs/cbr_apb_regs.sv
 rtl/top/cbr_top.sv

@@ -8,5 +8,6 @@ rtl/chk/cbr_margin_bist_chk.sv
 rtl/chk/cbr_pe_engine_chk.sv
 rtl/chk/cbr_record_store_chk.sv
 rtl/chk/cbr_remap_cam_chk.sv
+rtl/chk/cbr_repair_chk.sv
 rtl/chk/cbr_secded_dec_chk.sv
 rtl/chk/cbr_sense_ref_chk.sv

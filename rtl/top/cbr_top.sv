@@ -113,6 +113,8 @@ module cbr_top
 
   cbr_bist_if bist ();
 
+  cbr_repair_if repair ();
+
   // ---------------------------------------------------------------------------
   // Host read port and remap CAM
   // ---------------------------------------------------------------------------
@@ -258,6 +260,7 @@ module cbr_top
       .rec_0        (rec_regs_0),
       .rec_1        (rec_regs_1),
       .bist         (bist),
+      .repair       (repair),
       .hostlog      (hostlog),
       .irq          (irq)
   );
@@ -280,68 +283,52 @@ module cbr_top
   );
 
   // ---------------------------------------------------------------------------
-  // Clients of later units, idle
+  // Repair allocator and relocation
   // ---------------------------------------------------------------------------
-  assign repair_rd_0.req_valid       = 1'b0;
-  assign repair_rd_0.req_op          = OP_READ;
-  assign repair_rd_0.req_addr        = '0;
-  assign repair_rd_0.req_ref         = '0;
-  assign repair_rd_0.req_votes       = VOTE_1;
-  assign repair_rd_0.req_mask        = '0;
-  assign repair_rd_1.req_valid       = 1'b0;
-  assign repair_rd_1.req_op          = OP_READ;
-  assign repair_rd_1.req_addr        = '0;
-  assign repair_rd_1.req_ref         = '0;
-  assign repair_rd_1.req_votes       = VOTE_1;
-  assign repair_rd_1.req_mask        = '0;
+  cbr_repair u_repair (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg),
+      .cmd  (repair),
+      .rd_0 (repair_rd_0),
+      .rd_1 (repair_rd_1),
+      .pe_0 (repair_pe_0),
+      .pe_1 (repair_pe_1),
+      .rec_0(rec_repair_0),
+      .rec_1(rec_repair_1)
+  );
 
-  assign repair_pe_0.cmd_valid       = 1'b0;
-  assign repair_pe_0.cmd_op          = PE_PROG;
-  assign repair_pe_0.cmd_addr        = '0;
-  assign repair_pe_0.cmd_data        = '0;
-  assign repair_pe_0.cmd_lsect_valid = 1'b0;
-  assign repair_pe_0.cmd_lsect       = '0;
-  assign repair_pe_1.cmd_valid       = 1'b0;
-  assign repair_pe_1.cmd_op          = PE_PROG;
-  assign repair_pe_1.cmd_addr        = '0;
-  assign repair_pe_1.cmd_data        = '0;
-  assign repair_pe_1.cmd_lsect_valid = 1'b0;
-  assign repair_pe_1.cmd_lsect       = '0;
-
-  assign rec_repair_0.cmd_valid      = 1'b0;
-  assign rec_repair_0.cmd_table      = '0;
-  assign rec_repair_1.cmd_valid      = 1'b0;
-  assign rec_repair_1.cmd_table      = '0;
-
-  // TAP not built, port held idle
-  assign tdo                         = 1'b0;
-  assign tdo_en                      = 1'b0;
+  // ---------------------------------------------------------------------------
+  // Test access port, not built
+  // ---------------------------------------------------------------------------
+  assign tdo                 = 1'b0;
+  assign tdo_en              = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Macro pins
   // ---------------------------------------------------------------------------
-  assign fm_rd_strobe[0]             = macro_0.rd_strobe;
-  assign fm_addr[0]                  = macro_0.addr;
-  assign macro_0.rdata               = fm_rdata[0];
-  assign fm_ref_code[0]              = macro_0.ref_code;
-  assign macro_0.settle_done         = fm_settle_done[0];
-  assign fm_hv_req[0]                = macro_0.hv_req;
-  assign fm_hv_mode[0]               = macro_0.hv_mode;
-  assign macro_0.hv_ready            = fm_hv_ready[0];
-  assign fm_prog_en[0]               = macro_0.prog_en;
-  assign fm_prog_mask[0]             = macro_0.prog_mask;
-  assign fm_erase_en[0]              = macro_0.erase_en;
+  assign fm_rd_strobe[0]     = macro_0.rd_strobe;
+  assign fm_addr[0]          = macro_0.addr;
+  assign macro_0.rdata       = fm_rdata[0];
+  assign fm_ref_code[0]      = macro_0.ref_code;
+  assign macro_0.settle_done = fm_settle_done[0];
+  assign fm_hv_req[0]        = macro_0.hv_req;
+  assign fm_hv_mode[0]       = macro_0.hv_mode;
+  assign macro_0.hv_ready    = fm_hv_ready[0];
+  assign fm_prog_en[0]       = macro_0.prog_en;
+  assign fm_prog_mask[0]     = macro_0.prog_mask;
+  assign fm_erase_en[0]      = macro_0.erase_en;
 
-  assign fm_rd_strobe[1]             = macro_1.rd_strobe;
-  assign fm_addr[1]                  = macro_1.addr;
-  assign macro_1.rdata               = fm_rdata[1];
-  assign fm_ref_code[1]              = macro_1.ref_code;
-  assign macro_1.settle_done         = fm_settle_done[1];
-  assign fm_hv_req[1]                = macro_1.hv_req;
-  assign fm_hv_mode[1]               = macro_1.hv_mode;
-  assign macro_1.hv_ready            = fm_hv_ready[1];
-  assign fm_prog_en[1]               = macro_1.prog_en;
-  assign fm_prog_mask[1]             = macro_1.prog_mask;
-  assign fm_erase_en[1]              = macro_1.erase_en;
+  assign fm_rd_strobe[1]     = macro_1.rd_strobe;
+  assign fm_addr[1]          = macro_1.addr;
+  assign macro_1.rdata       = fm_rdata[1];
+  assign fm_ref_code[1]      = macro_1.ref_code;
+  assign macro_1.settle_done = fm_settle_done[1];
+  assign fm_hv_req[1]        = macro_1.hv_req;
+  assign fm_hv_mode[1]       = macro_1.hv_mode;
+  assign macro_1.hv_ready    = fm_hv_ready[1];
+  assign fm_prog_en[1]       = macro_1.prog_en;
+  assign fm_prog_mask[1]     = macro_1.prog_mask;
+  assign fm_erase_en[1]      = macro_1.erase_en;
 
 endmodule
