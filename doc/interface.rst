@@ -180,7 +180,8 @@ A transfer is taken when ``hsel``, ``hready`` and ``htrans[1]`` are high at a
 rising edge of ``clk``. IDLE and BUSY transfers, and cycles with ``hsel`` low,
 get a zero-wait OKAY. A write gets a two-cycle ERROR response: ``hreadyout``
 low with ``hresp`` high, then both high. Byte and halfword reads return the
-whole aligned word. Each beat of a burst is handled as a single transfer.
+whole aligned word. Each beat of a burst is handled as a single transfer. The
+read data of an ERROR response is not defined.
 
 The block decodes ``haddr[21:0]``. Bit 21 selects the bank, bits [20:13] the
 logical sector and bits [12:4] the line. ``hrdata`` returns bits
