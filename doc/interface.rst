@@ -88,7 +88,7 @@ hexokay     out    1      always low
 ----------------------
 
 The following table lists the APB4 ports. The register map is given in
-section 10.
+section 11.
 
 ==========  =====  =====  ======================================================
 Port        Dir    Width  Description
@@ -530,11 +530,95 @@ scan starts. A scan that ends early reports no edges and keeps the log entries
 it made. Host reads to the scanned bank are served between scan reads and the
 golden RAM stays valid.
 
-9 Repair records
-================
+9 Relocation
+============
 
-9.1 Record format
------------------
+9.1 Command
+-----------
+
+One repair engine serves both banks and relocates one logical sector at a
+time. A command names the bank, the logical sector and one of three modes.
+
+==========  ==================================================================
+Mode        Use
+==========  ==================================================================
+COPY        copy all 512 lines of the sector to a spare
+NO_COPY     map an erased spare without a copy, after an erase of the sector
+            ended EXHAUSTED, whose lines would decode as double errors
+PATCH       copy all lines, but take one line from the command data, after a
+            program of that line ended EXHAUSTED
+==========  ==================================================================
+
+A command is refused, and ends at once with REFUSED, when the bank is not
+ready, the record store is busy or has its record error set. A refused
+command raises neither busy nor the hold.
+
+9.2 Sequence
+------------
+
+The engine takes the spare table of the bank from its record store. The source
+is spare j when spare j is mapped to the sector, and otherwise the main sector.
+The lowest free spare is erased. A spare whose erase ends EXHAUSTED is retired
+and the next free spare is tried. The lines are then read from the source at
+the nominal code through ECC, with reads kept ahead of the programs, and
+programmed into the spare. A line of all ones needs no program, because the
+erase verify of the spare has proved it blank. A spare whose program ends
+EXHAUSTED is retired and the copy starts again on the next free spare.
+
+After the copy, the new table maps the spare to the sector and retires a
+spare that the sector used before. It goes to the record store as a record
+write. The record store commits the three copies, writes the CAM shadow and
+swaps, and only then does the engine end.
+
+9.3 Results
+-----------
+
+The following table gives how a relocation ends.
+
+====================  ==================================================================
+Status                Outcome
+====================  ==================================================================
+OK                    record committed, CAM swapped, sector on the new spare
+NO_SPARE              no free spare left; a record is still written when spares were
+                      retired on the way, and the repair-failed interrupt is raised
+UNCORRECTABLE         a source line held a double error; the line is reported, no
+                      record is written and the mapping is unchanged
+RECORD_ERROR          the record write failed; the bank then holds its record error
+REFUSED               the command was not taken (section 9.1)
+FAILED_READ           a read or a program or erase of the spare ended with a time-out
+====================  ==================================================================
+
+A spare left free by an ending without a record is erased again before its
+next use. Spares retired before an UNCORRECTABLE or FAILED_READ ending are
+not recorded, and a later relocation finds them again.
+
+9.4 Coherence
+-------------
+
+Host reads of the sector go to its current physical sector until the CAM swap
+and to the spare after it, so they always return the latest programmed data.
+From the moment the command is loaded until the engine ends, the register block
+does not hand a user program or erase of the sector to the program engine (a
+command that already waits waits on), refuses a margin scan start of the
+sector and refuses a test-mode record write to the bank. Commands to other
+sectors proceed. A reset during the copy leaves no record, so the old mapping
+stands. A reset during the record write follows the outcomes of section 10.5.
+
+9.5 Automatic repair
+--------------------
+
+With AUTO_REPAIR set, the register block hands the repair candidate of a bank
+to the engine when the engine is idle and the bank can take it. The candidate's
+kind chooses the mode. An erase that ended EXHAUSTED gives NO_COPY, a program
+that ended EXHAUSTED gives PATCH with the line and data of that program, and a
+scan that ended UNCORRECTABLE or found the sector weak gives COPY. A weak scan
+result becomes a candidate only while AUTO_REPAIR is set.
+
+10 Repair records
+=================
+
+10.1 Record format
+------------------
 
 A record is a snapshot of the spare table of one bank. The following table gives
 its 128 bits, which are stored as the data of one line.
@@ -555,15 +639,15 @@ over twelve bytes, sent most significant first, so the first byte is bits
 127:120. A record is accepted when its type and CRC match, no spare has state 3
 and no two mapped spares name the same logical sector.
 
-9.2 Log
--------
+10.2 Log
+--------
 
 The log has 64 slots in physical sector 264. Copy c (0, 1 or 2) of slot k is
 line 64c + k. Physical sector 265 is reserved. Slots are written in order and
 never erased by the block.
 
-9.3 Boot load
--------------
+10.3 Boot load
+--------------
 
 After reset each bank reads all 64 slots. A slot is blank when every cell of its
 three copies reads 1 at the blank-check code, which lies halfway between the
@@ -601,8 +685,8 @@ one boot and unclean on a later one, so its rewrite may come at that later
 boot. The mapping is the same on both, because the first two copies decide the
 vote.
 
-9.4 Record write
-----------------
+10.4 Record write
+-----------------
 
 A record write takes a new spare table and writes it with the current sequence
 number plus one into the lowest blank slot above the highest slot that is not
@@ -622,8 +706,8 @@ survive. Host reads and further record writes continue, and a record write
 that commits clears the doubt because its slot is the highest. The next free slot moves above an abandoned slot even when the
 write later fails.
 
-9.5 Outcomes of a reset during a record write
----------------------------------------------
+10.5 Outcomes of a reset during a record write
+----------------------------------------------
 
 The following table gives the mapping after a reset in each phase of a record
 write.
@@ -636,14 +720,14 @@ copy 1 or copy 2            old or new, made final by the boot rewrite
 CAM swap after the commit   new
 ==========================  ===================================================
 
-10 Registers
+11 Registers
 ============
 
 The register map, with every field, reset value, access code and refusal, is
 given in the document Registers, which is generated from the one source of the
 map together with the C header for software.
 
-11 Requests that meet
+12 Requests that meet
 =====================
 
 The following table gives the outcome wherever two requests can meet on one
@@ -660,21 +744,18 @@ host read and CAM swap of that bank            read uses the mapping in force at
 user command and CAM swap of that bank         command uses the mapping in force when taken
 line fill and invalidation of that bank        fill dropped, data still returned
 record write and user command, one bank        command waits for the whole write, ABORTED on error
+relocation and user command to that sector     command waits until the relocation ends
+relocation and scan start of that sector       scan start refused (PSLVERR)
+manual repair start and automatic issue        manual start first
 user command to a busy or not-ready bank       PSLVERR, no command
 two banks                                      independent, no ordering between them
 APB and JTAG bridge, one cycle                 the bridge is a later unit
 =============================================  ===========================================================
 
-12 Units not yet built
+13 Units not yet built
 ======================
 
-The repair engine, the test access
-port with its register bridge and the patrol scheduler are later units. Their
-client ports into the banks are held idle at the top level, and the JTAG
-outputs are held low.
-
-The repair engine must take these rules over from the review of the plan. A
-sector whose erase ended EXHAUSTED is relocated without a copy, because its
-lines would decode as double errors, and an erased spare is mapped in its
-place. A sector whose program ended EXHAUSTED is copied with the failing line
-written from the data of that command instead of being read from the source.
+The test access port with its register bridge and the patrol scheduler are
+later units. The JTAG outputs are held low and ``tck``, ``trst_n``, ``tms`` and
+``tdi`` are not used. Until the patrol exists, scans and relocations are
+started through the registers or by AUTO_REPAIR.
