@@ -99,7 +99,7 @@ def main():
 
     exists = os.path.exists(TABLE)
     rows = list(csv.DictReader(open(TABLE))) if exists else []
-    next_id = len(rows) + 1
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     with open(TABLE, "a", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS)
         if not exists:

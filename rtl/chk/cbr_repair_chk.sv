@@ -277,6 +277,17 @@ module cbr_repair_chk
   assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |-> !(&hold))
   else $error("hold high for both banks");
 
+  // Outputs leave reset idle. This check runs without the one-cycle delay of
+  // the others, because a wrong reset value shows only in that first cycle.
+  a_reset_idle :
+  assert property (@(posedge clk) !rst_n |=> !done && !busy && hold == '0)
+  else $error("engine not idle in the first cycle after reset");
+
+  a_no_read_after_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_q && active && (record_written || sel_rec_valid) |-> !sel_rd_valid)
+  else $error("source read after the record write started");
+
   a_done_single :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && done |=> !done)
   else $error("repair done longer than one cycle");

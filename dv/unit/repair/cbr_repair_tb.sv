@@ -695,6 +695,23 @@ module cbr_repair_tb;
     run_repair("plain copy", plan, '0, 1'b1);
   endtask
 
+  // the last line needs no program, so the copy ends from the read stage
+  task automatic case_last_line_erased();
+    plan_t plan;
+    fresh_array();
+    fill_sector(9, 100);
+    source_data[LINES-1] = '1;
+    u_flash.preload_line(0, 9, LINES - 1, '1);
+    boot("last line erased");
+    plan = new_plan('0, 9, REPAIR_COPY);
+    run_repair("last line erased", plan, '0, 1'b1);
+
+    // a second relocation right after it must find the copy stage idle
+    fill_sector(10, 100);
+    plan = new_plan(model_table(), 10, REPAIR_COPY);
+    run_repair("copy after a last erased line", plan, '0, 1'b1);
+  endtask
+
   task automatic case_no_copy();
     plan_t plan;
     fresh_array();
@@ -932,6 +949,7 @@ module cbr_repair_tb;
     case_reset_record(2, 1'b0);
     case_reset_copy();
     case_plain_copy();
+    case_last_line_erased();
 
     check(u_flash.protocol_errors == 0, "macro protocol errors");
     if (errors == 0) $display("PASS cbr_repair_tb: %0d checks", checks);
