@@ -9,6 +9,10 @@ set tck_period 20000
 create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name tck -period $tck_period [get_ports tck]
 
+# Margin for clock skew and jitter before the clock tree exists
+set_clock_uncertainty -setup 100 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
 # The two domains meet only through synchronizers of the register bridge.
 set_clock_groups -asynchronous -group {clk} -group {tck}
 

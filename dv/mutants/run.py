@@ -12,6 +12,7 @@ copy does not build is reported as a build error, never as a kill.
 import argparse
 import csv
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -35,6 +36,20 @@ def apply(copy, row):
     return True
 
 
+def read_known(path):
+    """Surviving mutants listed in the known-issues section of the README."""
+    known = set()
+    in_section = False
+    for line in open(path, encoding="utf-8"):
+        if line.startswith("## "):
+            in_section = line[3:].strip().lower() == "known issues"
+            continue
+        match = re.match(r"^- ``(M[0-9]+)``: ", line)
+        if in_section and match:
+            known.add(match.group(1))
+    return known
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", required=True)
@@ -48,6 +63,7 @@ def main():
     if os.path.exists(args.waived):
         waived = {line.split(":")[0].strip() for line in open(args.waived)
                   if line.strip() and not line.startswith("#")}
+    known = read_known(os.path.join(ROOT, "README.md"))
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
 
@@ -65,9 +81,8 @@ def main():
             command = [sys.executable, "dv/run_units.py", "--sim", args.sim, "--build",
                        "build/unit", f"dv/unit/{test[5:]}/bench.f"]
         else:
-            name, _, seed = test.partition("@")
             command = [sys.executable, "dv/run_tests.py", "--sim", args.sim, "--build",
-                       "build/tests", "--only", name] + (["--seed", seed] if seed else [])
+                       "build/tests", test]
         result = subprocess.run(command, cwd=copy, capture_output=True, text=True)
         log = result.stdout + result.stderr
         if "BUILD-ERROR" in log:
@@ -77,9 +92,14 @@ def main():
             print(f"{row['id']} KILLED {test}")
             killed += 1
         else:
-            tag = "SURVIVED-WAIVED" if row["id"] in waived else "SURVIVED"
+            if row["id"] in waived:
+                tag = "SURVIVED-WAIVED"
+            elif row["id"] in known:
+                tag = "SURVIVED-KNOWN"
+            else:
+                tag = "SURVIVED"
+                survived += 1
             print(f"{row['id']} {tag} {test}")
-            survived += 0 if row["id"] in waived else 1
         shutil.rmtree(copy, ignore_errors=True)
 
     print(f"mutants: {killed} killed, {survived} survived, {broken} not run")

@@ -85,7 +85,10 @@ module cbr_sense_ref
   // ---------------------------------------------------------------------------
   assign ref_code     = code_q;
   assign settled      = settled_q;
-  assign settled_next = ~change & (settled_q | settle_set);
+  // The flag as it will stand next cycle leaves out a settle in this cycle,
+  // so settle-done, a late macro input, never reaches the issue logic of the
+  // clients. A read then issues one cycle after the flag rises.
+  assign settled_next = ~change & settled_q;
   assign settling     = settling_q;
   assign timeout      = timed_out;
 

@@ -283,10 +283,17 @@ module cbr_repair_chk
   assert property (@(posedge clk) !rst_n |=> !done && !busy && hold == '0)
   else $error("engine not idle in the first cycle after reset");
 
+  // A read raised before the copy stopped stays up until it is taken, so only
+  // a new request counts.
   a_no_read_after_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_q && active && (record_written || sel_rec_valid) |-> !sel_rd_valid)
-  else $error("source read after the record write started");
+      rst_n_q && active && (record_written || sel_rec_valid) && sel_rd_valid |->
+      $past(
+      sel_rd_valid
+  ) && !$past(
+      sel_rd_ready
+  ))
+  else $error("source read raised after the record write started");
 
   a_done_single :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && done |=> !done)

@@ -341,6 +341,7 @@ module cbr_repair
             end else if (pe_retire) begin
               table_q[spare_q].state <= SPARE_RETIRED;
               retired_q              <= retired_q + 1'b1;
+              run_q                  <= 1'b0;
               state_q                <= ST_ALLOC;
             end else begin
               final_q <= REPAIR_FAILED_READ;

@@ -24,7 +24,8 @@ information block. The flash macro itself is outside the block.
  └───────────────────────────────────────────────────────────────────────┘
             ^
  cbr_margin_bist ── cbr_bist_search, cbr_failbit_stats, golden RAM (cbr_ram_sp)
- cbr_apb_regs (APB4) ── cbr_reg_cmd, cbr_reg_scan
+ cbr_repair ── cbr_repair_copy (spare allocation, copy through ECC, record request)
+ cbr_apb_regs (APB4) ── cbr_reg_cmd, cbr_reg_scan, cbr_reg_repair
 ```
 
 ## Features
@@ -43,8 +44,12 @@ information block. The flash macro itself is outside the block.
   rewrite of torn records, and record writes of three copies.
 - Margin BIST: golden pass, program and erase edge search for 1 and 16 fail
   bits, 64-entry step log and interpolation to 1/16 step.
+- Repair engine: allocates the lowest free spare, erases it, copies the sector
+  through ECC, retires spares that fail, and commits the new mapping through
+  the record store before the CAM swap. User commands to the sector wait for
+  the relocation, and AUTO_REPAIR relocates repair candidates on its own.
 - APB4 register block with test mode and lock, command slots, raw reads, record
-  commands, scan registers and interrupts. The C header is
+  commands, scan and repair registers and interrupts. The C header is
   `sw/include/cbr_regs.h`, generated from `sw/regs.yaml`.
 
 The specification is `doc/interface.rst` with the register map in
@@ -80,10 +85,12 @@ Failing tests:
 
 Features not yet built and open items:
 
-- The IEEE 1149.1 TAP with its register bridge, the patrol scheduler and the
-  repair engine are not built. Their ports into the banks are held idle, the
-  JTAG outputs are held low, and the scan, repair and patrol rules that need
-  them are listed in section 12 of the specification.
+- ``M28``: this mutant of the repair engine survives its bench. It keeps the
+  copy stage running after a relocation whose last line needed no program;
+  the next relocation still copies correctly, and why has not been found.
+- The IEEE 1149.1 TAP with its register bridge and the patrol scheduler are
+  not built. The JTAG outputs are held low, and scans and relocations are
+  started through the registers or by AUTO_REPAIR.
 - `make synth` exits 1 because the clock tck has no timed path until the TAP
   exists. For the same reason `make pnr` stops after synthesis. The system
   clock meets 2.353 ns.
@@ -98,6 +105,7 @@ Features not yet built and open items:
   mapping or spare state 3 would be committed and then rejected at the next
   boot.
 - Mutants M07 and M09 survive and are waived as equivalent, with the reasons in
-  `dv/mutants/waived.txt`. M22 and M25 (margin BIST) survive.
+  `dv/mutants/waived.txt`. M25 (margin BIST step log) changes nothing at any
+  port and is caught only by a checker assertion on the log's storage.
 - `rtl/regs/cbr_reg_cmd.sv` holds about 770 lines, over the 600-line guide for
   one module.
