@@ -218,9 +218,10 @@ table gives the extra wait W before its strobe, so the strobe comes in cycle
 W + 1. R stands for RD_WAIT, S for SUSPEND_CYCLES, M for RESUME_MIN, P for
 PROG_PULSE and V for the vote count of the client. E is the settle span, the
 cycles from the first cycle of a new code on ``fm_ref_code`` to the first cycle
-in which a read may issue. E is the larger of SETTLE_MIN, 6 and one more than
-the cycles until ``fm_settle_done`` is first seen high again (86 with the
-macro's 200 ns settle).
+in which a read may issue. E is the larger of SETTLE_MIN, 6 and two more than
+the cycles until ``fm_settle_done`` is first seen high again (87 with the
+macro's 200 ns settle), because a read issues in the cycle after the settled
+flag rises.
 
 =========================================  ==================================================
 Bank state at the address phase            Extra wait W, at most
