@@ -287,8 +287,10 @@ module cbr_bank_arb
 
   assign timeout_accept = settle_timeout & cand_read & (cand_ref == ref_code);
 
+  // A request that ends by settle time-out in this cycle is not preempted.
   assign preempt_hit = change_now
                      & host_wins
+                     & ~timeout_accept
                      & ~pulse_busy
                      & cand_read
                      & (cand_ref == ref_code)
