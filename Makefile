@@ -16,7 +16,7 @@ include tools/synth.mk
 
 
 
-.PHONY: all ci tools-check lint lint-verilator lint-slang test test-unit test-top test-regmap test-scan-check elab mutants model clean
+.PHONY: all ci tools-check lint lint-verilator lint-slang test test-unit test-top test-regmap test-scan-check elab mutants formal model clean
 
 all: lint test elab
 
@@ -74,6 +74,12 @@ mutants:
 # -----------------------------------------------------------------------------
 elab:
 	$(ELAB_CMD)
+
+# -----------------------------------------------------------------------------
+# Formal proofs at small sizes
+# -----------------------------------------------------------------------------
+formal:
+	bash formal/run.sh $(abspath $(BUILD))/formal
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI

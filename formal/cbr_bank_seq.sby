@@ -1,0 +1,37 @@
+# =============================================================================
+# cbr_bank_seq.sby : bank settle, read window and grant proofs
+# =============================================================================
+
+[tasks]
+safety
+preempt
+accept
+
+[options]
+safety: mode bmc
+safety: depth 30
+preempt: mode bmc
+preempt: depth 24
+accept: mode bmc
+accept: depth 72
+
+[engines]
+safety: smtbmc yices
+preempt: smtbmc yices
+accept: smtbmc yices
+
+[script]
+safety: read_slang --top cbr_bank_seq_fv cbr_pkg.sv cbr_bank_if.sv cbr_host_if.sv cbr_macro_if.sv cbr_bank_arb.sv cbr_sense_ref.sv cbr_macro_seq.sv cbr_bank_seq_fv.sv
+preempt: read_slang --top cbr_bank_seq_fv -G PREEMPT=1 cbr_pkg.sv cbr_bank_if.sv cbr_host_if.sv cbr_macro_if.sv cbr_bank_arb.sv cbr_sense_ref.sv cbr_macro_seq.sv cbr_bank_seq_fv.sv
+accept: read_slang --top cbr_bank_seq_fv -G LIVE=1 cbr_pkg.sv cbr_bank_if.sv cbr_host_if.sv cbr_macro_if.sv cbr_bank_arb.sv cbr_sense_ref.sv cbr_macro_seq.sv cbr_bank_seq_fv.sv
+prep -top cbr_bank_seq_fv
+
+[files]
+../rtl/pkg/cbr_pkg.sv
+../rtl/if/cbr_bank_if.sv
+../rtl/if/cbr_host_if.sv
+../rtl/if/cbr_macro_if.sv
+../rtl/bank/cbr_bank_arb.sv
+../rtl/bank/cbr_sense_ref.sv
+../rtl/bank/cbr_macro_seq.sv
+cbr_bank_seq_fv.sv

@@ -1,0 +1,502 @@
+// =============================================================================
+// cbr_bank_seq_fv.sv : bank arbiter, reference and sequencer proof wrapper
+// =============================================================================
+
+module cbr_bank_seq_fv
+  import cbr_pkg::*;
+#(
+    // 1 adds the bounded acceptance check and a small configuration
+    parameter bit LIVE = 1'b0,
+    // 1 checks the host priority rule alone
+    parameter bit PREEMPT = 1'b0,
+    parameter int unsigned ACCEPT_BOUND = 64
+) (
+    input logic clk,
+    input logic rst_n,
+    input cfg_t cfg_start,
+    input ref_t nominal_ref,
+    input logic ready,
+
+    // host port
+    input logic   fast_strobe,
+    input maddr_t fast_addr,
+    input logic   host_req_valid,
+    input maddr_t host_req_addr,
+
+    // lower clients: PE, record store, repair, BIST, test
+    input logic      [4:0] lo_valid,
+    input bank_op_e  [4:0] lo_op,
+    input maddr_t    [4:0] lo_addr,
+    input ref_t      [4:0] lo_ref,
+    input vote_e     [4:0] lo_votes,
+    input codeword_t       pe_mask,
+    input logic            hv_hold,
+
+    // macro
+    input codeword_t rdata,
+    input logic      settle_done,
+    input logic      hv_ready,
+
+    // decoder
+    input logic      [SYND_W-1:0] dec_s1_syndrome,
+    input logic                   dec_s1_single,
+    input logic                   dec_s1_double,
+    input logic                   dec_out_valid,
+    input line_t                  dec_out_data,
+    input codeword_t              dec_out_code,
+    input codeword_t              dec_out_flip,
+    input logic                   dec_out_single,
+    input logic                   dec_out_double,
+    input logic      [SYND_W-1:0] dec_out_syndrome,
+    input logic      [       6:0] dec_out_tag
+);
+
+  localparam int unsigned TAG_W = 7;
+  localparam int unsigned LOWER = 5;
+  localparam int unsigned LIVE_CLIENT = 1;  // record store
+
+  // ---------------------------------------------------------------------------
+  // Reset in the first cycle and a fixed configuration
+  // ---------------------------------------------------------------------------
+  logic init_q = 1'b1;
+  cfg_t cfg_q;
+  cfg_t cfg;
+
+  always_ff @(posedge clk) begin
+    init_q <= 1'b0;
+    if (init_q) cfg_q <= cfg_start;
+  end
+
+  // NOMINAL_REF may be written at any time, the rest stays fixed.
+  always_comb begin
+    cfg             = cfg_q;
+    cfg.nominal_ref = nominal_ref;
+  end
+
+  always_comb begin
+    if (init_q) assume (!rst_n);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Units under proof, wired as in the bank
+  // ---------------------------------------------------------------------------
+  cbr_host_if host ();
+  cbr_bank_if pe_rd ();
+  cbr_bank_if rec_rd ();
+  cbr_bank_if repair_rd ();
+  cbr_bank_if bist_rd ();
+  cbr_bank_if test_rd ();
+  cbr_macro_if macro ();
+
+  logic [LOWER-1:0] lo_ready;
+
+  assign host.fast_strobe    = fast_strobe;
+  assign host.fast_addr      = fast_addr;
+  assign host.req_valid      = host_req_valid;
+  assign host.req_addr       = host_req_addr;
+
+  assign pe_rd.req_valid     = lo_valid[0];
+  assign pe_rd.req_op        = lo_op[0];
+  assign pe_rd.req_addr      = lo_addr[0];
+  assign pe_rd.req_ref       = lo_ref[0];
+  assign pe_rd.req_votes     = lo_votes[0];
+  assign pe_rd.req_mask      = pe_mask;
+  assign lo_ready[0]         = pe_rd.req_ready;
+
+  assign rec_rd.req_valid    = lo_valid[1];
+  assign rec_rd.req_op       = lo_op[1];
+  assign rec_rd.req_addr     = lo_addr[1];
+  assign rec_rd.req_ref      = lo_ref[1];
+  assign rec_rd.req_votes    = lo_votes[1];
+  assign rec_rd.req_mask     = '0;
+  assign lo_ready[1]         = rec_rd.req_ready;
+
+  assign repair_rd.req_valid = lo_valid[2];
+  assign repair_rd.req_op    = lo_op[2];
+  assign repair_rd.req_addr  = lo_addr[2];
+  assign repair_rd.req_ref   = lo_ref[2];
+  assign repair_rd.req_votes = lo_votes[2];
+  assign repair_rd.req_mask  = '0;
+  assign lo_ready[2]         = repair_rd.req_ready;
+
+  assign bist_rd.req_valid   = lo_valid[3];
+  assign bist_rd.req_op      = lo_op[3];
+  assign bist_rd.req_addr    = lo_addr[3];
+  assign bist_rd.req_ref     = lo_ref[3];
+  assign bist_rd.req_votes   = lo_votes[3];
+  assign bist_rd.req_mask    = '0;
+  assign lo_ready[3]         = bist_rd.req_ready;
+
+  assign test_rd.req_valid   = lo_valid[4];
+  assign test_rd.req_op      = lo_op[4];
+  assign test_rd.req_addr    = lo_addr[4];
+  assign test_rd.req_ref     = lo_ref[4];
+  assign test_rd.req_votes   = lo_votes[4];
+  assign test_rd.req_mask    = '0;
+  assign lo_ready[4]         = test_rd.req_ready;
+
+  assign macro.rdata         = rdata;
+  assign macro.settle_done   = settle_done;
+  assign macro.hv_ready      = hv_ready;
+
+  ref_t                  ref_code;
+  logic                  settled;
+  logic                  settled_next;
+  logic                  settling;
+  logic                  settle_timeout;
+  logic                  settle_done_seq;
+  logic                  code_change;
+  ref_t                  code_next;
+  logic                  rd_busy;
+  logic                  rd_busy_next;
+  logic                  cap_valid;
+  codeword_t             capture;
+  logic                  pulse_idle;
+  logic                  pulse_idle_next;
+  logic                  suspended;
+  logic                  hv_up;
+  logic                  hv_fail;
+  logic                  pulse_done;
+  bank_rsp_e             pulse_status;
+  logic                  pulse_began;
+  logic                  rd_issue;
+  maddr_t                rd_addr;
+  logic                  pulse_start;
+  logic                  pulse_erase;
+  maddr_t                pulse_addr;
+  codeword_t             pulse_mask;
+  logic                  host_pending;
+  logic                  hv_want;
+  logic                  hv_want_erase;
+  logic                  dec_in_valid;
+  codeword_t             dec_in_code;
+  logic      [TAG_W-1:0] dec_in_tag;
+
+  cbr_bank_arb #(
+      .TAG_W(TAG_W)
+  ) u_arb (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (cfg),
+      .ready           (ready),
+      .host            (host),
+      .pe_rd           (pe_rd),
+      .rec_rd          (rec_rd),
+      .repair_rd       (repair_rd),
+      .bist_rd         (bist_rd),
+      .test_rd         (test_rd),
+      .invalidate      (pulse_began),
+      .ref_code        (ref_code),
+      .settled         (settled),
+      .settled_next    (settled_next),
+      .settling        (settling),
+      .settle_timeout  (settle_timeout),
+      .code_change     (code_change),
+      .code_next       (code_next),
+      .rd_busy         (rd_busy),
+      .rd_busy_next    (rd_busy_next),
+      .cap_valid       (cap_valid),
+      .capture         (capture),
+      .pulse_idle      (pulse_idle),
+      .pulse_idle_next (pulse_idle_next),
+      .suspended       (suspended),
+      .hv_up           (hv_up),
+      .hv_fail         (hv_fail),
+      .pulse_done      (pulse_done),
+      .pulse_status    (pulse_status),
+      .rd_issue        (rd_issue),
+      .rd_addr         (rd_addr),
+      .pulse_start     (pulse_start),
+      .pulse_erase     (pulse_erase),
+      .pulse_addr      (pulse_addr),
+      .pulse_mask      (pulse_mask),
+      .host_pending    (host_pending),
+      .hv_want         (hv_want),
+      .hv_want_erase   (hv_want_erase),
+      .dec_in_valid    (dec_in_valid),
+      .dec_in_code     (dec_in_code),
+      .dec_in_tag      (dec_in_tag),
+      .dec_s1_syndrome (dec_s1_syndrome),
+      .dec_s1_single   (dec_s1_single),
+      .dec_s1_double   (dec_s1_double),
+      .dec_out_valid   (dec_out_valid),
+      .dec_out_data    (dec_out_data),
+      .dec_out_code    (dec_out_code),
+      .dec_out_flip    (dec_out_flip),
+      .dec_out_single  (dec_out_single),
+      .dec_out_double  (dec_out_double),
+      .dec_out_syndrome(dec_out_syndrome),
+      .dec_out_tag     (dec_out_tag)
+  );
+
+  cbr_sense_ref u_sense_ref (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .settle_done (settle_done_seq),
+      .change      (code_change),
+      .change_code (code_next),
+      .ref_code    (ref_code),
+      .settled     (settled),
+      .settled_next(settled_next),
+      .settling    (settling),
+      .timeout     (settle_timeout)
+  );
+
+  cbr_macro_seq u_macro_seq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .macro          (macro),
+      .ref_code       (ref_code),
+      .settle_done    (settle_done_seq),
+      .fast_strobe    (fast_strobe),
+      .fast_addr      (fast_addr),
+      .rd_issue       (rd_issue),
+      .rd_addr        (rd_addr),
+      .pulse_start    (pulse_start),
+      .pulse_erase    (pulse_erase),
+      .pulse_addr     (pulse_addr),
+      .pulse_mask     (pulse_mask),
+      .host_pending   (host_pending),
+      .hv_hold        (hv_hold),
+      .hv_want        (hv_want),
+      .hv_want_erase  (hv_want_erase),
+      .rd_busy        (rd_busy),
+      .rd_busy_next   (rd_busy_next),
+      .cap_valid      (cap_valid),
+      .capture        (capture),
+      .pulse_idle     (pulse_idle),
+      .pulse_idle_next(pulse_idle_next),
+      .suspended      (suspended),
+      .hv_up          (hv_up),
+      .hv_fail        (hv_fail),
+      .pulse_done     (pulse_done),
+      .pulse_status   (pulse_status),
+      .pulse_began    (pulse_began)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Previous cycle
+  // ---------------------------------------------------------------------------
+  logic                                                                      rst_q;
+  logic                                                                      host_valid_q;
+  logic                                                                      host_ready_q;
+  logic [LOWER-1:0]                                                          lo_valid_q;
+  logic [LOWER-1:0]                                                          lo_ready_q;
+  logic [LOWER-1:0][$bits(bank_op_e)+$bits(maddr_t)+REF_W+$bits(vote_e)-1:0] lo_fields_q;
+  ref_t                                                                      ref_code_q;
+  logic                                                                      hv_ready_q;
+
+  always_ff @(posedge clk) begin
+    rst_q        <= rst_n;
+    host_valid_q <= host_req_valid;
+    host_ready_q <= host.req_ready;
+    lo_valid_q   <= lo_valid;
+    lo_ready_q   <= lo_ready;
+    ref_code_q   <= macro.ref_code;
+    hv_ready_q   <= hv_ready;
+    for (int c = 0; c < LOWER; c++) begin
+      lo_fields_q[c] <= {lo_op[c], lo_addr[c], lo_ref[c], lo_votes[c]};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Client rules
+  // ---------------------------------------------------------------------------
+  // The host port strobes only under fast_ok and never while it holds a read.
+  // Every request is held with its fields until accepted. The engine holds HV
+  // from its pulse request until the pulse has ended.
+  always_comb begin
+    if (rst_n) begin
+      assume (!fast_strobe || host.fast_ok);
+      assume (!(fast_strobe && host_req_valid));
+      assume (pulse_idle || hv_hold);
+      assume (!(lo_valid[0] && lo_op[0] != OP_READ) || hv_hold);
+    end
+    if (rst_n && rst_q) begin
+      assume (!(host_valid_q && !host_ready_q) || host_req_valid);
+      for (int c = 0; c < LOWER; c++) begin
+        if (lo_valid_q[c] && !lo_ready_q[c]) begin
+          assume (lo_valid[c]);
+          assume ({lo_op[c], lo_addr[c], lo_ref[c], lo_votes[c]} == lo_fields_q[c]);
+        end
+      end
+    end
+    for (int c = 1; c < LOWER; c++) begin
+      assume (lo_op[c] == OP_READ);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Settle window seen at the pins
+  // ---------------------------------------------------------------------------
+  // An independent copy of the settle rule: a new code must see settle_done
+  // low after the blanking, then high, with SETTLE_MIN cycles passed.
+  logic [TIMEOUT_W-1:0] since_q;
+  logic [TIMEOUT_W-1:0] since_now;
+  logic                 low_seen_q;
+  logic                 pin_settled_q;
+  logic                 settle_event;
+
+  assign since_now = (since_q == '1) ? since_q : since_q + 1'b1;
+  assign settle_event = low_seen_q
+                      & settle_done
+                      & (since_now > TIMEOUT_W'(SETTLE_BLANK))
+                      & (since_now >= TIMEOUT_W'(cfg.settle_min));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_q       <= '1;
+      low_seen_q    <= 1'b0;
+      pin_settled_q <= 1'b0;
+    end else if (code_change) begin
+      since_q       <= '0;
+      low_seen_q    <= 1'b0;
+      pin_settled_q <= 1'b0;
+    end else begin
+      since_q <= since_now;
+      if (since_now > TIMEOUT_W'(SETTLE_BLANK) && !settle_done) low_seen_q <= 1'b1;
+      if (settle_event) pin_settled_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read window seen at the pins, strobe cycle 1 to capture cycle RD_WAIT
+  // ---------------------------------------------------------------------------
+  logic                 window_q;
+  logic [RD_WAIT_W-1:0] window_count_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_q       <= 1'b0;
+      window_count_q <= '0;
+    end else if (macro.rd_strobe) begin
+      window_q       <= (cfg.rd_wait > RD_WAIT_W'(1));
+      window_count_q <= RD_WAIT_W'(2);
+    end else if (window_q && window_count_q >= cfg.rd_wait) begin
+      window_q <= 1'b0;
+    end else if (window_q) begin
+      window_count_q <= window_count_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Host reads served while each lower client waits
+  // ---------------------------------------------------------------------------
+  logic                            host_issue;
+  logic [LOWER-1:0][PREEMPT_W-1:0] served_q;
+
+  assign host_issue = fast_strobe | host.req_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      served_q <= '0;
+    end else begin
+      for (int c = 0; c < LOWER; c++) begin
+        if (lo_ready[c]) served_q[c] <= '0;
+        else if (host_issue && lo_valid[c] && served_q[c] != '1) served_q[c] <= served_q[c] + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Safety assertions
+  // ---------------------------------------------------------------------------
+  logic lo_read_issue;
+  int   lo_client;
+
+  assign lo_read_issue = rd_issue & ~host.req_ready;
+  assign lo_client     = int'(u_arb.pick) - 1;
+
+  always_comb begin
+    if (rst_n && !PREEMPT) begin
+      a_strobe_settled : assert (!macro.rd_strobe || pin_settled_q);
+
+      a_code_held_in_read :
+      assert (!(macro.rd_strobe || window_q) || (!code_change && macro.ref_code == ref_code_q));
+
+      a_strobe_spacing : assert (!(macro.rd_strobe && window_q));
+
+      a_host_at_nominal :
+      assert (!host_issue || (macro.ref_code == cfg.nominal_ref && pin_settled_q && !code_change));
+
+      a_no_strobe_in_pulse :
+      assert (!(macro.rd_strobe || window_q) || (!macro.prog_en && !macro.erase_en));
+
+      a_one_enable : assert (!(macro.prog_en && macro.erase_en));
+
+      a_one_macro_action : assert (int'(fast_strobe) + int'(rd_issue) + int'(pulse_start) <= 1);
+
+      a_fast_path_alone : assert (!fast_strobe || (!code_change && !rd_issue && !pulse_start));
+
+      a_one_lower_client : assert ((lo_ready & (lo_ready - 1'b1)) == '0);
+
+      a_host_excludes_lower_grant : assert (!host_issue || !(lo_read_issue || pulse_start));
+
+      a_no_pulse_over_host : assert (!pulse_start || !host_pending);
+    end
+
+    if (rst_n && PREEMPT) begin
+      a_lower_read_over_host :
+      assert (!(lo_read_issue && host_pending) || served_q[lo_client] >= cfg.preempt_limit);
+    end
+
+    if (rst_n && rst_q && !PREEMPT) begin
+      a_enable_with_hv :
+      assert (!(macro.prog_en || macro.erase_en) || (macro.hv_req && hv_ready_q));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bounded acceptance
+  // ---------------------------------------------------------------------------
+  // With a small configuration, a record-store read held while the host and
+  // the engine stay idle is accepted within ACCEPT_BOUND cycles.
+  if (LIVE) begin : g_live
+    logic [7:0] wait_q;
+
+    always_comb begin
+      assume (cfg.rd_wait <= RD_WAIT_W'(2));
+      assume (cfg.settle_min <= SETTLE_W'(4));
+      assume (cfg.settle_timeout >= TIMEOUT_W'(1) && cfg.settle_timeout <= TIMEOUT_W'(8));
+      assume (cfg.hv_timeout <= TIMEOUT_W'(3));
+      assume (cfg.suspend_cycles <= SUSPEND_W'(2));
+      assume (cfg.resume_min <= PULSE_W'(2));
+      assume (cfg.prog_pulse <= PULSE_W'(3));
+      assume (cfg.erase_pulse <= PULSE_W'(3));
+      assume (nominal_ref == cfg_q.nominal_ref);
+      assume (lo_op[LIVE_CLIENT] == OP_READ);
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !lo_valid[LIVE_CLIENT] || lo_ready[LIVE_CLIENT] || host_req_valid ||
+          fast_strobe || lo_valid[0] || !ready) begin
+        wait_q <= '0;
+      end else if (wait_q != '1) begin
+        wait_q <= wait_q + 1'b1;
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        a_accept_bound : assert (wait_q < 8'(ACCEPT_BOUND));
+      end
+    end
+  end
+
+  logic unused_outputs;
+  assign unused_outputs = ^{
+      settled_next,
+      settling,
+      dec_in_valid,
+      dec_in_code,
+      dec_in_tag,
+      host.data,
+      host.data_valid,
+      macro.addr,
+      macro.prog_mask,
+      macro.hv_mode
+  };
+
+endmodule

@@ -1,0 +1,100 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : run every SymbiYosys proof and report each one
+# =============================================================================
+set -uo pipefail
+
+# build folder, then the proofs to run (file or file:task, all by default)
+here=$(cd "$(dirname "$0")" && pwd)
+out=$(mkdir -p "${1:-$here/../build/formal}" && cd "${1:-$here/../build/formal}" && pwd)
+shift $(($# > 0 ? 1 : 0))
+
+# -----------------------------------------------------------------------------
+# Proof list
+# -----------------------------------------------------------------------------
+proofs=(
+  cbr_remap_cam
+  cbr_line_buffer
+  cbr_sense_ref
+  cbr_bank_seq:safety
+  cbr_bank_seq:preempt
+  cbr_bank_seq:accept
+  cbr_pe_engine
+)
+if [ $# -gt 0 ]; then
+  proofs=("$@")
+fi
+
+for tool in sby yosys yosys-abc yices-smt2 boolector; do
+  if ! command -v "$tool" > /dev/null; then
+    echo "FAIL  $tool not found, no proof can run"
+    exit 1
+  fi
+done
+
+# value of an option in the sby file, for this task or for all tasks
+option() {
+  local file=$1 task=$2 key=$3
+  sed -n '/^\[options\]/,/^\[/p' "$file" \
+    | sed -n -E "s/^(${task}: *)?${key} +([^ ]+) *$/\\2/p" \
+    | tail -n 1
+}
+
+engine() {
+  local file=$1 task=$2
+  sed -n '/^\[engines\]/,/^\[/p' "$file" \
+    | sed -n -E "s/^(${task}: *)?(smtbmc|abc)(.*)$/\\2\\3/p" \
+    | tail -n 1
+}
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+failed=0
+cd "$here" || exit 1
+
+for proof in "${proofs[@]}"; do
+  file=${proof%%:*}.sby
+  task=""
+  name=${proof%%:*}
+  if [[ $proof == *:* ]]; then
+    task=${proof#*:}
+    name=${name}_${task}
+  fi
+  dir=$out/$name
+  log=$out/$name.log
+
+  if [ ! -f "$file" ]; then
+    printf '%-24s %-7s %s\n' "$proof" "FAIL" "no file $file"
+    failed=1
+    continue
+  fi
+
+  start=$(date +%s)
+  sby -f -d "$dir" "$file" $task > "$log" 2>&1
+  seconds=$(($(date +%s) - start))
+
+  status=$(awk 'NR == 1 {print $1}' "$dir/status" 2> /dev/null)
+  status=${status:-ERROR}
+  mode=$(option "$file" "$task" mode)
+  depth=$(option "$file" "$task" depth)
+  eng=$(engine "$file" "$task")
+
+  case "$mode:$eng" in
+    prove:abc*) bound="unbounded, pdr" ;;
+    prove:*) bound="unbounded, k-induction depth $depth" ;;
+    bmc:*) bound="bounded, depth $depth" ;;
+    *) bound="mode $mode" ;;
+  esac
+
+  detail=""
+  if [ "$status" != PASS ]; then
+    failed=1
+    detail=$(grep -m 1 -o 'failed assertion [^ ]* at [^ ]*\( step [0-9]*\)\?' "$log")
+    detail=${detail:-see $log}
+  fi
+
+  printf '%-24s %-7s %-36s %5ss  %s\n' "$proof" "$status" "$bound" "$seconds" "$detail"
+done
+
+exit $failed
