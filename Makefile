@@ -13,6 +13,7 @@ JOBS    ?= $(shell nproc)
 PYTHON  ?= python3
 
 include tools/synth.mk
+include dv/coverage/coverage.mk
 
 
 

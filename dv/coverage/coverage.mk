@@ -1,0 +1,25 @@
+# =============================================================================
+# coverage.mk : line and branch coverage of the RTL under Verilator
+# =============================================================================
+
+COV_BUILD      ?= $(BUILD)/cov
+COV_JOBS       ?= 4
+COV_BUILD_JOBS ?= 2
+COV_LINE_MIN   ?= 90
+COV_BRANCH_MIN ?= 90
+
+COV_REPORT = $(PYTHON) dv/coverage/report.py $(COV_BUILD)/merged.dat \
+  --line $(COV_LINE_MIN) --branch $(COV_BRANCH_MIN) --uncovered $(COV_BUILD)/uncovered.txt
+
+.PHONY: coverage coverage-report
+
+# The report is printed even when a run fails, and make then fails.
+coverage:
+	status=0; \
+	$(PYTHON) dv/coverage/run.py --build $(COV_BUILD) -j $(COV_JOBS) \
+	  --build-jobs $(COV_BUILD_JOBS) || status=1; \
+	$(COV_REPORT) || status=1; \
+	exit $$status
+
+coverage-report:
+	$(COV_REPORT)

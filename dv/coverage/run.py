@@ -1,0 +1,320 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py : unit benches and top-level tests under Verilator coverage
+# =============================================================================
+"""Build and run every unit bench and top-level test with Verilator coverage.
+
+Each unit bench and each top-level test name gets its own Verilator build,
+because the top-level test module differs from test to test. Every run writes
+its own coverage file, and the files of passing runs are merged into one.
+
+The sources are copied into the build folder first and every build and run
+works from that copy, so all coverage files refer to one version of the tree.
+"""
+
+import argparse
+import concurrent.futures
+import glob
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from run_tests import read_list, read_known, RANDOM_INIT_WORD  # noqa: E402
+
+TOP_FILE_LISTS = ["rtl/cbr.f", "rtl/cbr_chk.f", "dv/tb.f"]
+MODEL_C = "dv/model/cbr_flash_model.c"
+TOP_MODULE = "cbr_tb"
+UNIT_SEED = 1
+WAIVERS = "dv/coverage/waivers.vlt"
+SNAPSHOT_DIRS = ["rtl", "dv", "sw"]
+
+VERILATOR_OPTIONS = [
+    "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
+    "--coverage-line", "--coverage-user", "-Wno-fatal",
+]
+
+
+class Job:
+    def __init__(self, label, build_name, sources, top, plusargs, kind, file_lists=(),
+                 test_name=None):
+        self.label = label
+        self.test_name = test_name
+        self.build_name = build_name
+        self.file_lists = list(file_lists)
+        self.sources = sources
+        self.top = top
+        self.plusargs = plusargs
+        self.kind = kind
+        self.build_seconds = 0.0
+        self.run_seconds = 0.0
+        self.ok = False
+        self.reason = ""
+
+
+# -----------------------------------------------------------------------------
+# Bench and test lists
+# -----------------------------------------------------------------------------
+def read_bench(path):
+    """Split a bench.f into source files, the top module and plusargs."""
+    sources, plusargs, top = [], [], None
+    with open(path, encoding="utf-8") as handle:
+        words = shlex.split(handle.read(), comments=True)
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word in ("--top", "--top-module"):
+            top = words[index + 1]
+            index += 1
+        elif word.startswith("--top="):
+            top = word.split("=", 1)[1]
+        elif word.startswith("+"):
+            plusargs.append(word)
+        elif word.startswith("-"):
+            sys.exit(f"{path}: option {word} has no Verilator meaning here")
+        else:
+            sources.append(word)
+        index += 1
+    return sources, top, plusargs
+
+
+def unit_jobs(bench_paths):
+    jobs = []
+    for path in bench_paths:
+        name = os.path.basename(os.path.dirname(path))
+        sources, top, plusargs = read_bench(path)
+        plusargs = plusargs + [f"+verilator+seed+{UNIT_SEED}"]
+        jobs.append(Job(f"unit_{name}", f"unit_{name}", sources, top, plusargs, "unit"))
+    return jobs
+
+
+def top_jobs(list_path, names):
+    jobs = []
+    for test in read_list(list_path):
+        if names and test.name not in names:
+            continue
+        plusargs = []
+        for option in test.options:
+            if option == RANDOM_INIT_WORD:
+                plusargs += ["+verilator+rand+reset+2", f"+verilator+seed+{test.seed}"]
+            elif option.startswith("+"):
+                plusargs.append(option)
+            else:
+                sys.exit(f"{list_path}:{test.line_number}: option {option} has no "
+                         "Verilator equivalent")
+        plusargs += [f"+test={test.name}", f"+seed={test.seed}"]
+        sources = [f"dv/tests/{test.name}.sv", MODEL_C]
+        jobs.append(Job(test.label, f"test_{test.name}", sources, TOP_MODULE, plusargs, "top",
+                        TOP_FILE_LISTS, test.name))
+    return jobs
+
+
+# -----------------------------------------------------------------------------
+# Build and run
+# -----------------------------------------------------------------------------
+def build(build_name, job, args):
+    build_dir = os.path.abspath(os.path.join(args.build, "obj", build_name))
+    log_path = os.path.join(args.build, "log", f"{build_name}.build.log")
+    command = ["verilator"] + VERILATOR_OPTIONS + [WAIVERS]
+    command += ["-Mdir", build_dir, "-o", "sim", "-j", str(args.build_jobs)]
+    if job.top:
+        command += ["--top-module", job.top]
+    for file_list in job.file_lists:
+        command += ["-f", file_list]
+    command += job.sources
+    environment = dict(os.environ)
+    if shutil.which("ccache"):
+        environment["OBJCACHE"] = "ccache"
+    start = time.monotonic()
+    with open(log_path, "w", encoding="utf-8") as log:
+        log.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
+        log.flush()
+        try:
+            result = subprocess.run(command, cwd=args.source, stdout=log,
+                                    stderr=subprocess.STDOUT, env=environment,
+                                    timeout=args.timeout, check=False)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            code = None
+        except OSError as error:
+            log.write(f"\ncould not start Verilator: {error}\n")
+            code = -1
+    seconds = time.monotonic() - start
+    if code is None:
+        return False, f"build time-out after {args.timeout} s", seconds
+    if code != 0:
+        return False, f"build failed, exit code {code} (log {log_path})", seconds
+    return True, "", seconds
+
+
+def check_log(job, text, code):
+    """Pass rules of the two runners: PASS line for units, TEST PASSED for tests."""
+    if job.kind == "unit":
+        if code == 0 and re.search(r"^PASS", text, re.M) and not re.search(r"^FAIL", text, re.M):
+            return True, ""
+        failed = re.search(r"^(FAIL.*|%Error.*|.*\$fatal.*)$", text, re.M)
+        return False, failed.group(0) if failed else f"exit code {code}, no PASS line"
+    failed = re.search(r"^TEST FAILED .*$", text, re.M)
+    if failed:
+        return False, failed.group(0)
+    if code != 0:
+        error = re.search(r"^(%Error.*|.*\bERROR\b.*|.*Assertion failed.*)$", text, re.M)
+        return False, f"exit code {code}" + (f": {error.group(0).strip()}" if error else "")
+    if not re.search(rf"^TEST PASSED {re.escape(job.test_name)}$", text, re.M):
+        return False, "no TEST PASSED line"
+    return True, ""
+
+
+def run(job, args):
+    binary = os.path.abspath(os.path.join(args.build, "obj", job.build_name, "sim"))
+    data_path = os.path.abspath(os.path.join(args.build, "dat", f"{job.label}.dat"))
+    log_path = os.path.join(args.build, "log", f"{job.label}.log")
+    if os.path.exists(data_path):
+        os.remove(data_path)
+    command = [binary] + job.plusargs + [f"+verilator+coverage+file+{data_path}"]
+    start = time.monotonic()
+    with open(log_path, "w", encoding="utf-8") as log:
+        log.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
+        log.flush()
+        try:
+            result = subprocess.run(command, cwd=args.source, stdout=log,
+                                    stderr=subprocess.STDOUT, timeout=args.timeout,
+                                    check=False)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            code = None
+    job.run_seconds = time.monotonic() - start
+    if code is None:
+        return False, f"run time-out after {args.timeout} s (log {log_path})"
+    with open(log_path, encoding="utf-8", errors="replace") as log:
+        text = log.read()
+    ok, reason = check_log(job, text, code)
+    if ok and not os.path.exists(data_path):
+        return False, f"no coverage file {data_path}"
+    return ok, reason if ok else f"{reason} (log {log_path})"
+
+
+def expected_seconds(jobs, build_dir):
+    last = {}
+    path = os.path.join(build_dir, "times.txt")
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as handle:
+            for line in handle.read().splitlines()[1:]:
+                words = line.split()
+                if len(words) >= 3:
+                    last[words[0]] = float(words[1]) + float(words[2])
+    return sum(last.get(job.label, 60.0) for job in jobs)
+
+
+def build_group(build_name, jobs, args):
+    ok, reason, seconds = build(build_name, jobs[0], args)
+    for job in jobs:
+        job.build_seconds = seconds
+        if not ok:
+            job.ok, job.reason = False, reason
+            continue
+        job.ok, job.reason = run(job, args)
+    return jobs
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--build", default="build/cov")
+    parser.add_argument("--list", default="dv/tests/list.txt")
+    parser.add_argument("--known", default="README.md", help="README with the known issues")
+    parser.add_argument("--units", default="dv/unit/*/bench.f", help="glob of unit bench lists")
+    parser.add_argument("-j", "--jobs", type=int, default=4, help="builds at a time")
+    parser.add_argument("--build-jobs", type=int, default=2, help="compiler jobs per build")
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds per build or run")
+    parser.add_argument("--merged", default=None, help="merged coverage file")
+    parser.add_argument("names", nargs="*", help="only these tests or unit_<bench> names")
+    args = parser.parse_args()
+
+    os.chdir(ROOT)
+    args.build = os.path.abspath(args.build)
+    known = read_known(os.path.abspath(args.known))
+    for path in TOP_FILE_LISTS + [MODEL_C, WAIVERS, args.list]:
+        if not os.path.exists(path):
+            sys.exit(f"missing {path}")
+    if not shutil.which("verilator") or not shutil.which("verilator_coverage"):
+        sys.exit("verilator or verilator_coverage not found")
+    for folder in ("obj", "dat", "log"):
+        os.makedirs(os.path.join(args.build, folder), exist_ok=True)
+    merged = os.path.abspath(args.merged or os.path.join(args.build, "merged.dat"))
+    if os.path.exists(merged):
+        os.remove(merged)
+
+    # source snapshot
+    args.source = os.path.abspath(os.path.join(args.build, "src"))
+    shutil.rmtree(args.source, ignore_errors=True)
+    for folder in SNAPSHOT_DIRS:
+        if os.path.isdir(folder):
+            # fresh time stamps, because an object left by an earlier run
+            # can be newer than a changed source that keeps its old time
+            shutil.copytree(folder, os.path.join(args.source, folder),
+                            ignore=shutil.ignore_patterns("__pycache__"),
+                            copy_function=shutil.copyfile)
+    os.chdir(args.source)
+
+    # tests write their dumps under build/tests of the working folder
+    os.makedirs(os.path.join(args.source, "build", "tests"), exist_ok=True)
+
+    units = unit_jobs(sorted(glob.glob(args.units)))
+    if args.names:
+        units = [job for job in units if job.label in args.names]
+    jobs = units + top_jobs(args.list, args.names)
+    if not jobs:
+        sys.exit("no benches or tests to run")
+    groups = {}
+    for job in jobs:
+        groups.setdefault(job.build_name, []).append(job)
+
+    # longest groups of the last run first, so that no long run starts late
+    order = sorted(groups, key=lambda name: -expected_seconds(groups[name], args.build))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(build_group, name, groups[name], args) for name in order]
+        for future in concurrent.futures.as_completed(futures):
+            for job in future.result():
+                status = "PASS" if job.ok else "FAIL"
+                if not job.ok and job.test_name in known:
+                    status = "KNOWN"
+                print(f"{status:5s} {job.label:28s} build {job.build_seconds:6.1f} s  "
+                      f"run {job.run_seconds:7.1f} s  {job.reason}", flush=True)
+
+    # timing table for CI planning
+    times_path = os.path.join(args.build, "times.txt")
+    with open(times_path, "w", encoding="utf-8") as handle:
+        handle.write(f"{'run':28s} {'build_s':>8s} {'run_s':>8s} result\n")
+        for job in jobs:
+            result = "pass" if job.ok else "fail"
+            handle.write(f"{job.label:28s} {job.build_seconds:8.1f} {job.run_seconds:8.1f} "
+                         f"{result}\n")
+
+    passed = [job for job in jobs if job.ok]
+    failed = [job for job in jobs if not job.ok]
+    unexpected = [job for job in failed if job.test_name not in known]
+    print(f"{len(passed)} passed, {len(failed)} failed ({len(failed) - len(unexpected)} known)")
+
+    # merge passing runs only
+    if not passed:
+        print("no passing run, nothing to merge")
+        return 1
+    data = [os.path.join(args.build, "dat", f"{job.label}.dat") for job in passed]
+    result = subprocess.run(["verilator_coverage", "--write", merged] + data, check=False)
+    if result.returncode != 0 or not os.path.exists(merged):
+        print("verilator_coverage could not merge the coverage files")
+        return 1
+    print(f"merged {len(data)} coverage files into {merged}")
+    return 1 if unexpected else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
