@@ -252,6 +252,8 @@ module cbr_test;
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
+  localparam int TYPICAL_CANDIDATES = 8;
+
   initial begin
     scan_seen_t  seen;
     cbr_scan_ref expected;
@@ -260,15 +262,37 @@ module cbr_test;
     string       tags     [2];
 
     cbr_tb.begin_test("scan_cycles");
-    cbr_tb.preload_sector_random(0, 30, 32'hC7C1);
+
+    // A weak-tail cell can put an edge at nominal and shorten the search, so
+    // the typical sector is the first of several candidates with all four
+    // edges inside the search.
+    for (int candidate = 0; candidate < TYPICAL_CANDIDATES; candidate++) begin
+      cbr_tb.preload_sector_random(0, 30 + 2 * candidate, 32'hC7C1 + candidate);
+    end
     shape_widest(1, 31);
-    sectors = '{30, 31};
+    sectors = '{-1, 31};
     tags    = '{"typical", "widest"};
 
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
     cbr_tb.check_eq(cbr_tb.ref_model.rd_wait, 11, "RD_WAIT at its reset value");
     expected = new(cbr_tb.ref_model);
+
+    for (int candidate = 0; candidate < TYPICAL_CANDIDATES; candidate++) begin
+      bit inside_search;
+      expected.predict(0, 30 + 2 * candidate, cbr_tb.ref_model.nominal_ref);
+      inside_search = 1'b1;
+      for (int index = 0; index < SCAN_EDGES; index++) begin
+        if (!expected.edges[index].found || expected.edges[index].at_nominal) inside_search = 1'b0;
+      end
+      if (inside_search) begin
+        sectors[0] = 30 + 2 * candidate;
+        break;
+      end
+    end
+
+    cbr_tb.check(sectors[0] >= 0, "a typical sector with every edge inside the search");
+    if (sectors[0] < 0) sectors[0] = 30;
 
     worst = 0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
