@@ -132,6 +132,10 @@ module cbr_test;
 
     cbr_tb.begin_test("rec_boot");
 
+    // Weak-tail cells in the log would make some seeds rewrite on the first
+    // boot and move the chosen slot, which the cases below build on.
+    cbr_tb.u_flash.set_cells(88.0, 6.0, 168.0, 6.0, 0.0, 12.0);
+
     // Bank 0: slots 0 to 4, the highest with a lower sequence number
     for (int slot = 0; slot < 5; slot++) begin
       for (int spare = 0; spare < SPARES; spare++) entries[spare] = '0;
