@@ -32,7 +32,7 @@ MODEL_C = "dv/model/cbr_flash_model.c"
 TOP_MODULE = "cbr_tb"
 UNIT_SEED = 1
 WAIVERS = "dv/coverage/waivers.vlt"
-SNAPSHOT_DIRS = ["rtl", "dv", "sw"]
+SNAPSHOT_DIRS = ["rtl", "dv", "sw", "formal"]
 
 VERILATOR_OPTIONS = [
     "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
