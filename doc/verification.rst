@@ -107,11 +107,31 @@ counterexample, which they do.
 
 The deliberate test bugs of ``dv/mutants/table.csv`` are one-line faults drawn
 once per unit when that unit's own tests first passed. ``make mutants`` runs
-each on a copy of the tree against the test named in its row.
+each on a copy of the tree against the test named in its row. Of the 28 rows
+drawn so far, 25 are killed, two are waived as equivalent and one (M28) is
+open. The shares of the test access port and the patrol scheduler are drawn
+when those units exist.
 
-6 Not run
+6 Formal proofs and coverage
+============================
+
+``make formal`` proves the CAM, line-buffer, sense-reference and program and
+erase engine properties by k-induction and the bank sequencing properties with
+bounded runs of depth 24 to 72, listed with their assumptions in the formal
+folder's README. The bounded proof of the bank found a fault in the preemption
+count, which was fixed. ``make coverage`` measures 98.9% of the RTL lines and
+98.5% of its branches under Verilator over all unit benches and top-level
+tests, with seven exclusions, each with its reason.
+
+7 Not run
 =========
 
-Line and branch coverage, the formal proofs and equivalence checking of the
-synthesized netlist are not part of ``make ci`` yet. The JTAG side of the
-erase-suspend corner case waits for the test access port.
+Coverage and the formal proofs are not yet part of ``make ci``, because the
+test access port and the patrol scheduler are not built. Equivalence checking
+of the synthesized netlist was not run. ``make pnr`` stops at the synthesis
+check, because the clock tck has no timed path yet. The layout configuration
+was run once by hand on an earlier netlist of the design without the repair
+engine: every net routed with no router DRC or antenna fault, setup slack
++430 ps and hold slack +57 ps at the slow corner, and +963 ps and +7 ps at the
+fast corner. It was not run on the final netlist. The JTAG side of
+the erase-suspend corner case waits for the test access port.

@@ -58,8 +58,9 @@ The specification is `doc/interface.rst` with the register map in
 ## Building and testing
 
 The test command is `make ci`, which runs `tools-check`, `lint`, `elab`,
-`test` and `mutants`. Other targets are `synth`, `pnr`, `pnr-check`,
-`gate-reset`, `model` (the Murphi protocol model) and `clean`. The tools
+`test` and `mutants`. Other targets are `formal`, `coverage`, `synth`,
+`pnr`, `pnr-check`, `gate-reset`, `model` (the Murphi protocol model) and
+`clean`. The tools
 behind each step, with their versions, are listed in `tools/README.rst`.
 
 ## Measured results
@@ -70,42 +71,54 @@ The following table gives each figure with the make target that measured it.
 |---|---|---|---|
 | Fail counts at every visited code, noise off (target 1) | equal to the reference model | equal in 22 scans of 11 sectors per seed | `test` (scan_exact) |
 | Edge against double-precision NumPy (target 1) | within 1/16 step | largest difference 0.050 step over 77 edges | `test` (scan check) |
-| Edge within one step, noise 0.5 step, majority of 5 (target 2) | at least 98% of sectors | 100% of 200 sectors | `test` (scan noise bench) |
-| Full two-state, two-criterion scan, single reads (target 3) | at most 230,000 cycles | 162,275 cycles | `test` (scan_cycles) |
+| Edge within one step, noise 0.5 step, majority of 5 (target 2) | at least 98% of sectors | 100% of 200 sectors, worst edge offset exactly 1 step | `test` (scan noise bench) |
+| Full two-state, two-criterion scan, single reads (target 3) | at most 230,000 cycles | 162,301 cycles | `test` (scan_cycles) |
 | Line-buffer hit, remapped and plain (target 4) | 1 cycle | 1 cycle | `test` (host_remap) |
 | Miss, good or uncorrectable, remapped and plain (target 4) | RD_WAIT + 3 | 14 cycles at RD_WAIT 11, equal for all four cases | `test` (host_remap) |
-| System clock, slow corner, after synthesis | 2.353 ns | met, worst slack +75.8 ps, 52,325 cells | `synth` |
-| Mutants | 30, at most two waived | 26 drawn so far, 22 killed, 2 waived as equivalent | `mutants` |
+| Mutants (deliberate test bugs) | 30, at most two waived | 28 drawn, 25 killed, 2 waived as equivalent, M28 open; the shares of the test access port and the patrol are not drawn | `mutants` |
+| RTL line and branch coverage under Verilator | 90% each | 98.9% of lines and 98.5% of branches, 32 of 33 cover points; 97 of 98 runs pass (repair_reset fails as listed below) | `coverage` |
+| Formal proofs | every proof passes | 7 of 7 pass (4 unbounded, 3 bounded at depth 24 to 72) | `formal` |
+| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack -97 ps (47 endpoints), 60,324 cells, 11,319 um2 | `synth` |
 
 ## Known issues
 
 Failing tests:
 
-- none
+- ``repair_reset``: at seed 31 the power-loss relocation test needs over 15
+  million cycles, and its torn-slot case then finds the sector on spare 2
+  where the test expects spare 0. Seed 1 passes. Not analysed yet.
 
-Features not yet built and open items:
+Open items:
 
 - ``M28``: this mutant of the repair engine survives its bench. It keeps the
-  copy stage running after a relocation whose last line needed no program;
-  the next relocation still copies correctly, and why has not been found.
-- The IEEE 1149.1 TAP with its register bridge and the patrol scheduler are
-  not built. The JTAG outputs are held low, and scans and relocations are
-  started through the registers or by AUTO_REPAIR.
-- `make synth` exits 1 because the clock tck has no timed path until the TAP
-  exists. For the same reason `make pnr` stops after synthesis. The system
-  clock meets 2.353 ns.
-- Line and branch coverage, the formal proofs and the rest of the 30 mutants
-  join CI when every unit runs at the top level.
+  copy stage running after a relocation whose last line needed no program.
+  The next relocation still copies correctly, and why has not been found.
+- Timing: the path from the settle-done pin (40% input budget) through the
+  settle logic into the issue flops of the bank clients misses the 100 ps
+  uncertainty margin by 97 ps at the slow corner (`make synth`), and meets
+  2.353 ns without the margin. Two attempts were made. Taking the settle
+  outcome out of the next-cycle settled flag is kept. Registering the pin was
+  tried and taken back, because the bounded proof of the bank then reported a
+  host strobe off the nominal code that is not yet explained.
+- `make synth` and `make pnr` also fail because the clock tck has no timed
+  path until the test access port exists.
+- The IEEE 1149.1 test access port with its register bridge and the patrol
+  scheduler are not built. The JTAG outputs are held low, and scans and
+  relocations are started through the registers or by AUTO_REPAIR. Coverage
+  and the formal proofs join CI once they exist.
+- The property twins of the CAM proof fail under Verilator 5.052 on bank 1
+  swaps, while the simulator of record and the proof accept them. The
+  coverage builds leave the twins out.
 - A full record log is not compacted into the second information sector, so
   record writes end with a record error once all 64 slots are used. A torn
   record costs at most one extra slot.
 - A macro whose reference never settles at the nominal code holds host reads,
   because the host port has no error path for it.
-- A record write takes its spare table as given. A table with a duplicate
-  mapping or spare state 3 would be committed and then rejected at the next
-  boot.
-- Mutants M07 and M09 survive and are waived as equivalent, with the reasons in
-  `dv/mutants/waived.txt`. M25 (margin BIST step log) changes nothing at any
-  port and is caught only by a checker assertion on the log's storage.
-- `rtl/regs/cbr_reg_cmd.sv` holds about 770 lines, over the 600-line guide for
-  one module.
+- A test-mode record write takes its spare table as given. A table with a
+  duplicate mapping or spare state 3 would be committed and then rejected at
+  the next boot.
+- Mutants M07 and M09 survive and are waived as equivalent, with the reasons
+  in `dv/mutants/waived.txt`. M25 (margin BIST step log) changes nothing at
+  any port and is caught only by a checker assertion on the log's storage.
+- `rtl/regs/cbr_reg_cmd.sv` holds about 770 lines, over the 600-line guide
+  for one module.
