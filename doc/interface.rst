@@ -395,9 +395,12 @@ pulse at once with an HV time-out.
 -----------
 
 A program command writes one 128-bit line, encoded to 137 cells. The engine
-first reads the line at the erase-verify code (NOMINAL_REF minus EV_OFFSET). A
-cell that must stay 1 and reads 0 makes the line not blank, and the command ends
-with NOT_BLANK and no pulse. A read at the program-verify code (NOMINAL_REF plus
+first reads the line at the blank-check code, halfway between the erase-verify
+code and nominal (NOMINAL_REF minus EV_OFFSET / 2, rounded down). A cell that
+must stay 1 and reads 0 makes the line not blank, and the command ends with
+NOT_BLANK and no pulse. The blank check does not read at the erase-verify code
+itself, because read noise on a cell that only just passed erase verify would
+then refuse programs at random. A read at the program-verify code (NOMINAL_REF plus
 PV_OFFSET) then finds the cells that must become 0 and still read 1. Each pulse
 applies to those cells only and is followed by a verify read at the
 program-verify code. A line with no cell to program ends OK with no pulse.
@@ -656,9 +659,10 @@ erase-verify code and nominal (NOMINAL_REF minus EV_OFFSET / 2, rounded down).
 Erased cells sit below the erase-verify code, so read noise cannot make a blank
 slot look written. A torn pulse that moved cells past the blank-check code
 makes the slot not blank on every boot. A fainter tear can read blank, which is
-harmless, because every copy is programmed only after the program blank check
-at the erase-verify code, and a copy that fails it moves the record to the next
-slot. For each slot that is not blank,
+harmless. Its cells stay below the blank-check code and so read 1 at nominal,
+and a record written over it must first pass the program blank check at the
+same code, or the record moves to the next slot. For each slot that is not
+blank,
 the three copies are read at the nominal code and corrected, the three corrected
 records are voted bit by bit (an uncorrectable copy votes with its data bits as
 read), and the voted record is tested for acceptance.

@@ -367,7 +367,7 @@ package cbr_ref_pkg;
       logic [CODE_W-1:0] target;
       logic [CODE_W-1:0] cells;
       target = encode(data);
-      cells  = read_cells(bank, psect, line, nominal_ref - ev_offset);
+      cells  = read_cells(bank, psect, line, nominal_ref - ev_offset / 2);
       return (target & ~cells) == '0;
     endfunction
 

@@ -203,11 +203,14 @@ module cbr_pe_engine
               final_status <= PE_EXHAUSTED;
               state        <= ST_DRAIN;
             end else begin
+              // The blank check reads halfway between erase verify and
+              // nominal, so read noise on a cell that only just passed erase
+              // verify cannot refuse the program.
               max_pulses <= cfg.prog_max_pulses;
               req_valid  <= 1'b1;
               req_op     <= OP_READ;
               req_addr   <= cmd.cmd_addr;
-              req_ref    <= ref_below(cfg.nominal_ref, cfg.ev_offset);
+              req_ref    <= ref_below(cfg.nominal_ref, cfg.ev_offset >> 1);
               state      <= ST_READ;
             end
           end

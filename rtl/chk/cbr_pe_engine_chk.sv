@@ -50,6 +50,7 @@ module cbr_pe_engine_chk
   maddr_t                        addr;
   ref_t                          ev_code;
   ref_t                          pv_code;
+  ref_t                          blank_code;
   logic      [  PULSE_CNT_W-1:0] limit;
   logic      [      COUNT_W-1:0] pulse_requests;
   logic      [OUTSTANDING_W-1:0] outstanding;
@@ -70,6 +71,7 @@ module cbr_pe_engine_chk
       target         <= '0;
       ev_code        <= '0;
       pv_code        <= '0;
+      blank_code     <= '0;
       limit          <= '0;
       pulse_requests <= '0;
     end else begin
@@ -79,6 +81,7 @@ module cbr_pe_engine_chk
         target         <= code;
         ev_code        <= (ev_offset > nominal_ref) ? '0 : nominal_ref - ev_offset;
         pv_code        <= (9'(nominal_ref) + 9'(pv_offset) > 9'd255) ? '1 : nominal_ref + pv_offset;
+        blank_code     <= ((ev_offset >> 1) > nominal_ref) ? '0 : nominal_ref - (ev_offset >> 1);
         limit          <= (cmd_op == PE_ERASE) ? erase_max_pulses : prog_max_pulses;
         pulse_requests <= '0;
       end else if (pulse_accept) begin
@@ -166,8 +169,9 @@ module cbr_pe_engine_chk
 
   a_read_ref :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && req_valid && req_op == OP_READ |->
-      req_ref == ev_code || (op == PE_PROG && req_ref == pv_code))
-  else $error("verify read at a code other than erase or program verify");
+      (op == PE_ERASE && req_ref == ev_code) ||
+      (op == PE_PROG && (req_ref == pv_code || req_ref == blank_code)))
+  else $error("read at a code other than erase verify, blank check or program verify");
 
   a_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && rsp_valid |-> outstanding != '0)

@@ -13,7 +13,7 @@ module cbr_record_store
     input logic clk,
     input logic rst_n,
 
-    // Only the nominal and erase-verify codes are read here.
+    // Only the nominal and blank-check codes are read here.
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -180,8 +180,9 @@ module cbr_record_store
   // The blank check reads halfway between the erase-verify code and nominal.
   // Erased cells sit below the erase-verify code, so read noise there cannot
   // make a blank slot look written, while a torn pulse that moved cells past
-  // the check code is still seen. A fainter tear is harmless because the
-  // program blank check at the erase-verify code guards every copy written.
+  // the check code is still seen. A fainter tear is harmless, because its
+  // cells read 1 at nominal and the program blank check at the same code
+  // guards every copy written over it.
   assign blank_offset = cfg.ev_offset >> 1;
   assign blank_ref = (cfg.nominal_ref >= blank_offset) ? cfg.nominal_ref - blank_offset : '0;
   assign scanning = (state_q == ST_BLANK_SCAN) || (state_q == ST_READ_SCAN);

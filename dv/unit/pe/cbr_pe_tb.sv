@@ -88,6 +88,10 @@ module cbr_pe_tb;
     return (cfg.ev_offset > cfg.nominal_ref) ? 0 : int'(cfg.nominal_ref) - int'(cfg.ev_offset);
   endfunction
 
+  function automatic int blank_code();
+    return (cfg.ev_offset / 2 > cfg.nominal_ref) ? 0 : int'(cfg.nominal_ref) - int'(cfg.ev_offset / 2);
+  endfunction
+
   function automatic int pv_code();
     int sum;
     sum = int'(cfg.nominal_ref) + int'(cfg.pv_offset);
@@ -111,7 +115,7 @@ module cbr_pe_tb;
     pulses = 0;
 
     for (int c = 0; c < CODE_W; c++) begin
-      if (target[c] && !(model_thr[line][c] < ev_code() * FRAC)) begin
+      if (target[c] && !(model_thr[line][c] < blank_code() * FRAC)) begin
         status = PE_NOT_BLANK;
         return;
       end
@@ -354,8 +358,8 @@ module cbr_pe_tb;
     target = model_encode(data);
     for (int c = 0; c < CODE_W; c++) begin
       if (target[c]) begin
-        // reads 1 at nominal, 0 at erase verify
-        u_stub.thr[SLOT_MAIN][21][c] = ev_code() * FRAC + FRAC / 2;
+        // reads 1 at nominal, 0 at the blank-check code
+        u_stub.thr[SLOT_MAIN][21][c] = blank_code() * FRAC + FRAC / 2;
         break;
       end
     end
@@ -460,10 +464,10 @@ module cbr_pe_tb;
     for (int c = 0; c < CODE_W; c++) u_stub.prog_step[SLOT_INFO][40][c] = 40 * FRAC;
     program_checked("program verify at code 255", SLOT_INFO, 40, random_line(), 0);
 
-    // erase verify saturates at code 0, where no cell reads 1
-    cfg.nominal_ref = 8'd10;
-    program_checked("erase verify at code 0", SLOT_INFO, 41, random_line(), 0);
-    check(pe.status == PE_NOT_BLANK, "erase verify at code 0: not refused");
+    // the blank check saturates at code 0, where no cell reads 1
+    cfg.nominal_ref = 8'd5;
+    program_checked("blank check at code 0", SLOT_INFO, 41, random_line(), 0);
+    check(pe.status == PE_NOT_BLANK, "blank check at code 0: not refused");
     cfg = saved;
   endtask
 
