@@ -173,18 +173,17 @@ module cbr_test;
     cbr_tb.check_eq(value, REC_STATUS_DONE_MASK | REC_STATUS_ERROR_MASK, "still no slot");
 
     // A user start next to a record write that will fail. Slot 63 reads
-    // blank, but one cell of its copy 2 is too high for the blank check of
-    // the program, so that copy ends NOT_BLANK after copies 0 and 1 pulsed.
+    // blank, but one cell of its copy 2 that must be programmed is stuck
+    // erased, so that copy ends EXHAUSTED after copies 0 and 1 pulsed.
     fill_log(LOG_SLOTS - 1);
     for (int spare = 0; spare < SPARES; spare++) table_entries[spare] = '0;
     table_entries[4] = {2'd1, 8'd77};
     codeword = cbr_tb.ref_model.record_codeword(LOG_SLOTS, table_entries);
     spare_bit = -1;
     for (int bit_index = 0; bit_index < CODE_W && spare_bit < 0; bit_index++) begin
-      if (codeword[bit_index]) spare_bit = bit_index;
+      if (!codeword[bit_index]) spare_bit = bit_index;
     end
-    cbr_tb.u_flash.force_threshold(0, PSECT_INFO_BASE, 2 * LOG_SLOTS + LOG_SLOTS - 1, spare_bit,
-                                   115.0);
+    cbr_tb.u_flash.stick_cell(0, PSECT_INFO_BASE, 2 * LOG_SLOTS + LOG_SLOTS - 1, spare_bit, 90.0);
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
     cbr_tb.check_eq(cbr_tb.ref_model.next_record_slot(0), LOG_SLOTS - 1, "model: slot 63 blank");

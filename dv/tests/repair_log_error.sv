@@ -213,8 +213,8 @@ module cbr_test;
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
-  // The record of the relocation gets the last slot, whose copy 2 fails its
-  // blank check after copies 0 and 1 were programmed. The bank must then take
+  // The record of the relocation gets the last slot, whose copy 2 runs out of
+  // pulses on a stuck cell after copies 0 and 1 were programmed. The bank must then take
   // no user program or erase until reset (M6).
   initial begin
     logic           [       9:0] entries        [SPARES];
@@ -247,10 +247,9 @@ module cbr_test;
     codeword    = cbr_tb.ref_model.record_codeword(LOG_SLOTS, expected);
     high_bit    = -1;
     for (int bit_index = 0; bit_index < CODE_W && high_bit < 0; bit_index++) begin
-      if (codeword[bit_index]) high_bit = bit_index;
+      if (!codeword[bit_index]) high_bit = bit_index;
     end
-    cbr_tb.u_flash.force_threshold(BANK, PSECT_INFO_BASE, 2 * LOG_SLOTS + LOG_SLOTS - 1, high_bit,
-                                   115.0);
+    cbr_tb.u_flash.stick_cell(BANK, PSECT_INFO_BASE, 2 * LOG_SLOTS + LOG_SLOTS - 1, high_bit, 90.0);
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
     cbr_tb.check_eq(cbr_tb.ref_model.next_record_slot(BANK), LOG_SLOTS - 1,

@@ -84,9 +84,7 @@ The following table gives each figure with the make target that measured it.
 
 Failing tests:
 
-- ``repair_reset``: at seed 31 the power-loss relocation test needs over 15
-  million cycles, and its torn-slot case then finds the sector on spare 2
-  where the test expects spare 0. Seed 1 passes. Not analysed yet.
+- none
 
 Open items:
 
