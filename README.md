@@ -78,7 +78,7 @@ The following table gives each figure with the make target that measured it.
 | Mutants (deliberate test bugs) | 30, at most two waived | 28 drawn, 25 killed, 2 waived as equivalent, M28 open; the shares of the test access port and the patrol are not drawn | `mutants` |
 | RTL line and branch coverage under Verilator | 90% each | 98.9% of lines and 98.5% of branches, 32 of 33 cover points; 97 of 98 runs pass (repair_reset fails as listed below) | `coverage` |
 | Formal proofs | every proof passes | 7 of 7 pass (4 unbounded, 3 bounded at depth 24 to 72) | `formal` |
-| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack -97 ps (47 endpoints), 60,324 cells, 11,319 um2 | `synth` |
+| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack -6 ps (9 endpoints), 60,428 cells, 11,327 um2 | `synth` |
 
 ## Known issues
 
@@ -93,8 +93,10 @@ Open items:
   The next relocation still copies correctly, and why has not been found.
 - Timing: the path from the settle-done pin (40% input budget) through the
   settle logic into the issue flops of the bank clients misses the 100 ps
-  uncertainty margin by 97 ps at the slow corner (`make synth`), and meets
-  2.353 ns without the margin. Two attempts were made. Taking the settle
+  uncertainty margin by 6 ps at the slow corner (`make synth`), and meets
+  2.353 ns without the margin. The figure moves by tens of picoseconds from
+  one netlist to the next, because synthesis spends any slack on area; -97 ps
+  was seen one change earlier. Two attempts were made. Taking the settle
   outcome out of the next-cycle settled flag is kept. Registering the pin was
   tried and taken back, because the bounded proof of the bank then reported a
   host strobe off the nominal code that is not yet explained.
