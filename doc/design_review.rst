@@ -199,3 +199,26 @@ M5 confirmed rules that were already in the plan.
      - high
      - The fast path compares the applied code with NOMINAL_REF from flops.
      - bank unit bench (nominal change case)
+   * - T-4
+     - With read noise of half a step, the program blank check at the
+       erase-verify code refused programs of freshly erased spares at random,
+       and relocations retired good spares.
+     - high
+     - The program blank check reads halfway between erase verify and
+       nominal, at the blank-check code of the record log.
+     - repair_reset (seed 31), pe_program
+   * - T-5
+     - The relocation copy stage kept reading after the erase of a spare ran
+       out of pulses, read on through the record write and could carry lines
+       of the old source into the next relocation.
+     - high
+     - The copy stage stops whenever a spare is retired.
+     - repair_no_spare, repair checker (no source read after the record
+       write)
+   * - T-6
+     - A lower read ending by settle time-out in the cycle a host read arrived
+       was armed as preempted, so the client's next request could go ahead of
+       a pending host read.
+     - medium
+     - A request that ends by settle time-out is not armed.
+     - formal proof of the bank (preempt task)
