@@ -60,8 +60,8 @@ The specification is `doc/interface.rst` with the register map in
 The test command is `make ci`, which runs `tools-check`, `lint`, `elab`,
 `test` and `mutants`. Other targets are `formal`, `coverage`, `synth`,
 `pnr`, `pnr-check`, `gate-reset`, `model` (the Murphi protocol model) and
-`clean`. The tools
-behind each step, with their versions, are listed in `tools/README.rst`.
+`clean`. The tools behind each step, with their versions, are listed in
+`tools/README.rst`, and the verification plan is `doc/verification.rst`.
 
 ## Measured results
 
