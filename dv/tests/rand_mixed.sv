@@ -318,7 +318,7 @@ module cbr_test;
 
   // Programs an erased line. The expected status comes from the cells, and the
   // line is blank when every cell that must stay 1 reads 1 at the
-  // erase-verify code.
+  // blank-check code, halfway between erase verify and nominal.
   task automatic random_program(input string tag);
     logic [DATA_W-1:0] data;
     logic [CODE_W-1:0] target;
@@ -338,7 +338,7 @@ module cbr_test;
         bank,
         PROGRAM_SECTOR_BASE + slot,
         line,
-        cbr_tb.ref_model.nominal_ref - cbr_tb.ref_model.ev_offset
+        cbr_tb.ref_model.nominal_ref - cbr_tb.ref_model.ev_offset / 2
     );
     blank = (target & ~erased_view) == '0;
     start_program(bank, PROGRAM_SECTOR_BASE + slot, line, data, tag);
