@@ -39,8 +39,9 @@ cells read 1 and programmed cells read 0 at the nominal code.
 2 Ports
 =======
 
-All ports are flat. Every output except ``tdo`` is driven from a flop of the
-system clock domain. Port names are lower case.
+All ports are flat. Every output except ``tdo`` and ``tdo_en`` is driven from
+a flop of the system clock domain. ``tdo`` and ``tdo_en`` are driven from
+flops on the falling edge of ``tck``. Port names are lower case.
 
 2.1 Clock and reset
 -------------------
@@ -108,16 +109,16 @@ pslverr     out    1      error response
 2.4 JTAG
 --------
 
-The test access port is a later unit. Until it is built, ``tdo`` and ``tdo_en``
-are held low and ``tck``, ``trst_n``, ``tms`` and ``tdi`` are not used.
+The JTAG port follows IEEE 1149.1. Section 13 describes the test access port
+and its register bridge.
 
 ==========  =====  =====  ======================================================
 Port        Dir    Width  Description
 ==========  =====  =====  ======================================================
 tms         in     1      test mode select
 tdi         in     1      test data in
-tdo         out    1      test data out
-tdo_en      out    1      output enable of tdo
+tdo         out    1      test data out, changes on the falling edge of tck
+tdo_en      out    1      output enable of tdo, high in Shift-IR and Shift-DR
 ==========  =====  =====  ======================================================
 
 2.5 Flash macro
@@ -167,8 +168,17 @@ and starts the record load of both banks again. While a bank loads its records,
 until it is ready. Program, erase, raw-read and record commands to it are
 refused with PSLVERR.
 
-The TCK domain holds only the later test access port. A reset of it has no
-effect on the system domain.
+The TCK domain holds the test access port and the TCK half of the register
+bridge. ``trst_n`` is asserted asynchronously and released through a reset
+synchronizer, so the TAP leaves Test-Logic-Reset no earlier than the second
+rising edge of ``tck`` after ``trst_n`` rises. TMS held high on those edges, as
+a conforming sequence has it, loses nothing. Five rising edges of ``tck`` with
+``tms`` high also put the TAP in Test-Logic-Reset. At power-up both resets
+must be asserted together.
+
+A reset of one domain alone leaves the other domain running, and the bridge
+neither creates nor repeats a register access because of it. Section 13.4
+gives the rules.
 
 4 Host read port
 ================
@@ -239,9 +249,13 @@ client preempted PREEMPT_LIMIT times       2E + V(R + 1) + R + 3
 
 A program pulse starts right after its program-verify read, and the code
 returns to nominal while the pulse runs, so a short pulse can leave the host
-waiting for the settle at nominal. When the nominal code never settles, the
-sequencer drives it again every SETTLE_TIMEOUT cycles and a held read waits
-until it settles. A preempted client whose own code never settles keeps the
+waiting for the settle at nominal. When the nominal code does not settle
+within SETTLE_TIMEOUT cycles of its change, a host read waiting for it ends
+with the two-cycle ERROR response. SETTLE_ERR_COUNT counts it,
+SETTLE_ERR_ADDR keeps its host address and the HOST_SETTLE interrupt status
+bit is set. The sequencer drives the nominal code again and the next host
+read waits for that settle, so every later read tries again. No host read is
+ever strobed while the nominal code is not settled. A preempted client whose own code never settles keeps the
 bank for up to SETTLE_TIMEOUT cycles before its request ends with the settle
 time-out, and the host read waits for that.
 
@@ -754,13 +768,160 @@ relocation and scan start of that sector       scan start refused (PSLVERR)
 manual repair start and automatic issue        manual start first
 user command to a busy or not-ready bank       PSLVERR, no command
 two banks                                      independent, no ordering between them
-APB and JTAG bridge, one cycle                 the bridge is a later unit
+APB and bridge access, one cycle               APB first, the bridge access in the next cycle free of an APB setup phase
+bridge command refused                         bridge status REFUSED, where APB gets PSLVERR
+register scan start and patrol scan            patrol scan aborted, register scan runs next, patrol retries the sector
+patrol scan and repair candidate or hold       sector skipped in this round
+patrol scan and host read, one bank            host read first at read granularity, scan continues
+patrol scan and user program or erase          pulse on the scanned sector aborts the scan (counted retry), other sectors run alongside
+register ABORT and patrol scan                 no effect on the patrol scan
+patrol disabled during its scan                patrol scan ended ABORTED, not retried
 =============================================  ===========================================================
 
-13 Units not yet built
-======================
+13 Test access port and register bridge
+=======================================
 
-The test access port with its register bridge and the patrol scheduler are
-later units. The JTAG outputs are held low and ``tck``, ``trst_n``, ``tms`` and
-``tdi`` are not used. Until the patrol exists, scans and relocations are
-started through the registers or by AUTO_REPAIR.
+13.1 TAP controller
+-------------------
+
+The TAP controller has the sixteen states of IEEE 1149.1 and a 4-bit
+instruction register. Capture-IR loads 0001. Test-Logic-Reset selects IDCODE.
+Shift-IR and Shift-DR shift from ``tdi`` towards ``tdo``, least significant bit
+first. ``tdi`` and ``tms`` are sampled on the rising edge of ``tck``. ``tdo``
+and ``tdo_en`` change on the falling edge. ``tdo_en`` is high only in the
+Shift-IR and Shift-DR states, and ``tdo`` is low while ``tdo_en`` is low.
+Update-IR and Update-DR take effect on the falling edge of ``tck`` in those
+states.
+
+The following table gives the instructions. Every code not listed selects
+BYPASS.
+
+=====  ============  =====  ==========================================================
+Code   Instruction   Bits   Data register
+=====  ============  =====  ==========================================================
+0x1    IDCODE        32     identification, parameter IDCODE_VALUE, default 0x0C0BA001
+0x8    REG_ACCESS    43     register request and result (section 13.2)
+0x9    STATUS        32     system state snapshot (section 13.3)
+0xF    BYPASS        1      captures 0
+=====  ============  =====  ==========================================================
+
+13.2 REG_ACCESS
+---------------
+
+The REG_ACCESS register shifts a request as {write, address, data}. Bits
+[31:0] hold the write data, bits [41:32] the word address (PADDR bits 11:2)
+and bit 42 the write flag. Update-DR hands the shifted request to the system
+domain. A request that is handed over while the previous one is still in
+flight is ignored.
+
+Capture-DR loads the result of the previous request. Bits [31:0] hold the read
+data (0 after a write or a refusal) and bits [33:32] the status given below.
+Bits [42:34] capture 0.
+
+=====  ==========  ==============================================================
+Code   Status      Meaning
+=====  ==========  ==============================================================
+0      DONE        the request was carried out, read data valid
+1      BUSY        the request is still in flight, capture again later
+2      REFUSED     the request was refused, where APB would get PSLVERR
+3      SYS_RESET   the request was not carried out, the system domain was in reset
+                   or its banks were loading their records
+=====  ==========  ==============================================================
+
+A Capture-DR that starts at least four ``tck`` periods and 12 ``clk`` periods
+after the Update-DR of a request returns its result with a status other than
+BUSY. Before any request, and after a TCK reset, the capture returns DONE with
+data 0.
+
+A bridge request is a register access with all byte strobes, and every rule of
+the register map applies to it as to APB: test mode, TEST_LOCK, read-only
+fields and the refusals of command starts. The bridge is a second master of the
+register file. When an APB setup phase and a bridge request fall in the same
+cycle, APB goes first and the bridge request is taken in the next cycle that
+has no APB setup phase. Step log reads return the same data as over APB.
+
+13.3 STATUS
+-----------
+
+The STATUS register captures a snapshot of the system domain. Bits [11:0] equal
+the STATUS register of the register map (bank ready, engine busy flags, test
+mode, test lock, scan busy and patrol activity). Bit 12 is set while the
+system domain is in reset or a bank loads its records, and bits [31:13]
+capture 0. The snapshot is taken in one ``clk`` cycle and is at most
+four ``tck`` periods and 12 ``clk`` periods old when it is captured.
+
+13.4 Crossing and resets
+------------------------
+
+The request crosses from the TCK domain by a toggle, with its data held stable
+from the toggle until the acknowledge toggle returns, and both toggles pass
+two-flop synchronizers. The constraints bound the data crossing by a maximum
+delay. The following table gives what each reset does to the bridge.
+
+=========================================  =====================================================
+Event                                      Outcome
+=========================================  =====================================================
+system reset, no request in flight         no request and no acknowledge are made
+system reset, request in flight            the request completes on the TCK side with SYS_RESET,
+                                           and it is not carried out after the reset
+request while the system is in reset       completes with SYS_RESET, not carried out
+request while a bank loads its records     completes with SYS_RESET, not carried out
+TCK reset, no request in flight            no request is made
+TCK reset, request in flight               the request is carried out at most once, and the
+                                           first capture after the reset returns DONE with data 0
+                                           or the result of that request
+=========================================  =====================================================
+
+Neither reset disturbs the traffic of the other domain. A system reset never
+waits for the TCK side, so ``tck`` may be stopped at any time.
+
+14 Patrol
+=========
+
+14.1 Operation
+--------------
+
+The patrol runs margin scans of logical sectors in idle time. Each bank has a
+range of sectors (PATROL_RANGE) and a cursor that starts at the first sector of
+the range when ENABLE is set. A round ends when both cursors have passed the
+last sector of their range, and the next round starts at once at the first
+sectors again. Each round end sets PATROL_DONE in IRQ_RAW and counts in
+PATROL_ROUNDS.
+
+A scan of the cursor's sector of a bank is requested when the patrol is
+enabled, no register scan is pending or running, the bank is ready and the
+bank has had no host transfer for IDLE_THRESHOLD cycles (START_NOW skips this
+wait). When both banks can start, the bank that did not have the last patrol
+scan goes first. Once a scan runs, host reads to its bank are served between
+scan reads with the latencies of section 4.2, and the scan continues. A
+patrol scan uses the votes of PATROL_CTRL and the margin limits of
+BIST_LIMIT. Its results appear in the BIST registers with BIST_STATUS.PATROL
+set.
+
+A sector that is the repair candidate of its bank, or that a relocation holds,
+is skipped for this round when the cursor reaches it.
+
+14.2 End of a patrol scan
+-------------------------
+
+The following table gives what the patrol does at the end of each scan.
+
+=========================================  ==================================================
+End of the scan                            Patrol action
+=========================================  ==================================================
+OK, not weak                               next sector
+OK, weak                                   WEAK_SECTOR interrupt, PATROL_WEAK and PATROL_MARGIN
+                                           updated, candidate of kind SCAN_WEAK with
+                                           AUTO_REPAIR set, next sector
+UNCORRECTABLE                              candidate of kind SCAN_UNCORRECTABLE, next sector
+aborted by a register scan start           same sector later, not counted as a retry
+ABORTED or SETTLE_TIMEOUT otherwise        same sector again while fewer than RETRIES retries
+                                           have been made, else PATROL_SKIP updated and
+                                           next sector
+=========================================  ==================================================
+
+A register scan start while a patrol scan is pending or running is accepted.
+It ends the patrol scan with ABORTED, and the register scan is handed to the
+engine when the patrol scan has ended. The register ABORT bit has no effect
+on a patrol scan. Clearing ENABLE ends a patrol scan that is pending or
+running, and the sector is not retried.

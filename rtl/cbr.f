@@ -10,10 +10,14 @@ rtl/if/cbr_hostlog_if.sv
 rtl/if/cbr_rec_if.sv
 rtl/if/cbr_bist_if.sv
 rtl/if/cbr_repair_if.sv
+rtl/if/cbr_regbus_if.sv
+rtl/if/cbr_patrol_if.sv
 rtl/ecc/cbr_secded_enc.sv
 rtl/ecc/cbr_secded_dec.sv
 rtl/ecc/cbr_crc32.sv
 rtl/lib/cbr_ram_sp.sv
+rtl/lib/cbr_sync.sv
+rtl/lib/cbr_reset_sync.sv
 rtl/host/cbr_remap_cam.sv
 rtl/host/cbr_line_buffer.sv
 rtl/host/cbr_ahb_port.sv

@@ -40,6 +40,12 @@ package cbr_regs_pkg;
   localparam int unsigned STATUS_TEST_LOCK_LSB = 9;
   localparam int unsigned STATUS_TEST_LOCK_WIDTH = 1;
   localparam logic [31:0] STATUS_TEST_LOCK_MASK = 32'h00000200;
+  localparam int unsigned STATUS_SCAN_BUSY_LSB = 10;
+  localparam int unsigned STATUS_SCAN_BUSY_WIDTH = 1;
+  localparam logic [31:0] STATUS_SCAN_BUSY_MASK = 32'h00000400;
+  localparam int unsigned STATUS_PATROL_ACTIVE_LSB = 11;
+  localparam int unsigned STATUS_PATROL_ACTIVE_WIDTH = 1;
+  localparam logic [31:0] STATUS_PATROL_ACTIVE_MASK = 32'h00000800;
 
   localparam logic [REG_ADDR_W-1:0] TEST_CTRL_OFFSET = 12'h008;
   localparam logic [31:0] TEST_CTRL_RESET = 32'h00000000;
@@ -88,6 +94,9 @@ package cbr_regs_pkg;
   localparam int unsigned IRQ_RAW_PATROL_DONE_LSB = 10;
   localparam int unsigned IRQ_RAW_PATROL_DONE_WIDTH = 1;
   localparam logic [31:0] IRQ_RAW_PATROL_DONE_MASK = 32'h00000400;
+  localparam int unsigned IRQ_RAW_HOST_SETTLE_LSB = 11;
+  localparam int unsigned IRQ_RAW_HOST_SETTLE_WIDTH = 1;
+  localparam logic [31:0] IRQ_RAW_HOST_SETTLE_MASK = 32'h00000800;
 
   localparam logic [REG_ADDR_W-1:0] IRQ_EN_OFFSET = 12'h014;
   localparam logic [31:0] IRQ_EN_RESET = 32'h00000000;
@@ -124,6 +133,9 @@ package cbr_regs_pkg;
   localparam int unsigned IRQ_EN_PATROL_DONE_LSB = 10;
   localparam int unsigned IRQ_EN_PATROL_DONE_WIDTH = 1;
   localparam logic [31:0] IRQ_EN_PATROL_DONE_MASK = 32'h00000400;
+  localparam int unsigned IRQ_EN_HOST_SETTLE_LSB = 11;
+  localparam int unsigned IRQ_EN_HOST_SETTLE_WIDTH = 1;
+  localparam logic [31:0] IRQ_EN_HOST_SETTLE_MASK = 32'h00000800;
 
   localparam logic [REG_ADDR_W-1:0] IRQ_STATUS_OFFSET = 12'h018;
   localparam logic [31:0] IRQ_STATUS_RESET = 32'h00000000;
@@ -160,6 +172,9 @@ package cbr_regs_pkg;
   localparam int unsigned IRQ_STATUS_PATROL_DONE_LSB = 10;
   localparam int unsigned IRQ_STATUS_PATROL_DONE_WIDTH = 1;
   localparam logic [31:0] IRQ_STATUS_PATROL_DONE_MASK = 32'h00000400;
+  localparam int unsigned IRQ_STATUS_HOST_SETTLE_LSB = 11;
+  localparam int unsigned IRQ_STATUS_HOST_SETTLE_WIDTH = 1;
+  localparam logic [31:0] IRQ_STATUS_HOST_SETTLE_MASK = 32'h00000800;
 
   // ---------------------------------------------------------------------------
   // Configuration
@@ -282,6 +297,18 @@ package cbr_regs_pkg;
   localparam int unsigned ECC_UNCORR_SYND_SYNDROME_LSB = 0;
   localparam int unsigned ECC_UNCORR_SYND_SYNDROME_WIDTH = 9;
   localparam logic [31:0] ECC_UNCORR_SYND_SYNDROME_MASK = 32'h000001FF;
+
+  localparam logic [REG_ADDR_W-1:0] SETTLE_ERR_COUNT_OFFSET = 12'h094;
+  localparam logic [31:0] SETTLE_ERR_COUNT_RESET = 32'h00000000;
+  localparam int unsigned SETTLE_ERR_COUNT_COUNT_LSB = 0;
+  localparam int unsigned SETTLE_ERR_COUNT_COUNT_WIDTH = 16;
+  localparam logic [31:0] SETTLE_ERR_COUNT_COUNT_MASK = 32'h0000FFFF;
+
+  localparam logic [REG_ADDR_W-1:0] SETTLE_ERR_ADDR_OFFSET = 12'h098;
+  localparam logic [31:0] SETTLE_ERR_ADDR_RESET = 32'h00000000;
+  localparam int unsigned SETTLE_ERR_ADDR_ADDR_LSB = 0;
+  localparam int unsigned SETTLE_ERR_ADDR_ADDR_WIDTH = 22;
+  localparam logic [31:0] SETTLE_ERR_ADDR_ADDR_MASK = 32'h003FFFFF;
 
   // ---------------------------------------------------------------------------
   // Program and erase commands
@@ -567,6 +594,9 @@ package cbr_regs_pkg;
   localparam int unsigned BIST_STATUS_WEAK_LSB = 2;
   localparam int unsigned BIST_STATUS_WEAK_WIDTH = 1;
   localparam logic [31:0] BIST_STATUS_WEAK_MASK = 32'h00000004;
+  localparam int unsigned BIST_STATUS_PATROL_LSB = 3;
+  localparam int unsigned BIST_STATUS_PATROL_WIDTH = 1;
+  localparam logic [31:0] BIST_STATUS_PATROL_MASK = 32'h00000008;
   localparam int unsigned BIST_STATUS_STATUS_LSB = 4;
   localparam int unsigned BIST_STATUS_STATUS_WIDTH = 3;
   localparam logic [31:0] BIST_STATUS_STATUS_MASK = 32'h00000070;
@@ -730,9 +760,113 @@ package cbr_regs_pkg;
   localparam logic [31:0] REPAIR_CMD_AUTO_MASK = 32'h80000000;
 
   // ---------------------------------------------------------------------------
+  // Patrol
+  // ---------------------------------------------------------------------------
+
+  localparam logic [REG_ADDR_W-1:0] PATROL_CTRL_OFFSET = 12'h900;
+  localparam logic [31:0] PATROL_CTRL_RESET = 32'h00000200;
+  localparam int unsigned PATROL_CTRL_ENABLE_LSB = 0;
+  localparam int unsigned PATROL_CTRL_ENABLE_WIDTH = 1;
+  localparam logic [31:0] PATROL_CTRL_ENABLE_MASK = 32'h00000001;
+  localparam int unsigned PATROL_CTRL_START_NOW_LSB = 1;
+  localparam int unsigned PATROL_CTRL_START_NOW_WIDTH = 1;
+  localparam logic [31:0] PATROL_CTRL_START_NOW_MASK = 32'h00000002;
+  localparam int unsigned PATROL_CTRL_VOTES_LSB = 4;
+  localparam int unsigned PATROL_CTRL_VOTES_WIDTH = 2;
+  localparam logic [31:0] PATROL_CTRL_VOTES_MASK = 32'h00000030;
+  localparam int unsigned PATROL_CTRL_VOTES_ONE = 0;
+  localparam int unsigned PATROL_CTRL_VOTES_THREE = 1;
+  localparam int unsigned PATROL_CTRL_VOTES_FIVE = 2;
+  localparam int unsigned PATROL_CTRL_RETRIES_LSB = 8;
+  localparam int unsigned PATROL_CTRL_RETRIES_WIDTH = 3;
+  localparam logic [31:0] PATROL_CTRL_RETRIES_MASK = 32'h00000700;
+
+  localparam logic [REG_ADDR_W-1:0] PATROL_IDLE_OFFSET = 12'h904;
+  localparam logic [31:0] PATROL_IDLE_RESET = 32'h00000400;
+  localparam int unsigned PATROL_IDLE_THRESHOLD_LSB = 0;
+  localparam int unsigned PATROL_IDLE_THRESHOLD_WIDTH = 20;
+  localparam logic [31:0] PATROL_IDLE_THRESHOLD_MASK = 32'h000FFFFF;
+
+  localparam logic [REG_ADDR_W-1:0] PATROL_RANGE_OFFSET = 12'h908;
+  localparam int unsigned PATROL_RANGE_COUNT = 2;
+  localparam int unsigned PATROL_RANGE_STEP = 4;
+  localparam logic [31:0] PATROL_RANGE_RESET = 32'h00FF0000;
+  localparam int unsigned PATROL_RANGE_FIRST_LSB = 0;
+  localparam int unsigned PATROL_RANGE_FIRST_WIDTH = 8;
+  localparam logic [31:0] PATROL_RANGE_FIRST_MASK = 32'h000000FF;
+  localparam int unsigned PATROL_RANGE_LAST_LSB = 16;
+  localparam int unsigned PATROL_RANGE_LAST_WIDTH = 8;
+  localparam logic [31:0] PATROL_RANGE_LAST_MASK = 32'h00FF0000;
+
+  localparam logic [REG_ADDR_W-1:0] PATROL_STATUS_OFFSET = 12'h910;
+  localparam logic [31:0] PATROL_STATUS_RESET = 32'h00000000;
+  localparam int unsigned PATROL_STATUS_SECT_LSB = 0;
+  localparam int unsigned PATROL_STATUS_SECT_WIDTH = 8;
+  localparam logic [31:0] PATROL_STATUS_SECT_MASK = 32'h000000FF;
+  localparam int unsigned PATROL_STATUS_BANK_LSB = 12;
+  localparam int unsigned PATROL_STATUS_BANK_WIDTH = 1;
+  localparam logic [31:0] PATROL_STATUS_BANK_MASK = 32'h00001000;
+  localparam int unsigned PATROL_STATUS_SCANNING_LSB = 16;
+  localparam int unsigned PATROL_STATUS_SCANNING_WIDTH = 1;
+  localparam logic [31:0] PATROL_STATUS_SCANNING_MASK = 32'h00010000;
+  localparam int unsigned PATROL_STATUS_ACTIVE_LSB = 17;
+  localparam int unsigned PATROL_STATUS_ACTIVE_WIDTH = 1;
+  localparam logic [31:0] PATROL_STATUS_ACTIVE_MASK = 32'h00020000;
+  localparam int unsigned PATROL_STATUS_RETRY_LSB = 20;
+  localparam int unsigned PATROL_STATUS_RETRY_WIDTH = 3;
+  localparam logic [31:0] PATROL_STATUS_RETRY_MASK = 32'h00700000;
+
+  localparam logic [REG_ADDR_W-1:0] PATROL_ROUNDS_OFFSET = 12'h914;
+  localparam logic [31:0] PATROL_ROUNDS_RESET = 32'h00000000;
+  localparam int unsigned PATROL_ROUNDS_COUNT_LSB = 0;
+  localparam int unsigned PATROL_ROUNDS_COUNT_WIDTH = 16;
+  localparam logic [31:0] PATROL_ROUNDS_COUNT_MASK = 32'h0000FFFF;
+
+  localparam logic [REG_ADDR_W-1:0] PATROL_WEAK_OFFSET = 12'h918;
+  localparam logic [31:0] PATROL_WEAK_RESET = 32'h00000000;
+  localparam int unsigned PATROL_WEAK_SECT_LSB = 0;
+  localparam int unsigned PATROL_WEAK_SECT_WIDTH = 8;
+  localparam logic [31:0] PATROL_WEAK_SECT_MASK = 32'h000000FF;
+  localparam int unsigned PATROL_WEAK_BANK_LSB = 12;
+  localparam int unsigned PATROL_WEAK_BANK_WIDTH = 1;
+  localparam logic [31:0] PATROL_WEAK_BANK_MASK = 32'h00001000;
+  localparam int unsigned PATROL_WEAK_FOUND_LSB = 16;
+  localparam int unsigned PATROL_WEAK_FOUND_WIDTH = 4;
+  localparam logic [31:0] PATROL_WEAK_FOUND_MASK = 32'h000F0000;
+  localparam int unsigned PATROL_WEAK_VALID_LSB = 31;
+  localparam int unsigned PATROL_WEAK_VALID_WIDTH = 1;
+  localparam logic [31:0] PATROL_WEAK_VALID_MASK = 32'h80000000;
+
+  localparam logic [REG_ADDR_W-1:0] PATROL_MARGIN_OFFSET = 12'h91C;
+  localparam int unsigned PATROL_MARGIN_COUNT = 2;
+  localparam int unsigned PATROL_MARGIN_STEP = 4;
+  localparam logic [31:0] PATROL_MARGIN_RESET = 32'h00000000;
+  localparam int unsigned PATROL_MARGIN_LOW_LSB = 0;
+  localparam int unsigned PATROL_MARGIN_LOW_WIDTH = 13;
+  localparam logic [31:0] PATROL_MARGIN_LOW_MASK = 32'h00001FFF;
+  localparam int unsigned PATROL_MARGIN_HIGH_LSB = 16;
+  localparam int unsigned PATROL_MARGIN_HIGH_WIDTH = 13;
+  localparam logic [31:0] PATROL_MARGIN_HIGH_MASK = 32'h1FFF0000;
+
+  localparam logic [REG_ADDR_W-1:0] PATROL_SKIP_OFFSET = 12'h924;
+  localparam logic [31:0] PATROL_SKIP_RESET = 32'h00000000;
+  localparam int unsigned PATROL_SKIP_SECT_LSB = 0;
+  localparam int unsigned PATROL_SKIP_SECT_WIDTH = 8;
+  localparam logic [31:0] PATROL_SKIP_SECT_MASK = 32'h000000FF;
+  localparam int unsigned PATROL_SKIP_BANK_LSB = 12;
+  localparam int unsigned PATROL_SKIP_BANK_WIDTH = 1;
+  localparam logic [31:0] PATROL_SKIP_BANK_MASK = 32'h00001000;
+  localparam int unsigned PATROL_SKIP_STATUS_LSB = 16;
+  localparam int unsigned PATROL_SKIP_STATUS_WIDTH = 3;
+  localparam logic [31:0] PATROL_SKIP_STATUS_MASK = 32'h00070000;
+  localparam int unsigned PATROL_SKIP_COUNT_LSB = 24;
+  localparam int unsigned PATROL_SKIP_COUNT_WIDTH = 8;
+  localparam logic [31:0] PATROL_SKIP_COUNT_MASK = 32'hFF000000;
+
+  // ---------------------------------------------------------------------------
   // Every register, banks and words expanded
   // ---------------------------------------------------------------------------
-  localparam int unsigned REG_COUNT = 253;
+  localparam int unsigned REG_COUNT = 265;
 
   localparam string REG_NAME[REG_COUNT] = '{
       "ID",
@@ -761,6 +895,8 @@ package cbr_regs_pkg;
       "ECC_UNCORR_COUNT",
       "ECC_UNCORR_ADDR",
       "ECC_UNCORR_SYND",
+      "SETTLE_ERR_COUNT",
+      "SETTLE_ERR_ADDR",
       "PE_ADDR[0]",
       "PE_DATA[0]0",
       "PE_DATA[0]1",
@@ -987,7 +1123,17 @@ package cbr_regs_pkg;
       "REPAIR_DATA2",
       "REPAIR_DATA3",
       "REPAIR_STATUS",
-      "REPAIR_CMD"
+      "REPAIR_CMD",
+      "PATROL_CTRL",
+      "PATROL_IDLE",
+      "PATROL_RANGE0",
+      "PATROL_RANGE1",
+      "PATROL_STATUS",
+      "PATROL_ROUNDS",
+      "PATROL_WEAK",
+      "PATROL_MARGIN0",
+      "PATROL_MARGIN1",
+      "PATROL_SKIP"
   };
 
   localparam logic [REG_ADDR_W-1:0] REG_ADDR[REG_COUNT] = '{
@@ -1017,6 +1163,8 @@ package cbr_regs_pkg;
       12'h088,
       12'h08C,
       12'h090,
+      12'h094,
+      12'h098,
       12'h100,
       12'h104,
       12'h108,
@@ -1243,7 +1391,17 @@ package cbr_regs_pkg;
       12'h810,
       12'h814,
       12'h818,
-      12'h81C
+      12'h81C,
+      12'h900,
+      12'h904,
+      12'h908,
+      12'h90C,
+      12'h910,
+      12'h914,
+      12'h918,
+      12'h91C,
+      12'h920,
+      12'h924
   };
 
   localparam logic [31:0] REG_RESET[REG_COUNT] = '{
@@ -1268,6 +1426,8 @@ package cbr_regs_pkg;
       32'h00001000,
       32'h00000010,
       32'h00000010,
+      32'h00000000,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -1499,17 +1659,27 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
+      32'h00000200,
+      32'h00000400,
+      32'h00FF0000,
+      32'h00FF0000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000
   };
 
   localparam logic [31:0] REG_RESET_MASK[REG_COUNT] = '{
       32'hFFFFFFFF,
-      32'h000003C0,
+      32'h00000FC0,
       32'h00000001,
       32'h00000001,
-      32'h000007FF,
-      32'h000007FF,
-      32'h000007FF,
+      32'h00000FFF,
+      32'h00000FFF,
+      32'h00000FFF,
       32'h0000001F,
       32'h000000FF,
       32'h000000FF,
@@ -1529,6 +1699,8 @@ package cbr_regs_pkg;
       32'h0000FFFF,
       32'h003FFFFF,
       32'h000001FF,
+      32'h0000FFFF,
+      32'h003FFFFF,
       32'h81FF01FF,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
@@ -1612,7 +1784,7 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h030391FF,
-      32'h01FF7F77,
+      32'h01FF7F7F,
       32'h1FFF1FFF,
       32'h0001FFFF,
       32'h0001FFFF,
@@ -1755,7 +1927,17 @@ package cbr_regs_pkg;
       32'hFFFFFFFF,
       32'hFFFFFFFF,
       32'h01FF7F73,
-      32'h90FF31FF
+      32'h90FF31FF,
+      32'h00000733,
+      32'h000FFFFF,
+      32'h00FF00FF,
+      32'h00FF00FF,
+      32'h007310FF,
+      32'h0000FFFF,
+      32'h800F10FF,
+      32'h1FFF1FFF,
+      32'h1FFF1FFF,
+      32'hFF0710FF
   };
 
   localparam logic [31:0] REG_RW_MASK[REG_COUNT] = '{
@@ -1764,7 +1946,7 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h000007FF,
+      32'h00000FFF,
       32'h00000000,
       32'h0000001F,
       32'h000000FF,
@@ -1780,6 +1962,8 @@ package cbr_regs_pkg;
       32'h000FFFFF,
       32'h000000FF,
       32'h000000FF,
+      32'h00000000,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -2011,6 +2195,16 @@ package cbr_regs_pkg;
       32'hFFFFFFFF,
       32'hFFFFFFFF,
       32'h00000000,
+      32'h00000000,
+      32'h00000733,
+      32'h000FFFFF,
+      32'h00FF00FF,
+      32'h00FF00FF,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000
   };
 
@@ -2019,7 +2213,9 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h000007FF,
+      32'h00000FFF,
+      32'h00000000,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -2265,12 +2461,24 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h80000000,
       32'h00000000,
       32'h00000000,
       32'h00000000
   };
 
   localparam logic [31:0] REG_START_MASK[REG_COUNT] = '{
+      32'h00000000,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -2523,6 +2731,16 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000
   };
 
@@ -2554,6 +2772,8 @@ package cbr_regs_pkg;
       1'b1,
       1'b1,
       1'b0,
+      1'b1,
+      1'b0,
       1'b0,
       1'b0,
       1'b0,
@@ -2580,25 +2800,6 @@ package cbr_regs_pkg;
       1'b1,
       1'b1,
       1'b1,
-      1'b1,
-      1'b1,
-      1'b1,
-      1'b1,
-      1'b1,
-      1'b1,
-      1'b1,
-      1'b1,
-      1'b1,
-      1'b1,
-      1'b0,
-      1'b0,
-      1'b0,
-      1'b0,
-      1'b0,
-      1'b0,
-      1'b0,
-      1'b0,
-      1'b0,
       1'b1,
       1'b1,
       1'b1,
@@ -2628,6 +2829,25 @@ package cbr_regs_pkg;
       1'b1,
       1'b1,
       1'b1,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
       1'b1,
       1'b1,
       1'b1,
@@ -2779,7 +2999,17 @@ package cbr_regs_pkg;
       1'b0,
       1'b0,
       1'b1,
-      1'b1
+      1'b1,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b1,
+      1'b0,
+      1'b0,
+      1'b1,
+      1'b1,
+      1'b0
   };
 
   localparam bit REG_TEST_MODE[REG_COUNT] = '{
@@ -2825,6 +3055,8 @@ package cbr_regs_pkg;
       1'b0,
       1'b0,
       1'b0,
+      1'b0,
+      1'b0,
       1'b1,
       1'b1,
       1'b1,
@@ -2875,6 +3107,16 @@ package cbr_regs_pkg;
       1'b1,
       1'b1,
       1'b1,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
       1'b0,
       1'b0,
       1'b0,

@@ -1,5 +1,5 @@
 // =============================================================================
-// cbr_hostlog_if.sv : host ECC events to the register block
+// cbr_hostlog_if.sv : host ECC and settle events to the register block
 // =============================================================================
 
 interface cbr_hostlog_if;
@@ -11,6 +11,8 @@ interface cbr_hostlog_if;
   logic [  HADDR_W-1:0] uncorr_addr;
   logic [   SYND_W-1:0] uncorr_syndrome;
   logic [NUM_BANKS-1:0] access;
+  logic                 settle_event;
+  logic [  HADDR_W-1:0] settle_addr;
 
   modport host(
       output corr_event,
@@ -18,7 +20,9 @@ interface cbr_hostlog_if;
       output uncorr_event,
       output uncorr_addr,
       output uncorr_syndrome,
-      output access
+      output access,
+      output settle_event,
+      output settle_addr
   );
 
   modport regs(
@@ -27,6 +31,8 @@ interface cbr_hostlog_if;
       input uncorr_event,
       input uncorr_addr,
       input uncorr_syndrome,
-      input access
+      input access,
+      input settle_event,
+      input settle_addr
   );
 endinterface

@@ -279,6 +279,38 @@ package cbr_pkg;
   };
 
   // ---------------------------------------------------------------------------
+  // Test access port and register bridge
+  // ---------------------------------------------------------------------------
+  localparam int unsigned IR_W = 4;
+  localparam logic [IR_W-1:0] IR_CAPTURE = 4'b0001;
+  localparam logic [IR_W-1:0] IR_IDCODE = 4'h1;
+  localparam logic [IR_W-1:0] IR_REG_ACCESS = 4'h8;
+  localparam logic [IR_W-1:0] IR_STATUS = 4'h9;
+  localparam logic [IR_W-1:0] IR_BYPASS = 4'hF;
+  localparam logic [31:0] IDCODE_DEFAULT = 32'h0C0B_A001;
+
+  localparam int unsigned REG_ADDR_W = 12;
+  localparam int unsigned REG_WORD_W = REG_ADDR_W - 2;
+  localparam int unsigned REG_ACCESS_W = 1 + REG_WORD_W + 32;  // {write, word address, data}
+  localparam int unsigned JTAG_STATUS_W = 32;
+
+  typedef enum logic [1:0] {
+    BRIDGE_DONE      = 2'd0,
+    BRIDGE_BUSY      = 2'd1,
+    BRIDGE_REFUSED   = 2'd2,
+    BRIDGE_SYS_RESET = 2'd3
+  } bridge_status_e;
+
+  // ---------------------------------------------------------------------------
+  // Patrol
+  // ---------------------------------------------------------------------------
+  localparam int unsigned IDLE_W = 20;
+  localparam int unsigned ROUND_W = 16;
+  localparam int unsigned RETRY_W = 3;
+  localparam logic [IDLE_W-1:0] IDLE_THRESHOLD_RESET = 20'd1024;
+  localparam logic [RETRY_W-1:0] PATROL_RETRIES_RESET = 3'd2;
+
+  // ---------------------------------------------------------------------------
   // Address helpers
   // ---------------------------------------------------------------------------
   function automatic logic [PSECT_W-1:0] spare_psect(input logic [SPARE_W-1:0] spare);
