@@ -35,5 +35,6 @@ rtl/repair/cbr_repair.sv
 rtl/regs/cbr_reg_cmd.sv
 rtl/regs/cbr_reg_scan.sv
 rtl/regs/cbr_reg_repair.sv
+rtl/patrol/cbr_patrol.sv
 rtl/regs/cbr_apb_regs.sv
 rtl/top/cbr_top.sv

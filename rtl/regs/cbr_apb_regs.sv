@@ -95,7 +95,7 @@ module cbr_apb_regs
   // ---------------------------------------------------------------------------
   // Interrupt sources
   // ---------------------------------------------------------------------------
-  localparam int unsigned IRQ_W = 11;
+  localparam int unsigned IRQ_W = 12;
   localparam int unsigned IRQ_ECC_CORR = 0;
   localparam int unsigned IRQ_ECC_UNCORR = 1;
   localparam int unsigned IRQ_PE_DONE = 2;
@@ -106,6 +106,8 @@ module cbr_apb_regs
   localparam int unsigned IRQ_REPAIR_FAILED = 7;
   localparam int unsigned IRQ_RECORD_DONE = 8;
   localparam int unsigned IRQ_RECORD_ERROR = 9;
+  localparam int unsigned IRQ_PATROL_DONE = 10;
+  localparam int unsigned IRQ_HOST_SETTLE = 11;
 
   function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
                                         input logic [3:0] strb);
@@ -245,6 +247,8 @@ module cbr_apb_regs
   logic                 scan_cand_weak;
   logic [  LSECT_W-1:0] scan_cand_lsect;
 
+  cbr_patrol_if patrol_scan ();
+
   cbr_reg_scan #(
       .ADDR_W(ADDR_W)
   ) u_scan (
@@ -264,6 +268,7 @@ module cbr_apb_regs
       .acc_error        (scan_error),
       .log_rdata        (log_rdata),
       .bist             (bist),
+      .patrol           (patrol_scan),
       .scan_done_event  (scan_done_event),
       .scan_weak_event  (scan_weak_event),
       .cand_event       (scan_cand_event),
@@ -280,6 +285,9 @@ module cbr_apb_regs
   logic        repair_busy;
   logic        repair_done_event;
   logic        repair_failed_event;
+
+  logic [NUM_BANKS-1:0]              cand_valid;
+  logic [NUM_BANKS-1:0][LSECT_W-1:0] cand_lsect;
 
   cbr_reg_repair #(
       .ADDR_W(ADDR_W)
@@ -307,11 +315,46 @@ module cbr_apb_regs
       .scan_cand_weak     (scan_cand_weak),
       .scan_cand_lsect    (scan_cand_lsect),
       .repair             (repair),
+      .cand_valid         (cand_valid),
+      .cand_lsect         (cand_lsect),
       .hold               (repair_hold),
       .hold_lsect         (repair_hold_lsect),
       .repair_busy        (repair_busy),
       .repair_done_event  (repair_done_event),
       .repair_failed_event(repair_failed_event)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Patrol
+  // ---------------------------------------------------------------------------
+  logic        patrol_hit;
+  logic [31:0] patrol_rdata;
+  logic        patrol_error;
+  logic        patrol_active;
+  logic        patrol_done_event;
+
+  cbr_patrol #(
+      .ADDR_W(ADDR_W)
+  ) u_patrol (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .acc_valid        (acc_valid),
+      .acc_write        (acc_write),
+      .acc_addr         (acc_addr),
+      .acc_wdata        (acc_wdata),
+      .acc_strb         (acc_strb),
+      .acc_hit          (patrol_hit),
+      .acc_rdata        (patrol_rdata),
+      .acc_error        (patrol_error),
+      .host_access      (hostlog.access),
+      .bank_ready       (bank_ready),
+      .cand_valid       (cand_valid),
+      .cand_lsect       (cand_lsect),
+      .repair_hold      (repair_hold),
+      .repair_hold_lsect(repair_hold_lsect),
+      .scan             (patrol_scan),
+      .active           (patrol_active),
+      .round_done_event (patrol_done_event)
   );
 
   // ---------------------------------------------------------------------------
@@ -493,6 +536,7 @@ module cbr_apb_regs
     irq_event[IRQ_REPAIR_FAILED] = repair_failed_event;
     irq_event[IRQ_RECORD_DONE]   = |rec_done_event;
     irq_event[IRQ_RECORD_ERROR]  = |rec_error_event;
+    irq_event[IRQ_PATROL_DONE]   = patrol_done_event;
   end
 
   assign irq_clear_word = merge('0, acc_wdata, acc_strb);
@@ -544,6 +588,8 @@ module cbr_apb_regs
           local_rdata[7]   = repair_busy;
           local_rdata[8]   = test_mode;
           local_rdata[9]   = test_lock;
+          local_rdata[10]  = bist.busy;
+          local_rdata[11]  = patrol_active;
           local_read_only  = 1'b1;
         end
         TEST_CTRL_INDEX: local_rdata[0] = test_mode;
@@ -590,10 +636,11 @@ module cbr_apb_regs
     end
   end
 
-  assign acc_hit = local_hit || cmd_hit || scan_hit || repair_hit;
-  assign acc_rdata = local_rdata | cmd_rdata | scan_rdata | repair_rdata;
+  assign acc_hit = local_hit || cmd_hit || scan_hit || repair_hit || patrol_hit;
+  assign acc_rdata = local_rdata | cmd_rdata | scan_rdata | repair_rdata | patrol_rdata;
   assign acc_error = acc_valid &&
-                     (!acc_hit || cmd_error || scan_error || repair_error || key_refused ||
+                     (!acc_hit || cmd_error || scan_error || repair_error || patrol_error ||
+                      key_refused ||
                       (acc_write && local_read_only));
 
 endmodule

@@ -41,7 +41,9 @@ module cbr_reg_repair
     // repair engine
     cbr_repair_if.issuer repair,
 
-    // sector under relocation, and state and interrupt events
+    // candidates, sector under relocation, and state and interrupt events
+    output logic [NUM_BANKS-1:0]              cand_valid,
+    output logic [NUM_BANKS-1:0][LSECT_W-1:0] cand_lsect,
     output logic [NUM_BANKS-1:0] hold,
     output logic [  LSECT_W-1:0] hold_lsect,
     output logic                 repair_busy,
@@ -202,7 +204,6 @@ module cbr_reg_repair
   logic                         slot_ended;
 
   logic         [NUM_BANKS-1:0] bank_open;
-  logic         [NUM_BANKS-1:0] cand_valid;
   logic         [NUM_BANKS-1:0] auto_want;
   logic                         auto_issue;
   logic         [   BANK_W-1:0] auto_bank;
@@ -230,7 +231,6 @@ module cbr_reg_repair
 
   // candidate fields, indexed by bank
   cand_kind_e [NUM_BANKS-1:0]              cand_kind;
-  logic       [NUM_BANKS-1:0][LSECT_W-1:0] cand_lsect;
   logic       [NUM_BANKS-1:0][ LINE_W-1:0] cand_line;
   line_t      [NUM_BANKS-1:0]              cand_data;
 

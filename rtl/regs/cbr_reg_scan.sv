@@ -30,6 +30,9 @@ module cbr_reg_scan
     // scan engine
     cbr_bist_if.issuer bist,
 
+    // patrol scan requests
+    cbr_patrol_if.scan patrol,
+
     // events
     output logic                 scan_done_event,
     output logic                 scan_weak_event,
@@ -227,6 +230,16 @@ module cbr_reg_scan
   end
 
   assign bist.cmd_valid  = cmd_valid;
+
+  // patrol requests are not taken yet
+  assign patrol.req_taken   = 1'b0;
+  assign patrol.user_busy   = scan_busy;
+  assign patrol.done        = 1'b0;
+  assign patrol.status      = SCAN_OK;
+  assign patrol.preempted   = 1'b0;
+  assign patrol.weak_sector = 1'b0;
+  assign patrol.edge_found  = '0;
+  assign patrol.edge_margin = '0;
   assign bist.abort      = abort;
 
   // ---------------------------------------------------------------------------
