@@ -153,6 +153,7 @@ module cbr_flash_model
   bit                              settling                 [NUM_BANKS];
   bit                              dropped                  [NUM_BANKS];
   logic                            settle_q                 [NUM_BANKS];
+  bit                              settle_hold              [NUM_BANKS];
 
   // high voltage and pulses
   logic                            hv_q                     [NUM_BANKS];
@@ -188,6 +189,7 @@ module cbr_flash_model
       settling[bank]        = 1'b0;
       dropped[bank]         = 1'b0;
       settle_q[bank]        = 1'b1;
+      settle_hold[bank]     = 1'b0;
       hv_q[bank]            = 1'b0;
       hv_on_at[bank]        = 0;
       hv_pending[bank]      = 1'b0;
@@ -250,6 +252,12 @@ module cbr_flash_model
 
   function automatic void set_settle_time(input realtime value);
     settle_time = value;
+  endfunction
+
+  // A held bank drops settle-done at its next code change and raises it
+  // only once released, whatever the code.
+  function automatic void hold_settle(input int bank, input bit hold);
+    settle_hold[bank] = hold;
   endfunction
 
   function automatic void set_hv_ramp(input realtime value);
@@ -424,7 +432,7 @@ module cbr_flash_model
       if (!dropped[bank] && cycle >= drop_cycle[bank]) begin
         settle_q[bank] <= 1'b0;
         dropped[bank] = 1'b1;
-      end else if (dropped[bank] && $realtime >= rise_at[bank]) begin
+      end else if (dropped[bank] && $realtime >= rise_at[bank] && !settle_hold[bank]) begin
         settle_q[bank] <= 1'b1;
         settling[bank] = 1'b0;
       end

@@ -45,6 +45,7 @@
 //                peek_threshold, force_threshold, stick_cell, set_noise,
 //                set_access_time, set_settle_time, set_hv_ramp, set_cells,
 //                set_verify_cut, set_steps, set_full_pulses, power_loss,
+//                hold_settle,
 //                read_ideal, read and pulse counters, a strobe trace
 //                (trace_reads) and a protocol error count
 //   ref_model    reference model (cbr_ref_pkg::cbr_ref_model), expected values
