@@ -68,7 +68,9 @@
   function automatic logic [31:0] patrol_word(input bit enable, input bit start_now);
     return (enable ? PATROL_CTRL_ENABLE_MASK : 32'd0)
          | (start_now ? PATROL_CTRL_START_NOW_MASK : 32'd0)
-         | (32'(patrol.retries) << PATROL_CTRL_RETRIES_LSB);
+         | (32'(patrol.retries) << PATROL_CTRL_RETRIES_LSB)
+         | (32'(patrol.votes == 5 ? VOTE_5 : patrol.votes == 3 ? VOTE_3 : VOTE_1)
+            << PATROL_CTRL_VOTES_LSB);
   endfunction
 
   task automatic set_range(input int bank, input int first, input int last);
@@ -352,6 +354,86 @@
     cbr_tb.check_eq(host_strobe_faults, 0, {tag, ": host strobes off the settled nominal code"});
     cbr_tb.measure({tag, "_host_reads"}, real'(host_reads));
     cbr_tb.measure({tag, "_longest_host_read"}, real'(host_longest));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Repair and spare table
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit             busy;
+    bit             done;
+    repair_status_e status;
+    int             spare;
+  } repair_seen_t;
+
+  task automatic read_repair(output repair_seen_t seen, input string tag);
+    logic [31:0] value;
+    reg_read(REPAIR_STATUS_OFFSET, value, tag);
+    seen.busy = value[REPAIR_STATUS_BUSY_LSB];
+    seen.done = value[REPAIR_STATUS_DONE_LSB];
+    seen.status =
+        repair_status_e'(field(value, REPAIR_STATUS_STATUS_MASK, REPAIR_STATUS_STATUS_LSB));
+    seen.spare = field(value, REPAIR_STATUS_SPARE_MASK, REPAIR_STATUS_SPARE_LSB);
+  endtask
+
+  task automatic wait_repair(input int timeout, output repair_seen_t seen, input string tag);
+    longint unsigned start;
+    start = cbr_tb.cycle;
+    do begin
+      read_repair(seen, tag);
+      if (!seen.done) cbr_tb.wait_cycles(64);
+    end while (!seen.done && cbr_tb.cycle - start < timeout);
+    cbr_tb.check(seen.done && !seen.busy, $sformatf("%s ended within %0d cycles", tag, timeout));
+  endtask
+
+  // The model learns of a commit by booting the record log from the cells.
+  function automatic void model_commit(input int bank);
+    cbr_tb.ref_model.boot_load(bank);
+    cbr_tb.ref_model.buffer_invalidate(bank);
+  endfunction
+
+  // Spare table and active CAM of a bank. The sector of a spare that is not
+  // mapped carries no meaning.
+  task automatic check_table(input int bank, input logic [9:0] expected[SPARES], input string tag);
+    logic [31:0] value;
+    for (int spare = 0; spare < SPARES; spare++) begin
+      reg_read(rec_reg(REC_SPARE_OFFSET, bank) + 12'(REC_SPARE_STEP * spare), value, tag);
+      cbr_tb.check_eq(field(value, REC_SPARE_STATE_MASK, REC_SPARE_STATE_LSB), expected[spare][9:8],
+                      $sformatf("%s REC_SPARE%0d state", tag, spare));
+      if (expected[spare][9:8] == 2'd1) begin
+        cbr_tb.check_eq(field(value, REC_SPARE_LSECT_MASK, REC_SPARE_LSECT_LSB),
+                        expected[spare][7:0], $sformatf("%s REC_SPARE%0d sector", tag, spare));
+      end
+      reg_read(CAM_ENTRY_OFFSET + 12'(CAM_ENTRY_STEP * (SPARES * bank + spare)), value, tag);
+      cbr_tb.check_eq(value[CAM_ENTRY_VALID_LSB], expected[spare][9:8] == 2'd1, $sformatf(
+                      "%s CAM entry %0d valid", tag, SPARES * bank + spare));
+      if (expected[spare][9:8] == 2'd1) begin
+        cbr_tb.check_eq(field(value, CAM_ENTRY_LSECT_MASK, CAM_ENTRY_LSECT_LSB),
+                        expected[spare][7:0], $sformatf(
+                        "%s CAM entry %0d sector", tag, SPARES * bank + spare));
+      end
+    end
+  endtask
+
+  // Host reads of a few lines of a sector against the model
+  task automatic check_lines(input int bank, input int sector, input string tag);
+    for (int index = 0; index < 16; index++) begin
+      host_read_bounded(host_addr(bank, sector, 32 * index + 5, index % 4), tag);
+    end
+  endtask
+
+  // Moves one programmed cell of a line to the given threshold, which makes
+  // the sector weak on the program side.
+  function automatic void weaken(input int bank, input int psect, input int line,
+                                 input real threshold);
+    logic [CODE_W-1:0] cells;
+    int                weak_bit;
+    cells    = cbr_tb.ref_model.read_cells(bank, psect, line, cbr_tb.ref_model.nominal_ref);
+    weak_bit = -1;
+    for (int bit_index = 0; bit_index < CODE_W && weak_bit < 0; bit_index++) begin
+      if (!cells[bit_index]) weak_bit = bit_index;
+    end
+    cbr_tb.u_flash.force_threshold(bank, psect, line, weak_bit, threshold);
   endfunction
 
   // ---------------------------------------------------------------------------
