@@ -311,12 +311,23 @@
     return settle;
   endfunction
 
+  function automatic int larger(input int first, input int second);
+    return first > second ? first : second;
+  endfunction
+
+  // Largest extra wait W of the wait table at reset timing, with the patrol
+  // votes as those of a preempted client.
   function automatic int host_bound();
     int rd_wait;
+    int span;
     int wait_most;
     rd_wait   = cbr_tb.ref_model.rd_wait;
-    wait_most = 2 * settle_span() + (rd_wait + 1) + rd_wait + 3;
-    if (wait_most < rd_wait + 2 + settle_span()) wait_most = rd_wait + 2 + settle_span();
+    span      = settle_span();
+    wait_most = rd_wait + 2 + span;
+    wait_most = larger(wait_most, larger(int'(CFG_RESET.prog_pulse), span) + 1);
+    wait_most = larger(wait_most, larger(int'(CFG_RESET.suspend_cycles) + 3, span + 1));
+    wait_most = larger(wait_most, int'(CFG_RESET.resume_min) + int'(CFG_RESET.suspend_cycles) + 2);
+    wait_most = larger(wait_most, 2 * span + patrol.votes * (rd_wait + 1) + rd_wait + 3);
     return wait_most + rd_wait + 3;
   endfunction
 
