@@ -84,7 +84,24 @@ The following table gives each figure with the make target that measured it.
 
 Failing tests:
 
-- none
+- ``patrol_idle``: the patrol scheduler is not built yet, so its registers
+  are refused and no patrol scan starts.
+- ``patrol_round``: the patrol scheduler is not built yet.
+- ``patrol_host``: the patrol scheduler is not built yet.
+- ``patrol_abort``: the patrol scheduler is not built yet.
+- ``patrol_skip``: the patrol scheduler is not built yet.
+- ``patrol_weak``: the patrol scheduler is not built yet.
+- ``patrol_retry``: the patrol scheduler is not built yet.
+- ``patrol_disable``: the patrol scheduler is not built yet.
+- ``patrol_relocate``: the patrol scheduler is not built yet.
+- ``corner_suspend_patrol``: needs the patrol scheduler, the test access port
+  with its register bridge and the JTAG master of the testbench, none of
+  which is built yet, so the test does not compile.
+- ``host_settle_error``: the host port has no settle-error path yet, so the
+  first read against an unsettled nominal code holds the bus until the cycle
+  watchdog ends the test.
+- ``rec_table_check``: a test-mode record write still commits a table with a
+  spare in state 3 or a sector mapped from two spares.
 
 Open items:
 
