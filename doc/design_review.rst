@@ -52,8 +52,9 @@ The following table lists the findings of the first review.
      - medium
      - The scan latches the physical sector and any swap of its bank aborts
        it.
-     - scan_cases (abort by a CAM swap); the patrol that skips sectors under
-       relocation is a later unit
+     - scan_cases (abort by a CAM swap), patrol_relocate (a relocation
+       committed under a patrol scan ends it, the retry reads the spare and
+       one spare is used; a sector under relocation is passed over)
    * - DR-5
      - A torn record copy decides the vote differently on later boots.
      - high

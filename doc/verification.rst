@@ -11,7 +11,11 @@ latencies from the cell thresholds of the flash macro model and its own SECDED
 decoder, the spare mapping from its own decode of the record log, and scan
 counts and edges from the cell thresholds. Record CRCs are checked against
 values computed with zlib, and scan edges against a double-precision NumPy
-evaluation of the interpolation.
+evaluation of the interpolation. Its patrol part steps the cursors of both
+banks as the design must: the order of the scans of a round, the bank that
+goes first, the sectors passed over as candidates or under relocation, the
+retries and skips, and the rounds, weak and skip registers that follow from
+the scan model's outcome of each sector.
 
 The flash macro model gives each cell a threshold from a seeded hash of its
 position, with weak-cell tails, and keeps only lines that were touched. It
@@ -48,8 +52,27 @@ Resets              host_first_cycle, host_reset_short, reset_ahb_miss,
                     reset_pe_erase, reset_jtag
 Reference settle    settle_case5, settle_dr8, settle_timeout
 Margin scan         scan_exact, scan_cycles, scan_cases, scan_noise_top
+Patrol              patrol_idle, patrol_round, patrol_host, patrol_abort, patrol_skip,
+                    patrol_weak, patrol_retry, patrol_disable, patrol_relocate
+Corner cases        corner_suspend_patrol
+Review fixes        host_settle_error, rec_table_check, patrol_relocate
 Random              rand_mixed
 ==================  ===================================================================
+
+The patrol tests see the scans at the macro pins. Every strobe of a sector
+that only the host reads must come at the settled nominal code, and the other
+strobes form runs of one physical sector, one run for each scan. The order of
+the runs must equal the model's order of the round, and a run of a scan that
+ended normally must have exactly the votes times 512 reads of each pass that
+the scan model predicts, all but the golden pass off the nominal code.
+
+In corner_suspend_patrol an APB write and a bridge request start a scan
+together while a patrol scan runs and an erase of another sector of the bank
+is suspended by host reads. The ports do not show the cycle in which a bridge
+request reaches the register file, so each seed places the APB write at a
+different offset after the Update-DR, and every offset must end with exactly
+one start taken and the other refused (PSLVERR or REFUSED). Whether a start
+in the very same cycle goes to APB is therefore not observed directly.
 
 3 Cover points
 ==============
@@ -79,6 +102,20 @@ scan edge at nominal, not found, found on both sides         scan_cases, scan_ex
 scan aborted by a pulse, a swap and the register abort       scan_cases
 golden-pass double error                                     scan_cases
 every PSLVERR case and every interrupt source                regs_pslverr, regs_irq
+no patrol scan before the idle threshold, one after it       patrol_idle
+START_NOW scan under host traffic                            patrol_idle
+host reads of both banks during a patrol scan                patrol_host, corner_suspend_patrol
+round end with PATROL_DONE, PATROL_ROUNDS and bank order     patrol_round
+register scan start preempting a patrol scan                 patrol_abort, corner_suspend_patrol
+register ABORT with no effect on a patrol scan               patrol_abort
+uncorrectable patrol scan, candidate passed over            patrol_skip
+weak patrol scan relocated through AUTO_REPAIR               patrol_weak
+retries used up by settle time-outs, PATROL_SKIP             patrol_retry
+ENABLE cleared during a patrol scan                          patrol_disable, corner_suspend_patrol
+CAM swap under a patrol scan, sector under relocation        patrol_relocate
+erase suspend in a patrol scan, APB and bridge starts        corner_suspend_patrol
+host read ended by a settle time-out at the nominal code     host_settle_error
+record table with spare state 3 or a duplicate mapping       rec_table_check
 ==========================================================  ==============================
 
 4 Protocol model
@@ -133,5 +170,11 @@ check, because the clock tck has no timed path yet. The layout configuration
 was run once by hand on an earlier netlist of the design without the repair
 engine: every net routed with no router DRC or antenna fault, setup slack
 +430 ps and hold slack +57 ps at the slow corner, and +963 ps and +7 ps at the
-fast corner. It was not run on the final netlist. The JTAG side of
-the erase-suspend corner case waits for the test access port.
+fast corner. It was not run on the final netlist.
+
+The patrol, corner-case, settle-error and record-table tests were written
+before the patrol scheduler, the register bridge, the host settle-error path
+and the record table check were in the design. They compile against it, except
+corner_suspend_patrol, which needs the test access port and the JTAG master,
+and they stand in the known-issues list until their units land. The cover
+points of those rows are not reached yet.
