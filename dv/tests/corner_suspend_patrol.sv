@@ -7,11 +7,12 @@ module cbr_test;
 
   localparam int BANK = 0;
   localparam int SCANNED = 150;
-  localparam int ERASED = 151;
-  localparam int READ_SECTOR = 152;
-  localparam int APB_TARGET = 153;
-  localparam int BRIDGE_TARGET = 154;
-  localparam int LATE_TARGET = 155;
+  localparam int NEXT = 151;
+  localparam int ERASED = 152;
+  localparam int READ_SECTOR = 153;
+  localparam int APB_TARGET = 154;
+  localparam int BRIDGE_TARGET = 155;
+  localparam int LATE_TARGET = 156;
   localparam int INTO_SCAN = 5000;
   localparam int INTO_ERASE = 3000;
   localparam int PE_TIMEOUT = 1_500_000;
@@ -82,14 +83,20 @@ module cbr_test;
     return total;
   endfunction
 
-  task automatic wait_reads(input int bank, input int psect, input int from, input int count,
-                            input string tag);
+  // Waits for the first segment of a sector at or after from, and returns
+  // its index, or -1.
+  task automatic wait_psect(input int bank, input int psect, input int from, input string tag,
+                            output int found);
     longint unsigned start;
     start = cbr_tb.cycle;
-    while (segment_reads(bank, psect, from) < count && cbr_tb.cycle - start < 2 * SCAN_TIMEOUT) begin
-      cbr_tb.wait_cycles(256);
+    found = -1;
+    while (found < 0 && cbr_tb.cycle - start < 3 * SCAN_TIMEOUT) begin
+      for (int index = from; index < segments.size() && found < 0; index++) begin
+        if (segments[index].bank == bank && segments[index].psect == psect) found = index;
+      end
+      if (found < 0) cbr_tb.wait_cycles(64);
     end
-    cbr_tb.check(segment_reads(bank, psect, from) >= count, {tag, " ran to its end"});
+    cbr_tb.check(found >= 0, {tag, " began"});
   endtask
 
   initial begin
@@ -104,6 +111,9 @@ module cbr_test;
     int              offset;
     int              winner;
     int              first_new;
+    int              found;
+    int              cycles;
+    longint unsigned start;
 
     patrol_bench_start("corner_suspend_patrol");
     for (int sector = SCANNED; sector <= LATE_TARGET; sector++) begin
@@ -119,7 +129,7 @@ module cbr_test;
     cbr_tb.note($sformatf("APB write %0d clk cycles after the Update-DR", offset));
 
     // Patrol scan of bank 0, then an erase in the same bank under host reads
-    set_range(BANK, SCANNED, SCANNED);
+    set_range(BANK, SCANNED, NEXT);
     set_range(1 - BANK, 1, 0);
     reg_write(IRQ_EN_OFFSET, IRQ_EN_SCAN_DONE_MASK, "IRQ_EN");
     patrol_on(1'b1);
@@ -145,14 +155,19 @@ module cbr_test;
     cbr_tb.measure("corner_apb_won", slverr === 1'b0 ? 1.0 : 0.0);
 
     // The register scan runs whole, then the patrol scans its sector again
-    wait_reads(1, winner, 0, scan_reads(winner), "register scan");
+    retry = patrol.predict(BANK);
+    wait_psect(BANK, NEXT, 1, "next patrol sector", found);
+    cbr_tb.check(segments.size() >= 4 && found == 3, $sformatf(
+                 "patrol scan, register scan, patrol scan again, next sector (%0d segments)",
+                 segments.size()));
+    if (segments.size() >= 4) begin
+      cbr_tb.check(segments[0].bank == BANK && segments[0].psect == retry.psect, "patrol scan first");
+      cbr_tb.check(segments[1].bank == 1 && segments[1].psect == winner, "winning register scan");
+      cbr_tb.check_eq(segments[1].strobes, scan_reads(winner), "register scan reads");
+      check_segment(2, retry, "patrol scan again");
+    end
     cbr_tb.check_eq(segment_reads(1, APB_TARGET + BRIDGE_TARGET - winner, 0), 0,
                     "the refused start scanned nothing");
-    retry = patrol.predict(BANK);
-    first_new = segments.size();
-    wait_reads(BANK, retry.psect, first_new, retry.strobes, "patrol scan again");
-    cbr_tb.check_eq(segment_reads(BANK, retry.psect, first_new), retry.strobes,
-                    "patrol scan again with the reads of an undisturbed scan");
     check_irq_bit(IRQ_RAW_SCAN_DONE_LSB, 1'b1, "IRQ_RAW.SCAN_DONE of the register scan");
     read_patrol(status, "after the retry");
     cbr_tb.check_eq(status.retry, 0, "preemption not counted as a retry");
@@ -170,8 +185,10 @@ module cbr_test;
     patrol.disable_patrol();
     bridge_result(data, bridge);
     cbr_tb.check_eq(bridge, BRIDGE_DONE, "bridge scan start taken beside the disable");
-    wait_reads(1, LATE_TARGET, first_new, LINES * late_scan.log_count(), "late register scan");
-    while (cbr_tb.irq !== 1'b1) cbr_tb.wait_cycles(16);
+    wait_psect(1, LATE_TARGET, first_new, "late register scan", found);
+    start = cbr_tb.cycle;
+    while (cbr_tb.irq !== 1'b1 && cbr_tb.cycle - start < SCAN_TIMEOUT) cbr_tb.wait_cycles(16);
+    cbr_tb.check_eq(cbr_tb.irq, 1'b1, "late register scan ended");
     read_scan(seen, "late register scan");
     cbr_tb.check_eq(seen.status, SCAN_OK, "late register scan status");
     cbr_tb.check_eq(seen.from_patrol, 1'b0, "late register scan not a patrol scan");
@@ -182,13 +199,15 @@ module cbr_test;
     wait_scan_quiet(4000, 100_000, "end");
     read_patrol(status, "end");
     cbr_tb.check(!status.active && !status.scanning, "patrol off and its sector not retried");
-    cbr_tb.check_eq(segment_reads(BANK, retry.psect, first_new + 1), 0,
-                    "no patrol scan after the disable");
+    cbr_tb.check_eq(segments.size(), first_new + 1, "no patrol scan after the disable");
+    cbr_tb.check_eq(segment_reads(1, LATE_TARGET, first_new), LINES * late_scan.log_count(),
+                    "late register scan reads");
 
     // Erased sector, host reads and the registers of the patrol
     cbr_tb.wait_banks_idle();
+    host_psect[BANK][ERASED] = 1'b1;
     for (int line = 0; line < LINES; line += 64) begin
-      cbr_tb.u_ahb.read(host_addr(BANK, ERASED, line, line % 4), 3'd2, data, slverr, offset);
+      cbr_tb.u_ahb.read(host_addr(BANK, ERASED, line, line % 4), 3'd2, data, slverr, cycles);
       cbr_tb.check(slverr === 1'b0 && data === '1, $sformatf("erased line %0d reads ones", line));
     end
     reg_read(PATROL_SKIP_OFFSET, value, "PATROL_SKIP");

@@ -32,6 +32,7 @@ module cbr_test;
     cbr_scan_ref    user_scan;
     logic    [31:0] value;
     longint unsigned start;
+    int              reads_at_abort;
 
     patrol_bench_start("patrol_abort");
     for (int sector = FIRST; sector <= LAST; sector++) begin
@@ -54,10 +55,15 @@ module cbr_test;
     // Register ABORT leaves the patrol scan running
     cbr_tb.wait_cycles(INTO_SCAN);
     reg_write(BIST_CTRL_OFFSET, BIST_CTRL_ABORT_MASK, "ABORT during the patrol scan");
+    reads_at_abort = segments[0].strobes;
     cbr_tb.wait_cycles(INTO_SCAN);
-    read_scan(seen, "after ABORT");
-    cbr_tb.check(seen.busy && !seen.done, "patrol scan still running after ABORT");
+    reg_read(STATUS_OFFSET, value, "STATUS");
+    cbr_tb.check_eq(value[STATUS_SCAN_BUSY_LSB], 1'b1, "scan engine still busy after ABORT");
+    read_patrol(status, "after ABORT");
+    cbr_tb.check(status.scanning && status.sect == FIRST && status.retry == 0,
+                 "patrol scan still running after ABORT");
     cbr_tb.check_eq(segments.size(), 1, "no other scan after ABORT");
+    cbr_tb.check(segments[0].strobes > reads_at_abort, "patrol scan reads go on after ABORT");
 
     // Register scan start preempts the patrol scan
     reg_write(IRQ_EN_OFFSET, IRQ_EN_SCAN_DONE_MASK, "IRQ_EN");

@@ -39,10 +39,8 @@ module cbr_test;
 
     set_range(0, FIRST, LAST);
     set_range(1, 1, 0);
-    patrol.predict_round(order);
-    patrol.restart_cursors();
-    patrol.rounds = 0;
     patrol_on(1'b1);
+    patrol.predict_round(order);
 
     // Reads of both banks until the first scan has ended
     scan_over = 1'b0;

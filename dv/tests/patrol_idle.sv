@@ -45,7 +45,9 @@ module cbr_test;
     set_range(1, 1, 0);
     reg_write(PATROL_IDLE_OFFSET, THRESHOLD, "PATROL_IDLE");
 
-    // No scan while the host keeps the bank busy
+    // No scan while the host keeps the bank busy. The bank has been idle
+    // since reset, so a host read must come before the enable.
+    host_read_bounded(host_addr(0, HOST_SECTOR, 0, 0), "host before the enable");
     patrol_on(1'b0);
     host_traffic(BUSY_CYCLES, HOST_GAP);
     cbr_tb.check_eq(segments.size(), 0, "no patrol scan while the host reads more often than the threshold");

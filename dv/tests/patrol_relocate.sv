@@ -61,6 +61,10 @@ module cbr_test;
     // Relocation committed under the scan
     void'(cbr_tb.ref_model.repair_predict(BANK, FIRST, REPAIR_COPY, '0, 1'b0, table_after, spare,
                                           record_written));
+    watch_bank  = BANK;
+    watch_psect = spare_psect(spare);
+    watch_since = cbr_tb.cycle;
+    watch_reads = 0;
     start_repair(FIRST, "relocation under the scan");
     wait_repair(REPAIR_TIMEOUT, repair, "relocation under the scan");
     cbr_tb.check_eq(repair.status, REPAIR_OK, "relocation status");
@@ -75,10 +79,10 @@ module cbr_test;
     rescan = patrol.predict(BANK);
     cbr_tb.check_eq(rescan.psect, spare_psect(spare), "model: retry reads the spare");
     first_new = segments.size();
-    ignored_psect[BANK][spare_psect(spare)] = 1'b0;
     wait_sector_scan(SECOND, 3 * SCAN_TIMEOUT, "after the retry");
-    check_segment(first_new, rescan, "retry on the spare");
-    cbr_tb.check_eq(segments.size(), first_new + 2, "one retry scan before the next sector");
+    cbr_tb.check_eq(watch_reads, rescan.strobes, "retry on the spare reads as a whole scan");
+    cbr_tb.check_eq(segments.size(), first_new + 1, "next sector right after the retry");
+    watch_psect = -1;
     read_repair(repair, "no further relocation");
     reg_read(REPAIR_CMD_OFFSET, value, "REPAIR_CMD");
     cbr_tb.check_eq(value[REPAIR_CMD_AUTO_LSB], 1'b0, "no automatic relocation after the retry");
@@ -91,7 +95,6 @@ module cbr_test;
     // A sector held by a relocation is passed over
     patrol_off();
     wait_scan_quiet(2000, 100_000, "after disable");
-    ignored_psect[BANK][spare_psect(spare)] = 1'b1;
     ignored_psect[BANK][SECOND] = 1'b1;
     segments.delete();
     set_range(BANK, SECOND, THIRD);

@@ -174,6 +174,15 @@
   int       host_strobes;
   int       host_strobe_faults;
   longint unsigned last_scan_strobe[NUM_BANKS];
+  longint unsigned last_info_strobe[NUM_BANKS];
+
+  // Reads of one watched sector, counted only after its bank has read the
+  // information block since watch_since. Under a relocation that is once its
+  // record write has begun, so the reads of the copy are left out.
+  int              watch_bank = 0;
+  int              watch_psect = -1;
+  longint unsigned watch_since;
+  int              watch_reads;
 
   always @(negedge cbr_tb.clk) begin
     maddr_t   address;
@@ -186,7 +195,13 @@
         address = maddr_t'(cbr_tb.fm_addr[bank]);
         psect   = int'(address.psect);
         nominal = cbr_tb.fm_ref_code[bank] === 8'(cbr_tb.ref_model.nominal_ref);
-        if (psect >= PSECT_INFO_BASE) continue;
+        if (psect >= PSECT_INFO_BASE) begin
+          last_info_strobe[bank] = cbr_tb.cycle;
+          continue;
+        end
+        if (bank == watch_bank && psect == watch_psect && last_info_strobe[bank] > watch_since) begin
+          watch_reads++;
+        end
         if (host_psect[bank][psect]) begin
           host_strobes++;
           if (!nominal || cbr_tb.u_flash.settling[bank]

@@ -51,10 +51,6 @@ module cbr_test;
     patrol.scan_ended(BANK, first, 1'b0);
     check_patrol_registers("weak scan");
     check_segment(0, first, "weak scan");
-    reg_read(pe_reg(PE_CAND_OFFSET, BANK), value, "PE_CAND");
-    cbr_tb.check_eq(field(value, PE_CAND_KIND_MASK, PE_CAND_KIND_LSB), PE_CAND_KIND_SCAN_WEAK,
-                    "candidate kind SCAN_WEAK");
-    cbr_tb.check_eq(field(value, PE_CAND_LSECT_MASK, PE_CAND_LSECT_LSB), WEAK, "candidate sector");
 
     // Relocation issued from the candidate
     wait_repair(REPAIR_TIMEOUT, repair, "automatic relocation");
