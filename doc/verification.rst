@@ -111,6 +111,7 @@ register ABORT with no effect on a patrol scan               patrol_abort
 uncorrectable patrol scan, candidate passed over            patrol_skip
 weak patrol scan relocated through AUTO_REPAIR               patrol_weak
 retries used up by settle time-outs, PATROL_SKIP             patrol_retry
+program pulse on the scanned sector, counted retry           patrol_retry
 ENABLE cleared during a patrol scan                          patrol_disable, corner_suspend_patrol
 CAM swap under a patrol scan, sector under relocation        patrol_relocate
 erase suspend in a patrol scan, APB and bridge starts        corner_suspend_patrol

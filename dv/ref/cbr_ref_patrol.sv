@@ -72,16 +72,22 @@ package cbr_ref_patrol_pkg;
     // sectors passed over, in order, as bank * 256 + sector
     int                        skipped           [$];
 
+    // weak candidate that AUTO_REPAIR relocates next
+    bit                        repair_pending;
+    int                        repair_bank;
+    int                        repair_sector;
+
     function new(input cbr_ref_pkg::cbr_ref_model model_handle);
-      model         = model_handle;
-      scan          = new(model_handle);
-      retries       = int'(PATROL_RETRIES_RESET);
-      votes         = 1;
-      limit_program = 128;
-      limit_erase   = 128;
-      auto_repair   = 1'b0;
-      enabled       = 1'b0;
-      last_bank     = NO_BANK;
+      model          = model_handle;
+      scan           = new(model_handle);
+      retries        = int'(PATROL_RETRIES_RESET);
+      votes          = 1;
+      limit_program  = 128;
+      limit_erase    = 128;
+      auto_repair    = 1'b0;
+      enabled        = 1'b0;
+      repair_pending = 1'b0;
+      last_bank      = NO_BANK;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         first[bank]            = 0;
         last[bank]             = MAIN_SECTORS - 1;
@@ -214,7 +220,12 @@ package cbr_ref_patrol_pkg;
               weak_found[index]  = outcome.found[index];
               weak_margin[index] = outcome.margin[index];
             end
-            if (auto_repair) make_candidate(bank, outcome.lsect);
+            if (auto_repair) begin
+              make_candidate(bank, outcome.lsect);
+              repair_pending = 1'b1;
+              repair_bank    = bank;
+              repair_sector  = outcome.lsect;
+            end
           end
           void'(advance(bank));
         end
@@ -239,6 +250,14 @@ package cbr_ref_patrol_pkg;
     function void make_candidate(input int bank, input int sector);
       candidate_valid[bank]  = 1'b1;
       candidate_sector[bank] = sector;
+    endfunction
+
+    // Relocation of the weak candidate with every spare healthy: status,
+    // spare table after it and the spare mapped.
+    function repair_status_e predict_repair(output logic [9:0] entries[SPARES], output int spare);
+      bit record_written;
+      return model.repair_predict(repair_bank, repair_sector, REPAIR_COPY, '0, 1'b0, entries, spare,
+                                  record_written);
     endfunction
 
     // =========================================================================

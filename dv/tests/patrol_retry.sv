@@ -1,5 +1,5 @@
 // =============================================================================
-// patrol_retry.sv : settle time-outs use up the retries of a sector
+// patrol_retry.sv : retries after settle time-outs and a program pulse
 // =============================================================================
 
 module cbr_test;
@@ -8,6 +8,8 @@ module cbr_test;
   localparam int FAILING = 120;
   localparam int LAST = 121;
   localparam int TIMEOUT = 300;
+  localparam int PROGRAMMED = 122;
+  localparam int INTO_SCAN = 20_000;
 
   // While never_settle is set, settle-done never rises for a code other
   // than nominal, so every search pass of a scan ends in a settle time-out.
@@ -29,10 +31,15 @@ module cbr_test;
     logic     [31:0] value;
     int              most_retries;
     longint unsigned start;
+    line_t           data;
 
     patrol_bench_start("patrol_retry");
     for (int sector = FAILING; sector <= LAST; sector++) begin
       cbr_tb.preload_sector_random(1, sector, 32'h9700 + sector);
+    end
+    for (int line = 0; line < LINES - 1; line++) begin
+      for (int word = 0; word < DATA_W / 32; word++) data[32*word+:32] = $urandom();
+      cbr_tb.u_flash.preload_line(1, PROGRAMMED, line, cbr_tb.ref_model.encode(data));
     end
     patrol_bench_ready();
     reg_write(CFG_SETTLE_TIMEOUT_OFFSET, TIMEOUT, "CFG_SETTLE_TIMEOUT");
@@ -74,6 +81,50 @@ module cbr_test;
     check_segment(1, order[0], "after the skip");
     check_patrol_registers("after the skip");
     check_irq_bit(IRQ_RAW_PATROL_DONE_LSB, 1'b1, "IRQ_RAW.PATROL_DONE after the round");
+
+    // A program pulse on the scanned sector ends the scan as a counted retry
+    wait_scan_quiet(2000, 100_000, "after disable");
+    set_range(1, PROGRAMMED, PROGRAMMED);
+    patrol_on(1'b1);
+    start = cbr_tb.cycle;
+    while (!(segments.size() > 0 && segments[$].psect == PROGRAMMED)
+           && cbr_tb.cycle - start < SCAN_TIMEOUT) begin
+      cbr_tb.wait_cycles(64);
+    end
+    cbr_tb.wait_cycles(INTO_SCAN);
+    for (int word = 0; word < DATA_W / 32; word++) data[32*word+:32] = $urandom();
+    cbr_tb.check(cbr_tb.ref_model.program_blank_ok(1, PROGRAMMED, LINES - 1, data),
+                 "last line of the sector is blank");
+    reg_write(pe_reg(PE_ADDR_OFFSET, 1), (32'(PROGRAMMED) << PE_ADDR_SECT_LSB) | 32'(LINES - 1),
+              "PE_ADDR");
+    for (int word = 0; word < DATA_W / 32; word++) begin
+      reg_write(pe_reg(PE_DATA_OFFSET, 1) + 12'(4 * word), data[32*word+:32], "PE_DATA");
+    end
+    reg_write(pe_reg(PE_CTRL_OFFSET, 1), PE_CTRL_START_MASK, "program under the scan");
+    start = cbr_tb.cycle;
+    do begin
+      reg_read(pe_reg(PE_STATUS_OFFSET, 1), value, "PE_STATUS");
+      if (value[PE_STATUS_DONE_LSB] !== 1'b1) cbr_tb.wait_cycles(32);
+    end while (value[PE_STATUS_DONE_LSB] !== 1'b1 && cbr_tb.cycle - start < SCAN_TIMEOUT);
+    cbr_tb.check_eq(field(value, PE_STATUS_STATUS_MASK, PE_STATUS_STATUS_LSB), PE_STATUS_STATUS_OK,
+                    "program status");
+    read_patrol(status, "after the program");
+    cbr_tb.check(status.scanning && status.bank == 1 && status.sect == PROGRAMMED
+                 && status.retry == 1, "scan of the programmed sector again, one retry counted");
+    failing        = patrol.predict(1);
+    failing.status = SCAN_ABORTED;
+    patrol.scan_ended(1, failing, 1'b0);
+
+    // The retry runs to its end and the round closes
+    patrol.predict_round(order);
+    start = cbr_tb.cycle;
+    do begin
+      cbr_tb.wait_cycles(1000);
+      reg_read(PATROL_ROUNDS_OFFSET, value, "PATROL_ROUNDS");
+    end while (value < 32'(patrol.rounds) && cbr_tb.cycle - start < 2 * SCAN_TIMEOUT);
+    patrol_off();
+    check_patrol_registers("after the program");
+    cbr_tb.check_eq(cbr_tb.u_flash.protocol_errors, 0, "macro protocol errors");
     cbr_tb.finish();
   end
 

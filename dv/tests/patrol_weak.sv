@@ -18,7 +18,6 @@ module cbr_test;
     logic           [ 9:0] table_after[SPARES];
     logic           [31:0] value;
     int                    spare;
-    bit                    record_written;
 
     patrol_bench_start("patrol_weak");
     for (int sector = WEAK; sector <= LAST; sector++) begin
@@ -36,8 +35,6 @@ module cbr_test;
     first = patrol.predict(BANK);
     cbr_tb.note({"expected ", patrol.describe(first)});
     cbr_tb.check(first.weak_sector, "model: shaped sector is weak");
-    predicted = cbr_tb.ref_model.repair_predict(BANK, WEAK, REPAIR_COPY, '0, 1'b0, table_after,
-                                                spare, record_written);
 
     // Weak result and its registers
     begin
@@ -49,6 +46,9 @@ module cbr_test;
     for (int index = 0; index < SPARES; index++) ignored_psect[BANK][spare_psect(index)] = 1'b1;
     cbr_tb.check_eq(cbr_tb.irq, 1'b1, "WEAK_SECTOR raised irq");
     patrol.scan_ended(BANK, first, 1'b0);
+    cbr_tb.check(patrol.repair_pending && patrol.repair_sector == WEAK,
+                 "model: weak sector goes to the repair engine");
+    predicted = patrol.predict_repair(table_after, spare);
     check_patrol_registers("weak scan");
     check_segment(0, first, "weak scan");
 
