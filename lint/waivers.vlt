@@ -10,10 +10,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/cbr_pkg.sv"
 // The test access port is a later unit. Its inputs are reserved at the top.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cbr_top.sv" -match "*Signal is not used: 't*"
 
-// The idle timer of the later patrol scheduler is the only reader of the host
-// access strobes.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cbr_hostlog_if.sv" -match "*'access'*"
-
 // The abort strobe keeps the name the scan specification gives it. Verilator
 // renames the symbol in any C++ it writes, so the clash is harmless.
 lint_off -rule SYMRSVDWORD -file "*rtl/if/cbr_bist_if.sv" -match "*'abort'*"
+lint_off -rule SYMRSVDWORD -file "*rtl/if/cbr_patrol_if.sv" -match "*'abort'*"
