@@ -61,6 +61,7 @@ module cbr_reg_scan
   localparam int unsigned CTRL_START_BIT = 24;
   localparam int unsigned CTRL_ABORT_BIT = 25;
   localparam int unsigned STATUS_WEAK_BIT = 2;
+  localparam int unsigned STATUS_PATROL_BIT = 3;
   localparam int unsigned STATUS_CODE_LSB = 4;
   localparam int unsigned STATUS_COUNT_LSB = 8;
   localparam int unsigned STATUS_PSECT_LSB = 16;
@@ -167,6 +168,10 @@ module cbr_reg_scan
   // ---------------------------------------------------------------------------
   // Command slot
   // ---------------------------------------------------------------------------
+  // The slot holds one command, from the registers or from the patrol. A
+  // register start that meets a patrol scan waits in user_wait, with its
+  // fields already in the slot, because the engine has taken the patrol
+  // command by then. It goes to the engine when the patrol scan has ended.
   logic              start_request;
   logic              abort_request;
   logic              start_refuse;
@@ -174,16 +179,25 @@ module cbr_reg_scan
   logic              scan_busy;
   logic              cmd_valid;
   logic              outstanding;
+  logic              slot_patrol;
+  logic              patrol_owns;
+  logic              user_wait;
   logic              scan_done;
   logic              scan_ended;
+  logic              accept;
   logic              abort;
+  logic              abort_sent;
+  logic              user_abort;
+  logic              patrol_abort;
+  logic              result_patrol;
   logic [BANK_W-1:0] scan_bank;
 
   assign start_request = acc_valid && acc_write && bist_window_hit &&
                          bist_index == BIST_CTRL_INDEX && acc_strb[3] && acc_wdata[CTRL_START_BIT];
   assign abort_request = acc_valid && acc_write && bist_window_hit &&
                          bist_index == BIST_CTRL_INDEX && acc_strb[3] && acc_wdata[CTRL_ABORT_BIT];
-  assign scan_busy = cmd_valid || outstanding || bist.busy;
+  assign patrol_owns = (cmd_valid || outstanding) && slot_patrol;
+  assign scan_busy = ((cmd_valid || outstanding) && !slot_patrol) || user_wait;
   assign start_refuse = start_request &&
                         (scan_busy || !bank_ready[next_bank] || next_votes == VOTES_INVALID ||
                          (next_phys && (!test_mode || next_sect > SCAN_PSECT_LAST)) ||
@@ -192,60 +206,115 @@ module cbr_reg_scan
                           next_sect[LSECT_W-1:0] == repair_hold_lsect));
   assign start = start_request && !acc_error;
   assign scan_ended = outstanding && bist.done;
+  assign accept = cmd_valid && bist.cmd_ready;
+
+  // The register ABORT reaches only a register scan. A patrol scan gets one
+  // abort pulse, for a register start or for the patrol's own abort, and it
+  // waits a cycle when it would directly follow another pulse.
+  assign user_abort = abort_request && !acc_error && !patrol_owns;
+  assign patrol_abort = patrol_owns && !scan_ended && !abort_sent && !abort &&
+                        (start || user_wait || patrol.abort);
+
+  // patrol requests, taken only into an empty slot
+  logic patrol_take;
+  logic patrol_held;
+  logic patrol_drop;
+
+  assign patrol_held = repair_hold[patrol.req_bank] && patrol.req_lsect == repair_hold_lsect;
+  assign patrol_take = patrol.req_valid && !patrol.abort && !patrol_held && !scan_busy && !start &&
+                       !cmd_valid && !outstanding;
+  assign patrol_drop = patrol.req_valid && (patrol.abort || patrol_held || scan_busy);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cmd_valid      <= 1'b0;
       outstanding    <= 1'b0;
+      slot_patrol    <= 1'b0;
+      user_wait      <= 1'b0;
       scan_done      <= 1'b0;
       abort          <= 1'b0;
+      abort_sent     <= 1'b0;
+      result_patrol  <= 1'b0;
       scan_bank      <= '0;
       bist.cmd_bank  <= '0;
       bist.cmd_sect  <= '0;
       bist.cmd_phys  <= 1'b0;
       bist.cmd_votes <= VOTE_1;
     end else begin
-      abort <= abort_request && !acc_error;
+      abort <= user_abort || patrol_abort;
+      if (patrol_abort) abort_sent <= 1'b1;
 
       if (start) begin
-        cmd_valid      <= 1'b1;
         scan_done      <= 1'b0;
-        scan_bank      <= next_bank;
         bist.cmd_bank  <= next_bank;
         bist.cmd_sect  <= next_sect;
         bist.cmd_phys  <= next_phys;
         bist.cmd_votes <= vote_e'(next_votes);
+        if (patrol_owns) begin
+          user_wait <= 1'b1;
+        end else begin
+          cmd_valid   <= 1'b1;
+          slot_patrol <= 1'b0;
+        end
       end
 
-      if (cmd_valid && bist.cmd_ready) begin
-        cmd_valid   <= 1'b0;
-        outstanding <= 1'b1;
+      if (patrol_take) begin
+        cmd_valid      <= 1'b1;
+        slot_patrol    <= 1'b1;
+        abort_sent     <= 1'b0;
+        bist.cmd_bank  <= patrol.req_bank;
+        bist.cmd_sect  <= PSECT_W'(patrol.req_lsect);
+        bist.cmd_phys  <= 1'b0;
+        bist.cmd_votes <= patrol.req_votes;
+      end
+
+      if (accept) begin
+        cmd_valid     <= 1'b0;
+        outstanding   <= 1'b1;
+        scan_bank     <= bist.cmd_bank;
+        result_patrol <= slot_patrol;
       end
 
       if (scan_ended) begin
         outstanding <= 1'b0;
-        scan_done   <= 1'b1;
+        if (slot_patrol) begin
+          cmd_valid   <= user_wait || start;
+          slot_patrol <= 1'b0;
+          user_wait   <= 1'b0;
+        end else begin
+          scan_done <= 1'b1;
+        end
       end
     end
   end
 
-  assign bist.cmd_valid  = cmd_valid;
+  assign bist.cmd_valid = cmd_valid;
+  assign bist.abort     = abort;
 
-  // patrol requests are not taken yet
-  assign patrol.req_taken   = 1'b0;
-  assign patrol.user_busy   = scan_busy;
-  assign patrol.done        = 1'b0;
-  assign patrol.status      = SCAN_OK;
-  assign patrol.preempted   = 1'b0;
-  assign patrol.weak_sector = 1'b0;
-  assign patrol.edge_found  = '0;
-  assign patrol.edge_margin = '0;
-  assign bist.abort      = abort;
+  // ---------------------------------------------------------------------------
+  // Patrol port
+  // ---------------------------------------------------------------------------
+  // A request that is dropped before the engine took it ends at once as
+  // ABORTED. A register start makes the end preempted unless the scan ended
+  // with another status before the abort reached the engine.
+  logic patrol_end;
+
+  assign patrol_end          = scan_ended && slot_patrol;
+  assign patrol.req_taken    = patrol_take;
+  assign patrol.user_busy    = scan_busy;
+  assign patrol.done         = patrol_end || patrol_drop;
+  assign patrol.status       = patrol_end ? bist.status : SCAN_ABORTED;
+  assign patrol.preempted    = patrol_end ? (user_wait || start) && bist.status == SCAN_ABORTED :
+                               (scan_busy || patrol_held) && !patrol.abort;
+  assign patrol.weak_sector  = patrol_end && bist.weak_sector;
+  assign patrol.edge_found   = patrol_end ? bist.edge_found : '0;
+  assign patrol.edge_margin  = patrol_end ? bist.edge_margin : '0;
 
   // ---------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------
-  assign scan_done_event = scan_ended;
+  // Patrol scans are logical, so they raise WEAK_SECTOR and candidates too.
+  assign scan_done_event = scan_ended && !slot_patrol;
   assign scan_weak_event = scan_ended && bist.weak_sector;
   assign cand_lsect      = bist.lsect;
   assign cand_weak       = bist.status != SCAN_UNCORRECTABLE;
@@ -315,6 +384,7 @@ module cbr_reg_scan
         BIST_STATUS_INDEX: begin
           acc_rdata[0]                              = scan_busy;
           acc_rdata[1]                              = scan_done;
+          acc_rdata[STATUS_PATROL_BIT]              = result_patrol;
           acc_rdata[STATUS_WEAK_BIT]                = bist.weak_sector;
           acc_rdata[STATUS_CODE_LSB+:3]             = bist.status;
           acc_rdata[STATUS_COUNT_LSB+:SCAN_LOG_W+1] = bist.log_count;
