@@ -114,6 +114,11 @@ module cbr_test;
       reg_read(REG_ADDR[index], previous, REG_NAME[index]);
       foreach (patterns[pick]) begin
         pattern = patterns[pick] & ~REG_START_MASK[index] & ~REG_W1C_MASK[index];
+        // PATROL_CTRL refuses a VOTES value of 3
+        if (REG_ADDR[index] == PATROL_CTRL_OFFSET &&
+            (pattern & PATROL_CTRL_VOTES_MASK) == PATROL_CTRL_VOTES_MASK) begin
+          pattern &= ~(32'd2 << PATROL_CTRL_VOTES_LSB);
+        end
         reg_write(REG_ADDR[index], pattern, REG_NAME[index]);
         expected = (pattern & REG_RW_MASK[index]) | (previous & ~REG_RW_MASK[index] & ~REG_START_MASK[index]);
         reg_expect(REG_ADDR[index], expected, $sformatf("%s pattern %h", REG_NAME[index], pattern));
