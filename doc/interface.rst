@@ -771,11 +771,15 @@ two banks                                      independent, no ordering between 
 APB and bridge access, one cycle               APB first, the bridge access in the next cycle free of an APB setup phase
 bridge command refused                         bridge status REFUSED, where APB gets PSLVERR
 register scan start and patrol scan            patrol scan aborted, register scan runs next, patrol retries the sector
+register scan start and patrol request         request dropped, patrol retries the sector, not counted
 patrol scan and repair candidate or hold       sector skipped in this round
+patrol request and relocation of its sector    request dropped before the engine takes it, sector skipped
+relocation swap of the patrol-scanned sector   scan ABORTED (counted retry), the retry scans the spare
 patrol scan and host read, one bank            host read first at read granularity, scan continues
 patrol scan and user program or erase          pulse on the scanned sector aborts the scan (counted retry), other sectors run alongside
 register ABORT and patrol scan                 no effect on the patrol scan
 patrol disabled during its scan                patrol scan ended ABORTED, not retried
+patrol event and clear of its register         event kept
 =============================================  ===========================================================
 
 13 Test access port and register bridge
@@ -883,28 +887,42 @@ waits for the TCK side, so ``tck`` may be stopped at any time.
 
 The patrol runs margin scans of logical sectors in idle time. Each bank has a
 range of sectors (PATROL_RANGE) and a cursor that starts at the first sector of
-the range when ENABLE is set. A round ends when both cursors have passed the
-last sector of their range, and the next round starts at once at the first
-sectors again. Each round end sets PATROL_DONE in IRQ_RAW and counts in
-PATROL_ROUNDS.
+the range when ENABLE is set. The ranges are taken at the start of each round,
+and a range whose FIRST is above its LAST is empty. A round ends when both
+cursors have passed the last sector of their range, and the next round starts
+at once at the first sectors again. Each round end sets PATROL_DONE in IRQ_RAW
+and counts in PATROL_ROUNDS. When both ranges are empty, no round ends and
+PATROL_STATUS.ACTIVE reads 0.
 
 A scan of the cursor's sector of a bank is requested when the patrol is
-enabled, no register scan is pending or running, the bank is ready and the
-bank has had no host transfer for IDLE_THRESHOLD cycles (START_NOW skips this
-wait). When both banks can start, the bank that did not have the last patrol
-scan goes first. Once a scan runs, host reads to its bank are served between
-scan reads with the latencies of section 4.2, and the scan continues. A
-patrol scan uses the votes of PATROL_CTRL and the margin limits of
-BIST_LIMIT. Its results appear in the BIST registers with BIST_STATUS.PATROL
-set.
+enabled, no register scan is pending or running, no patrol scan is pending or
+running, the bank is ready and the bank has had no host transfer for
+IDLE_THRESHOLD cycles (START_NOW skips this wait). The engine takes the scan
+no earlier than IDLE_THRESHOLD cycles and no later than IDLE_THRESHOLD + 8
+cycles after the last host transfer to the bank, when nothing else holds it
+back. When both banks can start, the bank that did not have the last patrol
+request goes first. Once a scan runs, host reads to its bank are served
+between scan reads with the latencies of section 4.2, and the scan continues.
+A patrol scan uses the votes of PATROL_CTRL at its request and the margin
+limits of BIST_LIMIT. Its results appear in the BIST registers with
+BIST_STATUS.PATROL set.
 
 A sector that is the repair candidate of its bank, or that a relocation holds,
-is skipped for this round when the cursor reaches it.
+is skipped for this round. The check is made while the cursor rests on the
+sector and no patrol scan of the bank is pending or running, so a sector that
+becomes a candidate or is held before its scan is requested is skipped too.
+A skip costs one cycle and needs neither the idle wait nor a ready bank.
+
+The patrol leaves BIST_STATUS.BUSY, BIST_STATUS.DONE and SCAN_DONE to register
+scans. A patrol scan that starts after a register scan has ended replaces the
+results registers, with DONE still set. Software that reads the results of a
+register scan should clear ENABLE before it starts the scan.
 
 14.2 End of a patrol scan
 -------------------------
 
-The following table gives what the patrol does at the end of each scan.
+The following table gives what the patrol does at the end of each scan. The
+retry count is kept per bank and cleared when the cursor moves.
 
 =========================================  ==================================================
 End of the scan                            Patrol action
@@ -921,7 +939,15 @@ ABORTED or SETTLE_TIMEOUT otherwise        same sector again while fewer than RE
 =========================================  ==================================================
 
 A register scan start while a patrol scan is pending or running is accepted.
-It ends the patrol scan with ABORTED, and the register scan is handed to the
-engine when the patrol scan has ended. The register ABORT bit has no effect
-on a patrol scan. Clearing ENABLE ends a patrol scan that is pending or
-running, and the sector is not retried.
+A pending patrol scan is dropped at once. A running one is aborted and ends
+with ABORTED, and the register scan is handed to the engine when the patrol
+scan has ended. If the running scan ends with another status before the abort
+reaches the engine, the patrol acts on that status as the table gives. A
+patrol request whose sector comes under relocation before the engine takes it
+is dropped in the same way, and the sector is then skipped as held.
+
+The register ABORT bit has no effect on a patrol scan. Clearing ENABLE ends a
+patrol scan that is pending or running, and the sector is not retried. A weak
+result of a scan that ends after ENABLE was cleared still updates PATROL_WEAK.
+An event in the cycle of a clear of PATROL_ROUNDS, PATROL_WEAK.VALID or
+PATROL_SKIP is kept, as in IRQ_RAW.
