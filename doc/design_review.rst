@@ -51,9 +51,10 @@ The following table lists the findings of the first review.
        sectors.
      - medium
      - The scan latches the physical sector and any swap of its bank aborts
-       it.
-     - scan_cases (abort by a CAM swap); the patrol that skips sectors under
-       relocation is a later unit
+       it. The patrol skips repair candidates and sectors under relocation.
+     - scan_cases (abort by a CAM swap), patrol_smoke (relocation of the
+       sector during its patrol scan: one counted retry that scans the spare,
+       one spare used; the candidate skipped in the next round)
    * - DR-5
      - A torn record copy decides the vote differently on later boots.
      - high
