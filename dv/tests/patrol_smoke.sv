@@ -104,6 +104,30 @@ module cbr_test;
     cbr_tb.check_eq(count, expected.size(), {tag, ": sectors scanned"});
   endfunction
 
+  // Until the round count reaches target, the step log of the running scan
+  // must only grow. A scan that was ended and started again would begin a
+  // new log.
+  task automatic watch_log(input int target, input string tag);
+    logic            [31:0] rounds;
+    logic            [31:0] status;
+    longint unsigned        start;
+    int                     count;
+    int                     last;
+    int                     drops;
+    start = cbr_tb.cycle;
+    last  = 0;
+    drops = 0;
+    do begin
+      reg_read(BIST_STATUS_OFFSET, status, tag);
+      reg_read(PATROL_ROUNDS_OFFSET, rounds, tag);
+      count = field(status, BIST_STATUS_LOG_COUNT_MASK, BIST_STATUS_LOG_COUNT_LSB);
+      if (int'(rounds) < target && count < last) drops++;
+      last = count;
+    end while (int'(rounds) < target && cbr_tb.cycle - start < ROUND_TIMEOUT);
+    cbr_tb.check(int'(rounds) >= target, $sformatf("%s: %0d rounds ended", tag, target));
+    cbr_tb.check_eq(drops, 0, {tag, ": step log of the running patrol scan restarted"});
+  endtask
+
   task automatic wait_scanning(input string tag);
     logic            [31:0] status;
     longint unsigned        start;
@@ -250,8 +274,13 @@ module cbr_test;
     wait_scanning("abort");
     cbr_tb.wait_cycles(2000);
     reg_write(BIST_CTRL_OFFSET, BIST_CTRL_ABORT_MASK, "register ABORT");
-    watch_rounds(1, seen, max_retry, "abort");
-    cbr_tb.check_eq(max_retry, 0, "register ABORT made no retry");
+    reg_write(PATROL_CTRL_OFFSET, PATROL_CTRL_ENABLE_MASK | PATROL_CTRL_START_NOW_MASK |
+              (32'(RETRIES) << PATROL_CTRL_RETRIES_LSB) | (32'd1 << PATROL_CTRL_VOTES_LSB),
+              "PATROL_CTRL write that keeps ENABLE");
+    watch_log(1, "abort");
+    reg_read(PATROL_STATUS_OFFSET, value, "PATROL_STATUS after the abort");
+    cbr_tb.check_eq(field(value, PATROL_STATUS_RETRY_MASK, PATROL_STATUS_RETRY_LSB), 0,
+                    "register ABORT made no retry");
     reg_read(BIST_STATUS_OFFSET, value, "BIST_STATUS after the abort");
     cbr_tb.check_eq(value[BIST_STATUS_PATROL_LSB], 1'b1, "results of a patrol scan");
     cbr_tb.check_eq(field(value, BIST_STATUS_STATUS_MASK, BIST_STATUS_STATUS_LSB), SCAN_OK,
