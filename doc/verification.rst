@@ -48,6 +48,7 @@ Resets              host_first_cycle, host_reset_short, reset_ahb_miss,
                     reset_pe_erase, reset_jtag
 Reference settle    settle_case5, settle_dr8, settle_timeout
 Margin scan         scan_exact, scan_cycles, scan_cases, scan_noise_top
+Patrol              patrol_smoke
 Random              rand_mixed
 ==================  ===================================================================
 
@@ -79,6 +80,9 @@ scan edge at nominal, not found, found on both sides         scan_cases, scan_ex
 scan aborted by a pulse, a swap and the register abort       scan_cases
 golden-pass double error                                     scan_cases
 every PSLVERR case and every interrupt source                regs_pslverr, regs_irq
+patrol round over both ranges with a candidate skipped       patrol_smoke
+patrol scan preempted by a register start, register ABORT    patrol_smoke
+relocation swap during a patrol scan of the sector           patrol_smoke
 ==========================================================  ==============================
 
 4 Protocol model
@@ -107,10 +111,10 @@ counterexample, which they do.
 
 The deliberate test bugs of ``dv/mutants/table.csv`` are one-line faults drawn
 once per unit when that unit's own tests first passed. ``make mutants`` runs
-each on a copy of the tree against the test named in its row. Of the 28 rows
-drawn so far, 25 are killed, two are waived as equivalent and one (M28) is
-open. The shares of the test access port and the patrol scheduler are drawn
-when those units exist.
+each on a copy of the tree against the test named in its row. Of the 29 rows
+drawn so far, 26 are killed, two are waived as equivalent and one (M28) is
+open. The patrol's mutant (M30) is run against the top-level test
+patrol_smoke. The share of the test access port is drawn when it exists.
 
 6 Formal proofs and coverage
 ============================
@@ -127,7 +131,7 @@ tests, with seven exclusions, each with its reason.
 =========
 
 Coverage and the formal proofs are not yet part of ``make ci``, because the
-test access port and the patrol scheduler are not built. Equivalence checking
+test access port is not built. Equivalence checking
 of the synthesized netlist was not run. ``make pnr`` stops at the synthesis
 check, because the clock tck has no timed path yet. The layout configuration
 was run once by hand on an earlier netlist of the design without the repair

@@ -25,7 +25,7 @@ information block. The flash macro itself is outside the block.
             ^
  cbr_margin_bist ── cbr_bist_search, cbr_failbit_stats, golden RAM (cbr_ram_sp)
  cbr_repair ── cbr_repair_copy (spare allocation, copy through ECC, record request)
- cbr_apb_regs (APB4) ── cbr_reg_cmd, cbr_reg_scan, cbr_reg_repair
+ cbr_apb_regs (APB4) ── cbr_reg_cmd, cbr_reg_scan, cbr_reg_repair, cbr_patrol
 ```
 
 ## Features
@@ -48,6 +48,9 @@ information block. The flash macro itself is outside the block.
   through ECC, retires spares that fail, and commits the new mapping through
   the record store before the CAM swap. User commands to the sector wait for
   the relocation, and AUTO_REPAIR relocates repair candidates on its own.
+- Patrol scheduler: margin scans of the sectors of both banks in idle time,
+  a cursor and an idle counter per bank, skips of repair candidates and
+  sectors under relocation, retries, and preemption by register scans.
 - APB4 register block with test mode and lock, command slots, raw reads, record
   commands, scan and repair registers and interrupts. The C header is
   `sw/include/cbr_regs.h`, generated from `sw/regs.yaml`.
@@ -75,7 +78,7 @@ The following table gives each figure with the make target that measured it.
 | Full two-state, two-criterion scan, single reads (target 3) | at most 230,000 cycles | 162,301 cycles | `test` (scan_cycles) |
 | Line-buffer hit, remapped and plain (target 4) | 1 cycle | 1 cycle | `test` (host_remap) |
 | Miss, good or uncorrectable, remapped and plain (target 4) | RD_WAIT + 3 | 14 cycles at RD_WAIT 11, equal for all four cases | `test` (host_remap) |
-| Mutants (deliberate test bugs) | 30, at most two waived | 28 drawn, 25 killed, 2 waived as equivalent, M28 open; the shares of the test access port and the patrol are not drawn | `mutants` |
+| Mutants (deliberate test bugs) | 30, at most two waived | 29 drawn, 26 killed, 2 waived as equivalent, M28 open; the share of the test access port is not drawn | `mutants` |
 | RTL line and branch coverage under Verilator | 90% each | 98.9% of lines and 98.5% of branches, 32 of 33 cover points; 98 of 99 runs pass (rand_mixed seed 3 failed on a test prediction that was corrected after the run) | `coverage` |
 | Formal proofs | every proof passes | 7 of 7 pass (4 unbounded, 3 bounded at depth 24 to 72) | `formal` |
 | System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack -6 ps (9 endpoints), 60,428 cells, 11,327 um2 | `synth` |
@@ -102,10 +105,13 @@ Open items:
   host strobe off the nominal code that is not yet explained.
 - `make synth` and `make pnr` also fail because the clock tck has no timed
   path until the test access port exists.
-- The IEEE 1149.1 test access port with its register bridge and the patrol
-  scheduler are not built. The JTAG outputs are held low, and scans and
-  relocations are started through the registers or by AUTO_REPAIR. Coverage
-  and the formal proofs join CI once they exist.
+- The IEEE 1149.1 test access port with its register bridge is not built.
+  The JTAG outputs are held low. Coverage and the formal proofs join CI once
+  it exists.
+- With the patrol enabled, the results registers of a register scan are
+  replaced by the next patrol scan a few cycles after BIST_STATUS.DONE rises,
+  as the specification gives in its patrol section. Software that needs them
+  clears ENABLE before the scan.
 - The property twins of the CAM proof fail under Verilator 5.052 on bank 1
   swaps, while the simulator of record and the proof accept them. The
   coverage builds leave the twins out.
