@@ -169,9 +169,8 @@ module cbr_reg_scan
   // Command slot
   // ---------------------------------------------------------------------------
   // The slot holds one command, from the registers or from the patrol. A
-  // register start that meets a patrol scan waits in user_wait, with its
-  // fields already in the slot, because the engine has taken the patrol
-  // command by then. It goes to the engine when the patrol scan has ended.
+  // register start that meets a patrol scan waits in user_wait and goes to
+  // the engine when the patrol scan has ended.
   logic              start_request;
   logic              abort_request;
   logic              start_refuse;
@@ -181,6 +180,7 @@ module cbr_reg_scan
   logic              outstanding;
   logic              slot_patrol;
   logic              patrol_owns;
+  logic              patrol_live;
   logic              user_wait;
   logic              scan_done;
   logic              scan_ended;
@@ -191,6 +191,12 @@ module cbr_reg_scan
   logic              patrol_abort;
   logic              result_patrol;
   logic [BANK_W-1:0] scan_bank;
+
+  // register start waiting behind a patrol scan
+  logic [ BANK_W-1:0] wait_bank;
+  logic [PSECT_W-1:0] wait_sect;
+  logic               wait_phys;
+  vote_e              wait_votes;
 
   assign start_request = acc_valid && acc_write && bist_window_hit &&
                          bist_index == BIST_CTRL_INDEX && acc_strb[3] && acc_wdata[CTRL_START_BIT];
@@ -209,10 +215,12 @@ module cbr_reg_scan
   assign accept = cmd_valid && bist.cmd_ready;
 
   // The register ABORT reaches only a register scan. A patrol scan gets one
-  // abort pulse, for a register start or for the patrol's own abort, and it
-  // waits a cycle when it would directly follow another pulse.
+  // abort pulse, for a register start or for the patrol's own abort, once the
+  // engine has taken it. The pulse waits a cycle when it would directly
+  // follow another one.
   assign user_abort = abort_request && !acc_error && !patrol_owns;
-  assign patrol_abort = patrol_owns && !scan_ended && !abort_sent && !abort &&
+  assign patrol_live = slot_patrol && (outstanding || accept);
+  assign patrol_abort = patrol_live && !scan_ended && !abort_sent && !abort &&
                         (start || user_wait || patrol.abort);
 
   // patrol requests, taken only into an empty slot
@@ -236,6 +244,10 @@ module cbr_reg_scan
       abort_sent     <= 1'b0;
       result_patrol  <= 1'b0;
       scan_bank      <= '0;
+      wait_bank      <= '0;
+      wait_sect      <= '0;
+      wait_phys      <= 1'b0;
+      wait_votes     <= VOTE_1;
       bist.cmd_bank  <= '0;
       bist.cmd_sect  <= '0;
       bist.cmd_phys  <= 1'b0;
@@ -245,16 +257,20 @@ module cbr_reg_scan
       if (patrol_abort) abort_sent <= 1'b1;
 
       if (start) begin
-        scan_done      <= 1'b0;
-        bist.cmd_bank  <= next_bank;
-        bist.cmd_sect  <= next_sect;
-        bist.cmd_phys  <= next_phys;
-        bist.cmd_votes <= vote_e'(next_votes);
+        scan_done  <= 1'b0;
+        wait_bank  <= next_bank;
+        wait_sect  <= next_sect;
+        wait_phys  <= next_phys;
+        wait_votes <= vote_e'(next_votes);
         if (patrol_owns) begin
           user_wait <= 1'b1;
         end else begin
-          cmd_valid   <= 1'b1;
-          slot_patrol <= 1'b0;
+          cmd_valid      <= 1'b1;
+          slot_patrol    <= 1'b0;
+          bist.cmd_bank  <= next_bank;
+          bist.cmd_sect  <= next_sect;
+          bist.cmd_phys  <= next_phys;
+          bist.cmd_votes <= vote_e'(next_votes);
         end
       end
 
@@ -281,6 +297,17 @@ module cbr_reg_scan
           cmd_valid   <= user_wait || start;
           slot_patrol <= 1'b0;
           user_wait   <= 1'b0;
+          if (start) begin
+            bist.cmd_bank  <= next_bank;
+            bist.cmd_sect  <= next_sect;
+            bist.cmd_phys  <= next_phys;
+            bist.cmd_votes <= vote_e'(next_votes);
+          end else begin
+            bist.cmd_bank  <= wait_bank;
+            bist.cmd_sect  <= wait_sect;
+            bist.cmd_phys  <= wait_phys;
+            bist.cmd_votes <= wait_votes;
+          end
         end else begin
           scan_done <= 1'b1;
         end
