@@ -522,14 +522,22 @@ module cbr_apb_regs_tb;
 
   task automatic test_read_write();
     logic [31:0] value;
+    logic [31:0] kept_off;
     test_on();
     for (int index = 0; index < REG_COUNT; index++) begin
       if (REG_RW_MASK[index] != 0) begin
-        value = $urandom & ~REG_START_MASK[index];
-        write_reg(REG_ADDR[index], value);
-        expect_reg(REG_ADDR[index], value, REG_RW_MASK[index]);
-        write_reg(REG_ADDR[index], ~value & ~REG_START_MASK[index]);
-        expect_reg(REG_ADDR[index], ~value, REG_RW_MASK[index]);
+        value    = $urandom & ~REG_START_MASK[index];
+        kept_off = '0;
+        // PATROL_CTRL refuses a VOTES value of 3, and ENABLE would send patrol
+        // scans to the engine model
+        if (REG_ADDR[index] == PATROL_CTRL_OFFSET) begin
+          value    = (value & ~PATROL_CTRL_VOTES_MASK) | (32'd1 << PATROL_CTRL_VOTES_LSB);
+          kept_off = PATROL_CTRL_ENABLE_MASK;
+        end
+        write_reg(REG_ADDR[index], value & ~kept_off);
+        expect_reg(REG_ADDR[index], value & ~kept_off, REG_RW_MASK[index]);
+        write_reg(REG_ADDR[index], ~value & ~REG_START_MASK[index] & ~kept_off);
+        expect_reg(REG_ADDR[index], ~value & ~kept_off, REG_RW_MASK[index]);
       end
     end
 
