@@ -49,12 +49,14 @@ module cbr_test;
                               input int last_1, input bit start_now, input string tag);
     reg_write(PATROL_CTRL_OFFSET, 32'h0, {tag, " patrol off"});
     reg_write(PATROL_RANGE_OFFSET, range_word(first_0, last_0), {tag, " range 0"});
-    reg_write(PATROL_RANGE_OFFSET + PATROL_RANGE_STEP, range_word(first_1, last_1),
-              {tag, " range 1"});
+    reg_write(PATROL_RANGE_OFFSET + PATROL_RANGE_STEP, range_word(first_1, last_1), {tag, " range 1"
+              });
     reg_write(PATROL_ROUNDS_OFFSET, 32'h0, {tag, " rounds clear"});
-    reg_write(PATROL_CTRL_OFFSET, PATROL_CTRL_ENABLE_MASK |
+    reg_write(PATROL_CTRL_OFFSET,
+              PATROL_CTRL_ENABLE_MASK |
               (32'(start_now) << PATROL_CTRL_START_NOW_LSB) |
-              (32'(RETRIES) << PATROL_CTRL_RETRIES_LSB), {tag, " patrol on"});
+              (32'(RETRIES) << PATROL_CTRL_RETRIES_LSB),
+              {tag, " patrol on"});
   endtask
 
   // Polls PATROL_ROUNDS and PATROL_STATUS back to back until the round count
@@ -72,8 +74,11 @@ module cbr_test;
       reg_read(PATROL_ROUNDS_OFFSET, rounds, tag);
       reg_read(PATROL_STATUS_OFFSET, status, tag);
       if (status[PATROL_STATUS_SCANNING_LSB]) begin
-        seen[int'(rounds)][key(status[PATROL_STATUS_BANK_LSB], field(
-            status, PATROL_STATUS_SECT_MASK, PATROL_STATUS_SECT_LSB))] = 1'b1;
+        seen[int'(rounds)][key(
+            status[PATROL_STATUS_BANK_LSB],
+            field(
+                status, PATROL_STATUS_SECT_MASK, PATROL_STATUS_SECT_LSB)
+        )] = 1'b1;
       end
       if (field(status, PATROL_STATUS_RETRY_MASK, PATROL_STATUS_RETRY_LSB) > max_retry) begin
         max_retry = field(status, PATROL_STATUS_RETRY_MASK, PATROL_STATUS_RETRY_LSB);
@@ -90,14 +95,14 @@ module cbr_test;
     count = 0;
     if (seen.exists(round)) round_seen = seen[round];
     foreach (expected[index]) begin
-      cbr_tb.check(round_seen.exists(expected[index]), $sformatf(
-                   "%s: bank %0d sector %0d scanned", tag, expected[index] / 256,
-                   expected[index] % 256));
+      cbr_tb.check(
+          round_seen.exists(expected[index]), $sformatf(
+          "%s: bank %0d sector %0d scanned", tag, expected[index] / 256, expected[index] % 256));
     end
     foreach (round_seen[item]) begin
       if (!(item inside {expected})) begin
-        cbr_tb.check(1'b0, $sformatf("%s: bank %0d sector %0d not in the round", tag, item / 256,
-                                     item % 256));
+        cbr_tb.check(1'b0, $sformatf(
+                     "%s: bank %0d sector %0d not in the round", tag, item / 256, item % 256));
       end
       count++;
     end
@@ -159,11 +164,11 @@ module cbr_test;
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
-    cbr_ref_scan_pkg::cbr_scan_ref        reference [int];
-    bit                                   seen      [int][int];
-    int                                   expected  [$];
+    cbr_ref_scan_pkg::cbr_scan_ref              reference      [int];
+    bit                                         seen           [int]    [int];
+    int                                         expected       [     $];
     logic                          [CODE_W-1:0] codeword;
-    logic                          [       9:0] table_expected[SPARES];
+    logic                          [       9:0] table_expected [SPARES];
     logic                          [      31:0] value;
     logic                          [      31:0] status;
     repair_status_e                             predicted;
@@ -198,8 +203,9 @@ module cbr_test;
                                          cbr_tb.ref_model.nominal_ref);
     end
     cbr_tb.check(reference[key(0, WEAK_SECTOR)].weak_sector, "model: sector 11 is weak");
-    cbr_tb.check(!reference[key(0, 10)].weak_sector && !reference[key(0, 12)].weak_sector &&
-                 !reference[key(1, 3)].weak_sector, "model: the other sectors are not weak");
+    cbr_tb.check(!reference[key(0, 10)].weak_sector && !reference[key(0, 12
+                 )].weak_sector && !reference[key(1, 3)].weak_sector,
+                 "model: the other sectors are not weak");
     cbr_tb.check(reference[key(1, DOUBLE_SECTOR)].uncorrectable,
                  "model: bank 1 sector 4 is uncorrectable");
 
@@ -231,9 +237,8 @@ module cbr_test;
     cbr_tb.check_eq(field(value, PATROL_WEAK_SECT_MASK, PATROL_WEAK_SECT_LSB), WEAK_SECTOR,
                     "PATROL_WEAK.SECT");
     for (int index = 0; index < SCAN_EDGES; index++) begin
-      cbr_tb.check_eq(value[PATROL_WEAK_FOUND_LSB+index],
-                      reference[key(0, WEAK_SECTOR)].edges[index].found, $sformatf(
-                      "PATROL_WEAK.FOUND edge %0d", index));
+      cbr_tb.check_eq(value[PATROL_WEAK_FOUND_LSB+index], reference[key(0, WEAK_SECTOR
+                      )].edges[index].found, $sformatf("PATROL_WEAK.FOUND edge %0d", index));
     end
     for (int word = 0; word < 2; word++) begin
       reg_read(PATROL_MARGIN_OFFSET + 12'(PATROL_MARGIN_STEP * word), value, "PATROL_MARGIN");
@@ -274,7 +279,8 @@ module cbr_test;
     wait_scanning("abort");
     cbr_tb.wait_cycles(2000);
     reg_write(BIST_CTRL_OFFSET, BIST_CTRL_ABORT_MASK, "register ABORT");
-    reg_write(PATROL_CTRL_OFFSET, PATROL_CTRL_ENABLE_MASK | PATROL_CTRL_START_NOW_MASK |
+    reg_write(PATROL_CTRL_OFFSET,
+              PATROL_CTRL_ENABLE_MASK | PATROL_CTRL_START_NOW_MASK |
               (32'(RETRIES) << PATROL_CTRL_RETRIES_LSB) | (32'd1 << PATROL_CTRL_VOTES_LSB),
               "PATROL_CTRL write that keeps ENABLE");
     watch_log(1, "abort");
@@ -295,8 +301,9 @@ module cbr_test;
     reg_write(IRQ_RAW_OFFSET, '1, "IRQ_RAW clear");
     wait_scanning("preempt");
     cbr_tb.wait_cycles(2000);
-    reg_write(BIST_CTRL_OFFSET, BIST_CTRL_START_MASK | (32'd1 << BIST_CTRL_BANK_LSB) |
-              (32'd3 << BIST_CTRL_SECT_LSB), "register start during a patrol scan");
+    reg_write(BIST_CTRL_OFFSET,
+              BIST_CTRL_START_MASK | (32'd1 << BIST_CTRL_BANK_LSB) | (32'd3 << BIST_CTRL_SECT_LSB),
+              "register start during a patrol scan");
     reg_read(BIST_STATUS_OFFSET, value, "BIST_STATUS after the start");
     cbr_tb.check_eq(value[BIST_STATUS_BUSY_LSB], 1'b1, "register scan pending");
     wait_register_scan(status, "preempt");
@@ -326,9 +333,11 @@ module cbr_test;
     patrol_setup(RELOCATED_SECTOR, RELOCATED_SECTOR, 1, 0, 1'b1, "relocation");
     wait_scanning("relocation");
     cbr_tb.wait_cycles(10_000);
-    reg_write(REPAIR_CTRL_OFFSET, REPAIR_CTRL_START_MASK |
+    reg_write(REPAIR_CTRL_OFFSET,
+              REPAIR_CTRL_START_MASK |
               (32'(RELOCATED_SECTOR) << REPAIR_CTRL_SECT_LSB) |
-              (32'(REPAIR_COPY) << REPAIR_CTRL_MODE_LSB), "relocation start");
+              (32'(REPAIR_COPY) << REPAIR_CTRL_MODE_LSB),
+              "relocation start");
     watch_rounds(1, seen, max_retry, "relocation");
     cbr_tb.check_eq(max_retry, 1, "scan across the swap retried once");
     reg_read(REPAIR_STATUS_OFFSET, value, "REPAIR_STATUS");
@@ -343,8 +352,8 @@ module cbr_test;
     cbr_tb.check_eq(value[BIST_STATUS_PATROL_LSB], 1'b1, "retry by the patrol");
     cbr_tb.check_eq(field(value, BIST_STATUS_STATUS_MASK, BIST_STATUS_STATUS_LSB), SCAN_OK,
                     "retry status");
-    cbr_tb.check_eq(field(value, BIST_STATUS_PSECT_MASK, BIST_STATUS_PSECT_LSB),
-                    spare_psect(SPARE_W'(spare)), "retry reads the spare");
+    cbr_tb.check_eq(field(value, BIST_STATUS_PSECT_MASK, BIST_STATUS_PSECT_LSB), spare_psect(
+                    SPARE_W'(spare)), "retry reads the spare");
     for (int index = 0; index < SPARES; index++) begin
       reg_read(CAM_ENTRY_OFFSET + 12'(CAM_ENTRY_STEP * index), value, "CAM_ENTRY");
       cbr_tb.check_eq(value[CAM_ENTRY_VALID_LSB], index == spare, $sformatf(

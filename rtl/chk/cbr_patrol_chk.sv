@@ -22,15 +22,15 @@ module cbr_patrol_chk
     input logic [  LSECT_W-1:0]              repair_hold_lsect,
 
     // scan port
-    input logic                 req_valid,
-    input logic                 req_taken,
-    input logic [   BANK_W-1:0] req_bank,
-    input logic [  LSECT_W-1:0] req_lsect,
-    input vote_e                req_votes,
-    input logic                 abort,
-    input logic                 user_busy,
-    input logic                 done,
-    input logic                 running,
+    input logic                req_valid,
+    input logic                req_taken,
+    input logic  [ BANK_W-1:0] req_bank,
+    input logic  [LSECT_W-1:0] req_lsect,
+    input vote_e               req_votes,
+    input logic                abort,
+    input logic                user_busy,
+    input logic                done,
+    input logic                running,
 
     // cursors
     input logic [NUM_BANKS-1:0][LSECT_W-1:0] round_first,
@@ -177,8 +177,7 @@ module cbr_patrol_chk
   // Rounds
   // ---------------------------------------------------------------------------
   a_round_count :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && round_done_event |->
-                   rounds != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && round_done_event |-> rounds != '0)
   else $error("round ended without a count");
 
   a_outputs_known :

@@ -97,45 +97,45 @@ module cbr_patrol
   // ---------------------------------------------------------------------------
   // Control, idle threshold and ranges
   // ---------------------------------------------------------------------------
-  logic                               enable;
-  logic                               start_now;
-  logic [        1:0]                 votes;
-  logic [RETRY_W-1:0]                 retries;
-  logic [ IDLE_W-1:0]                 idle_threshold;
+  logic                              enable;
+  logic                              start_now;
+  logic [          1:0]              votes;
+  logic [  RETRY_W-1:0]              retries;
+  logic [   IDLE_W-1:0]              idle_threshold;
   logic [NUM_BANKS-1:0][LSECT_W-1:0] range_first;
   logic [NUM_BANKS-1:0][LSECT_W-1:0] range_last;
 
-  logic [       31:0]                 ctrl_word;
-  logic [       31:0]                 range_word;
+  logic [         31:0]              ctrl_word;
+  logic [         31:0]              range_word;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [       31:0]                 ctrl_merged;  // only the field bits are kept
-  logic [       31:0]                 idle_merged;
-  logic [       31:0]                 range_merged;
+  logic [         31:0]              ctrl_merged;  // only the field bits are kept
+  logic [         31:0]              idle_merged;
+  logic [         31:0]              range_merged;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                               ctrl_write;
-  logic                               ctrl_refuse;
-  logic                               enable_rise;
-  logic                               disable_write;
+  logic                              ctrl_write;
+  logic                              ctrl_refuse;
+  logic                              enable_rise;
+  logic                              disable_write;
 
   always_comb begin
-    ctrl_word                             = '0;
-    ctrl_word[CTRL_ENABLE_BIT]            = enable;
-    ctrl_word[CTRL_START_NOW_BIT]         = start_now;
-    ctrl_word[CTRL_VOTES_LSB+:2]          = votes;
-    ctrl_word[CTRL_RETRIES_LSB+:RETRY_W]  = retries;
+    ctrl_word                            = '0;
+    ctrl_word[CTRL_ENABLE_BIT]           = enable;
+    ctrl_word[CTRL_START_NOW_BIT]        = start_now;
+    ctrl_word[CTRL_VOTES_LSB+:2]         = votes;
+    ctrl_word[CTRL_RETRIES_LSB+:RETRY_W] = retries;
 
-    range_word                            = '0;
-    range_word[LSECT_W-1:0]               = range_first[range_bank];
-    range_word[RANGE_LAST_LSB+:LSECT_W]   = range_last[range_bank];
+    range_word                           = '0;
+    range_word[LSECT_W-1:0]              = range_first[range_bank];
+    range_word[RANGE_LAST_LSB+:LSECT_W]  = range_last[range_bank];
   end
 
-  assign ctrl_merged   = merge(ctrl_word, acc_wdata, acc_strb);
-  assign idle_merged   = merge(32'(idle_threshold), acc_wdata, acc_strb);
-  assign range_merged  = merge(range_word, acc_wdata, acc_strb);
+  assign ctrl_merged = merge(ctrl_word, acc_wdata, acc_strb);
+  assign idle_merged = merge(32'(idle_threshold), acc_wdata, acc_strb);
+  assign range_merged = merge(range_word, acc_wdata, acc_strb);
   assign ctrl_refuse   = acc_valid && acc_write && window_hit && index == CTRL_INDEX &&
                          ctrl_merged[CTRL_VOTES_LSB+:2] == VOTES_INVALID;
-  assign ctrl_write    = acc_store && window_hit && index == CTRL_INDEX;
-  assign enable_rise   = ctrl_write && !enable && ctrl_merged[CTRL_ENABLE_BIT];
+  assign ctrl_write = acc_store && window_hit && index == CTRL_INDEX;
+  assign enable_rise = ctrl_write && !enable && ctrl_merged[CTRL_ENABLE_BIT];
   assign disable_write = ctrl_write && enable && !ctrl_merged[CTRL_ENABLE_BIT];
 
   always_ff @(posedge clk) begin
@@ -191,14 +191,14 @@ module cbr_patrol
   // ---------------------------------------------------------------------------
   // Request state
   // ---------------------------------------------------------------------------
-  logic                 req_valid;
-  logic [ BANK_W-1:0]   req_bank;
-  logic [LSECT_W-1:0]   req_lsect;
-  logic [        1:0]   req_votes;
-  logic                 running;
-  logic                 aborting;
-  logic                 outstanding;
-  logic [ BANK_W-1:0]   last_bank;
+  logic               req_valid;
+  logic [ BANK_W-1:0] req_bank;
+  logic [LSECT_W-1:0] req_lsect;
+  logic [        1:0] req_votes;
+  logic               running;
+  logic               aborting;
+  logic               outstanding;
+  logic [ BANK_W-1:0] last_bank;
 
   assign outstanding = req_valid || running;
 
@@ -211,6 +211,7 @@ module cbr_patrol
   logic [NUM_BANKS-1:0]              bank_done;
   logic [NUM_BANKS-1:0][RETRY_W-1:0] retry_count;
   logic [NUM_BANKS-1:0]              range_empty;
+  logic [NUM_BANKS-1:0]              new_range_empty;
   logic                              round_empty;
   logic [NUM_BANKS-1:0]              skip;
   logic [NUM_BANKS-1:0]              eligible;
@@ -219,6 +220,7 @@ module cbr_patrol
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     assign range_empty[bank] = round_first[bank] > round_last[bank];
+    assign new_range_empty[bank] = range_first[bank] > range_last[bank];
 
     // a sector with a request in flight is left to the end of its scan
     assign skip[bank] = enable && !bank_done[bank] &&
@@ -239,27 +241,25 @@ module cbr_patrol
   logic round_empty_next;
 
   assign enable_next      = ctrl_write ? ctrl_merged[CTRL_ENABLE_BIT] : enable;
-  assign round_empty_next = round_start ? range_first[0] > range_last[0] &&
-                                          range_first[1] > range_last[1] : round_empty;
+  assign round_empty_next = round_start ? &new_range_empty : round_empty;
 
   // ---------------------------------------------------------------------------
   // Scan end
   // ---------------------------------------------------------------------------
-  logic                end_valid;
-  logic                end_retry;
-  logic                end_advance;
-  logic                end_skip_log;
-  logic                end_weak;
-  logic                end_failed;
+  logic                 end_valid;
+  logic                 end_retry;
+  logic                 end_advance;
+  logic                 end_skip_log;
+  logic                 end_weak;
+  logic                 end_failed;
   logic [NUM_BANKS-1:0] advance;
 
-  assign end_valid    = scan.done && !aborting && enable && !disable_write;
-  assign end_failed   = scan.status == SCAN_ABORTED || scan.status == SCAN_SETTLE_TIMEOUT;
-  assign end_retry    = end_valid && !scan.preempted && end_failed &&
-                        retry_count[req_bank] < retries;
+  assign end_valid = scan.done && !aborting && enable && !disable_write;
+  assign end_failed = scan.status == SCAN_ABORTED || scan.status == SCAN_SETTLE_TIMEOUT;
+  assign end_retry = end_valid && !scan.preempted && end_failed && retry_count[req_bank] < retries;
   assign end_skip_log = end_valid && !scan.preempted && end_failed && !end_retry;
-  assign end_advance  = end_valid && !scan.preempted && !end_retry;
-  assign end_weak     = scan.done && scan.weak_sector;
+  assign end_advance = end_valid && !scan.preempted && !end_retry;
+  assign end_weak = scan.done && scan.weak_sector;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_advance
     assign advance[bank] = skip[bank] || (end_advance && req_bank == BANK_W'(bank));
@@ -277,9 +277,7 @@ module cbr_patrol
       round_last  <= range_last;
       cursor      <= range_first;
       retry_count <= '0;
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        bank_done[bank] <= range_first[bank] > range_last[bank];
-      end
+      bank_done   <= new_range_empty;
     end else begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         if (advance[bank]) begin
@@ -349,25 +347,25 @@ module cbr_patrol
   // ---------------------------------------------------------------------------
   // Rounds, weak sectors and skips
   // ---------------------------------------------------------------------------
-  logic                                 rounds_clear;
-  logic                                 weak_clear;
-  logic                                 skip_clear;
-  logic                                 round_counted;
-  logic [ ROUND_W-1:0]                  rounds;
-  logic                                 weak_valid;
-  logic [  BANK_W-1:0]                  weak_bank;
-  logic [ LSECT_W-1:0]                  weak_lsect;
-  logic [SCAN_EDGES-1:0]                weak_found;
-  margin_t [SCAN_EDGES-1:0]             weak_margin;
-  logic [  BANK_W-1:0]                  skip_bank;
-  logic [ LSECT_W-1:0]                  skip_lsect;
-  scan_status_e                         skip_status;
-  logic [SKIP_COUNT_W-1:0]              skip_count;
+  logic                            rounds_clear;
+  logic                            weak_clear;
+  logic                            skip_clear;
+  logic                            round_counted;
+  logic         [     ROUND_W-1:0] rounds;
+  logic                            weak_valid;
+  logic         [      BANK_W-1:0] weak_bank;
+  logic         [     LSECT_W-1:0] weak_lsect;
+  logic         [  SCAN_EDGES-1:0] weak_found;
+  margin_t      [  SCAN_EDGES-1:0] weak_margin;
+  logic         [      BANK_W-1:0] skip_bank;
+  logic         [     LSECT_W-1:0] skip_lsect;
+  scan_status_e                    skip_status;
+  logic         [SKIP_COUNT_W-1:0] skip_count;
 
-  assign rounds_clear  = acc_store && window_hit && index == ROUNDS_INDEX && |acc_strb;
+  assign rounds_clear = acc_store && window_hit && index == ROUNDS_INDEX && |acc_strb;
   assign weak_clear    = acc_store && window_hit && index == WEAK_INDEX && acc_strb[3] &&
                          acc_wdata[WEAK_VALID_BIT];
-  assign skip_clear    = acc_store && window_hit && index == SKIP_INDEX && |acc_strb;
+  assign skip_clear = acc_store && window_hit && index == SKIP_INDEX && |acc_strb;
   assign round_counted = round_end && !round_empty;
 
   always_ff @(posedge clk) begin
@@ -453,23 +451,23 @@ module cbr_patrol
     if (window_hit) begin
       acc_hit = 1'b1;
       case (index)
-        CTRL_INDEX:  acc_rdata = ctrl_word;
-        IDLE_INDEX:  acc_rdata[IDLE_W-1:0] = idle_threshold;
+        CTRL_INDEX:                      acc_rdata = ctrl_word;
+        IDLE_INDEX:                      acc_rdata[IDLE_W-1:0] = idle_threshold;
         RANGE_INDEX, RANGE_INDEX + 4'd1: acc_rdata = range_word;
         STATUS_INDEX: begin
-          acc_rdata[LSECT_W-1:0]              = cursor[status_bank];
-          acc_rdata[STATUS_BANK_BIT]          = status_bank;
-          acc_rdata[STATUS_SCANNING_BIT]      = outstanding;
-          acc_rdata[STATUS_ACTIVE_BIT]        = active;
+          acc_rdata[LSECT_W-1:0]               = cursor[status_bank];
+          acc_rdata[STATUS_BANK_BIT]           = status_bank;
+          acc_rdata[STATUS_SCANNING_BIT]       = outstanding;
+          acc_rdata[STATUS_ACTIVE_BIT]         = active;
           acc_rdata[STATUS_RETRY_LSB+:RETRY_W] = retry_count[status_bank];
-          read_only                           = 1'b1;
+          read_only                            = 1'b1;
         end
-        ROUNDS_INDEX: acc_rdata[ROUND_W-1:0] = rounds;
+        ROUNDS_INDEX:                    acc_rdata[ROUND_W-1:0] = rounds;
         WEAK_INDEX: begin
-          acc_rdata[LSECT_W-1:0]                  = weak_lsect;
-          acc_rdata[WEAK_BANK_BIT]                = weak_bank;
-          acc_rdata[WEAK_FOUND_LSB+:SCAN_EDGES]   = weak_found;
-          acc_rdata[WEAK_VALID_BIT]               = weak_valid;
+          acc_rdata[LSECT_W-1:0]                = weak_lsect;
+          acc_rdata[WEAK_BANK_BIT]              = weak_bank;
+          acc_rdata[WEAK_FOUND_LSB+:SCAN_EDGES] = weak_found;
+          acc_rdata[WEAK_VALID_BIT]             = weak_valid;
         end
         MARGIN_INDEX, MARGIN_INDEX + 4'd1: begin
           acc_rdata[MARGIN_W-1:0]              = weak_margin[{margin_word, 1'b0}];
@@ -482,7 +480,7 @@ module cbr_patrol
           acc_rdata[SKIP_STATUS_LSB+:3]           = skip_status;
           acc_rdata[SKIP_COUNT_LSB+:SKIP_COUNT_W] = skip_count;
         end
-        default:      acc_hit = 1'b0;
+        default:                         acc_hit = 1'b0;
       endcase
     end
   end

@@ -171,32 +171,32 @@ module cbr_reg_scan
   // The slot holds one command, from the registers or from the patrol. A
   // register start that meets a patrol scan waits in user_wait and goes to
   // the engine when the patrol scan has ended.
-  logic              start_request;
-  logic              abort_request;
-  logic              start_refuse;
-  logic              start;
-  logic              scan_busy;
-  logic              cmd_valid;
-  logic              outstanding;
-  logic              slot_patrol;
-  logic              patrol_owns;
-  logic              patrol_live;
-  logic              user_wait;
-  logic              scan_done;
-  logic              scan_ended;
-  logic              accept;
-  logic              abort;
-  logic              abort_sent;
-  logic              user_abort;
-  logic              patrol_abort;
-  logic              result_patrol;
-  logic [BANK_W-1:0] scan_bank;
+  logic                start_request;
+  logic                abort_request;
+  logic                start_refuse;
+  logic                start;
+  logic                scan_busy;
+  logic                cmd_valid;
+  logic                outstanding;
+  logic                slot_patrol;
+  logic                patrol_owns;
+  logic                patrol_live;
+  logic                user_wait;
+  logic                scan_done;
+  logic                scan_ended;
+  logic                accept;
+  logic                abort;
+  logic                abort_sent;
+  logic                user_abort;
+  logic                patrol_abort;
+  logic                result_patrol;
+  logic  [ BANK_W-1:0] scan_bank;
 
   // register start waiting behind a patrol scan
-  logic [ BANK_W-1:0] wait_bank;
-  logic [PSECT_W-1:0] wait_sect;
-  logic               wait_phys;
-  vote_e              wait_votes;
+  logic  [ BANK_W-1:0] wait_bank;
+  logic  [PSECT_W-1:0] wait_sect;
+  logic                wait_phys;
+  vote_e               wait_votes;
 
   assign start_request = acc_valid && acc_write && bist_window_hit &&
                          bist_index == BIST_CTRL_INDEX && acc_strb[3] && acc_wdata[CTRL_START_BIT];
@@ -326,16 +326,16 @@ module cbr_reg_scan
   // with another status before the abort reached the engine.
   logic patrol_end;
 
-  assign patrol_end          = scan_ended && slot_patrol;
-  assign patrol.req_taken    = patrol_take;
-  assign patrol.user_busy    = scan_busy;
-  assign patrol.done         = patrol_end || patrol_drop;
-  assign patrol.status       = patrol_end ? bist.status : SCAN_ABORTED;
+  assign patrol_end = scan_ended && slot_patrol;
+  assign patrol.req_taken = patrol_take;
+  assign patrol.user_busy = scan_busy;
+  assign patrol.done = patrol_end || patrol_drop;
+  assign patrol.status = patrol_end ? bist.status : SCAN_ABORTED;
   assign patrol.preempted    = patrol_end ? (user_wait || start) && bist.status == SCAN_ABORTED :
                                (scan_busy || patrol_held) && !patrol.abort;
-  assign patrol.weak_sector  = patrol_end && bist.weak_sector;
-  assign patrol.edge_found   = patrol_end ? bist.edge_found : '0;
-  assign patrol.edge_margin  = patrol_end ? bist.edge_margin : '0;
+  assign patrol.weak_sector = patrol_end && bist.weak_sector;
+  assign patrol.edge_found = patrol_end ? bist.edge_found : '0;
+  assign patrol.edge_margin = patrol_end ? bist.edge_margin : '0;
 
   // ---------------------------------------------------------------------------
   // Events
@@ -343,8 +343,8 @@ module cbr_reg_scan
   // Patrol scans are logical, so they raise WEAK_SECTOR and candidates too.
   assign scan_done_event = scan_ended && !slot_patrol;
   assign scan_weak_event = scan_ended && bist.weak_sector;
-  assign cand_lsect      = bist.lsect;
-  assign cand_weak       = bist.status != SCAN_UNCORRECTABLE;
+  assign cand_lsect = bist.lsect;
+  assign cand_weak = bist.status != SCAN_UNCORRECTABLE;
 
   // the receiver drops a weak result unless automatic repair is on
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_cand
