@@ -887,7 +887,9 @@ waits for the TCK side, so ``tck`` may be stopped at any time.
 
 The patrol runs margin scans of logical sectors in idle time. Each bank has a
 range of sectors (PATROL_RANGE) and a cursor that starts at the first sector of
-the range when ENABLE is set. The ranges are taken at the start of each round,
+the range when ENABLE is set. Only a write that changes ENABLE from 0 to 1
+starts a round, and a write that keeps it set leaves the round and a running
+scan alone. The ranges are taken at the start of each round,
 and a range whose FIRST is above its LAST is empty. A round ends when both
 cursors have passed the last sector of their range, and the next round starts
 at once at the first sectors again. Each round end sets PATROL_DONE in IRQ_RAW
@@ -900,8 +902,10 @@ running, the bank is ready and the bank has had no host transfer for
 IDLE_THRESHOLD cycles (START_NOW skips this wait). The engine takes the scan
 no earlier than IDLE_THRESHOLD cycles and no later than IDLE_THRESHOLD + 8
 cycles after the last host transfer to the bank, when nothing else holds it
-back. When both banks can start, the bank that did not have the last patrol
-request goes first. Once a scan runs, host reads to its bank are served
+back. With START_NOW it takes the first scan of a round within 8 cycles of the
+write that sets ENABLE. When both banks can start, the bank that did not have
+the last patrol request goes first, and after a system reset bank 0 goes
+first. Once a scan runs, host reads to its bank are served
 between scan reads with the latencies of section 4.2, and the scan continues.
 A patrol scan uses the votes of PATROL_CTRL at its request and the margin
 limits of BIST_LIMIT. Its results appear in the BIST registers with
@@ -946,7 +950,8 @@ reaches the engine, the patrol acts on that status as the table gives. A
 patrol request whose sector comes under relocation before the engine takes it
 is dropped in the same way, and the sector is then skipped as held.
 
-The register ABORT bit has no effect on a patrol scan. Clearing ENABLE ends a
+The register ABORT bit has no effect on a patrol scan, nor on a register scan
+that waits behind one. Clearing ENABLE ends a
 patrol scan that is pending or running, and the sector is not retried. A weak
 result of a scan that ends after ENABLE was cleared still updates PATROL_WEAK.
 An event in the cycle of a clear of PATROL_ROUNDS, PATROL_WEAK.VALID or
