@@ -32,6 +32,9 @@ rtl/bist/cbr_bist_search.sv
 rtl/bist/cbr_margin_bist.sv
 rtl/repair/cbr_repair_copy.sv
 rtl/repair/cbr_repair.sv
+rtl/regs/cbr_reg_pe.sv
+rtl/regs/cbr_reg_raw.sv
+rtl/regs/cbr_reg_rec.sv
 rtl/regs/cbr_reg_cmd.sv
 rtl/regs/cbr_reg_scan.sv
 rtl/regs/cbr_reg_repair.sv
