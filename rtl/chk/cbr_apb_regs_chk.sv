@@ -16,10 +16,20 @@ module cbr_apb_regs_chk
     input logic [31:0] prdata,
     input logic        pslverr,
 
+    // bridge
+    input logic                  bridge_req_valid,
+    input logic                  bridge_req_ready,
+    input logic                  bridge_req_write,
+    input logic [REG_WORD_W-1:0] bridge_req_addr,
+    input logic [          31:0] bridge_req_wdata,
+    input logic                  bridge_rsp_valid,
+    input logic [          31:0] bridge_rsp_rdata,
+    input logic                  bridge_rsp_error,
+
     // interrupts
     input logic        irq,
-    input logic [10:0] irq_raw,
-    input logic [10:0] irq_en,
+    input logic [11:0] irq_raw,
+    input logic [11:0] irq_en,
 
     // test mode
     input logic test_mode,
@@ -107,6 +117,14 @@ module cbr_apb_regs_chk
   ))
   else $error("APB access phase without a setup phase");
 
+  a_prdata_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && !(psel && penable) && $past(
+      !(psel && penable)
+  ) |-> $stable(
+      prdata
+  ))
+  else $error("prdata changed outside an APB access phase");
+
   a_pslverr_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && pslverr |-> psel && penable && pready)
   else $error("pslverr outside an access phase");
@@ -122,6 +140,49 @@ module cbr_apb_regs_chk
       {pready, pslverr, irq}
   ))
   else $error("pready, pslverr or irq unknown");
+
+  // ---------------------------------------------------------------------------
+  // Bridge
+  // ---------------------------------------------------------------------------
+  logic bridge_take;
+
+  assign bridge_take = bridge_req_valid && bridge_req_ready;
+
+  a_bridge_ready_with_valid :
+  assert property (@(posedge clk) bridge_req_ready |-> bridge_req_valid && rst_n)
+  else $error("bridge req_ready without a request or in reset");
+
+  a_bridge_not_in_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) bridge_req_ready |-> !(psel && !penable))
+  else $error("bridge request taken in a cycle with an APB setup phase");
+
+  a_bridge_response :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |-> bridge_rsp_valid == $past(
+      bridge_take
+  ))
+  else $error("bridge response not exactly one cycle after the take");
+
+  a_bridge_taken_next :
+  assert property (@(posedge clk) disable iff (!rst_n) bridge_req_valid && !bridge_req_ready |=>
+                   bridge_req_ready)
+  else $error("waiting bridge request not taken in the next cycle");
+
+  a_bridge_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n) bridge_req_valid && !bridge_req_ready |=>
+                   bridge_req_valid && $stable(
+      {bridge_req_write, bridge_req_addr, bridge_req_wdata}
+  ))
+  else $error("bridge request dropped or changed before it was taken");
+
+  a_bridge_off_apb :
+  assert property (@(posedge clk) disable iff (!rst_n) bridge_rsp_valid |-> !(psel && penable))
+  else $error("bridge response in an APB access phase");
+
+  a_bridge_response_known :
+  assert property (@(posedge clk) disable iff (!rst_n) bridge_rsp_valid |-> !$isunknown(
+      {bridge_rsp_rdata, bridge_rsp_error}
+  ))
+  else $error("bridge response unknown");
 
   // ---------------------------------------------------------------------------
   // Interrupts
@@ -211,8 +272,9 @@ module cbr_apb_regs_chk
   else $error("scan abort longer than one cycle");
 
   a_log_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && |log_rdata |-> psel && penable && !pwrite)
-  else $error("step log word on prdata outside a read access phase");
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && |log_rdata |->
+                   (psel && penable && !pwrite) || bridge_rsp_valid)
+  else $error("step log word outside the response to a read");
 
   // ---------------------------------------------------------------------------
   // Repair
@@ -258,73 +320,81 @@ module cbr_apb_regs_chk
 endmodule
 
 bind cbr_apb_regs cbr_apb_regs_chk u_cbr_apb_regs_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .psel              (psel),
-    .penable           (penable),
-    .pwrite            (pwrite),
-    .pready            (pready),
-    .prdata            (prdata),
-    .pslverr           (pslverr),
-    .irq               (irq),
-    .irq_raw           (irq_raw),
-    .irq_en            (irq_en),
-    .test_mode         (test_mode),
-    .test_lock         (test_lock),
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .pready(pready),
+    .prdata(prdata),
+    .pslverr(pslverr),
+    .bridge_req_valid(bridge.req_valid),
+    .bridge_req_ready(bridge.req_ready),
+    .bridge_req_write(bridge.req_write),
+    .bridge_req_addr(bridge.req_addr),
+    .bridge_req_wdata(bridge.req_wdata),
+    .bridge_rsp_valid(bridge.rsp_valid),
+    .bridge_rsp_rdata(bridge.rsp_rdata),
+    .bridge_rsp_error(bridge.rsp_error),
+    .irq(irq),
+    .irq_raw(irq_raw),
+    .irq_en(irq_en),
+    .test_mode(test_mode),
+    .test_lock(test_lock),
     .test_store        ((u_cmd.u_raw.acc_store && u_cmd.u_raw.acc_hit) ||
                         (u_cmd.u_rec.acc_store && u_cmd.u_rec.rec_hit && u_cmd.u_rec.rec_test_only)),
-    .pe_start          (u_cmd.u_pe.pe_start),
-    .pe_slot_busy      (u_cmd.u_pe.pe_slot_busy),
-    .pe_translate      (u_cmd.u_pe.pe_translate),
-    .engine_busy       (engine_busy),
-    .bank_ready        (bank_ready),
-    .cmd_valid         (u_cmd.u_pe.cmd_valid),
-    .cmd_ready         (u_cmd.u_pe.pe_cmd_ready),
-    .cmd_op            (u_cmd.u_pe.cmd_op),
-    .cmd_addr          (u_cmd.u_pe.cmd_addr),
-    .cmd_data          (u_cmd.u_pe.cmd_data),
-    .raw_start         (u_cmd.u_raw.raw_start),
-    .raw_busy          (raw_busy),
-    .rec_start         (u_cmd.u_rec.rec_start),
-    .rec_slot_busy     (u_cmd.u_rec.rec_slot_busy),
-    .rec_busy          (rec_busy),
-    .rec_error         (rec_flag_error),
-    .scan_start        (u_scan.start),
-    .scan_busy         (u_scan.scan_busy),
-    .scan_start_bank   (u_scan.next_bank),
-    .scan_start_sect   (u_scan.next_sect),
-    .scan_start_phys   (u_scan.next_phys),
-    .scan_start_votes  (u_scan.next_votes),
-    .scan_cmd_valid    (bist.cmd_valid),
-    .scan_cmd_ready    (bist.cmd_ready),
-    .scan_cmd_bank     (bist.cmd_bank),
-    .scan_cmd_sect     (bist.cmd_sect),
-    .scan_cmd_phys     (bist.cmd_phys),
-    .scan_cmd_votes    (bist.cmd_votes),
-    .scan_outstanding  (u_scan.outstanding),
-    .scan_abort        (bist.abort),
-    .log_rdata         (log_rdata),
-    .repair_start      (u_repair.start),
-    .repair_busy       (repair_busy),
-    .repair_start_bank (u_repair.next_bank),
-    .repair_start_sect (u_repair.next_sect),
-    .repair_start_mode (u_repair.next_mode),
-    .auto_issue        (u_repair.auto_issue),
-    .auto_bank         (u_repair.auto_bank),
-    .auto_repair       (u_repair.auto_repair),
-    .cand_valid        (u_repair.cand_valid),
-    .repair_cmd_valid  (repair.cmd_valid),
-    .repair_cmd_ready  (repair.cmd_ready),
-    .repair_cmd_bank   (repair.cmd_bank),
-    .repair_cmd_lsect  (repair.cmd_lsect),
-    .repair_cmd_mode   (repair.cmd_mode),
-    .repair_cmd_line   (repair.cmd_line),
-    .repair_cmd_data   (repair.cmd_data),
+    .pe_start(u_cmd.u_pe.pe_start),
+    .pe_slot_busy(u_cmd.u_pe.pe_slot_busy),
+    .pe_translate(u_cmd.u_pe.pe_translate),
+    .engine_busy(engine_busy),
+    .bank_ready(bank_ready),
+    .cmd_valid(u_cmd.u_pe.cmd_valid),
+    .cmd_ready(u_cmd.u_pe.pe_cmd_ready),
+    .cmd_op(u_cmd.u_pe.cmd_op),
+    .cmd_addr(u_cmd.u_pe.cmd_addr),
+    .cmd_data(u_cmd.u_pe.cmd_data),
+    .raw_start(u_cmd.u_raw.raw_start),
+    .raw_busy(raw_busy),
+    .rec_start(u_cmd.u_rec.rec_start),
+    .rec_slot_busy(u_cmd.u_rec.rec_slot_busy),
+    .rec_busy(rec_busy),
+    .rec_error(rec_flag_error),
+    .scan_start(u_scan.start),
+    .scan_busy(u_scan.scan_busy),
+    .scan_start_bank(u_scan.next_bank),
+    .scan_start_sect(u_scan.next_sect),
+    .scan_start_phys(u_scan.next_phys),
+    .scan_start_votes(u_scan.next_votes),
+    .scan_cmd_valid(bist.cmd_valid),
+    .scan_cmd_ready(bist.cmd_ready),
+    .scan_cmd_bank(bist.cmd_bank),
+    .scan_cmd_sect(bist.cmd_sect),
+    .scan_cmd_phys(bist.cmd_phys),
+    .scan_cmd_votes(bist.cmd_votes),
+    .scan_outstanding(u_scan.outstanding),
+    .scan_abort(bist.abort),
+    .log_rdata(log_rdata),
+    .repair_start(u_repair.start),
+    .repair_busy(repair_busy),
+    .repair_start_bank(u_repair.next_bank),
+    .repair_start_sect(u_repair.next_sect),
+    .repair_start_mode(u_repair.next_mode),
+    .auto_issue(u_repair.auto_issue),
+    .auto_bank(u_repair.auto_bank),
+    .auto_repair(u_repair.auto_repair),
+    .cand_valid(u_repair.cand_valid),
+    .repair_cmd_valid(repair.cmd_valid),
+    .repair_cmd_ready(repair.cmd_ready),
+    .repair_cmd_bank(repair.cmd_bank),
+    .repair_cmd_lsect(repair.cmd_lsect),
+    .repair_cmd_mode(repair.cmd_mode),
+    .repair_cmd_line(repair.cmd_line),
+    .repair_cmd_data(repair.cmd_data),
     .repair_outstanding(u_repair.slot_outstanding),
-    .repair_done       (repair.done),
-    .repair_hold       (repair_hold),
-    .repair_hold_lsect (repair_hold_lsect),
-    .pe_taken          (u_cmd.u_pe.pe_taken),
-    .cmd_lsect_valid   (u_cmd.u_pe.cmd_lsect_valid),
-    .cmd_lsect         (u_cmd.u_pe.cmd_lsect)
+    .repair_done(repair.done),
+    .repair_hold(repair_hold),
+    .repair_hold_lsect(repair_hold_lsect),
+    .pe_taken(u_cmd.u_pe.pe_taken),
+    .cmd_lsect_valid(u_cmd.u_pe.cmd_lsect_valid),
+    .cmd_lsect(u_cmd.u_pe.cmd_lsect)
 );

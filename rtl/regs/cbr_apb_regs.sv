@@ -42,8 +42,11 @@ module cbr_apb_regs
     cbr_bist_if.issuer bist,
     cbr_repair_if.issuer repair,
 
-    // host ECC events
+    // host ECC and settle events
     cbr_hostlog_if.regs hostlog,
+
+    // second master, from the register bridge
+    cbr_regbus_if.regs bridge,
 
     output logic irq
 );
@@ -86,11 +89,14 @@ module cbr_apb_regs
   localparam logic [2:0] ECC_UNCORR_COUNT_INDEX = 3'd2;
   localparam logic [2:0] ECC_UNCORR_ADDR_INDEX = 3'd3;
   localparam logic [2:0] ECC_UNCORR_SYND_INDEX = 3'd4;
+  localparam logic [2:0] SETTLE_ERR_COUNT_INDEX = 3'd5;
+  localparam logic [2:0] SETTLE_ERR_ADDR_INDEX = 3'd6;
 
   localparam logic [5:0] CAM_WINDOW = 6'b010000;  // 0x400 to 0x43f
 
   localparam int unsigned CAM_VALID_BIT = 31;
   localparam int unsigned ECC_COUNT_W = 16;
+  localparam int unsigned STATUS_W = 12;
 
   // ---------------------------------------------------------------------------
   // Interrupt sources
@@ -123,8 +129,9 @@ module cbr_apb_regs
   // ---------------------------------------------------------------------------
   // Every master presents one request to this port, and the request is decoded,
   // checked and stored in its own cycle. APB requests in its setup phase, so
-  // the registered response is on the bus in the access phase. A second master
-  // gets the port in cycles without an APB setup phase.
+  // the registered response is on the bus in the access phase. The bridge gets
+  // the port in cycles without an APB setup phase. APB has at most one setup
+  // phase in two cycles, so a waiting bridge request is taken in the next one.
   logic              acc_valid;
   logic              acc_write;
   logic [ADDR_W-1:2] acc_addr;
@@ -136,13 +143,23 @@ module cbr_apb_regs
   logic              acc_store;
 
   logic              apb_setup;
+  logic              bridge_take;
 
-  assign apb_setup = psel && !penable;
-  assign acc_valid = apb_setup;
-  assign acc_write = pwrite;
-  assign acc_addr  = paddr[ADDR_W-1:2];
-  assign acc_wdata = pwdata;
-  assign acc_strb  = pwrite ? pstrb : 4'b0000;
+  assign apb_setup        = psel && !penable;
+  assign bridge_take      = rst_n && bridge.req_valid && !apb_setup;
+  assign bridge.req_ready = bridge_take;
+
+  assign acc_valid        = apb_setup || bridge_take;
+  assign acc_write        = apb_setup ? pwrite : bridge.req_write;
+  assign acc_addr         = apb_setup ? paddr[ADDR_W-1:2] : bridge.req_addr;
+  assign acc_wdata        = apb_setup ? pwdata : bridge.req_wdata;
+
+  // bridge writes carry every byte
+  always_comb begin
+    if (!acc_write) acc_strb = 4'b0000;
+    else if (apb_setup) acc_strb = pstrb;
+    else acc_strb = 4'b1111;
+  end
 
   // APB response
   logic [31:0] response_rdata;
@@ -162,8 +179,33 @@ module cbr_apb_regs
     end
   end
 
-  // step log words are zero outside the access phase of a log read
-  assign prdata = response_rdata | log_rdata;
+  // bridge response
+  logic        bridge_responding;
+  logic [31:0] bridge_rdata;
+  logic        bridge_error;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bridge_responding <= 1'b0;
+      bridge_rdata      <= '0;
+      bridge_error      <= 1'b0;
+    end else begin
+      bridge_responding <= bridge_take;
+      if (bridge_take) begin
+        bridge_rdata <= acc_write || acc_error ? '0 : acc_rdata;
+        bridge_error <= acc_error;
+      end
+    end
+  end
+
+  assign bridge.rsp_valid = bridge_responding;
+  assign bridge.rsp_rdata = bridge_rdata | (bridge_responding ? log_rdata : '0);
+  assign bridge.rsp_error = bridge_error;
+
+  // Step log words are zero outside the cycle after a log read. The cycle
+  // after a bridge take is never an APB access phase, and its log word is
+  // kept off PRDATA.
+  assign prdata = response_rdata | (bridge_responding ? '0 : log_rdata);
 
   // ---------------------------------------------------------------------------
   // Command registers
@@ -279,12 +321,12 @@ module cbr_apb_regs
   // ---------------------------------------------------------------------------
   // Repair registers and candidates
   // ---------------------------------------------------------------------------
-  logic        repair_hit;
-  logic [31:0] repair_rdata;
-  logic        repair_error;
-  logic        repair_busy;
-  logic        repair_done_event;
-  logic        repair_failed_event;
+  logic                              repair_hit;
+  logic [         31:0]              repair_rdata;
+  logic                              repair_error;
+  logic                              repair_busy;
+  logic                              repair_done_event;
+  logic                              repair_failed_event;
 
   logic [NUM_BANKS-1:0]              cand_valid;
   logic [NUM_BANKS-1:0][LSECT_W-1:0] cand_lsect;
@@ -479,11 +521,15 @@ module cbr_apb_regs
   logic [ECC_COUNT_W-1:0] uncorr_count;
   logic [    HADDR_W-1:0] uncorr_addr;
   logic [     SYND_W-1:0] uncorr_syndrome;
+  logic [ECC_COUNT_W-1:0] settle_count;
+  logic [    HADDR_W-1:0] settle_addr;
   logic                   corr_clear;
   logic                   uncorr_clear;
+  logic                   settle_clear;
 
   assign corr_clear   = ecc_write && ecc_index == ECC_CORR_COUNT_INDEX && |acc_strb;
   assign uncorr_clear = ecc_write && ecc_index == ECC_UNCORR_COUNT_INDEX && |acc_strb;
+  assign settle_clear = ecc_write && ecc_index == SETTLE_ERR_COUNT_INDEX && |acc_strb;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -492,6 +538,8 @@ module cbr_apb_regs
       uncorr_count    <= '0;
       uncorr_addr     <= '0;
       uncorr_syndrome <= '0;
+      settle_count    <= '0;
+      settle_addr     <= '0;
     end else begin
       if (corr_clear) begin
         corr_count <= ECC_COUNT_W'(hostlog.corr_event);
@@ -510,6 +558,15 @@ module cbr_apb_regs
       if (hostlog.uncorr_event) begin
         uncorr_addr     <= hostlog.uncorr_addr;
         uncorr_syndrome <= hostlog.uncorr_syndrome;
+      end
+
+      if (settle_clear) begin
+        settle_count <= ECC_COUNT_W'(hostlog.settle_event);
+      end else if (hostlog.settle_event && !(&settle_count)) begin
+        settle_count <= settle_count + 1'b1;
+      end
+      if (hostlog.settle_event) begin
+        settle_addr <= hostlog.settle_addr;
       end
     end
   end
@@ -537,6 +594,7 @@ module cbr_apb_regs
     irq_event[IRQ_RECORD_DONE]   = |rec_done_event;
     irq_event[IRQ_RECORD_ERROR]  = |rec_error_event;
     irq_event[IRQ_PATROL_DONE]   = patrol_done_event;
+    irq_event[IRQ_HOST_SETTLE]   = hostlog.settle_event;
   end
 
   assign irq_clear_word = merge('0, acc_wdata, acc_strb);
@@ -564,6 +622,20 @@ module cbr_apb_regs
   // ---------------------------------------------------------------------------
   // Read data and errors
   // ---------------------------------------------------------------------------
+  logic [STATUS_W-1:0] status_word;
+
+  assign status_word[1:0] = bank_ready;
+  assign status_word[3:2] = engine_busy;
+  assign status_word[5:4] = rec_busy;
+  assign status_word[6]   = raw_busy;
+  assign status_word[7]   = repair_busy;
+  assign status_word[8]   = test_mode;
+  assign status_word[9]   = test_lock;
+  assign status_word[10]  = bist.busy;
+  assign status_word[11]  = patrol_active;
+
+  assign bridge.status    = JTAG_STATUS_W'(status_word);
+
   logic        local_hit;
   logic [31:0] local_rdata;
   logic        local_read_only;
@@ -581,16 +653,8 @@ module cbr_apb_regs
           local_read_only = 1'b1;
         end
         STATUS_INDEX: begin
-          local_rdata[1:0] = bank_ready;
-          local_rdata[3:2] = engine_busy;
-          local_rdata[5:4] = rec_busy;
-          local_rdata[6]   = raw_busy;
-          local_rdata[7]   = repair_busy;
-          local_rdata[8]   = test_mode;
-          local_rdata[9]   = test_lock;
-          local_rdata[10]  = bist.busy;
-          local_rdata[11]  = patrol_active;
-          local_read_only  = 1'b1;
+          local_rdata[STATUS_W-1:0] = status_word;
+          local_read_only           = 1'b1;
         end
         TEST_CTRL_INDEX: local_rdata[0] = test_mode;
         TEST_LOCK_INDEX: local_rdata[0] = test_lock;
@@ -624,6 +688,11 @@ module cbr_apb_regs
         end
         ECC_UNCORR_ADDR_INDEX: local_rdata[HADDR_W-1:0] = uncorr_addr;
         ECC_UNCORR_SYND_INDEX: local_rdata[SYND_W-1:0] = uncorr_syndrome;
+        SETTLE_ERR_COUNT_INDEX: begin
+          local_rdata[ECC_COUNT_W-1:0] = settle_count;
+          local_read_only              = 1'b0;
+        end
+        SETTLE_ERR_ADDR_INDEX: local_rdata[HADDR_W-1:0] = settle_addr;
         default:               local_hit = 1'b0;
       endcase
     end

@@ -56,6 +56,21 @@ module cbr_reg_rec
     return result;
   endfunction
 
+  // the acceptance rule of a table at boot
+  function automatic logic table_sane(input spare_table_t table_in);
+    logic sane;
+    sane = 1'b1;
+    for (int first = 0; first < SPARES; first++) begin
+      if (table_in[first].state == SPARE_BAD) sane = 1'b0;
+      for (int second = first + 1; second < SPARES; second++) begin
+        if (table_in[first].state == SPARE_MAPPED && table_in[second].state == SPARE_MAPPED &&
+            table_in[first].lsect == table_in[second].lsect)
+          sane = 1'b0;
+      end
+    end
+    return sane;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Interface bundles as bank arrays
   // ---------------------------------------------------------------------------
@@ -117,6 +132,7 @@ module cbr_reg_rec
   logic [NUM_BANKS-1:0] rec_flag_seen;
   logic [NUM_BANKS-1:0] rec_start;
   logic [NUM_BANKS-1:0] rec_ended;
+  logic [NUM_BANKS-1:0] table_bad;
 
   logic                 rec_hit;
   logic [         31:0] rec_rdata;
@@ -170,14 +186,15 @@ module cbr_reg_rec
   assign rec_refuse = acc_valid && acc_write && rec_window_hit &&
                       ((rec_start_request &&
                         (rec_slot_busy[rec_bank] || rec_busy[rec_bank] || !bank_ready[rec_bank] ||
-                         repair_hold[rec_bank])) ||
+                         repair_hold[rec_bank] || table_bad[rec_bank])) ||
                        (rec_index >= REC_TABLE_INDEX && rec_index < REC_TABLE_INDEX + 5'(SPARES) &&
                         rec_slot_busy[rec_bank]));
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_rec
-    logic        table_write;
+    logic                table_write;
+    spare_table_t        table_next;
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [31:0] entry_word;  // only the field bits are kept
+    logic         [31:0] entry_word;  // only the field bits are kept
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign table_write = acc_store && rec_window_hit && rec_bank == BANK_W'(bank) &&
@@ -193,12 +210,24 @@ module cbr_reg_rec
     assign rec_ended[bank] = rec_outstanding[bank] && rec_done[bank];
     assign rec_slot_busy[bank] = rec_cmd_valid[bank] || rec_outstanding[bank];
 
+    always_comb begin
+      table_next = rec_write_table[bank];
+      if (table_write) begin
+        table_next[rec_spare].lsect = entry_word[LSECT_W-1:0];
+        table_next[rec_spare].state = spare_state_e'(entry_word[SPARE_STATE_LSB+:2]);
+      end
+    end
+
+    // The 28 sector compares run on the table being written and their result
+    // is kept in a flop, so a start only reads table_bad. A start in the cycle
+    // after a table write then sees the new table.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         rec_write_table[bank] <= '0;
-      end else if (table_write) begin
-        rec_write_table[bank][rec_spare].lsect <= entry_word[LSECT_W-1:0];
-        rec_write_table[bank][rec_spare].state <= spare_state_e'(entry_word[SPARE_STATE_LSB+:2]);
+        table_bad[bank]       <= 1'b0;
+      end else begin
+        rec_write_table[bank] <= table_next;
+        table_bad[bank]       <= !table_sane(table_next);
       end
     end
 

@@ -115,6 +115,8 @@ module cbr_top
 
   cbr_repair_if repair ();
 
+  cbr_regbus_if regbus ();
+
   // ---------------------------------------------------------------------------
   // Host read port and remap CAM
   // ---------------------------------------------------------------------------
@@ -144,6 +146,10 @@ module cbr_top
       .bank_1   (host_1),
       .log      (hostlog)
   );
+
+  // The host port does not report settle errors yet, so the events are held low.
+  assign hostlog.settle_event = 1'b0;
+  assign hostlog.settle_addr  = '0;
 
   cbr_remap_cam u_remap_cam (
       .clk        (clk),
@@ -262,6 +268,7 @@ module cbr_top
       .bist         (bist),
       .repair       (repair),
       .hostlog      (hostlog),
+      .bridge       (regbus),
       .irq          (irq)
   );
 
@@ -303,6 +310,10 @@ module cbr_top
   // ---------------------------------------------------------------------------
   assign tdo                 = 1'b0;
   assign tdo_en              = 1'b0;
+  assign regbus.req_valid    = 1'b0;
+  assign regbus.req_write    = 1'b0;
+  assign regbus.req_addr     = '0;
+  assign regbus.req_wdata    = '0;
 
   // ---------------------------------------------------------------------------
   // Macro pins
