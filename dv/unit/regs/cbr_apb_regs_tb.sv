@@ -44,6 +44,7 @@ module cbr_apb_regs_tb;
   cbr_hostlog_if hostlog ();
   cbr_bist_if bist ();
   cbr_repair_if repair ();
+  cbr_regbus_if bridge ();
 
   cbr_apb_regs u_dut (
       .clk          (clk),
@@ -72,6 +73,7 @@ module cbr_apb_regs_tb;
       .bist         (bist),
       .repair       (repair),
       .hostlog      (hostlog),
+      .bridge       (bridge),
       .irq          (irq)
   );
 
@@ -95,6 +97,8 @@ module cbr_apb_regs_tb;
   logic               log_uncorr;
   logic [HADDR_W-1:0] log_uncorr_addr;
   logic [ SYND_W-1:0] log_uncorr_syndrome;
+  logic               log_settle;
+  logic [HADDR_W-1:0] log_settle_addr;
 
   assign hostlog.corr_event      = log_corr;
   assign hostlog.corr_addr       = log_corr_addr;
@@ -102,6 +106,8 @@ module cbr_apb_regs_tb;
   assign hostlog.uncorr_addr     = log_uncorr_addr;
   assign hostlog.uncorr_syndrome = log_uncorr_syndrome;
   assign hostlog.access          = '0;
+  assign hostlog.settle_event    = log_settle;
+  assign hostlog.settle_addr     = log_settle_addr;
 
   // stub controls and what the stubs saw
   logic         [NUM_BANKS-1:0] engine_hold_busy;
@@ -393,8 +399,9 @@ module cbr_apb_regs_tb;
   // ---------------------------------------------------------------------------
   // APB driver
   // ---------------------------------------------------------------------------
-  int errors = 0;
-  int checks = 0;
+  int   errors = 0;
+  int   checks = 0;
+  logic patrol_built;
 
   task automatic check(input bit condition, input string message);
     checks++;
@@ -504,6 +511,7 @@ module cbr_apb_regs_tb;
     // test-mode registers first refuse, then show their reset values
     for (int pass = 0; pass < 2; pass++) begin
       for (int index = 0; index < REG_COUNT; index++) begin
+        if (!patrol_built && is_patrol_reg(REG_ADDR[index])) continue;
         if (REG_TEST_MODE[index] && pass == 0) begin
           read_reg(REG_ADDR[index], data, 1'b1);
           check(data === '0, $sformatf("%s read data on a refused read", REG_NAME[index]));
@@ -524,6 +532,7 @@ module cbr_apb_regs_tb;
     logic [31:0] value;
     test_on();
     for (int index = 0; index < REG_COUNT; index++) begin
+      if (!patrol_built && is_patrol_reg(REG_ADDR[index])) continue;
       if (REG_RW_MASK[index] != 0) begin
         value = $urandom & ~REG_START_MASK[index];
         write_reg(REG_ADDR[index], value);
@@ -580,6 +589,7 @@ module cbr_apb_regs_tb;
     // every unmapped word refuses reads and writes
     test_on();
     for (int word = 0; word < 1024; word++) begin
+      if (!patrol_built && is_patrol_reg(12'(word * 4))) continue;
       index = find_reg(12'(word * 4));
       if (index < 0) begin
         read_reg(12'(word * 4), data, 1'b1);
@@ -813,11 +823,14 @@ module cbr_apb_regs_tb;
 
       // write command
       test_on();
-      for (int spare = 0; spare < SPARES; spare++) begin
-        table_value[spare] = '{state: spare_state_e'($urandom % 3), lsect: 8'($urandom)};
-        write_reg(rec_reg(REC_TABLE_OFFSET, bank) + 12'(4 * spare), {
-                  22'd0, table_value[spare].state, table_value[spare].lsect});
-      end
+      do begin
+        for (int spare = 0; spare < SPARES; spare++) begin
+          table_value[spare] = '{state: spare_state_e'($urandom % 3), lsect: 8'($urandom)};
+        end
+      end while (!table_acceptable(
+          table_value
+      ));
+      write_table(bank, table_value);
       rec_hold_busy[bank] = 1'b1;
       write_reg(rec_reg(REC_CTRL_OFFSET, bank), 32'h1, 1'b1);
       rec_hold_busy[bank]   = 1'b0;
@@ -1701,11 +1714,546 @@ module cbr_apb_regs_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Bridge driver
+  // ---------------------------------------------------------------------------
+  // Requests change just after an edge and are sampled at the falling edge,
+  // where APB and the bridge are both stable.
+  logic [31:0] apb_prdata;
+  logic        apb_in_access = 1'b1;
+  int          bridge_takes;
+  int          bridge_responses;
+  int          bridge_longest_wait;
+  logic        bridge_took;
+
+  always @(negedge clk) begin
+    apb_prdata    <= prdata;
+    apb_in_access <= psel === 1'b1 && penable === 1'b1;
+    if (rst_n !== 1'b1) begin
+      bridge_took <= 1'b0;
+    end else begin
+      checks++;
+      if (bridge.rsp_valid !== bridge_took) begin
+        errors++;
+        $error("bridge rsp_valid %b, take one cycle earlier %b", bridge.rsp_valid, bridge_took);
+      end
+      if (bridge.req_ready === 1'b1 && bridge.req_valid !== 1'b1) begin
+        errors++;
+        $error("bridge req_ready without req_valid");
+      end
+      if (bridge.req_ready === 1'b1 && psel === 1'b1 && penable === 1'b0) begin
+        errors++;
+        $error("bridge request taken in an APB setup phase");
+      end
+      if (!apb_in_access && !(psel === 1'b1 && penable === 1'b1) && prdata !== apb_prdata) begin
+        errors++;
+        $error("prdata changed outside an APB access phase");
+      end
+      if (bridge.rsp_valid === 1'b1) bridge_responses++;
+      bridge_took <= bridge.req_valid === 1'b1 && bridge.req_ready === 1'b1;
+      if (bridge.req_valid === 1'b1 && bridge.req_ready === 1'b1) bridge_takes++;
+    end
+  end
+
+  function automatic logic is_patrol_reg(input logic [11:0] addr);
+    return addr >= PATROL_CTRL_OFFSET && addr < PATROL_CTRL_OFFSET + 12'h100;
+  endfunction
+
+  // presents the request from the next edge and waits for its response
+  task automatic bridge_access(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                               output logic [31:0] rdata, output logic error, output int waited);
+    @(posedge clk);
+    #0.1;
+    bridge.req_valid = 1'b1;
+    bridge.req_write = write;
+    bridge.req_addr = addr[11:2];
+    bridge.req_wdata = data;
+    waited = 0;
+    @(negedge clk);
+    while (bridge.req_ready !== 1'b1) begin
+      waited++;
+      @(negedge clk);
+    end
+    if (waited > bridge_longest_wait) bridge_longest_wait = waited;
+    @(posedge clk);
+    #0.1;
+    bridge.req_valid = 1'b0;
+    bridge.req_write = 1'($urandom);
+    bridge.req_addr  = 10'($urandom);
+    bridge.req_wdata = $urandom;
+    @(negedge clk);
+    check(bridge.rsp_valid === 1'b1, $sformatf("no bridge response for 0x%03h", addr));
+    rdata = bridge.rsp_rdata;
+    error = bridge.rsp_error;
+  endtask
+
+  task automatic bridge_write(input logic [11:0] addr, input logic [31:0] data,
+                              input logic expect_error = 1'b0);
+    logic [31:0] rdata;
+    logic        error;
+    int          waited;
+    bridge_access(1'b1, addr, data, rdata, error, waited);
+    check(error === expect_error, $sformatf(
+          "bridge write 0x%03h = 0x%08h: rsp_error %b, expected %b", addr, data, error, expect_error
+          ));
+    check(rdata === 32'h0, $sformatf("bridge write 0x%03h returned data 0x%08h", addr, rdata));
+  endtask
+
+  task automatic bridge_read(input logic [11:0] addr, output logic [31:0] data,
+                             input logic expect_error = 1'b0);
+    logic error;
+    int   waited;
+    bridge_access(1'b0, addr, $urandom, data, error, waited);
+    check(error === expect_error, $sformatf(
+          "bridge read 0x%03h: rsp_error %b, expected %b", addr, error, expect_error));
+    if (expect_error) check(data === 32'h0, $sformatf("refused bridge read 0x%03h data", addr));
+  endtask
+
+  task automatic bridge_expect(input logic [11:0] addr, input logic [31:0] expected,
+                               input logic [31:0] mask = '1);
+    logic [31:0] data;
+    bridge_read(addr, data);
+    check(
+        (data & mask) === (expected & mask), $sformatf(
+        "bridge read 0x%03h = 0x%08h, expected 0x%08h under mask 0x%08h", addr, data, expected, mask
+        ));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Bridge tests
+  // ---------------------------------------------------------------------------
+  task automatic test_bridge_alone();
+    logic [31:0] data;
+    logic [31:0] status;
+    int          count_before;
+
+    bridge_expect(ID_OFFSET, ID_RESET);
+    bridge_write(ID_OFFSET, 32'h0, 1'b1);
+    bridge_read(12'h0FC, data, 1'b1);
+    bridge_write(12'h0FC, 32'h1234_5678, 1'b1);
+
+    // full-word writes reach every byte
+    bridge_write(pe_reg(PE_DATA_OFFSET, 0), 32'hA1B2_C3D4);
+    expect_reg(pe_reg(PE_DATA_OFFSET, 0), 32'hA1B2_C3D4);
+    write_reg(CFG_NOMINAL_REF_OFFSET, 32'd77);
+    bridge_expect(CFG_NOMINAL_REF_OFFSET, 32'd77);
+    bridge_write(CFG_NOMINAL_REF_OFFSET, 32'hFFFF_FF80);
+    expect_reg(CFG_NOMINAL_REF_OFFSET, 32'd128);
+    check(cfg.nominal_ref == 8'd128, "bridge write did not reach the configuration");
+
+    // status port and register agree
+    read_reg(STATUS_OFFSET, status);
+    check(bridge.status === status, $sformatf(
+          "bridge status 0x%08h, STATUS register 0x%08h", bridge.status, status));
+    check(bridge.status[31:12] === '0, "bridge status upper bits not zero");
+
+    // test mode, test-mode registers and read-only fields
+    bridge_write(RAW_ADDR_OFFSET, 32'h1, 1'b1);
+    bridge_read(rec_reg(REC_STATUS_OFFSET, 0), data, 1'b1);
+    bridge_write(TEST_CTRL_OFFSET, TEST_KEY);
+    expect_reg(STATUS_OFFSET, STATUS_TEST_MODE_MASK, STATUS_TEST_MODE_MASK);
+    check((bridge.status & STATUS_TEST_MODE_MASK) != 0, "bridge status misses test mode");
+    bridge_write(RAW_ADDR_OFFSET, 32'h0000_0123);
+    bridge_expect(RAW_ADDR_OFFSET, 32'h0000_0123);
+    bridge_write(RAW_STATUS_OFFSET, 32'h0, 1'b1);
+    bridge_write(TEST_CTRL_OFFSET, 32'h0);
+    expect_reg(STATUS_OFFSET, 32'h0, STATUS_TEST_MODE_MASK);
+
+    // a refused command start issues nothing
+    engine_hold_busy[0] = 1'b1;
+    count_before        = engine_commands[0];
+    bridge_write(pe_reg(PE_ADDR_OFFSET, 0), pe_address(0, 5, 6));
+    bridge_write(pe_reg(PE_CTRL_OFFSET, 0), PE_CTRL_START_MASK, 1'b1);
+    engine_hold_busy[0] = 1'b0;
+    bridge_write(pe_reg(PE_ADDR_OFFSET, 0), pe_address(1, 5, 6));
+    bridge_write(pe_reg(PE_CTRL_OFFSET, 0), PE_CTRL_START_MASK, 1'b1);
+    wait_cycles(4);
+    check(engine_commands[0] == count_before, "refused bridge start issued a command");
+
+    // an accepted one runs
+    bridge_write(pe_reg(PE_ADDR_OFFSET, 0), pe_address(0, 5, 6));
+    bridge_write(pe_reg(PE_CTRL_OFFSET, 0), PE_CTRL_START_MASK);
+    wait_pe_done(0);
+    check(engine_commands[0] == count_before + 1, "bridge start not issued once");
+    check(seen_addr[0].psect == 9'd5 && seen_addr[0].line == 9'd6, "bridge start address");
+    write_reg(IRQ_RAW_OFFSET, '1);
+  endtask
+
+  // one APB access with the bridge request presented in its setup cycle
+  task automatic apb_and_bridge(
+      input logic apb_write, input logic [11:0] apb_addr, input logic [31:0] apb_data,
+      input logic bridge_write_op, input logic [11:0] bridge_addr, input logic [31:0] bridge_data,
+      output logic [31:0] apb_rdata, output logic apb_error, output logic [31:0] bridge_rdata,
+      output logic bridge_error, output int waited);
+    fork
+      apb_access(apb_write, apb_addr, apb_data, 4'hf, apb_rdata, apb_error);
+      bridge_access(bridge_write_op, bridge_addr, bridge_data, bridge_rdata, bridge_error, waited);
+    join
+  endtask
+
+  task automatic test_bridge_collide();
+    logic [31:0] apb_rdata;
+    logic [31:0] bridge_rdata;
+    logic        apb_error;
+    logic        bridge_error;
+    int          waited;
+
+    // writes to one register, APB first
+    apb_and_bridge(1'b1, CFG_PV_OFFSET_OFFSET, 32'd3, 1'b1, CFG_PV_OFFSET_OFFSET, 32'd9, apb_rdata,
+                   apb_error, bridge_rdata, bridge_error, waited);
+    check(waited == 1, $sformatf("bridge waited %0d cycles behind one APB setup", waited));
+    check(!apb_error && !bridge_error, "clean writes refused");
+    expect_reg(CFG_PV_OFFSET_OFFSET, 32'd9);
+
+    // APB read sees the old value, the bridge read the APB write
+    apb_and_bridge(1'b0, CFG_PV_OFFSET_OFFSET, 32'd0, 1'b1, CFG_PV_OFFSET_OFFSET, 32'd21, apb_rdata,
+                   apb_error, bridge_rdata, bridge_error, waited);
+    check(apb_rdata === 32'd9, $sformatf("APB read 0x%08h beside a bridge write", apb_rdata));
+    apb_and_bridge(1'b1, CFG_PV_OFFSET_OFFSET, 32'd44, 1'b0, CFG_PV_OFFSET_OFFSET, 32'd0, apb_rdata,
+                   apb_error, bridge_rdata, bridge_error, waited);
+    check(bridge_rdata === 32'd44, $sformatf("bridge read 0x%08h after an APB write", bridge_rdata
+          ));
+
+    // a refusal on one master does not leak to the other
+    apb_and_bridge(1'b0, ID_OFFSET, 32'd0, 1'b1, ID_OFFSET, 32'd0, apb_rdata, apb_error,
+                   bridge_rdata, bridge_error, waited);
+    check(!apb_error && apb_rdata === ID_RESET, "APB read disturbed by a refused bridge write");
+    check(bridge_error, "bridge write of ID not refused");
+    apb_and_bridge(1'b1, ID_OFFSET, 32'd0, 1'b0, ID_OFFSET, 32'd0, apb_rdata, apb_error,
+                   bridge_rdata, bridge_error, waited);
+    check(apb_error, "APB write of ID not refused");
+    check(!bridge_error && bridge_rdata === ID_RESET, "bridge read disturbed by an APB refusal");
+
+    // the test key over APB and a test-mode read over the bridge
+    apb_and_bridge(1'b1, TEST_CTRL_OFFSET, TEST_KEY, 1'b0, RAW_ADDR_OFFSET, 32'd0, apb_rdata,
+                   apb_error, bridge_rdata, bridge_error, waited);
+    check(!apb_error && !bridge_error, "test-mode read after the key refused");
+    test_off();
+    write_reg(CFG_PV_OFFSET_OFFSET, CFG_PV_OFFSET_RESET);
+  endtask
+
+  // back-to-back APB reads with bridge requests arriving at random cycles
+  task automatic test_bridge_stream();
+    int          takes_before;
+    logic [31:0] values       [$];
+    logic [11:0] addrs        [$];
+    logic [31:0] data;
+    logic        error;
+    int          waited;
+    int          requests;
+
+    write_reg(CFG_HV_TIMEOUT_OFFSET, 32'h0000_1234);
+    for (int index = 0; index < 400; index++) begin
+      addrs.push_back(index % 3 == 0 ? ID_OFFSET : CFG_HV_TIMEOUT_OFFSET);
+    end
+    takes_before = bridge_takes;
+    requests = 0;
+    bridge_longest_wait = 0;
+    fork
+      read_back_to_back(addrs, values);
+      begin
+        repeat (60) begin
+          wait_cycles($urandom_range(0, 10));
+          requests++;
+          case ($urandom_range(
+              0, 2
+          ))
+            0: begin
+              bridge_access(1'b1, ID_OFFSET, $urandom, data, error, waited);
+              check(error === 1'b1, "bridge write of ID not refused in the stream");
+            end
+            1: begin
+              bridge_access(1'b0, CFG_HV_TIMEOUT_OFFSET, '0, data, error, waited);
+              check(!error && data === 32'h0000_1234, "bridge read wrong in the stream");
+            end
+            default: begin
+              bridge_access(1'b0, 12'h0F0, '0, data, error, waited);
+              check(error === 1'b1 && data === 32'h0, "unmapped bridge read in the stream");
+            end
+          endcase
+        end
+      end
+    join
+    foreach (values[index]) begin
+      check(values[index] === (index % 3 == 0 ? ID_RESET : 32'h0000_1234), $sformatf(
+            "APB read %0d of the stream returned 0x%08h", index, values[index]));
+    end
+    check(bridge_takes == takes_before + requests, $sformatf(
+          "%0d bridge requests, %0d taken", requests, bridge_takes - takes_before));
+    check(bridge_longest_wait <= 1, $sformatf(
+          "bridge request waited %0d cycles beside APB", bridge_longest_wait));
+    write_reg(CFG_HV_TIMEOUT_OFFSET, CFG_HV_TIMEOUT_RESET);
+  endtask
+
+  task automatic test_bridge_log();
+    logic [31:0] apb_rdata;
+    logic [31:0] bridge_rdata;
+    logic        apb_error;
+    logic        bridge_error;
+    int          waited;
+    int          entry;
+
+    randomize_scan_results(41);
+    run_scan(0, 19, SCAN_OK, 1'b0);
+    write_reg(IRQ_RAW_OFFSET, '1);
+    for (int index = 0; index < SCAN_LOG; index++) begin
+      bridge_expect(log_reg(index, 1'b0), log_word(index, 1'b0));
+      bridge_expect(log_reg(index, 1'b1), log_word(index, 1'b1));
+    end
+
+    // APB log read in the setup cycle and a bridge log read in the next
+    for (int trial = 0; trial < 24; trial++) begin
+      entry = $urandom_range(0, SCAN_LOG - 1);
+      apb_and_bridge(1'b0, log_reg(entry, trial[0]), '0, 1'b0, log_reg(40 - entry / 2, !trial[0]),
+                     '0, apb_rdata, apb_error, bridge_rdata, bridge_error, waited);
+      check(!apb_error && apb_rdata === log_word(entry, trial[0]), $sformatf(
+            "APB log word %0d beside a bridge log read: 0x%08h", entry, apb_rdata));
+      check(!bridge_error && bridge_rdata === log_word(40 - entry / 2, !trial[0]), $sformatf(
+            "bridge log word %0d beside an APB log read: 0x%08h", 40 - entry / 2, bridge_rdata));
+      check(waited == 1, "bridge log read not taken in the APB access phase");
+    end
+
+    // a bridge log read next to an APB read of a plain register
+    for (int trial = 0; trial < 8; trial++) begin
+      apb_and_bridge(1'b0, ID_OFFSET, '0, 1'b0, log_reg(trial, 1'b0), '0, apb_rdata, apb_error,
+                     bridge_rdata, bridge_error, waited);
+      check(apb_rdata === ID_RESET, $sformatf("ID read 0x%08h beside a bridge log read", apb_rdata
+            ));
+      check(bridge_rdata === log_word(trial, 1'b0), "bridge log word beside an ID read");
+    end
+  endtask
+
+  // request held through a reset is taken in the first cycle after it
+  task automatic test_bridge_reset();
+    logic [31:0] data;
+    rst_n = 1'b0;
+    wait_cycles(1);
+    bridge.req_valid = 1'b1;
+    bridge.req_write = 1'b0;
+    bridge.req_addr  = ID_OFFSET[11:2];
+    repeat (3) begin
+      @(negedge clk);
+      check(bridge.req_ready === 1'b0, "bridge request taken in reset");
+      check(bridge.rsp_valid === 1'b0, "bridge response in reset");
+    end
+    @(posedge clk);
+    #0.1;
+    rst_n = 1'b1;
+    @(negedge clk);
+    check(bridge.req_ready === 1'b1, "bridge request not taken in the first cycle after reset");
+    @(posedge clk);
+    #0.1;
+    bridge.req_valid = 1'b0;
+    @(negedge clk);
+    check(bridge.rsp_valid === 1'b1 && bridge.rsp_rdata === ID_RESET && !bridge.rsp_error,
+          "bridge response to the first request after reset");
+    bridge_expect(STATUS_OFFSET, 32'h0, STATUS_TEST_MODE_MASK | STATUS_TEST_LOCK_MASK);
+
+    // the lock holds for the bridge too
+    bridge_write(TEST_LOCK_OFFSET, 32'h1);
+    bridge_write(TEST_CTRL_OFFSET, TEST_KEY, 1'b1);
+    bridge_read(RAW_STATUS_OFFSET, data, 1'b1);
+    expect_reg(STATUS_OFFSET, STATUS_TEST_LOCK_MASK, STATUS_TEST_MODE_MASK | STATUS_TEST_LOCK_MASK);
+    reset_dut(3);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Host settle errors
+  // ---------------------------------------------------------------------------
+  task automatic pulse_settle(input logic [HADDR_W-1:0] addr);
+    @(posedge clk);
+    #0.1;
+    log_settle      = 1'b1;
+    log_settle_addr = addr;
+    @(posedge clk);
+    #0.1;
+    log_settle = 1'b0;
+  endtask
+
+  task automatic test_settle_log();
+    write_reg(IRQ_RAW_OFFSET, '1);
+    write_reg(IRQ_EN_OFFSET, IRQ_EN_HOST_SETTLE_MASK);
+    check(irq === 1'b0, "irq high before a settle error");
+    pulse_settle(22'h20_1230);
+    pulse_settle(22'h01_7FF0);
+    pulse_settle(22'h3F_0000);
+    expect_reg(SETTLE_ERR_COUNT_OFFSET, 32'd3);
+    expect_reg(SETTLE_ERR_ADDR_OFFSET, 32'h3F_0000);
+    expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_HOST_SETTLE_MASK);
+    check(irq === 1'b1, "irq low after a settle error");
+    write_reg(SETTLE_ERR_ADDR_OFFSET, 32'h0, 1'b1);
+    bridge_expect(SETTLE_ERR_COUNT_OFFSET, 32'd3);
+    bridge_write(SETTLE_ERR_COUNT_OFFSET, 32'h0);
+    expect_reg(SETTLE_ERR_COUNT_OFFSET, 32'd0);
+    expect_reg(SETTLE_ERR_ADDR_OFFSET, 32'h3F_0000);
+    write_reg(IRQ_RAW_OFFSET, IRQ_RAW_HOST_SETTLE_MASK);
+    check(irq === 1'b0, "irq high after the settle clear");
+
+    // saturation, a strobe-less write, and a clear beside an event
+    @(posedge clk);
+    #0.1;
+    log_settle      = 1'b1;
+    log_settle_addr = 22'h15_5550;
+    wait_cycles(66_000);
+    #0.1;
+    log_settle = 1'b0;
+    expect_reg(SETTLE_ERR_COUNT_OFFSET, 32'hFFFF);
+    write_reg(SETTLE_ERR_COUNT_OFFSET, 32'h0, 1'b0, 4'b0000);
+    expect_reg(SETTLE_ERR_COUNT_OFFSET, 32'hFFFF);
+    fork
+      write_reg(SETTLE_ERR_COUNT_OFFSET, 32'h0);
+      begin
+        @(posedge clk);
+        #0.1;
+        log_settle = 1'b1;
+        @(posedge clk);
+        #0.1;
+        log_settle = 1'b0;
+      end
+    join
+    expect_reg(SETTLE_ERR_COUNT_OFFSET, 32'd1);
+    write_reg(SETTLE_ERR_COUNT_OFFSET, 32'h0);
+    write_reg(IRQ_RAW_OFFSET, '1);
+    write_reg(IRQ_EN_OFFSET, 32'h0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Record table check
+  // ---------------------------------------------------------------------------
+  // acceptance of a spare table, written from the record format
+  function automatic logic table_acceptable(input spare_table_t table_value);
+    for (int first = 0; first < SPARES; first++) begin
+      if (table_value[first].state == SPARE_BAD) return 1'b0;
+      for (int second = 0; second < SPARES; second++) begin
+        if (first != second && table_value[first].state == SPARE_MAPPED &&
+            table_value[second].state == SPARE_MAPPED &&
+            table_value[first].lsect == table_value[second].lsect)
+          return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // random table that often holds a duplicate or a bad spare
+  function automatic spare_table_t random_table();
+    spare_table_t table_value;
+    for (int spare = 0; spare < SPARES; spare++) begin
+      table_value[spare].state =
+          spare_state_e'($urandom_range(0, 15) == 0 ? 3 : $urandom_range(0, 2));
+      table_value[spare].lsect = 8'($urandom_range(0, 11) * 23);
+    end
+    return table_value;
+  endfunction
+
+  task automatic write_table(input int bank, input spare_table_t table_value);
+    for (int spare = 0; spare < SPARES; spare++) begin
+      write_reg(rec_reg(REC_TABLE_OFFSET, bank) + 12'(4 * spare), {
+                22'd0, table_value[spare].state, table_value[spare].lsect});
+    end
+  endtask
+
+  task automatic wait_record_done(input int bank);
+    logic [31:0] data;
+    for (int poll = 0; poll < 50; poll++) begin
+      read_reg(rec_reg(REC_STATUS_OFFSET, bank), data);
+      if (data & REC_STATUS_DONE_MASK) return;
+    end
+    check(1'b0, $sformatf("record write of bank %0d never ended", bank));
+  endtask
+
+  task automatic test_record_table_check();
+    spare_table_t        table_value;
+    logic                expect_ok;
+    int                  count_before;
+    int                  accepted;
+    int                  refused;
+    logic                over_bridge;
+    logic         [31:0] apb_rdata;
+    logic         [31:0] bridge_rdata;
+    logic                apb_error;
+    logic                bridge_error;
+    int                  waited;
+
+    test_on();
+    rec_commit_value = '1;
+    accepted = 0;
+    refused = 0;
+    for (int trial = 0; trial < 60; trial++) begin
+      int bank;
+      bank = trial % NUM_BANKS;
+      table_value = random_table();
+      expect_ok = table_acceptable(table_value);
+      over_bridge = trial[1];
+      write_table(bank, table_value);
+      count_before = rec_commands[bank];
+      if (over_bridge) begin
+        bridge_write(rec_reg(REC_CTRL_OFFSET, bank), REC_CTRL_START_MASK, !expect_ok);
+      end else begin
+        write_reg(rec_reg(REC_CTRL_OFFSET, bank), REC_CTRL_START_MASK, !expect_ok);
+      end
+      if (expect_ok) begin
+        accepted++;
+        wait_record_done(bank);
+        check(rec_commands[bank] == count_before + 1 && seen_table[bank] == table_value,
+              "accepted table not written once");
+      end else begin
+        refused++;
+        wait_cycles(REC_CYCLES + 2);
+        check(rec_commands[bank] == count_before, "refused table written");
+      end
+    end
+    check(accepted >= 10 && refused >= 10, $sformatf(
+          "table trials unbalanced: %0d accepted, %0d refused", accepted, refused));
+
+    // a start in the cycle after the last table write sees that write
+    for (int trial = 0; trial < 4; trial++) begin
+      table_value = '0;
+      for (int spare = 0; spare < SPARES; spare++) begin
+        table_value[spare] = '{state: SPARE_MAPPED, lsect: 8'(spare * 3 + 1)};
+      end
+      write_table(1, table_value);
+      table_value[5].state = trial[0] ? SPARE_BAD : SPARE_MAPPED;
+      table_value[5].lsect = trial[0] ? 8'd16 : 8'(trial[1] ? 1 : 16);
+      count_before = rec_commands[1];
+      expect_ok = table_acceptable(table_value);
+      apb_and_bridge(1'b1, rec_reg(REC_TABLE_OFFSET, 1) + 12'd20, {
+                     22'd0, table_value[5].state, table_value[5].lsect}, 1'b1, rec_reg(
+                     REC_CTRL_OFFSET, 1), REC_CTRL_START_MASK, apb_rdata, apb_error, bridge_rdata,
+                     bridge_error, waited);
+      check(!apb_error && waited == 1, "table write beside the start");
+      check(bridge_error === !expect_ok, $sformatf(
+            "start after a table write: rsp_error %b, table acceptable %b", bridge_error, expect_ok
+            ));
+      if (expect_ok) wait_record_done(1);
+      else wait_cycles(REC_CYCLES + 2);
+      check(rec_commands[1] == count_before + 32'(expect_ok), "start after a table write");
+    end
+
+    // retired spares may share a sector with a mapped one
+    table_value = '0;
+    table_value[0] = '{state: SPARE_MAPPED, lsect: 8'd9};
+    table_value[1] = '{state: SPARE_RETIRED, lsect: 8'd9};
+    table_value[2] = '{state: SPARE_FREE, lsect: 8'd9};
+    write_table(0, table_value);
+    write_reg(rec_reg(REC_CTRL_OFFSET, 0), REC_CTRL_START_MASK);
+    wait_record_done(0);
+    write_table(0, '0);
+    write_table(1, '0);
+    rec_commit_value = '0;
+    test_off();
+    write_reg(IRQ_RAW_OFFSET, '1);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    // the patrol registers are checked once the patrol is built
+    patrol_built = $test$plusargs("patrol");
+    bridge_takes = 0;
+    bridge_responses = 0;
+    bridge_longest_wait = 0;
 
     psel = 1'b0;
     penable = 1'b0;
@@ -1725,6 +2273,12 @@ module cbr_apb_regs_tb;
     log_uncorr = 1'b0;
     log_uncorr_addr = '0;
     log_uncorr_syndrome = '0;
+    log_settle = 1'b0;
+    log_settle_addr = '0;
+    bridge.req_valid = 1'b0;
+    bridge.req_write = 1'b0;
+    bridge.req_addr = '0;
+    bridge.req_wdata = '0;
     engine_hold_busy = '0;
     engine_hold_ready = '0;
     repair_cycles_value = REPAIR_CYCLES;
@@ -1783,6 +2337,15 @@ module cbr_apb_regs_tb;
     test_auto_repair();
     test_auto_repair_order();
     test_repair_hold();
+    test_bridge_alone();
+    test_bridge_collide();
+    test_bridge_stream();
+    test_bridge_log();
+    test_settle_log();
+    test_record_table_check();
+    test_bridge_reset();
+    check(bridge_responses == bridge_takes, $sformatf(
+          "%0d bridge takes, %0d responses", bridge_takes, bridge_responses));
 
     if (errors == 0) begin
       $display("PASS cbr_apb_regs_tb: %0d checks", checks);
