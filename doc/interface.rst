@@ -746,6 +746,37 @@ The register map, with every field, reset value, access code and refusal, is
 given in the document Registers, which is generated from the one source of the
 map together with the C header for software.
 
+11.1 Masters
+------------
+
+The register file has two masters, the APB4 port and the register bridge of
+the test access port (section 13.2). One request is decoded, checked and
+carried out per system clock cycle, an APB request in its setup phase. A
+bridge request is carried out in the first cycle without an APB setup phase
+and its result is returned to the bridge in the next cycle. Because APB has at
+most one setup phase in two cycles, a bridge request never waits more than
+one cycle. No bridge request is taken while the system domain is in reset,
+and a request that waits through a reset is taken in the first cycle after
+it.
+
+A bridge access never changes PRDATA or PSLVERR. PRDATA changes only at the
+start and the end of an APB access phase.
+
+11.2 Host settle errors
+-----------------------
+
+A host read that ends with a settle error is counted in SETTLE_ERR_COUNT,
+leaves its host byte address in SETTLE_ERR_ADDR and sets HOST_SETTLE in
+IRQ_RAW, in the same way as the ECC log counts corrected reads.
+
+11.3 Record table check
+-----------------------
+
+A record write start from REC_CTRL is refused when REC_TABLE fails the
+acceptance test of a record (section 10.1), so a test-mode record write never
+commits a table that a later boot rejects. A refused start writes nothing,
+and REC_STATUS keeps the result of the previous write.
+
 12 Requests that meet
 =====================
 
@@ -769,6 +800,9 @@ manual repair start and automatic issue        manual start first
 user command to a busy or not-ready bank       PSLVERR, no command
 two banks                                      independent, no ordering between them
 APB and bridge access, one cycle               APB first, the bridge access in the next cycle free of an APB setup phase
+APB and bridge access, one register            the bridge access sees the result of the APB access
+REC_TABLE write, record start next cycle       start checked against the written table
+counter clear and its event, one cycle         count restarts at 1
 bridge command refused                         bridge status REFUSED, where APB gets PSLVERR
 register scan start and patrol scan            patrol scan aborted, register scan runs next, patrol retries the sector
 patrol scan and repair candidate or hold       sector skipped in this round

@@ -25,7 +25,8 @@ information block. The flash macro itself is outside the block.
             ^
  cbr_margin_bist ── cbr_bist_search, cbr_failbit_stats, golden RAM (cbr_ram_sp)
  cbr_repair ── cbr_repair_copy (spare allocation, copy through ECC, record request)
- cbr_apb_regs (APB4) ── cbr_reg_cmd, cbr_reg_scan, cbr_reg_repair
+ cbr_apb_regs (APB4 and register bridge) ── cbr_reg_cmd (cbr_reg_pe, cbr_reg_raw,
+                                              cbr_reg_rec), cbr_reg_scan, cbr_reg_repair
 ```
 
 ## Features
@@ -48,9 +49,11 @@ information block. The flash macro itself is outside the block.
   through ECC, retires spares that fail, and commits the new mapping through
   the record store before the CAM swap. User commands to the sector wait for
   the relocation, and AUTO_REPAIR relocates repair candidates on its own.
-- APB4 register block with test mode and lock, command slots, raw reads, record
-  commands, scan and repair registers and interrupts. The C header is
-  `sw/include/cbr_regs.h`, generated from `sw/regs.yaml`.
+- APB4 register block with a second master port for the register bridge,
+  test mode and lock, command slots, raw reads, record commands with a check
+  of the spare table, scan and repair registers, host ECC and settle error
+  logs and interrupts. The C header is `sw/include/cbr_regs.h`, generated
+  from `sw/regs.yaml`.
 
 The specification is `doc/interface.rst` with the register map in
 `doc/registers.rst`. The review of the plan is `doc/design_review.rst`.
@@ -84,7 +87,12 @@ The following table gives each figure with the make target that measured it.
 
 Failing tests:
 
-- none
+- ``regs_map``: reads and writes the PATROL block registers, which the patrol
+  frame does not decode yet, so every access to them is refused.
+- ``regs_pslverr``: expects the PATROL block registers to be mapped, for the
+  same reason.
+- ``reset_apb``: checks the reset values of the PATROL block registers, for
+  the same reason.
 
 Open items:
 
@@ -114,11 +122,6 @@ Open items:
   record costs at most one extra slot.
 - A macro whose reference never settles at the nominal code holds host reads,
   because the host port has no error path for it.
-- A test-mode record write takes its spare table as given. A table with a
-  duplicate mapping or spare state 3 would be committed and then rejected at
-  the next boot.
 - Mutants M07 and M09 survive and are waived as equivalent, with the reasons
   in `dv/mutants/waived.txt`. M25 (margin BIST step log) changes nothing at
   any port and is caught only by a checker assertion on the log's storage.
-- `rtl/regs/cbr_reg_cmd.sv` holds about 770 lines, over the 600-line guide
-  for one module.
