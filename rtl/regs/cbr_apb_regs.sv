@@ -149,32 +149,37 @@ module cbr_apb_regs
   assign bridge_take      = rst_n && bridge.req_valid && !apb_setup;
   assign bridge.req_ready = bridge_take;
 
-  assign acc_valid        = apb_setup || bridge_take;
-  assign acc_write        = apb_setup ? pwrite : bridge.req_write;
-  assign acc_addr         = apb_setup ? paddr[ADDR_W-1:2] : bridge.req_addr;
-  assign acc_wdata        = apb_setup ? pwdata : bridge.req_wdata;
+  // The APB select arrives late, so each field is chosen in one step from
+  // terms that are ready before it.
+  logic [3:0] apb_strb;
+  logic [3:0] bridge_strb;
 
-  // bridge writes carry every byte
-  always_comb begin
-    if (!acc_write) acc_strb = 4'b0000;
-    else if (apb_setup) acc_strb = pstrb;
-    else acc_strb = 4'b1111;
-  end
+  assign apb_strb    = pwrite ? pstrb : 4'b0000;
+  assign bridge_strb = {4{bridge.req_write}};
+
+  assign acc_valid   = apb_setup || (rst_n && bridge.req_valid);
+  assign acc_write   = apb_setup ? pwrite : bridge.req_write;
+  assign acc_addr    = apb_setup ? paddr[ADDR_W-1:2] : bridge.req_addr;
+  assign acc_wdata   = apb_setup ? pwdata : bridge.req_wdata;
+  assign acc_strb    = apb_setup ? apb_strb : bridge_strb;
 
   // APB response
   logic [31:0] response_rdata;
+  logic        response_error;
   logic [31:0] log_rdata;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pready         <= 1'b0;
       response_rdata <= '0;
+      response_error <= 1'b0;
       pslverr        <= 1'b0;
     end else begin
       pready  <= 1'b1;
       pslverr <= apb_setup && acc_error;
       if (apb_setup && !acc_write) begin
-        response_rdata <= acc_error ? '0 : acc_rdata;
+        response_rdata <= acc_rdata;
+        response_error <= acc_error;
       end
     end
   end
@@ -192,20 +197,23 @@ module cbr_apb_regs
     end else begin
       bridge_responding <= bridge_take;
       if (bridge_take) begin
-        bridge_rdata <= acc_write || acc_error ? '0 : acc_rdata;
+        bridge_rdata <= acc_write ? '0 : acc_rdata;
         bridge_error <= acc_error;
       end
     end
   end
 
   assign bridge.rsp_valid = bridge_responding;
-  assign bridge.rsp_rdata = bridge_rdata | (bridge_responding ? log_rdata : '0);
+  // A refused read returns 0. The error masks the stored word at the output,
+  // which keeps the error tree off the read data flops.
+  assign bridge.rsp_rdata = bridge_error ? '0 : bridge_rdata | (bridge_responding ? log_rdata : '0);
   assign bridge.rsp_error = bridge_error;
 
   // Step log words are zero outside the cycle after a log read. The cycle
   // after a bridge take is never an APB access phase, and its log word is
-  // kept off PRDATA.
-  assign prdata = response_rdata | (bridge_responding ? '0 : log_rdata);
+  // kept off PRDATA. A refused read shows 0 until the next read, as the
+  // bridge response does.
+  assign prdata = response_error ? '0 : response_rdata | (bridge_responding ? '0 : log_rdata);
 
   // ---------------------------------------------------------------------------
   // Command registers
@@ -420,11 +428,19 @@ module cbr_apb_regs
   assign cam_window_hit    = acc_addr[11:6] == CAM_WINDOW;
   assign cam_index         = acc_addr[5:2];
 
-  logic global_write;
-  logic cfg_write;
-  logic ecc_write;
+  logic        global_write;
+  logic        cfg_write;
+  logic        ecc_write;
+  logic        key_refused;
 
-  assign acc_store    = acc_valid && acc_write && !acc_error;
+  logic        local_hit;
+  logic [31:0] local_rdata;
+  logic        local_read_only;
+
+  // Stores of the local windows see only their own refusals, since no other
+  // unit decodes these addresses. This keeps the error trees of the other
+  // units out of the store path behind the late APB select.
+  assign acc_store    = acc_valid && acc_write && local_hit && !local_read_only && !key_refused;
   assign global_write = acc_store && global_window_hit;
   assign cfg_write    = acc_store && cfg_window_hit;
   assign ecc_write    = acc_store && ecc_window_hit;
@@ -433,7 +449,6 @@ module cbr_apb_regs
   // Test mode and lock
   // ---------------------------------------------------------------------------
   logic key_written;
-  logic key_refused;
 
   assign key_written = acc_valid && acc_write && global_window_hit &&
                        global_index == TEST_CTRL_INDEX && acc_strb == 4'b1111 &&
@@ -636,9 +651,6 @@ module cbr_apb_regs
 
   assign bridge.status    = JTAG_STATUS_W'(status_word);
 
-  logic        local_hit;
-  logic [31:0] local_rdata;
-  logic        local_read_only;
 
   always_comb begin
     local_hit       = 1'b0;

@@ -263,7 +263,13 @@ module cbr_reg_pe
         pe_outstanding[bank]  <= 1'b0;
       end else begin
         if (pe_start[bank]) begin
-          pe_translate[bank]    <= 1'b1;
+          pe_translate[bank] <= 1'b1;
+        end
+
+        // The fields follow any start request of an idle slot, refused or not,
+        // because they are only used once the slot is busy. This keeps the
+        // refusal logic off their enables.
+        if (pe_start_request && pe_bank == BANK_W'(bank) && !pe_slot_busy[bank]) begin
           cmd_op[bank]          <= next_op ? PE_ERASE : PE_PROG;
           cmd_addr[bank].psect  <= pe_sect[bank];
           cmd_addr[bank].line   <= next_op ? '0 : pe_line[bank];

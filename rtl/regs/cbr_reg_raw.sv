@@ -171,12 +171,15 @@ module cbr_reg_raw
         raw_rdata[RAW_VOTES_LSB+:2] = raw_votes;
         raw_read_only               = 1'b0;
       end else if (raw_index == RAW_STATUS_INDEX) begin
-        raw_rdata[0]     = raw_busy;
-        raw_rdata[1]     = raw_done;
-        raw_rdata[2]     = raw_single;
-        raw_rdata[3]     = raw_double;
-        raw_rdata[5:4]   = raw_status;
-        raw_rdata[24:16] = raw_syndrome;
+        raw_rdata[0] = raw_busy;
+        // results read as cleared from the start until the read ends
+        if (!raw_busy) begin
+          raw_rdata[1]     = raw_done;
+          raw_rdata[2]     = raw_single;
+          raw_rdata[3]     = raw_double;
+          raw_rdata[5:4]   = raw_status;
+          raw_rdata[24:16] = raw_syndrome;
+        end
       end else if (raw_index >= RAW_DATA_INDEX && raw_index < RAW_DATA_INDEX + 4'(CODE_WORDS)) begin
         raw_rdata = raw_voted_words[3'(raw_index-RAW_DATA_INDEX)];
       end else if (raw_index >= RAW_CORR_INDEX && raw_index < RAW_CORR_INDEX + 4'(DATA_WORDS)) begin
@@ -230,12 +233,18 @@ module cbr_reg_raw
       raw_waiting     <= 1'b0;
       raw_active_bank <= '0;
     end else begin
+      // The fields follow any start request of an idle slot, refused or not,
+      // because they are only used with a valid request. This keeps the
+      // refusal logic off their enables.
+      if (raw_start_request && !raw_busy) begin
+        raw_req_addr    <= '{psect: raw_sect, line: raw_line};
+        raw_req_ref     <= raw_ctrl_word[REF_W-1:0];
+        raw_req_votes   <= vote_e'(raw_ctrl_word[RAW_VOTES_LSB+:2]);
+        raw_active_bank <= raw_bank;
+      end
+
       if (raw_start) begin
         raw_req_valid[raw_bank] <= 1'b1;
-        raw_req_addr            <= '{psect: raw_sect, line: raw_line};
-        raw_req_ref             <= raw_ctrl_word[REF_W-1:0];
-        raw_req_votes           <= vote_e'(raw_ctrl_word[RAW_VOTES_LSB+:2]);
-        raw_active_bank         <= raw_bank;
       end
 
       if (|(raw_req_valid & raw_req_ready)) begin
@@ -258,12 +267,6 @@ module cbr_reg_raw
       raw_syndrome  <= '0;
       raw_voted     <= '0;
       raw_corrected <= '0;
-    end else if (raw_start) begin
-      raw_done     <= 1'b0;
-      raw_single   <= 1'b0;
-      raw_double   <= 1'b0;
-      raw_status   <= RSP_OK;
-      raw_syndrome <= '0;
     end else if (raw_ended) begin
       raw_done      <= 1'b1;
       raw_single    <= raw_rsp_single[raw_active_bank];

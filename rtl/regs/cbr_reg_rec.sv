@@ -191,14 +191,15 @@ module cbr_reg_rec
                         rec_slot_busy[rec_bank]));
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_rec
-    logic                table_write;
-    spare_table_t        table_next;
+    logic        table_write;
     /* verilator lint_off UNUSEDSIGNAL */
-    logic         [31:0] entry_word;  // only the field bits are kept
+    logic [31:0] entry_word;  // only the field bits are kept
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign table_write = acc_store && rec_window_hit && rec_bank == BANK_W'(bank) &&
-                         rec_index >= REC_TABLE_INDEX && rec_index < REC_TABLE_INDEX + 5'(SPARES);
+    // the only refusals of a table write, spelled out to keep the store short
+    assign table_write = acc_valid && acc_write && rec_window_hit && rec_bank == BANK_W'(bank) &&
+                         rec_index >= REC_TABLE_INDEX && rec_index < REC_TABLE_INDEX + 5'(SPARES) &&
+                         test_mode && !rec_slot_busy[bank];
     assign entry_word = merge(
         {
           22'd0, rec_write_table[bank][rec_spare].state, rec_write_table[bank][rec_spare].lsect
@@ -210,24 +211,16 @@ module cbr_reg_rec
     assign rec_ended[bank] = rec_outstanding[bank] && rec_done[bank];
     assign rec_slot_busy[bank] = rec_cmd_valid[bank] || rec_outstanding[bank];
 
-    always_comb begin
-      table_next = rec_write_table[bank];
-      if (table_write) begin
-        table_next[rec_spare].lsect = entry_word[LSECT_W-1:0];
-        table_next[rec_spare].state = spare_state_e'(entry_word[SPARE_STATE_LSB+:2]);
-      end
-    end
+    // The table check works on the stored table, so it settles early in the
+    // cycle and never waits for the decode of the access.
+    assign table_bad[bank] = !table_sane(rec_write_table[bank]);
 
-    // The 28 sector compares run on the table being written and their result
-    // is kept in a flop, so a start only reads table_bad. A start in the cycle
-    // after a table write then sees the new table.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         rec_write_table[bank] <= '0;
-        table_bad[bank]       <= 1'b0;
-      end else begin
-        rec_write_table[bank] <= table_next;
-        table_bad[bank]       <= !table_sane(table_next);
+      end else if (table_write) begin
+        rec_write_table[bank][rec_spare].lsect <= entry_word[LSECT_W-1:0];
+        rec_write_table[bank][rec_spare].state <= spare_state_e'(entry_word[SPARE_STATE_LSB+:2]);
       end
     end
 

@@ -44,11 +44,11 @@ module cbr_reg_repair
     // candidates, sector under relocation, and state and interrupt events
     output logic [NUM_BANKS-1:0]              cand_valid,
     output logic [NUM_BANKS-1:0][LSECT_W-1:0] cand_lsect,
-    output logic [NUM_BANKS-1:0] hold,
-    output logic [  LSECT_W-1:0] hold_lsect,
-    output logic                 repair_busy,
-    output logic                 repair_done_event,
-    output logic                 repair_failed_event
+    output logic [NUM_BANKS-1:0]              hold,
+    output logic [  LSECT_W-1:0]              hold_lsect,
+    output logic                              repair_busy,
+    output logic                              repair_done_event,
+    output logic                              repair_failed_event
 );
 
   // ---------------------------------------------------------------------------
@@ -230,9 +230,9 @@ module cbr_reg_repair
       BANK_W'(0);
 
   // candidate fields, indexed by bank
-  cand_kind_e [NUM_BANKS-1:0]              cand_kind;
-  logic       [NUM_BANKS-1:0][ LINE_W-1:0] cand_line;
-  line_t      [NUM_BANKS-1:0]              cand_data;
+  cand_kind_e [NUM_BANKS-1:0]             cand_kind;
+  logic       [NUM_BANKS-1:0][LINE_W-1:0] cand_line;
+  line_t      [NUM_BANKS-1:0]             cand_data;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -253,7 +253,6 @@ module cbr_reg_repair
         slot_lsect <= next_sect[LSECT_W-1:0];
         slot_mode  <= repair_mode_e'(next_mode);
         slot_line  <= next_line;
-        slot_data  <= patch_data;
       end else if (auto_issue) begin
         slot_valid <= 1'b1;
         slot_auto  <= 1'b1;
@@ -261,8 +260,16 @@ module cbr_reg_repair
         slot_lsect <= cand_lsect[auto_bank];
         slot_mode  <= cand_mode(cand_kind[auto_bank]);
         slot_line  <= cand_line[auto_bank];
-        slot_data  <= cand_data[auto_bank];
         auto_last  <= auto_bank;
+      end
+
+      // The data follows any start request of an idle slot, refused or not,
+      // because only a command uses it. This keeps the refusal logic off the
+      // enables of its 128 flops.
+      if (start_request && !repair_busy) begin
+        slot_data <= patch_data;
+      end else if (auto_issue) begin
+        slot_data <= cand_data[auto_bank];
       end
 
       if (slot_taken) begin
