@@ -342,7 +342,8 @@ bind cbr_apb_regs cbr_apb_regs_chk u_cbr_apb_regs_chk (
     .test_mode(test_mode),
     .test_lock(test_lock),
     .test_store        ((u_cmd.u_raw.acc_store && u_cmd.u_raw.acc_hit) ||
-                        (u_cmd.u_rec.acc_store && u_cmd.u_rec.rec_hit && u_cmd.u_rec.rec_test_only)),
+                        (|u_cmd.u_rec.rec_start) || u_cmd.u_rec.g_rec[0].table_write ||
+                        u_cmd.u_rec.g_rec[1].table_write),
     .pe_start(u_cmd.u_pe.pe_start),
     .pe_slot_busy(u_cmd.u_pe.pe_slot_busy),
     .pe_translate(u_cmd.u_pe.pe_translate),

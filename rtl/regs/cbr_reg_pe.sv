@@ -266,16 +266,19 @@ module cbr_reg_pe
           pe_translate[bank] <= 1'b1;
         end
 
-        // The fields follow any start request of an idle slot, refused or not,
-        // because they are only used once the slot is busy. This keeps the
-        // refusal logic off their enables.
-        if (pe_start_request && pe_bank == BANK_W'(bank) && !pe_slot_busy[bank]) begin
-          cmd_op[bank]          <= next_op ? PE_ERASE : PE_PROG;
+        // The command fields are only used once the slot is busy, so they
+        // follow the slot registers while it is idle and any start request,
+        // refused or not. This keeps the decode and the refusal logic off
+        // their enables.
+        if (!pe_slot_busy[bank]) begin
           cmd_addr[bank].psect  <= pe_sect[bank];
-          cmd_addr[bank].line   <= next_op ? '0 : pe_line[bank];
           cmd_data[bank]        <= pe_data[bank];
           cmd_lsect_valid[bank] <= !pe_phys[bank];
           cmd_lsect[bank]       <= pe_sect[bank][LSECT_W-1:0];
+        end
+        if (pe_start_request && pe_bank == BANK_W'(bank) && !pe_slot_busy[bank]) begin
+          cmd_op[bank]        <= next_op ? PE_ERASE : PE_PROG;
+          cmd_addr[bank].line <= next_op ? '0 : pe_line[bank];
         end
 
         if (pe_cancel[bank]) begin

@@ -111,12 +111,10 @@ module cbr_reg_rec
   // ---------------------------------------------------------------------------
   // Decode
   // ---------------------------------------------------------------------------
-  logic              acc_store;
   logic              rec_window_hit;
   logic [BANK_W-1:0] rec_bank;
   logic [       4:0] rec_index;
 
-  assign acc_store      = acc_valid && acc_write && !acc_error;
   assign rec_window_hit = acc_addr[11:8] == REC_WINDOW;
   assign rec_bank       = acc_addr[7];
   assign rec_index      = acc_addr[6:2];
