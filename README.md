@@ -81,7 +81,7 @@ The following table gives each figure with the make target that measured it.
 | Mutants (deliberate test bugs) | 30, at most two waived | 28 drawn, 25 killed, 2 waived as equivalent, M28 open; the shares of the test access port and the patrol are not drawn | `mutants` |
 | RTL line and branch coverage under Verilator | 90% each | 98.9% of lines and 98.5% of branches, 32 of 33 cover points; 98 of 99 runs pass (rand_mixed seed 3 failed on a test prediction that was corrected after the run) | `coverage` |
 | Formal proofs | every proof passes | 7 of 7 pass (4 unbounded, 3 bounded at depth 24 to 72) | `formal` |
-| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack -31 ps (9 endpoints, all behind the settle-done pin), 61,330 cells, 11,413 um2 | `synth` |
+| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack -47 ps (48 endpoints: 41 behind the settle-done pin, 7 behind PENABLE in the register block), 61,368 cells, 11,421 um2 | `synth` |
 
 ## Known issues
 
@@ -101,7 +101,7 @@ Open items:
   The next relocation still copies correctly, and why has not been found.
 - Timing: the path from the settle-done pin (40% input budget) through the
   settle logic into the issue flops of the bank clients misses the 100 ps
-  uncertainty margin by 31 ps at the slow corner (`make synth`), and meets
+  uncertainty margin by 47 ps at the slow corner (`make synth`), and meets
   2.353 ns without the margin. The figure moves by tens of picoseconds from
   one netlist to the next, because synthesis spends any slack on area; -97 ps
   was seen one change earlier. Two attempts were made. Taking the settle
@@ -110,8 +110,11 @@ Open items:
   host strobe off the nominal code that is not yet explained.
 - Timing: the register block decodes APB and the bridge through one access
   port whose select comes from PSEL and PENABLE at the end of their 40% input
-  budget. Its paths had 12 ps of slack in the last `make synth` run, which is
-  within the spread between netlists noted above.
+  budget, and drives about fifty multiplexers. Its worst path from PENABLE
+  had +12 ps and -20 ps in the last two `make synth` runs (the latter into
+  BIST_CTRL), within the spread between netlists noted above. The structural
+  fix is to register the APB request and answer with one wait state, which
+  changes the APB timing of the register map.
 - `make synth` and `make pnr` also fail because the clock tck has no timed
   path until the test access port exists.
 - The IEEE 1149.1 test access port with its register bridge and the patrol
