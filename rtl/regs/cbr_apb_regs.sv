@@ -149,19 +149,25 @@ module cbr_apb_regs
   assign bridge_take      = rst_n && bridge.req_valid && !apb_setup;
   assign bridge.req_ready = bridge_take;
 
-  // The APB select arrives late, so each field is chosen in one step from
-  // terms that are ready before it.
+  // The APB select arrives late and drives about fifty multiplexers. The
+  // address and the data take it from two different terms, so that each
+  // net carries half of the load. They differ only in reset, when nothing is
+  // decoded.
+  logic       addr_from_bridge;
+  logic       data_from_bridge;
   logic [3:0] apb_strb;
   logic [3:0] bridge_strb;
 
-  assign apb_strb    = pwrite ? pstrb : 4'b0000;
-  assign bridge_strb = {4{bridge.req_write}};
+  assign addr_from_bridge = bridge_take;
+  assign data_from_bridge = bridge.req_valid && !apb_setup;
+  assign apb_strb         = pwrite ? pstrb : 4'b0000;
+  assign bridge_strb      = {4{bridge.req_write}};
 
-  assign acc_valid   = apb_setup || (rst_n && bridge.req_valid);
-  assign acc_write   = apb_setup ? pwrite : bridge.req_write;
-  assign acc_addr    = apb_setup ? paddr[ADDR_W-1:2] : bridge.req_addr;
-  assign acc_wdata   = apb_setup ? pwdata : bridge.req_wdata;
-  assign acc_strb    = apb_setup ? apb_strb : bridge_strb;
+  assign acc_valid        = apb_setup || (rst_n && bridge.req_valid);
+  assign acc_write        = apb_setup ? pwrite : bridge.req_write;
+  assign acc_addr         = addr_from_bridge ? bridge.req_addr : paddr[ADDR_W-1:2];
+  assign acc_wdata        = data_from_bridge ? bridge.req_wdata : pwdata;
+  assign acc_strb         = data_from_bridge ? bridge_strb : apb_strb;
 
   // APB response
   logic [31:0] response_rdata;

@@ -156,31 +156,42 @@ module cbr_reg_repair
   assign next_bank   = ctrl_merged[CTRL_BANK_BIT];
   assign data_index  = DATA_INDEX_W'(repair_index - REPAIR_DATA_INDEX);
 
+  // No refusal applies to REPAIR_CFG and REPAIR_DATA, so their stores are
+  // decoded on their own, away from the start checks.
+  logic cfg_write;
+  logic data_write;
+
+  assign cfg_write = acc_valid && acc_write && repair_window_hit &&
+                     repair_index == REPAIR_CFG_INDEX;
+  assign data_write = acc_valid && acc_write && repair_window_hit &&
+                      repair_index >= REPAIR_DATA_INDEX &&
+                      repair_index < REPAIR_DATA_INDEX + 4'(DATA_WORDS);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ctrl_line   <= '0;
-      ctrl_mode   <= '0;
-      ctrl_sect   <= '0;
-      ctrl_bank   <= '0;
+      ctrl_line <= '0;
+      ctrl_mode <= '0;
+      ctrl_sect <= '0;
+      ctrl_bank <= '0;
+    end else if (acc_store && repair_window_hit && repair_index == REPAIR_CTRL_INDEX) begin
+      ctrl_line <= next_line;
+      ctrl_mode <= next_mode;
+      ctrl_sect <= next_sect;
+      ctrl_bank <= next_bank;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       auto_repair <= 1'b0;
       patch_data  <= '0;
-    end else if (acc_store && repair_window_hit) begin
-      case (repair_index)
-        REPAIR_CTRL_INDEX: begin
-          ctrl_line <= next_line;
-          ctrl_mode <= next_mode;
-          ctrl_sect <= next_sect;
-          ctrl_bank <= next_bank;
-        end
-        REPAIR_CFG_INDEX: begin
-          if (acc_strb[0]) auto_repair <= acc_wdata[0];
-        end
-        REPAIR_DATA_INDEX, REPAIR_DATA_INDEX + 4'd1, REPAIR_DATA_INDEX + 4'd2,
-            REPAIR_DATA_INDEX + 4'd3: begin
-          patch_data[data_index] <= merge(patch_data[data_index], acc_wdata, acc_strb);
-        end
-        default: ;
-      endcase
+    end else begin
+      if (cfg_write && acc_strb[0]) begin
+        auto_repair <= acc_wdata[0];
+      end
+      if (data_write) begin
+        patch_data[data_index] <= merge(patch_data[data_index], acc_wdata, acc_strb);
+      end
     end
   end
 
