@@ -81,7 +81,7 @@ The following table gives each figure with the make target that measured it.
 | Mutants (deliberate test bugs) | 30, at most two waived | 28 drawn, 25 killed, 2 waived as equivalent, M28 open; the shares of the test access port and the patrol are not drawn | `mutants` |
 | RTL line and branch coverage under Verilator | 90% each | 98.9% of lines and 98.5% of branches, 32 of 33 cover points; 98 of 99 runs pass (rand_mixed seed 3 failed on a test prediction that was corrected after the run) | `coverage` |
 | Formal proofs | every proof passes | 7 of 7 pass (4 unbounded, 3 bounded at depth 24 to 72) | `formal` |
-| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack -47 ps (48 endpoints: 41 behind the settle-done pin, 7 behind PENABLE in the register block), 61,368 cells, 11,421 um2 | `synth` |
+| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack +16 ps, behind the settle-done pin; the register block at least +131 ps; 60,980 cells, 11,387 um2 | `synth` |
 
 ## Known issues
 
@@ -100,21 +100,19 @@ Open items:
   copy stage running after a relocation whose last line needed no program.
   The next relocation still copies correctly, and why has not been found.
 - Timing: the path from the settle-done pin (40% input budget) through the
-  settle logic into the issue flops of the bank clients misses the 100 ps
-  uncertainty margin by 47 ps at the slow corner (`make synth`), and meets
-  2.353 ns without the margin. The figure moves by tens of picoseconds from
-  one netlist to the next, because synthesis spends any slack on area; -97 ps
-  was seen one change earlier. Two attempts were made. Taking the settle
+  settle logic into the issue flops of the bank clients is the worst path of
+  the system clock. It had +16 ps at the slow corner in the last
+  `make synth` run and -47 ps one change earlier, with the 100 ps uncertainty
+  margin. The figure moves by tens of picoseconds from one netlist to the
+  next, because synthesis spends any slack on area; -97 ps was seen before. Two attempts were made. Taking the settle
   outcome out of the next-cycle settled flag is kept. Registering the pin was
   tried and taken back, because the bounded proof of the bank then reported a
   host strobe off the nominal code that is not yet explained.
 - Timing: the register block decodes APB and the bridge through one access
   port whose select comes from PSEL and PENABLE at the end of their 40% input
-  budget, and drives about fifty multiplexers. Its worst path from PENABLE
-  had +12 ps and -20 ps in the last two `make synth` runs (the latter into
-  BIST_CTRL), within the spread between netlists noted above. The structural
-  fix is to register the APB request and answer with one wait state, which
-  changes the APB timing of the register map.
+  budget. With the select split over two nets its paths had at least +131 ps
+  in the last `make synth` run, against -63 ps with one net. A layout run of
+  the register block with the bridge has not been made.
 - `make synth` and `make pnr` also fail because the clock tck has no timed
   path until the test access port exists.
 - The IEEE 1149.1 test access port with its register bridge and the patrol
