@@ -151,8 +151,8 @@ module cbr_apb_regs
 
   // The APB select arrives late and drives about fifty multiplexers. The
   // address and the data take it from two different terms, so that each
-  // net carries half of the load. They differ only in reset, when nothing is
-  // decoded.
+  // net carries half of the load. They differ only in reset, when no bridge
+  // request is taken.
   logic       addr_from_bridge;
   logic       data_from_bridge;
   logic [3:0] apb_strb;

@@ -1714,7 +1714,7 @@ module cbr_apb_regs_tb;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Bridge driver
+  // Bridge driver and monitor
   // ---------------------------------------------------------------------------
   // Requests change just after an edge and are sampled at the falling edge,
   // where APB and the bridge are both stable.
