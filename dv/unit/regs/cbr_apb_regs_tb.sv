@@ -1840,18 +1840,30 @@ module cbr_apb_regs_tb;
     expect_reg(CFG_NOMINAL_REF_OFFSET, 32'd128);
     check(cfg.nominal_ref == 8'd128, "bridge write did not reach the configuration");
 
-    // status port and register agree
+    // status port against the stubs, and against the register
+    check(bridge.status === 32'(rec_ready_value) << STATUS_BANK_READY_LSB, $sformatf(
+          "bridge status 0x%08h with idle units and both banks ready", bridge.status));
     read_reg(STATUS_OFFSET, status);
     check(bridge.status === status, $sformatf(
           "bridge status 0x%08h, STATUS register 0x%08h", bridge.status, status));
-    check(bridge.status[31:12] === '0, "bridge status upper bits not zero");
+    engine_hold_busy = 2'b10;
+    rec_hold_busy    = 2'b01;
+    wait_cycles(1);
+    check(
+        bridge.status === ((32'(rec_ready_value) << STATUS_BANK_READY_LSB) |
+                             (32'b10 << STATUS_PE_BUSY_LSB) | (32'b01 << STATUS_REC_BUSY_LSB)),
+        $sformatf("bridge status 0x%08h with busy engines", bridge.status));
+    engine_hold_busy = '0;
+    rec_hold_busy    = '0;
 
     // test mode, test-mode registers and read-only fields
     bridge_write(RAW_ADDR_OFFSET, 32'h1, 1'b1);
     bridge_read(rec_reg(REC_STATUS_OFFSET, 0), data, 1'b1);
     bridge_write(TEST_CTRL_OFFSET, TEST_KEY);
     expect_reg(STATUS_OFFSET, STATUS_TEST_MODE_MASK, STATUS_TEST_MODE_MASK);
-    check((bridge.status & STATUS_TEST_MODE_MASK) != 0, "bridge status misses test mode");
+    check(
+        bridge.status === ((32'(rec_ready_value) << STATUS_BANK_READY_LSB) | STATUS_TEST_MODE_MASK),
+        "bridge status misses test mode");
     bridge_write(RAW_ADDR_OFFSET, 32'h0000_0123);
     bridge_expect(RAW_ADDR_OFFSET, 32'h0000_0123);
     bridge_write(RAW_STATUS_OFFSET, 32'h0, 1'b1);
