@@ -746,6 +746,37 @@ The register map, with every field, reset value, access code and refusal, is
 given in the document Registers, which is generated from the one source of the
 map together with the C header for software.
 
+11.1 Masters
+------------
+
+The register file has two masters, the APB4 port and the register bridge of
+the test access port (section 13.2). One request is decoded, checked and
+carried out per system clock cycle, an APB request in its setup phase. A
+bridge request is carried out in the first cycle without an APB setup phase
+and its result is returned to the bridge in the next cycle. Because APB has at
+most one setup phase in two cycles, a bridge request never waits more than
+one cycle. No bridge request is taken while the system domain is in reset,
+and a request that waits through a reset is taken in the first cycle after
+it.
+
+A bridge access never changes PRDATA or PSLVERR. PRDATA changes only at the
+start and the end of an APB access phase.
+
+11.2 Host settle errors
+-----------------------
+
+A host read that ends with a settle error is counted in SETTLE_ERR_COUNT,
+leaves its host byte address in SETTLE_ERR_ADDR and sets HOST_SETTLE in
+IRQ_RAW, in the same way as the ECC log counts corrected reads.
+
+11.3 Record table check
+-----------------------
+
+A record write start from REC_CTRL is refused when REC_TABLE fails the
+acceptance test of a record (section 10.1), so a test-mode record write never
+commits a table that a later boot rejects. A refused start writes nothing,
+and REC_STATUS keeps the result of the previous write.
+
 12 Requests that meet
 =====================
 
@@ -769,13 +800,20 @@ manual repair start and automatic issue        manual start first
 user command to a busy or not-ready bank       PSLVERR, no command
 two banks                                      independent, no ordering between them
 APB and bridge access, one cycle               APB first, the bridge access in the next cycle free of an APB setup phase
+APB and bridge access, one register            the bridge access sees the result of the APB access
+REC_TABLE write, record start next cycle       start checked against the written table
+counter clear and its event, one cycle         count restarts at 1
 bridge command refused                         bridge status REFUSED, where APB gets PSLVERR
 register scan start and patrol scan            patrol scan aborted, register scan runs next, patrol retries the sector
+register scan start and patrol request         request dropped, patrol retries the sector, not counted
 patrol scan and repair candidate or hold       sector skipped in this round
+patrol request and relocation of its sector    request dropped before the engine takes it, sector skipped
+relocation swap of the patrol-scanned sector   scan ABORTED (counted retry), the retry scans the spare
 patrol scan and host read, one bank            host read first at read granularity, scan continues
 patrol scan and user program or erase          pulse on the scanned sector aborts the scan (counted retry), other sectors run alongside
 register ABORT and patrol scan                 no effect on the patrol scan
 patrol disabled during its scan                patrol scan ended ABORTED, not retried
+patrol event and clear of its register         event kept
 =============================================  ===========================================================
 
 13 Test access port and register bridge
@@ -883,28 +921,46 @@ waits for the TCK side, so ``tck`` may be stopped at any time.
 
 The patrol runs margin scans of logical sectors in idle time. Each bank has a
 range of sectors (PATROL_RANGE) and a cursor that starts at the first sector of
-the range when ENABLE is set. A round ends when both cursors have passed the
-last sector of their range, and the next round starts at once at the first
-sectors again. Each round end sets PATROL_DONE in IRQ_RAW and counts in
-PATROL_ROUNDS.
+the range when ENABLE is set. Only a write that changes ENABLE from 0 to 1
+starts a round, and a write that keeps it set leaves the round and a running
+scan alone. The ranges are taken at the start of each round,
+and a range whose FIRST is above its LAST is empty. A round ends when both
+cursors have passed the last sector of their range, and the next round starts
+at once at the first sectors again. Each round end sets PATROL_DONE in IRQ_RAW
+and counts in PATROL_ROUNDS. When both ranges are empty, no round ends and
+PATROL_STATUS.ACTIVE reads 0.
 
 A scan of the cursor's sector of a bank is requested when the patrol is
-enabled, no register scan is pending or running, the bank is ready and the
-bank has had no host transfer for IDLE_THRESHOLD cycles (START_NOW skips this
-wait). When both banks can start, the bank that did not have the last patrol
-scan goes first. Once a scan runs, host reads to its bank are served between
-scan reads with the latencies of section 4.2, and the scan continues. A
-patrol scan uses the votes of PATROL_CTRL and the margin limits of
-BIST_LIMIT. Its results appear in the BIST registers with BIST_STATUS.PATROL
-set.
+enabled, no register scan is pending or running, no patrol scan is pending or
+running, the bank is ready and the bank has had no host transfer for
+IDLE_THRESHOLD cycles (START_NOW skips this wait). The engine takes the scan
+no earlier than IDLE_THRESHOLD cycles and no later than IDLE_THRESHOLD + 8
+cycles after the last host transfer to the bank, when nothing else holds it
+back. With START_NOW it takes the first scan of a round within 8 cycles of the
+write that sets ENABLE. When both banks can start, the bank that did not have
+the last patrol request goes first, and after a system reset bank 0 goes
+first. Once a scan runs, host reads to its bank are served
+between scan reads with the latencies of section 4.2, and the scan continues.
+A patrol scan uses the votes of PATROL_CTRL at its request and the margin
+limits of BIST_LIMIT. Its results appear in the BIST registers with
+BIST_STATUS.PATROL set.
 
 A sector that is the repair candidate of its bank, or that a relocation holds,
-is skipped for this round when the cursor reaches it.
+is skipped for this round. The check is made while the cursor rests on the
+sector and no patrol scan of the bank is pending or running, so a sector that
+becomes a candidate or is held before its scan is requested is skipped too.
+A skip costs one cycle and needs neither the idle wait nor a ready bank.
+
+The patrol leaves BIST_STATUS.BUSY, BIST_STATUS.DONE and SCAN_DONE to register
+scans. A patrol scan that starts after a register scan has ended replaces the
+results registers, with DONE still set. Software that reads the results of a
+register scan should clear ENABLE before it starts the scan.
 
 14.2 End of a patrol scan
 -------------------------
 
-The following table gives what the patrol does at the end of each scan.
+The following table gives what the patrol does at the end of each scan. The
+retry count is kept per bank and cleared when the cursor moves.
 
 =========================================  ==================================================
 End of the scan                            Patrol action
@@ -921,7 +977,16 @@ ABORTED or SETTLE_TIMEOUT otherwise        same sector again while fewer than RE
 =========================================  ==================================================
 
 A register scan start while a patrol scan is pending or running is accepted.
-It ends the patrol scan with ABORTED, and the register scan is handed to the
-engine when the patrol scan has ended. The register ABORT bit has no effect
-on a patrol scan. Clearing ENABLE ends a patrol scan that is pending or
-running, and the sector is not retried.
+A pending patrol scan is dropped at once. A running one is aborted and ends
+with ABORTED, and the register scan is handed to the engine when the patrol
+scan has ended. If the running scan ends with another status before the abort
+reaches the engine, the patrol acts on that status as the table gives. A
+patrol request whose sector comes under relocation before the engine takes it
+is dropped in the same way, and the sector is then skipped as held.
+
+The register ABORT bit has no effect on a patrol scan, nor on a register scan
+that waits behind one. Clearing ENABLE ends a
+patrol scan that is pending or running, and the sector is not retried. A weak
+result of a scan that ends after ENABLE was cleared still updates PATROL_WEAK.
+An event in the cycle of a clear of PATROL_ROUNDS, PATROL_WEAK.VALID or
+PATROL_SKIP is kept, as in IRQ_RAW.

@@ -42,8 +42,11 @@ module cbr_apb_regs
     cbr_bist_if.issuer bist,
     cbr_repair_if.issuer repair,
 
-    // host ECC events
+    // host ECC and settle events
     cbr_hostlog_if.regs hostlog,
+
+    // second master, from the register bridge
+    cbr_regbus_if.regs bridge,
 
     output logic irq
 );
@@ -86,11 +89,14 @@ module cbr_apb_regs
   localparam logic [2:0] ECC_UNCORR_COUNT_INDEX = 3'd2;
   localparam logic [2:0] ECC_UNCORR_ADDR_INDEX = 3'd3;
   localparam logic [2:0] ECC_UNCORR_SYND_INDEX = 3'd4;
+  localparam logic [2:0] SETTLE_ERR_COUNT_INDEX = 3'd5;
+  localparam logic [2:0] SETTLE_ERR_ADDR_INDEX = 3'd6;
 
   localparam logic [5:0] CAM_WINDOW = 6'b010000;  // 0x400 to 0x43f
 
   localparam int unsigned CAM_VALID_BIT = 31;
   localparam int unsigned ECC_COUNT_W = 16;
+  localparam int unsigned STATUS_W = 12;
 
   // ---------------------------------------------------------------------------
   // Interrupt sources
@@ -123,8 +129,9 @@ module cbr_apb_regs
   // ---------------------------------------------------------------------------
   // Every master presents one request to this port, and the request is decoded,
   // checked and stored in its own cycle. APB requests in its setup phase, so
-  // the registered response is on the bus in the access phase. A second master
-  // gets the port in cycles without an APB setup phase.
+  // the registered response is on the bus in the access phase. The bridge gets
+  // the port in cycles without an APB setup phase. APB has at most one setup
+  // phase in two cycles, so a waiting bridge request is taken in the next one.
   logic              acc_valid;
   logic              acc_write;
   logic [ADDR_W-1:2] acc_addr;
@@ -136,34 +143,83 @@ module cbr_apb_regs
   logic              acc_store;
 
   logic              apb_setup;
+  logic              bridge_take;
 
-  assign apb_setup = psel && !penable;
-  assign acc_valid = apb_setup;
-  assign acc_write = pwrite;
-  assign acc_addr  = paddr[ADDR_W-1:2];
-  assign acc_wdata = pwdata;
-  assign acc_strb  = pwrite ? pstrb : 4'b0000;
+  assign apb_setup        = psel && !penable;
+  assign bridge_take      = rst_n && bridge.req_valid && !apb_setup;
+  assign bridge.req_ready = bridge_take;
+
+  // The APB select arrives late and drives about fifty multiplexers. The
+  // address and the data take it from two different terms, so that each
+  // net carries half of the load. They differ only in reset, when no bridge
+  // request is taken.
+  logic       addr_from_bridge;
+  logic       data_from_bridge;
+  logic [3:0] apb_strb;
+  logic [3:0] bridge_strb;
+
+  assign addr_from_bridge = bridge_take;
+  assign data_from_bridge = bridge.req_valid && !apb_setup;
+  assign apb_strb         = pwrite ? pstrb : 4'b0000;
+  assign bridge_strb      = {4{bridge.req_write}};
+
+  assign acc_valid        = apb_setup || (rst_n && bridge.req_valid);
+  assign acc_write        = apb_setup ? pwrite : bridge.req_write;
+  assign acc_addr         = addr_from_bridge ? bridge.req_addr : paddr[ADDR_W-1:2];
+  assign acc_wdata        = data_from_bridge ? bridge.req_wdata : pwdata;
+  assign acc_strb         = data_from_bridge ? bridge_strb : apb_strb;
 
   // APB response
   logic [31:0] response_rdata;
+  logic        response_error;
   logic [31:0] log_rdata;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pready         <= 1'b0;
       response_rdata <= '0;
+      response_error <= 1'b0;
       pslverr        <= 1'b0;
     end else begin
       pready  <= 1'b1;
       pslverr <= apb_setup && acc_error;
       if (apb_setup && !acc_write) begin
-        response_rdata <= acc_error ? '0 : acc_rdata;
+        response_rdata <= acc_rdata;
+        response_error <= acc_error;
       end
     end
   end
 
-  // step log words are zero outside the access phase of a log read
-  assign prdata = response_rdata | log_rdata;
+  // bridge response
+  logic        bridge_responding;
+  logic [31:0] bridge_rdata;
+  logic        bridge_error;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bridge_responding <= 1'b0;
+      bridge_rdata      <= '0;
+      bridge_error      <= 1'b0;
+    end else begin
+      bridge_responding <= bridge_take;
+      if (bridge_take) begin
+        bridge_rdata <= acc_write ? '0 : acc_rdata;
+        bridge_error <= acc_error;
+      end
+    end
+  end
+
+  assign bridge.rsp_valid = bridge_responding;
+  // A refused read returns 0. The error masks the stored word at the output,
+  // which keeps the error tree off the read data flops.
+  assign bridge.rsp_rdata = bridge_error ? '0 : bridge_rdata | (bridge_responding ? log_rdata : '0);
+  assign bridge.rsp_error = bridge_error;
+
+  // Step log words are zero outside the cycle after a log read. The cycle
+  // after a bridge take is never an APB access phase, and its log word is
+  // kept off PRDATA. A refused read shows 0 until the next read, as the
+  // bridge response does.
+  assign prdata = response_error ? '0 : response_rdata | (bridge_responding ? '0 : log_rdata);
 
   // ---------------------------------------------------------------------------
   // Command registers
@@ -279,12 +335,12 @@ module cbr_apb_regs
   // ---------------------------------------------------------------------------
   // Repair registers and candidates
   // ---------------------------------------------------------------------------
-  logic        repair_hit;
-  logic [31:0] repair_rdata;
-  logic        repair_error;
-  logic        repair_busy;
-  logic        repair_done_event;
-  logic        repair_failed_event;
+  logic                              repair_hit;
+  logic [         31:0]              repair_rdata;
+  logic                              repair_error;
+  logic                              repair_busy;
+  logic                              repair_done_event;
+  logic                              repair_failed_event;
 
   logic [NUM_BANKS-1:0]              cand_valid;
   logic [NUM_BANKS-1:0][LSECT_W-1:0] cand_lsect;
@@ -378,11 +434,19 @@ module cbr_apb_regs
   assign cam_window_hit    = acc_addr[11:6] == CAM_WINDOW;
   assign cam_index         = acc_addr[5:2];
 
-  logic global_write;
-  logic cfg_write;
-  logic ecc_write;
+  logic        global_write;
+  logic        cfg_write;
+  logic        ecc_write;
+  logic        key_refused;
 
-  assign acc_store    = acc_valid && acc_write && !acc_error;
+  logic        local_hit;
+  logic [31:0] local_rdata;
+  logic        local_read_only;
+
+  // Stores of the local windows see only their own refusals, since no other
+  // unit decodes these addresses. This keeps the error trees of the other
+  // units out of the store path behind the late APB select.
+  assign acc_store    = acc_valid && acc_write && local_hit && !local_read_only && !key_refused;
   assign global_write = acc_store && global_window_hit;
   assign cfg_write    = acc_store && cfg_window_hit;
   assign ecc_write    = acc_store && ecc_window_hit;
@@ -391,7 +455,6 @@ module cbr_apb_regs
   // Test mode and lock
   // ---------------------------------------------------------------------------
   logic key_written;
-  logic key_refused;
 
   assign key_written = acc_valid && acc_write && global_window_hit &&
                        global_index == TEST_CTRL_INDEX && acc_strb == 4'b1111 &&
@@ -479,11 +542,15 @@ module cbr_apb_regs
   logic [ECC_COUNT_W-1:0] uncorr_count;
   logic [    HADDR_W-1:0] uncorr_addr;
   logic [     SYND_W-1:0] uncorr_syndrome;
+  logic [ECC_COUNT_W-1:0] settle_count;
+  logic [    HADDR_W-1:0] settle_addr;
   logic                   corr_clear;
   logic                   uncorr_clear;
+  logic                   settle_clear;
 
   assign corr_clear   = ecc_write && ecc_index == ECC_CORR_COUNT_INDEX && |acc_strb;
   assign uncorr_clear = ecc_write && ecc_index == ECC_UNCORR_COUNT_INDEX && |acc_strb;
+  assign settle_clear = ecc_write && ecc_index == SETTLE_ERR_COUNT_INDEX && |acc_strb;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -492,6 +559,8 @@ module cbr_apb_regs
       uncorr_count    <= '0;
       uncorr_addr     <= '0;
       uncorr_syndrome <= '0;
+      settle_count    <= '0;
+      settle_addr     <= '0;
     end else begin
       if (corr_clear) begin
         corr_count <= ECC_COUNT_W'(hostlog.corr_event);
@@ -510,6 +579,15 @@ module cbr_apb_regs
       if (hostlog.uncorr_event) begin
         uncorr_addr     <= hostlog.uncorr_addr;
         uncorr_syndrome <= hostlog.uncorr_syndrome;
+      end
+
+      if (settle_clear) begin
+        settle_count <= ECC_COUNT_W'(hostlog.settle_event);
+      end else if (hostlog.settle_event && !(&settle_count)) begin
+        settle_count <= settle_count + 1'b1;
+      end
+      if (hostlog.settle_event) begin
+        settle_addr <= hostlog.settle_addr;
       end
     end
   end
@@ -537,6 +615,7 @@ module cbr_apb_regs
     irq_event[IRQ_RECORD_DONE]   = |rec_done_event;
     irq_event[IRQ_RECORD_ERROR]  = |rec_error_event;
     irq_event[IRQ_PATROL_DONE]   = patrol_done_event;
+    irq_event[IRQ_HOST_SETTLE]   = hostlog.settle_event;
   end
 
   assign irq_clear_word = merge('0, acc_wdata, acc_strb);
@@ -564,9 +643,20 @@ module cbr_apb_regs
   // ---------------------------------------------------------------------------
   // Read data and errors
   // ---------------------------------------------------------------------------
-  logic        local_hit;
-  logic [31:0] local_rdata;
-  logic        local_read_only;
+  logic [STATUS_W-1:0] status_word;
+
+  assign status_word[1:0] = bank_ready;
+  assign status_word[3:2] = engine_busy;
+  assign status_word[5:4] = rec_busy;
+  assign status_word[6]   = raw_busy;
+  assign status_word[7]   = repair_busy;
+  assign status_word[8]   = test_mode;
+  assign status_word[9]   = test_lock;
+  assign status_word[10]  = bist.busy;
+  assign status_word[11]  = patrol_active;
+
+  assign bridge.status    = JTAG_STATUS_W'(status_word);
+
 
   always_comb begin
     local_hit       = 1'b0;
@@ -581,16 +671,8 @@ module cbr_apb_regs
           local_read_only = 1'b1;
         end
         STATUS_INDEX: begin
-          local_rdata[1:0] = bank_ready;
-          local_rdata[3:2] = engine_busy;
-          local_rdata[5:4] = rec_busy;
-          local_rdata[6]   = raw_busy;
-          local_rdata[7]   = repair_busy;
-          local_rdata[8]   = test_mode;
-          local_rdata[9]   = test_lock;
-          local_rdata[10]  = bist.busy;
-          local_rdata[11]  = patrol_active;
-          local_read_only  = 1'b1;
+          local_rdata[STATUS_W-1:0] = status_word;
+          local_read_only           = 1'b1;
         end
         TEST_CTRL_INDEX: local_rdata[0] = test_mode;
         TEST_LOCK_INDEX: local_rdata[0] = test_lock;
@@ -624,6 +706,11 @@ module cbr_apb_regs
         end
         ECC_UNCORR_ADDR_INDEX: local_rdata[HADDR_W-1:0] = uncorr_addr;
         ECC_UNCORR_SYND_INDEX: local_rdata[SYND_W-1:0] = uncorr_syndrome;
+        SETTLE_ERR_COUNT_INDEX: begin
+          local_rdata[ECC_COUNT_W-1:0] = settle_count;
+          local_read_only              = 1'b0;
+        end
+        SETTLE_ERR_ADDR_INDEX: local_rdata[HADDR_W-1:0] = settle_addr;
         default:               local_hit = 1'b0;
       endcase
     end

@@ -44,11 +44,11 @@ module cbr_reg_repair
     // candidates, sector under relocation, and state and interrupt events
     output logic [NUM_BANKS-1:0]              cand_valid,
     output logic [NUM_BANKS-1:0][LSECT_W-1:0] cand_lsect,
-    output logic [NUM_BANKS-1:0] hold,
-    output logic [  LSECT_W-1:0] hold_lsect,
-    output logic                 repair_busy,
-    output logic                 repair_done_event,
-    output logic                 repair_failed_event
+    output logic [NUM_BANKS-1:0]              hold,
+    output logic [  LSECT_W-1:0]              hold_lsect,
+    output logic                              repair_busy,
+    output logic                              repair_done_event,
+    output logic                              repair_failed_event
 );
 
   // ---------------------------------------------------------------------------
@@ -156,31 +156,42 @@ module cbr_reg_repair
   assign next_bank   = ctrl_merged[CTRL_BANK_BIT];
   assign data_index  = DATA_INDEX_W'(repair_index - REPAIR_DATA_INDEX);
 
+  // No refusal applies to REPAIR_CFG and REPAIR_DATA, so their stores are
+  // decoded on their own, away from the start checks.
+  logic cfg_write;
+  logic data_write;
+
+  assign cfg_write = acc_valid && acc_write && repair_window_hit &&
+                     repair_index == REPAIR_CFG_INDEX;
+  assign data_write = acc_valid && acc_write && repair_window_hit &&
+                      repair_index >= REPAIR_DATA_INDEX &&
+                      repair_index < REPAIR_DATA_INDEX + 4'(DATA_WORDS);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ctrl_line   <= '0;
-      ctrl_mode   <= '0;
-      ctrl_sect   <= '0;
-      ctrl_bank   <= '0;
+      ctrl_line <= '0;
+      ctrl_mode <= '0;
+      ctrl_sect <= '0;
+      ctrl_bank <= '0;
+    end else if (acc_store && repair_window_hit && repair_index == REPAIR_CTRL_INDEX) begin
+      ctrl_line <= next_line;
+      ctrl_mode <= next_mode;
+      ctrl_sect <= next_sect;
+      ctrl_bank <= next_bank;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       auto_repair <= 1'b0;
       patch_data  <= '0;
-    end else if (acc_store && repair_window_hit) begin
-      case (repair_index)
-        REPAIR_CTRL_INDEX: begin
-          ctrl_line <= next_line;
-          ctrl_mode <= next_mode;
-          ctrl_sect <= next_sect;
-          ctrl_bank <= next_bank;
-        end
-        REPAIR_CFG_INDEX: begin
-          if (acc_strb[0]) auto_repair <= acc_wdata[0];
-        end
-        REPAIR_DATA_INDEX, REPAIR_DATA_INDEX + 4'd1, REPAIR_DATA_INDEX + 4'd2,
-            REPAIR_DATA_INDEX + 4'd3: begin
-          patch_data[data_index] <= merge(patch_data[data_index], acc_wdata, acc_strb);
-        end
-        default: ;
-      endcase
+    end else begin
+      if (cfg_write && acc_strb[0]) begin
+        auto_repair <= acc_wdata[0];
+      end
+      if (data_write) begin
+        patch_data[data_index] <= merge(patch_data[data_index], acc_wdata, acc_strb);
+      end
     end
   end
 
@@ -230,9 +241,9 @@ module cbr_reg_repair
       BANK_W'(0);
 
   // candidate fields, indexed by bank
-  cand_kind_e [NUM_BANKS-1:0]              cand_kind;
-  logic       [NUM_BANKS-1:0][ LINE_W-1:0] cand_line;
-  line_t      [NUM_BANKS-1:0]              cand_data;
+  cand_kind_e [NUM_BANKS-1:0]             cand_kind;
+  logic       [NUM_BANKS-1:0][LINE_W-1:0] cand_line;
+  line_t      [NUM_BANKS-1:0]             cand_data;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -253,7 +264,6 @@ module cbr_reg_repair
         slot_lsect <= next_sect[LSECT_W-1:0];
         slot_mode  <= repair_mode_e'(next_mode);
         slot_line  <= next_line;
-        slot_data  <= patch_data;
       end else if (auto_issue) begin
         slot_valid <= 1'b1;
         slot_auto  <= 1'b1;
@@ -261,8 +271,16 @@ module cbr_reg_repair
         slot_lsect <= cand_lsect[auto_bank];
         slot_mode  <= cand_mode(cand_kind[auto_bank]);
         slot_line  <= cand_line[auto_bank];
-        slot_data  <= cand_data[auto_bank];
         auto_last  <= auto_bank;
+      end
+
+      // The data follows any start request of an idle slot, refused or not,
+      // because only a command uses it. This keeps the refusal logic off the
+      // enables of its 128 flops.
+      if (start_request && !repair_busy) begin
+        slot_data <= patch_data;
+      end else if (auto_issue) begin
+        slot_data <= cand_data[auto_bank];
       end
 
       if (slot_taken) begin
