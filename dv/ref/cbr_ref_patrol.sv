@@ -48,7 +48,7 @@ package cbr_ref_patrol_pkg;
     int                        cursor            [NUM_BANKS];
     bit                        passed            [NUM_BANKS];
     int                        last_bank;
-    int                        retry_count;
+    int                        retry_count       [NUM_BANKS];
 
     // sectors the patrol must pass over
     bit                        candidate_valid   [NUM_BANKS];
@@ -123,10 +123,10 @@ package cbr_ref_patrol_pkg;
 
     function void restart_cursors();
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        cursor[bank] = first[bank];
-        passed[bank] = first[bank] > last[bank];
+        cursor[bank]      = first[bank];
+        passed[bank]      = first[bank] > last[bank];
+        retry_count[bank] = 0;
       end
-      retry_count = 0;
     endfunction
 
     function void enable();
@@ -134,15 +134,15 @@ package cbr_ref_patrol_pkg;
       restart_cursors();
     endfunction
 
-    // The sector of a running scan is not retried.
+    // The sector of a running scan is not retried, and the retry counts go.
     function void disable_patrol();
-      enabled     = 1'b0;
-      retry_count = 0;
+      enabled = 1'b0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) retry_count[bank] = 0;
     endfunction
 
     // Returns 1 when the step ended a round.
     function bit advance(input int bank);
-      retry_count = 0;
+      retry_count[bank] = 0;
       if (cursor[bank] >= last[bank]) passed[bank] = 1'b1;
       else cursor[bank]++;
       if (passed[0] && passed[1]) begin
@@ -169,7 +169,7 @@ package cbr_ref_patrol_pkg;
 
     // Bank whose cursor sector is scanned next, given which banks may start
     // (ready, idle long enough or START_NOW). NO_BANK when none. After reset
-    // no bank has had the last scan, and bank 0 is taken as first.
+    // bank 0 goes first.
     function int next_bank(input bit can_start[NUM_BANKS]);
       bit ready[NUM_BANKS];
       if (!enabled) return NO_BANK;
@@ -234,8 +234,8 @@ package cbr_ref_patrol_pkg;
           void'(advance(bank));
         end
         default: begin
-          if (retry_count < retries) begin
-            retry_count++;
+          if (retry_count[bank] < retries) begin
+            retry_count[bank]++;
           end else begin
             if (skip_count < SKIPS_MAX) skip_count++;
             skip_status = int'(outcome.status);

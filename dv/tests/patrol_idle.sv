@@ -11,8 +11,9 @@ module cbr_test;
   localparam int HOST_GAP = 1000;
   localparam int BUSY_CYCLES = 15_000;
 
-  // The specification gives no delay from the idle threshold or the enable
-  // to the first strobe of the scan. This allowance is the test's own.
+  // The engine takes the scan within 8 cycles of the threshold or of the
+  // enable. Its first strobe follows by a delay that the specification
+  // leaves open, so the allowance for the strobe is the test's own.
   localparam int START_SLACK = 64;
 
   longint unsigned last_call;

@@ -10,6 +10,8 @@ module cbr_test;
   localparam int SECOND = 141;
   localparam int THIRD = 142;
   localparam int INTO_SCAN = 5000;
+  localparam int DRAIN_CYCLES = 2000;
+  localparam int SKIP_CYCLES = 100;
 
   task automatic start_repair(input int sector, input string tag);
     reg_write(REPAIR_CTRL_OFFSET, REPAIR_CTRL_START_MASK | (32'(BANK) << REPAIR_CTRL_BANK_LSB)
@@ -38,6 +40,7 @@ module cbr_test;
     logic           [31:0] value;
     int                    spare;
     int                    first_new;
+    longint unsigned       start;
     bit                    record_written;
 
     patrol_bench_start("patrol_relocate");
@@ -70,7 +73,13 @@ module cbr_test;
     cbr_tb.check_eq(repair.status, REPAIR_OK, "relocation status");
     cbr_tb.check_eq(repair.spare, spare, "relocation spare");
     model_commit(BANK);
-    read_patrol(status, "after the swap");
+
+    // The aborted scan drains its reads before it ends, after the swap
+    start = cbr_tb.cycle;
+    do begin
+      cbr_tb.wait_cycles(32);
+      read_patrol(status, "after the swap");
+    end while (status.retry == 0 && cbr_tb.cycle - start < DRAIN_CYCLES);
     cbr_tb.check(status.scanning && status.bank == BANK && status.sect == FIRST,
                  "patrol still on the relocated sector after the swap");
     cbr_tb.check_eq(status.retry, 1, "scan ended by the swap counts as a retry");
@@ -105,11 +114,17 @@ module cbr_test;
     patrol_on(1'b1);
     patrol.predict_round(order);
     cbr_tb.check(order.size() == 1 && order[0].lsect == THIRD, "model: held sector passed over");
+    cbr_tb.wait_cycles(SKIP_CYCLES);
+    read_patrol(status, "after the enable");
+    cbr_tb.check(status.scanning && status.bank == BANK && status.sect == THIRD,
+                 "patrol passed over the held sector at once");
+
+    // The relocation goes first in the bank, so the scan reads mostly after it
+    wait_repair(REPAIR_TIMEOUT, repair, "relocation before the patrol");
+    cbr_tb.check_eq(repair.status, REPAIR_OK, "second relocation status");
     wait_segments(1, SCAN_TIMEOUT, "scan after the held sector");
     cbr_tb.check(segments.size() > 0 && segments[0].psect == THIRD,
                  "first scan is the sector after the held one");
-    wait_repair(REPAIR_TIMEOUT, repair, "relocation before the patrol");
-    cbr_tb.check_eq(repair.status, REPAIR_OK, "second relocation status");
     patrol_off();
     wait_scan_quiet(2000, 100_000, "after disable");
     model_commit(BANK);

@@ -42,12 +42,7 @@ module cbr_test;
     reg_read(STATUS_OFFSET, value, "STATUS");
     cbr_tb.check_eq(value[STATUS_PATROL_ACTIVE_LSB], 1'b1, "STATUS.PATROL_ACTIVE after enable");
 
-    // After reset no bank had the last scan, so either may go first.
-    wait_segments(1, SCAN_TIMEOUT, "first scan");
-    if (segments.size() > 0) begin
-      cbr_tb.note($sformatf("first patrol scan in bank %0d", segments[0].bank));
-      patrol.last_bank = 1 - segments[0].bank;
-    end
+    // Bank 0 goes first after reset
     patrol.predict_round(order);
     foreach (order[index]) cbr_tb.note({"expected ", patrol.describe(order[index])});
     cbr_tb.check_eq(order.size(), (LAST0 - FIRST0 + 1) + (LAST1 - FIRST1 + 1), "scans in a round");
@@ -64,7 +59,8 @@ module cbr_test;
     check_irq_bit(IRQ_RAW_PATROL_DONE_LSB, 1'b1, "IRQ_RAW.PATROL_DONE");
     check_patrol_registers("after one round");
     foreach (order[index]) check_segment(index, order[index], "round 1");
-    check_segment(order.size(), next_round[0], "round 2");
+    next_round[0].strobes = -1;
+    check_segment(order.size(), next_round[0], "round 2 under way");
 
     // Disable ends the scan of round 2
     patrol_off();
