@@ -93,6 +93,10 @@ module cbr_test;
         value = 32'($urandom_range(140, 116));
       end else if (cbr_regs_pkg::REG_ADDR[index] == cbr_regs_pkg::CFG_SETTLE_TIMEOUT_OFFSET) begin
         value = 32'($urandom_range(4000, 1024));
+      end else if (cbr_regs_pkg::REG_ADDR[index] == cbr_regs_pkg::PATROL_CTRL_OFFSET) begin
+        // a VOTES value of 3 is refused, and the patrol stays off
+        value &= ~(32'd2 << cbr_regs_pkg::PATROL_CTRL_VOTES_LSB);
+        value &= ~cbr_regs_pkg::PATROL_CTRL_ENABLE_MASK;
       end
       reg_write(cbr_regs_pkg::REG_ADDR[index], value, {tag, " ", cbr_regs_pkg::REG_NAME[index]});
     end

@@ -91,12 +91,7 @@ The following table gives each figure with the make target that measured it.
 
 Failing tests:
 
-- ``regs_map``: reads and writes the PATROL block registers, which the patrol
-  frame does not decode yet, so every access to them is refused.
-- ``regs_pslverr``: expects the PATROL block registers to be mapped, for the
-  same reason.
-- ``reset_apb``: checks the reset values of the PATROL block registers, for
-  the same reason.
+- none
 
 Open items:
 
