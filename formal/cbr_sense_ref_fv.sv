@@ -60,6 +60,9 @@ module cbr_sense_ref_fv
 
   assign since_now = (since_q == '1) ? since_q : since_q + 1'b1;
 
+  // settle_done is the pin registered a cycle earlier, the sample of cycle
+  // since_q of the code
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       model_code <= '0;
@@ -70,10 +73,10 @@ module cbr_sense_ref_fv
       model_code <= change_code;
       since_q    <= '0;
       open_q     <= 1'b1;
-      low_seen_q <= 1'b0;
+      low_seen_q <= low_seen_q && (change_code == model_code);
     end else begin
       since_q <= since_now;
-      if (since_now > TIMEOUT_W'(SETTLE_BLANK) && !settle_done) begin
+      if (since_q > TIMEOUT_W'(SETTLE_BLANK) && !settle_done) begin
         low_seen_q <= 1'b1;
       end
     end
@@ -94,8 +97,8 @@ module cbr_sense_ref_fv
     set_allowed_q <= open_q
                    && low_seen_q
                    && settle_done
-                   && (since_now > TIMEOUT_W'(SETTLE_BLANK))
-                   && (since_now >= TIMEOUT_W'(cfg.settle_min));
+                   && (since_q > TIMEOUT_W'(SETTLE_BLANK))
+                   && (since_q >= TIMEOUT_W'(cfg.settle_min));
   end
 
   // ---------------------------------------------------------------------------
@@ -105,7 +108,7 @@ module cbr_sense_ref_fv
     if (rst_n) begin
       a_code_follows_change : assert (ref_code == model_code);
 
-      a_not_settled_in_blank : assert (!(settled && since_now <= TIMEOUT_W'(SETTLE_BLANK + 1)));
+      a_not_settled_in_blank : assert (!(settled && since_now <= TIMEOUT_W'(SETTLE_BLANK + 2)));
 
       a_never_settled_without_change : assert (!(settled && !open_q));
 
@@ -121,11 +124,14 @@ module cbr_sense_ref_fv
 
     // state tracking for the induction step
     if (rst_n && open_q) begin
-      a_elapsed_tracks :
-      assert (!settling || (u_sense_ref.elapsed_q == since_q && u_sense_ref.seen_low_q == low_seen_q));
+      a_elapsed_tracks : assert (!settling || u_sense_ref.elapsed_q == since_q);
+
+      // the reference keeps updating its low after a time-out, the unit not
+      a_low_tracks : assert (!u_sense_ref.seen_low_q || low_seen_q);
     end
     if (rst_n && !open_q) begin
-      a_idle_after_reset : assert (!settled && !settling && since_q == '1);
+      a_idle_after_reset :
+      assert (!settled && !settling && since_q == '1 && !u_sense_ref.seen_low_q);
     end
     if (rst_n && open_q && since_q == '0) begin
       a_change_tracks : assert (settling && !settled);

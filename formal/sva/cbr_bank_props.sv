@@ -23,6 +23,7 @@ module cbr_bank_props
 
     // bank
     input logic          code_change,
+    input ref_t          code_next,
     input logic          fast_strobe,
     input logic          host_req_ready,
     input logic          host_pending,
@@ -51,7 +52,7 @@ module cbr_bank_props
       pin_settled_q <= 1'b0;
     end else if (code_change) begin
       since_q       <= '0;
-      low_seen_q    <= 1'b0;
+      low_seen_q    <= low_seen_q && (code_next == ref_code);
       pin_settled_q <= 1'b0;
     end else begin
       since_q <= since_now;
@@ -145,9 +146,8 @@ module cbr_bank_props
   else $error("program and erase enables together");
 
   p_enable_with_hv :
-  assert property (@(posedge clk) disable iff (!rst_n) prog_en || erase_en |-> hv_req && $past(
-      hv_ready
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) prog_en || erase_en |->
+      hv_req && hv_ready && $past(hv_ready))
   else $error("pulse enable without HV ready");
 
   // ---------------------------------------------------------------------------
@@ -198,6 +198,7 @@ bind cbr_bank cbr_bank_props u_bank_props (
     .prog_en(macro.prog_en),
     .erase_en(macro.erase_en),
     .code_change(code_change),
+    .code_next(code_next),
     .fast_strobe(host.fast_strobe),
     .host_req_ready(host.req_ready),
     .host_pending(host_pending),

@@ -29,11 +29,14 @@ module cbr_sense_ref_props
   logic                 set_allowed;
 
   assign since_now = (since_q == '1) ? since_q : since_q + 1'b1;
+
+  // settle_done is the pin registered a cycle earlier, the sample of cycle
+  // since_q of the code
   assign set_allowed = open_q
                      && low_seen_q
                      && settle_done
-                     && (since_now > TIMEOUT_W'(SETTLE_BLANK))
-                     && (since_now >= TIMEOUT_W'(settle_min));
+                     && (since_q > TIMEOUT_W'(SETTLE_BLANK))
+                     && (since_q >= TIMEOUT_W'(settle_min));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -45,10 +48,10 @@ module cbr_sense_ref_props
       model_code_q <= change_code;
       since_q      <= '0;
       open_q       <= 1'b1;
-      low_seen_q   <= 1'b0;
+      low_seen_q   <= low_seen_q && (change_code == model_code_q);
     end else begin
       since_q <= since_now;
-      if (since_now > TIMEOUT_W'(SETTLE_BLANK) && !settle_done) begin
+      if (since_q > TIMEOUT_W'(SETTLE_BLANK) && !settle_done) begin
         low_seen_q <= 1'b1;
       end
     end
@@ -63,7 +66,7 @@ module cbr_sense_ref_props
 
   p_not_settled_in_blank :
   assert property (@(posedge clk) disable iff (!rst_n)
-      since_now <= TIMEOUT_W'(SETTLE_BLANK + 1) |-> !settled)
+      since_now <= TIMEOUT_W'(SETTLE_BLANK + 2) |-> !settled)
   else $error("settled within the blanking after a code change");
 
   p_never_settled_without_change :

@@ -65,6 +65,24 @@ module cbr_macro_seq
   } pulse_state_e;
 
   // ---------------------------------------------------------------------------
+  // Late macro inputs
+  // ---------------------------------------------------------------------------
+  // Settle-done and HV ready arrive late in the cycle, so both are registered
+  // here and the bank acts on them one cycle after the pin.
+  logic settle_done_q;
+  logic hv_ready_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settle_done_q <= 1'b0;
+      hv_ready_q    <= 1'b0;
+    end else begin
+      settle_done_q <= macro.settle_done;
+      hv_ready_q    <= macro.hv_ready;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Read strobe and capture
   // ---------------------------------------------------------------------------
   logic                      strobe_q;
@@ -143,7 +161,7 @@ module cbr_macro_seq
   logic [TIMEOUT_W-1:0] hv_count_q;
   logic                 hv_expired;
 
-  assign hv_expired = hv_req_q & ~macro.hv_ready & (hv_count_q >= cfg.hv_timeout);
+  assign hv_expired = hv_req_q & ~hv_ready_q & (hv_count_q >= cfg.hv_timeout);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -165,7 +183,7 @@ module cbr_macro_seq
         hv_mode_q <= hv_want_erase;
       end
 
-      if (hv_req_q && !macro.hv_ready && !hv_expired) begin
+      if (hv_req_q && !hv_ready_q && !hv_expired) begin
         hv_count_q <= hv_count_q + 1'b1;
       end else begin
         hv_count_q <= '0;
@@ -173,7 +191,7 @@ module cbr_macro_seq
     end
   end
 
-  assign hv_up   = hv_req_q & macro.hv_ready;
+  assign hv_up   = hv_req_q & hv_ready_q;
   assign hv_fail = hv_fail_q;
 
   // ---------------------------------------------------------------------------
@@ -207,11 +225,11 @@ module cbr_macro_seq
   assign resume_now   = (state_q == PS_SUSPENDED)
                       & ~host_pending
                       & ~rd_busy_q
-                      & macro.hv_ready
+                      & hv_ready_q
                       & hv_req_q;
 
   // the pulse ends at the end of this cycle
-  assign pulse_ends   = ((state_q == PS_RUN) & (~macro.hv_ready | (left_q <= PULSE_W'(1))))
+  assign pulse_ends   = ((state_q == PS_RUN) & (~hv_ready_q | (left_q <= PULSE_W'(1))))
                       | ((state_q == PS_SUSPENDED) & hv_fail_q);
 
   always_ff @(posedge clk) begin
@@ -250,8 +268,8 @@ module cbr_macro_seq
 
         PS_RUN: begin
           segment_q <= segment_inc;
-          if (!macro.hv_ready) begin
-            // HV lost under a pulse ends it at once
+          if (!hv_ready_q) begin
+            // HV lost under a pulse, already cut at the pins
             state_q       <= PS_IDLE;
             prog_en_q     <= 1'b0;
             erase_en_q    <= 1'b0;
@@ -312,15 +330,22 @@ module cbr_macro_seq
   // ---------------------------------------------------------------------------
   // Pins
   // ---------------------------------------------------------------------------
+  // The enables are cut by the HV ready pin itself, a timed feedthrough, so
+  // no enable is high in the cycle the pin drops. The registered copy keeps
+  // them low in the next cycle, until the pulse state sees the drop.
+  logic hv_live;
+
+  assign hv_live = macro.hv_ready & hv_ready_q;
+
   assign macro.rd_strobe = strobe_q;
   assign macro.addr      = addr_q;
   assign macro.ref_code  = ref_code;
   assign macro.hv_req    = hv_req_q;
   assign macro.hv_mode   = hv_mode_q;
-  assign macro.prog_en   = prog_en_q;
+  assign macro.prog_en   = prog_en_q & hv_live;
   assign macro.prog_mask = mask_q;
-  assign macro.erase_en  = erase_en_q;
-  assign settle_done     = macro.settle_done;
+  assign macro.erase_en  = erase_en_q & hv_live;
+  assign settle_done     = settle_done_q;
 
   // fields of the shared configuration used elsewhere
   logic unused_cfg;

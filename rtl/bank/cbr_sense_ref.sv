@@ -34,6 +34,7 @@ module cbr_sense_ref
   logic                 blanked;
   logic                 settle_set;
   logic                 timed_out;
+  logic                 same_code;
 
   // ---------------------------------------------------------------------------
   // Settle rules
@@ -41,7 +42,11 @@ module cbr_sense_ref
   // Elapsed counts the cycles since the change, the first cycle with the new
   // code driven being 1. It saturates so a huge time-out cannot wrap.
   assign elapsed_inc = (elapsed_q == '1) ? elapsed_q : elapsed_q + 1'b1;
-  assign blanked = (elapsed_inc <= TIMEOUT_W'(SETTLE_BLANK));
+
+  // settle_done is the pin registered one cycle earlier, so its sample
+  // belongs to cycle elapsed_q of the code and the blanking and SETTLE_MIN
+  // are judged on that count.
+  assign blanked = (elapsed_q <= TIMEOUT_W'(SETTLE_BLANK));
 
   // A high settle_done only counts after a low one seen since the blanking
   // ended, so a high left over from an earlier code never sets the flag.
@@ -49,7 +54,12 @@ module cbr_sense_ref
                     & ~blanked
                     & seen_low_q
                     & settle_done
-                    & (elapsed_inc >= TIMEOUT_W'(cfg.settle_min));
+                    & (elapsed_q >= TIMEOUT_W'(cfg.settle_min));
+
+  // The same code driven again after a time-out is no change at the pins,
+  // so the macro does not drop settle-done for it. The low already seen for
+  // that code is kept, and its late rise then settles it.
+  assign same_code = (change_code == code_q);
 
   assign timed_out = settling_q & ~settle_set & (elapsed_inc >= cfg.settle_timeout);
 
@@ -64,7 +74,7 @@ module cbr_sense_ref
       code_q     <= change_code;
       settled_q  <= 1'b0;
       settling_q <= 1'b1;
-      seen_low_q <= 1'b0;
+      seen_low_q <= seen_low_q & same_code;
       elapsed_q  <= '0;
     end else if (settling_q) begin
       elapsed_q <= elapsed_inc;

@@ -37,7 +37,6 @@ module cbr_macro_seq_chk
   logic [  PULSE_W-1:0] prog_length;
   logic                 prog_q;
   logic                 prog_end;
-  logic                 hv_ready_q;
   logic                 rst_q;
 
   // the window covers strobe cycle 1 through capture cycle rd_wait
@@ -64,7 +63,6 @@ module cbr_macro_seq_chk
   // a program pulse that ends in this cycle, not cut by a reset
   always_ff @(posedge clk) begin
     prog_q     <= prog_en;
-    hv_ready_q <= hv_ready;
     rst_q      <= rst_n;
   end
 
@@ -112,9 +110,8 @@ module cbr_macro_seq_chk
   // Pulses and HV
   // ---------------------------------------------------------------------------
   a_enable_with_hv :
-  assert property (@(posedge clk) disable iff (!rst_n) (prog_en || erase_en) |-> hv_req && $past(
-      hv_ready
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) (prog_en || erase_en) |->
+      hv_req && hv_ready && $past(hv_ready));
 
   a_one_enable :
   assert property (@(posedge clk) disable iff (!rst_n) !(prog_en && erase_en));
@@ -125,7 +122,7 @@ module cbr_macro_seq_chk
 
   a_prog_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      prog_end |-> prog_run_q == prog_length || !hv_ready_q);
+      prog_end |-> prog_run_q == prog_length || !hv_ready);
 
   a_invalidate_on_start :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(prog_en || erase_en) |-> invalidate);

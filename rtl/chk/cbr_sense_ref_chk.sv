@@ -28,16 +28,19 @@ module cbr_sense_ref_chk
   // cycles since the last change, 1 in the first cycle of the new code
   assign since_now = (since_q == '1) ? since_q : since_q + 1'b1;
 
+  // settle_done is the pin registered a cycle earlier, the sample of cycle
+  // since_q of the code
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       since_q    <= '1;
       low_seen_q <= 1'b0;
     end else if (change) begin
       since_q    <= '0;
-      low_seen_q <= 1'b0;
+      low_seen_q <= low_seen_q && (change_code == ref_code);
     end else begin
       since_q <= since_now;
-      if (since_now > TIMEOUT_W'(SETTLE_BLANK) && !settle_done) begin
+      if (since_q > TIMEOUT_W'(SETTLE_BLANK) && !settle_done) begin
         low_seen_q <= 1'b1;
       end
     end
@@ -64,8 +67,8 @@ module cbr_sense_ref_chk
   always_ff @(posedge clk) begin
     settled_q <= settled;
     set_allowed_q <= low_seen_q
-                   && (since_now > TIMEOUT_W'(SETTLE_BLANK))
-                   && (since_now >= TIMEOUT_W'(settle_min));
+                   && (since_q > TIMEOUT_W'(SETTLE_BLANK))
+                   && (since_q >= TIMEOUT_W'(settle_min));
   end
 
   assign code_moved = rst_q && (ref_code != code_q);
@@ -109,7 +112,7 @@ module cbr_sense_ref_chk
   cover property (@(posedge clk) disable iff (!rst_n) timeout);
   c_stale_high_ignored :
   cover property (@(posedge clk) disable iff (!rst_n)
-      settling && settle_done && since_now <= TIMEOUT_W'(SETTLE_BLANK));
+      settling && settle_done && since_q <= TIMEOUT_W'(SETTLE_BLANK));
 
 endmodule
 

@@ -72,8 +72,9 @@ package cbr_pkg;
     VOTE_5 = 2'd2
   } vote_e;
 
-  // Settle-done is ignored this long after a code change, longer than the
-  // macro's worst drop delay of three cycles.
+  // Settle-done is ignored for this many cycles of a new code, one more than
+  // the macro's worst drop delay of three cycles. The count is of pin cycles,
+  // so the registered sample of cycle k is judged as cycle k.
   localparam int unsigned SETTLE_BLANK = 4;
 
   // ---------------------------------------------------------------------------

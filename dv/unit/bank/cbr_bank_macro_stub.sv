@@ -22,6 +22,7 @@ module cbr_bank_macro_stub
   bit              hv_never = 0;
   bit              hv_lost = 0;  // ready falls while the request stays high
   int              stuck_code = -1;  // this code never settles
+  int unsigned     blip_cycle = 0;  // one high in this cycle of a new code
   maddr_t          noise_addr = '0;
   codeword_t       noise_masks                                              [$];
 
@@ -99,6 +100,7 @@ module cbr_bank_macro_stub
   ref_t            read_code;
   int unsigned     hv_count = 0;
   bit              hv_ready_q = 0;
+  bit              hv_ready_prev = 0;
   bit              settle_q = 1;
 
   initial begin
@@ -151,14 +153,30 @@ module cbr_bank_macro_stub
     end else begin
       settle_q = 0;
     end
+    if (blip_cycle != 0 && !code_settled && cycle - change_cycle + 1 == longint'(blip_cycle)) begin
+      settle_q = 1;
+    end
     pins.settle_done = settle_q;
 
-    // enables, checked against the HV ready of the cycle before
+    // HV ramp. The enables follow HV ready through the design, so they are
+    // looked at only after the new value has propagated.
+    hv_ready_prev = hv_ready_q;
+    if (!pins.hv_req) begin
+      hv_count   = 0;
+      hv_ready_q = 0;
+    end else begin
+      hv_count++;
+      hv_ready_q = !hv_never && !hv_lost && (hv_count >= hv_ramp);
+    end
+    pins.hv_ready = hv_ready_q;
+    #0.1;
+
+    // enables, checked against HV ready of this cycle and the one before
     if (pins.prog_en && pins.erase_en) begin
       $error("macro stub: program and erase enabled together");
       errors++;
     end
-    if ((pins.prog_en || pins.erase_en) && !hv_ready_q) begin
+    if ((pins.prog_en || pins.erase_en) && !(hv_ready_q && hv_ready_prev)) begin
       $error("macro stub: pulse enable without HV ready");
       errors++;
     end
@@ -190,16 +208,6 @@ module cbr_bank_macro_stub
         end
       end
     end
-
-    // HV ramp
-    if (!pins.hv_req) begin
-      hv_count   = 0;
-      hv_ready_q = 0;
-    end else begin
-      hv_count++;
-      hv_ready_q = !hv_never && !hv_lost && (hv_count >= hv_ramp);
-    end
-    pins.hv_ready = hv_ready_q;
 
     // read access, X until the data is valid
     if (reading) begin
