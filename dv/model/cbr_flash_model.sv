@@ -153,6 +153,12 @@ module cbr_flash_model
   bit                              settling                 [NUM_BANKS];
   bit                              dropped                  [NUM_BANKS];
   logic                            settle_q                 [NUM_BANKS];
+  longint unsigned                 change_cycle             [NUM_BANKS];
+
+  // settle faults: a code that never settles, and a one-cycle high of
+  // settle-done in a given cycle of a new code (1 is its first cycle)
+  bit                              settle_stuck             [NUM_BANKS];
+  int                              settle_blip              [NUM_BANKS];
 
   // high voltage and pulses
   logic                            hv_q                     [NUM_BANKS];
@@ -188,6 +194,9 @@ module cbr_flash_model
       settling[bank]        = 1'b0;
       dropped[bank]         = 1'b0;
       settle_q[bank]        = 1'b1;
+      change_cycle[bank]    = 0;
+      settle_stuck[bank]    = 1'b0;
+      settle_blip[bank]     = 0;
       hv_q[bank]            = 1'b0;
       hv_on_at[bank]        = 0;
       hv_pending[bank]      = 1'b0;
@@ -250,6 +259,17 @@ module cbr_flash_model
 
   function automatic void set_settle_time(input realtime value);
     settle_time = value;
+  endfunction
+
+  // Every later code change of the bank leaves settle-done low while set.
+  function automatic void set_settle_stuck(input int bank, input bit value);
+    settle_stuck[bank] = value;
+  endfunction
+
+  // Settle-done drops at once after each later code change and is high for
+  // one cycle in the given cycle of the new code; 0 turns it off.
+  function automatic void set_settle_blip(input int bank, input int code_cycle);
+    settle_blip[bank] = code_cycle;
   endfunction
 
   function automatic void set_hv_ramp(input realtime value);
@@ -416,6 +436,8 @@ module cbr_flash_model
         dropped[bank]    = 1'b0;
         drop_cycle[bank] = cycle + longint'(fm_random(3));
         rise_at[bank]    = last_edge + settle_time;
+        change_cycle[bank] = cycle;
+        if (settle_blip[bank] > 0) drop_cycle[bank] = cycle;
       end
       last_code[bank]  = fm_ref_code[bank];
       code_known[bank] = 1'b1;
@@ -424,9 +446,12 @@ module cbr_flash_model
       if (!dropped[bank] && cycle >= drop_cycle[bank]) begin
         settle_q[bank] <= 1'b0;
         dropped[bank] = 1'b1;
-      end else if (dropped[bank] && $realtime >= rise_at[bank]) begin
+      end else if (dropped[bank] && $realtime >= rise_at[bank] && !settle_stuck[bank]) begin
         settle_q[bank] <= 1'b1;
         settling[bank] = 1'b0;
+      end else if (dropped[bank] && settle_blip[bank] > 0) begin
+        // the value set at this edge is seen in code cycle (cycle - change) + 2
+        settle_q[bank] <= (cycle - change_cycle[bank] + 2 == longint'(settle_blip[bank]));
       end
     end
 

@@ -491,9 +491,9 @@ module cbr_bank_tb;
   // the next cycle.
   function automatic int settle_span();
     int span;
-    span = int'(u_stub.settle_cycles) + 1;
-    if (span < int'(cfg.settle_min)) span = int'(cfg.settle_min);
-    if (span < int'(SETTLE_BLANK) + 2) span = int'(SETTLE_BLANK) + 2;
+    span = int'(u_stub.settle_cycles) + 2;
+    if (span < int'(cfg.settle_min) + 1) span = int'(cfg.settle_min) + 1;
+    if (span < int'(SETTLE_BLANK) + 3) span = int'(SETTLE_BLANK) + 3;
     return span;
   endfunction
 
@@ -969,7 +969,7 @@ module cbr_bank_tb;
     cfg.hv_timeout  = 16'd100;
     data            = {32'hC0DE_0001, 32'h0000_FFFF, 32'h5555_AAAA, 32'h0F0F_F0F0};
 
-    // program pulse: enable falls on the next edge, the command ends at once
+    // program pulse: enable falls with HV ready, the command ends at once
     fork
       pe_issue(ISSUER_USER, PE_PROG, line_addr(24, 10), data, 4000, status);
       begin
@@ -978,7 +978,7 @@ module cbr_bank_tb;
         first_rsp = pe_rsp_status.size();
         u_stub.hv_lost = 1;
         #0.5;
-        check(macro.prog_en && !macro.hv_ready, "program pulse not running when HV ready fell");
+        check(!macro.prog_en && !macro.hv_ready, "program enable high in the cycle HV ready fell");
         @(posedge clk);
         #0.5;
         check(!macro.prog_en, "program enable high on the edge after HV ready fell");
@@ -1013,7 +1013,7 @@ module cbr_bank_tb;
         first_rsp = pe_rsp_status.size();
         u_stub.hv_lost = 1;
         #0.5;
-        check(macro.erase_en && !macro.hv_ready, "erase pulse not running when HV ready fell");
+        check(!macro.erase_en && !macro.hv_ready, "erase enable high in the cycle HV ready fell");
         @(posedge clk);
         #0.5;
         check(!macro.erase_en, "erase enable high on the edge after HV ready fell");
@@ -1108,6 +1108,34 @@ module cbr_bank_tb;
     check(u_stub.strobe_code == old_nominal, "fast read not at the restored nominal");
   endtask
 
+  // A lone settle-done high in cycle 4 or 5 of a new code, after lows in
+  // the blanking only, must not settle it. From cycle 6 on such a high
+  // follows a low past the blanking and is a valid settle. A registered pin once judged by the
+  // cycle it was used in took the low of cycle 4 and this high, and strobed
+  // a host read before the nominal code had settled.
+  task automatic test_settle_blip();
+    ref_t old_nominal;
+    $display("test: lone settle-done high after the blanking");
+    old_nominal       = cfg.nominal_ref;
+    cfg.settle_min    = 12'd1;
+    u_stub.drop_delay = 1;
+    for (int blip = 4; blip <= 5; blip++) begin
+      u_stub.blip_cycle = blip;
+      host_wait_fast_ok(400);
+      cfg.nominal_ref <= old_nominal + 8'(blip);
+      host_read_check(line_addr(31, blip), 1'b0, r);
+      check(u_stub.strobe_cycle >= u_stub.change_cycle + u_stub.settle_cycles, $sformatf(
+            "host strobe before the nominal settled, blip in cycle %0d", blip));
+      client_read("bist", line_addr(31, 16 + blip), 8'd40, VOTE_1);
+      wait_clients_idle(4000);
+    end
+    u_stub.blip_cycle = 0;
+    u_stub.drop_delay = 0;
+    cfg.settle_min    = 12'd8;
+    cfg.nominal_ref   = old_nominal;
+    host_wait_fast_ok(400);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -1132,6 +1160,7 @@ module cbr_bank_tb;
     test_pe_issuers();
     test_hv_lost();
     test_nominal_change();
+    test_settle_blip();
     test_reset_and_ready();
 
     wait_cycles(20);
