@@ -257,6 +257,7 @@ module cbr_bank_arb
   logic      timeout_accept;
   logic      hv_reject;
   logic      preempt_hit;
+  logic      host_settle_error;
   vote_cnt_t group_next;
   logic      group_last;
   maddr_t    sector_addr;
@@ -295,6 +296,10 @@ module cbr_bank_arb
                      & cand_read
                      & (cand_ref == ref_code)
                      & ~at_nominal;
+
+  // A host read waiting on a nominal code that timed out ends with an error,
+  // and the code is driven again for the next read.
+  assign host_settle_error = host_pending & settle_timeout & at_nominal;
 
   assign group_next = group_count_q + 1'b1;
   assign group_last = (group_next >= vote_total(cand_votes));
@@ -508,6 +513,7 @@ module cbr_bank_arb
   // which keeps the mask beside the HADDR lookup.
   assign host.fast_ok       = fast_ok_q & at_nominal;
   assign host.req_ready     = host_issue;
+  assign host.req_error     = host_settle_error;
   assign host.flag_valid    = cap_valid & rd_tag_q.host;
   assign host.flag_single   = dec_s1_single;
   assign host.flag_double   = dec_s1_double;

@@ -23,6 +23,7 @@ module cbr_ahb_port_chk
     input logic [NUM_BANKS-1:0] fast_strobe,
     input logic [NUM_BANKS-1:0] req_valid,
     input logic [NUM_BANKS-1:0] req_ready,
+    input logic [NUM_BANKS-1:0] req_error,
     input logic [NUM_BANKS-1:0] flag_valid,
     input logic [NUM_BANKS-1:0] flag_single,
     input logic [NUM_BANKS-1:0] flag_double,
@@ -94,7 +95,14 @@ module cbr_ahb_port_chk
 
     a_held_until_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
-        req_valid[bank] && !req_ready[bank] |=> req_valid[bank]);
+        req_valid[bank] && !req_ready[bank] && !req_error[bank] |=> req_valid[bank]);
+
+    a_error_ends_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[bank] && req_error[bank] |=> !req_valid[bank] && hresp && !hreadyout);
+
+    a_error_not_with_issue :
+    assert property (@(posedge clk) disable iff (!rst_n) !(req_ready[bank] && req_error[bank]));
 
     a_flags_expected :
     assert property (@(posedge clk) disable iff (!rst_n) flag_valid[bank] |-> outstanding_q[bank]);
@@ -136,6 +144,7 @@ bind cbr_ahb_port cbr_ahb_port_chk u_ahb_port_chk (
     .fast_strobe  (fast_strobe),
     .req_valid    (req_valid),
     .req_ready    (req_ready),
+    .req_error    (req_error),
     .flag_valid   (flag_valid),
     .flag_single  (flag_single),
     .flag_double  (flag_double),

@@ -29,6 +29,7 @@ module cbr_bank_arb_chk
     input logic fast_strobe,
     input logic host_req_valid,
     input logic host_req_ready,
+    input logic host_req_error,
     input logic flag_valid,
     input logic data_valid,
 
@@ -85,7 +86,11 @@ module cbr_bank_arb_chk
 
   a_host_held_until_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && host_req_valid && !host_req_ready |=> host_req_valid);
+      rst_n && host_req_valid && !host_req_ready && !host_req_error |=> host_req_valid);
+
+  a_host_error_on_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_req_error |-> host_req_valid && !host_req_ready && ref_code == nominal_ref && !settled);
 
   a_fast_ok_at_nominal :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -151,6 +156,8 @@ module cbr_bank_arb_chk
   cover property (@(posedge clk) disable iff (!rst_n) fast_strobe);
   c_held_read :
   cover property (@(posedge clk) disable iff (!rst_n) host_req_ready);
+  c_host_settle_error :
+  cover property (@(posedge clk) disable iff (!rst_n) host_req_error);
   c_held_while_lower_waits :
   cover property (@(posedge clk) disable iff (!rst_n) host_req_ready && (|req_valid));
 
@@ -167,6 +174,7 @@ bind cbr_bank_arb cbr_bank_arb_chk u_bank_arb_chk (
     .fast_ok(host.fast_ok),
     .fast_strobe(host.fast_strobe),
     .host_req_valid(host.req_valid),
+    .host_req_error(host.req_error),
     .host_req_ready(host.req_ready),
     .flag_valid(host.flag_valid),
     .data_valid(host.data_valid),

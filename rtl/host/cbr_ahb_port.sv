@@ -49,7 +49,7 @@ module cbr_ahb_port
 
   typedef enum logic [1:0] {
     ST_IDLE,
-    ST_WRITE_ERROR,
+    ST_ERROR,
     ST_HELD,
     ST_READ
   } state_e;
@@ -74,6 +74,7 @@ module cbr_ahb_port
   logic   [NUM_BANKS-1:0]             fast_strobe;
   logic   [NUM_BANKS-1:0]             req_valid;
   logic   [NUM_BANKS-1:0]             req_ready;
+  logic   [NUM_BANKS-1:0]             req_error;
   logic   [NUM_BANKS-1:0]             flag_valid;
   logic   [NUM_BANKS-1:0]             flag_single;
   logic   [NUM_BANKS-1:0]             flag_double;
@@ -87,6 +88,7 @@ module cbr_ahb_port
 
   assign fast_ok[0]         = bank_0.fast_ok;
   assign req_ready[0]       = bank_0.req_ready;
+  assign req_error[0]       = bank_0.req_error;
   assign flag_valid[0]      = bank_0.flag_valid;
   assign flag_single[0]     = bank_0.flag_single;
   assign flag_double[0]     = bank_0.flag_double;
@@ -98,6 +100,7 @@ module cbr_ahb_port
 
   assign fast_ok[1]         = bank_1.fast_ok;
   assign req_ready[1]       = bank_1.req_ready;
+  assign req_error[1]       = bank_1.req_error;
   assign flag_valid[1]      = bank_1.flag_valid;
   assign flag_single[1]     = bank_1.flag_single;
   assign flag_double[1]     = bank_1.flag_double;
@@ -203,6 +206,8 @@ module cbr_ahb_port
   // Response of the bank in the data phase
   // ---------------------------------------------------------------------------
   logic                           sel_req_ready;
+  logic                           sel_req_error;
+  logic                           settle_error;
   logic                           sel_flag_valid;
   logic                           sel_data_valid;
   logic                           sel_invalidate;
@@ -212,6 +217,8 @@ module cbr_ahb_port
   logic  [WORD_W-1:0]             read_word;
 
   assign sel_req_ready  = req_ready[line_q.bank];
+  assign sel_req_error  = req_error[line_q.bank];
+  assign settle_error   = (state_q == ST_HELD) & sel_req_error;
   assign sel_flag_valid = flag_valid[line_q.bank];
   assign sel_data_valid = data_valid[line_q.bank];
   assign sel_invalidate = invalidate[line_q.bank];
@@ -247,7 +254,7 @@ module cbr_ahb_port
             single_q <= 1'b0;
             double_q <= 1'b0;
             if (hwrite) begin
-              state_q     <= ST_WRITE_ERROR;
+              state_q     <= ST_ERROR;
               hreadyout_q <= 1'b0;
               hresp_q     <= HRESP_ERROR;
             end else if (addr_hit) begin
@@ -264,15 +271,19 @@ module cbr_ahb_port
         end
 
         // second cycle of the two-cycle ERROR
-        ST_WRITE_ERROR: begin
+        ST_ERROR: begin
           state_q     <= ST_IDLE;
           hreadyout_q <= 1'b1;
         end
 
+        // a settle time-out of the bank starts the two-cycle ERROR
         ST_HELD: begin
           if (sel_req_ready) begin
             state_q <= ST_READ;
             kill_q  <= sel_invalidate;
+          end else if (sel_req_error) begin
+            state_q <= ST_ERROR;
+            hresp_q <= HRESP_ERROR;
           end
         end
 
@@ -316,6 +327,8 @@ module cbr_ahb_port
   logic [  HADDR_W-1:0] corr_addr_q;
   logic [  HADDR_W-1:0] uncorr_addr_q;
   logic [   SYND_W-1:0] uncorr_syndrome_q;
+  logic                 settle_event_q;
+  logic [  HADDR_W-1:0] settle_addr_q;
   logic [  HADDR_W-1:0] word_addr;
 
   assign word_addr = {line_q, word_q, 2'b00};
@@ -328,6 +341,8 @@ module cbr_ahb_port
       corr_addr_q       <= '0;
       uncorr_addr_q     <= '0;
       uncorr_syndrome_q <= '0;
+      settle_event_q    <= 1'b0;
+      settle_addr_q     <= '0;
     end else begin
       access_q       <= addr_phase ? NUM_BANKS'(1) << addr.bank : '0;
       corr_event_q   <= read_done & single_q;
@@ -339,6 +354,10 @@ module cbr_ahb_port
         uncorr_addr_q     <= word_addr;
         uncorr_syndrome_q <= syndrome_q;
       end
+      settle_event_q <= settle_error;
+      if (settle_error) begin
+        settle_addr_q <= word_addr;
+      end
     end
   end
 
@@ -348,6 +367,8 @@ module cbr_ahb_port
   assign log.uncorr_event    = uncorr_event_q;
   assign log.uncorr_addr     = uncorr_addr_q;
   assign log.uncorr_syndrome = uncorr_syndrome_q;
+  assign log.settle_event    = settle_event_q;
+  assign log.settle_addr     = settle_addr_q;
 
   // ---------------------------------------------------------------------------
   // Unused inputs

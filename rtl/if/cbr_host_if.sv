@@ -18,6 +18,9 @@ interface cbr_host_if;
   logic                req_ready;
   maddr_t              req_addr;
 
+  // held read ended by a settle time-out at the nominal code
+  logic                req_error;
+
   // early flags, then corrected data one cycle later
   logic                flag_valid;
   logic                flag_single;
@@ -37,6 +40,7 @@ interface cbr_host_if;
       output req_valid,
       input req_ready,
       output req_addr,
+      input req_error,
       input flag_valid,
       input flag_single,
       input flag_double,
@@ -54,6 +58,7 @@ interface cbr_host_if;
       input req_valid,
       output req_ready,
       input req_addr,
+      output req_error,
       output flag_valid,
       output flag_single,
       output flag_double,
@@ -71,6 +76,7 @@ interface cbr_host_if;
       input req_valid,
       input req_ready,
       input req_addr,
+      input req_error,
       input flag_valid,
       input flag_single,
       input flag_double,

@@ -72,6 +72,7 @@ module tb_host;
   logic [NUM_BANKS-1:0]                          bank_ready;
   logic [NUM_BANKS-1:0]                          bank_busy;
   logic [NUM_BANKS-1:0]                          bank_slow;
+  logic [NUM_BANKS-1:0]                          bank_settle_fail;
   logic [NUM_BANKS-1:0]                          invalidate;
   logic [NUM_BANKS-1:0][SPARES-1:0]              map_valid;
   logic [NUM_BANKS-1:0][SPARES-1:0][LSECT_W-1:0] map_lsect;
@@ -99,6 +100,7 @@ module tb_host;
       .ready     (bank_ready[0]),
       .busy      (bank_busy[0]),
       .slow      (bank_slow[0]),
+      .settle_fail(bank_settle_fail[0]),
       .invalidate(invalidate[0])
   );
 
@@ -112,6 +114,7 @@ module tb_host;
       .ready     (bank_ready[1]),
       .busy      (bank_busy[1]),
       .slow      (bank_slow[1]),
+      .settle_fail(bank_settle_fail[1]),
       .invalidate(invalidate[1])
   );
 
@@ -149,12 +152,14 @@ module tb_host;
   logic [NUM_BANKS-1:0] fast_strobe;
   logic [NUM_BANKS-1:0] req_valid;
   logic [NUM_BANKS-1:0] req_ready;
+  logic [NUM_BANKS-1:0] req_error;
   logic [NUM_BANKS-1:0] data_valid;
 
   assign fast_ok     = {host_1.fast_ok, host_0.fast_ok};
   assign fast_strobe = {host_1.fast_strobe, host_0.fast_strobe};
   assign req_valid   = {host_1.req_valid, host_0.req_valid};
   assign req_ready   = {host_1.req_ready, host_0.req_ready};
+  assign req_error   = {host_1.req_error, host_0.req_error};
   assign data_valid  = {host_1.data_valid, host_0.data_valid};
 
   // ---------------------------------------------------------------------------
@@ -205,6 +210,7 @@ module tb_host;
     int                issue_cycle;
     int                ready_cycle;
     bit                killed;
+    bit                settle_error;
     bit                remapped;
     line_t             data;
     err_e              error;
@@ -229,6 +235,7 @@ module tb_host;
   int                     count_fast_plain;
   int                     count_redirect;
   int                     count_reset_first;
+  int                     count_settle;
 
   function automatic void fail(string message);
     errors++;
@@ -262,12 +269,14 @@ module tb_host;
     logic   [NUM_BANKS-1:0] expect_strobe;
     logic                   expect_corr;
     logic                   expect_uncorr;
+    logic                   expect_settle;
     haddr_t                 addr;
 
     cycle++;
     expect_strobe = '0;
     expect_corr   = 1'b0;
     expect_uncorr = 1'b0;
+    expect_settle = 1'b0;
 
     if (!rst_n) begin
       model_reset();
@@ -287,7 +296,13 @@ module tb_host;
         if (req_valid[bank] != waiting) begin
           fail($sformatf("bank %0d req_valid %0b, expected %0b", bank, req_valid[bank], waiting));
         end
-        if (waiting && req_ready[bank]) issue_read(bank);
+        if (waiting && req_ready[bank]) begin
+          issue_read(bank);
+        end else if (waiting && req_error[bank]) begin
+          phase.issued       = 1'b1;
+          phase.settle_error = 1'b1;
+          phase.ready_cycle  = cycle + 2;
+        end
       end
 
       // fill at the data cycle unless killed or uncorrectable
@@ -308,8 +323,10 @@ module tb_host;
         bit known;
         bit error_response;
         known = phase.kind inside {CLASS_HIT, CLASS_WRITE, CLASS_NONE} || phase.issued;
-        error_response = phase.kind == CLASS_WRITE
+        error_response = phase.kind == CLASS_WRITE || phase.settle_error
             || (phase.kind inside {CLASS_FAST, CLASS_HELD} && phase.error == ERR_DOUBLE);
+        expect_settle = phase.settle_error && cycle == phase.ready_cycle - 1;
+        if (expect_settle) count_settle++;
         if (cycle - phase.start > int'(TRANSFER_TIMEOUT)) begin
           fail("transfer timed out");
           phase.active = 1'b0;
@@ -363,6 +380,10 @@ module tb_host;
           fail($sformatf("uncorr_addr %06h", hostlog.uncorr_addr));
         end
         if (hostlog.uncorr_syndrome != phase.syndrome) fail("uncorr_syndrome mismatch");
+      end
+      if (hostlog.settle_event != expect_settle) fail("settle_event mismatch");
+      if (expect_settle && hostlog.settle_addr != {phase.line, phase.word, 2'b00}) begin
+        fail($sformatf("settle_addr %06h", hostlog.settle_addr));
       end
       if (hostlog.access != expect_access) begin
         fail($sformatf("access %b, expected %b", hostlog.access, expect_access));
@@ -539,6 +560,7 @@ module tb_host;
     bank_ready = '0;
     bank_busy  = '0;
     bank_slow  = '0;
+    bank_settle_fail = '0;
     invalidate = '0;
     map_valid  = '0;
     repeat (cycles) step();
@@ -728,6 +750,27 @@ module tb_host;
     finish_transfers();
   endtask
 
+  // Held reads that end by settle time-out get the two-cycle ERROR, and the
+  // next read is served once the bank settles again.
+  task automatic test_settle_error();
+    int settle;
+    settle = count_settle;
+    bank_busy[1] = 1'b1;
+    bank_settle_fail[1] = 1'b1;
+    step();
+    read(host_address(1, 95, 2, 1), CLASS_HELD);
+    read(host_address(1, 95, 2, 2), CLASS_HELD);
+    read(host_address(0, 95, 2, 2), CLASS_FAST);
+    finish_transfers();
+    bank_busy[1] = 1'b0;
+    bank_settle_fail[1] = 1'b0;
+    step();
+    read(host_address(1, 95, 2, 3), CLASS_FAST);
+    read(host_address(1, 95, 2, 0), CLASS_HIT);
+    finish_transfers();
+    check_count("settle errors", count_settle - settle, 2);
+  endtask
+
   task automatic test_fill_kill();
     int killed;
     killed = count_killed;
@@ -886,6 +929,7 @@ module tb_host;
     test_errors();
     test_held_redirect();
     test_slow_bank();
+    test_settle_error();
     test_fill_kill();
     test_hit_on_invalidate();
     test_reset_mid_read();

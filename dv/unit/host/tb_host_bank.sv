@@ -17,6 +17,7 @@ module tb_host_bank
     input logic        ready,
     input logic        busy,
     input logic        slow,
+    input logic        settle_fail,
     input logic        invalidate
 );
 
@@ -35,6 +36,8 @@ module tb_host_bank
   // reads still served.
   assign host.ready         = ready;
   assign host.req_ready     = host.req_valid & issue_ok_q;
+  // a held read that is not taken ends by settle time-out while settle_fail
+  assign host.req_error     = host.req_valid & ~issue_ok_q & settle_fail;
   assign host.invalidate    = invalidate;
 
   assign issue              = host.fast_strobe | (host.req_valid & host.req_ready);
