@@ -6,6 +6,7 @@
 safety
 preempt
 accept
+host
 
 [options]
 safety: mode bmc
@@ -14,16 +15,20 @@ preempt: mode bmc
 preempt: depth 24
 accept: mode bmc
 accept: depth 72
+host: mode bmc
+host: depth 40
 
 [engines]
 safety: smtbmc yices
 preempt: smtbmc yices
 accept: smtbmc yices
+host: smtbmc yices
 
 [script]
 safety: read_slang --top cbr_bank_seq_fv cbr_pkg.sv cbr_bank_if.sv cbr_host_if.sv cbr_macro_if.sv cbr_bank_arb.sv cbr_sense_ref.sv cbr_macro_seq.sv cbr_bank_seq_fv.sv
 preempt: read_slang --top cbr_bank_seq_fv -G PREEMPT=1 cbr_pkg.sv cbr_bank_if.sv cbr_host_if.sv cbr_macro_if.sv cbr_bank_arb.sv cbr_sense_ref.sv cbr_macro_seq.sv cbr_bank_seq_fv.sv
 accept: read_slang --top cbr_bank_seq_fv -G LIVE=1 cbr_pkg.sv cbr_bank_if.sv cbr_host_if.sv cbr_macro_if.sv cbr_bank_arb.sv cbr_sense_ref.sv cbr_macro_seq.sv cbr_bank_seq_fv.sv
+host: read_slang --top cbr_bank_seq_fv -G HOST_END=1 cbr_pkg.sv cbr_bank_if.sv cbr_host_if.sv cbr_macro_if.sv cbr_bank_arb.sv cbr_sense_ref.sv cbr_macro_seq.sv cbr_bank_seq_fv.sv
 prep -top cbr_bank_seq_fv
 
 [files]

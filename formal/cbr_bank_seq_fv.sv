@@ -9,7 +9,11 @@ module cbr_bank_seq_fv
     parameter bit LIVE = 1'b0,
     // 1 checks the host priority rule alone
     parameter bit PREEMPT = 1'b0,
-    parameter int unsigned ACCEPT_BOUND = 64
+    // 1 checks the end of a held host read on an idle bank
+    parameter bit HOST_END = 1'b0,
+    parameter int unsigned ACCEPT_BOUND = 64,
+    // cycles past SETTLE_TIMEOUT + RD_WAIT by which a held host read ends
+    parameter int unsigned HOST_END_MARGIN = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -282,6 +286,7 @@ module cbr_bank_seq_fv
   logic                                                                      rst_q;
   logic                                                                      host_valid_q;
   logic                                                                      host_ready_q;
+  logic                                                                      host_error_q;
   logic [LOWER-1:0]                                                          lo_valid_q;
   logic [LOWER-1:0]                                                          lo_ready_q;
   logic [LOWER-1:0][$bits(bank_op_e)+$bits(maddr_t)+REF_W+$bits(vote_e)-1:0] lo_fields_q;
@@ -292,6 +297,7 @@ module cbr_bank_seq_fv
     rst_q        <= rst_n;
     host_valid_q <= host_req_valid;
     host_ready_q <= host.req_ready;
+    host_error_q <= host.req_error;
     lo_valid_q   <= lo_valid;
     lo_ready_q   <= lo_ready;
     ref_code_q   <= macro.ref_code;
@@ -315,7 +321,7 @@ module cbr_bank_seq_fv
       assume (!(lo_valid[0] && lo_op[0] != OP_READ) || hv_hold);
     end
     if (rst_n && rst_q) begin
-      assume (!(host_valid_q && !host_ready_q) || host_req_valid);
+      assume (!(host_valid_q && !host_ready_q && !host_error_q) || host_req_valid);
       for (int c = 0; c < LOWER; c++) begin
         if (lo_valid_q[c] && !lo_ready_q[c]) begin
           assume (lo_valid[c]);
@@ -332,7 +338,8 @@ module cbr_bank_seq_fv
   // Settle window seen at the pins
   // ---------------------------------------------------------------------------
   // An independent copy of the settle rule: a new code must see settle_done
-  // low after the blanking, then high, with SETTLE_MIN cycles passed.
+  // low after the blanking, then high, with SETTLE_MIN cycles passed. A code
+  // driven again unchanged keeps the low it has seen.
   logic [TIMEOUT_W-1:0] since_q;
   logic [TIMEOUT_W-1:0] since_now;
   logic                 low_seen_q;
@@ -352,7 +359,7 @@ module cbr_bank_seq_fv
       pin_settled_q <= 1'b0;
     end else if (code_change) begin
       since_q       <= '0;
-      low_seen_q    <= 1'b0;
+      low_seen_q    <= low_seen_q && (code_next == macro.ref_code);
       pin_settled_q <= 1'b0;
     end else begin
       since_q <= since_now;
@@ -435,6 +442,11 @@ module cbr_bank_seq_fv
       a_host_excludes_lower_grant : assert (!host_issue || !(lo_read_issue || pulse_start));
 
       a_no_pulse_over_host : assert (!pulse_start || !host_pending);
+
+      a_host_error_alone : assert (!host.req_error || (!host.req_ready && !rd_issue && !fast_strobe));
+
+      a_host_error_at_nominal :
+      assert (!host.req_error || (host_req_valid && macro.ref_code == cfg.nominal_ref && !settled));
     end
 
     if (rst_n && PREEMPT) begin
@@ -444,7 +456,7 @@ module cbr_bank_seq_fv
 
     if (rst_n && rst_q && !PREEMPT) begin
       a_enable_with_hv :
-      assert (!(macro.prog_en || macro.erase_en) || (macro.hv_req && hv_ready_q));
+      assert (!(macro.prog_en || macro.erase_en) || (macro.hv_req && hv_ready && hv_ready_q));
     end
   end
 
@@ -481,6 +493,40 @@ module cbr_bank_seq_fv
     always_comb begin
       if (rst_n) begin
         a_accept_bound : assert (wait_q < 8'(ACCEPT_BOUND));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bounded end of a held host read
+  // ---------------------------------------------------------------------------
+  // With the lower clients and the engine idle and a small configuration, a
+  // held host read is issued or ended by a settle error within
+  // SETTLE_TIMEOUT + RD_WAIT + HOST_END_MARGIN cycles of its first request.
+  if (HOST_END) begin : g_host_end
+    logic [7:0] host_wait_q;
+
+    always_comb begin
+      assume (cfg.rd_wait >= RD_WAIT_W'(1) && cfg.rd_wait <= RD_WAIT_W'(3));
+      assume (cfg.settle_min <= SETTLE_W'(8));
+      assume (cfg.settle_timeout >= TIMEOUT_W'(1) && cfg.settle_timeout <= TIMEOUT_W'(12));
+      assume (nominal_ref == cfg_q.nominal_ref);
+      assume (lo_valid == '0);
+      assume (ready);
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !host_req_valid || host.req_ready || host.req_error) begin
+        host_wait_q <= '0;
+      end else if (host_wait_q != '1) begin
+        host_wait_q <= host_wait_q + 1'b1;
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        a_host_end_bound :
+        assert (32'(host_wait_q) < 32'(cfg.settle_timeout) + 32'(cfg.rd_wait) + HOST_END_MARGIN);
       end
     end
   end

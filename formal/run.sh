@@ -19,6 +19,7 @@ proofs=(
   cbr_bank_seq:safety
   cbr_bank_seq:preempt
   cbr_bank_seq:accept
+  cbr_bank_seq:host
   cbr_pe_engine
 )
 if [ $# -gt 0 ]; then
