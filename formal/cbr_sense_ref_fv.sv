@@ -20,8 +20,15 @@ module cbr_sense_ref_fv
 
   always_ff @(posedge clk) init_q <= 1'b0;
 
+  // The configuration stays fixed, as the register block writes it only
+  // while the bank does not settle.
+  cfg_t cfg_q;
+
+  always_ff @(posedge clk) cfg_q <= cfg;
+
   always_comb begin
     if (init_q) assume (!rst_n);
+    if (!init_q) assume (cfg == cfg_q);
   end
 
   // ---------------------------------------------------------------------------
@@ -125,6 +132,11 @@ module cbr_sense_ref_fv
     // state tracking for the induction step
     if (rst_n && open_q) begin
       a_elapsed_tracks : assert (!settling || u_sense_ref.elapsed_q == since_q);
+
+      a_window_tracks :
+      assert (!settling || (u_sense_ref.blank_over_q == (since_q > TIMEOUT_W'(SETTLE_BLANK))
+                            && u_sense_ref.min_met_q == (since_q >= TIMEOUT_W'(cfg.settle_min))
+                            && u_sense_ref.timeout_due_q == (since_now >= cfg.settle_timeout)));
 
       // the reference keeps updating its low after a time-out, the unit not
       a_low_tracks : assert (!u_sense_ref.seen_low_q || low_seen_q);

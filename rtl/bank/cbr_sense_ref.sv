@@ -29,8 +29,12 @@ module cbr_sense_ref
   logic                 settling_q;
   logic                 seen_low_q;
   logic [TIMEOUT_W-1:0] elapsed_q;
+  logic                 blank_over_q;
+  logic                 min_met_q;
+  logic                 timeout_due_q;
 
   logic [TIMEOUT_W-1:0] elapsed_inc;
+  logic [  TIMEOUT_W:0] elapsed_ahead;
   logic                 blanked;
   logic                 settle_set;
   logic                 timed_out;
@@ -45,8 +49,10 @@ module cbr_sense_ref
 
   // settle_done is the pin registered one cycle earlier, so its sample
   // belongs to cycle elapsed_q of the code and the blanking and SETTLE_MIN
-  // are judged on that count.
-  assign blanked = (elapsed_q <= TIMEOUT_W'(SETTLE_BLANK));
+  // are judged on that count. The compares are made a cycle ahead and
+  // registered, which keeps the counter out of the clients' issue paths.
+  assign elapsed_ahead = {1'b0, elapsed_q} + (TIMEOUT_W + 1)'(2);
+  assign blanked       = ~blank_over_q;
 
   // A high settle_done only counts after a low one seen since the blanking
   // ended, so a high left over from an earlier code never sets the flag.
@@ -54,14 +60,14 @@ module cbr_sense_ref
                     & ~blanked
                     & seen_low_q
                     & settle_done
-                    & (elapsed_q >= TIMEOUT_W'(cfg.settle_min));
+                    & min_met_q;
 
   // The same code driven again after a time-out is no change at the pins,
   // so the macro does not drop settle-done for it. The low already seen for
   // that code is kept, and its late rise then settles it.
   assign same_code = (change_code == code_q);
 
-  assign timed_out = settling_q & ~settle_set & (elapsed_inc >= cfg.settle_timeout);
+  assign timed_out = settling_q & ~settle_set & timeout_due_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -87,6 +93,23 @@ module cbr_sense_ref
       end else if (timed_out) begin
         settling_q <= 1'b0;
       end
+    end
+  end
+
+  // window flags for the next cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      blank_over_q  <= 1'b0;
+      min_met_q     <= 1'b0;
+      timeout_due_q <= 1'b0;
+    end else if (change) begin
+      blank_over_q  <= 1'b0;
+      min_met_q     <= (cfg.settle_min == '0);
+      timeout_due_q <= (cfg.settle_timeout <= TIMEOUT_W'(1));
+    end else if (settling_q) begin
+      blank_over_q  <= (elapsed_inc > TIMEOUT_W'(SETTLE_BLANK));
+      min_met_q     <= (elapsed_inc >= TIMEOUT_W'(cfg.settle_min));
+      timeout_due_q <= (elapsed_ahead >= {1'b0, cfg.settle_timeout});
     end
   end
 
