@@ -201,6 +201,18 @@ module cbr_bank_arb
     end
   end
 
+  // Each client's code is compared with the applied one ahead of the pick, so
+  // the compare sits beside the priority logic instead of after its mux.
+  logic [SLOTS-1:0] lo_at_code;
+  logic             cand_at_code;
+
+  always_comb begin
+    for (int c = 0; c < SLOTS; c++) begin
+      lo_at_code[c] = (lo_ref[c] == ref_code);
+    end
+  end
+
+  assign cand_at_code = lo_at_code[pick];
   assign cand_op    = lo_op[pick];
   assign cand_ref   = lo_ref[pick];
   assign cand_votes = lo_votes[pick];
@@ -234,17 +246,16 @@ module cbr_bank_arb
 
   assign at_nominal = (ref_code == cfg.nominal_ref);
 
-  always_comb begin
-    if (settle_timeout || pulse_busy || host_wins || !cand_read) begin
-      want_code = cfg.nominal_ref;
-    end else begin
-      want_code = cand_ref;
-    end
-  end
+  logic want_nominal;
+  logic want_moves;
+
+  assign want_nominal = settle_timeout | pulse_busy | host_wins | ~cand_read;
+  assign want_code    = want_nominal ? cfg.nominal_ref : cand_ref;
+  assign want_moves   = want_nominal ? ~at_nominal : ~cand_at_code;
 
   // A code already applied but neither settled nor settling, as after reset
   // or a time-out, is driven again to restart the settle.
-  assign change_now  = ~fast_ok_q & ~rd_busy & ((want_code != ref_code) | (~settled & ~settling));
+  assign change_now  = ~fast_ok_q & ~rd_busy & (want_moves | (~settled & ~settling));
 
   assign code_change = change_now;
   assign code_next   = want_code;
@@ -273,7 +284,7 @@ module cbr_bank_arb
                   & ~rd_busy
                   & pulse_idle
                   & settled
-                  & (ref_code == cand_ref)
+                  & cand_at_code
                   & ~change_now;
 
   assign pulse_start = ~fast_ok_q
@@ -286,7 +297,7 @@ module cbr_bank_arb
 
   assign hv_reject = ~fast_ok_q & cand_pulse & pulse_idle & hv_fail;
 
-  assign timeout_accept = settle_timeout & cand_read & (cand_ref == ref_code);
+  assign timeout_accept = settle_timeout & cand_read & cand_at_code;
 
   // A request that ends by settle time-out in this cycle is not preempted.
   assign preempt_hit = change_now
@@ -294,7 +305,7 @@ module cbr_bank_arb
                      & ~timeout_accept
                      & ~pulse_busy
                      & cand_read
-                     & (cand_ref == ref_code)
+                     & cand_at_code
                      & ~at_nominal;
 
   // A host read waiting on a nominal code that timed out ends with an error,
