@@ -64,23 +64,9 @@ module cbr_macro_seq
     PS_SUSPENDED
   } pulse_state_e;
 
-  // ---------------------------------------------------------------------------
-  // Late macro inputs
-  // ---------------------------------------------------------------------------
-  // Settle-done and HV ready arrive late in the cycle, so both are registered
-  // here and the bank acts on them one cycle after the pin.
+  // late macro inputs, registered at the pins below
   logic settle_done_q;
   logic hv_ready_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      settle_done_q <= 1'b0;
-      hv_ready_q    <= 1'b0;
-    end else begin
-      settle_done_q <= macro.settle_done;
-      hv_ready_q    <= macro.hv_ready;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Read strobe and capture
@@ -326,6 +312,21 @@ module cbr_macro_seq
   assign pulse_done      = done_q;
   assign pulse_status    = done_status_q;
   assign pulse_began     = began_q;
+
+  // ---------------------------------------------------------------------------
+  // Late macro inputs
+  // ---------------------------------------------------------------------------
+  // Settle-done and HV ready arrive late in the cycle, so both are registered
+  // here and the bank acts on them one cycle after the pin.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settle_done_q <= 1'b0;
+      hv_ready_q    <= 1'b0;
+    end else begin
+      settle_done_q <= macro.settle_done;
+      hv_ready_q    <= macro.hv_ready;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Pins

@@ -207,7 +207,6 @@ module cbr_ahb_port
   // ---------------------------------------------------------------------------
   logic                           sel_req_ready;
   logic                           sel_req_error;
-  logic                           settle_error;
   logic                           sel_flag_valid;
   logic                           sel_data_valid;
   logic                           sel_invalidate;
@@ -218,7 +217,6 @@ module cbr_ahb_port
 
   assign sel_req_ready  = req_ready[line_q.bank];
   assign sel_req_error  = req_error[line_q.bank];
-  assign settle_error   = (state_q == ST_HELD) & sel_req_error;
   assign sel_flag_valid = flag_valid[line_q.bank];
   assign sel_data_valid = data_valid[line_q.bank];
   assign sel_invalidate = invalidate[line_q.bank];
@@ -329,9 +327,11 @@ module cbr_ahb_port
   logic [   SYND_W-1:0] uncorr_syndrome_q;
   logic                 settle_event_q;
   logic [  HADDR_W-1:0] settle_addr_q;
+  logic                 settle_error;
   logic [  HADDR_W-1:0] word_addr;
 
-  assign word_addr = {line_q, word_q, 2'b00};
+  assign word_addr    = {line_q, word_q, 2'b00};
+  assign settle_error = (state_q == ST_HELD) & sel_req_error;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
