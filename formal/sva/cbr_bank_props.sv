@@ -10,6 +10,7 @@ module cbr_bank_props
     input logic [RD_WAIT_W-1:0] rd_wait,
     input ref_t                 nominal_ref,
     input logic [ SETTLE_W-1:0] settle_min,
+    input logic [TIMEOUT_W-1:0] settle_timeout,
     input logic [PREEMPT_W-1:0] preempt_limit,
 
     // pins
@@ -25,7 +26,12 @@ module cbr_bank_props
     input logic          code_change,
     input ref_t          code_next,
     input logic          fast_strobe,
+    input logic          host_req_valid,
     input logic          host_req_ready,
+    input logic          host_req_error,
+    input logic          ready,
+    input logic          pulse_idle,
+    input logic          lower_read_busy,
     input logic          host_pending,
     input logic          rd_issue,
     input logic          pulse_start,
@@ -111,6 +117,29 @@ module cbr_bank_props
   end
 
   // ---------------------------------------------------------------------------
+  // Held host read on an otherwise idle bank
+  // ---------------------------------------------------------------------------
+  // Counts the cycles a held host read waits while no lower client requests
+  // or has a read in flight and no pulse runs. Any of them restarts the count.
+  localparam int unsigned HOST_END_MARGIN = 1;
+
+  logic [TIMEOUT_W:0] host_wait_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !host_req_valid || host_req_ready || host_req_error || !ready || (|lo_valid) ||
+        !pulse_idle || lower_read_busy) begin
+      host_wait_q <= '0;
+    end else if (host_wait_q != '1) begin
+      host_wait_q <= host_wait_q + 1'b1;
+    end
+  end
+
+  p_host_end_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(host_wait_q) < 32'(settle_timeout) + 32'(rd_wait) + HOST_END_MARGIN)
+  else $error("held host read neither issued nor ended within its bound");
+
+  // ---------------------------------------------------------------------------
   // Reference code and strobes
   // ---------------------------------------------------------------------------
   p_strobe_settled :
@@ -189,6 +218,7 @@ bind cbr_bank cbr_bank_props u_bank_props (
     .rd_wait(cfg.rd_wait),
     .nominal_ref(cfg.nominal_ref),
     .settle_min(cfg.settle_min),
+    .settle_timeout(cfg.settle_timeout),
     .preempt_limit(cfg.preempt_limit),
     .rd_strobe(macro.rd_strobe),
     .ref_code(macro.ref_code),
@@ -200,7 +230,12 @@ bind cbr_bank cbr_bank_props u_bank_props (
     .code_change(code_change),
     .code_next(code_next),
     .fast_strobe(host.fast_strobe),
+    .host_req_valid(host.req_valid),
     .host_req_ready(host.req_ready),
+    .host_req_error(host.req_error),
+    .ready(ready),
+    .pulse_idle(pulse_idle),
+    .lower_read_busy(rd_busy && !u_bank_arb.rd_tag_q.host),
     .host_pending(host_pending),
     .rd_issue(rd_issue),
     .pulse_start(pulse_start),
