@@ -32,7 +32,7 @@ The following table lists the findings of the first review.
      - high
      - The code returns to nominal at the end of every operation that changed
        it and at once for a pending host read.
-     - pe_program (host read in the cycle after the command ends), host_suspend, settle_dr8, scan_cases (host reads during a scan), bank unit bench
+     - pe_program (host read in the cycle after the command ends), host_suspend, settle_dr8, scan_cases (host reads during a scan), host_settle_error (a nominal code that never settles ends the read with ERROR), bank unit bench, bank proof (held host read ends within SETTLE_TIMEOUT + RD_WAIT cycles)
    * - DR-2
      - An erased line of 137 ones is not a codeword, so erased reads are
        flagged and count as fails.
@@ -78,7 +78,7 @@ The following table lists the findings of the first review.
      - high
      - The sequencer keeps its own settled flag, set only after settle-done is
        seen low and then high.
-     - settle_case5, settle_dr8, bank unit bench, sense-reference checker in every test
+     - settle_case5, settle_dr8, bank_strobe_nominal (a lone settle-done high in cycle 4 or 5 of the code), bank unit bench, sense-reference checker in every test
    * - DR-9
      - A reset synchronizer on the bus front end drops the transfer in the
        first cycle after reset.

@@ -228,10 +228,11 @@ table gives the extra wait W before its strobe, so the strobe comes in cycle
 W + 1. R stands for RD_WAIT, S for SUSPEND_CYCLES, M for RESUME_MIN, P for
 PROG_PULSE and V for the vote count of the client. E is the settle span, the
 cycles from the first cycle of a new code on ``fm_ref_code`` to the first cycle
-in which a read may issue. E is the larger of SETTLE_MIN, 6 and two more than
-the cycles until ``fm_settle_done`` is first seen high again (87 with the
-macro's 200 ns settle), because a read issues in the cycle after the settled
-flag rises.
+in which a read may issue. E is the larger of SETTLE_MIN + 1, 7 and three more
+than the cycles until ``fm_settle_done`` is first seen high again (88 with the
+macro's 200 ns settle). The pin is registered in the bank, the settled flag
+rises in the cycle after the registered high, and a read issues in the cycle
+after that.
 
 =========================================  ==================================================
 Bank state at the address phase            Extra wait W, at most
@@ -249,15 +250,20 @@ client preempted PREEMPT_LIMIT times       2E + V(R + 1) + R + 3
 
 A program pulse starts right after its program-verify read, and the code
 returns to nominal while the pulse runs, so a short pulse can leave the host
-waiting for the settle at nominal. When the nominal code does not settle
-within SETTLE_TIMEOUT cycles of its change, a host read waiting for it ends
-with the two-cycle ERROR response. SETTLE_ERR_COUNT counts it,
-SETTLE_ERR_ADDR keeps its host address and the HOST_SETTLE interrupt status
-bit is set. The sequencer drives the nominal code again and the next host
-read waits for that settle, so every later read tries again. No host read is
-ever strobed while the nominal code is not settled. A preempted client whose own code never settles keeps the
-bank for up to SETTLE_TIMEOUT cycles before its request ends with the settle
-time-out, and the host read waits for that.
+waiting for the settle at nominal. A preempted client whose own code never
+settles keeps the bank for up to SETTLE_TIMEOUT cycles before its request ends
+with the settle time-out, and the host read waits for that.
+
+No host read is ever strobed while the nominal code is not settled. When the
+nominal code does not settle within SETTLE_TIMEOUT cycles of its change, the
+host read that waits for it in that cycle ends with the two-cycle ERROR
+response. The first ERROR cycle is the cycle after the time-out. On a bank with
+no other client active, the data phase of such a read lasts at most
+SETTLE_TIMEOUT + RD_WAIT + 3 cycles. SETTLE_ERR_COUNT counts the read,
+SETTLE_ERR_ADDR keeps its host byte address (bit 21 the bank) and the
+HOST_SETTLE interrupt status bit is set. The sequencer then drives the nominal
+code again (section 6.2) and the next host read waits for that settle, so every
+later read tries again and is served once the macro settles.
 
 4.3 Line buffers
 ----------------
@@ -350,13 +356,19 @@ that many back-to-back reads at one code and takes the per-bit majority.
 
 The reference code changes only when no read is between its strobe and its
 capture. The sequencer keeps a settled flag of its own. The flag is cleared in
-the cycle a new code is driven. ``fm_settle_done`` is ignored for four cycles
-after every code change, because the macro may take up to three cycles to drop
-it. After that it must be seen low and then high, SETTLE_MIN cycles must have
-passed since the change, and it must be high in the cycle the flag is set. A
-read is strobed only while the flag is set. A code that does not settle within
-SETTLE_TIMEOUT cycles ends the waiting request with a settle time-out status
-and the code returns to nominal.
+the cycle a new code is driven. Cycles of a code are counted from 1, its first
+cycle on ``fm_ref_code``. ``fm_settle_done`` is ignored in cycles 1 to 4,
+because the macro may take up to three cycles to drop it. After that it must
+be seen low in one cycle and high in a later cycle k, with k at least
+SETTLE_MIN. The bank registers the pin, so the flag is set at the end of cycle
+k + 1 and is high from cycle k + 2. A read is strobed only while the flag is
+set. A code that does not settle within SETTLE_TIMEOUT cycles ends the waiting
+request with a settle time-out status and the code returns to nominal.
+
+A code that times out while a request still waits for it, such as the nominal
+code for a host read, is driven again unchanged and settles by the same rule.
+The pins show no change then, so the macro does not drop ``fm_settle_done``
+for it, and a low already seen for that code counts for the new attempt.
 
 The code returns to NOMINAL_REF at the end of every operation that changed it,
 and at once when a host read is pending, whatever code is applied. While it
@@ -383,8 +395,8 @@ fm_rd_strobe             one cycle high, never during a pulse, never while not s
 fm_addr                  stable from the strobe until the data is captured, and during pulses
 fm_ref_code              stable from every strobe until its data is captured
 fm_hv_req, fm_hv_mode    raised before the first pulse of a command, dropped at its end
-fm_prog_en               PROG_PULSE cycles, only with fm_hv_ready high
-fm_erase_en              ERASE_PULSE cycles in all, only with fm_hv_ready high
+fm_prog_en               PROG_PULSE cycles, only with fm_hv_ready high in this cycle and the last
+fm_erase_en              ERASE_PULSE cycles in all, with fm_hv_ready as for fm_prog_en
 fm_prog_mask             stable while fm_prog_en is high
 =======================  =================================================================
 
@@ -399,8 +411,16 @@ resumes the pulse for its remaining time. A resumed pulse runs for at least
 RESUME_MIN cycles, or its whole remainder if that is shorter, before it can be
 suspended again. Program pulses are never suspended. The line buffers of the
 bank are invalidated in the first cycle of every pulse, including each resume
-of a suspended erase pulse. A drop of ``fm_hv_ready`` during a pulse ends the
-pulse at once with an HV time-out.
+of a suspended erase pulse.
+
+The bank registers ``fm_hv_ready``. The HV time-out, the pulse state and the
+resume of a suspended erase act on the registered copy, one cycle after the
+pin. The pulse enables are gated by the pin and by its registered copy, so an
+enable is high only in a cycle in which ``fm_hv_ready`` is high and was high in
+the cycle before. A drop of ``fm_hv_ready`` in cycle t of a pulse takes the
+enable low in cycle t. The sequencer sees the drop in cycle t + 1 and ends the
+pulse there with an HV time-out, so the enable stays low from cycle t on even
+when ``fm_hv_ready`` rises again in cycle t + 1.
 
 7 Program and erase
 ===================

@@ -16,7 +16,8 @@ evaluation of the interpolation.
 The flash macro model gives each cell a threshold from a seeded hash of its
 position, with weak-cell tails, and keeps only lines that were touched. It
 models the access time (data unknown until 25 ns after the strobe), settling
-with a late drop of settle-done, the HV ramp, program and erase shifts per
+with a late drop of settle-done and, on request, a code that never settles or
+a lone one-cycle settle-done high, the HV ramp, program and erase shifts per
 pulse, Gaussian read noise drawn only near the applied code, power loss at any
 cycle, and protocol checks on the pins.
 
@@ -46,7 +47,8 @@ Registers           regs_map, regs_pslverr, regs_irq, regs_first_cycle
 Resets              host_first_cycle, host_reset_short, reset_ahb_miss,
                     reset_ahb_burst, reset_ahb_held, reset_apb, reset_pe_prog,
                     reset_pe_erase, reset_jtag
-Reference settle    settle_case5, settle_dr8, settle_timeout
+Reference settle    settle_case5, settle_dr8, settle_timeout, bank_strobe_nominal,
+                    host_settle_error
 Margin scan         scan_exact, scan_cycles, scan_cases, scan_noise_top
 Random              rand_mixed
 ==================  ===================================================================
@@ -66,6 +68,7 @@ fill dropped by an invalidation during the read              host_invalidate, ho
 held read redirected by a CAM swap                           host_remap_first, host_swap
 transfer in the first cycle after each reset                 host_first_cycle, reset_apb
 host read against a pending code change                      settle_case5, settle_dr8
+host read ended by a settle time-out at the nominal code     host_settle_error, host unit bench
 preemption limit reached by a lower client                   pe_starve, bank unit bench
 erase suspended and resumed with the resume minimum          host_suspend, bank unit bench
 program NOT_BLANK, EXHAUSTED and HV time-out                 pe_program, pe_exhaust, pe_hv_timeout

@@ -112,8 +112,6 @@ Open items:
 - A full record log is not compacted into the second information sector, so
   record writes end with a record error once all 64 slots are used. A torn
   record costs at most one extra slot.
-- A macro whose reference never settles at the nominal code holds host reads,
-  because the host port has no error path for it.
 - A test-mode record write takes its spare table as given. A table with a
   duplicate mapping or spare state 3 would be committed and then rejected at
   the next boot.
