@@ -363,7 +363,9 @@ be seen low in one cycle and high in a later cycle k, with k at least
 SETTLE_MIN. The bank registers the pin, so the flag is set at the end of cycle
 k + 1 and is high from cycle k + 2. A read is strobed only while the flag is
 set. A code that does not settle within SETTLE_TIMEOUT cycles ends the waiting
-request with a settle time-out status and the code returns to nominal.
+request with a settle time-out status and the code returns to nominal. A write
+of SETTLE_MIN or SETTLE_TIMEOUT reaches a settle in progress one cycle later
+than a new one, because the bank compares the cycle count a cycle ahead.
 
 A code that times out while a request still waits for it, such as the nominal
 code for a host read, is driven again unchanged and settles by the same rule.

@@ -77,8 +77,8 @@ The following table gives each figure with the make target that measured it.
 | Miss, good or uncorrectable, remapped and plain (target 4) | RD_WAIT + 3 | 14 cycles at RD_WAIT 11, equal for all four cases | `test` (host_remap) |
 | Mutants (deliberate test bugs) | 30, at most two waived | 28 drawn, 25 killed, 2 waived as equivalent, M28 open; the shares of the test access port and the patrol are not drawn | `mutants` |
 | RTL line and branch coverage under Verilator | 90% each | 98.9% of lines and 98.5% of branches, 32 of 33 cover points; 98 of 99 runs pass (rand_mixed seed 3 failed on a test prediction that was corrected after the run) | `coverage` |
-| Formal proofs | every proof passes | 7 of 7 pass (4 unbounded, 3 bounded at depth 24 to 72) | `formal` |
-| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack -6 ps (9 endpoints), 60,428 cells, 11,327 um2 | `synth` |
+| Formal proofs | every proof passes | 8 of 8 pass (4 unbounded, 4 bounded at depth 24 to 72); the sense-reference and bank proofs were last run after the registered macro inputs, the others are unchanged since their last run | `formal` |
+| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack +35 ps (0 endpoints negative, 254 within 150 ps, all from paddr into the register block), 60,664 cells, 11,365 um2 | `synth` |
 
 ## Known issues
 
@@ -91,15 +91,18 @@ Open items:
 - ``M28``: this mutant of the repair engine survives its bench. It keeps the
   copy stage running after a relocation whose last line needed no program.
   The next relocation still copies correctly, and why has not been found.
-- Timing: the path from the settle-done pin (40% input budget) through the
-  settle logic into the issue flops of the bank clients misses the 100 ps
-  uncertainty margin by 6 ps at the slow corner (`make synth`), and meets
-  2.353 ns without the margin. The figure moves by tens of picoseconds from
-  one netlist to the next, because synthesis spends any slack on area; -97 ps
-  was seen one change earlier. Two attempts were made. Taking the settle
-  outcome out of the next-cycle settled flag is kept. Registering the pin was
-  tried and taken back, because the bounded proof of the bank then reported a
-  host strobe off the nominal code that is not yet explained.
+- Timing: 254 endpoints from paddr into the register block (command slots
+  and configuration) have less than 150 ps of slack at the slow corner after
+  synthesis, the worst +35 ps. Every other endpoint has at least 259 ps. The
+  figure moves by tens of picoseconds from one netlist to the next, because
+  synthesis spends any slack on area.
+- The pulse enables are gated by the HV ready pin itself, a combinational
+  path from fm_hv_ready to fm_prog_en and fm_erase_en. It is timed with the
+  40% input and 40% output budgets and needs one gate, but the macro side
+  must not add a path back from the enables to HV ready.
+- The host settle error test checks SETTLE_ERR_COUNT, SETTLE_ERR_ADDR and the
+  HOST_SETTLE status bit only with the plusarg `+settle_regs`, because the
+  register block does not count settle errors yet.
 - `make synth` and `make pnr` also fail because the clock tck has no timed
   path until the test access port exists.
 - The IEEE 1149.1 test access port with its register bridge and the patrol
