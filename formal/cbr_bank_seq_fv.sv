@@ -12,8 +12,8 @@ module cbr_bank_seq_fv
     // 1 checks the end of a held host read on an idle bank
     parameter bit HOST_END = 1'b0,
     parameter int unsigned ACCEPT_BOUND = 64,
-    // cycles past SETTLE_TIMEOUT + RD_WAIT by which a held host read ends
-    parameter int unsigned HOST_END_MARGIN = 4
+    // wait cycles beyond SETTLE_TIMEOUT + RD_WAIT that fail the bound
+    parameter int unsigned HOST_END_MARGIN = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -501,8 +501,8 @@ module cbr_bank_seq_fv
   // Bounded end of a held host read
   // ---------------------------------------------------------------------------
   // With the lower clients and the engine idle and a small configuration, a
-  // held host read is issued or ended by a settle error within
-  // SETTLE_TIMEOUT + RD_WAIT + HOST_END_MARGIN cycles of its first request.
+  // held host read is issued or ended by a settle error after at most
+  // SETTLE_TIMEOUT + RD_WAIT cycles of waiting. A margin of 0 fails.
   if (HOST_END) begin : g_host_end
     logic [7:0] host_wait_q;
 

@@ -39,7 +39,7 @@ module cbr_test;
   // ---------------------------------------------------------------------------
   // A read that must end with ERROR
   // ---------------------------------------------------------------------------
-  // The data phase may last SETTLE_TIMEOUT + RD_WAIT + 6 cycles at most. The
+  // The data phase may last SETTLE_TIMEOUT + RD_WAIT + 3 cycles at most. The
   // read runs beside a guard of twice that, so a hung bus fails here rather
   // than at the watchdog.
   int errors_seen;
@@ -52,7 +52,7 @@ module cbr_test;
     int          bound;
     bit          ended;
 
-    bound = SETTLE_LIMIT + cbr_tb.ref_model.rd_wait + 6;
+    bound = SETTLE_LIMIT + cbr_tb.ref_model.rd_wait + 3;
     ended = 1'b0;
     fork
       begin
