@@ -84,8 +84,8 @@ The following table gives each figure with the make target that measured it.
 | Miss, good or uncorrectable, remapped and plain (target 4) | RD_WAIT + 3 | 14 cycles at RD_WAIT 11, equal for all four cases | `test` (host_remap) |
 | Mutants (deliberate test bugs) | 30, at most two waived | 29 drawn, 26 killed, 2 waived as equivalent, M28 open; the share of the test access port is not drawn | `mutants` |
 | RTL line and branch coverage under Verilator | 90% each | 98.9% of lines and 98.5% of branches, 32 of 33 cover points; 98 of 99 runs pass (rand_mixed seed 3 failed on a test prediction that was corrected after the run) | `coverage` |
-| Formal proofs | every proof passes | 7 of 7 pass (4 unbounded, 3 bounded at depth 24 to 72) | `formal` |
-| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack +16 ps, behind the settle-done pin; the register block at least +131 ps; 60,980 cells, 11,387 um2 | `synth` |
+| Formal proofs | every proof passes | 8 of 8 pass (4 unbounded, 4 bounded at depth 24 to 72); the sense-reference and bank proofs were last run after the registered macro inputs, the others are unchanged since their last run | `formal` |
+| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack +35 ps (0 endpoints negative, 254 within 150 ps, all from paddr into the register block), 60,664 cells, 11,365 um2 | `synth` |
 
 ## Known issues
 
@@ -98,20 +98,15 @@ Open items:
 - ``M28``: this mutant of the repair engine survives its bench. It keeps the
   copy stage running after a relocation whose last line needed no program.
   The next relocation still copies correctly, and why has not been found.
-- Timing: the path from the settle-done pin (40% input budget) through the
-  settle logic into the issue flops of the bank clients is the worst path of
-  the system clock. It had +16 ps at the slow corner in the last
-  `make synth` run and -47 ps one change earlier, with the 100 ps uncertainty
-  margin. The figure moves by tens of picoseconds from one netlist to the
-  next, because synthesis spends any slack on area; -97 ps was seen before. Two attempts were made. Taking the settle
-  outcome out of the next-cycle settled flag is kept. Registering the pin was
-  tried and taken back, because the bounded proof of the bank then reported a
-  host strobe off the nominal code that is not yet explained.
-- Timing: the register block decodes APB and the bridge through one access
-  port whose select comes from PSEL and PENABLE at the end of their 40% input
-  budget. With the select split over two nets its paths had at least +131 ps
-  in the last `make synth` run, against -63 ps with one net. A layout run of
-  the register block with the bridge has not been made.
+- Timing: 254 endpoints from paddr into the register block (command slots
+  and configuration) have less than 150 ps of slack at the slow corner after
+  synthesis, the worst +35 ps. Every other endpoint has at least 259 ps. The
+  figure moves by tens of picoseconds from one netlist to the next, because
+  synthesis spends any slack on area.
+- The pulse enables are gated by the HV ready pin itself, a combinational
+  path from fm_hv_ready to fm_prog_en and fm_erase_en. It is timed with the
+  40% input and 40% output budgets and needs one gate, but the macro side
+  must not add a path back from the enables to HV ready.
 - `make synth` and `make pnr` also fail because the clock tck has no timed
   path until the test access port exists.
 - The IEEE 1149.1 test access port with its register bridge is not built.
@@ -127,8 +122,6 @@ Open items:
 - A full record log is not compacted into the second information sector, so
   record writes end with a record error once all 64 slots are used. A torn
   record costs at most one extra slot.
-- A macro whose reference never settles at the nominal code holds host reads,
-  because the host port has no error path for it.
 - Mutants M07 and M09 survive and are waived as equivalent, with the reasons
   in `dv/mutants/waived.txt`. M25 (margin BIST step log) changes nothing at
   any port and is caught only by a checker assertion on the log's storage.
