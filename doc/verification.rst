@@ -20,7 +20,8 @@ the scan model's outcome of each sector.
 The flash macro model gives each cell a threshold from a seeded hash of its
 position, with weak-cell tails, and keeps only lines that were touched. It
 models the access time (data unknown until 25 ns after the strobe), settling
-with a late drop of settle-done, the HV ramp, program and erase shifts per
+with a late drop of settle-done and, on request, a code that never settles or
+a lone one-cycle settle-done high, the HV ramp, program and erase shifts per
 pulse, Gaussian read noise drawn only near the applied code, power loss at any
 cycle, and protocol checks on the pins.
 
@@ -50,12 +51,13 @@ Registers           regs_map, regs_pslverr, regs_irq, regs_first_cycle
 Resets              host_first_cycle, host_reset_short, reset_ahb_miss,
                     reset_ahb_burst, reset_ahb_held, reset_apb, reset_pe_prog,
                     reset_pe_erase, reset_jtag
-Reference settle    settle_case5, settle_dr8, settle_timeout
+Reference settle    settle_case5, settle_dr8, settle_timeout, bank_strobe_nominal,
+                    host_settle_error
 Margin scan         scan_exact, scan_cycles, scan_cases, scan_noise_top
 Patrol              patrol_smoke, patrol_idle, patrol_round, patrol_host, patrol_abort,
                     patrol_skip, patrol_weak, patrol_retry, patrol_disable, patrol_relocate
 Corner cases        corner_suspend_patrol
-Review fixes        host_settle_error, rec_table_check, patrol_relocate
+Review fixes        host_settle_error, host_settle_retry, rec_table_check, patrol_relocate
 Random              rand_mixed
 ==================  ===================================================================
 
@@ -89,6 +91,7 @@ fill dropped by an invalidation during the read              host_invalidate, ho
 held read redirected by a CAM swap                           host_remap_first, host_swap
 transfer in the first cycle after each reset                 host_first_cycle, reset_apb
 host read against a pending code change                      settle_case5, settle_dr8
+host read ended by a settle time-out at the nominal code     host_settle_error, host_settle_retry, host unit bench
 preemption limit reached by a lower client                   pe_starve, bank unit bench
 erase suspended and resumed with the resume minimum          host_suspend, bank unit bench
 program NOT_BLANK, EXHAUSTED and HV time-out                 pe_program, pe_exhaust, pe_hv_timeout
@@ -118,7 +121,6 @@ program pulse on the scanned sector, counted retry           patrol_retry
 ENABLE cleared during a patrol scan                          patrol_disable, corner_suspend_patrol
 CAM swap under a patrol scan, sector under relocation        patrol_relocate
 erase suspend in a patrol scan, APB and bridge starts        corner_suspend_patrol
-host read ended by a settle time-out at the nominal code     host_settle_error
 record table with spare state 3 or a duplicate mapping       rec_table_check
 ==========================================================  ==============================
 
@@ -176,9 +178,6 @@ engine: every net routed with no router DRC or antenna fault, setup slack
 +430 ps and hold slack +57 ps at the slow corner, and +963 ps and +7 ps at the
 fast corner. It was not run on the final netlist.
 
-The patrol, corner-case, settle-error and record-table tests were written
-before the patrol scheduler, the register bridge, the host settle-error path
-and the record table check were in the design. They compile against it, except
-corner_suspend_patrol, which needs the test access port and the JTAG master,
-and they stand in the known-issues list until their units land. The cover
-points of those rows are not reached yet.
+corner_suspend_patrol needs the JTAG master of the testbench, which is not in
+it yet, so it does not compile and stands in the known-issues list, and its
+cover point is not reached yet.
