@@ -655,12 +655,11 @@ module cbr_repair_tb;
   // ---------------------------------------------------------------------------
   // One repair from setup to checks
   // ---------------------------------------------------------------------------
-  task automatic run_repair(input string name, input plan_t plan, input line_t patch_data,
-                            input bit check_lines);
-    expect_t      expected;
+  task automatic run_repair_live(input string name, input plan_t plan, input line_t patch_data,
+                                 input bit check_lines, output expect_t expected,
+                                 output bit finished);
     spare_table_t table_before;
     int           seq_before;
-    bit           finished;
     expected     = predict(plan);
     table_before = rec_regs.table_;
     seq_before   = int'(rec_regs.seq);
@@ -675,6 +674,14 @@ module cbr_repair_tb;
     end
 
     $display("%s: %s, spare %0d, retired %0d", name, cmd.status.name(), cmd.spare, cmd.retired);
+  endtask
+
+  task automatic run_repair(input string name, input plan_t plan, input line_t patch_data,
+                            input bit check_lines);
+    expect_t expected;
+    bit      finished;
+    run_repair_live(name, plan, patch_data, check_lines, expected, finished);
+    if (!finished) return;
 
     // the mapping survives a reboot
     boot({name, " reboot"});
@@ -697,18 +704,21 @@ module cbr_repair_tb;
 
   // the last line needs no program, so the copy ends from the read stage
   task automatic case_last_line_erased();
-    plan_t plan;
+    plan_t   plan;
+    expect_t expected;
+    bit      finished;
     fresh_array();
     fill_sector(9, 100);
     source_data[LINES-1] = '1;
     u_flash.preload_line(0, 9, LINES - 1, '1);
     boot("last line erased");
     plan = new_plan('0, 9, REPAIR_COPY);
-    run_repair("last line erased", plan, '0, 1'b1);
+    run_repair_live("last line erased", plan, '0, 1'b1, expected, finished);
 
-    // a second relocation right after it must find the copy stage idle
+    // The second relocation follows without a reset, because a reboot would
+    // also clear a copy stage left running by the first.
     fill_sector(10, 100);
-    plan = new_plan(model_table(), 10, REPAIR_COPY);
+    plan = new_plan(expected.table_, 10, REPAIR_COPY);
     run_repair("copy after a last erased line", plan, '0, 1'b1);
   endtask
 
