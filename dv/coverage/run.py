@@ -267,13 +267,6 @@ def main():
     # tests write their dumps under build/tests of the working folder
     os.makedirs(os.path.join(args.source, "build", "tests"), exist_ok=True)
 
-    # The property twins of the formal proofs are left out of the coverage
-    # builds: under Verilator 5.052 the CAM twins fail on bank 1 swaps that the
-    # simulator of record and the proofs accept. They measure no RTL lines.
-    checkers = os.path.join(args.source, "rtl", "cbr_chk.f")
-    kept = [line for line in open(checkers) if not line.strip().startswith("formal/")]
-    open(checkers, "w").writelines(kept)
-
     units = unit_jobs(sorted(glob.glob(args.units)))
     if args.names:
         units = [job for job in units if job.label in args.names]

@@ -34,36 +34,32 @@ module cbr_remap_cam_props
   // ---------------------------------------------------------------------------
   // Active copy per bank
   // ---------------------------------------------------------------------------
+  // Sampled functions take the port slices, not nets declared in the generate
+  // block. Verilator 5.052 returns a wrong $past for such a net in every
+  // iteration but the first, which failed bank 1 swaps.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     localparam int unsigned FIRST = b * SPARES;
 
-    logic [SPARES-1:0]              bank_valid;
-    logic [SPARES-1:0][LSECT_W-1:0] bank_lsect;
-    logic [SPARES-1:0]              bank_shadow_valid;
-    logic [SPARES-1:0][LSECT_W-1:0] bank_shadow_lsect;
-
-    assign bank_valid        = act_valid[FIRST+:SPARES];
-    assign bank_lsect        = act_lsect[FIRST+:SPARES];
-    assign bank_shadow_valid = shadow_valid[FIRST+:SPARES];
-    assign bank_shadow_lsect = shadow_lsect[FIRST+:SPARES];
-
     p_active_unique :
-    assert property (@(posedge clk) disable iff (!rst_n) !has_duplicate(bank_valid, bank_lsect))
+    assert property (@(posedge clk) disable iff (!rst_n) !has_duplicate(
+        act_valid[FIRST+:SPARES], act_lsect[FIRST+:SPARES]
+    ))
     else $error("bank %0d: one logical sector in two active entries", b);
 
     p_swap_copies_shadow :
-    assert property (@(posedge clk) disable iff (!rst_n) swap[b] |=> bank_valid == $past(
-        bank_shadow_valid
-    ) && bank_lsect == $past(
-        bank_shadow_lsect
+    assert property (@(posedge clk) disable iff (!rst_n)
+        swap[b] |=> act_valid[FIRST+:SPARES] == $past(
+        shadow_valid[FIRST+:SPARES]
+    ) && act_lsect[FIRST+:SPARES] == $past(
+        shadow_lsect[FIRST+:SPARES]
     ))
     else $error("bank %0d: swap did not copy the shadow", b);
 
     p_active_held :
     assert property (@(posedge clk) disable iff (!rst_n) !swap[b] |=> $stable(
-        bank_valid
+        act_valid[FIRST+:SPARES]
     ) && $stable(
-        bank_lsect
+        act_lsect[FIRST+:SPARES]
     ))
     else $error("bank %0d: active copy moved without a swap of its bank", b);
   end
