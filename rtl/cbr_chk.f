@@ -1,6 +1,7 @@
 formal/sva/cbr_bank_props.sv
 formal/sva/cbr_line_buffer_props.sv
 formal/sva/cbr_pe_engine_props.sv
+formal/sva/cbr_record_store_props.sv
 formal/sva/cbr_remap_cam_props.sv
 formal/sva/cbr_sense_ref_props.sv
 rtl/chk/cbr_ahb_port_chk.sv

@@ -1,0 +1,25 @@
+# =============================================================================
+# cbr_record_store.sby : record commit before CAM swap proof
+# =============================================================================
+
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top cbr_record_store_fv cbr_pkg.sv cbr_ecc_pkg.sv cbr_bank_if.sv cbr_pe_if.sv cbr_cam_upd_if.sv cbr_rec_if.sv cbr_crc32.sv cbr_record_store.sv cbr_record_store_fv.sv
+prep -top cbr_record_store_fv
+
+[files]
+../rtl/pkg/cbr_pkg.sv
+../rtl/pkg/cbr_ecc_pkg.sv
+../rtl/if/cbr_bank_if.sv
+../rtl/if/cbr_pe_if.sv
+../rtl/if/cbr_cam_upd_if.sv
+../rtl/if/cbr_rec_if.sv
+../rtl/ecc/cbr_crc32.sv
+../rtl/rec/cbr_record_store.sv
+cbr_record_store_fv.sv
