@@ -1,0 +1,141 @@
+#!/usr/bin/env bash
+# =============================================================================
+# mutant_eq.sh : equivalence runs of surviving mutants
+# =============================================================================
+#
+# Usage: tools/mutant_eq.sh OUT_DIR RECORD ID[:TOP]...
+#
+# For each mutant the module TOP (by default the unit of its row) is written
+# as a word-level reference from the product, and the same module is
+# synthesized from a mutated copy of the tree. eqcheck then compares the two
+# from reset, with the RAM wrapper kept as a box compared at its pins. Only
+# exit 0 counts as equivalent. Each verdict is written to RECORD and the
+# script exits 1 unless every run was equivalent.
+
+set -uo pipefail
+cd "$(dirname "$0")/.."
+
+OUT=$(mkdir -p "$1" && cd "$1" && pwd)
+RECORD=$2
+shift 2
+[ $# -gt 0 ] || { echo "mutant_eq: no mutant named" >&2; exit 1; }
+
+FILE_LIST=rtl/cbr.f
+RAM=cbr_ram_sp
+WALL=${EQ_WALL:-900}
+TABLE=dv/mutants/table.csv
+
+fail() {
+  echo "mutant_eq: FAIL: $*" >&2
+  exit 1
+}
+
+for tool in gatesyn eqcheck python3; do
+  command -v "$tool" >/dev/null || fail "$tool is not installed"
+done
+
+# -----------------------------------------------------------------------------
+# Platform libraries
+# -----------------------------------------------------------------------------
+[ -n "${FLOW_HOME:-}" ] || fail "FLOW_HOME is not set"
+PLATFORM_DIR=$FLOW_HOME/platforms/asap7
+LIBS=$(make -s --no-print-directory -f - print <<EOF
+PLATFORM_DIR := $PLATFORM_DIR
+DESIGN_CONFIG := $PWD/syn/config.mk
+LIB_MODEL := NLDM
+include \$(DESIGN_CONFIG)
+include \$(PLATFORM_DIR)/config.mk
+print:
+	@echo \$(WC_NLDM_LIB_FILES)
+EOF
+) || fail "cannot read the platform libraries"
+[ -n "$LIBS" ] || fail "the platform lists no slow-corner libraries"
+LIB_ARGS=()
+LIB_YAML=""
+for lib in $LIBS; do
+  [ -f "$lib" ] || fail "library $lib is missing"
+  LIB_ARGS+=(--lib "$lib")
+  LIB_YAML="${LIB_YAML:+$LIB_YAML, }'$lib'"
+done
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+{
+  echo "# Equivalence of surviving mutants with the product, written by"
+  echo "# make mutants-equivalence. Each unit is compared from reset, with"
+  echo "# registers free, against a synthesized copy that holds the mutant."
+  echo "# Registers without a reset start from any value chosen after reset,"
+  echo "# and outputs that the unit leaves undriven may take any value."
+  echo "# id   verdict          unit             seconds"
+} >"$RECORD"
+
+failed=0
+for request in "$@"; do
+  id=${request%%:*}
+  row=$(awk -F, -v id="$id" '$1 == id { print $3; exit }' "$TABLE")
+  [ -n "$row" ] || fail "$id is not in $TABLE"
+  top=$(basename "$row" .sv)
+  [[ $request == *:* ]] && top=${request#*:}
+  dir=$OUT/$id
+  rm -rf "$dir"
+  mkdir -p "$dir/in"
+
+  # mutated tree, reference and candidate netlist
+  python3 dv/mutants/run.py --copy-only "$dir/tree" "$id" || fail "$id: no mutated copy"
+  gatesyn ref --top "$top" --blackbox "$RAM" --boxes-by-parameters -o "$dir/in/golden.v" \
+    --findings "$dir/golden.findings" -f "$FILE_LIST" >"$dir/ref.log" 2>&1 || fail "$id: reference not written (log $dir/ref.log)"
+  (cd "$dir/tree" && gatesyn --top "$top" --blackbox "$RAM" --boxes-by-parameters "${LIB_ARGS[@]}" --threads 2 --same-polarity \
+    -o "$dir/in/mutant.v" -f "$FILE_LIST") >"$dir/synth.log" 2>&1 \
+    || fail "$id: the mutated unit does not synthesize (log $dir/synth.log)"
+  grep -q 'PROOF-001.*proved' "$dir/synth.log" \
+    || fail "$id: synthesis did not prove its netlist against the mutated RTL"
+
+  # clocks and resets of the module; a second clock needs the control rule off
+  clocks=() resets=()
+  for port in clk tck; do
+    grep -q "^ *input $port;" "$dir/in/golden.v" && clocks+=("'$port'")
+  done
+  for port in rst_n trst_n; do
+    grep -q "^ *input $port;" "$dir/in/golden.v" && resets+=("$port: 0")
+  done
+  control=on
+  [ ${#clocks[@]} -gt 1 ] && control=off
+  touch "$dir/in/golden.v.boxes"
+
+  cat >"$dir/job.yaml" <<EOF
+input_paths:
+  - ['in/golden.v', 'in/golden.v.boxes']
+  - ['in/mutant.v', 'in/golden.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$LIB_YAML]
+mode: reset
+reset: {$(IFS=,; echo "${resets[*]}")}
+reset_cycles: 1
+clock: [$(IFS=,; echo "${clocks[*]}")]
+control_rule: $control
+coarse_cells: true
+golden_x: dont_care
+unset_registers: chosen_after_reset
+report_json: 'report.json'
+log_file: 'eq.log'
+budget_wall_s: $WALL
+EOF
+
+  start=$(date +%s)
+  (cd "$dir" && eqcheck --config job.yaml >run.log 2>&1)
+  code=$?
+  seconds=$(($(date +%s) - start))
+  case $code in
+    0) verdict=equivalent ;;
+    1) verdict=not-equivalent ;;
+    2) verdict=no-answer ;;
+    *) verdict=not-run ;;
+  esac
+  [ $code -eq 0 ] || failed=1
+  printf '%-6s %-16s %-16s %7s\n' "$id" "$verdict" "$top" "$seconds" | tee -a "$RECORD"
+  grep -o 'Verdict: .*' "$dir/run.log" | head -n 1
+done
+
+exit $failed
