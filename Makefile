@@ -13,15 +13,19 @@ JOBS    ?= $(shell nproc)
 PYTHON  ?= python3
 
 include tools/synth.mk
+include tools/mutant_eq.mk
 include dv/coverage/coverage.mk
 
 
 
-.PHONY: all ci tools-check lint lint-verilator lint-slang test test-unit test-top test-regmap test-scan-check elab mutants formal model clean
+.PHONY: all ci tools-check lint lint-verilator lint-slang test test-unit test-top test-regmap test-scan-check elab mutants mutants-equivalence formal model clean
 
 all: lint test elab
 
+# Coverage and the proofs run side by side, because the longest proof is
+# single-threaded and would otherwise add its own run time to the total.
 ci: tools-check lint elab test mutants
+	$(MAKE) --no-print-directory -j2 coverage formal
 
 tools-check:
 	$(TOOL_VERSIONS)
@@ -67,8 +71,11 @@ test-scan-check: test-top
 # -----------------------------------------------------------------------------
 # Mutants: deliberate test bugs run on copies of the tree
 # -----------------------------------------------------------------------------
+# Waived survivors, each with the module in which its equivalence is proved.
+MUTANT_EQ_RUNS := M07:cbr_top M09:cbr_line_buffer
+
 mutants:
-	$(PYTHON) dv/mutants/run.py --sim "$(SIM)" --build $(BUILD)/mutants
+	$(PYTHON) dv/mutants/run.py --sim "$(SIM)" --build $(BUILD)/mutants -j $(JOBS)
 
 # -----------------------------------------------------------------------------
 # Elaboration
@@ -79,8 +86,10 @@ elab:
 # -----------------------------------------------------------------------------
 # Formal proofs at small sizes
 # -----------------------------------------------------------------------------
+FORMAL_JOBS ?= 2
+
 formal:
-	bash formal/run.sh $(abspath $(BUILD))/formal
+	FORMAL_JOBS=$(FORMAL_JOBS) bash formal/run.sh $(abspath $(BUILD))/formal
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI

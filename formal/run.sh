@@ -4,7 +4,8 @@
 # =============================================================================
 set -uo pipefail
 
-# build folder, then the proofs to run (file or file:task, all by default)
+# build folder, then the proofs to run (file or file:task, all by default);
+# the longest proof comes first so that it starts at once
 here=$(cd "$(dirname "$0")" && pwd)
 out=$(mkdir -p "${1:-$here/../build/formal}" && cd "${1:-$here/../build/formal}" && pwd)
 shift $(($# > 0 ? 1 : 0))
@@ -13,12 +14,12 @@ shift $(($# > 0 ? 1 : 0))
 # Proof list
 # -----------------------------------------------------------------------------
 proofs=(
+  cbr_bank_seq:accept
   cbr_remap_cam
   cbr_line_buffer
   cbr_sense_ref
   cbr_bank_seq:safety
   cbr_bank_seq:preempt
-  cbr_bank_seq:accept
   cbr_pe_engine
   cbr_record_store
 )
@@ -51,26 +52,26 @@ engine() {
 # -----------------------------------------------------------------------------
 # Runs
 # -----------------------------------------------------------------------------
-failed=0
+# Proofs run FORMAL_JOBS at a time, and each writes its line to a file of its
+# own, so that the lines are printed in list order once all have ended.
+jobs=${FORMAL_JOBS:-1}
 cd "$here" || exit 1
 
-for proof in "${proofs[@]}"; do
-  file=${proof%%:*}.sby
-  task=""
-  name=${proof%%:*}
+run_proof() {
+  local proof=$1 result=$2
+  local file=${proof%%:*}.sby task="" name=${proof%%:*}
   if [[ $proof == *:* ]]; then
     task=${proof#*:}
     name=${name}_${task}
   fi
-  dir=$out/$name
-  log=$out/$name.log
+  local dir=$out/$name log=$out/$name.log
 
   if [ ! -f "$file" ]; then
-    printf '%-24s %-7s %s\n' "$proof" "FAIL" "no file $file"
-    failed=1
-    continue
+    printf '%-24s %-7s %s\n' "$proof" "FAIL" "no file $file" > "$result"
+    return
   fi
 
+  local start seconds status mode depth eng bound detail
   start=$(date +%s)
   sby -f -d "$dir" "$file" $task > "$log" 2>&1
   seconds=$(($(date +%s) - start))
@@ -90,12 +91,35 @@ for proof in "${proofs[@]}"; do
 
   detail=""
   if [ "$status" != PASS ]; then
-    failed=1
     detail=$(grep -m 1 -o 'failed assertion [^ ]* at [^ ]*\( step [0-9]*\)\?' "$log")
     detail=${detail:-see $log}
   fi
 
-  printf '%-24s %-7s %-36s %5ss  %s\n' "$proof" "$status" "$bound" "$seconds" "$detail"
+  printf '%-24s %-7s %-36s %5ss  %s\n' "$proof" "$status" "$bound" "$seconds" "$detail" \
+    > "$result"
+}
+
+index=0
+for proof in "${proofs[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  rm -f "$out/result.$index"
+  run_proof "$proof" "$out/result.$index" &
+  index=$((index + 1))
+done
+wait
+
+# a proof without a result line counts as failed
+failed=0
+for ((i = 0; i < index; i++)); do
+  if [ -s "$out/result.$i" ]; then
+    cat "$out/result.$i"
+    grep -q '^[^ ]* *PASS ' "$out/result.$i" || failed=1
+  else
+    printf '%-24s %-7s %s\n' "${proofs[$i]}" "FAIL" "no result"
+    failed=1
+  fi
 done
 
 exit $failed
