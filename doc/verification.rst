@@ -54,32 +54,66 @@ Random              rand_mixed
 3 Cover points
 ==============
 
-The following table gives the cover points of the test plan and the tests that
-reach them.
+Each cover point of the test plan is tied to concurrent cover properties or to
+tests. ``make coverage`` fails unless every cover property named for a point
+was reached in at least one run and every test named for it passed. A cover
+property is named as module and label (``cbr_host_plan_cov.c_hit_plain``), and
+a test as ``test:`` followed by its name in ``dv/tests/list.txt``. A test
+stands for a point where the point is set up by the stimulus (a power cut, a
+lock) or needs a sequence of several transactions, and the test checks on its
+own that it reached it.
 
-==========================================================  ==============================
-Cover point                                                  Reached by
-==========================================================  ==============================
-hit, fast miss and held miss, each remapped and plain        host_remap, host unit bench
-uncorrectable miss, remapped and plain                       host_remap
-fill dropped by an invalidation during the read              host_invalidate, host unit bench
-held read redirected by a CAM swap                           host_remap_first, host_swap
-transfer in the first cycle after each reset                 host_first_cycle, reset_apb
-host read against a pending code change                      settle_case5, settle_dr8
-preemption limit reached by a lower client                   pe_starve, bank unit bench
-erase suspended and resumed with the resume minimum          host_suspend, bank unit bench
-program NOT_BLANK, EXHAUSTED and HV time-out                 pe_program, pe_exhaust, pe_hv_timeout
-erase resumed at the first failing line                      pe_erase, program and erase unit bench
-vote of 3 and 5 under noise                                  pe_raw_vote, scan_noise_top
-record accepted, rejected by CRC, torn and rewritten          rec_boot, rec_torn, rec_power_loss
-power loss at every pulse of a record write                  rec_power_loss
-full log on write and on boot rewrite                        rec_full
-user command held by a record write and dropped on error     rec_lock
-scan edge at nominal, not found, found on both sides         scan_cases, scan_exact
-scan aborted by a pulse, a swap and the register abort       scan_cases
-golden-pass double error                                     scan_cases
-every PSLVERR case and every interrupt source                regs_pslverr, regs_irq
-==========================================================  ==============================
+The following table gives the cover points, the tests that reach them and what
+the coverage target checks.
+
+==========================================================  ====================================  ==============================================
+Cover point                                                  Reached by                            Checked by
+==========================================================  ====================================  ==============================================
+hit, fast miss and held miss, each remapped and plain        host_remap, host unit bench           cbr_host_plan_cov.c_hit_remapped,
+                                                                                                   cbr_host_plan_cov.c_hit_plain,
+                                                                                                   cbr_host_plan_cov.c_fast_miss_remapped,
+                                                                                                   cbr_host_plan_cov.c_fast_miss_plain,
+                                                                                                   cbr_host_plan_cov.c_held_miss_remapped,
+                                                                                                   cbr_host_plan_cov.c_held_miss_plain
+uncorrectable miss, remapped and plain                       host_remap                            cbr_host_plan_cov.c_uncorrectable_remapped,
+                                                                                                   cbr_host_plan_cov.c_uncorrectable_plain
+fill dropped by an invalidation during the read              host_invalidate, host unit bench      cbr_host_plan_cov.c_fill_dropped
+held read redirected by a CAM swap                           host_remap_first, host_swap           cbr_host_plan_cov.c_held_redirected
+transfer in the first cycle after each reset                 host_first_cycle, reset_apb           cbr_top_plan_cov.c_ahb_first_cycle,
+                                                                                                   cbr_top_plan_cov.c_apb_first_cycle
+host read against a pending code change                      settle_case5, settle_dr8              test:settle_case5, test:settle_dr8
+preemption limit reached by a lower client                   pe_starve, bank unit bench            test:pe_starve
+erase suspended and resumed with the resume minimum          host_suspend, bank unit bench         cbr_macro_seq_chk.c_erase_suspend,
+                                                                                                   test:host_suspend
+program NOT_BLANK, EXHAUSTED and HV time-out                 pe_program, pe_exhaust,               cbr_pe_engine_chk.c_not_blank,
+                                                             pe_hv_timeout                         cbr_pe_engine_chk.c_prog_exhausted,
+                                                                                                   cbr_pe_engine_chk.c_hv_timeout
+erase resumed at the first failing line                      pe_erase, engine unit bench           cbr_pe_engine_chk.c_erase_retry, test:pe_erase
+vote of 3 and 5 under noise                                  pe_raw_vote, scan_noise_top           test:pe_raw_vote, test:scan_noise_top
+record accepted, rejected by CRC, torn and rewritten         rec_boot, rec_torn, rec_power_loss    cbr_record_plan_cov.c_record_accepted,
+                                                                                                   cbr_record_plan_cov.c_record_rejected,
+                                                                                                   cbr_record_plan_cov.c_boot_rewrite
+power loss at every pulse of a record write                  rec_power_loss                        test:rec_power_loss
+full log on write and on boot rewrite                        rec_full                              cbr_record_plan_cov.c_full_on_write,
+                                                                                                   cbr_record_plan_cov.c_full_on_boot
+record write committed before its CAM swap                   repair_copy, rec_lock                 cbr_record_store_props.c_swap_after_write
+user command held by a record write and dropped on error     rec_lock                              test:rec_lock
+scan edge at nominal, not found, found on both sides         scan_cases, scan_exact                cbr_margin_bist_chk.c_at_nominal,
+                                                                                                   cbr_margin_bist_chk.c_not_found,
+                                                                                                   cbr_margin_bist_chk.c_scan_ok
+scan aborted by a pulse, a swap and the register abort       scan_cases                            cbr_margin_bist_chk.c_aborted, test:scan_cases
+golden-pass double error                                     scan_cases                            cbr_margin_bist_chk.c_uncorrectable
+every PSLVERR case and every interrupt source                regs_pslverr, regs_irq                test:regs_pslverr, test:regs_irq
+==========================================================  ====================================  ==============================================
+
+A new cover point is added as a row of this table. Its cover property goes into
+the checker module of its unit, or into a bound module under ``dv/coverage``
+that is listed in ``dv/coverage/plan_cov.f`` when the point needs signals that
+no checker has. The coverage flow compiles every file of ``rtl/cbr.f``,
+``rtl/cbr_chk.f`` and ``dv/coverage/plan_cov.f`` into each top-level test and
+runs every test of ``dv/tests/list.txt`` and every unit bench that has a
+``bench.f``, so new units, checkers and tests join without a change to the
+flow.
 
 4 Protocol model
 ================

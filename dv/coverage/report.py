@@ -72,6 +72,94 @@ def read_points(path):
     return counts
 
 
+def read_user_covers(path):
+    """Return {(module, label): count} of the cover properties."""
+    counts = collections.Counter()
+    with open(path, encoding="utf-8", errors="strict") as handle:
+        for raw in handle:
+            match = POINT.match(raw.rstrip("\n"))
+            if not match:
+                continue
+            fields = dict(field.split(VALUE_SEPARATOR, 1)
+                          for field in match.group(1).split(FIELD_SEPARATOR) if field)
+            if fields.get("t") == "user" and fields.get("page", "").startswith("v_user/"):
+                module = fields["page"][len("v_user/"):]
+                counts[(module, fields.get("o", ""))] += int(match.group(2))
+    return counts
+
+
+def read_plan(path):
+    """Cover points of the test plan: [(point, [names])] from its cover table.
+
+    The table is the first one under the heading "Cover points". Its first
+    column names the point and its last column lists cover properties as
+    module.label and tests as test:name, separated by commas.
+    """
+    if not os.path.exists(path):
+        sys.exit(f"missing test plan {path}")
+    lines = open(path, encoding="utf-8").read().splitlines()
+    heading = [number for number, text in enumerate(lines)
+               if text.strip().lower().endswith("cover points")
+               and number + 1 < len(lines) and set(lines[number + 1].strip()) == {"="}]
+    if not heading:
+        sys.exit(f"{path}: no section headed 'Cover points'")
+    rules = [number for number in range(heading[0] + 2, len(lines))
+             if re.fullmatch(r"=+( +=+)+", lines[number].strip())]
+    if len(rules) < 3:
+        sys.exit(f"{path}: the cover point table is not a simple table")
+    first, header_end, last = rules[0], rules[1], rules[2]
+    starts = [match.start() for match in re.finditer(r"=+", lines[first])]
+    rows = []
+    for text in lines[header_end + 1:last]:
+        if not text.strip():
+            continue
+        point, names = text[:starts[1]].strip(), text[starts[-1]:].strip()
+        if point or not rows:
+            rows.append([point, names])
+        else:
+            rows[-1][1] += " " + names
+    plan = []
+    for point, names in rows:
+        words = [word.strip("` ") for word in names.replace(",", " ").split()]
+        plan.append((point, [word for word in words if word]))
+    return plan
+
+
+def read_passed_runs(path):
+    """Labels of the runs that passed, from the timing table of the run."""
+    passed = set()
+    if not os.path.exists(path):
+        return passed
+    for line in open(path, encoding="utf-8").read().splitlines()[1:]:
+        words = line.split()
+        if len(words) >= 4 and words[3] == "pass":
+            passed.add(words[0])
+    return passed
+
+
+def check_plan(plan, covers, passed):
+    """Return the number of points reached and a problem line for each miss."""
+    problems = []
+    reached = 0
+    for point, names in plan:
+        missed = [] if names else ["names no cover property or test"]
+        for name in names:
+            if name.startswith("test:"):
+                test = name[len("test:"):]
+                if not any(label == test or re.fullmatch(rf"{re.escape(test)}_\d+", label)
+                           for label in passed):
+                    missed.append(f"no passing run of {test}")
+                continue
+            module, _, label = name.partition(".")
+            if (module, label) not in covers:
+                missed.append(f"no cover property {name} in the data")
+            elif covers[(module, label)] == 0:
+                missed.append(f"{name} not reached")
+        problems += [f"cover point '{point}': {reason}" for reason in missed]
+        reached += 0 if missed else 1
+    return reached, problems
+
+
 def read_exclusions(path, source):
     exclusions = []
     with open(path, encoding="utf-8") as handle:
@@ -201,6 +289,10 @@ def main():
     parser.add_argument("--file-list", default="rtl/cbr.f",
                         help="file list whose files without any point are named")
     parser.add_argument("--largest", type=int, default=20, help="largest uncovered areas shown")
+    parser.add_argument("--plan", default=os.path.join(ROOT, "doc/verification.rst"),
+                        help="test plan with the cover point table")
+    parser.add_argument("--runs", default=None,
+                        help="timing table of the run, default times.txt next to the data file")
     args = parser.parse_args()
     prefixes = args.include or ["rtl/"]
     skips = args.skip or ["rtl/chk/"]
@@ -275,6 +367,14 @@ def main():
         hit = sum(1 for count in covers.values() if count)
         print(f"cover points (all files): {hit}/{len(covers)} hit")
     print(f"uncovered lines, branches and cover points listed in {args.uncovered}")
+
+    # cover points of the test plan
+    plan = read_plan(args.plan)
+    runs = args.runs or os.path.join(os.path.dirname(os.path.abspath(args.data)), "times.txt")
+    reached, plan_problems = check_plan(plan, read_user_covers(args.data),
+                                        read_passed_runs(runs))
+    print(f"test plan cover points: {reached}/{len(plan)} reached")
+    problems += plan_problems
 
     if args.largest and all_areas:
         print(f"largest uncovered areas:")

@@ -27,7 +27,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 from run_tests import read_list, read_known, RANDOM_INIT_WORD  # noqa: E402
 
-TOP_FILE_LISTS = ["rtl/cbr.f", "rtl/cbr_chk.f", "dv/tb.f"]
+TOP_FILE_LISTS = ["rtl/cbr.f", "rtl/cbr_chk.f", "dv/coverage/plan_cov.f", "dv/tb.f"]
 MODEL_C = "dv/model/cbr_flash_model.c"
 TOP_MODULE = "cbr_tb"
 UNIT_SEED = 1

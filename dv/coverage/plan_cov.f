@@ -1,0 +1,3 @@
+dv/coverage/cbr_host_plan_cov.sv
+dv/coverage/cbr_record_plan_cov.sv
+dv/coverage/cbr_top_plan_cov.sv
