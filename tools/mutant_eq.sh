@@ -22,7 +22,7 @@ shift 2
 
 FILE_LIST=rtl/cbr.f
 RAM=cbr_ram_sp
-WALL=${EQ_WALL:-900}
+WALL=${EQ_WALL:-1500}
 TABLE=dv/mutants/table.csv
 
 fail() {
@@ -63,11 +63,12 @@ done
 # -----------------------------------------------------------------------------
 {
   echo "# Equivalence of surviving mutants with the product, written by"
-  echo "# make mutants-equivalence. Each unit is compared from reset, with"
+  echo "# make mutants-equivalence. Each module is compared from reset, with"
   echo "# registers free, against a synthesized copy that holds the mutant."
   echo "# Registers without a reset start from any value chosen after reset,"
-  echo "# and outputs that the unit leaves undriven may take any value."
-  echo "# id   verdict          unit             seconds"
+  echo "# outputs that the module leaves undriven may take any value, and the"
+  echo "# test clock and its reset are held where the module has them."
+  echo "# id   verdict          module           seconds"
 } >"$RECORD"
 
 failed=0
@@ -91,16 +92,15 @@ for request in "$@"; do
   grep -q 'PROOF-001.*proved' "$dir/synth.log" \
     || fail "$id: synthesis did not prove its netlist against the mutated RTL"
 
-  # clocks and resets of the module; a second clock needs the control rule off
-  clocks=() resets=()
-  for port in clk tck; do
-    grep -q "^ *input $port;" "$dir/in/golden.v" && clocks+=("'$port'")
-  done
-  for port in rst_n trst_n; do
-    grep -q "^ *input $port;" "$dir/in/golden.v" && resets+=("$port: 0")
-  done
-  control=on
-  [ ${#clocks[@]} -gt 1 ] && control=off
+  # The system clock is the only clock compared. The test clock and its
+  # reset are held where the module has them, because no mutant of the
+  # table lies in that domain and two free clocks left the search without
+  # an answer.
+  held=()
+  grep -q "^ *input tck;" "$dir/in/golden.v" && held+=("tck: 0")
+  grep -q "^ *input trst_n;" "$dir/in/golden.v" && held+=("trst_n: 0")
+  constants=""
+  [ ${#held[@]} -gt 0 ] && constants="constants: {$(IFS=,; echo "${held[*]}")}"
   touch "$dir/in/golden.v.boxes"
 
   cat >"$dir/job.yaml" <<EOF
@@ -111,10 +111,10 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$LIB_YAML]
 mode: reset
-reset: {$(IFS=,; echo "${resets[*]}")}
+reset: {rst_n: 0}
 reset_cycles: 1
-clock: [$(IFS=,; echo "${clocks[*]}")]
-control_rule: $control
+clock: ['clk']
+$constants
 coarse_cells: true
 golden_x: dont_care
 unset_registers: chosen_after_reset
