@@ -19,7 +19,8 @@ module cbr_host_plan_cov
     input logic [PSECT_W-1:0] held_psect,
     input logic read_done,
     input logic double_error,
-    input logic killed
+    input logic killed,
+    input logic invalidate_now
 );
 
   logic               addr_read;
@@ -57,25 +58,26 @@ module cbr_host_plan_cov
 
   // fill dropped and held read redirected
   c_fill_dropped :
-  cover property (@(posedge clk) disable iff (!rst_n) read_done && killed);
+  cover property (@(posedge clk) disable iff (!rst_n) read_done && (killed || invalidate_now));
   c_held_redirected :
   cover property (@(posedge clk) disable iff (!rst_n) held && held_q && held_psect != held_psect_q);
 
 endmodule
 
 bind cbr_ahb_port cbr_host_plan_cov u_host_plan_cov (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .addr_phase   (addr_phase),
-    .addr_hit     (addr_hit),
-    .any_fast     (any_fast),
-    .hwrite       (hwrite),
-    .addr_remapped(lk_addr.hit),
-    .held         (state_q == ST_HELD),
-    .held_issue   (state_q == ST_HELD && sel_req_ready),
-    .held_remapped(lk_held.hit),
-    .held_psect   (lk_held.psect),
-    .read_done    (read_done),
-    .double_error (double_q),
-    .killed       (kill_q)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .addr_phase    (addr_phase),
+    .addr_hit      (addr_hit),
+    .any_fast      (any_fast),
+    .hwrite        (hwrite),
+    .addr_remapped (lk_addr.hit),
+    .held          (state_q == ST_HELD),
+    .held_issue    (state_q == ST_HELD && sel_req_ready),
+    .held_remapped (lk_held.hit),
+    .held_psect    (lk_held.psect),
+    .read_done     (read_done),
+    .double_error  (double_q),
+    .killed        (kill_q),
+    .invalidate_now(sel_invalidate)
 );

@@ -27,7 +27,8 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 from run_tests import read_list, read_known, RANDOM_INIT_WORD  # noqa: E402
 
-TOP_FILE_LISTS = ["rtl/cbr.f", "rtl/cbr_chk.f", "dv/coverage/plan_cov.f", "dv/tb.f"]
+PLAN_COVERS = "dv/coverage/plan_cov.f"
+TOP_FILE_LISTS = ["rtl/cbr.f", "rtl/cbr_chk.f", PLAN_COVERS, "dv/tb.f"]
 MODEL_C = "dv/model/cbr_flash_model.c"
 TOP_MODULE = "cbr_tb"
 UNIT_SEED = 1
@@ -83,11 +84,30 @@ def read_bench(path):
     return sources, top, plusargs
 
 
+def plan_covers_for(sources):
+    """Cover files of the test plan whose bound module is among the sources."""
+    defined = set()
+    for source in sources:
+        if source.endswith((".sv", ".v")) and os.path.exists(source):
+            text = open(source, encoding="utf-8", errors="replace").read()
+            defined.update(re.findall(r"^\s*module\s+(\w+)", text, re.M))
+    covers = []
+    with open(PLAN_COVERS, encoding="utf-8") as handle:
+        for path in handle.read().split():
+            text = open(path, encoding="utf-8").read()
+            targets = re.findall(r"^bind\s+(\w+)", text, re.M)
+            if targets and all(target in defined for target in targets):
+                covers.append(path)
+    return covers
+
+
 def unit_jobs(bench_paths):
     jobs = []
     for path in bench_paths:
         name = os.path.basename(os.path.dirname(path))
         sources, top, plusargs = read_bench(path)
+        # the test plan's cover modules join every bench that holds their unit
+        sources = sources + plan_covers_for(sources)
         plusargs = plusargs + [f"+verilator+seed+{UNIT_SEED}"]
         jobs.append(Job(f"unit_{name}", f"unit_{name}", sources, top, plusargs, "unit"))
     return jobs
