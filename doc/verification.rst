@@ -141,31 +141,88 @@ counterexample, which they do.
 
 The deliberate test bugs of ``dv/mutants/table.csv`` are one-line faults drawn
 once per unit when that unit's own tests first passed. ``make mutants`` runs
-each on a copy of the tree against the test named in its row. Of the 28 rows
-drawn so far, 25 are killed, two are waived as equivalent and one (M28) is
-open. The shares of the test access port and the patrol scheduler are drawn
-when those units exist.
+each on a copy of the tree against the test named in its row and prints the
+killed, survived, waived, not-run and line-gone counts apart. It fails on a
+survivor, on a row that was not run for any reason other than a line that is
+gone, and on more than two waivers. A waiver holds only for a row that
+``dv/mutants/equivalence.txt`` records as equivalent, and
+``make mutants-equivalence`` rewrites that record. The shares of the test
+access port and the patrol scheduler are drawn when those units exist.
+
+M28 kept the copy stage of the repair engine running after a relocation whose
+last line needed no program. The stage then still held its end-of-sector flag,
+so the next relocation would wait for source lines that were never read. The
+repair bench missed it because it rebooted the block after every relocation,
+and the reset cleared the stage. The case of a last erased line now starts the
+second relocation without a reset, and the mutant fails it on the cycle limit
+of the bench.
 
 6 Formal proofs and coverage
 ============================
 
-``make formal`` proves the CAM, line-buffer, sense-reference and program and
-erase engine properties by k-induction and the bank sequencing properties with
-bounded runs of depth 24 to 72, listed with their assumptions in the formal
-folder's README. The bounded proof of the bank found a fault in the preemption
-count, which was fixed. ``make coverage`` measures 98.9% of the RTL lines and
-98.5% of its branches under Verilator over all unit benches and top-level
-tests, with seven exclusions, each with its reason.
+``make formal`` proves the CAM, line-buffer, sense-reference, program and
+erase engine and record store properties by k-induction and the bank
+sequencing properties with bounded runs of depth 24 to 72, listed with their
+assumptions in the formal folder's README. The bounded proof of the bank found
+a fault in the preemption count, which was fixed. Each proved property also
+has a concurrent twin, listed in ``rtl/cbr_chk.f``, that runs in every
+top-level simulation of ``make test`` and ``make coverage``.
 
-7 Not run
+``make coverage`` builds every unit bench and top-level test under Verilator
+with line, branch and user coverage and merges the runs that pass. It fails
+below 90% of the RTL lines or branches, on an exclusion of
+``dv/coverage/exclusions.txt`` that no longer matches its lines, and on a
+cover point of section 3 not reached. The last full run measured 98.9% of the
+lines and 98.5% of the branches, with seven exclusions, each with its reason.
+It predates the cover point check and the record store twin.
+
+7 Run time of the CI target
+===========================
+
+``make ci`` runs tools-check, lint, elab, test and mutants, then coverage and
+the proofs side by side. The following table gives the measured parts and the
+estimate for a machine with 8 free cores.
+
+=====================  =================================================  ==========================
+Part                   Measured on the shared machine (2 jobs)            Estimate on 8 free cores
+=====================  =================================================  ==========================
+mutants                28 rows in 77 s with one mutant at a time           under 1 min
+formal                 684 s one proof at a time, of which the bounded     about 10.5 min with two
+                       acceptance proof of the bank takes 612 s            at a time
+coverage, one build    108 s to 260 s with one compiler job under a load   80 s to 130 s of CPU
+                       of about 17; 11 builds with their runs took 23.4
+                       min of CPU, and one build took 79 s of CPU on an
+                       idle machine
+coverage, builds       15 of the 69 builds                                 12 to 19 min
+coverage, runs         30 of the 99 runs, 1 s to 25 s each but 67 s and    not estimated
+                       87 s for repair_copy
+test, lint, elab       not measured                                       not estimated
+=====================  =================================================  ==========================
+
+The builds of the coverage target alone take 12 to 19 minutes on 8 free
+cores, and the proofs run beside them. Whether ``make ci`` stays within half
+an hour depends on the long coverage runs (repair_reset, the scan tests) and
+on the test target, which were not measured here.
+
+8 Not run
 =========
 
-Coverage and the formal proofs are not yet part of ``make ci``, because the
-test access port and the patrol scheduler are not built. Equivalence checking
-of the synthesized netlist was not run. ``make pnr`` stops at the synthesis
-check, because the clock tck has no timed path yet. The layout configuration
-was run once by hand on an earlier netlist of the design without the repair
-engine: every net routed with no router DRC or antenna fault, setup slack
-+430 ps and hold slack +57 ps at the slow corner, and +963 ps and +7 ps at the
-fast corner. It was not run on the final netlist. The JTAG side of
-the erase-suspend corner case waits for the test access port.
+The full ``make coverage`` was not repeated after the cover point check and
+the record store twin were added. A run of 11 top-level tests (host_remap,
+host_invalidate, host_remap_first, host_swap, host_first_cycle, reset_apb,
+rec_boot, rec_torn, rec_full, repair_copy and rec_lock) and of the host
+unit bench reached every new cover property of the host port, the record
+store and the first cycles, and 9 of the 20 cover points in all. The fill
+dropped by an invalidation is reached only by the host unit bench, so the
+cover modules of the test plan now also join every unit bench that holds
+their unit. The other 11 points are tied to tests outside that run. In that
+run reset_apb failed on the patrol and settle registers that the register
+block does not yet decode.
+Equivalence checking of the synthesized netlist was not run. ``make pnr``
+stops at the synthesis check, because the clock tck has no timed path yet.
+The layout configuration was run once by hand on an earlier netlist of the
+design without the repair engine: every net routed with no router DRC or
+antenna fault, setup slack +430 ps and hold slack +57 ps at the slow corner,
+and +963 ps and +7 ps at the fast corner. It was not run on the final
+netlist. The JTAG side of the erase-suspend corner case waits for the test
+access port.

@@ -58,9 +58,9 @@ The specification is `doc/interface.rst` with the register map in
 ## Building and testing
 
 The test command is `make ci`, which runs `tools-check`, `lint`, `elab`,
-`test` and `mutants`. Other targets are `formal`, `coverage`, `synth`,
-`pnr`, `pnr-check`, `gate-reset`, `model` (the Murphi protocol model) and
-`clean`. The tools behind each step, with their versions, are listed in
+`test` and `mutants`, then `coverage` and `formal` side by side. Other
+targets are `synth`, `pnr`, `pnr-check`, `gate-reset`,
+`mutants-equivalence`, `model` (the Murphi protocol model) and `clean`. The tools behind each step, with their versions, are listed in
 `tools/README.rst`, and the verification plan is `doc/verification.rst`.
 
 ## Measured results
@@ -75,9 +75,10 @@ The following table gives each figure with the make target that measured it.
 | Full two-state, two-criterion scan, single reads (target 3) | at most 230,000 cycles | 162,301 cycles | `test` (scan_cycles) |
 | Line-buffer hit, remapped and plain (target 4) | 1 cycle | 1 cycle | `test` (host_remap) |
 | Miss, good or uncorrectable, remapped and plain (target 4) | RD_WAIT + 3 | 14 cycles at RD_WAIT 11, equal for all four cases | `test` (host_remap) |
-| Mutants (deliberate test bugs) | 30, at most two waived | 28 drawn, 25 killed, 2 waived as equivalent, M28 open; the shares of the test access port and the patrol are not drawn | `mutants` |
-| RTL line and branch coverage under Verilator | 90% each | 98.9% of lines and 98.5% of branches, 32 of 33 cover points; 98 of 99 runs pass (rand_mixed seed 3 failed on a test prediction that was corrected after the run) | `coverage` |
-| Formal proofs | every proof passes | 7 of 7 pass (4 unbounded, 3 bounded at depth 24 to 72) | `formal` |
+| Mutants (deliberate test bugs) | 30, at most two waived | 28 drawn: 24 killed, 1 survived (M07), 1 waived on a passing equivalence run (M09), 2 not run (M14 and M29, whose register bench does not build); the shares of the test access port and the patrol are not drawn | `mutants` |
+| RTL line and branch coverage under Verilator | 90% each | 98.9% of lines and 98.5% of branches in the last full run, which predates the cover point check; the full run was not repeated since | `coverage` |
+| Test plan cover points | every one reached | 9 of 20 reached in runs of 12 of the 58 top-level tests and the host unit bench; the other 11 are tied to tests outside those runs | `coverage` |
+| Formal proofs | every proof passes | 8 of 8 pass (5 unbounded, 3 bounded at depth 24 to 72) | `formal` |
 | System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack -6 ps (9 endpoints), 60,428 cells, 11,327 um2 | `synth` |
 
 ## Known issues
@@ -88,9 +89,18 @@ Failing tests:
 
 Open items:
 
-- ``M28``: this mutant of the repair engine survives its bench. It keeps the
-  copy stage running after a relocation whose last line needed no program.
-  The next relocation still copies correctly, and why has not been found.
+- ``M07``: this mutant of the host port survives its bench and is not waived.
+  It loads the uncorrectable address and syndrome of the host log one cycle
+  before their event, so it differs at the port of the unit. The register
+  block samples both only with the event, so it is believed equal at the top,
+  but the equivalence run on `cbr_top` ended without an answer after 1,327 s.
+  `make mutants` fails on it.
+- Mutants M14 and M29 are not run, because the register unit bench does not
+  build on this tree (its file list lacks the patrol interface and module).
+  `make mutants` fails on them.
+- `make ci` was not run whole. Its duration on 8 free cores is an estimate
+  from the coverage builds and proofs measured on a shared machine (see the
+  verification plan).
 - Timing: the path from the settle-done pin (40% input budget) through the
   settle logic into the issue flops of the bank clients misses the 100 ps
   uncertainty margin by 6 ps at the slow corner (`make synth`), and meets
@@ -104,11 +114,7 @@ Open items:
   path until the test access port exists.
 - The IEEE 1149.1 test access port with its register bridge and the patrol
   scheduler are not built. The JTAG outputs are held low, and scans and
-  relocations are started through the registers or by AUTO_REPAIR. Coverage
-  and the formal proofs join CI once they exist.
-- The property twins of the CAM proof fail under Verilator 5.052 on bank 1
-  swaps, while the simulator of record and the proof accept them. The
-  coverage builds leave the twins out.
+  relocations are started through the registers or by AUTO_REPAIR.
 - A full record log is not compacted into the second information sector, so
   record writes end with a record error once all 64 slots are used. A torn
   record costs at most one extra slot.
@@ -117,8 +123,9 @@ Open items:
 - A test-mode record write takes its spare table as given. A table with a
   duplicate mapping or spare state 3 would be committed and then rejected at
   the next boot.
-- Mutants M07 and M09 survive and are waived as equivalent, with the reasons
-  in `dv/mutants/waived.txt`. M25 (margin BIST step log) changes nothing at
-  any port and is caught only by a checker assertion on the log's storage.
+- Mutant M09 survives and is waived as equivalent, on a passing equivalence
+  run recorded in `dv/mutants/equivalence.txt`. M25 (margin BIST step log)
+  changes nothing at any port and is caught only by a checker assertion on
+  the log's storage.
 - `rtl/regs/cbr_reg_cmd.sv` holds about 770 lines, over the 600-line guide
   for one module.
