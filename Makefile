@@ -71,7 +71,7 @@ test-scan-check: test-top
 # -----------------------------------------------------------------------------
 # Mutants: deliberate test bugs run on copies of the tree
 # -----------------------------------------------------------------------------
-# Waived survivors, each with the module in which its equivalence is proved.
+# Surviving mutants, each with the module in which its equivalence is checked.
 MUTANT_EQ_RUNS := M07:cbr_top M09:cbr_line_buffer
 
 mutants:
