@@ -187,8 +187,9 @@ estimate for a machine with 8 free cores.
 Part                   Measured on the shared machine (2 jobs)            Estimate on 8 free cores
 =====================  =================================================  ==========================
 mutants                28 rows in 77 s with one mutant at a time           under 1 min
-formal                 684 s one proof at a time, of which the bounded     about 10.5 min with two
-                       acceptance proof of the bank takes 612 s            at a time
+formal                 684 s and 553 s in two runs one proof at a time,    8 to 10.5 min with two
+                       of which the bounded acceptance proof of the bank   at a time
+                       took 612 s and 476 s; all 8 proofs pass
 coverage, one build    108 s to 260 s with one compiler job under a load   80 s to 130 s of CPU
                        of about 17; 11 builds with their runs took 23.4
                        min of CPU, and one build took 79 s of CPU on an
