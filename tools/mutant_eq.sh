@@ -3,12 +3,15 @@
 # mutant_eq.sh : equivalence runs of surviving mutants
 # =============================================================================
 #
-# Usage: tools/mutant_eq.sh OUT_DIR RECORD ID[:TOP]...
+# Usage: tools/mutant_eq.sh OUT_DIR RECORD ID[:TOP[:FILE]...]...
 #
 # For each mutant the module TOP (by default the unit of its row) is written
 # as a word-level reference from the product, and the same module is
-# synthesized from a mutated copy of the tree. eqcheck then compares the two
-# from reset, with the RAM wrapper kept as a box compared at its pins. Only
+# synthesized from a mutated copy of the tree. Each FILE, a path from the top
+# of the repository outside rtl/, is read after the files of rtl/cbr.f, so
+# that TOP may be an observation wrapper around the unit, such as one that
+# samples an output where its only reader samples it. eqcheck then compares
+# the two from reset, with the RAM wrapper kept as a box compared at its pins. Only
 # exit 0 counts as equivalent. Each verdict is written to RECORD and the
 # script exits 1 unless every run was equivalent.
 
@@ -77,7 +80,17 @@ for request in "$@"; do
   row=$(awk -F, -v id="$id" '$1 == id { print $3; exit }' "$TABLE")
   [ -n "$row" ] || fail "$id is not in $TABLE"
   top=$(basename "$row" .sv)
-  [[ $request == *:* ]] && top=${request#*:}
+  extra=()
+  if [[ $request == *:* ]]; then
+    IFS=: read -r -a parts <<<"${request#*:}"
+    top=${parts[0]}
+    extra=("${parts[@]:1}")
+  fi
+  [ -n "$top" ] || fail "$id: no module named"
+  for file in "${extra[@]}"; do
+    [ -f "$file" ] || fail "$id: $file is missing"
+    case $file in rtl/*) fail "$id: $file is a file of the product" ;; esac
+  done
   dir=$OUT/$id
   rm -rf "$dir"
   mkdir -p "$dir/in"
@@ -85,9 +98,9 @@ for request in "$@"; do
   # mutated tree, reference and candidate netlist
   python3 dv/mutants/run.py --copy-only "$dir/tree" "$id" || fail "$id: no mutated copy"
   gatesyn ref --top "$top" --blackbox "$RAM" --boxes-by-parameters -o "$dir/in/golden.v" \
-    --findings "$dir/golden.findings" -f "$FILE_LIST" >"$dir/ref.log" 2>&1 || fail "$id: reference not written (log $dir/ref.log)"
+    --findings "$dir/golden.findings" -f "$FILE_LIST" "${extra[@]}" >"$dir/ref.log" 2>&1 || fail "$id: reference not written (log $dir/ref.log)"
   (cd "$dir/tree" && gatesyn --top "$top" --blackbox "$RAM" --boxes-by-parameters "${LIB_ARGS[@]}" --threads 2 --same-polarity \
-    -o "$dir/in/mutant.v" -f "$FILE_LIST") >"$dir/synth.log" 2>&1 \
+    -o "$dir/in/mutant.v" -f "$FILE_LIST" "${extra[@]}") >"$dir/synth.log" 2>&1 \
     || fail "$id: the mutated unit does not synthesize (log $dir/synth.log)"
   grep -q 'PROOF-001.*proved' "$dir/synth.log" \
     || fail "$id: synthesis did not prove its netlist against the mutated RTL"
