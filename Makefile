@@ -71,8 +71,10 @@ test-scan-check: test-top
 # -----------------------------------------------------------------------------
 # Mutants: deliberate test bugs run on copies of the tree
 # -----------------------------------------------------------------------------
-# Surviving mutants, each with the module in which its equivalence is checked.
-MUTANT_EQ_RUNS := M07:cbr_top M09:cbr_line_buffer
+# Surviving mutants, each with the module in which its equivalence is checked
+# and any file outside rtl/ that the module needs, such as an observation
+# wrapper around the unit.
+MUTANT_EQ_RUNS := M07:cbr_ahb_port_obs:dv/mutants/cbr_ahb_port_obs.sv M09:cbr_line_buffer
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --sim "$(SIM)" --build $(BUILD)/mutants -j $(JOBS)
