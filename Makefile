@@ -77,7 +77,8 @@ test-scan-check: test-top
 MUTANT_EQ_RUNS := M07:cbr_ahb_port_obs:dv/mutants/cbr_ahb_port_obs.sv M09:cbr_line_buffer
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --sim "$(SIM)" --build $(BUILD)/mutants -j $(JOBS)
+	$(PYTHON) dv/mutants/run.py --sim "$(SIM)" --random-init "$(call SIM_RANDOM_INIT,SEED)" \
+	  --build $(BUILD)/mutants -j $(JOBS)
 
 # -----------------------------------------------------------------------------
 # Elaboration

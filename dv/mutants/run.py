@@ -74,12 +74,12 @@ def read_proofs(path):
 # -----------------------------------------------------------------------------
 # One mutant
 # -----------------------------------------------------------------------------
-def command_for(test, sim):
+def command_for(test, sim, random_init):
     if test.startswith("unit:"):
         return [sys.executable, "dv/run_units.py", "--sim", sim, "--build", "build/unit",
                 f"dv/unit/{test[5:]}/bench.f"], f"build/unit/{test[5:]}.log"
-    return [sys.executable, "dv/run_tests.py", "--sim", sim, "--build", "build/tests",
-            test], None
+    return [sys.executable, "dv/run_tests.py", "--sim", sim, "--random-init", random_init,
+            "--build", "build/tests", test], None
 
 
 def classify(copy, test, result, unit_log):
@@ -118,7 +118,7 @@ def run_one(row, args):
         shutil.rmtree(copy, ignore_errors=True)
         return ident, "LINE-GONE", test, f"{row['file']}:{row['line']}"
 
-    command, unit_log = command_for(test, args.sim)
+    command, unit_log = command_for(test, args.sim, args.random_init)
     result = subprocess.run(command, cwd=copy, capture_output=True, text=True)
     tag, reason = classify(copy, test, result, unit_log)
     with open(os.path.join(args.build, f"{ident}.log"), "w", encoding="utf-8") as log:
@@ -136,6 +136,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim")
     parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--random-init", default="",
+                        help="options for a random start state, as the test target gives them")
     parser.add_argument("--waived", default=os.path.join(HERE, "waived.txt"))
     parser.add_argument("--proofs", default=os.path.join(HERE, "equivalence.txt"))
     parser.add_argument("-j", "--jobs", type=int, default=1, help="mutants at a time")
