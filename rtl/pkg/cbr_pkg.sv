@@ -294,6 +294,29 @@ package cbr_pkg;
   localparam int unsigned REG_ACCESS_W = 1 + REG_WORD_W + 32;  // {write, word address, data}
   localparam int unsigned JTAG_STATUS_W = 32;
 
+  typedef enum logic [3:0] {
+    TAP_RESET      = 4'hF,
+    TAP_IDLE       = 4'hC,
+    TAP_SELECT_DR  = 4'h7,
+    TAP_CAPTURE_DR = 4'h6,
+    TAP_SHIFT_DR   = 4'h2,
+    TAP_EXIT1_DR   = 4'h1,
+    TAP_PAUSE_DR   = 4'h3,
+    TAP_EXIT2_DR   = 4'h0,
+    TAP_UPDATE_DR  = 4'h5,
+    TAP_SELECT_IR  = 4'h4,
+    TAP_CAPTURE_IR = 4'hE,
+    TAP_SHIFT_IR   = 4'hA,
+    TAP_EXIT1_IR   = 4'h9,
+    TAP_PAUSE_IR   = 4'hB,
+    TAP_EXIT2_IR   = 4'h8,
+    TAP_UPDATE_IR  = 4'hD
+  } tap_state_e;
+
+  localparam int unsigned BRIDGE_STATUS_W = 2;
+  localparam int unsigned BRIDGE_RESULT_W = BRIDGE_STATUS_W + 32;  // {status, data}
+  localparam int unsigned SNAP_W = 13;  // STATUS bits 11:0 and the reset flag
+
   typedef enum logic [1:0] {
     BRIDGE_DONE      = 2'd0,
     BRIDGE_BUSY      = 2'd1,
