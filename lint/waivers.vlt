@@ -7,9 +7,6 @@
 // testbench, so some constants are not yet read by the RTL.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/cbr_pkg.sv"
 
-// The test access port is a later unit. Its inputs are reserved at the top.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cbr_top.sv" -match "*Signal is not used: 't*"
-
 // The idle timer of the later patrol scheduler is the only reader of the host
 // access strobes.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cbr_hostlog_if.sv" -match "*'access'*"
@@ -17,3 +14,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cbr_hostlog_if.sv" -match "*'access'*
 // The abort strobe keeps the name the scan specification gives it. Verilator
 // renames the symbol in any C++ it writes, so the clash is harmless.
 lint_off -rule SYMRSVDWORD -file "*rtl/if/cbr_bist_if.sv" -match "*'abort'*"
+
+// The synchronized TCK reset is also read as data. The bridge clears its
+// toggles from the second edge of a TCK reset and passes the reset to the
+// system half through a synchronizer.
+lint_off -rule SYNCASYNCNET -file "*rtl/lib/cbr_reset_sync.sv" -match "*u_tck_reset_sync.stage*"

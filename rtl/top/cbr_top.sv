@@ -115,6 +115,9 @@ module cbr_top
 
   cbr_repair_if repair ();
 
+  cbr_tdr_if tdr ();
+  cbr_regbus_if regbus ();
+
   // ---------------------------------------------------------------------------
   // Host read port and remap CAM
   // ---------------------------------------------------------------------------
@@ -299,10 +302,35 @@ module cbr_top
   );
 
   // ---------------------------------------------------------------------------
-  // Test access port, not built
+  // Test access port and register bridge
   // ---------------------------------------------------------------------------
-  assign tdo                 = 1'b0;
-  assign tdo_en              = 1'b0;
+  logic tck_rst_n;
+
+  cbr_reset_sync u_tck_reset_sync (
+      .clk   (tck),
+      .arst_n(trst_n),
+      .rst_n (tck_rst_n)
+  );
+
+  cbr_tap u_tap (
+      .tck      (tck),
+      .tck_rst_n(tck_rst_n),
+      .tms      (tms),
+      .tdi      (tdi),
+      .tdo      (tdo),
+      .tdo_en   (tdo_en),
+      .tdr      (tdr)
+  );
+
+  cbr_jtag_bridge u_jtag_bridge (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .tck       (tck),
+      .tck_rst_n (tck_rst_n),
+      .bank_ready(bank_ready),
+      .tdr       (tdr),
+      .regbus    (regbus)
+  );
 
   // ---------------------------------------------------------------------------
   // Macro pins
