@@ -16,3 +16,5 @@ rtl/chk/cbr_remap_cam_chk.sv
 rtl/chk/cbr_repair_chk.sv
 rtl/chk/cbr_secded_dec_chk.sv
 rtl/chk/cbr_sense_ref_chk.sv
+rtl/chk/cbr_tap_chk.sv
+rtl/chk/cbr_jtag_bridge_chk.sv

@@ -1,0 +1,166 @@
+// =============================================================================
+// cbr_jtag_bridge_chk.sv : register bridge crossing assertions and bind
+// =============================================================================
+
+module cbr_jtag_bridge_chk
+  import cbr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic tck,
+    input logic tck_rst_n,
+
+    input logic [NUM_BANKS-1:0] bank_ready,
+
+    // TCK half
+    input logic                    access_update,
+    input logic [REG_ACCESS_W-1:0] access_request,
+    input logic                    accept,
+    input logic                    tck_idle,
+    input logic                    arriving,
+
+    // crossing
+    input logic                       req_toggle,
+    input logic [   REG_ACCESS_W-1:0] req_data,
+    input logic                       ack_toggle,
+    input logic [BRIDGE_RESULT_W-1:0] result,
+    input logic                       snap_ack_toggle,
+    input logic [         SNAP_W-1:0] snap_word,
+
+    // system half
+    input logic                    sys_pending,
+    input logic                    sys_hold,
+    input logic                    req_valid,
+    input logic                    req_ready,
+    input logic                    req_write,
+    input logic [  REG_WORD_W-1:0] req_addr,
+    input logic [            31:0] req_wdata,
+    input logic                    rsp_valid
+);
+
+  // ---------------------------------------------------------------------------
+  // Request bookkeeping across the domains
+  // ---------------------------------------------------------------------------
+  // Each accepted update gets a number. A take must carry the data of the
+  // newest accepted update and may use each number once.
+  int unsigned                    accept_count;
+  int unsigned                    taken_number;
+  logic        [REG_ACCESS_W-1:0] accepted_data;
+  logic                           take;
+
+  initial begin
+    accept_count = 0;
+    taken_number = 0;
+  end
+
+  always @(negedge tck) begin
+    if (accept) begin
+      accept_count  <= accept_count + 1;
+      accepted_data <= access_request;
+    end
+  end
+
+  assign take = rst_n && req_valid && req_ready;
+
+  always @(posedge clk) begin
+    if (take) begin
+      taken_number <= accept_count;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Request assertions
+  // ---------------------------------------------------------------------------
+  a_take_is_new :
+  assert property (@(posedge clk) take |-> accept_count != taken_number)
+  else $error("bridge request taken twice or without an update");
+
+  a_take_data :
+  assert property (@(posedge clk) take |-> {req_write, req_addr, req_wdata} == accepted_data)
+  else $error("bridge request data differs from the update");
+
+  a_start_not_in_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(req_valid) |-> $past(rst_n && !sys_hold && (&bank_ready)))
+  else $error("bridge request started in reset or while a bank loads");
+
+  a_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && !req_ready |=> req_valid && $stable({req_write, req_addr, req_wdata}));
+
+  a_response_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n) take |=> rsp_valid);
+
+  a_response_only_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> $past(take));
+
+  a_one_update_one_toggle :
+  assert property (@(negedge tck)
+      !$isunknown($past(req_toggle)) && $changed(req_toggle) |-> $past(accept || !tck_rst_n));
+
+  a_update_ignored_in_flight :
+  assert property (@(negedge tck) disable iff (!tck_rst_n)
+      access_update && !tck_idle |=> $stable(req_toggle));
+
+  // ---------------------------------------------------------------------------
+  // Crossing stability
+  // ---------------------------------------------------------------------------
+  a_data_stable_tck :
+  assert property (@(negedge tck) !tck_idle |=> $stable(req_data))
+  else $error("request data moved before the acknowledge");
+
+  a_data_stable_sys :
+  assert property (@(posedge clk) sys_pending |=> $stable(req_data))
+  else $error("request data moved while the system half reads it");
+
+  a_result_with_ack :
+  assert property (@(posedge clk)
+      !$isunknown($past(result)) && $changed(result) |-> $changed(ack_toggle))
+  else $error("bridge result moved without an acknowledge");
+
+  a_result_stable_at_read :
+  assert property (@(posedge tck) disable iff (!tck_rst_n) arriving |-> $stable(result));
+
+  a_snapshot_with_ack :
+  assert property (@(posedge clk)
+      !$isunknown($past(snap_word)) && $changed(snap_word) |-> $changed(snap_ack_toggle))
+  else $error("STATUS snapshot moved without its toggle");
+
+  // ---------------------------------------------------------------------------
+  // Cover
+  // ---------------------------------------------------------------------------
+  c_ignored_update :
+  cover property (@(negedge tck) disable iff (!tck_rst_n) access_update && !tck_idle);
+  c_refused_in_hold :
+  cover property (@(posedge clk) sys_hold && sys_pending);
+  c_take_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready);
+
+endmodule
+
+bind cbr_jtag_bridge cbr_jtag_bridge_chk u_jtag_bridge_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .tck            (tck),
+    .tck_rst_n      (tck_rst_n),
+    .bank_ready     (bank_ready),
+    .access_update  (tdr.access_update),
+    .access_request (tdr.access_request),
+    .accept         (u_tck.accept),
+    .tck_idle       (u_tck.idle),
+    .arriving       (u_tck.arriving),
+    .req_toggle     (req_toggle),
+    .req_data       (req_data),
+    .ack_toggle     (ack_toggle),
+    .result         (result),
+    .snap_ack_toggle(snap_ack_toggle),
+    .snap_word      (snap_word),
+    .sys_pending    (u_sys.arrived),
+    .sys_hold       (u_sys.hold),
+    .req_valid      (regbus.req_valid),
+    .req_ready      (regbus.req_ready),
+    .req_write      (regbus.req_write),
+    .req_addr       (regbus.req_addr),
+    .req_wdata      (regbus.req_wdata),
+    .rsp_valid      (regbus.rsp_valid)
+);
