@@ -28,8 +28,10 @@ module cbr_test;
   // ---------------------------------------------------------------------------
   // TAP pins
   // ---------------------------------------------------------------------------
-  // The TAP is not built yet, so its outputs must stay low whatever its
-  // inputs do. TCK runs near 50 MHz with a period that drifts against clk.
+  // TMS is random and TDI stays high, so the instruction register only ever
+  // holds IDCODE or BYPASS and no register access is made. tdo must be low
+  // whenever tdo_en is low. TCK runs near 50 MHz with a period that drifts
+  // against clk.
   bit          jtag_running;
   int unsigned tap_faults;
   int unsigned trst_pulses;
@@ -47,7 +49,7 @@ module cbr_test;
       cbr_tb.tck = ~cbr_tb.tck;
       if (cbr_tb.tck == 1'b0) begin
         cbr_tb.tms = 1'($urandom);
-        cbr_tb.tdi = 1'($urandom);
+        cbr_tb.tdi = 1'b1;
       end
       if ($urandom_range(40) == 0) begin
         cbr_tb.trst_n = ~cbr_tb.trst_n;
@@ -57,7 +59,14 @@ module cbr_test;
   endtask
 
   always @(negedge cbr_tb.clk) begin
-    if (cbr_tb.rst_n === 1'b1 && (cbr_tb.tdo !== 1'b0 || cbr_tb.tdo_en !== 1'b0)) tap_faults++;
+    if (cbr_tb.rst_n === 1'b1 && cbr_tb.tdo_en !== 1'b1 && cbr_tb.tdo !== 1'b0) begin
+      tap_faults++;
+      $display("[%0t] tdo %b with tdo_en %b", $time, cbr_tb.tdo, cbr_tb.tdo_en);
+    end
+    if ($time != 0 && cbr_tb.trst_n === 1'b0 && cbr_tb.tdo_en !== 1'b0) begin
+      tap_faults++;
+      $display("[%0t] tdo_en %b with trst_n low", $time, cbr_tb.tdo_en);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -151,7 +160,7 @@ module cbr_test;
     end
 
     cbr_tb.check(trst_pulses > 0, "trst_n was pulsed");
-    cbr_tb.check_eq(tap_faults, 0, "tdo and tdo_en stay low");
+    cbr_tb.check_eq(tap_faults, 0, "tdo low while tdo_en is low");
     cbr_tb.check_eq(cbr_tb.u_flash.protocol_errors, 0, "macro protocol errors");
     cbr_tb.finish();
   end
