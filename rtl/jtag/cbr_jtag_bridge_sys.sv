@@ -74,6 +74,9 @@ module cbr_jtag_bridge_sys
   // Request
   // ---------------------------------------------------------------------------
   logic                    ack_q;
+  logic                    exec_toggle_q;
+  logic                    cancel_q;
+  logic                    cancelled;
   logic                    busy_q;
   logic                    valid_q;
   logic                    taken_q;
@@ -120,6 +123,20 @@ module cbr_jtag_bridge_sys
     end
   end
 
+  // A toggle that moves while its request runs was cleared by an overlapping
+  // reset, and a new update may already have moved it back. Such a request
+  // completes without an acknowledge, so the next toggle is taken as new.
+  always_ff @(posedge clk) begin
+    if (start) begin
+      exec_toggle_q <= req_sync;
+      cancel_q      <= 1'b0;
+    end else if (busy_q && req_sync != exec_toggle_q) begin
+      cancel_q <= 1'b1;
+    end
+  end
+
+  assign cancelled = cancel_q || (req_sync != exec_toggle_q);
+
   assign regbus.req_valid = valid_q;
   assign regbus.req_write = write_q;
   assign regbus.req_addr  = addr_q;
@@ -128,14 +145,12 @@ module cbr_jtag_bridge_sys
   // ---------------------------------------------------------------------------
   // Acknowledge and result
   // ---------------------------------------------------------------------------
-  // ack_q follows the request toggle as it is at the acknowledge, so a toggle
-  // cleared by an overlapping reset meanwhile leaves no request behind. The
-  // result changes only together with the acknowledge, and a reset does not
-  // touch it otherwise, because the TCK half may be reading it.
+  // The result changes only together with the acknowledge, and a reset does
+  // not touch it otherwise, because the TCK half may be reading it.
   logic [BRIDGE_RESULT_W-1:0] result_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || refuse || finish) begin
+    if (!rst_n || refuse || (finish && !cancelled)) begin
       ack_q <= req_sync;
     end
   end
@@ -145,7 +160,7 @@ module cbr_jtag_bridge_sys
       if (arrived) begin
         result_q <= {BRIDGE_SYS_RESET, 32'd0};
       end
-    end else if (finish) begin
+    end else if (finish && !cancelled) begin
       if (regbus.rsp_error) begin
         result_q <= {BRIDGE_REFUSED, 32'd0};
       end else if (write_q) begin
