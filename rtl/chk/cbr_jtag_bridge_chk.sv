@@ -41,12 +41,18 @@ module cbr_jtag_bridge_chk
   // ---------------------------------------------------------------------------
   // Request bookkeeping across the domains
   // ---------------------------------------------------------------------------
-  // Each accepted update gets a number. A take must carry the data of the
-  // newest accepted update and may use each number once.
+  // Each accepted update gets a number. A take carries the data of the newest
+  // update or of the one before, which a TCK reset may leave running, and
+  // uses each number once and in order.
   int unsigned                    accept_count;
   int unsigned                    taken_number;
-  logic        [REG_ACCESS_W-1:0] accepted_data;
+  logic        [REG_ACCESS_W-1:0] newest_data;
+  logic        [REG_ACCESS_W-1:0] older_data;
+  logic        [REG_ACCESS_W-1:0] taken_data;
   logic                           take;
+  logic                           take_newest;
+  logic                           take_older;
+  int unsigned                    take_number;
 
   initial begin
     accept_count = 0;
@@ -55,29 +61,34 @@ module cbr_jtag_bridge_chk
 
   always @(negedge tck) begin
     if (accept) begin
-      accept_count  <= accept_count + 1;
-      accepted_data <= access_request;
+      accept_count <= accept_count + 1;
+      newest_data  <= access_request;
+      older_data   <= newest_data;
     end
   end
 
-  assign take = rst_n && req_valid && req_ready;
+  assign take        = rst_n && req_valid && req_ready;
+  assign taken_data  = {req_write, req_addr, req_wdata};
+  assign take_newest = taken_data == newest_data;
+  assign take_older  = accept_count > 1 && taken_data == older_data;
+  assign take_number = take_newest ? accept_count : accept_count - 1;
 
   always @(posedge clk) begin
     if (take) begin
-      taken_number <= accept_count;
+      taken_number <= take_number;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Request assertions
   // ---------------------------------------------------------------------------
-  a_take_is_new :
-  assert property (@(posedge clk) take |-> accept_count != taken_number)
-  else $error("bridge request taken twice or without an update");
-
   a_take_data :
-  assert property (@(posedge clk) take |-> {req_write, req_addr, req_wdata} == accepted_data)
-  else $error("bridge request data differs from the update");
+  assert property (@(posedge clk) take |-> take_newest || take_older)
+  else $error("bridge request data differs from the last two updates");
+
+  a_take_is_new :
+  assert property (@(posedge clk) take |-> take_number > taken_number)
+  else $error("bridge request taken twice or without an update");
 
   a_start_not_in_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
