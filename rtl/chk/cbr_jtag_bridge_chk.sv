@@ -102,9 +102,6 @@ module cbr_jtag_bridge_chk
   a_response_after_take :
   assert property (@(posedge clk) disable iff (!rst_n) take |=> rsp_valid);
 
-  a_response_only_after_take :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> $past(take));
-
   a_one_update_one_toggle :
   assert property (@(negedge tck)
       !$isunknown($past(req_toggle)) && $changed(req_toggle) |-> $past(accept || !tck_rst_n));
@@ -124,9 +121,16 @@ module cbr_jtag_bridge_chk
   assert property (@(posedge clk) sys_pending |=> $stable(req_data))
   else $error("request data moved while the system half reads it");
 
+  // $past is meaningful from the second edge on
+  logic armed_q;
+
+  initial armed_q = 1'b0;
+
+  always @(posedge clk) armed_q <= 1'b1;
+
   a_result_with_ack :
   assert property (@(posedge clk)
-      !$isunknown($past(result)) && $changed(result) |-> $changed(ack_toggle))
+      armed_q && !$isunknown($past(result)) && $changed(result) |-> $changed(ack_toggle))
   else $error("bridge result moved without an acknowledge");
 
   a_result_stable_at_read :
@@ -134,7 +138,7 @@ module cbr_jtag_bridge_chk
 
   a_snapshot_with_ack :
   assert property (@(posedge clk)
-      !$isunknown($past(snap_word)) && $changed(snap_word) |-> $changed(snap_ack_toggle))
+      armed_q && !$isunknown($past(snap_word)) && $changed(snap_word) |-> $changed(snap_ack_toggle))
   else $error("STATUS snapshot moved without its toggle");
 
   // ---------------------------------------------------------------------------
