@@ -1,4 +1,5 @@
 formal/sva/cbr_bank_props.sv
+formal/sva/cbr_jtag_bridge_props.sv
 formal/sva/cbr_line_buffer_props.sv
 formal/sva/cbr_pe_engine_props.sv
 formal/sva/cbr_remap_cam_props.sv

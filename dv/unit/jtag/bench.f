@@ -9,6 +9,7 @@ rtl/jtag/cbr_jtag_bridge_sys.sv
 rtl/jtag/cbr_jtag_bridge.sv
 rtl/chk/cbr_tap_chk.sv
 rtl/chk/cbr_jtag_bridge_chk.sv
+formal/sva/cbr_jtag_bridge_props.sv
 dv/unit/jtag/cbr_jtag_tb.sv
 --top cbr_jtag_tb
 +SEED=1
