@@ -174,7 +174,8 @@ synchronizer, so the TAP leaves Test-Logic-Reset no earlier than the second
 rising edge of ``tck`` after ``trst_n`` rises. TMS held high on those edges, as
 a conforming sequence has it, loses nothing. Five rising edges of ``tck`` with
 ``tms`` high also put the TAP in Test-Logic-Reset. At power-up both resets
-must be asserted together.
+must be asserted together while ``tck`` makes at least eight rising edges and
+``clk`` runs, so that the bridge toggles start equal.
 
 A reset of one domain alone leaves the other domain running, and the bridge
 neither creates nor repeats a register access because of it. Section 13.4
@@ -787,9 +788,11 @@ patrol disabled during its scan                patrol scan ended ABORTED, not re
 The TAP controller has the sixteen states of IEEE 1149.1 and a 4-bit
 instruction register. Capture-IR loads 0001. Test-Logic-Reset selects IDCODE.
 Shift-IR and Shift-DR shift from ``tdi`` towards ``tdo``, least significant bit
-first. ``tdi`` and ``tms`` are sampled on the rising edge of ``tck``. ``tdo``
-and ``tdo_en`` change on the falling edge. ``tdo_en`` is high only in the
-Shift-IR and Shift-DR states, and ``tdo`` is low while ``tdo_en`` is low.
+first, and ``tdi`` enters at the top bit of the selected register. ``tdi`` and
+``tms`` are sampled on the rising edge of ``tck``. ``tdo`` and ``tdo_en``
+change on the falling edge. ``tdo_en`` is high only in the Shift-IR and
+Shift-DR states, and ``tdo`` is low while ``tdo_en`` is low. ``trst_n`` low
+clears ``tdo`` and ``tdo_en`` at once, with ``tck`` running or stopped.
 Update-IR and Update-DR take effect on the falling edge of ``tck`` in those
 states.
 
@@ -805,18 +808,21 @@ Code   Instruction   Bits   Data register
 0xF    BYPASS        1      captures 0
 =====  ============  =====  ==========================================================
 
+Bit 0 of IDCODE_VALUE must be 1.
+
 13.2 REG_ACCESS
 ---------------
 
 The REG_ACCESS register shifts a request as {write, address, data}. Bits
 [31:0] hold the write data, bits [41:32] the word address (PADDR bits 11:2)
 and bit 42 the write flag. Update-DR hands the shifted request to the system
-domain. A request that is handed over while the previous one is still in
-flight is ignored.
+domain. A request stays in flight from its Update-DR until a Capture-DR would
+return a status other than BUSY, and a request that is handed over while the
+previous one is in flight is ignored.
 
 Capture-DR loads the result of the previous request. Bits [31:0] hold the read
-data (0 after a write or a refusal) and bits [33:32] the status given below.
-Bits [42:34] capture 0.
+data (0 after a write, a refusal or BUSY) and bits [33:32] the status given
+below. Bits [42:34] capture 0.
 
 =====  ==========  ==============================================================
 Code   Status      Meaning
@@ -828,10 +834,12 @@ Code   Status      Meaning
                    or its banks were loading their records
 =====  ==========  ==============================================================
 
-A Capture-DR that starts at least four ``tck`` periods and 12 ``clk`` periods
-after the Update-DR of a request returns its result with a status other than
-BUSY. Before any request, and after a TCK reset, the capture returns DONE with
-data 0.
+A Capture-DR returns a status other than BUSY when the rising edge of ``tck``
+that enters Capture-DR comes at least four ``tck`` periods and at least 12
+``clk`` periods after the falling edge of ``tck`` in the Update-DR of the
+request. The bound holds while the register side never leaves a bridge request
+waiting for more than one cycle, as the APB rule of section 12 gives. Before
+any request, and after a TCK reset, the capture returns DONE with data 0.
 
 A bridge request is a register access with all byte strobes, and every rule of
 the register map applies to it as to APB: test mode, TEST_LOCK, read-only
@@ -847,33 +855,55 @@ The STATUS register captures a snapshot of the system domain. Bits [11:0] equal
 the STATUS register of the register map (bank ready, engine busy flags, test
 mode, test lock, scan busy and patrol activity). Bit 12 is set while the
 system domain is in reset or a bank loads its records, and bits [31:13]
-capture 0. The snapshot is taken in one ``clk`` cycle and is at most
-four ``tck`` periods and 12 ``clk`` periods old when it is captured.
+capture 0. The snapshot is taken in one ``clk`` cycle and is at most seven
+``tck`` periods plus four ``clk`` periods old when it is captured. After a TCK
+reset the register captures 0x0000_1000 until the first snapshot arrives.
+
+The snapshot crosses by a handshake of its own that runs all the time, also
+while the system domain is in reset. Each new snapshot is requested as soon as
+the previous one has arrived in the TCK domain, so the bound covers one round
+trip through two synchronizers in each direction.
 
 13.4 Crossing and resets
 ------------------------
 
 The request crosses from the TCK domain by a toggle, with its data held stable
 from the toggle until the acknowledge toggle returns, and both toggles pass
-two-flop synchronizers. The constraints bound the data crossing by a maximum
-delay. The following table gives what each reset does to the bridge.
+two-flop synchronizers. The result crosses back the same way and is held from
+the acknowledge until the next request. The constraints bound every data
+crossing by one ``clk`` period. The system domain judges a request in the
+cycle in which its toggle arrives, at most four ``clk`` periods after the
+Update-DR. It treats the cycles in which ``rst_n`` is low, the four ``clk``
+cycles after ``rst_n`` rises and the time in which it sees the TCK domain in
+reset as reset.
+
+The following table gives what each reset does to the bridge.
 
 =========================================  =====================================================
 Event                                      Outcome
 =========================================  =====================================================
-system reset, no request in flight         no request and no acknowledge are made
+system reset, no request in flight         no request and no acknowledge are made, and the
+                                           previous result stays
 system reset, request in flight            the request completes on the TCK side with SYS_RESET,
-                                           and it is not carried out after the reset
-request while the system is in reset       completes with SYS_RESET, not carried out
-request while a bank loads its records     completes with SYS_RESET, not carried out
+                                           and it is not carried out after the reset (it may have
+                                           been carried out before)
+request arriving while the system is in    completes with SYS_RESET, not carried out
+reset or in the four ``clk`` cycles after
+request arriving while a bank loads its    completes with SYS_RESET, not carried out
+records
 TCK reset, no request in flight            no request is made
 TCK reset, request in flight               the request is carried out at most once, and the
-                                           first capture after the reset returns DONE with data 0
-                                           or the result of that request
+                                           captures after the reset return DONE with data 0
+both resets together                       both toggles are cleared, and no request is made
 =========================================  =====================================================
 
-Neither reset disturbs the traffic of the other domain. A system reset never
-waits for the TCK side, so ``tck`` may be stopped at any time.
+An Update-DR within four ``clk`` periods after ``rst_n`` rises may complete
+either way. An Update-DR less than four ``tck`` periods and 12 ``clk`` periods
+after ``trst_n`` rises can be ignored, because a request from before the TCK
+reset may still be in flight. A conforming sequence needs more than that to
+load REG_ACCESS after a reset. Neither reset disturbs the traffic of the other
+domain. A system reset never waits for the TCK side, so ``tck`` may be stopped
+at any time.
 
 14 Patrol
 =========
