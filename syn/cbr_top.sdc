@@ -13,8 +13,14 @@ create_clock -name tck -period $tck_period [get_ports tck]
 set_clock_uncertainty -setup 100 [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
-# The two domains meet only through synchronizers of the register bridge.
-set_clock_groups -asynchronous -group {clk} -group {tck}
+# The two domains meet only in the register bridge, at synchronizer inputs and
+# at buses held stable for two edges of the receiving clock. Each crossing is
+# bounded by one clk period instead of a clock relation, and hold is not
+# checked across.
+set_max_delay $clk_period -from [get_clocks clk] -to [get_clocks tck]
+set_max_delay $clk_period -from [get_clocks tck] -to [get_clocks clk]
+set_false_path -hold -from [get_clocks clk] -to [get_clocks tck]
+set_false_path -hold -from [get_clocks tck] -to [get_clocks clk]
 
 # system ports, budget of the surrounding fabric
 set sys_inputs [list hsel haddr* htrans* hsize* hburst* hprot* hwrite hwdata* \
