@@ -8,6 +8,7 @@ module cbr_tap
     parameter logic [31:0] IDCODE_VALUE = IDCODE_DEFAULT
 ) (
     input logic tck,
+    input logic trst_n,
     input logic tck_rst_n,
 
     input  logic tms,
@@ -143,11 +144,15 @@ module cbr_tap
   // ---------------------------------------------------------------------------
   // Test data out, falling edge
   // ---------------------------------------------------------------------------
+  // The output flops reset on the pin itself, so tdo_en falls with trst_n
+  // whatever state the synchronizer holds. Their release needs no
+  // synchronizer, because the controller is still held in Test-Logic-Reset
+  // then and both flops load their reset value anyway.
   logic tdo_q;
   logic tdo_en_q;
 
-  always_ff @(negedge tck or negedge tck_rst_n) begin
-    if (!tck_rst_n) begin
+  always_ff @(negedge tck or negedge trst_n) begin
+    if (!trst_n) begin
       tdo_q    <= 1'b0;
       tdo_en_q <= 1'b0;
     end else begin

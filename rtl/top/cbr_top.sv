@@ -314,6 +314,7 @@ module cbr_top
 
   cbr_tap u_tap (
       .tck      (tck),
+      .trst_n   (trst_n),
       .tck_rst_n(tck_rst_n),
       .tms      (tms),
       .tdi      (tdi),
