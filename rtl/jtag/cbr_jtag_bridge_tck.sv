@@ -62,10 +62,14 @@ module cbr_jtag_bridge_tck
   logic req_toggle_q;
   logic issued_q;
   logic idle;
+  logic poll;
   logic accept;
 
+  // a read of the last word only fetches the result
+  assign poll   = tdr.access_request[REG_ACCESS_W-1] == 1'b0
+                && tdr.access_request[REG_ACCESS_W-2-:REG_WORD_W] == '1;
   assign idle   = (req_toggle_q == ack_sync);
-  assign accept = tdr.access_update && tck_rst_n && idle;
+  assign accept = tdr.access_update && tck_rst_n && idle && !poll;
 
   always_ff @(negedge tck) begin
     if (toggle_clear) begin
