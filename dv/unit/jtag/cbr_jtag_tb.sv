@@ -76,6 +76,7 @@ module cbr_jtag_tb;
 
   cbr_tap u_tap (
       .tck      (tck),
+      .trst_n   (trst_n),
       .tck_rst_n(tck_rst_n),
       .tms      (tms),
       .tdi      (tdi),
@@ -417,6 +418,7 @@ module cbr_jtag_tb;
   int unsigned sys_reset_results;
   int unsigned ignored_checks;
   int unsigned status_checks;
+  int unsigned polls;
 
   function automatic logic [REG_ACCESS_W-1:0] new_request(input bit write);
     logic [REG_WORD_W-1:0] addr;
@@ -424,7 +426,14 @@ module cbr_jtag_tb;
     addr = REG_WORD_W'($urandom);
     if ($urandom_range(7) == 0) addr[REG_WORD_W-1:REG_WORD_W-4] = 4'hF;
     else if ($urandom_range(2) == 0) addr = REG_WORD_W'($urandom_range(15));
+    if (!write && addr == '1) addr = '0;
     return {write, addr, serial[15:0], 16'($urandom)};
+  endfunction
+
+  // a read of the last word is never handed over
+  function automatic logic [REG_ACCESS_W-1:0] poll_request();
+    serial++;
+    return {1'b0, {REG_WORD_W{1'b1}}, serial[15:0], 16'($urandom)};
   endfunction
 
   function automatic int taken_index(input logic [REG_ACCESS_W-1:0] data);
@@ -528,6 +537,15 @@ module cbr_jtag_tb;
     steps(1'b0, idle);
   endtask
 
+  // A poll captures the newest result again and hands nothing over.
+  task automatic poll(input int unsigned idle);
+    logic [63:0] captured;
+    dr_scan(REG_ACCESS_W, 64'(poll_request()), captured);
+    check_result(captured, last_capture - tck_base);
+    polls++;
+    steps(1'b0, idle);
+  endtask
+
   task automatic tap_after_reset();
     logic [IR_W-1:0] ir_out;
     tap_reset();
@@ -596,6 +614,7 @@ module cbr_jtag_tb;
   task automatic traffic(input int unsigned count);
     for (int n = 0; n < count; n++) begin
       access_random(($urandom_range(3) == 0) ? $urandom_range(8, 2) : 2);
+      if ($urandom_range(3) == 0) poll($urandom_range(4, 2));
     end
   endtask
 
@@ -631,6 +650,7 @@ module cbr_jtag_tb;
       ready_mode = READY_BUS;
       wait (bank_ready == '1);
       steps(1'b0, 2);
+      if (n % 2 == 0) poll(2);
       access_random(2);
     end
   endtask
@@ -805,6 +825,7 @@ module cbr_jtag_tb;
     load_min = 0;
     load_max = 40;
     status_hold = 0;
+    polls = 0;
     tms = 1'b1;
     tdi = 1'b0;
     tck_base = FAST_TCK;
@@ -848,9 +869,9 @@ module cbr_jtag_tb;
     if (strict_checks < 100) fail($sformatf("only %0d strict results", strict_checks));
     if (sys_reset_results < 20) fail($sformatf("only %0d SYS_RESET results", sys_reset_results));
     if (errors == 0) begin
-      $display("PASS cbr_jtag_tb: %0d checks, %0d requests, %0d taken, %0d strict, %0d SYS_RESET, %0d ignored, %0d STATUS",
+      $display("PASS cbr_jtag_tb: %0d checks, %0d requests, %0d taken, %0d strict, %0d SYS_RESET, %0d ignored, %0d polls, %0d STATUS",
                checks, requests.size(), taken_data.size(), strict_checks, sys_reset_results,
-               ignored_checks, status_checks);
+               ignored_checks, polls, status_checks);
     end else begin
       $display("FAIL cbr_jtag_tb: %0d errors in %0d checks", errors, checks);
       $fatal(1, "bench failed");
