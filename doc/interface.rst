@@ -792,7 +792,8 @@ first, and ``tdi`` enters at the top bit of the selected register. ``tdi`` and
 ``tms`` are sampled on the rising edge of ``tck``. ``tdo`` and ``tdo_en``
 change on the falling edge. ``tdo_en`` is high only in the Shift-IR and
 Shift-DR states, and ``tdo`` is low while ``tdo_en`` is low. ``trst_n`` low
-clears ``tdo`` and ``tdo_en`` at once, with ``tck`` running or stopped.
+clears ``tdo`` and ``tdo_en`` at once, with ``tck`` running or stopped and from
+any start state.
 Update-IR and Update-DR take effect on the falling edge of ``tck`` in those
 states.
 
@@ -820,6 +821,12 @@ domain. A request stays in flight from its Update-DR until a Capture-DR would
 return a status other than BUSY, and a request that is handed over while the
 previous one is in flight is ignored.
 
+A read of word address 0x3FF (byte address 0xFFC, unmapped) is never handed
+over, whatever its data bits hold. It only fetches the result, so the next
+Capture-DR returns the result of the last request that was handed over, or
+BUSY while that one is in flight. A master that only wants a result shifts
+{write 0, address 0x3FF, data 0}.
+
 Capture-DR loads the result of the previous request. Bits [31:0] hold the read
 data (0 after a write, a refusal or BUSY) and bits [33:32] the status given
 below. Bits [42:34] capture 0.
@@ -839,7 +846,8 @@ that enters Capture-DR comes at least four ``tck`` periods and at least 12
 ``clk`` periods after the falling edge of ``tck`` in the Update-DR of the
 request. The bound holds while the register side never leaves a bridge request
 waiting for more than one cycle, as the APB rule of section 12 gives. Before
-any request, and after a TCK reset, the capture returns DONE with data 0.
+any request the capture returns DONE with data 0. After a TCK reset it
+returns what section 13.4 gives.
 
 A bridge request is a register access with all byte strobes, and every rule of
 the register map applies to it as to APB: test mode, TEST_LOCK, read-only
@@ -884,16 +892,18 @@ Event                                      Outcome
 =========================================  =====================================================
 system reset, no request in flight         no request and no acknowledge are made, and the
                                            previous result stays
-system reset, request in flight            the request completes on the TCK side with SYS_RESET,
-                                           and it is not carried out after the reset (it may have
-                                           been carried out before)
+system reset, request in flight            the request completes on the TCK side with SYS_RESET
+                                           unless its result had crossed back before the reset,
+                                           and it is never carried out after the reset (it may
+                                           have been carried out before)
 request arriving while the system is in    completes with SYS_RESET, not carried out
 reset or in the four ``clk`` cycles after
 request arriving while a bank loads its    completes with SYS_RESET, not carried out
 records
 TCK reset, no request in flight            no request is made
 TCK reset, request in flight               the request is carried out at most once, and the
-                                           captures after the reset return DONE with data 0
+                                           first capture after the reset returns DONE with data 0
+                                           or the result of that request
 both resets together                       both toggles are cleared, and no request is made
 =========================================  =====================================================
 
