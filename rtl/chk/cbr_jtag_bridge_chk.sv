@@ -28,14 +28,14 @@ module cbr_jtag_bridge_chk
     input logic [         SNAP_W-1:0] snap_word,
 
     // system half
-    input logic                    sys_pending,
-    input logic                    sys_hold,
-    input logic                    req_valid,
-    input logic                    req_ready,
-    input logic                    req_write,
-    input logic [  REG_WORD_W-1:0] req_addr,
-    input logic [            31:0] req_wdata,
-    input logic                    rsp_valid
+    input logic                  sys_pending,
+    input logic                  sys_hold,
+    input logic                  req_valid,
+    input logic                  req_ready,
+    input logic                  req_write,
+    input logic [REG_WORD_W-1:0] req_addr,
+    input logic [          31:0] req_wdata,
+    input logic                  rsp_valid
 );
 
   // ---------------------------------------------------------------------------
@@ -91,24 +91,35 @@ module cbr_jtag_bridge_chk
   else $error("bridge request taken twice or without an update");
 
   a_start_not_in_reset :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(req_valid) |-> $past(rst_n && !sys_hold && (&bank_ready)))
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      req_valid
+  ) |-> $past(
+      rst_n && !sys_hold && (&bank_ready)
+  ))
   else $error("bridge request started in reset or while a bank loads");
 
   a_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid && !req_ready |=> req_valid && $stable({req_write, req_addr, req_wdata}));
+      req_valid && !req_ready |=> req_valid && $stable(
+      {req_write, req_addr, req_wdata}
+  ));
 
   a_response_after_take :
   assert property (@(posedge clk) disable iff (!rst_n) take |=> rsp_valid);
 
   a_one_update_one_toggle :
-  assert property (@(negedge tck)
-      !$isunknown($past(req_toggle)) && $changed(req_toggle) |-> $past(accept || !tck_rst_n));
+  assert property (@(negedge tck) !$isunknown(
+      $past(req_toggle)
+  ) && $changed(
+      req_toggle
+  ) |-> $past(
+      accept || !tck_rst_n
+  ));
 
   a_update_ignored_in_flight :
-  assert property (@(negedge tck) disable iff (!tck_rst_n)
-      access_update && !tck_idle |=> $stable(req_toggle));
+  assert property (@(negedge tck) disable iff (!tck_rst_n) access_update && !tck_idle |=> $stable(
+      req_toggle
+  ));
 
   // ---------------------------------------------------------------------------
   // Crossing stability
@@ -129,16 +140,26 @@ module cbr_jtag_bridge_chk
   always @(posedge clk) armed_q <= 1'b1;
 
   a_result_with_ack :
-  assert property (@(posedge clk)
-      armed_q && !$isunknown($past(result)) && $changed(result) |-> $changed(ack_toggle))
+  assert property (@(posedge clk) armed_q && !$isunknown(
+      $past(result)
+  ) && $changed(
+      result
+  ) |-> $changed(
+      ack_toggle
+  ))
   else $error("bridge result moved without an acknowledge");
 
   a_result_stable_at_read :
   assert property (@(posedge tck) disable iff (!tck_rst_n) arriving |-> $stable(result));
 
   a_snapshot_with_ack :
-  assert property (@(posedge clk)
-      armed_q && !$isunknown($past(snap_word)) && $changed(snap_word) |-> $changed(snap_ack_toggle))
+  assert property (@(posedge clk) armed_q && !$isunknown(
+      $past(snap_word)
+  ) && $changed(
+      snap_word
+  ) |-> $changed(
+      snap_ack_toggle
+  ))
   else $error("STATUS snapshot moved without its toggle");
 
   // ---------------------------------------------------------------------------

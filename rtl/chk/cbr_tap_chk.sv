@@ -5,14 +5,14 @@
 module cbr_tap_chk
   import cbr_pkg::*;
 (
-    input logic            tck,
-    input logic            tck_rst_n,
-    input logic            tms,
-    input logic            tdo,
-    input logic            tdo_en,
-    input tap_state_e      state_q,
-    input logic [IR_W-1:0] ir_q,
-    input logic            access_update
+    input logic                  tck,
+    input logic                  tck_rst_n,
+    input logic                  tms,
+    input logic                  tdo,
+    input logic                  tdo_en,
+    input tap_state_e            state_q,
+    input logic       [IR_W-1:0] ir_q,
+    input logic                  access_update
 );
 
   // ---------------------------------------------------------------------------
@@ -42,9 +42,9 @@ module cbr_tap_chk
   // ---------------------------------------------------------------------------
   // Shadow of the last edge
   // ---------------------------------------------------------------------------
-  tap_state_e expected_q;
-  logic       valid_q;
-  logic [2:0] high_count_q;
+  tap_state_e       expected_q;
+  logic             valid_q;
+  logic       [2:0] high_count_q;
 
   always_ff @(posedge tck or negedge tck_rst_n) begin
     if (!tck_rst_n) begin

@@ -13,12 +13,7 @@ interface cbr_tdr_if;
   logic [ REG_ACCESS_W-1:0] access_result;
   logic [JTAG_STATUS_W-1:0] status_word;
 
-  modport tap(
-      output access_update,
-      output access_request,
-      input access_result,
-      input status_word
-  );
+  modport tap(output access_update, output access_request, input access_result, input status_word);
 
   modport bridge(
       input access_update,

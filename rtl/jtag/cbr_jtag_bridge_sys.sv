@@ -73,22 +73,22 @@ module cbr_jtag_bridge_sys
   // ---------------------------------------------------------------------------
   // Request
   // ---------------------------------------------------------------------------
-  logic                    ack_q;
-  logic                    exec_toggle_q;
-  logic                    cancel_q;
-  logic                    cancelled;
-  logic                    busy_q;
-  logic                    valid_q;
-  logic                    taken_q;
-  logic                    write_q;
-  logic [  REG_WORD_W-1:0] addr_q;
-  logic [            31:0] wdata_q;
-  logic                    banks_ready;
-  logic                    arrived;
-  logic                    refuse;
-  logic                    start;
-  logic                    take;
-  logic                    finish;
+  logic                  ack_q;
+  logic                  exec_toggle_q;
+  logic                  cancel_q;
+  logic                  cancelled;
+  logic                  busy_q;
+  logic                  valid_q;
+  logic                  taken_q;
+  logic                  write_q;
+  logic [REG_WORD_W-1:0] addr_q;
+  logic [          31:0] wdata_q;
+  logic                  banks_ready;
+  logic                  arrived;
+  logic                  refuse;
+  logic                  start;
+  logic                  take;
+  logic                  finish;
 
   assign banks_ready = &bank_ready;
   assign arrived     = (req_sync != ack_q);
@@ -139,7 +139,7 @@ module cbr_jtag_bridge_sys
 
   assign regbus.req_valid = valid_q;
   assign regbus.req_write = write_q;
-  assign regbus.req_addr  = addr_q;
+  assign regbus.req_addr = addr_q;
   assign regbus.req_wdata = wdata_q;
 
   // ---------------------------------------------------------------------------

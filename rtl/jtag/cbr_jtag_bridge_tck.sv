@@ -68,7 +68,7 @@ module cbr_jtag_bridge_tck
   // a read of the last word only fetches the result
   assign poll   = tdr.access_request[REG_ACCESS_W-1] == 1'b0
                 && tdr.access_request[REG_ACCESS_W-2-:REG_WORD_W] == '1;
-  assign idle   = (req_toggle_q == ack_sync);
+  assign idle = (req_toggle_q == ack_sync);
   assign accept = tdr.access_update && tck_rst_n && idle && !poll;
 
   always_ff @(negedge tck) begin

@@ -96,7 +96,7 @@ module cbr_tap
     DR_STATUS
   } dr_select_e;
 
-  dr_select_e        select;
+  dr_select_e            select;
   logic       [DR_W-1:0] dr_shift_q;
   logic       [DR_W-1:0] dr_capture;
   logic       [DR_W-1:0] dr_shifted;

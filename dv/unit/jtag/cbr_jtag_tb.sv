@@ -126,11 +126,11 @@ module cbr_jtag_tb;
   // ---------------------------------------------------------------------------
   // Sampled at the falling edge, so each entry holds what the next rising
   // edge sees.
-  real                      hist_time    [$];
-  bit                       hist_reset   [$];
-  bit                       hist_loading [$];
-  bit                       hist_recent  [$];
-  logic        [SNAP_W-1:0] hist_status  [$];
+  real                      hist_time   [$];
+  bit                       hist_reset  [$];
+  bit                       hist_loading[$];
+  bit                       hist_recent [$];
+  logic        [SNAP_W-1:0] hist_status [$];
   int unsigned              since_reset;
 
   always @(negedge clk) begin
@@ -187,12 +187,12 @@ module cbr_jtag_tb;
     READY_NEVER
   } ready_mode_e;
 
-  ready_mode_e              ready_mode;
-  logic        [      31:0] reg_file   [1 << REG_WORD_W];
-  logic        [REG_ACCESS_W-1:0] taken_data [$];
-  real                      taken_time [$];
-  logic        [BRIDGE_RESULT_W-1:0] taken_result[$];
-  int unsigned              status_hold;
+  ready_mode_e                       ready_mode;
+  logic        [               31:0] reg_file    [1 << REG_WORD_W];
+  logic        [   REG_ACCESS_W-1:0] taken_data  [              $];
+  real                               taken_time  [              $];
+  logic        [BRIDGE_RESULT_W-1:0] taken_result[              $];
+  int unsigned                       status_hold;
 
   function automatic logic refused_addr(input logic [REG_WORD_W-1:0] addr);
     return addr[REG_WORD_W-1:REG_WORD_W-4] == 4'hF;
@@ -238,9 +238,9 @@ module cbr_jtag_tb;
 
     // ready, at most one idle cycle in a row as with APB setup phases
     unique case (ready_mode)
-      READY_BUS:   regbus.req_ready <= !regbus.req_ready || ($urandom_range(9) >= 3);
-      READY_SLOW:  regbus.req_ready <= ($urandom_range(9) == 0);
-      default:     regbus.req_ready <= 1'b0;
+      READY_BUS:  regbus.req_ready <= !regbus.req_ready || ($urandom_range(9) >= 3);
+      READY_SLOW: regbus.req_ready <= ($urandom_range(9) == 0);
+      default:    regbus.req_ready <= 1'b0;
     endcase
 
     // live STATUS word, reserved bits random
@@ -255,7 +255,7 @@ module cbr_jtag_tb;
   // ---------------------------------------------------------------------------
   // System reset and bank loading
   // ---------------------------------------------------------------------------
-  int unsigned load_cycles[NUM_BANKS];
+  int unsigned load_cycles  [NUM_BANKS];
   real         release_time;
   int unsigned load_min;
   int unsigned load_max;
@@ -263,7 +263,7 @@ module cbr_jtag_tb;
   always @(posedge clk) begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (!rst_n) begin
-        bank_ready[b]  <= 1'b0;
+        bank_ready[b] <= 1'b0;
         load_cycles[b] = $urandom_range(load_max, load_min);
       end else if (load_cycles[b] != 0) begin
         load_cycles[b]--;
@@ -411,7 +411,7 @@ module cbr_jtag_tb;
     bit                      slow_side;
   } request_t;
 
-  request_t    requests[$];
+  request_t    requests          [$];
   int          last_accepted;
   int unsigned serial;
   int unsigned strict_checks;
@@ -450,12 +450,12 @@ module cbr_jtag_tb;
 
   // Outcome of the newest accepted request, seen at a capture.
   task automatic check_result(input logic [63:0] captured, input real capture_start);
-    request_t                   request;
-    int                         index;
-    logic [BRIDGE_STATUS_W-1:0] status;
-    logic [31:0]                data;
-    real                        judged;
-    bit                         strict;
+    request_t                       request;
+    int                             index;
+    logic     [BRIDGE_STATUS_W-1:0] status;
+    logic     [               31:0] data;
+    real                            judged;
+    bit                             strict;
 
     status = captured[STATUS_LSB+:BRIDGE_STATUS_W];
     data   = captured[31:0];
@@ -472,16 +472,18 @@ module cbr_jtag_tb;
     // not BUSY once four tck periods and 12 clk periods have passed
     if (status == BRIDGE_BUSY) begin
       check(data == 0, "BUSY capture with data");
-      check(request.slow_side || ready_mode != READY_BUS
+      check(
+          request.slow_side || ready_mode != READY_BUS
             || capture_start - request.update < 4.0 * tck_longest
             || capture_start - request.update < 12.0 * CLK_PERIOD,
-            $sformatf("BUSY %0.1f ns after the update", capture_start - request.update));
+          $sformatf("BUSY %0.1f ns after the update", capture_start - request.update));
       return;
     end
 
     if (request.tck_reset_after) begin
-      check((status == BRIDGE_DONE && data == 0) || (index >= 0 && {status, data} == taken_result[index]),
-            "first capture after a TCK reset not DONE 0 nor the result");
+      check(
+          (status == BRIDGE_DONE && data == 0) || (index >= 0 && {status, data} == taken_result[index]),
+          "first capture after a TCK reset not DONE 0 nor the result");
       return;
     end
 
@@ -492,8 +494,8 @@ module cbr_jtag_tb;
             "request carried out after a system reset");
       check(!blocked_all(request.update, judged), "request carried out while blocked");
     end
-    strict = !blocked_any(request.update - CLK_PERIOD, judged)
-           && !reset_within(request.update, capture_start);
+    strict = !blocked_any(request.update - CLK_PERIOD, judged) &&
+        !reset_within(request.update, capture_start);
     if (index >= 0 && !reset_within(request.update, taken_time[index] + 2.0 * CLK_PERIOD)) begin
       strict = 1'b1;
     end
@@ -501,20 +503,22 @@ module cbr_jtag_tb;
     if (status == BRIDGE_SYS_RESET) begin
       sys_reset_results++;
       check(data == 0, "SYS_RESET capture with data");
-      check(!strict, $sformatf("SYS_RESET for request %h without a reset or loading", request.data));
+      check(!strict, $sformatf("SYS_RESET for request %h without a reset or loading", request.data
+            ));
     end else if (index < 0) begin
       fail($sformatf("status %0d for request %h that was never carried out", status, request.data));
     end else begin
       if (strict) strict_checks++;
-      check({status, data} == taken_result[index],
-            $sformatf("result %h of request %h, expected %h", {status, data}, request.data,
-                      taken_result[index]));
+      check(
+          {status, data} == taken_result[index], $sformatf(
+          "result %h of request %h, expected %h", {status, data}, request.data, taken_result[index]
+          ));
     end
   endtask
 
   // One REG_ACCESS scan: capture the newest result, shift and update a new
   // request. The update is accepted exactly when the capture was not BUSY.
-  task automatic access(input logic [REG_ACCESS_W-1:0] data, output logic [63:0] captured);
+  task automatic access (input logic [REG_ACCESS_W-1:0] data, output logic [63:0] captured);
     request_t request;
     dr_scan(REG_ACCESS_W, 64'(data), captured);
     check_result(captured, last_capture - tck_base);
@@ -533,7 +537,7 @@ module cbr_jtag_tb;
 
   task automatic access_random(input int unsigned idle);
     logic [63:0] captured;
-    access(new_request(1'($urandom)), captured);
+    access (new_request(1'($urandom)), captured);
     steps(1'b0, idle);
   endtask
 
@@ -583,8 +587,8 @@ module cbr_jtag_tb;
   // ---------------------------------------------------------------------------
   task automatic check_ids();
     logic [IR_W-1:0] ir_out;
-    logic [63:0]     captured;
-    logic [63:0]     pattern;
+    logic [    63:0] captured;
+    logic [    63:0] pattern;
 
     // IDCODE selected by Test-Logic-Reset
     tap_reset();
@@ -599,8 +603,8 @@ module cbr_jtag_tb;
       check(ir_out == IR_CAPTURE, "IR capture not 0001");
       pattern = {$urandom, $urandom};
       dr_scan(24, pattern, captured);
-      check(captured[23:0] == {pattern[22:0], 1'b0},
-            $sformatf("code %h: bypass shifted %h from %h", code, captured[23:0], pattern[23:0]));
+      check(captured[23:0] == {pattern[22:0], 1'b0}, $sformatf(
+            "code %h: bypass shifted %h from %h", code, captured[23:0], pattern[23:0]));
     end
 
     // IDCODE again through the instruction register
@@ -622,9 +626,9 @@ module cbr_jtag_tb;
   task automatic update_in_flight();
     logic [63:0] captured;
     ready_mode = READY_NEVER;
-    access(new_request(1'b1), captured);
+    access (new_request(1'b1), captured);
     steps(1'b0, 2);
-    access(new_request(1'b0), captured);
+    access (new_request(1'b0), captured);
     check(captured[STATUS_LSB+:BRIDGE_STATUS_W] == BRIDGE_BUSY, "capture not BUSY while stalled");
     repeat (50) @(posedge clk);
     ready_mode = READY_BUS;
@@ -638,7 +642,7 @@ module cbr_jtag_tb;
     for (int n = 0; n < count; n++) begin
       int unsigned delay;
       ready_mode = ($urandom_range(3) == 0) ? READY_SLOW : READY_BUS;
-      access(new_request(1'($urandom)), captured);
+      access (new_request(1'($urandom)), captured);
       delay = n % 24;
       fork
         begin
@@ -662,14 +666,14 @@ module cbr_jtag_tb;
     real centre;
     load_min = 0;
     load_max = 0;
-    centre   = 47.5 * tck_base / CLK_PERIOD;
+    centre = 47.5 * tck_base / CLK_PERIOD;
     pause_enable = 1'b0;
     for (int n = 0; n < count; n++) begin
       int length;
       length = int'(centre) + int'($urandom_range(12)) - 6;
       fork
         system_reset(length);
-        access(new_request(1'($urandom)), captured);
+        access (new_request(1'($urandom)), captured);
       join
 
       // follow the length of the scan, which pauses and drift change
@@ -688,7 +692,7 @@ module cbr_jtag_tb;
     for (int n = 0; n < count; n++) begin
       // one or two requests, so the toggles meet the resets at either value
       repeat (1 + n % 2) begin
-        access(new_request(1'($urandom)), captured);
+        access (new_request(1'($urandom)), captured);
         steps(1'b0, 2);
       end
       repeat ($urandom_range(20)) @(posedge clk);
@@ -735,7 +739,7 @@ module cbr_jtag_tb;
       int unsigned delay;
       bit          stop;
       ready_mode = ($urandom_range(3) == 0) ? READY_SLOW : READY_BUS;
-      access(new_request(1'($urandom)), captured);
+      access (new_request(1'($urandom)), captured);
       delay = n % 30;
       stop  = (n % 3 == 2);
       repeat (delay) @(posedge clk);
@@ -765,7 +769,7 @@ module cbr_jtag_tb;
   task automatic stopped_tck_reset();
     logic [63:0] captured;
     ready_mode = READY_SLOW;
-    access(new_request(1'b0), captured);
+    access (new_request(1'b0), captured);
     tck_run = 1'b0;
     #(tck_base);
     repeat ($urandom_range(6)) @(posedge clk);
@@ -832,8 +836,8 @@ module cbr_jtag_tb;
     pause_enable = 1'b1;
 
     // power-up: both resets together, both clocks running
-    rst_n   = 1'b0;
-    trst_n  = 1'b0;
+    rst_n = 1'b0;
+    trst_n = 1'b0;
     tck_run = 1'b1;
     regbus.req_ready = 1'b0;
     regbus.status = '0;
@@ -856,7 +860,8 @@ module cbr_jtag_tb;
     access_random(2);
     for (int k = 0; k < taken_data.size(); k++) begin
       for (int j = k + 1; j < taken_data.size(); j++) begin
-        check(taken_data[k] != taken_data[j], $sformatf("register access %h replayed", taken_data[k]));
+        check(taken_data[k] != taken_data[j], $sformatf("register access %h replayed", taken_data[k]
+              ));
       end
     end
     foreach (taken_data[k]) begin
@@ -869,9 +874,10 @@ module cbr_jtag_tb;
     if (strict_checks < 100) fail($sformatf("only %0d strict results", strict_checks));
     if (sys_reset_results < 20) fail($sformatf("only %0d SYS_RESET results", sys_reset_results));
     if (errors == 0) begin
-      $display("PASS cbr_jtag_tb: %0d checks, %0d requests, %0d taken, %0d strict, %0d SYS_RESET, %0d ignored, %0d polls, %0d STATUS",
-               checks, requests.size(), taken_data.size(), strict_checks, sys_reset_results,
-               ignored_checks, polls, status_checks);
+      $display(
+          "PASS cbr_jtag_tb: %0d checks, %0d requests, %0d taken, %0d strict, %0d SYS_RESET, %0d ignored, %0d polls, %0d STATUS",
+          checks, requests.size(), taken_data.size(), strict_checks, sys_reset_results,
+          ignored_checks, polls, status_checks);
     end else begin
       $display("FAIL cbr_jtag_tb: %0d errors in %0d checks", errors, checks);
       $fatal(1, "bench failed");
