@@ -22,10 +22,26 @@ cycle, and protocol checks on the pins.
 
 Bound checker modules carry the concurrent assertions of every unit and are on
 in every simulation. Unit benches test the codec, CRC, CAM, host port, bank
-datapath, program and erase engine, record store, register block, margin BIST
-and repair engine alone. The top-level tests drive ``cbr_top`` through AHB5 and
-APB4 bus-functional models. Several run from a random start state of the
-design.
+datapath, program and erase engine, record store, register block, margin BIST,
+repair engine, and the test access port with its register bridge alone. The
+top-level tests drive ``cbr_top`` through AHB5 and APB4 bus-functional models.
+Several run from a random start state of the design.
+
+The unit bench of the test access port (``dv/unit/jtag``) drives the TAP pins
+with a JTAG driver of its own and models the register side with random ready
+stalls and a register file. ``clk`` runs at 2.353 ns and ``tck`` at 20 ns and
+at 173 ns, each period drifting by up to 3% against ``clk``. The bench resets
+the system side at each of the first 24 cycles after an update, ends a system
+reset within a few cycles of an update, resets the TCK side at each of the
+first 30 cycles after an update with ``tck`` running or stopped, overlaps both
+resets with the toggles at either value, and stops ``tck`` across a system
+reset. Every capture is checked against the bench's own record of the
+register side: a request in a clean window must be carried out exactly once
+with its data and return its response, a request judged in reset or while a
+bank loads must return SYS_RESET without a register access, and no access may
+repeat or lack an update. It also checks IDCODE, BYPASS for every unused
+code, the IR capture value, ``tdo_en`` against its own TAP model, the BUSY
+bound of the REG_ACCESS register and the age bound of the STATUS register.
 
 2 Top-level tests
 =================
@@ -109,17 +125,19 @@ The deliberate test bugs of ``dv/mutants/table.csv`` are one-line faults drawn
 once per unit when that unit's own tests first passed. ``make mutants`` runs
 each on a copy of the tree against the test named in its row. Of the 28 rows
 drawn so far, 25 are killed, two are waived as equivalent and one (M28) is
-open. The shares of the test access port and the patrol scheduler are drawn
-when those units exist.
+open. The share of the test access port is M30, which its unit bench kills.
+The share of the patrol scheduler is drawn when that unit exists.
 
 6 Formal proofs and coverage
 ============================
 
 ``make formal`` proves the CAM, line-buffer, sense-reference and program and
 erase engine properties by k-induction and the bank sequencing properties with
-bounded runs of depth 24 to 72, listed with their assumptions in the formal
-folder's README. The bounded proof of the bank found a fault in the preemption
-count, which was fixed. ``make coverage`` measures 98.9% of the RTL lines and
+bounded runs of depth 24 to 72, and the register bridge with a bounded run of
+depth 64 in which both clocks are free, listed with their assumptions in the
+formal folder's README. The bounded proof of the bank found a fault in the
+preemption count, and the proof of the bridge found a fault of overlapping
+resets (T-7 of the design review). Both were fixed. ``make coverage`` measures 98.9% of the RTL lines and
 98.5% of its branches under Verilator over all unit benches and top-level
 tests, with seven exclusions, each with its reason.
 
@@ -127,11 +145,14 @@ tests, with seven exclusions, each with its reason.
 =========
 
 Coverage and the formal proofs are not yet part of ``make ci``, because the
-test access port and the patrol scheduler are not built. Equivalence checking
-of the synthesized netlist was not run. ``make pnr`` stops at the synthesis
-check, because the clock tck has no timed path yet. The layout configuration
+patrol scheduler is not built. The unit bench of the test access port passes
+in the coverage build under Verilator, but the coverage figures were not
+measured again with it. Equivalence checking of the synthesized netlist was not run.
+``make pnr`` stops at the synthesis check, because clk misses timing there
+while tck meets it. The layout configuration
 was run once by hand on an earlier netlist of the design without the repair
 engine: every net routed with no router DRC or antenna fault, setup slack
 +430 ps and hold slack +57 ps at the slow corner, and +963 ps and +7 ps at the
 fast corner. It was not run on the final netlist. The JTAG side of
-the erase-suspend corner case waits for the test access port.
+the erase-suspend corner case waits for a top-level JTAG test, which needs the
+register block to answer the bridge.
