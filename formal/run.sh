@@ -20,6 +20,7 @@ proofs=(
   cbr_bank_seq:preempt
   cbr_bank_seq:accept
   cbr_pe_engine
+  cbr_jtag_bridge
 )
 if [ $# -gt 0 ]; then
   proofs=("$@")
