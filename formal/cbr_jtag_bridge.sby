@@ -4,7 +4,7 @@
 
 [options]
 mode bmc
-depth 64
+depth 56
 multiclock on
 
 [engines]
