@@ -236,6 +236,7 @@ M5 confirmed rules that were already in the plan.
      - high
      - A request whose toggle moves while it runs completes without an
        acknowledge, so the next toggle is taken as a new request.
-     - formal proof cbr_jtag_bridge (a_take_data); the jtag unit bench does
-       not reach it, because its TAP needs many edges after a reset before an
-       update
+     - found by an earlier run of the formal proof cbr_jtag_bridge at step
+       53; not covered now, because the proof at depth 56 passes without the
+       fix and the jtag unit bench cannot reach the case (README known
+       issues)

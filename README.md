@@ -26,6 +26,8 @@ information block. The flash macro itself is outside the block.
  cbr_margin_bist ── cbr_bist_search, cbr_failbit_stats, golden RAM (cbr_ram_sp)
  cbr_repair ── cbr_repair_copy (spare allocation, copy through ECC, record request)
  cbr_apb_regs (APB4) ── cbr_reg_cmd, cbr_reg_scan, cbr_reg_repair
+            ^ second register master
+ cbr_jtag_bridge (toggle handshake, clk half and tck half) <── cbr_tap (IEEE 1149.1, tck)
 ```
 
 ## Features
@@ -51,6 +53,9 @@ information block. The flash macro itself is outside the block.
 - APB4 register block with test mode and lock, command slots, raw reads, record
   commands, scan and repair registers and interrupts. The C header is
   `sw/include/cbr_regs.h`, generated from `sw/regs.yaml`.
+- IEEE 1149.1 TAP with IDCODE, BYPASS, REG_ACCESS and STATUS, and a register
+  bridge that crosses to the system clock by toggle handshakes. A reset of
+  either domain alone neither repeats nor invents a register access.
 
 The specification is `doc/interface.rst` with the register map in
 `doc/registers.rst`. The review of the plan is `doc/design_review.rst`.
@@ -75,9 +80,9 @@ The following table gives each figure with the make target that measured it.
 | Full two-state, two-criterion scan, single reads (target 3) | at most 230,000 cycles | 162,301 cycles | `test` (scan_cycles) |
 | Line-buffer hit, remapped and plain (target 4) | 1 cycle | 1 cycle | `test` (host_remap) |
 | Miss, good or uncorrectable, remapped and plain (target 4) | RD_WAIT + 3 | 14 cycles at RD_WAIT 11, equal for all four cases | `test` (host_remap) |
-| Mutants (deliberate test bugs) | 30, at most two waived | 28 drawn, 25 killed, 2 waived as equivalent, M28 open; the shares of the test access port and the patrol are not drawn | `mutants` |
+| Mutants (deliberate test bugs) | 30, at most two waived | 28 drawn, 25 killed, 2 waived as equivalent, M28 open; M30 of the test access port killed by its unit bench (run alone); M29 not run here; the share of the patrol is not drawn | `mutants` |
 | RTL line and branch coverage under Verilator | 90% each | 98.9% of lines and 98.5% of branches, 32 of 33 cover points; 98 of 99 runs pass (rand_mixed seed 3 failed on a test prediction that was corrected after the run) | `coverage` |
-| Formal proofs | every proof passes | 7 of 7 pass (4 unbounded, 3 bounded at depth 24 to 72) | `formal` |
+| Formal proofs | every proof passes | 7 of 7 pass (4 unbounded, 3 bounded at depth 24 to 72); the register bridge proof passes bounded at depth 56 (run alone) | `formal` |
 | System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack -6 ps (9 endpoints), 60,428 cells, 11,327 um2 | `synth` |
 
 ## Known issues
@@ -100,12 +105,22 @@ Open items:
   outcome out of the next-cycle settled flag is kept. Registering the pin was
   tried and taken back, because the bounded proof of the bank then reported a
   host strobe off the nominal code that is not yet explained.
-- `make synth` and `make pnr` also fail because the clock tck has no timed
-  path until the test access port exists.
-- The IEEE 1149.1 test access port with its register bridge and the patrol
-  scheduler are not built. The JTAG outputs are held low, and scans and
-  relocations are started through the registers or by AUTO_REPAIR. Coverage
-  and the formal proofs join CI once they exist.
+- The clock tck has timed paths since the test access port exists. In the
+  last `make synth` its worst slack was +2,094 ps, against the bound of one
+  clk period that the constraints put on every crossing, while clk missed by
+  127 ps on the settle path above.
+- The patrol scheduler is not built, and scans and relocations are started
+  through the registers or by AUTO_REPAIR. Coverage and the formal proofs join
+  CI once it exists.
+- The register block does not yet answer the register bridge. The register
+  side of its interface is undriven, so `make lint` and `make elab` report it,
+  and REG_ACCESS requests are not answered in top-level runs.
+- Finding T-7 of the design review (overlapping resets clear the bridge
+  toggle while a request runs, and a quick new update is lost) is fixed in
+  the RTL but not covered. An earlier version of the bridge proof found it at
+  step 53. The current proof, bounded at depth 56, passes with the fix taken
+  out, and the unit bench cannot reach it, because its TAP needs many edges
+  after a reset before the next update.
 - The property twins of the CAM proof fail under Verilator 5.052 on bank 1
   swaps, while the simulator of record and the proof accept them. The
   coverage builds leave the twins out.
