@@ -134,7 +134,7 @@ The share of the patrol scheduler is drawn when that unit exists.
 ``make formal`` proves the CAM, line-buffer, sense-reference and program and
 erase engine properties by k-induction and the bank sequencing properties with
 bounded runs of depth 24 to 72, and the register bridge with a bounded run of
-depth 64 in which both clocks are free, listed with their assumptions in the
+depth 56 in which both clocks are free, listed with their assumptions in the
 formal folder's README. The bounded proof of the bank found a fault in the
 preemption count, and the proof of the bridge found a fault of overlapping
 resets (T-7 of the design review). Both were fixed. ``make coverage`` measures 98.9% of the RTL lines and
