@@ -7,13 +7,11 @@
 // testbench, so some constants are not yet read by the RTL.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/cbr_pkg.sv"
 
-// The idle timer of the later patrol scheduler is the only reader of the host
-// access strobes.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cbr_hostlog_if.sv" -match "*'access'*"
 
 // The abort strobe keeps the name the scan specification gives it. Verilator
 // renames the symbol in any C++ it writes, so the clash is harmless.
 lint_off -rule SYMRSVDWORD -file "*rtl/if/cbr_bist_if.sv" -match "*'abort'*"
+lint_off -rule SYMRSVDWORD -file "*rtl/if/cbr_patrol_if.sv" -match "*'abort'*"
 
 // The synchronized TCK reset is also read as data. The bridge clears its
 // toggles from the second edge of a TCK reset and passes the reset to the

@@ -265,6 +265,7 @@ module cbr_top
       .bist         (bist),
       .repair       (repair),
       .hostlog      (hostlog),
+      .bridge       (regbus),
       .irq          (irq)
   );
 

@@ -25,7 +25,9 @@ information block. The flash macro itself is outside the block.
             ^
  cbr_margin_bist ── cbr_bist_search, cbr_failbit_stats, golden RAM (cbr_ram_sp)
  cbr_repair ── cbr_repair_copy (spare allocation, copy through ECC, record request)
- cbr_apb_regs (APB4) ── cbr_reg_cmd, cbr_reg_scan, cbr_reg_repair
+ cbr_apb_regs (APB4 and register bridge) ── cbr_reg_cmd (cbr_reg_pe, cbr_reg_raw,
+                                              cbr_reg_rec), cbr_reg_scan, cbr_reg_repair,
+                                              cbr_patrol
             ^ second register master
  cbr_jtag_bridge (toggle handshake, clk half and tck half) <── cbr_tap (IEEE 1149.1, tck)
 ```
@@ -50,9 +52,14 @@ information block. The flash macro itself is outside the block.
   through ECC, retires spares that fail, and commits the new mapping through
   the record store before the CAM swap. User commands to the sector wait for
   the relocation, and AUTO_REPAIR relocates repair candidates on its own.
-- APB4 register block with test mode and lock, command slots, raw reads, record
-  commands, scan and repair registers and interrupts. The C header is
-  `sw/include/cbr_regs.h`, generated from `sw/regs.yaml`.
+- Patrol scheduler: margin scans of the sectors of both banks in idle time,
+  a cursor and an idle counter per bank, skips of repair candidates and
+  sectors under relocation, retries, and preemption by register scans.
+- APB4 register block with a second master port for the register bridge,
+  test mode and lock, command slots, raw reads, record commands with a check
+  of the spare table, scan and repair registers, host ECC and settle error
+  logs and interrupts. The C header is `sw/include/cbr_regs.h`, generated
+  from `sw/regs.yaml`.
 - IEEE 1149.1 TAP with IDCODE, BYPASS, REG_ACCESS and STATUS, and a register
   bridge that crosses to the system clock by toggle handshakes. A reset of
   either domain alone neither repeats nor invents a register access.
@@ -80,10 +87,10 @@ The following table gives each figure with the make target that measured it.
 | Full two-state, two-criterion scan, single reads (target 3) | at most 230,000 cycles | 162,301 cycles | `test` (scan_cycles) |
 | Line-buffer hit, remapped and plain (target 4) | 1 cycle | 1 cycle | `test` (host_remap) |
 | Miss, good or uncorrectable, remapped and plain (target 4) | RD_WAIT + 3 | 14 cycles at RD_WAIT 11, equal for all four cases | `test` (host_remap) |
-| Mutants (deliberate test bugs) | 30, at most two waived | 28 drawn, 25 killed, 2 waived as equivalent, M28 open; M30 of the test access port killed by its unit bench (run alone); M29 not run here; the share of the patrol is not drawn | `mutants` |
+| Mutants (deliberate test bugs) | 30, at most two waived | 30 drawn, 27 killed, 2 waived as equivalent, M28 open; M31 of the test access port was run alone with its unit bench, which kills it | `mutants` |
 | RTL line and branch coverage under Verilator | 90% each | 98.9% of lines and 98.5% of branches, 32 of 33 cover points; 98 of 99 runs pass (rand_mixed seed 3 failed on a test prediction that was corrected after the run) | `coverage` |
-| Formal proofs | every proof passes | 7 of 7 pass (4 unbounded, 3 bounded at depth 24 to 72); the register bridge proof passes bounded at depth 56 (run alone) | `formal` |
-| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack -6 ps (9 endpoints), 60,428 cells, 11,327 um2 | `synth` |
+| Formal proofs | every proof passes | 8 of 8 pass (4 unbounded, 4 bounded at depth 24 to 72); the sense-reference and bank proofs were last run after the registered macro inputs, the others are unchanged since their last run; the register bridge proof (bounded at depth 56) passes, run alone | `formal` |
+| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack +35 ps (0 endpoints negative, 254 within 150 ps, all from paddr into the register block), 60,664 cells, 11,365 um2 | `synth` |
 
 ## Known issues
 
@@ -96,44 +103,35 @@ Open items:
 - ``M28``: this mutant of the repair engine survives its bench. It keeps the
   copy stage running after a relocation whose last line needed no program.
   The next relocation still copies correctly, and why has not been found.
-- Timing: the path from the settle-done pin (40% input budget) through the
-  settle logic into the issue flops of the bank clients misses the 100 ps
-  uncertainty margin by 6 ps at the slow corner (`make synth`), and meets
-  2.353 ns without the margin. The figure moves by tens of picoseconds from
-  one netlist to the next, because synthesis spends any slack on area; -97 ps
-  was seen one change earlier. Two attempts were made. Taking the settle
-  outcome out of the next-cycle settled flag is kept. Registering the pin was
-  tried and taken back, because the bounded proof of the bank then reported a
-  host strobe off the nominal code that is not yet explained.
-- The clock tck has timed paths since the test access port exists. In the
-  last `make synth` its worst slack was +2,094 ps, against the bound of one
-  clk period that the constraints put on every crossing, while clk missed by
-  127 ps on the settle path above.
-- The patrol scheduler is not built, and scans and relocations are started
-  through the registers or by AUTO_REPAIR. Coverage and the formal proofs join
-  CI once it exists.
-- The register block does not yet answer the register bridge. The register
-  side of its interface is undriven, so `make lint` and `make elab` report it,
-  and REG_ACCESS requests are not answered in top-level runs.
+- Timing: 254 endpoints from paddr into the register block (command slots
+  and configuration) have less than 150 ps of slack at the slow corner after
+  synthesis, the worst +35 ps. Every other endpoint has at least 259 ps. The
+  figure moves by tens of picoseconds from one netlist to the next, because
+  synthesis spends any slack on area.
+- The pulse enables are gated by the HV ready pin itself, a combinational
+  path from fm_hv_ready to fm_prog_en and fm_erase_en. It is timed with the
+  40% input and 40% output budgets and needs one gate, but the macro side
+  must not add a path back from the enables to HV ready.
+- The synthesis figure above was measured without the test access port. A
+  synthesis run with it, before the registered macro inputs, timed tck with
+  +2,094 ps of slack against the bound of one clk period that the
+  constraints put on every crossing. Synthesis has not been run again since.
 - Finding T-7 of the design review (overlapping resets clear the bridge
   toggle while a request runs, and a quick new update is lost) is fixed in
   the RTL but not covered. An earlier version of the bridge proof found it at
   step 53. The current proof, bounded at depth 56, passes with the fix taken
   out, and the unit bench cannot reach it, because its TAP needs many edges
   after a reset before the next update.
+- With the patrol enabled, the results registers of a register scan are
+  replaced by the next patrol scan a few cycles after BIST_STATUS.DONE rises,
+  as the specification gives in its patrol section. Software that needs them
+  clears ENABLE before the scan.
 - The property twins of the CAM proof fail under Verilator 5.052 on bank 1
   swaps, while the simulator of record and the proof accept them. The
   coverage builds leave the twins out.
 - A full record log is not compacted into the second information sector, so
   record writes end with a record error once all 64 slots are used. A torn
   record costs at most one extra slot.
-- A macro whose reference never settles at the nominal code holds host reads,
-  because the host port has no error path for it.
-- A test-mode record write takes its spare table as given. A table with a
-  duplicate mapping or spare state 3 would be committed and then rejected at
-  the next boot.
 - Mutants M07 and M09 survive and are waived as equivalent, with the reasons
   in `dv/mutants/waived.txt`. M25 (margin BIST step log) changes nothing at
   any port and is caught only by a checker assertion on the log's storage.
-- `rtl/regs/cbr_reg_cmd.sv` holds about 770 lines, over the 600-line guide
-  for one module.
