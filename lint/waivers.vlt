@@ -13,7 +13,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/cbr_pkg.sv"
 lint_off -rule SYMRSVDWORD -file "*rtl/if/cbr_bist_if.sv" -match "*'abort'*"
 lint_off -rule SYMRSVDWORD -file "*rtl/if/cbr_patrol_if.sv" -match "*'abort'*"
 
-// The synchronized TCK reset is also read as data. The bridge clears its
-// toggles from the second edge of a TCK reset and passes the reset to the
-// system half through a synchronizer.
+// The synchronized TCK reset is also read as data. The bridge gates its
+// update with it and passes it to the system half through a synchronizer.
 lint_off -rule SYNCASYNCNET -file "*rtl/lib/cbr_reset_sync.sv" -match "*u_tck_reset_sync.stage*"

@@ -107,14 +107,15 @@ module cbr_jtag_bridge_chk
   a_response_after_take :
   assert property (@(posedge clk) disable iff (!rst_n) take |=> rsp_valid);
 
+  // a change without an update is the clear of a TCK reset
   a_one_update_one_toggle :
   assert property (@(negedge tck) !$isunknown(
       $past(req_toggle)
   ) && $changed(
       req_toggle
   ) |-> $past(
-      accept || !tck_rst_n
-  ));
+      accept
+  ) || !req_toggle);
 
   a_update_ignored_in_flight :
   assert property (@(negedge tck) disable iff (!tck_rst_n) access_update && !tck_idle |=> $stable(

@@ -26,7 +26,6 @@ module cbr_jtag_bridge
   logic                       snap_toggle;
   logic                       snap_ack_toggle;
   logic [         SNAP_W-1:0] snap_word;
-  logic                       sys_reset;
   logic                       tck_reset;
 
   assign tck_reset = !tck_rst_n;
@@ -44,8 +43,7 @@ module cbr_jtag_bridge
       .result         (result),
       .snap_toggle    (snap_toggle),
       .snap_ack_toggle(snap_ack_toggle),
-      .snap_word      (snap_word),
-      .sys_reset      (sys_reset)
+      .snap_word      (snap_word)
   );
 
   cbr_jtag_bridge_sys u_sys (
@@ -60,8 +58,7 @@ module cbr_jtag_bridge
       .snap_toggle    (snap_toggle),
       .snap_ack_toggle(snap_ack_toggle),
       .snap_word      (snap_word),
-      .tck_reset      (tck_reset),
-      .sys_reset      (sys_reset)
+      .tck_reset      (tck_reset)
   );
 
 endmodule

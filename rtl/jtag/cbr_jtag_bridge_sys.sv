@@ -23,9 +23,8 @@ module cbr_jtag_bridge_sys
     output logic              snap_ack_toggle,
     output logic [SNAP_W-1:0] snap_word,
 
-    // TCK domain in reset, and this domain in reset
-    input  logic tck_reset,
-    output logic sys_reset
+    // TCK domain in reset
+    input logic tck_reset
 );
 
   localparam int unsigned TAIL = 4;
@@ -33,16 +32,27 @@ module cbr_jtag_bridge_sys
   // ---------------------------------------------------------------------------
   // Synchronizers
   // ---------------------------------------------------------------------------
+  // The request toggle takes one stage more than the TCK reset, so the hold
+  // always comes first when a TCK reset clears the toggle.
   logic req_sync;
   logic snap_sync;
   logic tck_reset_sync;
 
   cbr_sync #(
-      .WIDTH(3)
+      .WIDTH (1),
+      .STAGES(3)
+  ) u_req_sync (
+      .clk(clk),
+      .d  (req_toggle),
+      .q  (req_sync)
+  );
+
+  cbr_sync #(
+      .WIDTH(2)
   ) u_sync (
       .clk(clk),
-      .d  ({req_toggle, snap_toggle, tck_reset}),
-      .q  ({req_sync, snap_sync, tck_reset_sync})
+      .d  ({snap_toggle, tck_reset}),
+      .q  ({snap_sync, tck_reset_sync})
   );
 
   // ---------------------------------------------------------------------------
@@ -53,7 +63,6 @@ module cbr_jtag_bridge_sys
   // on its way when the hold ended, is acknowledged with SYS_RESET.
   logic [TAIL-1:0] tail_q;
   logic            hold;
-  logic            sys_reset_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || tck_reset_sync) begin
@@ -63,12 +72,7 @@ module cbr_jtag_bridge_sys
     end
   end
 
-  always_ff @(posedge clk) begin
-    sys_reset_q <= !rst_n;
-  end
-
-  assign hold      = !rst_n || tck_reset_sync || tail_q[0];
-  assign sys_reset = sys_reset_q;
+  assign hold = !rst_n || tck_reset_sync || tail_q[0];
 
   // ---------------------------------------------------------------------------
   // Request
@@ -123,9 +127,9 @@ module cbr_jtag_bridge_sys
     end
   end
 
-  // A toggle that moves while its request runs was cleared by an overlapping
-  // reset, and a new update may already have moved it back. Such a request
-  // completes without an acknowledge, so the next toggle is taken as new.
+  // A toggle that moves while its request runs was cleared by a TCK reset,
+  // and a new update may already have moved it back. Such a request completes
+  // without an acknowledge, so the next toggle is taken as new.
   always_ff @(posedge clk) begin
     if (start) begin
       exec_toggle_q <= req_sync;

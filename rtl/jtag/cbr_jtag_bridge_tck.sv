@@ -19,42 +19,24 @@ module cbr_jtag_bridge_tck
     // STATUS snapshot loop
     output logic              snap_toggle,
     input  logic              snap_ack_toggle,
-    input  logic [SNAP_W-1:0] snap_word,
-
-    // system domain in reset
-    input logic sys_reset
+    input  logic [SNAP_W-1:0] snap_word
 );
+
+  localparam int unsigned DRAIN_EDGES = 7;
 
   // ---------------------------------------------------------------------------
   // Synchronizers
   // ---------------------------------------------------------------------------
   logic ack_sync;
   logic snap_ack_sync;
-  logic sys_reset_sync;
 
   cbr_sync #(
-      .WIDTH(3)
+      .WIDTH(2)
   ) u_sync (
       .clk(tck),
-      .d  ({ack_toggle, snap_ack_toggle, sys_reset}),
-      .q  ({ack_sync, snap_ack_sync, sys_reset_sync})
+      .d  ({ack_toggle, snap_ack_toggle}),
+      .q  ({ack_sync, snap_ack_sync})
   );
-
-  // ---------------------------------------------------------------------------
-  // Toggle clear
-  // ---------------------------------------------------------------------------
-  // The toggles keep their value through a TCK reset alone. They are cleared
-  // only from the second edge of a TCK reset that overlaps a system reset, as
-  // at power-up. By then the system half holds, because it has seen the TCK
-  // reset, so the edge is never taken as a request.
-  logic reset_seen_q;
-  logic toggle_clear;
-
-  always_ff @(posedge tck) begin
-    reset_seen_q <= !tck_rst_n;
-  end
-
-  assign toggle_clear = !tck_rst_n && reset_seen_q && sys_reset_sync;
 
   // ---------------------------------------------------------------------------
   // Request, updated on the falling edge
@@ -71,8 +53,11 @@ module cbr_jtag_bridge_tck
   assign idle = (req_toggle_q == ack_sync);
   assign accept = tdr.access_update && tck_rst_n && idle && !poll;
 
-  always_ff @(negedge tck) begin
-    if (toggle_clear) begin
+  // A TCK reset clears the toggle at once. The system half sees the reset
+  // through a shorter synchronizer than the toggle and holds before the edge
+  // arrives, so the edge is never taken as a request.
+  always_ff @(negedge tck or negedge tck_rst_n) begin
+    if (!tck_rst_n) begin
       req_toggle_q <= 1'b0;
     end else if (accept) begin
       req_toggle_q <= !req_toggle_q;
@@ -138,38 +123,37 @@ module cbr_jtag_bridge_tck
   // ---------------------------------------------------------------------------
   // STATUS snapshot
   // ---------------------------------------------------------------------------
-  // The loop asks for a new snapshot as soon as the last one has arrived. The
-  // first arrival after a TCK reset only restarts the loop, because a toggle
-  // cleared in reset can meet an old acknowledge.
+  // The loop asks for a new snapshot as soon as the last one has arrived.
+  // After a TCK reset it waits DRAIN_EDGES rising edges first, so that the
+  // echoes of toggles moved by the reset have passed. Seven edges cover the
+  // round trip for any tck period of at least two clk periods.
   logic              snap_toggle_q;
-  logic              snap_primed_q;
+  logic [       2:0] drain_q;
+  logic              snap_ready;
   logic              snap_match;
   logic [SNAP_W-1:0] status_q;
   logic [SNAP_W-1:0] status_now;
 
-  assign snap_match = (snap_toggle_q == snap_ack_sync);
-
-  always_ff @(posedge tck) begin
-    if (toggle_clear) begin
-      snap_toggle_q <= 1'b0;
-    end else if (tck_rst_n && snap_match) begin
-      snap_toggle_q <= !snap_toggle_q;
-    end
-  end
+  assign snap_ready = (drain_q == 3'(DRAIN_EDGES));
+  assign snap_match = snap_ready && (snap_toggle_q == snap_ack_sync);
 
   always_ff @(posedge tck or negedge tck_rst_n) begin
     if (!tck_rst_n) begin
-      snap_primed_q <= 1'b0;
+      snap_toggle_q <= 1'b0;
+      drain_q       <= '0;
       status_q      <= SNAP_W'(1) << (SNAP_W - 1);
-    end else if (snap_match) begin
-      snap_primed_q <= 1'b1;
-      if (snap_primed_q) begin
-        status_q <= snap_word;
+    end else begin
+      if (!snap_ready) begin
+        drain_q <= drain_q + 3'd1;
+      end
+      if (snap_match) begin
+        snap_toggle_q <= !snap_toggle_q;
+        status_q      <= snap_word;
       end
     end
   end
 
-  assign status_now      = (snap_primed_q && snap_match) ? snap_word : status_q;
+  assign status_now      = snap_match ? snap_word : status_q;
   assign tdr.status_word = JTAG_STATUS_W'(status_now);
   assign snap_toggle     = snap_toggle_q;
 
