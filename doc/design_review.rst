@@ -71,10 +71,11 @@ The following table lists the findings of the first review.
      - The bridge handshake replays or invents a request after a reset of one
        domain.
      - high
-     - Each toggle keeps its value through a reset of its own domain. The
-       system side follows the request toggle with SYS_RESET while it is in
-       reset, for four cycles after, and while it sees the TCK domain in
-       reset. Both toggles are cleared only when the two resets overlap.
+     - The system side follows the request toggle with SYS_RESET while it is
+       in reset, for four cycles after, and while it sees the TCK domain in
+       reset. A TCK reset clears the request toggle at once, and the toggle
+       crosses with one synchronizer stage more than the TCK reset, so the
+       system side holds before the toggle moves.
      - jtag unit bench (system reset swept over the first 24 cycles after an
        update, a reset ending at the update, TCK reset swept over 30 cycles
        with tck running or stopped, overlapping resets), formal proof
@@ -230,10 +231,10 @@ M5 confirmed rules that were already in the plan.
      - A request that ends by settle time-out is not armed.
      - formal proof of the bank (preempt task)
    * - T-7
-     - Overlapping resets, with the system reset ending just before a TCK
-       reset, cleared the request toggle while the system side ran the last
-       request. A new update set the toggle back, and the end of the old
-       request acknowledged the new one, which was never carried out.
+     - A TCK reset cleared the request toggle while the system side ran the
+       last request (first seen with overlapping resets). A new update set
+       the toggle back, and the end of the old request acknowledged the new
+       one, which was never carried out.
      - high
      - A request whose toggle moves while it runs completes without an
        acknowledge, so the next toggle is taken as a new request.

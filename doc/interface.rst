@@ -174,8 +174,8 @@ synchronizer, so the TAP leaves Test-Logic-Reset no earlier than the second
 rising edge of ``tck`` after ``trst_n`` rises. TMS held high on those edges, as
 a conforming sequence has it, loses nothing. Five rising edges of ``tck`` with
 ``tms`` high also put the TAP in Test-Logic-Reset. At power-up both resets
-must be asserted together while ``tck`` makes at least eight rising edges and
-``clk`` runs, so that the bridge toggles start equal.
+must be asserted together, and ``rst_n`` must be held for at least four
+rising edges of ``clk``.
 
 A reset of one domain alone leaves the other domain running, and the bridge
 neither creates nor repeats a register access because of it. Section 13.4
@@ -943,7 +943,8 @@ crossing by one ``clk`` period. The system domain judges a request in the
 cycle in which its toggle arrives, at most four ``clk`` periods after the
 Update-DR. It treats the cycles in which ``rst_n`` is low, the four ``clk``
 cycles after ``rst_n`` rises and the time in which it sees the TCK domain in
-reset as reset.
+reset as reset. A TCK reset clears the request toggle at once, and the system
+domain sees the reset before it sees the toggle move.
 
 The following table gives what each reset does to the bridge.
 
@@ -964,7 +965,7 @@ TCK reset, no request in flight            no request is made
 TCK reset, request in flight               the request is carried out at most once, and the
                                            first capture after the reset returns DONE with data 0
                                            or the result of that request
-both resets together                       both toggles are cleared, and no request is made
+both resets together                       no request and no acknowledge are made
 =========================================  =====================================================
 
 An Update-DR within four ``clk`` periods after ``rst_n`` rises may complete
