@@ -67,6 +67,7 @@ Reference settle    settle_case5, settle_dr8, settle_timeout, bank_strobe_nomina
                     host_settle_error
 Margin scan         scan_exact, scan_cycles, scan_cases, scan_noise_top
 Patrol              patrol_smoke
+Test access port    jtag_access
 Random              rand_mixed
 ==================  ===================================================================
 
