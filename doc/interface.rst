@@ -936,8 +936,8 @@ trip through two synchronizers in each direction.
 ------------------------
 
 The request crosses from the TCK domain by a toggle, with its data held stable
-from the toggle until the acknowledge toggle returns, and both toggles pass
-two-flop synchronizers. The result crosses back the same way and is held from
+from the toggle until the acknowledge toggle returns. The request toggle
+passes a three-flop synchronizer and the acknowledge toggle a two-flop one. The result crosses back the same way and is held from
 the acknowledge until the next request. The constraints bound every data
 crossing by one ``clk`` period. The system domain judges a request in the
 cycle in which its toggle arrives, at most four ``clk`` periods after the
