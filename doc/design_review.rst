@@ -72,7 +72,7 @@ The following table lists the findings of the first review.
        domain.
      - high
      - The system side follows the request toggle with SYS_RESET while it is
-       in reset, for four cycles after, and while it sees the TCK domain in
+       in reset, for five cycles after, and while it sees the TCK domain in
        reset. A TCK reset clears the request toggle at once, and the toggle
        crosses with one synchronizer stage more than the TCK reset, so the
        system side holds before the toggle moves.

@@ -937,11 +937,12 @@ trip through two synchronizers in each direction.
 
 The request crosses from the TCK domain by a toggle, with its data held stable
 from the toggle until the acknowledge toggle returns. The request toggle
-passes a three-flop synchronizer and the acknowledge toggle a two-flop one. The result crosses back the same way and is held from
-the acknowledge until the next request. The constraints bound every data
+passes a three-flop synchronizer and the acknowledge toggle a two-flop one.
+The result crosses back with the acknowledge and is held from the
+acknowledge until the next request. The constraints bound every data
 crossing by one ``clk`` period. The system domain judges a request in the
-cycle in which its toggle arrives, at most four ``clk`` periods after the
-Update-DR. It treats the cycles in which ``rst_n`` is low, the four ``clk``
+cycle in which its toggle arrives, at most five ``clk`` periods after the
+Update-DR. It treats the cycles in which ``rst_n`` is low, the five ``clk``
 cycles after ``rst_n`` rises and the time in which it sees the TCK domain in
 reset as reset. A TCK reset clears the request toggle at once, and the system
 domain sees the reset before it sees the toggle move.
@@ -958,7 +959,7 @@ system reset, request in flight            the request completes on the TCK side
                                            and it is never carried out after the reset (it may
                                            have been carried out before)
 request arriving while the system is in    completes with SYS_RESET, not carried out
-reset or in the four ``clk`` cycles after
+reset or in the five ``clk`` cycles after
 request arriving while a bank loads its    completes with SYS_RESET, not carried out
 records
 TCK reset, no request in flight            no request is made
@@ -968,7 +969,7 @@ TCK reset, request in flight               the request is carried out at most on
 both resets together                       no request and no acknowledge are made
 =========================================  =====================================================
 
-An Update-DR within four ``clk`` periods after ``rst_n`` rises may complete
+An Update-DR within five ``clk`` periods after ``rst_n`` rises may complete
 either way. An Update-DR less than four ``tck`` periods and 12 ``clk`` periods
 after ``trst_n`` rises can be ignored, because a request from before the TCK
 reset may still be in flight. A conforming sequence needs more than that to

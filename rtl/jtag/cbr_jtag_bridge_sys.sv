@@ -27,7 +27,7 @@ module cbr_jtag_bridge_sys
     input logic tck_reset
 );
 
-  localparam int unsigned TAIL = 4;
+  localparam int unsigned TAIL = 5;
 
   // ---------------------------------------------------------------------------
   // Synchronizers

@@ -139,7 +139,7 @@ module cbr_jtag_tb;
     hist_time.push_back($realtime);
     hist_reset.push_back(!rst_n);
     hist_loading.push_back(bank_ready != '1);
-    hist_recent.push_back(since_reset <= 4);
+    hist_recent.push_back(since_reset <= 5);
     hist_status.push_back({!rst_n || bank_ready != '1, regbus.status[SNAP_W-2:0]});
   end
 
@@ -487,8 +487,8 @@ module cbr_jtag_tb;
       return;
     end
 
-    // judged when the toggle arrives, within four clk periods
-    judged = request.update + 4.0 * CLK_PERIOD;
+    // judged when the toggle arrives, within five clk periods
+    judged = request.update + 5.0 * CLK_PERIOD;
     if (index >= 0) begin
       check(!reset_within(request.update, taken_time[index]),
             "request carried out after a system reset");
