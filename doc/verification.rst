@@ -23,10 +23,26 @@ cycle, and protocol checks on the pins.
 
 Bound checker modules carry the concurrent assertions of every unit and are on
 in every simulation. Unit benches test the codec, CRC, CAM, host port, bank
-datapath, program and erase engine, record store, register block, margin BIST
-and repair engine alone. The top-level tests drive ``cbr_top`` through AHB5 and
-APB4 bus-functional models. Several run from a random start state of the
-design.
+datapath, program and erase engine, record store, register block, margin BIST,
+repair engine, and the test access port with its register bridge alone. The
+top-level tests drive ``cbr_top`` through AHB5 and APB4 bus-functional models.
+Several run from a random start state of the design.
+
+The unit bench of the test access port (``dv/unit/jtag``) drives the TAP pins
+with a JTAG driver of its own and models the register side with random ready
+stalls and a register file. ``clk`` runs at 2.353 ns and ``tck`` at 20 ns and
+at 173 ns, each period drifting by up to 3% against ``clk``. The bench resets
+the system side at each of the first 24 cycles after an update, ends a system
+reset within a few cycles of an update, resets the TCK side at each of the
+first 30 cycles after an update with ``tck`` running or stopped, overlaps both
+resets with the toggles at either value, and stops ``tck`` across a system
+reset. Every capture is checked against the bench's own record of the
+register side: a request in a clean window must be carried out exactly once
+with its data and return its response, a request judged in reset or while a
+bank loads must return SYS_RESET without a register access, and no access may
+repeat or lack an update. It also checks IDCODE, BYPASS for every unused
+code, the IR capture value, ``tdo_en`` against its own TAP model, the BUSY
+bound of the REG_ACCESS register and the age bound of the STATUS register.
 
 2 Top-level tests
 =================
@@ -51,6 +67,7 @@ Reference settle    settle_case5, settle_dr8, settle_timeout, bank_strobe_nomina
                     host_settle_error
 Margin scan         scan_exact, scan_cycles, scan_cases, scan_noise_top
 Patrol              patrol_smoke
+Test access port    jtag_access
 Random              rand_mixed
 ==================  ===================================================================
 
@@ -176,7 +193,8 @@ killed, survived, waived, not-run and line-gone counts apart. It fails on a
 survivor, on a row that was not run for any reason other than a line that is
 gone, and on more than two waivers. A waiver holds only for a row that
 ``dv/mutants/equivalence.txt`` records as equivalent, and
-``make mutants-equivalence`` rewrites that record. The patrol's mutant (M30) runs against patrol_smoke.
+``make mutants-equivalence`` rewrites that record. The patrol's mutant (M30) runs against patrol_smoke, and the
+mutant of the test access port (M31) against its unit bench.
 
 M28 kept the copy stage of the repair engine running after a relocation whose
 last line needed no program. The stage then still held its end-of-sector flag,
@@ -190,12 +208,15 @@ of the bench.
 ============================
 
 ``make formal`` proves the CAM, line-buffer, sense-reference, program and
-erase engine and record store properties by k-induction and the bank
-sequencing properties with bounded runs of depth 24 to 72, listed with their
-assumptions in the formal folder's README. The bounded proof of the bank found
-a fault in the preemption count, which was fixed. Each proved property also
-has a concurrent twin, listed in ``rtl/cbr_chk.f``, that runs in every
-top-level simulation of ``make test`` and ``make coverage``.
+erase engine and record store properties by k-induction, the bank sequencing
+properties with bounded runs of depth 24 to 72, and the register bridge with a
+bounded run of depth 56 in which both clocks are free. The proofs are listed
+with their assumptions in the formal folder's README. The bounded proof of the
+bank found a fault in the preemption count, and the proof of the bridge found
+a fault of overlapping resets (T-7 of the design review). Both were fixed.
+Each proved property also has a concurrent twin, listed in ``rtl/cbr_chk.f``,
+that runs in every top-level simulation of ``make test`` and
+``make coverage``.
 
 ``make coverage`` builds every unit bench and top-level test under Verilator
 with line, branch and user coverage and merges the runs that pass. It fails
