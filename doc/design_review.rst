@@ -74,8 +74,15 @@ The following table lists the findings of the first review.
      - The bridge handshake replays or invents a request after a reset of one
        domain.
      - high
-     - Each side loads its toggle from the other side when it leaves reset.
-     - not built yet (test access port is a later unit)
+     - The system side follows the request toggle with SYS_RESET while it is
+       in reset, for five cycles after, and while it sees the TCK domain in
+       reset. A TCK reset clears the request toggle at once, and the toggle
+       crosses with one synchronizer stage more than the TCK reset, so the
+       system side holds before the toggle moves.
+     - jtag unit bench (system reset swept over the first 24 cycles after an
+       update, a reset ending at the update, TCK reset swept over 30 cycles
+       with tck running or stopped, overlapping resets), formal proof
+       cbr_jtag_bridge (bounded)
    * - DR-8
      - A settle-done still high from the old code lets a strobe sense under a
        moving reference.
@@ -226,3 +233,15 @@ M5 confirmed rules that were already in the plan.
      - medium
      - A request that ends by settle time-out is not armed.
      - formal proof of the bank (preempt task)
+   * - T-7
+     - A TCK reset cleared the request toggle while the system side ran the
+       last request (first seen with overlapping resets). A new update set
+       the toggle back, and the end of the old request acknowledged the new
+       one, which was never carried out.
+     - high
+     - A request whose toggle moves while it runs completes without an
+       acknowledge, so the next toggle is taken as a new request.
+     - found by an earlier run of the formal proof cbr_jtag_bridge at step
+       53; not covered now, because the proof at depth 56 passes without the
+       fix and the jtag unit bench cannot reach the case (README known
+       issues)

@@ -27,10 +27,41 @@ cycle, and protocol checks on the pins.
 
 Bound checker modules carry the concurrent assertions of every unit and are on
 in every simulation. Unit benches test the codec, CRC, CAM, host port, bank
-datapath, program and erase engine, record store, register block, margin BIST
-and repair engine alone. The top-level tests drive ``cbr_top`` through AHB5 and
-APB4 bus-functional models. Several run from a random start state of the
-design.
+datapath, program and erase engine, record store, register block, margin BIST,
+repair engine, and the test access port with its register bridge alone. The
+top-level tests drive ``cbr_top`` through AHB5, APB4 and JTAG bus-functional
+models. Several run from a random start state of the design.
+
+The unit bench of the test access port (``dv/unit/jtag``) drives the TAP pins
+with a JTAG driver of its own and models the register side with random ready
+stalls and a register file. ``clk`` runs at 2.353 ns and ``tck`` at 20 ns and
+at 173 ns, each period drifting by up to 3% against ``clk``. The bench resets
+the system side at each of the first 24 cycles after an update, ends a system
+reset within a few cycles of an update, resets the TCK side at each of the
+first 30 cycles after an update with ``tck`` running or stopped, overlaps both
+resets with the toggles at either value, and stops ``tck`` across a system
+reset. Every capture is checked against the bench's own record of the
+register side: a request in a clean window must be carried out exactly once
+with its data and return its response, a request judged in reset or while a
+bank loads must return SYS_RESET without a register access, and no access may
+repeat or lack an update. It also checks IDCODE, BYPASS for every unused
+code, the IR capture value, ``tdo_en`` against its own TAP model, the BUSY
+bound of the REG_ACCESS register and the age bound of the STATUS register.
+
+The top-level JTAG master drives ``tck`` only while it scans, at a set period and with a
+random stretch of each half period, so that the phase of ``tck`` against
+``clk`` wanders. It keeps its own model of the sixteen TAP states and of the
+instruction, and on every rising edge of ``tck`` it checks that ``tdo_en``
+is high exactly in Shift-IR and Shift-DR, that ``tdo`` is low while ``tdo_en``
+is low, and it flags any change of either output while ``tck`` is high and
+``trst_n`` is released. A scan that only fetches a result shifts the read of
+the last word, which is never handed over, and every first capture of a result
+is made after the bound on BUSY, so BUSY there counts as an error. The master
+runs ``tck`` for eight edges in every ``trst_n`` pulse, and the tests pulse it
+before the first system reset, as power-up requires. The register bridge is
+predicted by a model of the register map that mirrors every register whose
+content follows from writes, applies the refusal rules of the map, and takes
+counters and error addresses from the host model.
 
 2 Top-level tests
 =================
@@ -51,6 +82,8 @@ Registers           regs_map, regs_pslverr, regs_irq, regs_first_cycle
 Resets              host_first_cycle, host_reset_short, reset_ahb_miss,
                     reset_ahb_burst, reset_ahb_held, reset_apb, reset_pe_prog,
                     reset_pe_erase, reset_jtag
+Test access port    jtag_tap, jtag_regs, jtag_status, jtag_collide
+Bridge resets       jtag_reset_tck, jtag_reset_sys, jtag_dr7
 Reference settle    settle_case5, settle_dr8, settle_timeout, bank_strobe_nominal,
                     host_settle_error
 Margin scan         scan_exact, scan_cycles, scan_cases, scan_noise_top
@@ -58,6 +91,7 @@ Patrol              patrol_smoke, patrol_idle, patrol_round, patrol_host, patrol
                     patrol_skip, patrol_weak, patrol_retry, patrol_disable, patrol_relocate
 Corner cases        corner_suspend_patrol
 Review fixes        host_settle_error, host_settle_retry, rec_table_check, patrol_relocate
+Test access port    jtag_access
 Random              rand_mixed
 ==================  ===================================================================
 
@@ -79,50 +113,122 @@ in the very same cycle goes to APB is therefore not observed directly.
 3 Cover points
 ==============
 
-The following table gives the cover points of the test plan and the tests that
-reach them.
+Each cover point of the test plan is tied to concurrent cover properties or to
+tests. ``make coverage`` fails unless every cover property named for a point
+was reached in at least one run and every test named for it passed. A cover
+property is named as module and label (``cbr_host_plan_cov.c_hit_plain``), and
+a test as ``test:`` followed by its name in ``dv/tests/list.txt``. A test
+stands for a point where the point is set up by the stimulus (a power cut, a
+lock) or needs a sequence of several transactions, and the test checks on its
+own that it reached it.
 
-==========================================================  ==============================
-Cover point                                                  Reached by
-==========================================================  ==============================
-hit, fast miss and held miss, each remapped and plain        host_remap, host unit bench
-uncorrectable miss, remapped and plain                       host_remap
-fill dropped by an invalidation during the read              host_invalidate, host unit bench
-held read redirected by a CAM swap                           host_remap_first, host_swap
-transfer in the first cycle after each reset                 host_first_cycle, reset_apb
-host read against a pending code change                      settle_case5, settle_dr8
-host read ended by a settle time-out at the nominal code     host_settle_error, host_settle_retry, host unit bench
-preemption limit reached by a lower client                   pe_starve, bank unit bench
-erase suspended and resumed with the resume minimum          host_suspend, bank unit bench
-program NOT_BLANK, EXHAUSTED and HV time-out                 pe_program, pe_exhaust, pe_hv_timeout
-erase resumed at the first failing line                      pe_erase, program and erase unit bench
-vote of 3 and 5 under noise                                  pe_raw_vote, scan_noise_top
-record accepted, rejected by CRC, torn and rewritten          rec_boot, rec_torn, rec_power_loss
-power loss at every pulse of a record write                  rec_power_loss
-full log on write and on boot rewrite                        rec_full
-user command held by a record write and dropped on error     rec_lock
-scan edge at nominal, not found, found on both sides         scan_cases, scan_exact
-scan aborted by a pulse, a swap and the register abort       scan_cases
-golden-pass double error                                     scan_cases
-every PSLVERR case and every interrupt source                regs_pslverr, regs_irq
-patrol round over both ranges with a candidate skipped       patrol_smoke
-patrol scan preempted by a register start, register ABORT    patrol_smoke
-relocation swap during a patrol scan of the sector           patrol_smoke
-no patrol scan before the idle threshold, one after it       patrol_idle
-START_NOW scan under host traffic                            patrol_idle
-host reads of both banks during a patrol scan                patrol_host, corner_suspend_patrol
-round end with PATROL_DONE, PATROL_ROUNDS and bank order     patrol_round
-register scan start preempting a patrol scan                 patrol_abort, corner_suspend_patrol
-register ABORT with no effect on a patrol scan               patrol_abort
-uncorrectable patrol scan, candidate passed over            patrol_skip
-weak patrol scan relocated through AUTO_REPAIR               patrol_weak
-retries used up by settle time-outs, PATROL_SKIP             patrol_retry
-program pulse on the scanned sector, counted retry           patrol_retry
-ENABLE cleared during a patrol scan                          patrol_disable, corner_suspend_patrol
-CAM swap under a patrol scan, sector under relocation        patrol_relocate
-erase suspend in a patrol scan, APB and bridge starts        corner_suspend_patrol
-record table with spare state 3 or a duplicate mapping       rec_table_check
-==========================================================  ==============================
+The following table gives the cover points, the tests that reach them and what
+the coverage target checks.
+
+==========================================================  ====================================  ==============================================
+Cover point                                                  Reached by                            Checked by
+==========================================================  ====================================  ==============================================
+hit, fast miss and held miss, each remapped and plain        host_remap, host unit bench           cbr_host_plan_cov.c_hit_remapped,
+                                                                                                   cbr_host_plan_cov.c_hit_plain,
+                                                                                                   cbr_host_plan_cov.c_fast_miss_remapped,
+                                                                                                   cbr_host_plan_cov.c_fast_miss_plain,
+                                                                                                   cbr_host_plan_cov.c_held_miss_remapped,
+                                                                                                   cbr_host_plan_cov.c_held_miss_plain
+uncorrectable miss, remapped and plain                       host_remap                            cbr_host_plan_cov.c_uncorrectable_remapped,
+                                                                                                   cbr_host_plan_cov.c_uncorrectable_plain
+fill dropped by an invalidation during the read              host_invalidate, host unit bench      cbr_host_plan_cov.c_fill_dropped
+held read redirected by a CAM swap                           host_remap_first, host_swap           cbr_host_plan_cov.c_held_redirected
+transfer in the first cycle after each reset                 host_first_cycle, reset_apb           cbr_top_plan_cov.c_ahb_first_cycle,
+                                                                                                   cbr_top_plan_cov.c_apb_first_cycle
+host read against a pending code change                      settle_case5, settle_dr8              test:settle_case5, test:settle_dr8
+preemption limit reached by a lower client                   pe_starve, bank unit bench            test:pe_starve
+erase suspended and resumed with the resume minimum          host_suspend, bank unit bench         cbr_macro_seq_chk.c_erase_suspend,
+                                                                                                   test:host_suspend
+program NOT_BLANK, EXHAUSTED and HV time-out                 pe_program, pe_exhaust,               cbr_pe_engine_chk.c_not_blank,
+                                                             pe_hv_timeout                         cbr_pe_engine_chk.c_prog_exhausted,
+                                                                                                   cbr_pe_engine_chk.c_hv_timeout
+erase resumed at the first failing line                      pe_erase, engine unit bench           cbr_pe_engine_chk.c_erase_retry, test:pe_erase
+vote of 3 and 5 under noise                                  pe_raw_vote, scan_noise_top           test:pe_raw_vote, test:scan_noise_top
+record accepted, rejected by CRC, torn and rewritten         rec_boot, rec_torn, rec_power_loss    cbr_record_plan_cov.c_record_accepted,
+                                                                                                   cbr_record_plan_cov.c_record_rejected,
+                                                                                                   cbr_record_plan_cov.c_boot_rewrite
+power loss at every pulse of a record write                  rec_power_loss                        test:rec_power_loss
+full log on write and on boot rewrite                        rec_full                              cbr_record_plan_cov.c_full_on_write,
+                                                                                                   cbr_record_plan_cov.c_full_on_boot
+record write committed before its CAM swap                   repair_copy, rec_lock                 cbr_record_store_props.c_swap_after_write
+user command held by a record write and dropped on error     rec_lock                              test:rec_lock
+scan edge at nominal, not found, found on both sides         scan_cases, scan_exact                cbr_margin_bist_chk.c_at_nominal,
+                                                                                                   cbr_margin_bist_chk.c_not_found,
+                                                                                                   cbr_margin_bist_chk.c_scan_ok
+scan aborted by a pulse, a swap and the register abort       scan_cases                            cbr_margin_bist_chk.c_aborted, test:scan_cases
+golden-pass double error                                     scan_cases                            cbr_margin_bist_chk.c_uncorrectable
+every PSLVERR case and every interrupt source                regs_pslverr, regs_irq                test:regs_pslverr, test:regs_irq
+host read ended by a settle time-out at the nominal code    host_settle_error,                    test:host_settle_error,
+                                                            host_settle_retry                     test:host_settle_retry
+every TAP state, TCK at 50 MHz and slow, drifting phase     jtag_tap                              test:jtag_tap
+five TMS-high cycles from each of the 16 states             jtag_tap                              test:jtag_tap
+IR capture and BYPASS for 0xF and every unused code         jtag_tap                              test:jtag_tap
+bridge access of every access class, refusals included      jtag_regs                             test:jtag_regs
+APB setup phase in the cycle of a waiting bridge request    jtag_collide                          test:jtag_collide
+STATUS bit 12 in reset, during the load and after           jtag_status                           test:jtag_status
+trst_n and system reset on each side of the request take    jtag_reset_tck, jtag_reset_sys,       test:jtag_reset_tck,
+                                                            jtag_dr7                              test:jtag_reset_sys, test:jtag_dr7
+bridge request during a system reset and during the load    jtag_reset_sys                        test:jtag_reset_sys
+patrol round over both ranges with a candidate skipped      patrol_smoke                          test:patrol_smoke
+patrol scan preempted by a register start, register ABORT   patrol_smoke                          test:patrol_smoke
+relocation swap during a patrol scan of the sector          patrol_smoke                          test:patrol_smoke
+no patrol scan before the idle threshold, one after it      patrol_idle                           test:patrol_idle
+START_NOW scan under host traffic                           patrol_idle                           test:patrol_idle
+host reads of both banks during a patrol scan               patrol_host,                          test:patrol_host
+                                                            corner_suspend_patrol
+round end with PATROL_DONE, PATROL_ROUNDS and bank order    patrol_round                          test:patrol_round
+register scan start preempting a patrol scan                patrol_abort,                         test:patrol_abort
+                                                            corner_suspend_patrol
+register ABORT with no effect on a patrol scan              patrol_abort                          test:patrol_abort
+uncorrectable patrol scan, candidate passed over            patrol_skip                           test:patrol_skip
+weak patrol scan relocated through AUTO_REPAIR              patrol_weak                           test:patrol_weak
+retries used up by settle time-outs, PATROL_SKIP            patrol_retry                          test:patrol_retry
+program pulse on the scanned sector, counted retry          patrol_retry                          test:patrol_retry
+ENABLE cleared during a patrol scan                         patrol_disable,                       test:patrol_disable
+                                                            corner_suspend_patrol
+CAM swap under a patrol scan, sector under relocation       patrol_relocate                       test:patrol_relocate
+erase suspend in a patrol scan, APB and bridge starts       corner_suspend_patrol                 test:corner_suspend_patrol
+record table with spare state 3 or a duplicate mapping      rec_table_check                       test:rec_table_check
+==========================================================  ====================================  ==============================================
+
+A new cover point is added as a row of this table. Its cover property goes into
+the checker module of its unit, or into a bound module under ``dv/coverage``
+that is listed in ``dv/coverage/plan_cov.f`` when the point needs signals that
+no checker has. The coverage flow compiles every file of ``rtl/cbr.f``,
+``rtl/cbr_chk.f`` and ``dv/coverage/plan_cov.f`` into each top-level test and
+runs every test of ``dv/tests/list.txt`` and every unit bench that has a
+``bench.f``, so new units, checkers and tests join without a change to the
+flow.
+
+3.1 Measurement of the JTAG cover points
+----------------------------------------
+
+The JTAG cover points are measured inside the tests, and a test fails when its
+point is not reached. The following table gives how each one is counted.
+
+==========================================================  ===========================================================
+Cover point                                                  Measured by
+==========================================================  ===========================================================
+every TAP state                                              state flags of the master's TAP model, all 16 required
+five TMS-high cycles from each state                         IDCODE read after the reset, with BYPASS loaded before it
+APB setup phase in the cycle of a waiting bridge request     ``req_valid`` of the top's register bus high in an APB
+                                                             setup cycle, at least once over the sweep
+take of the bridge request on each side of a reset           takes on the top's register bus counted per trial, at least
+                                                             one request carried out and, for the system reset, at least
+                                                             one not taken
+STATUS bit 12                                                snapshots compared in reset, in the load and after it,
+                                                             at least 12 comparisons
+==========================================================  ===========================================================
+
+The sweeps of the reset tests move the reset in steps of one to three ``clk``
+cycles from the Update-DR of the request, and each trial prints whether the
+access was carried out (``MEASURE`` lines), so the share on either side of the
+take can be read from the log.
 
 4 Protocol model
 ================
@@ -150,34 +256,105 @@ counterexample, which they do.
 
 The deliberate test bugs of ``dv/mutants/table.csv`` are one-line faults drawn
 once per unit when that unit's own tests first passed. ``make mutants`` runs
-each on a copy of the tree against the test named in its row. Of the 29 rows
-drawn so far, 26 are killed, two are waived as equivalent and one (M28) is
-open. The patrol's mutant (M30) is run against the top-level test
-patrol_smoke. The share of the test access port is drawn when it exists.
+each on a copy of the tree against the test named in its row and prints the
+killed, survived, waived, not-run and line-gone counts apart. It fails on a
+survivor, on a row that was not run for any reason other than a line that is
+gone, and on more than two waivers. A waiver holds only for a row that
+``dv/mutants/equivalence.txt`` records as equivalent, and
+``make mutants-equivalence`` rewrites that record. The patrol's mutant (M30) runs against patrol_smoke, and the
+mutant of the test access port (M31) against its unit bench.
+
+M28 kept the copy stage of the repair engine running after a relocation whose
+last line needed no program. The stage then still held its end-of-sector flag,
+so the next relocation would wait for source lines that were never read. The
+repair bench missed it because it rebooted the block after every relocation,
+and the reset cleared the stage. The case of a last erased line now starts the
+second relocation without a reset, and the mutant fails it on the cycle limit
+of the bench.
 
 6 Formal proofs and coverage
 ============================
 
-``make formal`` proves the CAM, line-buffer, sense-reference and program and
-erase engine properties by k-induction and the bank sequencing properties with
-bounded runs of depth 24 to 72, listed with their assumptions in the formal
-folder's README. The bounded proof of the bank found a fault in the preemption
-count, which was fixed. ``make coverage`` measures 98.9% of the RTL lines and
-98.5% of its branches under Verilator over all unit benches and top-level
-tests, with seven exclusions, each with its reason.
+``make formal`` proves the CAM, line-buffer, sense-reference, program and
+erase engine and record store properties by k-induction, the bank sequencing
+properties with bounded runs of depth 24 to 72, and the register bridge with a
+bounded run of depth 56 in which both clocks are free. The proofs are listed
+with their assumptions in the formal folder's README. The bounded proof of the
+bank found a fault in the preemption count, and the proof of the bridge found
+a fault of overlapping resets (T-7 of the design review). Both were fixed.
+Each proved property also has a concurrent twin, listed in ``rtl/cbr_chk.f``,
+that runs in every top-level simulation of ``make test`` and
+``make coverage``.
 
-7 Not run
+``make coverage`` builds every unit bench and top-level test under Verilator
+with line, branch and user coverage and merges the runs that pass. It fails
+below 90% of the RTL lines or branches, on an exclusion of
+``dv/coverage/exclusions.txt`` that no longer matches its lines, and on a
+cover point of section 3 not reached. The last full run measured 98.9% of the
+lines and 98.5% of the branches, with seven exclusions, each with its reason.
+It predates the cover point check and the record store twin.
+
+7 Run time of the CI target
+===========================
+
+``make ci`` runs tools-check, lint, elab, test and mutants, then coverage and
+the proofs side by side. The following table gives the measured parts and the
+estimate for a machine with 8 free cores.
+
+=====================  =================================================  ==========================
+Part                   Measured on the shared machine (2 jobs)            Estimate on 8 free cores
+=====================  =================================================  ==========================
+mutants                28 rows in 77 s with one mutant at a time           under 1 min
+formal                 684 s and 553 s in two runs one proof at a time,    8 to 10.5 min with two
+                       of which the bounded acceptance proof of the bank   at a time
+                       took 612 s and 476 s; all 8 proofs pass
+coverage, one build    108 s to 260 s with one compiler job under a load   80 s to 130 s of CPU
+                       of about 17; 11 builds with their runs took 23.4
+                       min of CPU, and one build took 79 s of CPU on an
+                       idle machine
+coverage, builds       15 of the 69 builds                                 12 to 19 min
+coverage, runs         30 of the 99 runs, 1 s to 25 s each but 67 s and    not estimated
+                       87 s for repair_copy
+test, lint, elab       not measured                                       not estimated
+=====================  =================================================  ==========================
+
+The builds of the coverage target alone take 12 to 19 minutes on 8 free
+cores, and the proofs run beside them. Whether ``make ci`` stays within half
+an hour depends on the long coverage runs (repair_reset, the scan tests) and
+on the test target, which were not measured here.
+
+8 Not run
 =========
 
-Coverage and the formal proofs are not yet part of ``make ci``, because the
-test access port is not built. Equivalence checking
-of the synthesized netlist was not run. ``make pnr`` stops at the synthesis
-check, because the clock tck has no timed path yet. The layout configuration
-was run once by hand on an earlier netlist of the design without the repair
-engine: every net routed with no router DRC or antenna fault, setup slack
-+430 ps and hold slack +57 ps at the slow corner, and +963 ps and +7 ps at the
-fast corner. It was not run on the final netlist.
+The full ``make coverage`` was not repeated after the cover point check and
+the record store twin were added. A run of 11 top-level tests (host_remap,
+host_invalidate, host_remap_first, host_swap, host_first_cycle, reset_apb,
+rec_boot, rec_torn, rec_full, repair_copy and rec_lock) and of the host
+unit bench reached every new cover property of the host port, the record
+store and the first cycles, and 9 of the 20 cover points in all. The fill
+dropped by an invalidation is reached only by the host unit bench, so the
+cover modules of the test plan now also join every unit bench that holds
+their unit. The other 11 points are tied to tests outside that run. In that
+run reset_apb failed on the patrol and settle registers that the register
+block does not yet decode.
+Equivalence checking of the synthesized netlist was not run. ``make pnr``
+stops at the synthesis check, because the clock tck has no timed path yet.
+The layout configuration was run once by hand on an earlier netlist of the
+design without the repair engine: every net routed with no router DRC or
+antenna fault, setup slack +430 ps and hold slack +57 ps at the slow corner,
+and +963 ps and +7 ps at the fast corner. It was not run on the final
+netlist.
 
 corner_suspend_patrol needs the JTAG master of the testbench, which is not in
 it yet, so it does not compile and stands in the known-issues list, and its
 cover point is not reached yet.
+
+The top-level JTAG tests (jtag_tap, jtag_regs, jtag_status, jtag_collide,
+jtag_reset_tck, jtag_reset_sys, jtag_dr7 and reset_jtag) were run in the
+simulator of record on the merged test access port. Every seed-1 run passes.
+The random-start seeds of jtag_tap, jtag_status, jtag_reset_tck and
+jtag_reset_sys end with TEST PASSED but fail on one bridge checker assertion
+during the power-up reset, as the known-issues list of the README gives. Of
+these tests only jtag_tap was built and run under Verilator (on an earlier
+tree, before the merge), so their share of the line and branch coverage was
+not measured.

@@ -1,6 +1,8 @@
 formal/sva/cbr_bank_props.sv
+formal/sva/cbr_jtag_bridge_props.sv
 formal/sva/cbr_line_buffer_props.sv
 formal/sva/cbr_pe_engine_props.sv
+formal/sva/cbr_record_store_props.sv
 formal/sva/cbr_remap_cam_props.sv
 formal/sva/cbr_sense_ref_props.sv
 rtl/chk/cbr_ahb_port_chk.sv
@@ -17,3 +19,5 @@ rtl/chk/cbr_remap_cam_chk.sv
 rtl/chk/cbr_repair_chk.sv
 rtl/chk/cbr_secded_dec_chk.sv
 rtl/chk/cbr_sense_ref_chk.sv
+rtl/chk/cbr_tap_chk.sv
+rtl/chk/cbr_jtag_bridge_chk.sv

@@ -28,6 +28,8 @@ information block. The flash macro itself is outside the block.
  cbr_apb_regs (APB4 and register bridge) ── cbr_reg_cmd (cbr_reg_pe, cbr_reg_raw,
                                               cbr_reg_rec), cbr_reg_scan, cbr_reg_repair,
                                               cbr_patrol
+            ^ second register master
+ cbr_jtag_bridge (toggle handshake, clk half and tck half) <── cbr_tap (IEEE 1149.1, tck)
 ```
 
 ## Features
@@ -58,6 +60,9 @@ information block. The flash macro itself is outside the block.
   of the spare table, scan and repair registers, host ECC and settle error
   logs and interrupts. The C header is `sw/include/cbr_regs.h`, generated
   from `sw/regs.yaml`.
+- IEEE 1149.1 TAP with IDCODE, BYPASS, REG_ACCESS and STATUS, and a register
+  bridge that crosses to the system clock by toggle handshakes. A reset of
+  either domain alone neither repeats nor invents a register access.
 
 The specification is `doc/interface.rst` with the register map in
 `doc/registers.rst`. The review of the plan is `doc/design_review.rst`.
@@ -65,9 +70,9 @@ The specification is `doc/interface.rst` with the register map in
 ## Building and testing
 
 The test command is `make ci`, which runs `tools-check`, `lint`, `elab`,
-`test` and `mutants`. Other targets are `formal`, `coverage`, `synth`,
-`pnr`, `pnr-check`, `gate-reset`, `model` (the Murphi protocol model) and
-`clean`. The tools behind each step, with their versions, are listed in
+`test` and `mutants`, then `coverage` and `formal` side by side. Other
+targets are `synth`, `pnr`, `pnr-check`, `gate-reset`,
+`mutants-equivalence`, `model` (the Murphi protocol model) and `clean`. The tools behind each step, with their versions, are listed in
 `tools/README.rst`, and the verification plan is `doc/verification.rst`.
 
 ## Measured results
@@ -82,8 +87,9 @@ The following table gives each figure with the make target that measured it.
 | Full two-state, two-criterion scan, single reads (target 3) | at most 230,000 cycles | 162,301 cycles | `test` (scan_cycles) |
 | Line-buffer hit, remapped and plain (target 4) | 1 cycle | 1 cycle | `test` (host_remap) |
 | Miss, good or uncorrectable, remapped and plain (target 4) | RD_WAIT + 3 | 14 cycles at RD_WAIT 11, equal for all four cases | `test` (host_remap) |
-| Mutants (deliberate test bugs) | 30, at most two waived | 29 drawn, 26 killed, 2 waived as equivalent, M28 open; the share of the test access port is not drawn | `mutants` |
-| RTL line and branch coverage under Verilator | 90% each | 98.9% of lines and 98.5% of branches, 32 of 33 cover points; 98 of 99 runs pass (rand_mixed seed 3 failed on a test prediction that was corrected after the run) | `coverage` |
+| Mutants (deliberate test bugs) | 30, at most two waived | 30 drawn: 27 killed in the last full run, 2 waived on passing equivalence runs (M07 and M09); M31 of the test access port was drawn later and run alone against its unit bench, which kills it | `mutants` |
+| RTL line and branch coverage under Verilator | 90% each | 98.9% of lines and 98.5% of branches in the last full run, which predates the cover point check; the full run was not repeated since | `coverage` |
+| Test plan cover points | every one reached | 9 of 20 reached in runs of 12 of the 58 top-level tests and the host unit bench; the other 11 are tied to tests outside those runs | `coverage` |
 | Formal proofs | every proof passes | 8 of 8 pass (4 unbounded, 4 bounded at depth 24 to 72); the sense-reference and bank proofs were last run after the registered macro inputs, the others are unchanged since their last run | `formal` |
 | System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack +35 ps (0 endpoints negative, 254 within 150 ps, all from paddr into the register block), 60,664 cells, 11,365 um2 | `synth` |
 
@@ -96,9 +102,6 @@ Failing tests:
 
 Open items:
 
-- ``M28``: this mutant of the repair engine survives its bench. It keeps the
-  copy stage running after a relocation whose last line needed no program.
-  The next relocation still copies correctly, and why has not been found.
 - Timing: 254 endpoints from paddr into the register block (command slots
   and configuration) have less than 150 ps of slack at the slow corner after
   synthesis, the worst +35 ps. Every other endpoint has at least 259 ps. The
@@ -108,21 +111,36 @@ Open items:
   path from fm_hv_ready to fm_prog_en and fm_erase_en. It is timed with the
   40% input and 40% output budgets and needs one gate, but the macro side
   must not add a path back from the enables to HV ready.
-- `make synth` and `make pnr` also fail because the clock tck has no timed
-  path until the test access port exists.
-- The IEEE 1149.1 test access port with its register bridge is not built.
-  The JTAG outputs are held low. Coverage and the formal proofs join CI once
-  it exists.
+- The synthesis figure above was measured without the test access port. A
+  synthesis run with it, before the registered macro inputs, timed tck with
+  +2,094 ps of slack against the bound of one clk period that the
+  constraints put on every crossing. Synthesis has not been run again since.
+- Finding T-7 of the design review (a TCK reset clears the bridge toggle
+  while a request runs, and a quick new update is lost) is fixed in the RTL
+  but not covered. An earlier version of the bridge proof found it at
+  step 53. The current proof, bounded at depth 56, passes with the fix taken
+  out, and the unit bench cannot reach it, because its TAP needs many edges
+  after a reset before the next update.
 - With the patrol enabled, the results registers of a register scan are
   replaced by the next patrol scan a few cycles after BIST_STATUS.DONE rises,
   as the specification gives in its patrol section. Software that needs them
   clears ENABLE before the scan.
-- The property twins of the CAM proof fail under Verilator 5.052 on bank 1
-  swaps, while the simulator of record and the proof accept them. The
-  coverage builds leave the twins out.
 - A full record log is not compacted into the second information sector, so
   record writes end with a record error once all 64 slots are used. A torn
   record costs at most one extra slot.
-- Mutants M07 and M09 survive and are waived as equivalent, with the reasons
-  in `dv/mutants/waived.txt`. M25 (margin BIST step log) changes nothing at
-  any port and is caught only by a checker assertion on the log's storage.
+- ``M07``: this mutant of the host port survives its bench and is waived. It
+  loads the uncorrectable address and syndrome of the host log before their
+  event, so it differs at the port of the unit, where the equivalence run
+  fails, and the run on `cbr_top` ended without an answer after 1,327 s. The
+  register block, their only reader, samples both only with the event, and
+  the mutant is proved equal to the product in 2 s on
+  `dv/mutants/cbr_ahb_port_obs.sv`, a wrapper of the host port that samples
+  them in the same way.
+
+- `make ci` was not run whole. Its duration on 8 free cores is an estimate
+  from the coverage builds and proofs measured on a shared machine (see the
+  verification plan).
+- Mutants M07 and M09 survive and are waived as equivalent, on passing
+  equivalence runs recorded in `dv/mutants/equivalence.txt`. M25 (margin BIST step log)
+  changes nothing at any port and is caught only by a checker assertion on
+  the log's storage.
