@@ -1,11 +1,15 @@
 # =============================================================================
-# synth.mk : synthesis, layout and gate-level reset targets
+# synth.mk : synthesis, layout, equivalence and gate-level targets
 # =============================================================================
 
 SYNTH_DIR     ?= $(BUILD)/synth
 SYNTH_NETLIST := $(SYNTH_DIR)/cbr_top.v
 PNR_DIR       ?= $(SYNTH_DIR)/pnr
 PNR_LOG_DIR    = $(PNR_DIR)/logs/asap7/cbr_top/base
+PNR_NETLIST    = $(PNR_DIR)/results/asap7/cbr_top/base/6_final.v
+EQUIV_DIR     ?= $(BUILD)/equiv
+GATE_DIR      ?= $(BUILD)/gate
+GATE_TEST     ?= host_remap
 
 # the stock flow, driven by the router named in flow.mk
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -20,7 +24,7 @@ ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT
                     $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 MACRO_MODELS      = $(wildcard syn/models/*.sv)
 
-.PHONY: synth pnr pnr-check gate-reset
+.PHONY: synth pnr pnr-check gate-reset gate-host equiv equiv-synth equiv-pnr
 
 # -----------------------------------------------------------------------------
 # Synthesis
@@ -52,10 +56,41 @@ pnr-check:
 	grep -q '^pnr check: PASS' $(PNR_LOG_DIR)/check.log
 
 # -----------------------------------------------------------------------------
-# Gate-level reset
+# Equivalence
 # -----------------------------------------------------------------------------
-# The netlist starts from X with the kit's cell models and no timing.
+# The reference and the stages come from the same synthesis run as the
+# netlist, and the routed netlist is proved against that reference too.
+equiv: equiv-synth equiv-pnr
+
+equiv-synth: $(SYNTH_NETLIST)
+	EQ_TOOL=$(EQ_TOOL) EQ_THREADS=$(JOBS) \
+	  bash tools/equiv.sh synth $(SYNTH_NETLIST) $(SYNTH_DIR) $(EQUIV_DIR)/synth
+
+equiv-pnr:
+	@test -s $(PNR_NETLIST) || { echo "no routed netlist $(PNR_NETLIST): run make pnr"; exit 1; }
+	EQ_TOOL=$(EQ_TOOL) EQ_THREADS=$(JOBS) \
+	  bash tools/equiv.sh pnr $(PNR_NETLIST) $(SYNTH_DIR) $(EQUIV_DIR)/pnr
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation
+# -----------------------------------------------------------------------------
+# The netlist starts from X with the kit's cell models and no timing. A run
+# passes only on exit 0 with its pass line in the log.
+RTL_PACKAGES = $(filter rtl/pkg/%,$(shell cat $(RTL_F)))
+
 gate-reset: $(SYNTH_NETLIST)
+	mkdir -p $(GATE_DIR)
 	$(SIM) -nospecify $(SYNTH_NETLIST) $(ASAP7_CELL_MODELS) $(MACRO_MODELS) \
 	  dv/gate/tb_gate_reset.sv \
-	  --top tb_gate_reset --seed 1
+	  --top tb_gate_reset --seed 1 > $(GATE_DIR)/gate_reset.log 2>&1 || \
+	  { tail -n 20 $(GATE_DIR)/gate_reset.log; exit 1; }
+	grep '^TEST PASSED gate_reset' $(GATE_DIR)/gate_reset.log
+
+# one top-level host test on the netlist, with the bench of the RTL tests
+gate-host: $(SYNTH_NETLIST)
+	mkdir -p $(GATE_DIR)
+	$(SIM) -nospecify $(SYNTH_NETLIST) $(ASAP7_CELL_MODELS) $(MACRO_MODELS) \
+	  $(RTL_PACKAGES) -f $(TB_F) dv/tests/$(GATE_TEST).sv $(MODEL_C) \
+	  --top cbr_tb --seed 1 +test=$(GATE_TEST) +seed=1 > $(GATE_DIR)/$(GATE_TEST).log 2>&1 || \
+	  { tail -n 20 $(GATE_DIR)/$(GATE_TEST).log; exit 1; }
+	grep -x 'TEST PASSED $(GATE_TEST)' $(GATE_DIR)/$(GATE_TEST).log

@@ -64,6 +64,7 @@ done
 mkdir -p "$OUT"
 rm -f "$OUT"/*.rpt "$OUT"/*.txt "$OUT/$TOP.v"
 LOG=$OUT/synth.log
+printf '%s\n' $LIBS $MACRO_LIBS >"$OUT/libraries.txt"
 
 "$SYNTH_TOOL" tools/synth.tcl \
   -top "$TOP" -f "$FILE_LIST" -sdc "$SDC" \

@@ -66,9 +66,12 @@ read_sdc $opt(-sdc)
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
-synthesize
+# The stages guide the equivalence checker and leave the netlist as it is.
+file delete -force $out/stages
+synthesize -stages $out/stages
 
 write_netlist $out/$opt(-top).v
+write_reference -findings $out/ref.findings $out/ref.v
 
 # -----------------------------------------------------------------------------
 # Reports
