@@ -127,7 +127,7 @@ module tb_gate_reset;
   int unsigned checks = 0;
 
   task automatic check_known(input string phase, input int unsigned cycle);
-    logic [11:0] unknown;
+    logic [12:0] unknown;
     unknown = {
       $isunknown(hreadyout),
       $isunknown(hresp),
@@ -140,15 +140,16 @@ module tb_gate_reset;
       $isunknown(fm_hv_req),
       $isunknown(fm_prog_en),
       $isunknown(fm_erase_en),
+      $isunknown(tdo),
       $isunknown(tdo_en)
     };
     checks++;
     if (unknown != '0) begin
       errors++;
       $error(
-          "%s cycle %0d: unknown control outputs hreadyout=%b hresp=%b hexokay=%b pready=%b pslverr=%b irq=%b bank_ready=%b fm_rd_strobe=%b fm_hv_req=%b fm_prog_en=%b fm_erase_en=%b tdo_en=%b",
+          "%s cycle %0d: unknown control outputs hreadyout=%b hresp=%b hexokay=%b pready=%b pslverr=%b irq=%b bank_ready=%b fm_rd_strobe=%b fm_hv_req=%b fm_prog_en=%b fm_erase_en=%b tdo=%b tdo_en=%b",
           phase, cycle, hreadyout, hresp, hexokay, pready, pslverr, irq, bank_ready, fm_rd_strobe,
-          fm_hv_req, fm_prog_en, fm_erase_en, tdo_en);
+          fm_hv_req, fm_prog_en, fm_erase_en, tdo, tdo_en);
     end
   endtask
 
