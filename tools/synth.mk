@@ -41,7 +41,9 @@ $(SYNTH_NETLIST): $(shell cat $(RTL_F)) syn/cbr_top.sdc tools/synth.sh tools/syn
 # -----------------------------------------------------------------------------
 # Layout
 # -----------------------------------------------------------------------------
-pnr: synth
+# The layout is judged after routing, so it starts from the netlist whether
+# or not the synthesis estimate met the clock.
+pnr: $(SYNTH_NETLIST)
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@test -n "$(shell command -v $(PNR_EXE))" || { echo "$(PNR_EXE) is not installed"; exit 1; }
 	rm -rf $(PNR_DIR)
