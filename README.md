@@ -59,8 +59,8 @@ The specification is `doc/interface.rst` with the register map in
 
 The test command is `make ci`, which runs `tools-check`, `lint`, `elab`,
 `test` and `mutants`. Other targets are `formal`, `coverage`, `synth`,
-`pnr`, `pnr-check`, `gate-reset`, `model` (the Murphi protocol model) and
-`clean`. The tools behind each step, with their versions, are listed in
+`pnr`, `pnr-check`, `equiv`, `gate-reset`, `gate-host`, `model` (the Murphi
+protocol model) and `clean`. The tools behind each step, with their versions, are listed in
 `tools/README.rst`, and the verification plan is `doc/verification.rst`.
 
 ## Measured results
@@ -78,7 +78,15 @@ The following table gives each figure with the make target that measured it.
 | Mutants (deliberate test bugs) | 30, at most two waived | 28 drawn, 25 killed, 2 waived as equivalent, M28 open; the shares of the test access port and the patrol are not drawn | `mutants` |
 | RTL line and branch coverage under Verilator | 90% each | 98.9% of lines and 98.5% of branches, 32 of 33 cover points; 98 of 99 runs pass (rand_mixed seed 3 failed on a test prediction that was corrected after the run) | `coverage` |
 | Formal proofs | every proof passes | 7 of 7 pass (4 unbounded, 3 bounded at depth 24 to 72) | `formal` |
-| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack -6 ps (9 endpoints), 60,428 cells, 11,327 um2 | `synth` |
+| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack -201 ps (70 endpoints), 60,775 cells, 11,326 um2 | `synth` |
+| TCK after synthesis | no negative slack at 20 ns | no timed path (the test access port is not built) | `synth` |
+| Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 70,340 of 70,340 signal nets routed, 0 violations, 0 antenna nets; 69,348 cells, 12,138 um2, die 154.9 um square | `pnr` (`pnr-check`) |
+| Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +143.8 ps, hold +50.5 ps; BC setup +772.1 ps, hold +8.9 ps | `pnr` (`pnr-check`) |
+| Layout, TCK | no negative slack at 20 ns | no timed path, so `pnr-check` fails | `pnr` (`pnr-check`) |
+| Golden RAM and port delays after layout | two fakeram macros with halo, minimum and maximum delay on every port | 2 macros placed, no cell in the 2 um halo; 835 of 835 ports have both delays | `pnr` (`pnr-check`) |
+| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent (fakeram macros compared at their pins, glitches and crossings not checked), 74 s each | `equiv` |
+| Gate-level host and remap test (host_remap, seed 1) on the synthesized netlist | passes | passes | `gate-host` |
+| Gate-level reset from X, control outputs and tdo | every control output known | known in all 63 checked cycles | `gate-reset` |
 
 ## Known issues
 
@@ -92,16 +100,18 @@ Open items:
   copy stage running after a relocation whose last line needed no program.
   The next relocation still copies correctly, and why has not been found.
 - Timing: the path from the settle-done pin (40% input budget) through the
-  settle logic into the issue flops of the bank clients misses the 100 ps
-  uncertainty margin by 6 ps at the slow corner (`make synth`), and meets
-  2.353 ns without the margin. The figure moves by tens of picoseconds from
-  one netlist to the next, because synthesis spends any slack on area; -97 ps
-  was seen one change earlier. Two attempts were made. Taking the settle
-  outcome out of the next-cycle settled flag is kept. Registering the pin was
-  tried and taken back, because the bounded proof of the bank then reported a
-  host strobe off the nominal code that is not yet explained.
+  settle logic into the issue flops of the bank clients has 24 to 28 logic
+  levels and misses 2.353 ns with the 100 ps uncertainty margin by up to
+  201 ps at the slow corner after synthesis (`make synth`, 70 endpoints).
+  After layout the same paths meet with 144 ps to spare at WC (`make pnr`).
+  The figure moves by tens of picoseconds from one netlist to the next,
+  because synthesis spends any slack on area. Two attempts were made. Taking
+  the settle outcome out of the next-cycle settled flag is kept. Registering
+  the pin was tried and taken back, because the bounded proof of the bank
+  then reported a host strobe off the nominal code that is not yet explained.
 - `make synth` and `make pnr` also fail because the clock tck has no timed
-  path until the test access port exists.
+  path until the test access port exists. The layout is otherwise clean. It
+  is made of the whole design in one run, not unit by unit.
 - The IEEE 1149.1 test access port with its register bridge and the patrol
   scheduler are not built. The JTAG outputs are held low, and scans and
   relocations are started through the registers or by AUTO_REPAIR. Coverage
