@@ -27,7 +27,7 @@ fail() {
 }
 
 command -v "$EQ_TOOL" >/dev/null || fail "$EQ_TOOL is not installed"
-for input in "$NETLIST" "$SYNTH_DIR/ref.v" "$SYNTH_DIR/ref.v.boxes" \
+for input in "$NETLIST" "$SYNTH_DIR/ref.v" "$SYNTH_DIR/ref.v.boxes" "$SYNTH_DIR/ref.findings" \
              "$SYNTH_DIR/libraries.txt" "$SYNTH_DIR/stages/ladder.txt"; do
   [ -s "$input" ] || fail "input $input is missing or empty"
 done
@@ -52,6 +52,18 @@ for lib in $(cat "$SYNTH_DIR/libraries.txt"); do
 done
 libs=${libs#, }
 
+# Where the reference holds x or undriven nets, or case choices left open,
+# an x of the RTL may take any value in the netlist. The findings are shown so
+# that each one is read.
+open_values=$(grep -E '^(x|z|undriven|full_case|parallel_case) ' "$SYNTH_DIR/ref.findings")
+if [ -n "$open_values" ]; then
+  golden_x=dont_care
+  echo "equiv $NAME: the reference holds open values, so golden_x is dont_care:"
+  echo "$open_values" | sed 's/^/  /'
+else
+  golden_x=free
+fi
+
 clock_list=$(for clock in $CLOCKS; do printf "'%s', " "$clock"; done)
 clock_list=${clock_list%, }
 
@@ -68,7 +80,7 @@ verilog_design1_top: '$TOP'
 verilog_design2_top: '$TOP'
 liberty_files: [$libs]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: [$clock_list]
 control_rule: off
