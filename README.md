@@ -84,7 +84,7 @@ The following table gives each figure with the make target that measured it.
 | Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +143.8 ps, hold +50.5 ps; BC setup +772.1 ps, hold +8.9 ps | `pnr` (`pnr-check`) |
 | Layout, TCK | no negative slack at 20 ns | no timed path, so `pnr-check` fails | `pnr` (`pnr-check`) |
 | Golden RAM and port delays after layout | two fakeram macros with halo, minimum and maximum delay on every port | 2 macros placed, no cell in the 2 um halo; 835 of 835 ports have both delays | `pnr` (`pnr-check`) |
-| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent (fakeram macros compared at their pins, glitches and crossings not checked), 74 s each | `equiv` |
+| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent in under 60 s each, with the fakeram macros compared at their pins, glitches and crossings not checked, and an x of the RTL (two constant and index findings) taken as any value | `equiv` |
 | Gate-level host and remap test (host_remap, seed 1) on the synthesized netlist | passes | passes | `gate-host` |
 | Gate-level reset from X, control outputs and tdo | every control output known | known in all 63 checked cycles | `gate-reset` |
 
