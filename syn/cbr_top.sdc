@@ -27,8 +27,8 @@ set_clock_uncertainty -hold  20  [get_clocks {clk tck}]
 set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks tck] $clk_period
 set_max_delay -ignore_clock_latency -from [get_clocks tck] -to [get_clocks clk] $clk_period
 
-# Hold between the domains has no meaning, because the receiving side samples
-# the words only after the synchronized toggle has moved.
+# Hold is not checked across the domains. A synchronizer input may change at
+# any time, and a word is sampled only after the synchronized toggle moved.
 set_false_path -hold -from [get_clocks clk] -to [get_clocks tck]
 set_false_path -hold -from [get_clocks tck] -to [get_clocks clk]
 
