@@ -228,10 +228,11 @@ table gives the extra wait W before its strobe, so the strobe comes in cycle
 W + 1. R stands for RD_WAIT, S for SUSPEND_CYCLES, M for RESUME_MIN, P for
 PROG_PULSE and V for the vote count of the client. E is the settle span, the
 cycles from the first cycle of a new code on ``fm_ref_code`` to the first cycle
-in which a read may issue. E is the larger of SETTLE_MIN, 6 and two more than
-the cycles until ``fm_settle_done`` is first seen high again (87 with the
-macro's 200 ns settle), because a read issues in the cycle after the settled
-flag rises.
+in which a read may issue. E is the larger of SETTLE_MIN + 1, 7 and three more
+than the cycles until ``fm_settle_done`` is first seen high again (88 with the
+macro's 200 ns settle). The pin is registered in the bank, the settled flag
+rises in the cycle after the registered high, and a read issues in the cycle
+after that.
 
 =========================================  ==================================================
 Bank state at the address phase            Extra wait W, at most
@@ -249,15 +250,20 @@ client preempted PREEMPT_LIMIT times       2E + V(R + 1) + R + 3
 
 A program pulse starts right after its program-verify read, and the code
 returns to nominal while the pulse runs, so a short pulse can leave the host
-waiting for the settle at nominal. When the nominal code does not settle
-within SETTLE_TIMEOUT cycles of its change, a host read waiting for it ends
-with the two-cycle ERROR response. SETTLE_ERR_COUNT counts it,
-SETTLE_ERR_ADDR keeps its host address and the HOST_SETTLE interrupt status
-bit is set. The sequencer drives the nominal code again and the next host
-read waits for that settle, so every later read tries again. No host read is
-ever strobed while the nominal code is not settled. A preempted client whose own code never settles keeps the
-bank for up to SETTLE_TIMEOUT cycles before its request ends with the settle
-time-out, and the host read waits for that.
+waiting for the settle at nominal. A preempted client whose own code never
+settles keeps the bank for up to SETTLE_TIMEOUT cycles before its request ends
+with the settle time-out, and the host read waits for that.
+
+No host read is ever strobed while the nominal code is not settled. When the
+nominal code does not settle within SETTLE_TIMEOUT cycles of its change, the
+host read that waits for it in that cycle ends with the two-cycle ERROR
+response. The first ERROR cycle is the cycle after the time-out. On a bank with
+no other client active, the data phase of such a read lasts at most
+SETTLE_TIMEOUT + RD_WAIT + 3 cycles. SETTLE_ERR_COUNT counts the read,
+SETTLE_ERR_ADDR keeps its host byte address (bit 21 the bank) and the
+HOST_SETTLE interrupt status bit is set. The sequencer then drives the nominal
+code again (section 6.2) and the next host read waits for that settle, so every
+later read tries again and is served once the macro settles.
 
 4.3 Line buffers
 ----------------
@@ -350,13 +356,21 @@ that many back-to-back reads at one code and takes the per-bit majority.
 
 The reference code changes only when no read is between its strobe and its
 capture. The sequencer keeps a settled flag of its own. The flag is cleared in
-the cycle a new code is driven. ``fm_settle_done`` is ignored for four cycles
-after every code change, because the macro may take up to three cycles to drop
-it. After that it must be seen low and then high, SETTLE_MIN cycles must have
-passed since the change, and it must be high in the cycle the flag is set. A
-read is strobed only while the flag is set. A code that does not settle within
-SETTLE_TIMEOUT cycles ends the waiting request with a settle time-out status
-and the code returns to nominal.
+the cycle a new code is driven. Cycles of a code are counted from 1, its first
+cycle on ``fm_ref_code``. ``fm_settle_done`` is ignored in cycles 1 to 4,
+because the macro may take up to three cycles to drop it. After that it must
+be seen low in one cycle and high in a later cycle k, with k at least
+SETTLE_MIN. The bank registers the pin, so the flag is set at the end of cycle
+k + 1 and is high from cycle k + 2. A read is strobed only while the flag is
+set. A code that does not settle within SETTLE_TIMEOUT cycles ends the waiting
+request with a settle time-out status and the code returns to nominal. A write
+of SETTLE_MIN or SETTLE_TIMEOUT reaches a settle in progress one cycle later
+than a new one, because the bank compares the cycle count a cycle ahead.
+
+A code that times out while a request still waits for it, such as the nominal
+code for a host read, is driven again unchanged and settles by the same rule.
+The pins show no change then, so the macro does not drop ``fm_settle_done``
+for it, and a low already seen for that code counts for the new attempt.
 
 The code returns to NOMINAL_REF at the end of every operation that changed it,
 and at once when a host read is pending, whatever code is applied. While it
@@ -383,8 +397,8 @@ fm_rd_strobe             one cycle high, never during a pulse, never while not s
 fm_addr                  stable from the strobe until the data is captured, and during pulses
 fm_ref_code              stable from every strobe until its data is captured
 fm_hv_req, fm_hv_mode    raised before the first pulse of a command, dropped at its end
-fm_prog_en               PROG_PULSE cycles, only with fm_hv_ready high
-fm_erase_en              ERASE_PULSE cycles in all, only with fm_hv_ready high
+fm_prog_en               PROG_PULSE cycles, only with fm_hv_ready high in this cycle and the last
+fm_erase_en              ERASE_PULSE cycles in all, with fm_hv_ready as for fm_prog_en
 fm_prog_mask             stable while fm_prog_en is high
 =======================  =================================================================
 
@@ -399,8 +413,16 @@ resumes the pulse for its remaining time. A resumed pulse runs for at least
 RESUME_MIN cycles, or its whole remainder if that is shorter, before it can be
 suspended again. Program pulses are never suspended. The line buffers of the
 bank are invalidated in the first cycle of every pulse, including each resume
-of a suspended erase pulse. A drop of ``fm_hv_ready`` during a pulse ends the
-pulse at once with an HV time-out.
+of a suspended erase pulse.
+
+The bank registers ``fm_hv_ready``. The HV time-out, the pulse state and the
+resume of a suspended erase act on the registered copy, one cycle after the
+pin. The pulse enables are gated by the pin and by its registered copy, so an
+enable is high only in a cycle in which ``fm_hv_ready`` is high and was high in
+the cycle before. A drop of ``fm_hv_ready`` in cycle t of a pulse takes the
+enable low in cycle t. The sequencer sees the drop in cycle t + 1 and ends the
+pulse there with an HV time-out, so the enable stays low from cycle t on even
+when ``fm_hv_ready`` rises again in cycle t + 1.
 
 7 Program and erase
 ===================
@@ -746,6 +768,37 @@ The register map, with every field, reset value, access code and refusal, is
 given in the document Registers, which is generated from the one source of the
 map together with the C header for software.
 
+11.1 Masters
+------------
+
+The register file has two masters, the APB4 port and the register bridge of
+the test access port (section 13.2). One request is decoded, checked and
+carried out per system clock cycle, an APB request in its setup phase. A
+bridge request is carried out in the first cycle without an APB setup phase
+and its result is returned to the bridge in the next cycle. Because APB has at
+most one setup phase in two cycles, a bridge request never waits more than
+one cycle. No bridge request is taken while the system domain is in reset,
+and a request that waits through a reset is taken in the first cycle after
+it.
+
+A bridge access never changes PRDATA or PSLVERR. PRDATA changes only at the
+start and the end of an APB access phase.
+
+11.2 Host settle errors
+-----------------------
+
+A host read that ends with a settle error is counted in SETTLE_ERR_COUNT,
+leaves its host byte address in SETTLE_ERR_ADDR and sets HOST_SETTLE in
+IRQ_RAW, in the same way as the ECC log counts corrected reads.
+
+11.3 Record table check
+-----------------------
+
+A record write start from REC_CTRL is refused when REC_TABLE fails the
+acceptance test of a record (section 10.1), so a test-mode record write never
+commits a table that a later boot rejects. A refused start writes nothing,
+and REC_STATUS keeps the result of the previous write.
+
 12 Requests that meet
 =====================
 
@@ -769,13 +822,20 @@ manual repair start and automatic issue        manual start first
 user command to a busy or not-ready bank       PSLVERR, no command
 two banks                                      independent, no ordering between them
 APB and bridge access, one cycle               APB first, the bridge access in the next cycle free of an APB setup phase
+APB and bridge access, one register            the bridge access sees the result of the APB access
+REC_TABLE write, record start next cycle       start checked against the written table
+counter clear and its event, one cycle         count restarts at 1
 bridge command refused                         bridge status REFUSED, where APB gets PSLVERR
 register scan start and patrol scan            patrol scan aborted, register scan runs next, patrol retries the sector
+register scan start and patrol request         request dropped, patrol retries the sector, not counted
 patrol scan and repair candidate or hold       sector skipped in this round
+patrol request and relocation of its sector    request dropped before the engine takes it, sector skipped
+relocation swap of the patrol-scanned sector   scan ABORTED (counted retry), the retry scans the spare
 patrol scan and host read, one bank            host read first at read granularity, scan continues
 patrol scan and user program or erase          pulse on the scanned sector aborts the scan (counted retry), other sectors run alongside
 register ABORT and patrol scan                 no effect on the patrol scan
 patrol disabled during its scan                patrol scan ended ABORTED, not retried
+patrol event and clear of its register         event kept
 =============================================  ===========================================================
 
 13 Test access port and register bridge
@@ -883,28 +943,46 @@ waits for the TCK side, so ``tck`` may be stopped at any time.
 
 The patrol runs margin scans of logical sectors in idle time. Each bank has a
 range of sectors (PATROL_RANGE) and a cursor that starts at the first sector of
-the range when ENABLE is set. A round ends when both cursors have passed the
-last sector of their range, and the next round starts at once at the first
-sectors again. Each round end sets PATROL_DONE in IRQ_RAW and counts in
-PATROL_ROUNDS.
+the range when ENABLE is set. Only a write that changes ENABLE from 0 to 1
+starts a round, and a write that keeps it set leaves the round and a running
+scan alone. The ranges are taken at the start of each round,
+and a range whose FIRST is above its LAST is empty. A round ends when both
+cursors have passed the last sector of their range, and the next round starts
+at once at the first sectors again. Each round end sets PATROL_DONE in IRQ_RAW
+and counts in PATROL_ROUNDS. When both ranges are empty, no round ends and
+PATROL_STATUS.ACTIVE reads 0.
 
 A scan of the cursor's sector of a bank is requested when the patrol is
-enabled, no register scan is pending or running, the bank is ready and the
-bank has had no host transfer for IDLE_THRESHOLD cycles (START_NOW skips this
-wait). When both banks can start, the bank that did not have the last patrol
-scan goes first. Once a scan runs, host reads to its bank are served between
-scan reads with the latencies of section 4.2, and the scan continues. A
-patrol scan uses the votes of PATROL_CTRL and the margin limits of
-BIST_LIMIT. Its results appear in the BIST registers with BIST_STATUS.PATROL
-set.
+enabled, no register scan is pending or running, no patrol scan is pending or
+running, the bank is ready and the bank has had no host transfer for
+IDLE_THRESHOLD cycles (START_NOW skips this wait). The engine takes the scan
+no earlier than IDLE_THRESHOLD cycles and no later than IDLE_THRESHOLD + 8
+cycles after the last host transfer to the bank, when nothing else holds it
+back. With START_NOW it takes the first scan of a round within 8 cycles of the
+write that sets ENABLE. When both banks can start, the bank that did not have
+the last patrol request goes first, and after a system reset bank 0 goes
+first. Once a scan runs, host reads to its bank are served
+between scan reads with the latencies of section 4.2, and the scan continues.
+A patrol scan uses the votes of PATROL_CTRL at its request and the margin
+limits of BIST_LIMIT. Its results appear in the BIST registers with
+BIST_STATUS.PATROL set.
 
 A sector that is the repair candidate of its bank, or that a relocation holds,
-is skipped for this round when the cursor reaches it.
+is skipped for this round. The check is made while the cursor rests on the
+sector and no patrol scan of the bank is pending or running, so a sector that
+becomes a candidate or is held before its scan is requested is skipped too.
+A skip costs one cycle and needs neither the idle wait nor a ready bank.
+
+The patrol leaves BIST_STATUS.BUSY, BIST_STATUS.DONE and SCAN_DONE to register
+scans. A patrol scan that starts after a register scan has ended replaces the
+results registers, with DONE still set. Software that reads the results of a
+register scan should clear ENABLE before it starts the scan.
 
 14.2 End of a patrol scan
 -------------------------
 
-The following table gives what the patrol does at the end of each scan.
+The following table gives what the patrol does at the end of each scan. The
+retry count is kept per bank and cleared when the cursor moves.
 
 =========================================  ==================================================
 End of the scan                            Patrol action
@@ -921,7 +999,16 @@ ABORTED or SETTLE_TIMEOUT otherwise        same sector again while fewer than RE
 =========================================  ==================================================
 
 A register scan start while a patrol scan is pending or running is accepted.
-It ends the patrol scan with ABORTED, and the register scan is handed to the
-engine when the patrol scan has ended. The register ABORT bit has no effect
-on a patrol scan. Clearing ENABLE ends a patrol scan that is pending or
-running, and the sector is not retried.
+A pending patrol scan is dropped at once. A running one is aborted and ends
+with ABORTED, and the register scan is handed to the engine when the patrol
+scan has ended. If the running scan ends with another status before the abort
+reaches the engine, the patrol acts on that status as the table gives. A
+patrol request whose sector comes under relocation before the engine takes it
+is dropped in the same way, and the sector is then skipped as held.
+
+The register ABORT bit has no effect on a patrol scan, nor on a register scan
+that waits behind one. Clearing ENABLE ends a
+patrol scan that is pending or running, and the sector is not retried. A weak
+result of a scan that ends after ENABLE was cleared still updates PATROL_WEAK.
+An event in the cycle of a clear of PATROL_ROUNDS, PATROL_WEAK.VALID or
+PATROL_SKIP is kept, as in IRQ_RAW.

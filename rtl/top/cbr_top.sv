@@ -115,6 +115,8 @@ module cbr_top
 
   cbr_repair_if repair ();
 
+  cbr_regbus_if regbus ();
+
   // ---------------------------------------------------------------------------
   // Host read port and remap CAM
   // ---------------------------------------------------------------------------
@@ -262,6 +264,7 @@ module cbr_top
       .bist         (bist),
       .repair       (repair),
       .hostlog      (hostlog),
+      .bridge       (regbus),
       .irq          (irq)
   );
 
@@ -303,6 +306,10 @@ module cbr_top
   // ---------------------------------------------------------------------------
   assign tdo                 = 1'b0;
   assign tdo_en              = 1'b0;
+  assign regbus.req_valid    = 1'b0;
+  assign regbus.req_write    = 1'b0;
+  assign regbus.req_addr     = '0;
+  assign regbus.req_wdata    = '0;
 
   // ---------------------------------------------------------------------------
   // Macro pins
