@@ -85,13 +85,13 @@ The following table gives each figure with the make target that measured it.
 | Mutants (deliberate test bugs) | 30, at most two waived | 29 drawn, 26 killed, 2 waived as equivalent, M28 open; the share of the test access port is not drawn | `mutants` |
 | RTL line and branch coverage under Verilator | 90% each | 98.9% of lines and 98.5% of branches, 32 of 33 cover points; 98 of 99 runs pass (rand_mixed seed 3 failed on a test prediction that was corrected after the run) | `coverage` |
 | Formal proofs | every proof passes | 8 of 8 pass (4 unbounded, 4 bounded at depth 24 to 72); the sense-reference and bank proofs were last run after the registered macro inputs, the others are unchanged since their last run | `formal` |
-| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack +35 ps (0 endpoints negative, 254 within 150 ps, all from paddr into the register block), 60,664 cells, 11,365 um2 | `synth` |
+| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack -8.6 ps (8 endpoints negative, 96 within 150 ps, nearly all from the APB strobes into the register block), 62,905 cells, 11,682 um2 | `synth` |
 | TCK after synthesis | no negative slack at 20 ns | no timed path (the test access port is not built) | `synth` |
-| Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 70,340 of 70,340 signal nets routed, 0 violations, 0 antenna nets; 69,348 cells, 12,138 um2, die 154.9 um square | `pnr` (`pnr-check`) |
-| Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +143.8 ps, hold +50.5 ps; BC setup +772.1 ps, hold +8.9 ps | `pnr` (`pnr-check`) |
+| Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 72,100 of 72,100 signal nets routed, 0 violations, 0 antenna nets; 71,080 cells, 12,483 um2, die 157.2 um square; 242 s on 3 cores | `pnr` (`pnr-check`) |
+| Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +63.4 ps, hold +41.2 ps; BC setup +225.6 ps, hold +8.1 ps | `pnr` (`pnr-check`) |
 | Layout, TCK | no negative slack at 20 ns | no timed path, so `pnr-check` fails | `pnr` (`pnr-check`) |
 | Golden RAM and port delays after layout | two fakeram macros with halo, minimum and maximum delay on every port | 2 macros placed, no cell in the 2 um halo; 835 of 835 ports have both delays | `pnr` (`pnr-check`) |
-| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent in under 60 s each, with the fakeram macros compared at their pins, glitches and crossings not checked, and an x of the RTL (two constant and index findings) taken as any value | `equiv` |
+| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent in under 50 s each, with the fakeram macros compared at their pins, glitches and crossings not checked, and an x of the RTL (two constant and index findings) taken as any value | `equiv` |
 | Gate-level host and remap test (host_remap, seed 1) on the synthesized netlist | passes | passes | `gate-host` |
 | Gate-level reset from X, control outputs and tdo | every control output known | known in all 63 checked cycles | `gate-reset` |
 
@@ -106,18 +106,21 @@ Open items:
 - ``M28``: this mutant of the repair engine survives its bench. It keeps the
   copy stage running after a relocation whose last line needed no program.
   The next relocation still copies correctly, and why has not been found.
-- Timing: 254 endpoints from paddr into the register block (command slots
-  and configuration) have less than 150 ps of slack at the slow corner after
-  synthesis, the worst +35 ps. Every other endpoint has at least 259 ps. The
-  figure moves by tens of picoseconds from one netlist to the next, because
-  synthesis spends any slack on area.
+- Timing: the APB write decode into the scan slot and patrol registers of
+  the register block (17 to 22 logic levels from pstrb) misses 2.353 ns with
+  the 100 ps uncertainty margin by 8.6 ps at the slow corner after synthesis
+  (`make synth`, 8 endpoints). After layout these paths meet with 141 ps or
+  more at WC (`make pnr`). The figure moves by tens of picoseconds from one
+  netlist to the next, because synthesis spends any slack on area.
 - The pulse enables are gated by the HV ready pin itself, a combinational
   path from fm_hv_ready to fm_prog_en and fm_erase_en. It is timed with the
   40% input and 40% output budgets and needs one gate, but the macro side
   must not add a path back from the enables to HV ready.
 - `make synth` and `make pnr` also fail because the clock tck has no timed
   path until the test access port exists. The layout is otherwise clean. It
-  is made of the whole design in one run, not unit by unit.
+  is made of the whole design in one run, not unit by unit. Its worst path
+  is the HV ready gate below (+63 ps at WC), behind hold buffers that the
+  layout puts on the fm_hv_ready input.
 - The IEEE 1149.1 test access port with its register bridge is not built.
   The JTAG outputs are held low. Coverage and the formal proofs join CI once
   it exists.
