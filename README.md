@@ -119,7 +119,7 @@ Open items:
 - `make synth` and `make pnr` also fail because the clock tck has no timed
   path until the test access port exists. The layout is otherwise clean. It
   is made of the whole design in one run, not unit by unit. Its worst path
-  is the HV ready gate below (+63 ps at WC), behind hold buffers that the
+  is the HV ready gate above (+63 ps at WC), behind hold buffers that the
   layout puts on the fm_hv_ready input.
 - The IEEE 1149.1 test access port with its register bridge is not built.
   The JTAG outputs are held low. Coverage and the formal proofs join CI once
