@@ -91,13 +91,13 @@ The following table gives each figure with the make target that measured it.
 | RTL line and branch coverage under Verilator | 90% each | 98.9% of lines and 98.5% of branches in the last full run, which predates the cover point check; the full run was not repeated since | `coverage` |
 | Test plan cover points | every one reached | 9 of 20 reached in runs of 12 of the 58 top-level tests and the host unit bench; the other 11 are tied to tests outside those runs | `coverage` |
 | Formal proofs | every proof passes | 8 of 8 pass (4 unbounded, 4 bounded at depth 24 to 72); the sense-reference and bank proofs were last run after the registered macro inputs, the others are unchanged since their last run | `formal` |
-| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack -8.6 ps (8 endpoints negative, 96 within 150 ps, nearly all from the APB strobes into the register block), 62,905 cells, 11,682 um2 | `synth` |
-| TCK after synthesis | no negative slack at 20 ns | no timed path (the test access port is not built) | `synth` |
-| Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 72,100 of 72,100 signal nets routed, 0 violations, 0 antenna nets; 71,080 cells, 12,483 um2, die 157.2 um square; 242 s on 3 cores | `pnr` (`pnr-check`) |
-| Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +63.4 ps, hold +41.2 ps; BC setup +225.6 ps, hold +8.1 ps | `pnr` (`pnr-check`) |
-| Layout, TCK | no negative slack at 20 ns | no timed path, so `pnr-check` fails | `pnr` (`pnr-check`) |
+| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack -128.9 ps (118 endpoints negative, 859 within 150 ps, all but a few from psel into the register block), 64,800 cells, 11,875 um2 | `synth` |
+| TCK after synthesis | no negative slack at 20 ns | worst slack +2,131 ps, set by the bound of one clk period on the crossings | `synth` |
+| Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 73,649 of 73,649 signal nets routed, 0 violations, 0 antenna nets; 72,626 cells, 12,659 um2, die 158.5 um square; 253 s on 3 cores | `pnr` (`pnr-check`) |
+| Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +28.9 ps, hold +38.4 ps; BC setup +211.9 ps, hold +6.1 ps | `pnr` (`pnr-check`) |
+| Layout, TCK setup and hold slack at WC and BC | no negative slack at 20 ns | WC setup +2,140.1 ps, hold +43.1 ps; BC setup +2,253.2 ps, hold +8.6 ps (setup set by the crossing bound) | `pnr` (`pnr-check`) |
 | Golden RAM and port delays after layout | two fakeram macros with halo, minimum and maximum delay on every port | 2 macros placed, no cell in the 2 um halo; 835 of 835 ports have both delays | `pnr` (`pnr-check`) |
-| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent in under 50 s each, with the fakeram macros compared at their pins, glitches and crossings not checked, and an x of the RTL (two constant and index findings) taken as any value | `equiv` |
+| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent in about a minute each, with the fakeram macros compared at their pins, glitches and crossings not checked, and an x of the RTL (two constant and index findings) taken as any value | `equiv` |
 | Gate-level host and remap test (host_remap, seed 1) on the synthesized netlist | passes | passes | `gate-host` |
 | Gate-level reset from X, control outputs and tdo | every control output known | known in all 63 checked cycles | `gate-reset` |
 
@@ -109,28 +109,23 @@ Failing tests:
 
 Open items:
 
-- Timing: the APB write decode into the scan slot and patrol registers of
-  the register block (17 to 22 logic levels from pstrb) misses 2.353 ns with
-  the 100 ps uncertainty margin by 8.6 ps at the slow corner after synthesis
-  (`make synth`, 8 endpoints). After layout these paths meet with 141 ps or
-  more at WC (`make pnr`). The figure moves by tens of picoseconds from one
-  netlist to the next, because synthesis spends any slack on area.
+- Timing: with the register bridge as a second master, the path from psel
+  through the master choice and write decode of the register block (18 to 25
+  logic levels) misses 2.353 ns with the 100 ps uncertainty margin by up to
+  129 ps at the slow corner after synthesis (`make synth`, 118 endpoints).
+  After layout the same paths meet with over 150 ps at WC (`make pnr`). The
+  figure moves by tens of picoseconds from one netlist to the next, because
+  synthesis spends any slack on area.
 - The pulse enables are gated by the HV ready pin itself, a combinational
   path from fm_hv_ready to fm_prog_en and fm_erase_en. It is timed with the
   40% input and 40% output budgets and needs one gate, but the macro side
   must not add a path back from the enables to HV ready.
-- `make synth` and `make pnr` also fail because the clock tck has no timed
-  path until the test access port exists. The layout is otherwise clean. It
-  is made of the whole design in one run, not unit by unit. Its worst path
-  is the HV ready gate above (+63 ps at WC), behind hold buffers that the
-  layout puts on the fm_hv_ready input.
+- The layout (`make pnr`) passes and is made of the whole design in one
+  run, not unit by unit. Its worst path is the HV ready gate above (+29 ps at
+  WC), behind hold buffers that the layout puts on the fm_hv_ready input.
 - The IEEE 1149.1 test access port with its register bridge is not built.
   The JTAG outputs are held low. Coverage and the formal proofs join CI once
   it exists.
-- The synthesis figure above was measured without the test access port. A
-  synthesis run with it, before the registered macro inputs, timed tck with
-  +2,094 ps of slack against the bound of one clk period that the
-  constraints put on every crossing. Synthesis has not been run again since.
 - Finding T-7 of the design review (a TCK reset clears the bridge toggle
   while a request runs, and a quick new update is lost) is fixed in the RTL
   but not covered. An earlier version of the bridge proof found it at
