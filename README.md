@@ -91,7 +91,7 @@ The following table gives each figure with the make target that measured it.
 | RTL line and branch coverage under Verilator | 90% each | 98.9% of lines and 98.5% of branches in the last full run, which predates the cover point check; the full run was not repeated since | `coverage` |
 | Test plan cover points | every one reached | 9 of 20 reached in runs of 12 of the 58 top-level tests and the host unit bench; the other 11 are tied to tests outside those runs | `coverage` |
 | Formal proofs | every proof passes | 8 of 8 pass (4 unbounded, 4 bounded at depth 24 to 72); the sense-reference and bank proofs were last run after the registered macro inputs, the others are unchanged since their last run | `formal` |
-| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack -128.9 ps (118 endpoints negative, 859 within 150 ps, all but a few from psel into the register block), 64,800 cells, 11,875 um2 | `synth` |
+| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack -128.9 ps (118 endpoints negative, all from psel into the register block; 859 within 150 ps, 810 of them from psel), 64,800 cells, 11,875 um2 | `synth` |
 | TCK after synthesis | no negative slack at 20 ns | worst slack +2,131 ps, set by the bound of one clk period on the crossings | `synth` |
 | Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 73,649 of 73,649 signal nets routed, 0 violations, 0 antenna nets; 72,626 cells, 12,659 um2, die 158.5 um square; 253 s on 3 cores | `pnr` (`pnr-check`) |
 | Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +28.9 ps, hold +38.4 ps; BC setup +211.9 ps, hold +6.1 ps | `pnr` (`pnr-check`) |
