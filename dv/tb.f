@@ -3,6 +3,8 @@ dv/ref/cbr_ref_pkg.sv
 dv/model/cbr_flash_scan_dpi.sv
 dv/ref/cbr_ref_scan.sv
 dv/tb/cbr_regs_pkg.sv
+dv/ref/cbr_ref_jtag.sv
 dv/bfm/cbr_ahb_bfm.sv
 dv/bfm/cbr_apb_bfm.sv
+dv/bfm/cbr_jtag_bfm.sv
 dv/tb/cbr_tb.sv

@@ -34,13 +34,17 @@
 // call made next presents its first cycle at the first rising edge with
 // rst_n high. At the release the reference model loads the records from the
 // cells as they are then and clears its line buffers and ECC log, so every
-// backdoor preload must come before reset_dut(). tck is held low and trst_n
-// asserted until a JTAG master exists.
+// backdoor preload must come before reset_dut(). trst_n is low and tck
+// stopped from time 0 until a test calls u_jtag.trst_pulse().
 //
 // Bench handles
 //   u_ahb        AHB5 master: read, write, burst_read, idle, other_slave,
 //                per-beat results in rd_data, rd_resp, rd_cycles
 //   u_apb        APB4 master: write (with pstrb) and read, both return pslverr
+//   u_jtag       JTAG master: set_period, set_drift, trst_pulse, reset_tap,
+//                goto_state, ir_scan, dr_scan, reg_request, reg_result,
+//                reg_write, reg_read, read_idcode, read_status, and its own
+//                TAP state checker
 //   u_flash      two-bank macro model: preload_line, preload_sector_erased,
 //                peek_threshold, force_threshold, stick_cell, set_noise,
 //                set_access_time, set_settle_time, set_hv_ramp, set_cells,
@@ -48,6 +52,7 @@
 //                read_ideal, read and pulse counters, a strobe trace
 //                (trace_reads) and a protocol error count
 //   ref_model    reference model (cbr_ref_pkg::cbr_ref_model), expected values
+//   jtag_model   TAP and bridge model (cbr_ref_jtag_pkg::cbr_ref_jtag)
 //   reset_dut, power_cycle, wait_cycles, wait_bank_ready, wait_bank_idle,
 //   host_read_check, apb_check, check_ecc_log, preload_sector_random,
 //   preload_record, check, check_eq, measure ("MEASURE <name> <value>"),
@@ -138,14 +143,6 @@ module cbr_tb;
 
   logic                              irq;
   logic [NUM_BANKS-1:0]              bank_ready;
-
-  // TAP held idle
-  initial begin
-    tck    = 1'b0;
-    trst_n = 1'b0;
-    tms    = 1'b1;
-    tdi    = 1'b0;
-  end
 
   // ---------------------------------------------------------------------------
   // Design under test
@@ -257,10 +254,21 @@ module cbr_tb;
       .pslverr(pslverr)
   );
 
+  cbr_jtag_bfm u_jtag (
+      .clk   (clk),
+      .tck   (tck),
+      .trst_n(trst_n),
+      .tms   (tms),
+      .tdi   (tdi),
+      .tdo   (tdo),
+      .tdo_en(tdo_en)
+  );
+
   // ---------------------------------------------------------------------------
   // Reference model and run settings
   // ---------------------------------------------------------------------------
   cbr_ref_pkg::cbr_ref_model ref_model;
+  cbr_ref_jtag_pkg::cbr_ref_jtag jtag_model;
 
   string                     test_name;
   int unsigned               seed;
@@ -278,6 +286,7 @@ module cbr_tb;
     verbose = $test$plusargs("verbose");
     u_flash.init(flash_seed);
     ref_model   = new(flash_seed);
+    jtag_model  = new(ref_model);
     bench_ready = 1'b1;
     $display("BENCH test=%s seed=%0d flash_seed=%0d max_cycles=%0d", test_name, seed, flash_seed,
              max_cycles);
@@ -340,6 +349,7 @@ module cbr_tb;
     @(negedge clk);
     rst_n = 1'b1;
     ref_model.on_reset();
+    jtag_model.system_reset();
   endtask
 
   // Power loss at the current cycle. The macro applies the partial pulse,
@@ -507,10 +517,12 @@ module cbr_tb;
     int total;
     if (finished) return;
     finished = 1'b1;
-    total = errors + u_flash.protocol_errors + u_ahb.protocol_errors + u_apb.protocol_errors;
+    total = errors + u_flash.protocol_errors + u_ahb.protocol_errors + u_apb.protocol_errors
+          + u_jtag.protocol_errors;
     if (total != errors) begin
-      $display("[%0t] protocol errors: macro %0d, AHB %0d, APB %0d", $time,
-               u_flash.protocol_errors, u_ahb.protocol_errors, u_apb.protocol_errors);
+      $display("[%0t] protocol errors: macro %0d, AHB %0d, APB %0d, JTAG %0d", $time,
+               u_flash.protocol_errors, u_ahb.protocol_errors, u_apb.protocol_errors,
+               u_jtag.protocol_errors);
     end
     $display("cycles=%0d macro reads=%0d/%0d", cycle, u_flash.reads[0], u_flash.reads[1]);
     if (total == 0) begin
