@@ -12,30 +12,11 @@ module cbr_jtag_bfm (
     input  logic tdo_en
 );
   import cbr_pkg::*;
+  import cbr_ref_jtag_pkg::*;
 
   // ---------------------------------------------------------------------------
   // TAP states and register layout
   // ---------------------------------------------------------------------------
-  typedef enum logic [3:0] {
-    TEST_LOGIC_RESET = 4'd0,
-    RUN_TEST_IDLE    = 4'd1,
-    SELECT_DR        = 4'd2,
-    CAPTURE_DR       = 4'd3,
-    SHIFT_DR         = 4'd4,
-    EXIT1_DR         = 4'd5,
-    PAUSE_DR         = 4'd6,
-    EXIT2_DR         = 4'd7,
-    UPDATE_DR        = 4'd8,
-    SELECT_IR        = 4'd9,
-    CAPTURE_IR       = 4'd10,
-    SHIFT_IR         = 4'd11,
-    EXIT1_IR         = 4'd12,
-    PAUSE_IR         = 4'd13,
-    EXIT2_IR         = 4'd14,
-    UPDATE_IR        = 4'd15
-  } tap_state_e;
-
-  localparam int unsigned TAP_STATES = 16;
   localparam int unsigned REG_ACCESS_W = 43;
   localparam int unsigned STATUS_DR_W = 32;
   localparam int unsigned IDCODE_DR_W = 32;
@@ -46,6 +27,7 @@ module cbr_jtag_bfm (
   localparam int unsigned SETTLE_CLK = 12;
   localparam int unsigned RESULT_POLLS = 64;
   localparam realtime PERIOD_DEFAULT = 20ns;
+  localparam int unsigned PRINTED_ERRORS = 20;
 
   // Every REG_ACCESS scan ends in Update-DR, which hands over a request, so a
   // scan that only fetches a result shifts in a read of ID, which has no
@@ -64,7 +46,7 @@ module cbr_jtag_bfm (
   int unsigned fill_requests = 0;
   bit          verbose;
 
-  tap_state_e  state = TEST_LOGIC_RESET;
+  tap_model_e  state = TEST_LOGIC_RESET;
   logic [IR_W-1:0] ir_shadow = IR_IDCODE;
   bit          visited[TAP_STATES];
 
@@ -72,9 +54,11 @@ module cbr_jtag_bfm (
   longint unsigned clk_edges;
   longint unsigned update_clk;
 
+  // trst_n falls just after time 0, so that a design started from a random
+  // state sees the edge of its asynchronous reset.
   initial begin
     tck     = 1'b0;
-    trst_n  = 1'b0;
+    trst_n  = 1'bx;
     tms     = 1'b1;
     tdi     = 1'b0;
     verbose = $test$plusargs("verbose");
@@ -82,51 +66,34 @@ module cbr_jtag_bfm (
     clk_edges   = 0;
     update_edge = 0;
     update_clk  = 0;
+    #1ps;
+    trst_n = 1'b0;
   end
 
   always @(posedge clk) clk_edges++;
 
+  // Only the first errors are printed, because a dead TAP fails every edge.
   function automatic void fail(input string message);
     protocol_errors++;
-    $display("[%0t] JTAG ERROR %s", $time, message);
+    if (protocol_errors <= PRINTED_ERRORS) $display("[%0t] JTAG ERROR %s", $time, message);
+    if (protocol_errors == PRINTED_ERRORS) $display("[%0t] JTAG further errors only counted", $time);
   endfunction
 
   // ---------------------------------------------------------------------------
-  // TAP state model
+  // Navigation
   // ---------------------------------------------------------------------------
-  function automatic tap_state_e next_state(input tap_state_e current, input bit mode);
-    case (current)
-      TEST_LOGIC_RESET: return mode ? TEST_LOGIC_RESET : RUN_TEST_IDLE;
-      RUN_TEST_IDLE:    return mode ? SELECT_DR : RUN_TEST_IDLE;
-      SELECT_DR:        return mode ? SELECT_IR : CAPTURE_DR;
-      CAPTURE_DR:       return mode ? EXIT1_DR : SHIFT_DR;
-      SHIFT_DR:         return mode ? EXIT1_DR : SHIFT_DR;
-      EXIT1_DR:         return mode ? UPDATE_DR : PAUSE_DR;
-      PAUSE_DR:         return mode ? EXIT2_DR : PAUSE_DR;
-      EXIT2_DR:         return mode ? UPDATE_DR : SHIFT_DR;
-      UPDATE_DR:        return mode ? SELECT_DR : RUN_TEST_IDLE;
-      SELECT_IR:        return mode ? TEST_LOGIC_RESET : CAPTURE_IR;
-      CAPTURE_IR:       return mode ? EXIT1_IR : SHIFT_IR;
-      SHIFT_IR:         return mode ? EXIT1_IR : SHIFT_IR;
-      EXIT1_IR:         return mode ? UPDATE_IR : PAUSE_IR;
-      PAUSE_IR:         return mode ? EXIT2_IR : PAUSE_IR;
-      EXIT2_IR:         return mode ? UPDATE_IR : SHIFT_IR;
-      default:          return mode ? SELECT_DR : RUN_TEST_IDLE;
-    endcase
-  endfunction
-
-  function automatic bit shifting(input tap_state_e current);
+  function automatic bit shifting(input tap_model_e current);
     return current == SHIFT_IR || current == SHIFT_DR;
   endfunction
 
   // Shortest TMS sequence between two states, found breadth first
-  function automatic void tms_path(input tap_state_e from, input tap_state_e target,
+  function automatic void tms_path(input tap_model_e from, input tap_model_e target,
                                    output bit path[$]);
-    tap_state_e queue[$];
+    tap_model_e queue[$];
     int         parent[TAP_STATES];
     bit         parent_tms[TAP_STATES];
-    tap_state_e current;
-    tap_state_e following;
+    tap_model_e current;
+    tap_model_e following;
     int         walk;
     foreach (parent[index]) parent[index] = -2;
     parent[from] = -1;
@@ -246,6 +213,7 @@ module cbr_jtag_bfm (
     tms    = 1'b1;
     trst_n = 1'b0;
     #(width);
+    if (tdo_en !== 1'b0 || tdo !== 1'b0) fail($sformatf("tdo_en %b tdo %b in trst_n", tdo_en, tdo));
     trst_n = 1'b1;
     repeat (2) tick_mode(1'b1);
   endtask
@@ -260,7 +228,7 @@ module cbr_jtag_bfm (
     if (state != TEST_LOGIC_RESET) fail("model not in Test-Logic-Reset after five TMS-high cycles");
   endtask
 
-  task automatic goto_state(input tap_state_e target);
+  task automatic goto_state(input tap_model_e target);
     bit path[$];
     tms_path(state, target, path);
     foreach (path[index]) tick_mode(path[index]);

@@ -13,6 +13,51 @@ package cbr_ref_jtag_pkg;
   localparam int unsigned STATUS_BOOT_BIT = 12;
   localparam logic [31:0] STATUS_REGISTER_MASK = 32'h0000_0FFF;
 
+  // ---------------------------------------------------------------------------
+  // TAP states of IEEE 1149.1
+  // ---------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    TEST_LOGIC_RESET = 4'd0,
+    RUN_TEST_IDLE    = 4'd1,
+    SELECT_DR        = 4'd2,
+    CAPTURE_DR       = 4'd3,
+    SHIFT_DR         = 4'd4,
+    EXIT1_DR         = 4'd5,
+    PAUSE_DR         = 4'd6,
+    EXIT2_DR         = 4'd7,
+    UPDATE_DR        = 4'd8,
+    SELECT_IR        = 4'd9,
+    CAPTURE_IR       = 4'd10,
+    SHIFT_IR         = 4'd11,
+    EXIT1_IR         = 4'd12,
+    PAUSE_IR         = 4'd13,
+    EXIT2_IR         = 4'd14,
+    UPDATE_IR        = 4'd15
+  } tap_model_e;
+
+  localparam int unsigned TAP_STATES = 16;
+
+  function automatic tap_model_e next_state(input tap_model_e current, input bit mode);
+    case (current)
+      TEST_LOGIC_RESET: return mode ? TEST_LOGIC_RESET : RUN_TEST_IDLE;
+      RUN_TEST_IDLE:    return mode ? SELECT_DR : RUN_TEST_IDLE;
+      SELECT_DR:        return mode ? SELECT_IR : CAPTURE_DR;
+      CAPTURE_DR:       return mode ? EXIT1_DR : SHIFT_DR;
+      SHIFT_DR:         return mode ? EXIT1_DR : SHIFT_DR;
+      EXIT1_DR:         return mode ? UPDATE_DR : PAUSE_DR;
+      PAUSE_DR:         return mode ? EXIT2_DR : PAUSE_DR;
+      EXIT2_DR:         return mode ? UPDATE_DR : SHIFT_DR;
+      UPDATE_DR:        return mode ? SELECT_DR : RUN_TEST_IDLE;
+      SELECT_IR:        return mode ? TEST_LOGIC_RESET : CAPTURE_IR;
+      CAPTURE_IR:       return mode ? EXIT1_IR : SHIFT_IR;
+      SHIFT_IR:         return mode ? EXIT1_IR : SHIFT_IR;
+      EXIT1_IR:         return mode ? UPDATE_IR : PAUSE_IR;
+      PAUSE_IR:         return mode ? EXIT2_IR : PAUSE_IR;
+      EXIT2_IR:         return mode ? UPDATE_IR : SHIFT_IR;
+      default:          return mode ? SELECT_DR : RUN_TEST_IDLE;
+    endcase
+  endfunction
+
   // Outcome of one bridge request. data_known is clear where the register
   // holds state that only the design keeps (engine status, event bits), and
   // the test then compares against an APB read of the same register.
