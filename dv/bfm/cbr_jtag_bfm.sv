@@ -210,17 +210,22 @@ module cbr_jtag_bfm (
   // trst_n is released in the low phase of tck. TMS stays high for the two
   // rising edges the reset synchronizer may still swallow.
   task automatic trst_pulse(input realtime width = 30ns);
-    tms    = 1'b1;
-    trst_n = 1'b0;
+    trst_assert();
     #(width);
     if (tdo_en !== 1'b0 || tdo !== 1'b0) fail($sformatf("tdo_en %b tdo %b in trst_n", tdo_en, tdo));
-    trst_n = 1'b1;
-    repeat (2) tick_mode(1'b1);
+    trst_release();
   endtask
 
-  // Asserts trst_n at once, wherever a task stands. The caller releases it.
+  // Asserts trst_n at once, wherever a scan stands
   task automatic trst_assert();
+    tms    = 1'b1;
     trst_n = 1'b0;
+  endtask
+
+  task automatic trst_release();
+    tms    = 1'b1;
+    trst_n = 1'b1;
+    repeat (2) tick_mode(1'b1);
   endtask
 
   task automatic reset_tap();
