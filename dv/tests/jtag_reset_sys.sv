@@ -21,6 +21,7 @@ module cbr_test;
   // release of rst_n on.
   int unsigned takes;
   int unsigned takes_since_release;
+  int unsigned taken_count;
 
   initial begin
     takes               = 0;
@@ -75,6 +76,7 @@ module cbr_test;
       end
     join
     taken = takes != takes_before;
+    taken_count += taken;
 
     // APB access in the first cycle after the reset
     cbr_tb.apb_check(TARGET, CFG_SETTLE_MIN_RESET, {tag, " first APB read after the reset"});
@@ -164,6 +166,7 @@ module cbr_test;
     bridge_status_e        status;
 
     cbr_tb.begin_test("jtag_reset_sys");
+    taken_count = 0;
     cbr_tb.u_jtag.trst_pulse();
     cbr_tb.reset_dut();
     ready_again();
@@ -173,6 +176,9 @@ module cbr_test;
       else cbr_tb.u_jtag.set_drift(0ns);
       in_flight(OFFSET_STEP * offset, $sformatf("offset %0d", OFFSET_STEP * offset));
     end
+    cbr_tb.check(taken_count > 0 && taken_count < OFFSETS, $sformatf(
+                 "%0d of %0d requests taken before the reset, both sides reached", taken_count,
+                 OFFSETS));
     during_reset();
     during_load();
     no_request();

@@ -20,8 +20,12 @@ module cbr_test;
   // Register bus monitor
   // ---------------------------------------------------------------------------
   int unsigned takes;
+  int unsigned carried_count;
 
-  initial takes = 0;
+  initial begin
+    takes         = 0;
+    carried_count = 0;
+  end
 
   always @(posedge cbr_tb.clk) begin
     if (cbr_tb.dut.regbus.req_valid === 1'b1 && cbr_tb.dut.regbus.req_ready === 1'b1) takes++;
@@ -113,7 +117,10 @@ module cbr_test;
     end else begin
       cbr_tb.check_eq(count_after, count_before, {tag, " a read changes no count"});
     end
-    if (carried) cbr_tb.ref_model.corr_count = 0;
+    if (carried) begin
+      cbr_tb.ref_model.corr_count = 0;
+      carried_count++;
+    end
     corrected_misses(2, {tag, " misses after"});
     cbr_tb.u_jtag.idle(QUIET_TCK);
     cbr_tb.apb_check(ECC_CORR_COUNT_OFFSET, 32'(cbr_tb.ref_model.corr_count), {
@@ -148,6 +155,9 @@ module cbr_test;
       else cbr_tb.u_jtag.set_drift(0ns);
       trial(offset % 4 != 3, OFFSET_STEP * offset, $sformatf("offset %0d", OFFSET_STEP * offset));
     end
+
+    cbr_tb.check(carried_count > 0, $sformatf("%0d clears carried out before the TCK reset",
+                                              carried_count));
 
     // a TCK reset with no request in flight makes none
     cbr_tb.u_jtag.settle();
