@@ -1,9 +1,15 @@
 // =============================================================================
-// reset_jtag.sv : TAP clock and reset activity under system traffic
+// reset_jtag.sv : TAP activity and resets under system traffic
 // =============================================================================
 
 module cbr_test;
   import cbr_pkg::*;
+  import cbr_ref_jtag_pkg::*;
+
+  localparam int unsigned ROUNDS = 3;
+  localparam int unsigned SYSTEM_RESETS = 6;
+  localparam int unsigned BYPASS_BITS = 16;
+  localparam logic [31:0] UPPER_MASK = 32'hFFFF_E000;
 
   // ---------------------------------------------------------------------------
   // Register access
@@ -26,39 +32,64 @@ module cbr_test;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // TAP pins
+  // TAP activity
   // ---------------------------------------------------------------------------
-  // The TAP is not built yet, so its outputs must stay low whatever its
-  // inputs do. TCK runs near 50 MHz with a period that drifts against clk.
+  // Every operation checks its own result. A bridge read made while the
+  // system was in reset or loading may end SYS_RESET.
   bit          jtag_running;
-  int unsigned tap_faults;
+  int unsigned operations;
   int unsigned trst_pulses;
 
-  task automatic drive_tap(input int half_periods);
-    for (int step = 0; step < half_periods && jtag_running; step++) begin
-      case ($urandom_range(
-          3
-      ))
-        0: #9.7ns;
-        1: #9.9ns;
-        2: #10.1ns;
-        default: #10.3ns;
-      endcase
-      cbr_tb.tck = ~cbr_tb.tck;
-      if (cbr_tb.tck == 1'b0) begin
-        cbr_tb.tms = 1'($urandom);
-        cbr_tb.tdi = 1'($urandom);
+  task automatic tap_operation();
+    logic           [31:0] value;
+    logic           [63:0] pattern;
+    logic           [63:0] captured;
+    logic           [ 3:0] unused;
+    bridge_status_e        status;
+    bit                    system_up;
+
+    case ($urandom_range(5))
+      0: begin
+        cbr_tb.u_jtag.read_idcode(value);
+        cbr_tb.check_eq(value, cbr_tb.jtag_model.idcode(), "IDCODE under traffic");
       end
-      if ($urandom_range(40) == 0) begin
-        cbr_tb.trst_n = ~cbr_tb.trst_n;
-        if (cbr_tb.trst_n == 1'b0) trst_pulses++;
+      1: begin
+        cbr_tb.u_jtag.ir_scan(IR_BYPASS, unused);
+        pattern = {$urandom(), $urandom()};
+        cbr_tb.u_jtag.dr_scan(pattern, BYPASS_BITS, captured);
+        cbr_tb.check_eq(captured[BYPASS_BITS-1:0],
+                        cbr_tb.jtag_model.bypass_out(pattern, BYPASS_BITS) & 64'hFFFF,
+                        "BYPASS under traffic");
       end
-    end
+      2: begin
+        cbr_tb.u_jtag.read_status(value);
+        cbr_tb.check_eq(value & UPPER_MASK, 32'd0, "STATUS bits 31:13 under traffic");
+      end
+      3: begin
+        system_up = cbr_tb.rst_n === 1'b1 && cbr_tb.bank_ready === {NUM_BANKS{1'b1}};
+        cbr_tb.u_jtag.reg_read(cbr_regs_pkg::ID_OFFSET, value, status);
+        system_up &= cbr_tb.rst_n === 1'b1 && cbr_tb.bank_ready === {NUM_BANKS{1'b1}};
+        if (status == BRIDGE_DONE) cbr_tb.check_eq(value, cbr_regs_pkg::ID_RESET, "bridge ID");
+        if (system_up) cbr_tb.check_eq(status, BRIDGE_DONE, "bridge ID read DONE");
+        else cbr_tb.check(status inside {BRIDGE_DONE, BRIDGE_SYS_RESET}, "bridge ID read status");
+      end
+      4: begin
+        cbr_tb.u_jtag.trst_pulse();
+        trst_pulses++;
+      end
+      default: cbr_tb.u_jtag.reset_tap();
+    endcase
+    operations++;
   endtask
 
-  always @(negedge cbr_tb.clk) begin
-    if (cbr_tb.rst_n === 1'b1 && (cbr_tb.tdo !== 1'b0 || cbr_tb.tdo_en !== 1'b0)) tap_faults++;
-  end
+  task automatic drive_tap();
+    while (jtag_running) begin
+      if ($urandom_range(3) == 0) cbr_tb.u_jtag.set_period(20ns);
+      else cbr_tb.u_jtag.set_period(20ns + 1ns * $urandom_range(60));
+      cbr_tb.u_jtag.set_drift(0.5ns);
+      tap_operation();
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Traffic
@@ -113,7 +144,7 @@ module cbr_test;
     jtag_running = with_tap;
     if (with_tap) begin
       fork
-        drive_tap(1_000_000);
+        drive_tap();
       join_none
     end
     fork
@@ -127,6 +158,29 @@ module cbr_test;
     wait fork;
   endtask
 
+  // System resets at random moments with the TAP busy. The APB read in the
+  // first cycle after each one and the TAP results must be unaffected.
+  task automatic resets_under_tap();
+    int cycles;
+    jtag_running = 1'b1;
+    fork
+      drive_tap();
+    join_none
+    for (int index = 0; index < SYSTEM_RESETS; index++) begin
+      cbr_tb.wait_cycles($urandom_range(3000, 200));
+      cbr_tb.reset_dut($urandom_range(40, 4));
+      cbr_tb.apb_check(cbr_regs_pkg::ID_OFFSET, cbr_regs_pkg::ID_RESET, $sformatf(
+                       "ID in the first cycle after system reset %0d", index));
+      cbr_tb.wait_bank_ready();
+      cbr_tb.jtag_model.banks_ready();
+      cbr_tb.wait_banks_idle();
+      cbr_tb.host_read_check(line_addr(1, 33, index % 5, 0), $sformatf(
+                             "host read after system reset %0d", index), 1'b1, 3'd2, cycles);
+    end
+    jtag_running = 1'b0;
+    wait fork;
+  endtask
+
   initial begin
     longint quiet_cycles;
     longint busy_cycles;
@@ -135,23 +189,30 @@ module cbr_test;
     cbr_tb.begin_test("reset_jtag");
     cbr_tb.preload_sector_random(0, 22, 32'hA701);
     cbr_tb.preload_sector_random(1, 33, 32'hA702);
+    cbr_tb.u_jtag.trst_pulse();
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
+    cbr_tb.jtag_model.banks_ready();
+    operations  = 0;
+    trst_pulses = 0;
 
     // the same seeded traffic without and with TAP activity
-    for (int round = 0; round < 3; round++) begin
+    for (int round = 0; round < ROUNDS; round++) begin
       plan_traffic(120, 30);
       mixed_traffic(1'b0, $sformatf("round %0d quiet", round), quiet_cycles);
       cbr_tb.reset_dut();
       cbr_tb.wait_bank_ready();
+      cbr_tb.jtag_model.banks_ready();
       mixed_traffic(1'b1, $sformatf("round %0d with TAP", round), busy_cycles);
       cbr_tb.check_eq(busy_cycles, quiet_cycles, $sformatf("round %0d host cycles", round));
       cbr_tb.reset_dut();
       cbr_tb.wait_bank_ready();
+      cbr_tb.jtag_model.banks_ready();
     end
+    resets_under_tap();
 
     cbr_tb.check(trst_pulses > 0, "trst_n was pulsed");
-    cbr_tb.check_eq(tap_faults, 0, "tdo and tdo_en stay low");
+    cbr_tb.check(operations > 20, $sformatf("%0d TAP operations", operations));
     cbr_tb.check_eq(cbr_tb.u_flash.protocol_errors, 0, "macro protocol errors");
     cbr_tb.finish();
   end
