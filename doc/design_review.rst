@@ -71,7 +71,10 @@ The following table lists the findings of the first review.
        domain.
      - high
      - Each side loads its toggle from the other side when it leaves reset.
-     - not built yet (test access port is a later unit)
+     - jtag_dr7 (command starts, W1C clears and program starts, each cut by
+       trst_n alone or by a system reset alone at swept offsets, side effects
+       counted), jtag_reset_tck, jtag_reset_sys (no take on the register bus
+       after a system reset)
    * - DR-8
      - A settle-done still high from the old code lets a strobe sense under a
        moving reference.
@@ -84,7 +87,9 @@ The following table lists the findings of the first review.
        first cycle after reset.
      - high
      - rst_n is used directly in the system domain.
-     - host_first_cycle, regs_first_cycle, reset_ahb_miss, reset_apb
+     - host_first_cycle, regs_first_cycle, reset_ahb_miss, reset_apb,
+       jtag_reset_sys (APB read in the first cycle after a system reset that
+       cut a bridge request), reset_jtag (the same with the TAP busy)
    * - DR-10
      - An uncorrectable miss needs one more cycle and HRDATA passes through the
        corrector.

@@ -23,9 +23,21 @@ cycle, and protocol checks on the pins.
 Bound checker modules carry the concurrent assertions of every unit and are on
 in every simulation. Unit benches test the codec, CRC, CAM, host port, bank
 datapath, program and erase engine, record store, register block, margin BIST
-and repair engine alone. The top-level tests drive ``cbr_top`` through AHB5 and
-APB4 bus-functional models. Several run from a random start state of the
-design.
+and repair engine alone. The top-level tests drive ``cbr_top`` through AHB5,
+APB4 and JTAG bus-functional models. Several run from a random start state of
+the design.
+
+The JTAG master drives ``tck`` only while it scans, at a set period and with a
+random stretch of each half period, so that the phase of ``tck`` against
+``clk`` wanders. It keeps its own model of the sixteen TAP states and of the
+instruction, and on every rising edge of ``tck`` it checks that ``tdo_en``
+is high exactly in Shift-IR and Shift-DR, that ``tdo`` is low while ``tdo_en``
+is low, and it flags any change of either output while ``tck`` is high and
+``trst_n`` is released. A REG_ACCESS scan always passes Update-DR, so a scan
+that only fetches a result shifts in a read of ID, which has no side effect.
+The register bridge is predicted by a model of the register map that mirrors
+every register whose content follows from writes, applies the refusal rules of
+the map, and takes counters and error addresses from the host model.
 
 2 Top-level tests
 =================
@@ -46,6 +58,8 @@ Registers           regs_map, regs_pslverr, regs_irq, regs_first_cycle
 Resets              host_first_cycle, host_reset_short, reset_ahb_miss,
                     reset_ahb_burst, reset_ahb_held, reset_apb, reset_pe_prog,
                     reset_pe_erase, reset_jtag
+Test access port    jtag_tap, jtag_regs, jtag_status, jtag_collide
+Bridge resets       jtag_reset_tck, jtag_reset_sys, jtag_dr7
 Reference settle    settle_case5, settle_dr8, settle_timeout
 Margin scan         scan_exact, scan_cycles, scan_cases, scan_noise_top
 Random              rand_mixed
@@ -79,7 +93,40 @@ scan edge at nominal, not found, found on both sides         scan_cases, scan_ex
 scan aborted by a pulse, a swap and the register abort       scan_cases
 golden-pass double error                                     scan_cases
 every PSLVERR case and every interrupt source                regs_pslverr, regs_irq
+every TAP state, TCK at 50 MHz and slow, drifting phase      jtag_tap
+five TMS-high cycles from each of the 16 states              jtag_tap
+IR capture and BYPASS for 0xF and every unused code          jtag_tap
+bridge access of every access class, refusals included       jtag_regs
+APB setup phase in the cycle of a waiting bridge request     jtag_collide
+STATUS bit 12 in reset, during the load and after            jtag_status
+trst_n and system reset on each side of the request take     jtag_reset_tck, jtag_reset_sys, jtag_dr7
+bridge request during a system reset and during the load     jtag_reset_sys
 ==========================================================  ==============================
+
+3.1 Measurement of the JTAG cover points
+----------------------------------------
+
+The JTAG cover points are measured inside the tests, and a test fails when its
+point is not reached. The following table gives how each one is counted.
+
+==========================================================  ===========================================================
+Cover point                                                  Measured by
+==========================================================  ===========================================================
+every TAP state                                              state flags of the master's TAP model, all 16 required
+five TMS-high cycles from each state                         IDCODE read after the reset, with BYPASS loaded before it
+APB setup phase in the cycle of a waiting bridge request     ``req_valid`` of the top's register bus high in an APB
+                                                             setup cycle, at least once over the sweep
+take of the bridge request on each side of a reset           takes on the top's register bus counted per trial, at least
+                                                             one request carried out and, for the system reset, at least
+                                                             one not taken
+STATUS bit 12                                                snapshots compared in reset, in the load and after it,
+                                                             at least 12 comparisons
+==========================================================  ===========================================================
+
+The sweeps of the reset tests move the reset in steps of one to three ``clk``
+cycles from the Update-DR of the request, and each trial prints whether the
+access was carried out (``MEASURE`` lines), so the share on either side of the
+take can be read from the log.
 
 4 Protocol model
 ================

@@ -109,7 +109,8 @@ module cbr_test;
   endtask
 
   // Every plain read-write register: a pattern over JTAG, read back over
-  // both, then the old value put back over APB
+  // both, then the old value put back over APB. START bits are left out of
+  // the pattern, and the patrol and automatic repair stay off.
   task automatic check_read_write();
     logic [31:0] previous;
     logic [31:0] pattern;
@@ -120,7 +121,7 @@ module cbr_test;
         continue;
       end
       read_both(REG_ADDR[index], REG_NAME[index], previous);
-      pattern = $urandom();
+      pattern = $urandom() & ~REG_START_MASK[index];
       jtag_write(REG_ADDR[index], pattern, {REG_NAME[index], " pattern"});
       read_both(REG_ADDR[index], {REG_NAME[index], " pattern back"}, data);
       apb_write(REG_ADDR[index], previous, {REG_NAME[index], " put back"});

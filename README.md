@@ -84,7 +84,14 @@ The following table gives each figure with the make target that measured it.
 
 Failing tests:
 
-- none
+- ``jtag_tap``: the test access port is not in this tree yet, so tdo_en stays low in the shift states.
+- ``jtag_regs``: the register bridge is not in this tree yet, so no request reaches the registers.
+- ``jtag_status``: the STATUS data register is not in this tree yet.
+- ``jtag_collide``: the register bridge is not in this tree yet, so no request is taken on the register bus.
+- ``jtag_reset_tck``: the register bridge is not in this tree yet, so no clear is carried out.
+- ``jtag_reset_sys``: the register bridge is not in this tree yet, so no request is taken before a reset.
+- ``jtag_dr7``: the register bridge is not in this tree yet, so the sweeps reach no carried-out access.
+- ``reset_jtag``: the test access port is not in this tree yet, so the IDCODE and bridge reads under traffic fail.
 
 Open items:
 
