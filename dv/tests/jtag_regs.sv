@@ -12,7 +12,8 @@ module cbr_test;
   localparam int unsigned PROGRAM_SECTOR = 7;
   localparam int unsigned PROGRAM_LINE = 3;
   localparam int unsigned ERASE_SECTOR = 40;
-  localparam int unsigned POLLS = 4000;
+  localparam int unsigned POLLS = 400;
+  localparam int unsigned APB_POLLS = 4000;
   localparam logic [11:0] UNMAPPED[3] = '{12'h030, 12'h0FC, 12'hFFC};
   localparam logic [31:0] SLOW_SETTLE = 32'd3000;
   localparam logic [ 7:0] FAR_REF = 8'h40;
@@ -88,7 +89,7 @@ module cbr_test;
       cbr_tb.wait_cycles(50);
       cbr_tb.u_apb.read(PE_STATUS_OFFSET + 12'(bank) * PE_STRIDE, status, slverr);
       polls++;
-    end while (status[PE_STATUS_DONE_LSB] !== 1'b1 && polls < POLLS);
+    end while (status[PE_STATUS_DONE_LSB] !== 1'b1 && polls < APB_POLLS);
     cbr_tb.check(status[PE_STATUS_DONE_LSB] === 1'b1, {tag, " ended"});
   endtask
 

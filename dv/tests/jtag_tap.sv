@@ -92,15 +92,16 @@ module cbr_test;
   // Five TMS-high cycles from every state. BYPASS is loaded first, so only
   // a real Test-Logic-Reset brings IDCODE back.
   task automatic check_tms_reset(input string tag);
-    logic [3:0] unused;
+    logic       [3:0] unused;
+    tap_model_e       start;
     for (int target = 0; target <= LAST_STATE; target++) begin
+      start = tap_model_e'(target);
       cbr_tb.u_jtag.ir_scan(IR_BYPASS, unused);
-      if (target == UPDATE_IR) walk(SHIFT_IR, 1'b1);
-      walk(tap_model_e'(target), 1'b1);
-      cbr_tb.check_eq(cbr_tb.u_jtag.state, target, $sformatf("%s reached state %0d", tag, target));
+      if (start == UPDATE_IR) walk(SHIFT_IR, 1'b1);
+      walk(start, 1'b1);
+      cbr_tb.check_eq(cbr_tb.u_jtag.state, start, {tag, " reached ", start.name()});
       cbr_tb.u_jtag.reset_tap();
-      check_idcode_after_reset($sformatf("%s five TMS high from %s", tag,
-                                         tap_model_e'(target).name()));
+      check_idcode_after_reset({tag, " five TMS high from ", start.name()});
     end
   endtask
 
