@@ -15,16 +15,13 @@ module cbr_jtag_bfm (
   import cbr_ref_jtag_pkg::*;
 
   // ---------------------------------------------------------------------------
-  // TAP states and register layout
+  // Register layout
   // ---------------------------------------------------------------------------
-  localparam int unsigned REG_ACCESS_W = 43;
-  localparam int unsigned STATUS_DR_W = 32;
-  localparam int unsigned IDCODE_DR_W = 32;
   localparam int unsigned MAX_DR_W = 64;
   localparam int unsigned RESULT_STATUS_LSB = 32;
   localparam int unsigned WRITE_FLAG_BIT = 42;
-  localparam int unsigned SETTLE_TCK = 4;
-  localparam int unsigned SETTLE_CLK = 12;
+  localparam longint unsigned SETTLE_TCK = 4;
+  localparam longint unsigned SETTLE_CLK = 12;
   localparam int unsigned RESULT_POLLS = 64;
   localparam realtime PERIOD_DEFAULT = 20ns;
   localparam int unsigned PRINTED_ERRORS = 20;
@@ -37,22 +34,22 @@ module cbr_jtag_bfm (
   // ---------------------------------------------------------------------------
   // Settings and bookkeeping
   // ---------------------------------------------------------------------------
-  realtime     period = PERIOD_DEFAULT;
-  realtime     drift = 0ns;
-  int          protocol_errors = 0;
-  int unsigned rising_edges = 0;
-  int unsigned falling_edges = 0;
-  int unsigned requests = 0;
-  int unsigned fill_requests = 0;
-  bit          verbose;
+  realtime                    period = PERIOD_DEFAULT;
+  realtime                    drift = 0ns;
+  int                         protocol_errors = 0;
+  longint unsigned            rising_edges = 0;
+  longint unsigned            falling_edges = 0;
+  int unsigned                requests = 0;
+  int unsigned                fill_requests = 0;
+  bit                         verbose;
 
-  tap_model_e  state = TEST_LOGIC_RESET;
-  logic [IR_W-1:0] ir_shadow = IR_IDCODE;
-  bit          visited[TAP_STATES];
+  tap_model_e                 state = TEST_LOGIC_RESET;
+  logic            [IR_W-1:0] ir_shadow = IR_IDCODE;
+  bit                         visited                  [TAP_STATES];
 
-  longint unsigned update_edge;
-  longint unsigned clk_edges;
-  longint unsigned update_clk;
+  longint unsigned            update_edge;
+  longint unsigned            clk_edges;
+  longint unsigned            update_clk;
 
   // trst_n falls just after time 0, so that a design started from a random
   // state sees the edge of its asynchronous reset.
@@ -76,7 +73,8 @@ module cbr_jtag_bfm (
   function automatic void fail(input string message);
     protocol_errors++;
     if (protocol_errors <= PRINTED_ERRORS) $display("[%0t] JTAG ERROR %s", $time, message);
-    if (protocol_errors == PRINTED_ERRORS) $display("[%0t] JTAG further errors only counted", $time);
+    if (protocol_errors == PRINTED_ERRORS)
+      $display("[%0t] JTAG further errors only counted", $time);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -89,8 +87,8 @@ module cbr_jtag_bfm (
   // Shortest TMS sequence between two states, found breadth first
   function automatic void tms_path(input tap_model_e from, input tap_model_e target,
                                    output bit path[$]);
-    tap_model_e queue[$];
-    int         parent[TAP_STATES];
+    tap_model_e queue     [         $];
+    int         parent    [TAP_STATES];
     bit         parent_tms[TAP_STATES];
     tap_model_e current;
     tap_model_e following;
@@ -279,7 +277,7 @@ module cbr_jtag_bfm (
   logic [MAX_DR_W-1:0] last_captured;
 
   function automatic logic [MAX_DR_W-1:0] request_bits(input bit write, input logic [11:0] addr,
-                                                      input logic [31:0] data);
+                                                       input logic [31:0] data);
     logic [MAX_DR_W-1:0] bits;
     bits                 = '0;
     bits[31:0]           = data;
@@ -292,9 +290,10 @@ module cbr_jtag_bfm (
   // force, then the request is shifted and handed over at Update-DR.
   task automatic reg_request(input bit write, input logic [11:0] addr, input logic [31:0] data);
     select(IR_REG_ACCESS);
-    dr_scan(request_bits(write, addr, data), REG_ACCESS_W, last_captured);
+    dr_scan(request_bits(write, addr, data), REG_ACCESS_DR_W, last_captured);
     requests++;
-    if (verbose) $display("[%0t] JTAG request %s %h %h", $time, write ? "write" : "read", addr, data);
+    if (verbose)
+      $display("[%0t] JTAG request %s %h %h", $time, write ? "write" : "read", addr, data);
   endtask
 
   // Idles in Run-Test/Idle until four tck periods and 12 clk periods have
@@ -310,12 +309,12 @@ module cbr_jtag_bfm (
   task automatic reg_result(output logic [31:0] data, output bridge_status_e status);
     logic [MAX_DR_W-1:0] captured;
     select(IR_REG_ACCESS);
-    dr_scan(request_bits(1'b0, {FILL_WORD, 2'b00}, '0), REG_ACCESS_W, captured);
+    dr_scan(request_bits(1'b0, {FILL_WORD, 2'b00}, '0), REG_ACCESS_DR_W, captured);
     fill_requests++;
     data   = captured[31:0];
     status = bridge_status_e'(captured[RESULT_STATUS_LSB+:2]);
-    if (captured[REG_ACCESS_W-1:34] !== '0) begin
-      fail($sformatf("REG_ACCESS capture bits 42:34 = %h", captured[REG_ACCESS_W-1:34]));
+    if (captured[REG_ACCESS_DR_W-1:34] !== '0) begin
+      fail($sformatf("REG_ACCESS capture bits 42:34 = %h", captured[REG_ACCESS_DR_W-1:34]));
     end
   endtask
 

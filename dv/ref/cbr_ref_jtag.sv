@@ -72,14 +72,14 @@ package cbr_ref_jtag_pkg;
     // -------------------------------------------------------------------------
     // Mirror of the register block
     // -------------------------------------------------------------------------
-    logic [31:0] value[REG_COUNT];
-    bit          known[REG_COUNT];
-    bit          test_mode;
-    bit          test_lock;
-    bit          system_ready;
-    bridge_result_t last_result;
+    logic                      [31:0] value        [REG_COUNT];
+    bit                               known        [REG_COUNT];
+    bit                               test_mode;
+    bit                               test_lock;
+    bit                               system_ready;
+    bridge_result_t                   last_result;
 
-    cbr_ref_pkg::cbr_ref_model host;
+    cbr_ref_pkg::cbr_ref_model        host;
 
     function new(input cbr_ref_pkg::cbr_ref_model host_model);
       host = host_model;
@@ -253,8 +253,7 @@ package cbr_ref_jtag_pkg;
     // One bridge request carried through to its result. The result becomes
     // what the next capture returns.
     function bridge_result_t bridge_access(input bit write, input logic [11:0] addr,
-                                           input logic [31:0] data,
-                                           input bit start_refused = 1'b0);
+                                           input logic [31:0] data, input bit start_refused = 1'b0);
       bridge_result_t result;
       result.data       = '0;
       result.data_known = 1'b1;

@@ -13,7 +13,10 @@ module cbr_test;
   localparam int unsigned MODE_APB_WRITE = 1;
   localparam int unsigned MODE_BRIDGE_WRITE = 2;
   localparam logic [11:0] TARGETS[4] = '{
-      CFG_SETTLE_TIMEOUT_OFFSET, IRQ_EN_OFFSET, BIST_LIMIT_OFFSET, PE_DATA_OFFSET
+      CFG_SETTLE_TIMEOUT_OFFSET,
+      IRQ_EN_OFFSET,
+      BIST_LIMIT_OFFSET,
+      PE_DATA_OFFSET
   };
 
   // ---------------------------------------------------------------------------
@@ -56,18 +59,17 @@ module cbr_test;
 
   // The APB transfer starts a given number of clk cycles after the Update-DR
   // of the bridge request, so the sweep moves it across the take.
-  task automatic meet(input int mode, input logic [11:0] addr, input int offset,
-                      input string tag);
-    logic           [31:0] old_value;
-    logic           [31:0] apb_value;
-    logic           [31:0] bridge_value;
-    logic           [31:0] apb_data;
-    logic           [31:0] bridge_data;
-    logic           [31:0] expected;
-    logic                  slverr;
-    bridge_status_e        status;
-    longint unsigned       takes_before;
-    bit                    bridge_later;
+  task automatic meet(input int mode, input logic [11:0] addr, input int offset, input string tag);
+    logic            [31:0] old_value;
+    logic            [31:0] apb_value;
+    logic            [31:0] bridge_value;
+    logic            [31:0] apb_data;
+    logic            [31:0] bridge_data;
+    logic            [31:0] expected;
+    logic                   slverr;
+    bridge_status_e         status;
+    longint unsigned        takes_before;
+    bit                     bridge_later;
 
     cbr_tb.u_apb.read(addr, old_value, slverr);
     apb_value    = masked(addr, $urandom());

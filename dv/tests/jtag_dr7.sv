@@ -186,15 +186,15 @@ module cbr_test;
     apb_write(TEST_CTRL_OFFSET, TEST_KEY, "test key");
     apb_write(RAW_ADDR_OFFSET, (32'(RAW_SECTOR) << RAW_ADDR_SECT_LSB) | 32'(RAW_LINE), "RAW_ADDR");
     for (int offset = 0; offset < OFFSETS; offset++) begin
-      raw_start_trial(OFFSET_STEP * offset, $sformatf("raw start offset %0d",
-                                                       OFFSET_STEP * offset));
+      raw_start_trial(OFFSET_STEP * offset, $sformatf("raw start offset %0d", OFFSET_STEP * offset
+                      ));
     end
     for (int offset = 0; offset < OFFSETS; offset++) begin
       clear_trial(OFFSET_STEP * offset, $sformatf("clear offset %0d", OFFSET_STEP * offset));
     end
     for (int offset = 0; offset < OFFSETS; offset++) begin
-      program_trial(OFFSET_STEP * offset, offset, $sformatf("program offset %0d",
-                                                             OFFSET_STEP * offset));
+      program_trial(OFFSET_STEP * offset, offset, $sformatf(
+                    "program offset %0d", OFFSET_STEP * offset));
     end
 
     // the sweep must reach accesses that were carried out, or it proves nothing

@@ -16,7 +16,7 @@ module cbr_test;
   localparam int unsigned APB_POLLS = 4000;
   localparam logic [11:0] UNMAPPED[3] = '{12'h030, 12'h0FC, 12'hFFC};
   localparam logic [31:0] SLOW_SETTLE = 32'd3000;
-  localparam logic [ 7:0] FAR_REF = 8'h40;
+  localparam logic [7:0] FAR_REF = 8'h40;
 
   // ---------------------------------------------------------------------------
   // Accesses against the model
@@ -99,13 +99,18 @@ module cbr_test;
   task automatic check_read_only();
     logic [31:0] old_value;
     logic [31:0] new_value;
-    logic [11:0] registers[4] = '{ID_OFFSET, STATUS_OFFSET, IRQ_STATUS_OFFSET, ECC_CORR_ADDR_OFFSET};
+    logic [11:0] registers[4] = '{
+        ID_OFFSET,
+        STATUS_OFFSET,
+        IRQ_STATUS_OFFSET,
+        ECC_CORR_ADDR_OFFSET
+    };
     foreach (registers[index]) begin
       read_both(registers[index], $sformatf("RO %h", registers[index]), old_value);
       jtag_write(registers[index], ~old_value, $sformatf("RO %h write", registers[index]));
       read_both(registers[index], $sformatf("RO %h after", registers[index]), new_value);
-      cbr_tb.check_eq(new_value, old_value, $sformatf("RO %h unchanged by a refused write",
-                                                registers[index]));
+      cbr_tb.check_eq(new_value, old_value, $sformatf(
+                      "RO %h unchanged by a refused write", registers[index]));
     end
   endtask
 
@@ -187,8 +192,8 @@ module cbr_test;
     for (int word_index = 0; word_index < 4; word_index++) begin
       cbr_tb.u_ahb.read(host_addr(0, PROGRAM_SECTOR, PROGRAM_LINE, word_index), 3'd2, word, resp,
                         cycles);
-      cbr_tb.check_eq(word, line_data[32*word_index+:32], $sformatf("programmed word %0d",
-                                                                     word_index));
+      cbr_tb.check_eq(word, line_data[32*word_index+:32], $sformatf(
+                      "programmed word %0d", word_index));
     end
 
     // erase of bank 1 over APB, then a bridge program start to the busy bank
@@ -222,12 +227,12 @@ module cbr_test;
   // Raw read in test mode, a refused VOTES value, a start while busy, then
   // the lock
   task automatic check_test_mode();
-    cbr_ref_pkg::decode_t decoded;
-    logic [CODE_W-1:0] cells;
-    logic [      31:0] data;
-    logic [      31:0] status;
-    logic [      31:0] nominal;
-    int                reads_before;
+    cbr_ref_pkg::decode_t              decoded;
+    logic                 [CODE_W-1:0] cells;
+    logic                 [      31:0] data;
+    logic                 [      31:0] status;
+    logic                 [      31:0] nominal;
+    int                                reads_before;
 
     nominal = 32'(cbr_tb.ref_model.nominal_ref);
     jtag_read(RAW_ADDR_OFFSET, data, "RAW_ADDR old_value the key");
@@ -259,8 +264,9 @@ module cbr_test;
                "raw start with VOTES 3", 1'b1);
     apb_write(CFG_SETTLE_MIN_OFFSET, SLOW_SETTLE, "slow settle");
     apb_write(CFG_SETTLE_TIMEOUT_OFFSET, 32'hFFFF, "long settle time-out");
-    apb_write(RAW_CTRL_OFFSET, RAW_CTRL_START_MASK | (32'(RAW_CTRL_VOTES_FIVE) << RAW_CTRL_VOTES_LSB)
-              | 32'(FAR_REF), "slow raw read");
+    apb_write(RAW_CTRL_OFFSET,
+              RAW_CTRL_START_MASK | (32'(RAW_CTRL_VOTES_FIVE) << RAW_CTRL_VOTES_LSB) | 32'(FAR_REF),
+              "slow raw read");
     jtag_write(RAW_CTRL_OFFSET, RAW_CTRL_START_MASK | nominal, "raw start while busy", 1'b1);
     poll_raw(1'b0, status, "slow raw read");
     apb_write(CFG_SETTLE_MIN_OFFSET, CFG_SETTLE_MIN_RESET, "settle back");

@@ -176,9 +176,9 @@ module cbr_test;
       else cbr_tb.u_jtag.set_drift(0ns);
       in_flight(OFFSET_STEP * offset, $sformatf("offset %0d", OFFSET_STEP * offset));
     end
-    cbr_tb.check(taken_count > 0 && taken_count < OFFSETS, $sformatf(
-                 "%0d of %0d requests taken before the reset, both sides reached", taken_count,
-                 OFFSETS));
+    cbr_tb.check(
+        taken_count > 0 && taken_count < OFFSETS, $sformatf(
+        "%0d of %0d requests taken before the reset, both sides reached", taken_count, OFFSETS));
     during_reset();
     during_load();
     no_request();

@@ -98,13 +98,14 @@ module cbr_test;
 
     // first capture after the reset, REG_ACCESS loaded again after the reset
     cbr_tb.u_jtag.idle(8);
-    cbr_tb.check(takes - takes_before <= 1, $sformatf("%s request taken %0d times", tag,
-                                                      takes - takes_before));
+    cbr_tb.check(takes - takes_before <= 1, $sformatf(
+                 "%s request taken %0d times", tag, takes - takes_before));
     cbr_tb.u_jtag.reg_result(data, status);
     cbr_tb.check_eq(status, BRIDGE_DONE, {tag, " first capture DONE"});
     if (write) cbr_tb.check_eq(data, 32'd0, {tag, " first capture data"});
-    else cbr_tb.check(data == 32'd0 || data == expected_read, $sformatf(
-                      "%s first capture data %h is 0 or the read", tag, data));
+    else
+      cbr_tb.check(data == 32'd0 || data == expected_read, $sformatf(
+                   "%s first capture data %h is 0 or the read", tag, data));
     cbr_tb.u_jtag.settle();
 
     // carried out at most once: the count is either kept or cleared, and
@@ -132,10 +133,10 @@ module cbr_test;
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
-    logic [DATA_W-1:0] data;
-    logic [CODE_W-1:0] codeword;
-    logic [      31:0] value;
-    bridge_status_e    status;
+    logic           [DATA_W-1:0] data;
+    logic           [CODE_W-1:0] codeword;
+    logic           [      31:0] value;
+    bridge_status_e              status;
 
     cbr_tb.begin_test("jtag_reset_tck");
     for (int line = 0; line < ERROR_LINES; line++) begin
@@ -156,8 +157,8 @@ module cbr_test;
       trial(offset % 4 != 3, OFFSET_STEP * offset, $sformatf("offset %0d", OFFSET_STEP * offset));
     end
 
-    cbr_tb.check(carried_count > 0, $sformatf("%0d clears carried out before the TCK reset",
-                                              carried_count));
+    cbr_tb.check(carried_count > 0, $sformatf(
+                 "%0d clears carried out before the TCK reset", carried_count));
 
     // a TCK reset with no request in flight makes none
     cbr_tb.u_jtag.settle();

@@ -18,7 +18,7 @@ module cbr_test;
   // Walks to a state with tdi held at a given level, so that a pass through
   // Shift-IR leaves a known instruction.
   task automatic walk(input tap_model_e target, input bit level);
-    bit   path[$];
+    bit path[$];
     logic unused;
     cbr_tb.u_jtag.tms_path(cbr_tb.u_jtag.state, target, path);
     foreach (path[index]) cbr_tb.u_jtag.tick(path[index], level, unused);

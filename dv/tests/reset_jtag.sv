@@ -48,7 +48,9 @@ module cbr_test;
     bridge_status_e        status;
     bit                    system_up;
 
-    case ($urandom_range(5))
+    case ($urandom_range(
+        5
+    ))
       0: begin
         cbr_tb.u_jtag.read_idcode(value);
         cbr_tb.check_eq(value, cbr_tb.jtag_model.idcode(), "IDCODE under traffic");
@@ -57,9 +59,8 @@ module cbr_test;
         cbr_tb.u_jtag.ir_scan(IR_BYPASS, unused);
         pattern = {$urandom(), $urandom()};
         cbr_tb.u_jtag.dr_scan(pattern, BYPASS_BITS, captured);
-        cbr_tb.check_eq(captured[BYPASS_BITS-1:0],
-                        cbr_tb.jtag_model.bypass_out(pattern, BYPASS_BITS) & 64'hFFFF,
-                        "BYPASS under traffic");
+        cbr_tb.check_eq(captured[BYPASS_BITS-1:0], cbr_tb.jtag_model.bypass_out(pattern, BYPASS_BITS
+                        ) & 64'hFFFF, "BYPASS under traffic");
       end
       2: begin
         cbr_tb.u_jtag.read_status(value);
