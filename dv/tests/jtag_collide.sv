@@ -23,13 +23,15 @@ module cbr_test;
   // Bus monitor
   // ---------------------------------------------------------------------------
   // The bridge request is seen on the register bus inside the top, which is
-  // an interface instance.
+  // an interface instance. A waiting request must be taken in every cycle
+  // that has no APB setup phase.
   longint unsigned clock_count;
   longint unsigned take_cycle;
   longint unsigned setup_cycle;
   int unsigned     takes;
   int unsigned     met_setup;
   int unsigned     take_in_setup;
+  int unsigned     held_free;
 
   initial begin
     clock_count = 0;
@@ -42,6 +44,10 @@ module cbr_test;
     if (cbr_tb.psel === 1'b1 && cbr_tb.penable === 1'b0) begin
       setup_cycle = clock_count;
       if (cbr_tb.dut.regbus.req_valid === 1'b1) met_setup++;
+    end
+    if (cbr_tb.dut.regbus.req_valid === 1'b1 && cbr_tb.dut.regbus.req_ready !== 1'b1
+        && !(cbr_tb.psel === 1'b1 && cbr_tb.penable === 1'b0)) begin
+      held_free++;
     end
     if (cbr_tb.dut.regbus.req_valid === 1'b1 && cbr_tb.dut.regbus.req_ready === 1'b1) begin
       take_cycle = clock_count;
@@ -124,8 +130,9 @@ module cbr_test;
     cbr_tb.jtag_model.banks_ready();
     cbr_tb.u_jtag.trst_pulse();
     take_in_setup = 0;
+    held_free     = 0;
 
-    trial = 0;
+    trial         = 0;
     for (int mode = 0; mode < MODES; mode++) begin
       for (int offset = 0; offset < OFFSETS; offset++) begin
         if (trial % 3 == 1) cbr_tb.u_jtag.set_drift(0.4ns);
@@ -136,6 +143,7 @@ module cbr_test;
     end
 
     cbr_tb.check_eq(take_in_setup, 0, "no bridge take in an APB setup cycle");
+    cbr_tb.check_eq(held_free, 0, "no bridge request held in a cycle free of an APB setup phase");
     cbr_tb.check(met_setup > 0, $sformatf("%0d setup phases met a waiting request", met_setup));
     cbr_tb.measure("jtag_collide_same_cycle", real'(met_setup));
     cbr_tb.finish();
