@@ -240,6 +240,11 @@ module cbr_test;
     expect_both(TEST_CTRL_OFFSET, 32'd1, "test mode on");
     read_both(STATUS_OFFSET, "STATUS in test mode", data);
     cbr_tb.check_eq(data[STATUS_TEST_MODE_LSB], 1'b1, "STATUS TEST_MODE");
+    jtag_write(TEST_CTRL_OFFSET, ~TEST_KEY, "other value over the bridge");
+    expect_both(TEST_CTRL_OFFSET, 32'd0, "test mode left");
+    jtag_read(RAW_ADDR_OFFSET, data, "RAW_ADDR after leaving");
+    jtag_write(TEST_CTRL_OFFSET, TEST_KEY, "key over the bridge again");
+    expect_both(TEST_CTRL_OFFSET, 32'd1, "test mode on again");
 
     // raw read of a line with one flipped cell
     jtag_write(RAW_ADDR_OFFSET, (32'(ERROR_SECTOR) << RAW_ADDR_SECT_LSB) | 32'd1, "RAW_ADDR");

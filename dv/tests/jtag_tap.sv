@@ -58,6 +58,26 @@ module cbr_test;
     cbr_tb.check_eq(captured[31:0], cbr_tb.jtag_model.idcode(), {tag, " IDCODE"});
   endtask
 
+  // Shift-IR with more bits than the register holds: 0001 first, then tdi
+  // back after exactly four bits. The last four bits load BYPASS.
+  task automatic check_ir_length(input string tag);
+    logic [IR_W+EXTRA_BITS-1:0] pattern;
+    logic [IR_W+EXTRA_BITS-1:0] captured;
+    logic                       sampled;
+    pattern = {IR_BYPASS, EXTRA_BITS'($urandom())};
+    walk(SHIFT_IR, 1'b0);
+    for (int index = 0; index < IR_W + EXTRA_BITS; index++) begin
+      cbr_tb.u_jtag.tick(index == IR_W + EXTRA_BITS - 1, pattern[index], sampled);
+      captured[index] = sampled;
+    end
+    cbr_tb.u_jtag.goto_state(RUN_TEST_IDLE);
+    cbr_tb.check_eq(captured[IR_W-1:0], cbr_tb.jtag_model.ir_capture(), {tag, " Capture-IR"});
+    cbr_tb.check_eq(captured[IR_W+EXTRA_BITS-1:IR_W], pattern[EXTRA_BITS-1:0], {
+                    tag, " tdi back after four IR bits"});
+    cbr_tb.check_eq(cbr_tb.u_jtag.ir_shadow, IR_BYPASS, {tag, " model holds BYPASS"});
+    check_length(IR_BYPASS, {tag, " BYPASS loaded by the long shift"});
+  endtask
+
   task automatic check_instructions(input string tag);
     logic [3:0] captured;
     for (int code = 0; code < CODES; code++) begin
@@ -109,6 +129,7 @@ module cbr_test;
     cbr_tb.u_jtag.trst_pulse();
     check_idcode_after_reset({tag, " after trst_n"});
     check_instructions(tag);
+    check_ir_length(tag);
     check_pause(tag);
     check_tms_reset(tag);
   endtask
