@@ -62,6 +62,7 @@ Test access port    jtag_tap, jtag_regs, jtag_status, jtag_collide
 Bridge resets       jtag_reset_tck, jtag_reset_sys, jtag_dr7
 Reference settle    settle_case5, settle_dr8, settle_timeout
 Margin scan         scan_exact, scan_cycles, scan_cases, scan_noise_top
+Patrol              patrol_smoke
 Random              rand_mixed
 ==================  ===================================================================
 
@@ -101,6 +102,9 @@ APB setup phase in the cycle of a waiting bridge request     jtag_collide
 STATUS bit 12 in reset, during the load and after            jtag_status
 trst_n and system reset on each side of the request take     jtag_reset_tck, jtag_reset_sys, jtag_dr7
 bridge request during a system reset and during the load     jtag_reset_sys
+patrol round over both ranges with a candidate skipped       patrol_smoke
+patrol scan preempted by a register start, register ABORT    patrol_smoke
+relocation swap during a patrol scan of the sector           patrol_smoke
 ==========================================================  ==============================
 
 3.1 Measurement of the JTAG cover points
@@ -154,10 +158,10 @@ counterexample, which they do.
 
 The deliberate test bugs of ``dv/mutants/table.csv`` are one-line faults drawn
 once per unit when that unit's own tests first passed. ``make mutants`` runs
-each on a copy of the tree against the test named in its row. Of the 28 rows
-drawn so far, 25 are killed, two are waived as equivalent and one (M28) is
-open. The shares of the test access port and the patrol scheduler are drawn
-when those units exist.
+each on a copy of the tree against the test named in its row. Of the 29 rows
+drawn so far, 26 are killed, two are waived as equivalent and one (M28) is
+open. The patrol's mutant (M30) is run against the top-level test
+patrol_smoke. The share of the test access port is drawn when it exists.
 
 6 Formal proofs and coverage
 ============================
@@ -174,7 +178,7 @@ tests, with seven exclusions, each with its reason.
 =========
 
 Coverage and the formal proofs are not yet part of ``make ci``, because the
-test access port and the patrol scheduler are not built. Equivalence checking
+test access port is not built. Equivalence checking
 of the synthesized netlist was not run. ``make pnr`` stops at the synthesis
 check, because the clock tck has no timed path yet. The layout configuration
 was run once by hand on an earlier netlist of the design without the repair
