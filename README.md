@@ -25,7 +25,9 @@ information block. The flash macro itself is outside the block.
             ^
  cbr_margin_bist ── cbr_bist_search, cbr_failbit_stats, golden RAM (cbr_ram_sp)
  cbr_repair ── cbr_repair_copy (spare allocation, copy through ECC, record request)
- cbr_apb_regs (APB4) ── cbr_reg_cmd, cbr_reg_scan, cbr_reg_repair, cbr_patrol
+ cbr_apb_regs (APB4 and register bridge) ── cbr_reg_cmd (cbr_reg_pe, cbr_reg_raw,
+                                              cbr_reg_rec), cbr_reg_scan, cbr_reg_repair,
+                                              cbr_patrol
 ```
 
 ## Features
@@ -51,9 +53,11 @@ information block. The flash macro itself is outside the block.
 - Patrol scheduler: margin scans of the sectors of both banks in idle time,
   a cursor and an idle counter per bank, skips of repair candidates and
   sectors under relocation, retries, and preemption by register scans.
-- APB4 register block with test mode and lock, command slots, raw reads, record
-  commands, scan and repair registers and interrupts. The C header is
-  `sw/include/cbr_regs.h`, generated from `sw/regs.yaml`.
+- APB4 register block with a second master port for the register bridge,
+  test mode and lock, command slots, raw reads, record commands with a check
+  of the spare table, scan and repair registers, host ECC and settle error
+  logs and interrupts. The C header is `sw/include/cbr_regs.h`, generated
+  from `sw/regs.yaml`.
 
 The specification is `doc/interface.rst` with the register map in
 `doc/registers.rst`. The review of the plan is `doc/design_review.rst`.
@@ -81,7 +85,7 @@ The following table gives each figure with the make target that measured it.
 | Mutants (deliberate test bugs) | 30, at most two waived | 29 drawn, 26 killed, 2 waived as equivalent, M28 open; the share of the test access port is not drawn | `mutants` |
 | RTL line and branch coverage under Verilator | 90% each | 98.9% of lines and 98.5% of branches, 32 of 33 cover points; 98 of 99 runs pass (rand_mixed seed 3 failed on a test prediction that was corrected after the run) | `coverage` |
 | Formal proofs | every proof passes | 7 of 7 pass (4 unbounded, 3 bounded at depth 24 to 72) | `formal` |
-| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack -6 ps (9 endpoints), 60,428 cells, 11,327 um2 | `synth` |
+| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack +16 ps, behind the settle-done pin; the register block at least +131 ps; 60,980 cells, 11,387 um2 | `synth` |
 
 ## Known issues
 
@@ -95,6 +99,12 @@ Failing tests:
 - ``jtag_reset_sys``: the register bridge is not in this tree yet, so no request is taken before a reset.
 - ``jtag_dr7``: the register bridge is not in this tree yet, so the sweeps reach no carried-out access.
 - ``reset_jtag``: the test access port is not in this tree yet, so the IDCODE and bridge reads under traffic fail.
+- ``regs_map``: reads and writes the PATROL block registers, which the patrol
+  frame does not decode yet, so every access to them is refused.
+- ``regs_pslverr``: expects the PATROL block registers to be mapped, for the
+  same reason.
+- ``reset_apb``: checks the reset values of the PATROL block registers, for
+  the same reason.
 
 Open items:
 
@@ -102,14 +112,19 @@ Open items:
   copy stage running after a relocation whose last line needed no program.
   The next relocation still copies correctly, and why has not been found.
 - Timing: the path from the settle-done pin (40% input budget) through the
-  settle logic into the issue flops of the bank clients misses the 100 ps
-  uncertainty margin by 6 ps at the slow corner (`make synth`), and meets
-  2.353 ns without the margin. The figure moves by tens of picoseconds from
-  one netlist to the next, because synthesis spends any slack on area; -97 ps
-  was seen one change earlier. Two attempts were made. Taking the settle
+  settle logic into the issue flops of the bank clients is the worst path of
+  the system clock. It had +16 ps at the slow corner in the last
+  `make synth` run and -47 ps one change earlier, with the 100 ps uncertainty
+  margin. The figure moves by tens of picoseconds from one netlist to the
+  next, because synthesis spends any slack on area; -97 ps was seen before. Two attempts were made. Taking the settle
   outcome out of the next-cycle settled flag is kept. Registering the pin was
   tried and taken back, because the bounded proof of the bank then reported a
   host strobe off the nominal code that is not yet explained.
+- Timing: the register block decodes APB and the bridge through one access
+  port whose select comes from PSEL and PENABLE at the end of their 40% input
+  budget. With the select split over two nets its paths had at least +131 ps
+  in the last `make synth` run, against -63 ps with one net. A layout run of
+  the register block with the bridge has not been made.
 - `make synth` and `make pnr` also fail because the clock tck has no timed
   path until the test access port exists.
 - The IEEE 1149.1 test access port with its register bridge is not built.
@@ -127,11 +142,6 @@ Open items:
   record costs at most one extra slot.
 - A macro whose reference never settles at the nominal code holds host reads,
   because the host port has no error path for it.
-- A test-mode record write takes its spare table as given. A table with a
-  duplicate mapping or spare state 3 would be committed and then rejected at
-  the next boot.
 - Mutants M07 and M09 survive and are waived as equivalent, with the reasons
   in `dv/mutants/waived.txt`. M25 (margin BIST step log) changes nothing at
   any port and is caught only by a checker assertion on the log's storage.
-- `rtl/regs/cbr_reg_cmd.sv` holds about 770 lines, over the 600-line guide
-  for one module.
