@@ -147,10 +147,6 @@ module cbr_top
       .log      (hostlog)
   );
 
-  // The host port does not report settle errors yet, so the events are held low.
-  assign hostlog.settle_event = 1'b0;
-  assign hostlog.settle_addr  = '0;
-
   cbr_remap_cam u_remap_cam (
       .clk        (clk),
       .rst_n      (rst_n),
