@@ -34,9 +34,11 @@ random stretch of each half period, so that the phase of ``tck`` against
 instruction, and on every rising edge of ``tck`` it checks that ``tdo_en``
 is high exactly in Shift-IR and Shift-DR, that ``tdo`` is low while ``tdo_en``
 is low, and it flags any change of either output while ``tck`` is high and
-``trst_n`` is released. A REG_ACCESS scan always passes Update-DR, so a scan
-that only fetches a result shifts in a read of ID, which has no side effect.
-The register bridge is predicted by a model of the register map that mirrors
+``trst_n`` is released. A scan that only fetches a result shifts the read of
+the last word, which is never handed over, and every first capture of a result
+is made after the bound on BUSY, so BUSY there counts as an error. The master
+runs ``tck`` for eight edges in every ``trst_n`` pulse, and the tests pulse it
+before the first system reset, as power-up requires. The register bridge is predicted by a model of the register map that mirrors
 every register whose content follows from writes, applies the refusal rules of
 the map, and takes counters and error addresses from the host model.
 

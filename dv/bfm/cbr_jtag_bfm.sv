@@ -25,11 +25,11 @@ module cbr_jtag_bfm (
   localparam int unsigned RESULT_POLLS = 64;
   localparam realtime PERIOD_DEFAULT = 20ns;
   localparam int unsigned PRINTED_ERRORS = 20;
+  localparam int unsigned RESET_EDGES = 8;
 
-  // Every REG_ACCESS scan ends in Update-DR, which hands over a request, so a
-  // scan that only fetches a result shifts in a read of ID, which has no
-  // side effect.
-  localparam logic [REG_WORD_W-1:0] FILL_WORD = '0;
+  // A read of the last word is never handed over, so a scan that only
+  // fetches a result shifts it.
+  localparam logic [REG_WORD_W-1:0] POLL_WORD = '1;
 
   // ---------------------------------------------------------------------------
   // Settings and bookkeeping
@@ -40,7 +40,7 @@ module cbr_jtag_bfm (
   longint unsigned            rising_edges = 0;
   longint unsigned            falling_edges = 0;
   int unsigned                requests = 0;
-  int unsigned                fill_requests = 0;
+  int unsigned                poll_scans = 0;
   bit                         verbose;
 
   tap_model_e                 state = TEST_LOGIC_RESET;
@@ -207,9 +207,12 @@ module cbr_jtag_bfm (
   // ---------------------------------------------------------------------------
   // trst_n is released in the low phase of tck. TMS stays high for the two
   // rising edges the reset synchronizer may still swallow.
+  // tck makes eight rising edges while trst_n is low, as power-up needs
+  // with rst_n low, so the bridge toggles start equal.
   task automatic trst_pulse(input realtime width = 30ns);
     trst_assert();
     #(width);
+    repeat (RESET_EDGES) tick_mode(1'b1);
     if (tdo_en !== 1'b0 || tdo !== 1'b0) fail($sformatf("tdo_en %b tdo %b in trst_n", tdo_en, tdo));
     trst_release();
   endtask
@@ -305,12 +308,12 @@ module cbr_jtag_bfm (
     end
   endtask
 
-  // Captures the result of the previous request and shifts in a read of ID.
+  // Captures the result of the previous request and shifts in the poll.
   task automatic reg_result(output logic [31:0] data, output bridge_status_e status);
     logic [MAX_DR_W-1:0] captured;
     select(IR_REG_ACCESS);
-    dr_scan(request_bits(1'b0, {FILL_WORD, 2'b00}, '0), REG_ACCESS_DR_W, captured);
-    fill_requests++;
+    dr_scan(request_bits(1'b0, {POLL_WORD, 2'b00}, '0), REG_ACCESS_DR_W, captured);
+    poll_scans++;
     data   = captured[31:0];
     status = bridge_status_e'(captured[RESULT_STATUS_LSB+:2]);
     if (captured[REG_ACCESS_DR_W-1:34] !== '0) begin

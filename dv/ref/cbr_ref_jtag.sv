@@ -12,6 +12,7 @@ package cbr_ref_jtag_pkg;
   localparam int unsigned BYPASS_DR_W = 1;
   localparam int unsigned STATUS_BOOT_BIT = 12;
   localparam logic [31:0] STATUS_REGISTER_MASK = 32'h0000_0FFF;
+  localparam logic [9:0] POLL_WORD = 10'h3FF;
 
   // ---------------------------------------------------------------------------
   // TAP states of IEEE 1149.1
@@ -250,11 +251,17 @@ package cbr_ref_jtag_pkg;
       return 1'b0;
     endfunction
 
+    // A read of the last word only fetches the result and is never handed over
+    function bit is_poll(input bit write, input logic [11:0] addr);
+      return !write && addr[11:2] == POLL_WORD;
+    endfunction
+
     // One bridge request carried through to its result. The result becomes
     // what the next capture returns.
     function bridge_result_t bridge_access(input bit write, input logic [11:0] addr,
                                            input logic [31:0] data, input bit start_refused = 1'b0);
       bridge_result_t result;
+      if (is_poll(write, addr)) return last_result;
       result.data       = '0;
       result.data_known = 1'b1;
       if (!system_ready) begin

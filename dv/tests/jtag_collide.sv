@@ -125,10 +125,10 @@ module cbr_test;
     int unsigned trial;
 
     cbr_tb.begin_test("jtag_collide");
+    cbr_tb.u_jtag.trst_pulse();
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
     cbr_tb.jtag_model.banks_ready();
-    cbr_tb.u_jtag.trst_pulse();
     take_in_setup = 0;
     held_free     = 0;
 

@@ -174,10 +174,10 @@ module cbr_test;
       codeword[13*line+2] = ~codeword[13*line+2];
       cbr_tb.u_flash.preload_line(0, ERROR_SECTOR, line, codeword);
     end
+    cbr_tb.u_jtag.trst_pulse();
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
     cbr_tb.jtag_model.banks_ready();
-    cbr_tb.u_jtag.trst_pulse();
     raw_reads_seen = 0;
     clears_seen    = 0;
     programs_cut   = 0;

@@ -14,7 +14,7 @@ module cbr_test;
   localparam int unsigned ERASE_SECTOR = 40;
   localparam int unsigned POLLS = 400;
   localparam int unsigned APB_POLLS = 4000;
-  localparam logic [11:0] UNMAPPED[3] = '{12'h030, 12'h0FC, 12'hFFC};
+  localparam logic [11:0] UNMAPPED[4] = '{12'h030, 12'h0FC, 12'hFF8, 12'hFFC};
   localparam logic [31:0] SLOW_SETTLE = 32'd3000;
   localparam logic [7:0] FAR_REF = 8'h40;
 
@@ -315,10 +315,10 @@ module cbr_test;
       codeword[line*17+3] = ~codeword[line*17+3];
       cbr_tb.u_flash.preload_line(0, ERROR_SECTOR, line, codeword);
     end
+    cbr_tb.u_jtag.trst_pulse();
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
     cbr_tb.jtag_model.banks_ready();
-    cbr_tb.u_jtag.trst_pulse();
 
     check_read_only();
     foreach (UNMAPPED[index]) begin

@@ -155,7 +155,7 @@ module cbr_test;
     cbr_tb.check_eq(takes, takes_before, "no request from a system reset alone");
     cbr_tb.u_jtag.reg_result(data, status);
     cbr_tb.check_eq(status, BRIDGE_DONE, "last result kept over a system reset");
-    cbr_tb.check_eq(data, ID_RESET, "last result data kept over a system reset");
+    cbr_tb.check_eq(data, 32'd0, "last result data of the write kept over a system reset");
   endtask
 
   // ---------------------------------------------------------------------------

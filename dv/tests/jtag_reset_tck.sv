@@ -146,10 +146,10 @@ module cbr_test;
       cbr_tb.u_flash.preload_line(0, ERROR_SECTOR, line, codeword);
     end
     cbr_tb.preload_sector_random(1, TRAFFIC_SECTOR, 32'hB311);
+    cbr_tb.u_jtag.trst_pulse();
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
     cbr_tb.jtag_model.banks_ready();
-    cbr_tb.u_jtag.trst_pulse();
 
     for (int offset = 0; offset < OFFSETS; offset++) begin
       if (offset % 2 == 1) cbr_tb.u_jtag.set_drift(0.5ns);

@@ -10,6 +10,7 @@ module cbr_test;
   localparam int unsigned ERASE_SECTOR = 12;
   localparam int unsigned BUSY_READS = 6;
   localparam logic [31:0] UPPER_MASK = 32'hFFFF_E000;
+  localparam int unsigned SNAPSHOT_TCK = 8;
 
   int unsigned compared;
 
@@ -22,14 +23,14 @@ module cbr_test;
     cbr_tb.check_eq(slverr, 1'b0, "STATUS read accepted");
   endtask
 
-  // The snapshot lies between the two APB reads when the settle time is
-  // idled first, so it is compared only when both reads agree.
+  // The snapshot lies between the two APB reads when the age bound of the
+  // snapshot is idled first, so it is compared only when both reads agree.
   task automatic check_running(input string tag);
     logic [31:0] first;
     logic [31:0] second;
     logic [31:0] value;
     apb_status(first);
-    cbr_tb.u_jtag.settle();
+    cbr_tb.u_jtag.idle(SNAPSHOT_TCK);
     cbr_tb.u_jtag.read_status(value);
     apb_status(second);
     cbr_tb.check_eq(value & UPPER_MASK, 32'd0, {tag, " bits 31:13"});

@@ -139,6 +139,7 @@ module cbr_test;
   // ---------------------------------------------------------------------------
   initial begin
     cbr_tb.begin_test("jtag_tap");
+    cbr_tb.u_jtag.trst_pulse();
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
 
