@@ -73,10 +73,15 @@ Random              rand_mixed
 3 Cover points
 ==============
 
-The following table gives the cover points of the test plan and the tests that
-reach them.
+Each cover point of the test plan is tied to concurrent cover properties or to
+tests. ``make coverage`` fails unless every cover property named for a point
+was reached in at least one run and every test named for it passed. A cover
+property is named as module and label (``cbr_host_plan_cov.c_hit_plain``), and
+a test as ``test:`` followed by its name in ``dv/tests/list.txt``. A test
+stands for a point where the point is set up by the stimulus (a power cut, a
+lock) or needs a sequence of several transactions, and the test checks on its
+own that it reached it.
 
-==========================================================  ==============================
 Cover point                                                  Reached by
 ==========================================================  ==============================
 hit, fast miss and held miss, each remapped and plain        host_remap, host unit bench
@@ -111,6 +116,58 @@ patrol round over both ranges with a candidate skipped       patrol_smoke
 patrol scan preempted by a register start, register ABORT    patrol_smoke
 relocation swap during a patrol scan of the sector           patrol_smoke
 ==========================================================  ==============================
+=======
+The following table gives the cover points, the tests that reach them and what
+the coverage target checks.
+
+==========================================================  ====================================  ==============================================
+Cover point                                                  Reached by                            Checked by
+==========================================================  ====================================  ==============================================
+hit, fast miss and held miss, each remapped and plain        host_remap, host unit bench           cbr_host_plan_cov.c_hit_remapped,
+                                                                                                   cbr_host_plan_cov.c_hit_plain,
+                                                                                                   cbr_host_plan_cov.c_fast_miss_remapped,
+                                                                                                   cbr_host_plan_cov.c_fast_miss_plain,
+                                                                                                   cbr_host_plan_cov.c_held_miss_remapped,
+                                                                                                   cbr_host_plan_cov.c_held_miss_plain
+uncorrectable miss, remapped and plain                       host_remap                            cbr_host_plan_cov.c_uncorrectable_remapped,
+                                                                                                   cbr_host_plan_cov.c_uncorrectable_plain
+fill dropped by an invalidation during the read              host_invalidate, host unit bench      cbr_host_plan_cov.c_fill_dropped
+held read redirected by a CAM swap                           host_remap_first, host_swap           cbr_host_plan_cov.c_held_redirected
+transfer in the first cycle after each reset                 host_first_cycle, reset_apb           cbr_top_plan_cov.c_ahb_first_cycle,
+                                                                                                   cbr_top_plan_cov.c_apb_first_cycle
+host read against a pending code change                      settle_case5, settle_dr8              test:settle_case5, test:settle_dr8
+preemption limit reached by a lower client                   pe_starve, bank unit bench            test:pe_starve
+erase suspended and resumed with the resume minimum          host_suspend, bank unit bench         cbr_macro_seq_chk.c_erase_suspend,
+                                                                                                   test:host_suspend
+program NOT_BLANK, EXHAUSTED and HV time-out                 pe_program, pe_exhaust,               cbr_pe_engine_chk.c_not_blank,
+                                                             pe_hv_timeout                         cbr_pe_engine_chk.c_prog_exhausted,
+                                                                                                   cbr_pe_engine_chk.c_hv_timeout
+erase resumed at the first failing line                      pe_erase, engine unit bench           cbr_pe_engine_chk.c_erase_retry, test:pe_erase
+vote of 3 and 5 under noise                                  pe_raw_vote, scan_noise_top           test:pe_raw_vote, test:scan_noise_top
+record accepted, rejected by CRC, torn and rewritten         rec_boot, rec_torn, rec_power_loss    cbr_record_plan_cov.c_record_accepted,
+                                                                                                   cbr_record_plan_cov.c_record_rejected,
+                                                                                                   cbr_record_plan_cov.c_boot_rewrite
+power loss at every pulse of a record write                  rec_power_loss                        test:rec_power_loss
+full log on write and on boot rewrite                        rec_full                              cbr_record_plan_cov.c_full_on_write,
+                                                                                                   cbr_record_plan_cov.c_full_on_boot
+record write committed before its CAM swap                   repair_copy, rec_lock                 cbr_record_store_props.c_swap_after_write
+user command held by a record write and dropped on error     rec_lock                              test:rec_lock
+scan edge at nominal, not found, found on both sides         scan_cases, scan_exact                cbr_margin_bist_chk.c_at_nominal,
+                                                                                                   cbr_margin_bist_chk.c_not_found,
+                                                                                                   cbr_margin_bist_chk.c_scan_ok
+scan aborted by a pulse, a swap and the register abort       scan_cases                            cbr_margin_bist_chk.c_aborted, test:scan_cases
+golden-pass double error                                     scan_cases                            cbr_margin_bist_chk.c_uncorrectable
+every PSLVERR case and every interrupt source                regs_pslverr, regs_irq                test:regs_pslverr, test:regs_irq
+==========================================================  ====================================  ==============================================
+
+A new cover point is added as a row of this table. Its cover property goes into
+the checker module of its unit, or into a bound module under ``dv/coverage``
+that is listed in ``dv/coverage/plan_cov.f`` when the point needs signals that
+no checker has. The coverage flow compiles every file of ``rtl/cbr.f``,
+``rtl/cbr_chk.f`` and ``dv/coverage/plan_cov.f`` into each top-level test and
+runs every test of ``dv/tests/list.txt`` and every unit bench that has a
+``bench.f``, so new units, checkers and tests join without a change to the
+flow.
 
 3.1 Measurement of the JTAG cover points
 ----------------------------------------
@@ -163,31 +220,88 @@ counterexample, which they do.
 
 The deliberate test bugs of ``dv/mutants/table.csv`` are one-line faults drawn
 once per unit when that unit's own tests first passed. ``make mutants`` runs
-each on a copy of the tree against the test named in its row. Of the 29 rows
-drawn so far, 26 are killed, two are waived as equivalent and one (M28) is
-open. The patrol's mutant (M30) is run against the top-level test
-patrol_smoke. The share of the test access port is drawn when it exists.
+each on a copy of the tree against the test named in its row and prints the
+killed, survived, waived, not-run and line-gone counts apart. It fails on a
+survivor, on a row that was not run for any reason other than a line that is
+gone, and on more than two waivers. A waiver holds only for a row that
+``dv/mutants/equivalence.txt`` records as equivalent, and
+``make mutants-equivalence`` rewrites that record. The patrol's mutant (M30) runs against patrol_smoke.
+
+M28 kept the copy stage of the repair engine running after a relocation whose
+last line needed no program. The stage then still held its end-of-sector flag,
+so the next relocation would wait for source lines that were never read. The
+repair bench missed it because it rebooted the block after every relocation,
+and the reset cleared the stage. The case of a last erased line now starts the
+second relocation without a reset, and the mutant fails it on the cycle limit
+of the bench.
 
 6 Formal proofs and coverage
 ============================
 
-``make formal`` proves the CAM, line-buffer, sense-reference and program and
-erase engine properties by k-induction and the bank sequencing properties with
-bounded runs of depth 24 to 72, listed with their assumptions in the formal
-folder's README. The bounded proof of the bank found a fault in the preemption
-count, which was fixed. ``make coverage`` measures 98.9% of the RTL lines and
-98.5% of its branches under Verilator over all unit benches and top-level
-tests, with seven exclusions, each with its reason.
+``make formal`` proves the CAM, line-buffer, sense-reference, program and
+erase engine and record store properties by k-induction and the bank
+sequencing properties with bounded runs of depth 24 to 72, listed with their
+assumptions in the formal folder's README. The bounded proof of the bank found
+a fault in the preemption count, which was fixed. Each proved property also
+has a concurrent twin, listed in ``rtl/cbr_chk.f``, that runs in every
+top-level simulation of ``make test`` and ``make coverage``.
 
-7 Not run
+``make coverage`` builds every unit bench and top-level test under Verilator
+with line, branch and user coverage and merges the runs that pass. It fails
+below 90% of the RTL lines or branches, on an exclusion of
+``dv/coverage/exclusions.txt`` that no longer matches its lines, and on a
+cover point of section 3 not reached. The last full run measured 98.9% of the
+lines and 98.5% of the branches, with seven exclusions, each with its reason.
+It predates the cover point check and the record store twin.
+
+7 Run time of the CI target
+===========================
+
+``make ci`` runs tools-check, lint, elab, test and mutants, then coverage and
+the proofs side by side. The following table gives the measured parts and the
+estimate for a machine with 8 free cores.
+
+=====================  =================================================  ==========================
+Part                   Measured on the shared machine (2 jobs)            Estimate on 8 free cores
+=====================  =================================================  ==========================
+mutants                28 rows in 77 s with one mutant at a time           under 1 min
+formal                 684 s and 553 s in two runs one proof at a time,    8 to 10.5 min with two
+                       of which the bounded acceptance proof of the bank   at a time
+                       took 612 s and 476 s; all 8 proofs pass
+coverage, one build    108 s to 260 s with one compiler job under a load   80 s to 130 s of CPU
+                       of about 17; 11 builds with their runs took 23.4
+                       min of CPU, and one build took 79 s of CPU on an
+                       idle machine
+coverage, builds       15 of the 69 builds                                 12 to 19 min
+coverage, runs         30 of the 99 runs, 1 s to 25 s each but 67 s and    not estimated
+                       87 s for repair_copy
+test, lint, elab       not measured                                       not estimated
+=====================  =================================================  ==========================
+
+The builds of the coverage target alone take 12 to 19 minutes on 8 free
+cores, and the proofs run beside them. Whether ``make ci`` stays within half
+an hour depends on the long coverage runs (repair_reset, the scan tests) and
+on the test target, which were not measured here.
+
+8 Not run
 =========
 
-Coverage and the formal proofs are not yet part of ``make ci``, because the
-test access port is not built. Equivalence checking
-of the synthesized netlist was not run. ``make pnr`` stops at the synthesis
-check, because the clock tck has no timed path yet. The layout configuration
-was run once by hand on an earlier netlist of the design without the repair
-engine: every net routed with no router DRC or antenna fault, setup slack
-+430 ps and hold slack +57 ps at the slow corner, and +963 ps and +7 ps at the
-fast corner. It was not run on the final netlist. The JTAG side of
-the erase-suspend corner case waits for the test access port.
+The full ``make coverage`` was not repeated after the cover point check and
+the record store twin were added. A run of 11 top-level tests (host_remap,
+host_invalidate, host_remap_first, host_swap, host_first_cycle, reset_apb,
+rec_boot, rec_torn, rec_full, repair_copy and rec_lock) and of the host
+unit bench reached every new cover property of the host port, the record
+store and the first cycles, and 9 of the 20 cover points in all. The fill
+dropped by an invalidation is reached only by the host unit bench, so the
+cover modules of the test plan now also join every unit bench that holds
+their unit. The other 11 points are tied to tests outside that run. In that
+run reset_apb failed on the patrol and settle registers that the register
+block does not yet decode.
+Equivalence checking of the synthesized netlist was not run. ``make pnr``
+stops at the synthesis check, because the clock tck has no timed path yet.
+The layout configuration was run once by hand on an earlier netlist of the
+design without the repair engine: every net routed with no router DRC or
+antenna fault, setup slack +430 ps and hold slack +57 ps at the slow corner,
+and +963 ps and +7 ps at the fast corner. It was not run on the final
+netlist. The JTAG side of the erase-suspend corner case waits for the test
+access port.
