@@ -1,4 +1,5 @@
 formal/sva/cbr_bank_props.sv
+formal/sva/cbr_jtag_bridge_props.sv
 formal/sva/cbr_line_buffer_props.sv
 formal/sva/cbr_pe_engine_props.sv
 formal/sva/cbr_record_store_props.sv
@@ -18,3 +19,5 @@ rtl/chk/cbr_remap_cam_chk.sv
 rtl/chk/cbr_repair_chk.sv
 rtl/chk/cbr_secded_dec_chk.sv
 rtl/chk/cbr_sense_ref_chk.sv
+rtl/chk/cbr_tap_chk.sv
+rtl/chk/cbr_jtag_bridge_chk.sv

@@ -28,6 +28,8 @@ information block. The flash macro itself is outside the block.
  cbr_apb_regs (APB4 and register bridge) ── cbr_reg_cmd (cbr_reg_pe, cbr_reg_raw,
                                               cbr_reg_rec), cbr_reg_scan, cbr_reg_repair,
                                               cbr_patrol
+            ^ second register master
+ cbr_jtag_bridge (toggle handshake, clk half and tck half) <── cbr_tap (IEEE 1149.1, tck)
 ```
 
 ## Features
@@ -58,6 +60,9 @@ information block. The flash macro itself is outside the block.
   of the spare table, scan and repair registers, host ECC and settle error
   logs and interrupts. The C header is `sw/include/cbr_regs.h`, generated
   from `sw/regs.yaml`.
+- IEEE 1149.1 TAP with IDCODE, BYPASS, REG_ACCESS and STATUS, and a register
+  bridge that crosses to the system clock by toggle handshakes. A reset of
+  either domain alone neither repeats nor invents a register access.
 
 The specification is `doc/interface.rst` with the register map in
 `doc/registers.rst`. The review of the plan is `doc/design_review.rst`.
@@ -82,7 +87,7 @@ The following table gives each figure with the make target that measured it.
 | Full two-state, two-criterion scan, single reads (target 3) | at most 230,000 cycles | 162,301 cycles | `test` (scan_cycles) |
 | Line-buffer hit, remapped and plain (target 4) | 1 cycle | 1 cycle | `test` (host_remap) |
 | Miss, good or uncorrectable, remapped and plain (target 4) | RD_WAIT + 3 | 14 cycles at RD_WAIT 11, equal for all four cases | `test` (host_remap) |
-| Mutants (deliberate test bugs) | 30, at most two waived | 28 drawn: 24 killed, 1 survived (M07), 1 waived on a passing equivalence run (M09), 2 not run (M14 and M29, whose register bench does not build); the shares of the test access port and the patrol are not drawn | `mutants` |
+| Mutants (deliberate test bugs) | 30, at most two waived | 30 drawn: 27 killed in the last full run, 2 waived on passing equivalence runs (M07 and M09); M31 of the test access port was drawn later and run alone against its unit bench, which kills it | `mutants` |
 | RTL line and branch coverage under Verilator | 90% each | 98.9% of lines and 98.5% of branches in the last full run, which predates the cover point check; the full run was not repeated since | `coverage` |
 | Test plan cover points | every one reached | 9 of 20 reached in runs of 12 of the 58 top-level tests and the host unit bench; the other 11 are tied to tests outside those runs | `coverage` |
 | Formal proofs | every proof passes | 8 of 8 pass (4 unbounded, 4 bounded at depth 24 to 72); the sense-reference and bank proofs were last run after the registered macro inputs, the others are unchanged since their last run | `formal` |
@@ -112,11 +117,16 @@ Open items:
   path from fm_hv_ready to fm_prog_en and fm_erase_en. It is timed with the
   40% input and 40% output budgets and needs one gate, but the macro side
   must not add a path back from the enables to HV ready.
-- `make synth` and `make pnr` also fail because the clock tck has no timed
-  path until the test access port exists.
-- The IEEE 1149.1 test access port with its register bridge is not built.
-  The JTAG outputs are held low. Coverage and the formal proofs join CI once
-  it exists.
+- The synthesis figure above was measured without the test access port. A
+  synthesis run with it, before the registered macro inputs, timed tck with
+  +2,094 ps of slack against the bound of one clk period that the
+  constraints put on every crossing. Synthesis has not been run again since.
+- Finding T-7 of the design review (a TCK reset clears the bridge toggle
+  while a request runs, and a quick new update is lost) is fixed in the RTL
+  but not covered. An earlier version of the bridge proof found it at
+  step 53. The current proof, bounded at depth 56, passes with the fix taken
+  out, and the unit bench cannot reach it, because its TAP needs many edges
+  after a reset before the next update.
 - With the patrol enabled, the results registers of a register scan are
   replaced by the next patrol scan a few cycles after BIST_STATUS.DONE rises,
   as the specification gives in its patrol section. Software that needs them
@@ -124,16 +134,19 @@ Open items:
 - A full record log is not compacted into the second information sector, so
   record writes end with a record error once all 64 slots are used. A torn
   record costs at most one extra slot.
-- ``M07``: this mutant of the host port survives its bench and is not waived.
-  It loads the uncorrectable address and syndrome of the host log one cycle
-  before their event, so it differs at the port of the unit. The register
-  block samples both only with the event, so it is believed equal at the top,
-  but the equivalence run on `cbr_top` ended without an answer after 1,327 s.
-  `make mutants` fails on it.
+- ``M07``: this mutant of the host port survives its bench and is waived. It
+  loads the uncorrectable address and syndrome of the host log before their
+  event, so it differs at the port of the unit, where the equivalence run
+  fails, and the run on `cbr_top` ended without an answer after 1,327 s. The
+  register block, their only reader, samples both only with the event, and
+  the mutant is proved equal to the product in 2 s on
+  `dv/mutants/cbr_ahb_port_obs.sv`, a wrapper of the host port that samples
+  them in the same way.
+
 - `make ci` was not run whole. Its duration on 8 free cores is an estimate
   from the coverage builds and proofs measured on a shared machine (see the
   verification plan).
-- Mutant M09 survives and is waived as equivalent, on a passing equivalence
-  run recorded in `dv/mutants/equivalence.txt`. M25 (margin BIST step log)
+- Mutants M07 and M09 survive and are waived as equivalent, on passing
+  equivalence runs recorded in `dv/mutants/equivalence.txt`. M25 (margin BIST step log)
   changes nothing at any port and is caught only by a checker assertion on
   the log's storage.
