@@ -327,3 +327,13 @@ antenna fault, setup slack +430 ps and hold slack +57 ps at the slow corner,
 and +963 ps and +7 ps at the fast corner. It was not run on the final
 netlist. The JTAG side of the erase-suspend corner case waits for the test
 access port.
+
+The top-level JTAG tests (jtag_tap, jtag_regs, jtag_status, jtag_collide,
+jtag_reset_tck, jtag_reset_sys, jtag_dr7 and reset_jtag) were run in the
+simulator of record on the merged test access port. Every seed-1 run passes.
+The random-start seeds of jtag_tap, jtag_status, jtag_reset_tck and
+jtag_reset_sys end with TEST PASSED but fail on one bridge checker assertion
+during the power-up reset, as the known-issues list of the README gives. Of
+these tests only jtag_tap was built and run under Verilator (on an earlier
+tree, before the merge), so their share of the line and branch coverage was
+not measured.

@@ -5,6 +5,7 @@
 module cbr_test;
   import cbr_pkg::*;
   import cbr_regs_pkg::*;
+  import cbr_ref_jtag_pkg::STATUS_REGISTER_MASK;
 
   localparam int unsigned LONG_RESET = 6000;
   localparam int unsigned ERASE_SECTOR = 12;
@@ -42,13 +43,19 @@ module cbr_test;
     end
   endtask
 
-  // While rst_n is low the register block is at reset, so bits 11:0 read
-  // as the reset value with the banks not ready.
+  // While rst_n is low the fields with a reset value read it and no bank is
+  // ready. The busy flags of the engines have no reset value in the map, so
+  // they are not compared. The age bound of the snapshot is idled first.
   task automatic check_in_reset(input string tag);
     logic [31:0] value;
+    logic [31:0] compared_bits;
+    compared_bits = REG_RESET_MASK[cbr_tb.jtag_model.index_of(STATUS_OFFSET)] |
+        STATUS_BANK_READY_MASK | ~STATUS_REGISTER_MASK;
+    cbr_tb.u_jtag.idle(SNAPSHOT_TCK);
     cbr_tb.u_jtag.read_status(value);
     cbr_tb.check_eq(cbr_tb.rst_n, 1'b0, {tag, " still in reset at the capture"});
-    cbr_tb.check_eq(value, cbr_tb.jtag_model.status_word(STATUS_RESET, 1'b1), tag);
+    cbr_tb.check_eq(value & compared_bits, cbr_tb.jtag_model.status_word(STATUS_RESET, 1'b1
+                    ) & compared_bits, tag);
   endtask
 
   // Read while the banks load. bank_ready is still low after the scan, so
@@ -73,10 +80,7 @@ module cbr_test;
     // system reset with the TAP running
     fork
       cbr_tb.reset_dut(LONG_RESET);
-      begin
-        cbr_tb.u_jtag.idle(2);
-        check_in_reset({tag, " in reset"});
-      end
+      check_in_reset({tag, " in reset"});
     join
     check_loading({tag, " loading"});
     cbr_tb.wait_bank_ready();

@@ -97,14 +97,10 @@ The following table gives each figure with the make target that measured it.
 
 Failing tests:
 
-- ``jtag_tap``: the test access port is not in this tree yet, so tdo_en stays low in the shift states.
-- ``jtag_regs``: the register bridge is not in this tree yet, so no request reaches the registers.
-- ``jtag_status``: the STATUS data register is not in this tree yet.
-- ``jtag_collide``: the register bridge is not in this tree yet, so no request is taken on the register bus.
-- ``jtag_reset_tck``: the register bridge is not in this tree yet, so no clear is carried out.
-- ``jtag_reset_sys``: the register bridge is not in this tree yet, so no request is taken before a reset.
-- ``jtag_dr7``: the register bridge is not in this tree yet, so the sweeps reach no carried-out access.
-- ``reset_jtag``: the test access port is not in this tree yet, so the IDCODE and bridge reads under traffic fail.
+- ``jtag_tap``: seed 2 (random start) fails on the bridge checker's assertion a_one_update_one_toggle, which fires at the first falling edge of tck while trst_n and rst_n are both low.
+- ``jtag_status``: seed 2 (random start) fails on the same bridge checker assertion during the power-up reset.
+- ``jtag_reset_tck``: seed 2 (random start) fails on the same bridge checker assertion during the power-up reset.
+- ``jtag_reset_sys``: seed 2 (random start) fails on the same bridge checker assertion during the power-up reset.
 
 Open items:
 
