@@ -104,6 +104,14 @@ Failing tests:
 
 Open items:
 
+- The program trials of jtag_dr7 never cut a program that had already
+  pulsed: at the swept offsets (up to 33 cycles after the Update-DR) the
+  system reset always came before the first pulse. The check that no pulse
+  follows the reset holds, but a partly pulsed program cut by the reset is
+  not reached there.
+- jtag_collide decides which master wrote last from the cycles it sees on the
+  top's register bus, so its expected final values rest on that observation
+  together with the ordering rule of the specification.
 - Timing: 254 endpoints from paddr into the register block (command slots
   and configuration) have less than 150 ps of slack at the slow corner after
   synthesis, the worst +35 ps. Every other endpoint has at least 259 ps. The
