@@ -79,7 +79,10 @@ The following table lists the findings of the first review.
      - jtag unit bench (system reset swept over the first 24 cycles after an
        update, a reset ending at the update, TCK reset swept over 30 cycles
        with tck running or stopped, overlapping resets), formal proof
-       cbr_jtag_bridge (bounded)
+       cbr_jtag_bridge (bounded), jtag_dr7 (command starts, W1C clears and
+       program starts, each cut by trst_n alone or by a system reset alone at
+       swept offsets, side effects counted), jtag_reset_tck, jtag_reset_sys
+       (no take on the register bus after a system reset)
    * - DR-8
      - A settle-done still high from the old code lets a strobe sense under a
        moving reference.
@@ -92,7 +95,9 @@ The following table lists the findings of the first review.
        first cycle after reset.
      - high
      - rst_n is used directly in the system domain.
-     - host_first_cycle, regs_first_cycle, reset_ahb_miss, reset_apb
+     - host_first_cycle, regs_first_cycle, reset_ahb_miss, reset_apb,
+       jtag_reset_sys (APB read in the first cycle after a system reset that
+       cut a bridge request), reset_jtag (the same with the TAP busy)
    * - DR-10
      - An uncorrectable miss needs one more cycle and HRDATA passes through the
        corrector.
