@@ -109,7 +109,7 @@ module cbr_jtag_bridge_chk
 
   // a change without an update is the clear of a TCK reset
   a_one_update_one_toggle :
-  assert property (@(negedge tck) !$isunknown(
+  assert property (@(negedge tck) disable iff (!tck_rst_n) !$isunknown(
       $past(req_toggle)
   ) && $changed(
       req_toggle

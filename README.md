@@ -97,10 +97,7 @@ The following table gives each figure with the make target that measured it.
 
 Failing tests:
 
-- ``jtag_tap``: seed 2 (random start) fails on the bridge checker's assertion a_one_update_one_toggle, which fires at the first falling edge of tck while trst_n and rst_n are both low.
-- ``jtag_status``: seed 2 (random start) fails on the same bridge checker assertion during the power-up reset.
-- ``jtag_reset_tck``: seed 2 (random start) fails on the same bridge checker assertion during the power-up reset.
-- ``jtag_reset_sys``: seed 2 (random start) fails on the same bridge checker assertion during the power-up reset.
+- none
 
 Open items:
 
