@@ -765,6 +765,166 @@ module cbr_jtag_tb;
     end
   endtask
 
+  // A TCK reset while the register side stalls an old request, and the next
+  // update while the old request still runs on the system side (section 13.4,
+  // a register side that waits longer). Each round starts from a TCK reset
+  // with nothing in flight, so the bench knows the request toggle from the
+  // number of requests handed over since: the old request is the first of the
+  // round (toggle at 1, the reset moves it and the new update is handed over)
+  // or the second (toggle at 0, the new update is ignored).
+  int unsigned stalled_new_taken;
+  int unsigned stalled_new_ignored;
+
+  function automatic logic [REG_WORD_W-1:0] plain_addr();
+    // below the refused block and never the result-only word
+    return REG_WORD_W'($urandom_range(11'h3BF));
+  endfunction
+
+  task automatic tck_reset_stalled(input int unsigned count);
+    logic [63:0] captured;
+    for (int n = 0; n < count; n++) begin
+      logic        [   REG_ACCESS_W-1:0] old_data;
+      logic        [   REG_ACCESS_W-1:0] new_data;
+      logic        [     REG_WORD_W-1:0] addr;
+      logic        [BRIDGE_RESULT_W-1:0] expected;
+      bit                                moved;
+      bit                                new_read;
+      int unsigned                       taken_before;
+      int                                old_at;
+      int                                new_at;
+      int unsigned                       old_count;
+      int unsigned                       new_count;
+      int                                old_index;
+
+      moved    = (n % 2 == 0);
+      new_read = (n % 4 < 2);
+
+      // settle, then a TCK reset with nothing in flight clears both toggles
+      ready_mode = READY_BUS;
+      wait (bank_ready == '1);
+      repeat (30) @(posedge clk);
+      steps(1'b0, 2);
+      if (last_accepted >= 0) requests[last_accepted].tck_reset_after = 1'b1;
+      #($urandom_range(1000) * 0.013) trst_n = 1'b0;
+      steps(1'b1, $urandom_range(4, 1));
+      #0.3 trst_n = 1'b1;
+      steps(1'b1, $urandom_range(3));
+      tap_after_reset();
+      repeat (30) @(posedge clk);
+      steps(1'b0, 2);
+      if (!moved) begin
+        // one request that completes, so the old one sets the toggle back to 0
+        access (new_request(1'($urandom)), captured);
+        repeat (30) @(posedge clk);
+        steps(1'b0, 2);
+      end
+
+      // the old request: a write, stalled by the register side
+      serial++;
+      addr       = plain_addr();
+      old_data   = {1'b1, addr, serial[15:0], 16'($urandom)};
+      ready_mode = READY_NEVER;
+      access (old_data, captured);
+      check(captured[STATUS_LSB+:BRIDGE_STATUS_W] != BRIDGE_BUSY,
+            "stalled case: capture before the old request BUSY");
+      old_index = last_accepted;
+      taken_before = taken_data.size();
+      repeat (8) @(posedge clk);
+      check(
+          regbus.req_valid === 1'b1 && {regbus.req_write, regbus.req_addr, regbus.req_wdata}
+            === old_data,
+          "stalled case: old request not offered to the register side");
+
+      // TCK reset with the old request running, then the next update
+      requests[old_index].tck_reset_after = 1'b1;
+      #($urandom_range(1000) * 0.013) trst_n = 1'b0;
+      steps(1'b1, $urandom_range(4, 1));
+      #0.3 trst_n = 1'b1;
+      steps(1'b1, $urandom_range(3));
+      tap_after_reset();
+      serial++;
+      if (new_read) new_data = {1'b0, addr, serial[15:0], 16'($urandom)};
+      else new_data = {1'b1, plain_addr(), serial[15:0], 16'($urandom)};
+      access (new_data, captured);
+      check({captured[STATUS_LSB+:BRIDGE_STATUS_W], captured[31:0]} == {BRIDGE_DONE, 32'd0},
+            "stalled case: first capture after the TCK reset not DONE with 0");
+      check(
+          regbus.req_valid === 1'b1 && {regbus.req_write, regbus.req_addr, regbus.req_wdata}
+            === old_data,
+          "stalled case: old request no longer in flight at the new update");
+      if (!moved) begin
+        // the ignored update leaves the old request as the newest
+        requests.pop_back();
+        last_accepted = old_index;
+        ignored_checks++;
+      end
+
+      // the new toggle has arrived while the old request still waits
+      repeat ($urandom_range(30, 8)) @(posedge clk);
+      ready_mode = READY_BUS;
+      repeat (40) @(posedge clk);
+      steps(1'b0, 2);
+
+      // carried out: the old one at most once, the new one exactly once after
+      // it when handed over, nothing else
+      old_count = 0;
+      new_count = 0;
+      old_at    = -1;
+      new_at    = -1;
+      for (int k = taken_before; k < taken_data.size(); k++) begin
+        if (taken_data[k] == old_data) begin
+          old_count++;
+          old_at = k;
+        end else if (taken_data[k] == new_data) begin
+          new_count++;
+          new_at = k;
+        end else begin
+          fail($sformatf("stalled case: access %h invented", taken_data[k]));
+        end
+      end
+      check(old_count <= 1, $sformatf("stalled case: old request carried out %0d times", old_count
+            ));
+      if (moved) begin
+        check(
+            new_count == 1, $sformatf(
+            "stalled case: new request %h carried out %0d times, expected once", new_data, new_count
+            ));
+        check(new_count == 0 || old_count == 0 || old_at < new_at,
+              "stalled case: new request carried out before the old one");
+        if (new_read) begin
+          expected = (old_count == 1) ? {BRIDGE_DONE, old_data[31:0]} : {BRIDGE_DONE, 32'(0)};
+        end else begin
+          expected = {BRIDGE_DONE, 32'd0};
+        end
+        stalled_new_taken++;
+      end else begin
+        check(new_count == 0, "stalled case: ignored update carried out");
+        expected = {BRIDGE_DONE, 32'd0};
+        stalled_new_ignored++;
+      end
+
+      // the next capture returns the result of the new request
+      dr_scan(REG_ACCESS_W, 64'(poll_request()), captured);
+      if (moved && new_read && old_count == 0) begin
+        check(captured[STATUS_LSB+:BRIDGE_STATUS_W] == BRIDGE_DONE,
+              "stalled case: new read not DONE");
+      end else begin
+        check({captured[STATUS_LSB+:BRIDGE_STATUS_W], captured[31:0]} == expected, $sformatf(
+              "stalled case: capture %h after the new request %h, expected %h",
+              {
+                captured[STATUS_LSB+:BRIDGE_STATUS_W], captured[31:0]
+              },
+              new_data,
+              expected
+              ));
+      end
+      check_result(captured, last_capture - tck_base);
+      polls++;
+      steps(1'b0, 2);
+      access_random(2);
+    end
+  endtask
+
   // A system reset while tck is stopped never waits for the TCK side.
   task automatic stopped_tck_reset();
     logic [63:0] captured;
@@ -809,6 +969,7 @@ module cbr_jtag_tb;
     update_in_flight();
     system_reset_sweep(24 * scale);
     tck_reset_sweep(30 * scale);
+    tck_reset_stalled(8 * scale);
     requests_blocked(4 * scale);
     reset_end_at_update(20 * scale);
     both_resets(20 * scale);
@@ -830,6 +991,8 @@ module cbr_jtag_tb;
     load_max = 40;
     status_hold = 0;
     polls = 0;
+    stalled_new_taken = 0;
+    stalled_new_ignored = 0;
     tms = 1'b1;
     tdi = 1'b0;
     tck_base = FAST_TCK;
@@ -873,11 +1036,18 @@ module cbr_jtag_tb;
 
     if (strict_checks < 100) fail($sformatf("only %0d strict results", strict_checks));
     if (sys_reset_results < 20) fail($sformatf("only %0d SYS_RESET results", sys_reset_results));
+    if (stalled_new_taken < 8 || stalled_new_ignored < 8) begin
+      fail($sformatf(
+           "stalled TCK reset case ran %0d handed-over and %0d ignored rounds",
+           stalled_new_taken,
+           stalled_new_ignored
+           ));
+    end
     if (errors == 0) begin
       $display(
-          "PASS cbr_jtag_tb: %0d checks, %0d requests, %0d taken, %0d strict, %0d SYS_RESET, %0d ignored, %0d polls, %0d STATUS",
+          "PASS cbr_jtag_tb: %0d checks, %0d requests, %0d taken, %0d strict, %0d SYS_RESET, %0d ignored, %0d polls, %0d STATUS, %0d+%0d stalled TCK resets",
           checks, requests.size(), taken_data.size(), strict_checks, sys_reset_results,
-          ignored_checks, polls, status_checks);
+          ignored_checks, polls, status_checks, stalled_new_taken, stalled_new_ignored);
     end else begin
       $display("FAIL cbr_jtag_tb: %0d errors in %0d checks", errors, checks);
       $fatal(1, "bench failed");
