@@ -244,6 +244,7 @@ M5 confirmed rules that were already in the plan.
      - A request whose toggle moves while it runs completes without an
        acknowledge, so the next toggle is taken as a new request.
      - found by an earlier run of the formal proof cbr_jtag_bridge at step
-       53; not covered now, because the proof at depth 56 passes without the
-       fix and the jtag unit bench cannot reach the case (README known
-       issues)
+       53; covered by the jtag unit bench (tck_reset_stalled: the register
+       side stalls a request across a TCK reset and the next update), which
+       fails with the fix taken out; the proof at depth 56 does not reach the
+       case

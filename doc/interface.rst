@@ -977,6 +977,21 @@ load REG_ACCESS after a reset. Neither reset disturbs the traffic of the other
 domain. A system reset never waits for the TCK side, so ``tck`` may be stopped
 at any time.
 
+The register side of the bridge may leave a request waiting longer than
+section 11.1 gives, as a unit bench of the bridge does. Such a wait only
+lengthens the time in flight: the bounds of section 13.2 and of the paragraph
+above stretch by it, and every outcome of the table still holds. A request
+from before a TCK reset can then still run on the system side when the next
+Update-DR comes. If that request set the request toggle high (the first, third
+and so on after a TCK reset), the reset moves the toggle and the Update-DR is
+handed over. The old request then completes without an acknowledge and is
+carried out at most once, the new one is carried out exactly once with its own
+data after it, and the first capture after the new one completes returns its
+result. Otherwise the reset leaves the toggle in place and the Update-DR is
+ignored: it is never carried out, and captures return DONE with data 0 until
+the next request is handed over. No Update-DR is acknowledged with the result
+of the old request.
+
 14 Patrol
 =========
 

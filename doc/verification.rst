@@ -36,7 +36,17 @@ the system side at each of the first 24 cycles after an update, ends a system
 reset within a few cycles of an update, resets the TCK side at each of the
 first 30 cycles after an update with ``tck`` running or stopped, overlaps both
 resets with the toggles at either value, and stops ``tck`` across a system
-reset. Every capture is checked against the bench's own record of the
+reset. In a directed case (tck_reset_stalled) its register side holds ready
+low across a TCK reset, so that the TAP walks to Update-DR again and hands
+over a new request while the old one still waits on the system side, with the
+request toggle left high or low by the requests since the last TCK reset. The
+case checks the rules of section 13.4 of the interface specification for a
+register side that waits longer: the old request is carried out at most once,
+the new one exactly once with its own data after it when the reset moved the
+toggle and never otherwise, no other access is made, and the next capture
+returns the bench's own result of the new request (a read of the word the old
+request wrote returns the written data) or DONE with data 0. It fails when the
+fix of T-7 of the design review is taken out. Every capture is checked against the bench's own record of the
 register side: a request in a clean window must be carried out exactly once
 with its data and return its response, a request judged in reset or while a
 bank loads must return SYS_RESET without a register access, and no access may
@@ -264,6 +274,8 @@ bounded run of depth 56 in which both clocks are free. The proofs are listed
 with their assumptions in the formal folder's README. The bounded proof of the
 bank found a fault in the preemption count, and the proof of the bridge found
 a fault of overlapping resets (T-7 of the design review). Both were fixed.
+The bridge proof at depth 56 no longer reaches T-7, and the jtag unit bench
+covers it.
 Each proved property also has a concurrent twin, listed in ``rtl/cbr_chk.f``,
 that runs in every top-level simulation of ``make test`` and
 ``make coverage``.
@@ -337,3 +349,8 @@ during the power-up reset, as the known-issues list of the README gives. Of
 these tests only jtag_tap was built and run under Verilator (on an earlier
 tree, before the merge), so their share of the line and branch coverage was
 not measured.
+
+The jtag unit bench with its stalled TCK reset case passes in the simulator of
+record at seeds 1 to 6. With the fix of T-7 taken out of a copy of the tree,
+it fails at seeds 1 to 3 on that case: the new request is never carried out
+and the capture after it returns the result of the old one.

@@ -122,12 +122,6 @@ Open items:
   synthesis run with it, before the registered macro inputs, timed tck with
   +2,094 ps of slack against the bound of one clk period that the
   constraints put on every crossing. Synthesis has not been run again since.
-- Finding T-7 of the design review (a TCK reset clears the bridge toggle
-  while a request runs, and a quick new update is lost) is fixed in the RTL
-  but not covered. An earlier version of the bridge proof found it at
-  step 53. The current proof, bounded at depth 56, passes with the fix taken
-  out, and the unit bench cannot reach it, because its TAP needs many edges
-  after a reset before the next update.
 - With the patrol enabled, the results registers of a register scan are
   replaced by the next patrol scan a few cycles after BIST_STATUS.DONE rises,
   as the specification gives in its patrol section. Software that needs them
