@@ -25,8 +25,8 @@ Bound checker modules carry the concurrent assertions of every unit and are on
 in every simulation. Unit benches test the codec, CRC, CAM, host port, bank
 datapath, program and erase engine, record store, register block, margin BIST,
 repair engine, and the test access port with its register bridge alone. The
-top-level tests drive ``cbr_top`` through AHB5 and APB4 bus-functional models.
-Several run from a random start state of the design.
+top-level tests drive ``cbr_top`` through AHB5, APB4 and JTAG bus-functional
+models. Several run from a random start state of the design.
 
 The unit bench of the test access port (``dv/unit/jtag``) drives the TAP pins
 with a JTAG driver of its own and models the register side with random ready
@@ -36,13 +36,38 @@ the system side at each of the first 24 cycles after an update, ends a system
 reset within a few cycles of an update, resets the TCK side at each of the
 first 30 cycles after an update with ``tck`` running or stopped, overlaps both
 resets with the toggles at either value, and stops ``tck`` across a system
-reset. Every capture is checked against the bench's own record of the
+reset. In a directed case (tck_reset_stalled) its register side holds ready
+low across a TCK reset, so that the TAP walks to Update-DR again and hands
+over a new request while the old one still waits on the system side, with the
+request toggle left high or low by the requests since the last TCK reset. The
+case checks the rules of section 13.4 of the interface specification for a
+register side that waits longer: the old request is carried out at most once,
+the new one exactly once with its own data after it when the reset moved the
+toggle and never otherwise, no other access is made, and the next capture
+returns the bench's own result of the new request (a read of the word the old
+request wrote returns the written data) or DONE with data 0. It fails when the
+fix of T-7 of the design review is taken out. Every capture is checked against the bench's own record of the
 register side: a request in a clean window must be carried out exactly once
 with its data and return its response, a request judged in reset or while a
 bank loads must return SYS_RESET without a register access, and no access may
 repeat or lack an update. It also checks IDCODE, BYPASS for every unused
 code, the IR capture value, ``tdo_en`` against its own TAP model, the BUSY
 bound of the REG_ACCESS register and the age bound of the STATUS register.
+
+The top-level JTAG master drives ``tck`` only while it scans, at a set period and with a
+random stretch of each half period, so that the phase of ``tck`` against
+``clk`` wanders. It keeps its own model of the sixteen TAP states and of the
+instruction, and on every rising edge of ``tck`` it checks that ``tdo_en``
+is high exactly in Shift-IR and Shift-DR, that ``tdo`` is low while ``tdo_en``
+is low, and it flags any change of either output while ``tck`` is high and
+``trst_n`` is released. A scan that only fetches a result shifts the read of
+the last word, which is never handed over, and every first capture of a result
+is made after the bound on BUSY, so BUSY there counts as an error. The master
+runs ``tck`` for eight edges in every ``trst_n`` pulse, and the tests pulse it
+before the first system reset, as power-up requires. The register bridge is
+predicted by a model of the register map that mirrors every register whose
+content follows from writes, applies the refusal rules of the map, and takes
+counters and error addresses from the host model.
 
 2 Top-level tests
 =================
@@ -63,6 +88,8 @@ Registers           regs_map, regs_pslverr, regs_irq, regs_first_cycle
 Resets              host_first_cycle, host_reset_short, reset_ahb_miss,
                     reset_ahb_burst, reset_ahb_held, reset_apb, reset_pe_prog,
                     reset_pe_erase, reset_jtag
+Test access port    jtag_tap, jtag_regs, jtag_status, jtag_collide
+Bridge resets       jtag_reset_tck, jtag_reset_sys, jtag_dr7
 Reference settle    settle_case5, settle_dr8, settle_timeout, bank_strobe_nominal,
                     host_settle_error
 Margin scan         scan_exact, scan_cycles, scan_cases, scan_noise_top
@@ -105,6 +132,14 @@ scan edge at nominal, not found, found on both sides         scan_cases, scan_ex
 scan aborted by a pulse, a swap and the register abort       scan_cases
 golden-pass double error                                     scan_cases
 every PSLVERR case and every interrupt source                regs_pslverr, regs_irq
+every TAP state, TCK at 50 MHz and slow, drifting phase      jtag_tap
+five TMS-high cycles from each of the 16 states              jtag_tap
+IR capture and BYPASS for 0xF and every unused code          jtag_tap
+bridge access of every access class, refusals included       jtag_regs
+APB setup phase in the cycle of a waiting bridge request     jtag_collide
+STATUS bit 12 in reset, during the load and after            jtag_status
+trst_n and system reset on each side of the request take     jtag_reset_tck, jtag_reset_sys, jtag_dr7
+bridge request during a system reset and during the load     jtag_reset_sys
 patrol round over both ranges with a candidate skipped       patrol_smoke
 patrol scan preempted by a register start, register ABORT    patrol_smoke
 relocation swap during a patrol scan of the sector           patrol_smoke
@@ -162,6 +197,31 @@ runs every test of ``dv/tests/list.txt`` and every unit bench that has a
 ``bench.f``, so new units, checkers and tests join without a change to the
 flow.
 
+3.1 Measurement of the JTAG cover points
+----------------------------------------
+
+The JTAG cover points are measured inside the tests, and a test fails when its
+point is not reached. The following table gives how each one is counted.
+
+==========================================================  ===========================================================
+Cover point                                                  Measured by
+==========================================================  ===========================================================
+every TAP state                                              state flags of the master's TAP model, all 16 required
+five TMS-high cycles from each state                         IDCODE read after the reset, with BYPASS loaded before it
+APB setup phase in the cycle of a waiting bridge request     ``req_valid`` of the top's register bus high in an APB
+                                                             setup cycle, at least once over the sweep
+take of the bridge request on each side of a reset           takes on the top's register bus counted per trial, at least
+                                                             one request carried out and, for the system reset, at least
+                                                             one not taken
+STATUS bit 12                                                snapshots compared in reset, in the load and after it,
+                                                             at least 12 comparisons
+==========================================================  ===========================================================
+
+The sweeps of the reset tests move the reset in steps of one to three ``clk``
+cycles from the Update-DR of the request, and each trial prints whether the
+access was carried out (``MEASURE`` lines), so the share on either side of the
+take can be read from the log.
+
 4 Protocol model
 ================
 
@@ -214,6 +274,8 @@ bounded run of depth 56 in which both clocks are free. The proofs are listed
 with their assumptions in the formal folder's README. The bounded proof of the
 bank found a fault in the preemption count, and the proof of the bridge found
 a fault of overlapping resets (T-7 of the design review). Both were fixed.
+The bridge proof at depth 56 no longer reaches T-7, and the jtag unit bench
+covers it.
 Each proved property also has a concurrent twin, listed in ``rtl/cbr_chk.f``,
 that runs in every top-level simulation of ``make test`` and
 ``make coverage``.
@@ -277,3 +339,18 @@ antenna fault, setup slack +430 ps and hold slack +57 ps at the slow corner,
 and +963 ps and +7 ps at the fast corner. It was not run on the final
 netlist. The JTAG side of the erase-suspend corner case waits for the test
 access port.
+
+The top-level JTAG tests (jtag_tap, jtag_regs, jtag_status, jtag_collide,
+jtag_reset_tck, jtag_reset_sys, jtag_dr7 and reset_jtag) were run in the
+simulator of record on the merged test access port. Every seed-1 run passes.
+The random-start seeds of jtag_tap, jtag_status, jtag_reset_tck and
+jtag_reset_sys end with TEST PASSED but fail on one bridge checker assertion
+during the power-up reset, as the known-issues list of the README gives. Of
+these tests only jtag_tap was built and run under Verilator (on an earlier
+tree, before the merge), so their share of the line and branch coverage was
+not measured.
+
+The jtag unit bench with its stalled TCK reset case passes in the simulator of
+record at seeds 1 to 6. With the fix of T-7 taken out of a copy of the tree,
+it fails at seeds 1 to 3 on that case: the new request is never carried out
+and the capture after it returns the result of the old one.

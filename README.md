@@ -109,6 +109,14 @@ Failing tests:
 
 Open items:
 
+- The program trials of jtag_dr7 never cut a program that had already
+  pulsed: at the swept offsets (up to 33 cycles after the Update-DR) the
+  system reset always came before the first pulse. The check that no pulse
+  follows the reset holds, but a partly pulsed program cut by the reset is
+  not reached there.
+- jtag_collide decides which master wrote last from the cycles it sees on the
+  top's register bus, so its expected final values rest on that observation
+  together with the ordering rule of the specification.
 - Timing: with the register bridge as a second master, the path from psel
   through the master choice and write decode of the register block (18 to 25
   logic levels) misses 2.353 ns with the 100 ps uncertainty margin by up to
@@ -123,15 +131,6 @@ Open items:
 - The layout (`make pnr`) passes and is made of the whole design in one
   run, not unit by unit. Its worst path is the HV ready gate above (+29 ps at
   WC), behind hold buffers that the layout puts on the fm_hv_ready input.
-- The IEEE 1149.1 test access port with its register bridge is not built.
-  The JTAG outputs are held low. Coverage and the formal proofs join CI once
-  it exists.
-- Finding T-7 of the design review (a TCK reset clears the bridge toggle
-  while a request runs, and a quick new update is lost) is fixed in the RTL
-  but not covered. An earlier version of the bridge proof found it at
-  step 53. The current proof, bounded at depth 56, passes with the fix taken
-  out, and the unit bench cannot reach it, because its TAP needs many edges
-  after a reset before the next update.
 - With the patrol enabled, the results registers of a register scan are
   replaced by the next patrol scan a few cycles after BIST_STATUS.DONE rises,
   as the specification gives in its patrol section. Software that needs them
