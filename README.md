@@ -71,7 +71,7 @@ The specification is `doc/interface.rst` with the register map in
 
 The test command is `make ci`, which runs `tools-check`, `lint`, `elab`,
 `test` and `mutants`, then `coverage` and `formal` side by side. Other
-targets are `synth`, `pnr`, `pnr-check`, `gate-reset`,
+targets are `synth`, `pnr`, `pnr-check`, `equiv`, `gate-reset`, `gate-host`,
 `mutants-equivalence`, `model` (the Murphi protocol model) and `clean`. The tools behind each step, with their versions, are listed in
 `tools/README.rst`, and the verification plan is `doc/verification.rst`.
 
@@ -91,7 +91,15 @@ The following table gives each figure with the make target that measured it.
 | RTL line and branch coverage under Verilator | 90% each | 98.9% of lines and 98.5% of branches in the last full run, which predates the cover point check; the full run was not repeated since | `coverage` |
 | Test plan cover points | every one reached | 9 of 20 reached in runs of 12 of the 58 top-level tests and the host unit bench; the other 11 are tied to tests outside those runs | `coverage` |
 | Formal proofs | every proof passes | 8 of 8 pass (4 unbounded, 4 bounded at depth 24 to 72); the sense-reference and bank proofs were last run after the registered macro inputs, the others are unchanged since their last run | `formal` |
-| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack +35 ps (0 endpoints negative, 254 within 150 ps, all from paddr into the register block), 60,664 cells, 11,365 um2 | `synth` |
+| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack -128.9 ps (118 endpoints negative, all from psel into the register block; 859 within 150 ps, 810 of them from psel), 64,800 cells, 11,875 um2 | `synth` |
+| TCK after synthesis | no negative slack at 20 ns | worst slack +2,131 ps, set by the bound of one clk period on the crossings | `synth` |
+| Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 73,649 of 73,649 signal nets routed, 0 violations, 0 antenna nets; 72,626 cells, 12,659 um2, die 158.5 um square; 253 s on 3 cores | `pnr` (`pnr-check`) |
+| Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +28.9 ps, hold +38.4 ps; BC setup +211.9 ps, hold +6.1 ps | `pnr` (`pnr-check`) |
+| Layout, TCK setup and hold slack at WC and BC | no negative slack at 20 ns | WC setup +2,140.1 ps, hold +43.1 ps; BC setup +2,253.2 ps, hold +8.6 ps (setup set by the crossing bound) | `pnr` (`pnr-check`) |
+| Golden RAM and port delays after layout | two fakeram macros with halo, minimum and maximum delay on every port | 2 macros placed, no cell in the 2 um halo; 835 of 835 ports have both delays | `pnr` (`pnr-check`) |
+| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent in about a minute each, with the fakeram macros compared at their pins, glitches and crossings not checked, and an x of the RTL (two constant and index findings) taken as any value | `equiv` |
+| Gate-level host and remap test (host_remap, seed 1) on the synthesized netlist | passes | passes | `gate-host` |
+| Gate-level reset from X, control outputs and tdo | every control output known | known in all 63 checked cycles | `gate-reset` |
 
 ## Known issues
 
@@ -109,19 +117,20 @@ Open items:
 - jtag_collide decides which master wrote last from the cycles it sees on the
   top's register bus, so its expected final values rest on that observation
   together with the ordering rule of the specification.
-- Timing: 254 endpoints from paddr into the register block (command slots
-  and configuration) have less than 150 ps of slack at the slow corner after
-  synthesis, the worst +35 ps. Every other endpoint has at least 259 ps. The
+- Timing: with the register bridge as a second master, the path from psel
+  through the master choice and write decode of the register block (18 to 25
+  logic levels) misses 2.353 ns with the 100 ps uncertainty margin by up to
+  129 ps at the slow corner after synthesis (`make synth`, 118 endpoints).
+  After layout the same paths meet with over 150 ps at WC (`make pnr`). The
   figure moves by tens of picoseconds from one netlist to the next, because
   synthesis spends any slack on area.
 - The pulse enables are gated by the HV ready pin itself, a combinational
   path from fm_hv_ready to fm_prog_en and fm_erase_en. It is timed with the
   40% input and 40% output budgets and needs one gate, but the macro side
   must not add a path back from the enables to HV ready.
-- The synthesis figure above was measured without the test access port. A
-  synthesis run with it, before the registered macro inputs, timed tck with
-  +2,094 ps of slack against the bound of one clk period that the
-  constraints put on every crossing. Synthesis has not been run again since.
+- The layout (`make pnr`) passes and is made of the whole design in one
+  run, not unit by unit. Its worst path is the HV ready gate above (+29 ps at
+  WC), behind hold buffers that the layout puts on the fm_hv_ready input.
 - With the patrol enabled, the results registers of a register scan are
   replaced by the next patrol scan a few cycles after BIST_STATUS.DONE rises,
   as the specification gives in its patrol section. Software that needs them
