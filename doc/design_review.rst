@@ -82,7 +82,10 @@ The following table lists the findings of the first review.
      - jtag unit bench (system reset swept over the first 24 cycles after an
        update, a reset ending at the update, TCK reset swept over 30 cycles
        with tck running or stopped, overlapping resets), formal proof
-       cbr_jtag_bridge (bounded)
+       cbr_jtag_bridge (bounded), jtag_dr7 (command starts, W1C clears and
+       program starts, each cut by trst_n alone or by a system reset alone at
+       swept offsets, side effects counted), jtag_reset_tck, jtag_reset_sys
+       (no take on the register bus after a system reset)
    * - DR-8
      - A settle-done still high from the old code lets a strobe sense under a
        moving reference.
@@ -95,7 +98,9 @@ The following table lists the findings of the first review.
        first cycle after reset.
      - high
      - rst_n is used directly in the system domain.
-     - host_first_cycle, regs_first_cycle, reset_ahb_miss, reset_apb
+     - host_first_cycle, regs_first_cycle, reset_ahb_miss, reset_apb,
+       jtag_reset_sys (APB read in the first cycle after a system reset that
+       cut a bridge request), reset_jtag (the same with the TAP busy)
    * - DR-10
      - An uncorrectable miss needs one more cycle and HRDATA passes through the
        corrector.
@@ -242,6 +247,7 @@ M5 confirmed rules that were already in the plan.
      - A request whose toggle moves while it runs completes without an
        acknowledge, so the next toggle is taken as a new request.
      - found by an earlier run of the formal proof cbr_jtag_bridge at step
-       53; not covered now, because the proof at depth 56 passes without the
-       fix and the jtag unit bench cannot reach the case (README known
-       issues)
+       53; covered by the jtag unit bench (tck_reset_stalled: the register
+       side stalls a request across a TCK reset and the next update), which
+       fails with the fix taken out; the proof at depth 56 does not reach the
+       case
