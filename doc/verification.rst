@@ -117,7 +117,9 @@ together while a patrol scan runs and an erase of another sector of the bank
 is suspended by host reads. The ports do not show the cycle in which a bridge
 request reaches the register file, so each seed places the APB write at a
 different offset after the Update-DR, and every offset must end with exactly
-one start taken and the other refused (PSLVERR or REFUSED). Whether a start
+one start taken and the other refused (PSLVERR or REFUSED). In the runs of
+the listed seeds the APB start won at offsets 0 to 4 and the bridge start
+from offset 5 on, so the arrival cycle lies at that boundary. Whether a start
 in the very same cycle goes to APB is therefore not observed directly.
 
 3 Cover points

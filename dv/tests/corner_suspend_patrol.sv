@@ -20,8 +20,8 @@ module cbr_test;
 
   // The bridge request reaches the register file a few clk cycles after its
   // Update-DR, and the ports do not show which cycle. The APB write follows
-  // the Update-DR by an offset that the seed picks, so the seeds together
-  // sweep the arrival cycle.
+  // the Update-DR edge, as the JTAG master records it, by an offset that the
+  // seed picks, so the seeds together sweep the arrival cycle.
   localparam int OFFSETS = 12;
 
   bit stop_reader;
@@ -50,6 +50,23 @@ module cbr_test;
     cbr_tb.check_eq(status[PE_STATUS_DONE_LSB], 1'b1, {tag, " ended"});
     cbr_tb.check_eq(field(status, PE_STATUS_STATUS_MASK, PE_STATUS_STATUS_LSB), PE_STATUS_STATUS_OK,
                     {tag, " status OK"});
+  endtask
+
+  // Bridge request and an APB write offset cycles after its Update-DR
+  task automatic collide(input logic [11:0] bridge_addr, input logic [31:0] bridge_data,
+                         input logic [11:0] apb_addr, input logic [31:0] apb_data,
+                         input int offset, output logic slverr);
+    longint unsigned updates;
+    updates = cbr_tb.u_jtag.update_clk;
+    fork
+      cbr_tb.u_jtag.reg_request(1'b1, bridge_addr, bridge_data);
+      begin
+        wait (cbr_tb.u_jtag.update_clk != updates);
+        cbr_tb.to_low_phase();
+        if (offset > 0) cbr_tb.wait_cycles(offset);
+        cbr_tb.u_apb.write(apb_addr, apb_data, 4'hF, slverr);
+      end
+    join
   endtask
 
   // Result of the last bridge request, captured until it is not BUSY
@@ -143,9 +160,8 @@ module cbr_test;
     cbr_tb.wait_cycles(INTO_ERASE);
 
     // Both masters start a scan, APB at the chosen offset
-    cbr_tb.u_jtag.reg_request(1'b1, BIST_CTRL_OFFSET, scan_word(1, BRIDGE_TARGET));
-    cbr_tb.wait_cycles(offset);
-    cbr_tb.u_apb.write(BIST_CTRL_OFFSET, scan_word(1, APB_TARGET), 4'hF, slverr);
+    collide(BIST_CTRL_OFFSET, scan_word(1, BRIDGE_TARGET), BIST_CTRL_OFFSET,
+            scan_word(1, APB_TARGET), offset, slverr);
     bridge_result(data, bridge);
     cbr_tb.check_eq(data, 32'd0, "bridge write returns data 0");
     cbr_tb.check(slverr === 1'b0 && bridge == BRIDGE_REFUSED || slverr === 1'b1 && bridge == BRIDGE_DONE,
@@ -179,9 +195,9 @@ module cbr_test;
     late_scan = new(cbr_tb.ref_model);
     late_scan.predict(1, LATE_TARGET, cbr_tb.ref_model.nominal_ref);
     first_new = segments.size();
-    cbr_tb.u_jtag.reg_request(1'b1, BIST_CTRL_OFFSET, scan_word(1, LATE_TARGET));
-    cbr_tb.wait_cycles((offset + OFFSETS / 2) % OFFSETS);
-    reg_write(PATROL_CTRL_OFFSET, patrol_word(1'b0, 1'b0), "patrol off beside the bridge");
+    collide(BIST_CTRL_OFFSET, scan_word(1, LATE_TARGET), PATROL_CTRL_OFFSET,
+            patrol_word(1'b0, 1'b0), (offset + OFFSETS / 2) % OFFSETS, slverr);
+    cbr_tb.check_eq(slverr, 1'b0, "patrol off beside the bridge accepted");
     patrol.disable_patrol();
     bridge_result(data, bridge);
     cbr_tb.check_eq(bridge, BRIDGE_DONE, "bridge scan start taken beside the disable");

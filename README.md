@@ -105,8 +105,7 @@ The following table gives each figure with the make target that measured it.
 
 Failing tests:
 
-- ``corner_suspend_patrol``: needs the JTAG master of the testbench, which is
-  not in it yet, so the test does not compile.
+- none
 
 Open items:
 
