@@ -340,6 +340,10 @@ on the test target, which were not measured here.
 8 Not run
 =========
 
+The patrol, corner-case and review-fix tests of this plan were run alone, each
+on every seed of the test list, and all passed. The whole test target and the
+coverage target were not run with them.
+
 The full ``make coverage`` was not repeated after the cover point check and
 the record store twin were added. A run of 11 top-level tests (host_remap,
 host_invalidate, host_remap_first, host_swap, host_first_cycle, reset_apb,
