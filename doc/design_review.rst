@@ -54,7 +54,10 @@ The following table lists the findings of the first review.
        it. The patrol skips repair candidates and sectors under relocation.
      - scan_cases (abort by a CAM swap), patrol_smoke (relocation of the
        sector during its patrol scan: one counted retry that scans the spare,
-       one spare used; the candidate skipped in the next round)
+       one spare used; the candidate skipped in the next round),
+       patrol_relocate (a relocation committed under a patrol scan ends it,
+       the retry reads the spare and one spare is used; a sector under
+       relocation is passed over)
    * - DR-5
      - A torn record copy decides the vote differently on later boots.
      - high

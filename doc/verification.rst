@@ -11,7 +11,11 @@ latencies from the cell thresholds of the flash macro model and its own SECDED
 decoder, the spare mapping from its own decode of the record log, and scan
 counts and edges from the cell thresholds. Record CRCs are checked against
 values computed with zlib, and scan edges against a double-precision NumPy
-evaluation of the interpolation.
+evaluation of the interpolation. Its patrol part steps the cursors of both
+banks as the design must: the order of the scans of a round, the bank that
+goes first, the sectors passed over as candidates or under relocation, the
+retries and skips, and the rounds, weak and skip registers that follow from
+the scan model's outcome of each sector.
 
 The flash macro model gives each cell a threshold from a seeded hash of its
 position, with weak-cell tails, and keeps only lines that were touched. It
@@ -93,10 +97,30 @@ Bridge resets       jtag_reset_tck, jtag_reset_sys, jtag_dr7
 Reference settle    settle_case5, settle_dr8, settle_timeout, bank_strobe_nominal,
                     host_settle_error
 Margin scan         scan_exact, scan_cycles, scan_cases, scan_noise_top
-Patrol              patrol_smoke
+Patrol              patrol_smoke, patrol_idle, patrol_round, patrol_host, patrol_abort,
+                    patrol_skip, patrol_weak, patrol_retry, patrol_disable, patrol_relocate
+Corner cases        corner_suspend_patrol
+Review fixes        host_settle_error, host_settle_retry, rec_table_check, patrol_relocate
 Test access port    jtag_access
 Random              rand_mixed
 ==================  ===================================================================
+
+The patrol tests see the scans at the macro pins. Every strobe of a sector
+that only the host reads must come at the settled nominal code, and the other
+strobes form runs of one physical sector, one run for each scan. The order of
+the runs must equal the model's order of the round, and a run of a scan that
+ended normally must have exactly the votes times 512 reads of each pass that
+the scan model predicts, all but the golden pass off the nominal code.
+
+In corner_suspend_patrol an APB write and a bridge request start a scan
+together while a patrol scan runs and an erase of another sector of the bank
+is suspended by host reads. The ports do not show the cycle in which a bridge
+request reaches the register file, so each seed places the APB write at a
+different offset after the Update-DR, and every offset must end with exactly
+one start taken and the other refused (PSLVERR or REFUSED). In the runs of
+the listed seeds the APB start won at offsets 0 to 4 and the bridge start
+from offset 5 on, so the arrival cycle lies at that boundary. Whether a start
+in the very same cycle goes to APB is therefore not observed directly.
 
 3 Cover points
 ==============
@@ -110,41 +134,6 @@ stands for a point where the point is set up by the stimulus (a power cut, a
 lock) or needs a sequence of several transactions, and the test checks on its
 own that it reached it.
 
-Cover point                                                  Reached by
-==========================================================  ==============================
-hit, fast miss and held miss, each remapped and plain        host_remap, host unit bench
-uncorrectable miss, remapped and plain                       host_remap
-fill dropped by an invalidation during the read              host_invalidate, host unit bench
-held read redirected by a CAM swap                           host_remap_first, host_swap
-transfer in the first cycle after each reset                 host_first_cycle, reset_apb
-host read against a pending code change                      settle_case5, settle_dr8
-host read ended by a settle time-out at the nominal code     host_settle_error, host unit bench
-preemption limit reached by a lower client                   pe_starve, bank unit bench
-erase suspended and resumed with the resume minimum          host_suspend, bank unit bench
-program NOT_BLANK, EXHAUSTED and HV time-out                 pe_program, pe_exhaust, pe_hv_timeout
-erase resumed at the first failing line                      pe_erase, program and erase unit bench
-vote of 3 and 5 under noise                                  pe_raw_vote, scan_noise_top
-record accepted, rejected by CRC, torn and rewritten          rec_boot, rec_torn, rec_power_loss
-power loss at every pulse of a record write                  rec_power_loss
-full log on write and on boot rewrite                        rec_full
-user command held by a record write and dropped on error     rec_lock
-scan edge at nominal, not found, found on both sides         scan_cases, scan_exact
-scan aborted by a pulse, a swap and the register abort       scan_cases
-golden-pass double error                                     scan_cases
-every PSLVERR case and every interrupt source                regs_pslverr, regs_irq
-every TAP state, TCK at 50 MHz and slow, drifting phase      jtag_tap
-five TMS-high cycles from each of the 16 states              jtag_tap
-IR capture and BYPASS for 0xF and every unused code          jtag_tap
-bridge access of every access class, refusals included       jtag_regs
-APB setup phase in the cycle of a waiting bridge request     jtag_collide
-STATUS bit 12 in reset, during the load and after            jtag_status
-trst_n and system reset on each side of the request take     jtag_reset_tck, jtag_reset_sys, jtag_dr7
-bridge request during a system reset and during the load     jtag_reset_sys
-patrol round over both ranges with a candidate skipped       patrol_smoke
-patrol scan preempted by a register start, register ABORT    patrol_smoke
-relocation swap during a patrol scan of the sector           patrol_smoke
-==========================================================  ==============================
-=======
 The following table gives the cover points, the tests that reach them and what
 the coverage target checks.
 
@@ -186,6 +175,37 @@ scan edge at nominal, not found, found on both sides         scan_cases, scan_ex
 scan aborted by a pulse, a swap and the register abort       scan_cases                            cbr_margin_bist_chk.c_aborted, test:scan_cases
 golden-pass double error                                     scan_cases                            cbr_margin_bist_chk.c_uncorrectable
 every PSLVERR case and every interrupt source                regs_pslverr, regs_irq                test:regs_pslverr, test:regs_irq
+host read ended by a settle time-out at the nominal code    host_settle_error,                    test:host_settle_error,
+                                                            host_settle_retry                     test:host_settle_retry
+every TAP state, TCK at 50 MHz and slow, drifting phase     jtag_tap                              test:jtag_tap
+five TMS-high cycles from each of the 16 states             jtag_tap                              test:jtag_tap
+IR capture and BYPASS for 0xF and every unused code         jtag_tap                              test:jtag_tap
+bridge access of every access class, refusals included      jtag_regs                             test:jtag_regs
+APB setup phase in the cycle of a waiting bridge request    jtag_collide                          test:jtag_collide
+STATUS bit 12 in reset, during the load and after           jtag_status                           test:jtag_status
+trst_n and system reset on each side of the request take    jtag_reset_tck, jtag_reset_sys,       test:jtag_reset_tck,
+                                                            jtag_dr7                              test:jtag_reset_sys, test:jtag_dr7
+bridge request during a system reset and during the load    jtag_reset_sys                        test:jtag_reset_sys
+patrol round over both ranges with a candidate skipped      patrol_smoke                          test:patrol_smoke
+patrol scan preempted by a register start, register ABORT   patrol_smoke                          test:patrol_smoke
+relocation swap during a patrol scan of the sector          patrol_smoke                          test:patrol_smoke
+no patrol scan before the idle threshold, one after it      patrol_idle                           test:patrol_idle
+START_NOW scan under host traffic                           patrol_idle                           test:patrol_idle
+host reads of both banks during a patrol scan               patrol_host,                          test:patrol_host
+                                                            corner_suspend_patrol
+round end with PATROL_DONE, PATROL_ROUNDS and bank order    patrol_round                          test:patrol_round
+register scan start preempting a patrol scan                patrol_abort,                         test:patrol_abort
+                                                            corner_suspend_patrol
+register ABORT with no effect on a patrol scan              patrol_abort                          test:patrol_abort
+uncorrectable patrol scan, candidate passed over            patrol_skip                           test:patrol_skip
+weak patrol scan relocated through AUTO_REPAIR              patrol_weak                           test:patrol_weak
+retries used up by settle time-outs, PATROL_SKIP            patrol_retry                          test:patrol_retry
+program pulse on the scanned sector, counted retry          patrol_retry                          test:patrol_retry
+ENABLE cleared during a patrol scan                         patrol_disable,                       test:patrol_disable
+                                                            corner_suspend_patrol
+CAM swap under a patrol scan, sector under relocation       patrol_relocate                       test:patrol_relocate
+erase suspend in a patrol scan, APB and bridge starts       corner_suspend_patrol                 test:corner_suspend_patrol
+record table with spare state 3 or a duplicate mapping      rec_table_check                       test:rec_table_check
 ==========================================================  ====================================  ==============================================
 
 A new cover point is added as a row of this table. Its cover property goes into
@@ -320,6 +340,10 @@ on the test target, which were not measured here.
 8 Not run
 =========
 
+The patrol, corner-case and review-fix tests of this plan were run alone, each
+on every seed of the test list, and all passed. The whole test target and the
+coverage target were not run with them.
+
 The full ``make coverage`` was not repeated after the cover point check and
 the record store twin were added. A run of 11 top-level tests (host_remap,
 host_invalidate, host_remap_first, host_swap, host_first_cycle, reset_apb,
@@ -337,8 +361,7 @@ The layout configuration was run once by hand on an earlier netlist of the
 design without the repair engine: every net routed with no router DRC or
 antenna fault, setup slack +430 ps and hold slack +57 ps at the slow corner,
 and +963 ps and +7 ps at the fast corner. It was not run on the final
-netlist. The JTAG side of the erase-suspend corner case waits for the test
-access port.
+netlist.
 
 The top-level JTAG tests (jtag_tap, jtag_regs, jtag_status, jtag_collide,
 jtag_reset_tck, jtag_reset_sys, jtag_dr7 and reset_jtag) were run in the
