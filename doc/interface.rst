@@ -39,9 +39,11 @@ cells read 1 and programmed cells read 0 at the nominal code.
 2 Ports
 =======
 
-All ports are flat. Every output except ``tdo`` and ``tdo_en`` is driven from
-a flop of the system clock domain. ``tdo`` and ``tdo_en`` are driven from
-flops on the falling edge of ``tck``. Port names are lower case.
+All ports are flat. Every output except ``tdo``, ``tdo_en``, ``fm_prog_en``
+and ``fm_erase_en`` is driven from a flop of the system clock domain. ``tdo``
+and ``tdo_en`` are driven from flops on the falling edge of ``tck``.
+``fm_prog_en`` and ``fm_erase_en`` are a flop of the system clock domain
+gated by ``fm_hv_ready`` (section 6.3). Port names are lower case.
 
 2.1 Clock and reset
 -------------------
