@@ -107,9 +107,21 @@ module cbr_jtag_bridge_chk
   a_response_after_take :
   assert property (@(posedge clk) disable iff (!rst_n) take |=> rsp_valid);
 
+  // The toggle holds its start value until the first TCK reset, so the
+  // check waits for one. A random start state would otherwise fail it.
+  bit tck_reset_seen;
+
+  initial tck_reset_seen = 1'b0;
+
+  always @(negedge tck) begin
+    if (!tck_rst_n) begin
+      tck_reset_seen <= 1'b1;
+    end
+  end
+
   // a change without an update is the clear of a TCK reset
   a_one_update_one_toggle :
-  assert property (@(negedge tck) disable iff (!tck_rst_n) !$isunknown(
+  assert property (@(negedge tck) disable iff (!tck_rst_n || !tck_reset_seen) !$isunknown(
       $past(req_toggle)
   ) && $changed(
       req_toggle
