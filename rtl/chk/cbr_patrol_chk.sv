@@ -209,10 +209,10 @@ bind cbr_patrol cbr_patrol_chk u_cbr_patrol_chk (
     .user_busy        (scan.user_busy),
     .done             (scan.done),
     .running          (running),
-    .round_first      (round_first),
-    .round_last       (round_last),
-    .cursor           (cursor),
-    .bank_done        (bank_done),
+    .round_first      (round_first_cur),
+    .round_last       (round_last_cur),
+    .cursor           (cursor_cur),
+    .bank_done        (bank_done_cur),
     .round_done_event (round_done_event),
     .rounds           (rounds)
 );

@@ -89,7 +89,6 @@ module cbr_patrol
   logic [       3:0] index;
   logic [BANK_W-1:0] range_bank;
 
-  assign acc_store  = acc_valid && acc_write && !acc_error;
   assign window_hit = acc_addr[11:6] == PATROL_WINDOW;
   assign index      = acc_addr[5:2];
   assign range_bank = acc_addr[2];
@@ -112,6 +111,7 @@ module cbr_patrol
   logic [         31:0]              idle_merged;
   logic [         31:0]              range_merged;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                              ctrl_access;
   logic                              ctrl_write;
   logic                              ctrl_refuse;
   logic                              enable_rise;
@@ -132,8 +132,11 @@ module cbr_patrol
   assign ctrl_merged = merge(ctrl_word, acc_wdata, acc_strb);
   assign idle_merged = merge(32'(idle_threshold), acc_wdata, acc_strb);
   assign range_merged = merge(range_word, acc_wdata, acc_strb);
-  assign ctrl_refuse   = acc_valid && acc_write && window_hit && index == CTRL_INDEX &&
-                         ctrl_merged[CTRL_VOTES_LSB+:2] == VOTES_INVALID;
+  assign ctrl_access = acc_valid && acc_write && window_hit && index == CTRL_INDEX;
+  assign ctrl_refuse = ctrl_access && ctrl_merged[CTRL_VOTES_LSB+:2] == VOTES_INVALID;
+  // The vote check of PATROL_CTRL is the only refusal of a writable register
+  // here, so the stores leave out the rest of the error tree.
+  assign acc_store = acc_valid && acc_write && !ctrl_refuse;
   assign ctrl_write = acc_store && window_hit && index == CTRL_INDEX;
   assign enable_rise = ctrl_write && !enable && ctrl_merged[CTRL_ENABLE_BIT];
   assign disable_write = ctrl_write && enable && !ctrl_merged[CTRL_ENABLE_BIT];
@@ -218,78 +221,158 @@ module cbr_patrol
   logic                              round_end;
   logic                              round_start;
 
+  // The round that ENABLE starts is loaded one cycle after the write, off the
+  // path of the APB select. In that cycle the state below is taken from the
+  // ranges as if it had been loaded, so nothing sees the delay. In the same
+  // way the outcome of a scan end is kept beside the state without it, and
+  // end_take picks one of them in the next cycle (see Scan end).
+  logic                              start_pending;
+  logic                              end_take;
+  logic [NUM_BANKS-1:0][LSECT_W-1:0] cursor_alt;
+  logic [NUM_BANKS-1:0]              bank_done_alt;
+  logic [NUM_BANKS-1:0][RETRY_W-1:0] retry_count_alt;
+  logic [NUM_BANKS-1:0][LSECT_W-1:0] round_first_cur;
+  logic [NUM_BANKS-1:0][LSECT_W-1:0] round_last_cur;
+  logic [NUM_BANKS-1:0][LSECT_W-1:0] cursor_cur;
+  logic [NUM_BANKS-1:0]              bank_done_cur;
+  logic [NUM_BANKS-1:0][RETRY_W-1:0] retry_count_cur;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_pending <= 1'b0;
+    end else begin
+      start_pending <= enable_rise;
+    end
+  end
+
+  assign round_first_cur = start_pending ? range_first : round_first;
+  assign round_last_cur = start_pending ? range_last : round_last;
+  assign cursor_cur = start_pending ? range_first : end_take ? cursor_alt : cursor;
+  assign bank_done_cur = start_pending ? new_range_empty : end_take ? bank_done_alt : bank_done;
+  assign retry_count_cur = start_pending ? '0 : end_take ? retry_count_alt : retry_count;
+
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-    assign range_empty[bank] = round_first[bank] > round_last[bank];
+    assign range_empty[bank] = round_first_cur[bank] > round_last_cur[bank];
     assign new_range_empty[bank] = range_first[bank] > range_last[bank];
 
     // a sector with a request in flight is left to the end of its scan
-    assign skip[bank] = enable && !bank_done[bank] &&
+    assign skip[bank] = enable && !bank_done_cur[bank] &&
                         !(outstanding && req_bank == BANK_W'(bank)) &&
-                        ((cand_valid[bank] && cand_lsect[bank] == cursor[bank]) ||
-                         (repair_hold[bank] && repair_hold_lsect == cursor[bank]));
+                        ((cand_valid[bank] && cand_lsect[bank] == cursor_cur[bank]) ||
+                         (repair_hold[bank] && repair_hold_lsect == cursor_cur[bank]));
 
-    assign eligible[bank] = enable && !bank_done[bank] && !skip[bank] && bank_ready[bank] &&
+    assign eligible[bank] = enable && !bank_done_cur[bank] && !skip[bank] && bank_ready[bank] &&
                             (start_now || idle_reached[bank]);
   end
 
   assign round_empty = &range_empty;
-  assign round_end   = enable && (&bank_done) && !outstanding;
-  assign round_start = enable_rise || round_end;
+  assign round_end   = enable && (&bank_done_cur) && !outstanding;
+  assign round_start = round_end;
 
   // state of the next cycle, for the active flag
   logic enable_next;
   logic round_empty_next;
 
   assign enable_next      = ctrl_write ? ctrl_merged[CTRL_ENABLE_BIT] : enable;
-  assign round_empty_next = round_start ? &new_range_empty : round_empty;
+  assign round_empty_next = enable_rise || round_end ? &new_range_empty : round_empty;
 
   // ---------------------------------------------------------------------------
   // Scan end
   // ---------------------------------------------------------------------------
-  logic                 end_valid;
-  logic                 end_retry;
-  logic                 end_advance;
-  logic                 end_skip_log;
-  logic                 end_weak;
-  logic                 end_failed;
-  logic [NUM_BANKS-1:0] advance;
+  // A preempted end and a write that clears ENABLE arrive late and both
+  // cancel the outcome of the end. The state is stored both without and with
+  // the outcome, and end_kill is stored to choose between them.
+  logic                              end_kill;
+  logic                              end_valid;
+  logic                              end_retry;
+  logic                              end_advance;
+  logic                              end_skip_log;
+  logic                              end_weak;
+  logic                              end_failed;
+  logic [NUM_BANKS-1:0]              advance;
+  logic [NUM_BANKS-1:0][LSECT_W-1:0] cursor_skip;
+  logic [NUM_BANKS-1:0]              bank_done_skip;
+  logic [NUM_BANKS-1:0][RETRY_W-1:0] retry_count_skip;
+  logic [NUM_BANKS-1:0][LSECT_W-1:0] cursor_end;
+  logic [NUM_BANKS-1:0]              bank_done_end;
+  logic [NUM_BANKS-1:0][RETRY_W-1:0] retry_count_end;
 
-  assign end_valid = scan.done && !aborting && enable && !disable_write;
+  assign end_kill = scan.preempted || disable_write;
+  assign end_valid = scan.done && !aborting && enable;
   assign end_failed = scan.status == SCAN_ABORTED || scan.status == SCAN_SETTLE_TIMEOUT;
-  assign end_retry = end_valid && !scan.preempted && end_failed && retry_count[req_bank] < retries;
-  assign end_skip_log = end_valid && !scan.preempted && end_failed && !end_retry;
-  assign end_advance = end_valid && !scan.preempted && !end_retry;
+  assign end_retry = end_valid && end_failed && retry_count_cur[req_bank] < retries;
+  assign end_skip_log = end_valid && end_failed && !end_retry;
+  assign end_advance = end_valid && !end_retry;
   assign end_weak = scan.done && scan.weak_sector;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_advance
     assign advance[bank] = skip[bank] || (end_advance && req_bank == BANK_W'(bank));
   end
 
+  // cursors after the skips alone, and after the skips and the end
+  always_comb begin
+    cursor_skip      = cursor_cur;
+    bank_done_skip   = bank_done_cur;
+    retry_count_skip = retry_count_cur;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (skip[bank]) begin
+        retry_count_skip[bank] = '0;
+        if (cursor_cur[bank] == round_last_cur[bank]) begin
+          bank_done_skip[bank] = 1'b1;
+        end else begin
+          cursor_skip[bank] = cursor_cur[bank] + 1'b1;
+        end
+      end
+    end
+
+    cursor_end      = cursor_cur;
+    bank_done_end   = bank_done_cur;
+    retry_count_end = retry_count_cur;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (advance[bank]) begin
+        retry_count_end[bank] = '0;
+        if (cursor_cur[bank] == round_last_cur[bank]) begin
+          bank_done_end[bank] = 1'b1;
+        end else begin
+          cursor_end[bank] = cursor_cur[bank] + 1'b1;
+        end
+      end else if (end_retry && req_bank == BANK_W'(bank)) begin
+        retry_count_end[bank] = retry_count_cur[bank] + 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      round_first <= '0;
-      round_last  <= '0;
-      cursor      <= '0;
-      bank_done   <= '1;
-      retry_count <= '0;
-    end else if (round_start) begin
-      round_first <= range_first;
-      round_last  <= range_last;
-      cursor      <= range_first;
-      retry_count <= '0;
-      bank_done   <= new_range_empty;
+      end_take        <= 1'b0;
+      round_first     <= '0;
+      round_last      <= '0;
+      cursor          <= '0;
+      bank_done       <= '1;
+      retry_count     <= '0;
+      cursor_alt      <= '0;
+      bank_done_alt   <= '1;
+      retry_count_alt <= '0;
     end else begin
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if (advance[bank]) begin
-          retry_count[bank] <= '0;
-          if (cursor[bank] == round_last[bank]) begin
-            bank_done[bank] <= 1'b1;
-          end else begin
-            cursor[bank] <= cursor[bank] + 1'b1;
-          end
-        end else if (end_retry && req_bank == BANK_W'(bank)) begin
-          retry_count[bank] <= retry_count[bank] + 1'b1;
-        end
+      end_take <= !end_kill;
+      if (round_start) begin
+        round_first     <= range_first;
+        round_last      <= range_last;
+        cursor          <= range_first;
+        retry_count     <= '0;
+        bank_done       <= new_range_empty;
+        cursor_alt      <= range_first;
+        retry_count_alt <= '0;
+        bank_done_alt   <= new_range_empty;
+      end else begin
+        round_first     <= round_first_cur;
+        round_last      <= round_last_cur;
+        cursor          <= cursor_skip;
+        retry_count     <= retry_count_skip;
+        bank_done       <= bank_done_skip;
+        cursor_alt      <= cursor_end;
+        retry_count_alt <= retry_count_end;
+        bank_done_alt   <= bank_done_end;
       end
     end
   end
@@ -299,12 +382,16 @@ module cbr_patrol
   // ---------------------------------------------------------------------------
   // One request at a time, and none in the cycle a scan ends, so the cursor
   // and the skip compare see the outcome first. With both banks ready the
-  // bank that did not have the last request goes first.
+  // bank that did not have the last request goes first. The request fields
+  // are loaded also when a write that clears ENABLE cancels the issue, as
+  // they are used only with a request outstanding.
+  logic              issue_ready;
   logic              issue;
   logic [BANK_W-1:0] issue_bank;
 
-  assign issue = (|eligible) && !outstanding && !scan.user_busy && !scan.done && !round_start &&
-                 !aborting && !disable_write;
+  assign issue_ready = (|eligible) && !outstanding && !scan.user_busy && !scan.done &&
+                       !round_start && !aborting;
+  assign issue = issue_ready && !disable_write;
   assign issue_bank = (&eligible) ? !last_bank : eligible[1];
 
   always_ff @(posedge clk) begin
@@ -317,11 +404,13 @@ module cbr_patrol
       aborting  <= 1'b0;
       last_bank <= '1;
     end else begin
+      if (issue_ready) begin
+        req_bank  <= issue_bank;
+        req_lsect <= cursor_cur[issue_bank];
+        req_votes <= votes;
+      end
       if (issue) begin
         req_valid <= 1'b1;
-        req_bank  <= issue_bank;
-        req_lsect <= cursor[issue_bank];
-        req_votes <= votes;
         last_bank <= issue_bank;
       end
       if (scan.req_taken) begin
@@ -361,12 +450,62 @@ module cbr_patrol
   logic         [     LSECT_W-1:0] skip_lsect;
   scan_status_e                    skip_status;
   logic         [SKIP_COUNT_W-1:0] skip_count;
+  logic         [      BANK_W-1:0] skip_bank_alt;
+  logic         [     LSECT_W-1:0] skip_lsect_alt;
+  scan_status_e                    skip_status_alt;
+  logic         [SKIP_COUNT_W-1:0] skip_count_alt;
+  logic         [      BANK_W-1:0] skip_bank_cur;
+  logic         [     LSECT_W-1:0] skip_lsect_cur;
+  scan_status_e                    skip_status_cur;
+  logic         [SKIP_COUNT_W-1:0] skip_count_cur;
+  logic         [      BANK_W-1:0] skip_bank_hold;
+  logic         [     LSECT_W-1:0] skip_lsect_hold;
+  scan_status_e                    skip_status_hold;
+  logic         [SKIP_COUNT_W-1:0] skip_count_hold;
+  logic         [      BANK_W-1:0] skip_bank_log;
+  logic         [     LSECT_W-1:0] skip_lsect_log;
+  scan_status_e                    skip_status_log;
+  logic         [SKIP_COUNT_W-1:0] skip_count_log;
 
   assign rounds_clear = acc_store && window_hit && index == ROUNDS_INDEX && |acc_strb;
   assign weak_clear    = acc_store && window_hit && index == WEAK_INDEX && acc_strb[3] &&
                          acc_wdata[WEAK_VALID_BIT];
   assign skip_clear = acc_store && window_hit && index == SKIP_INDEX && |acc_strb;
   assign round_counted = round_end && !round_empty;
+
+  assign skip_bank_cur = end_take ? skip_bank_alt : skip_bank;
+  assign skip_lsect_cur = end_take ? skip_lsect_alt : skip_lsect;
+  assign skip_status_cur = end_take ? skip_status_alt : skip_status;
+  assign skip_count_cur = end_take ? skip_count_alt : skip_count;
+
+  // PATROL_SKIP without and with the log of this end
+  always_comb begin
+    skip_bank_hold   = skip_bank_cur;
+    skip_lsect_hold  = skip_lsect_cur;
+    skip_status_hold = skip_status_cur;
+    skip_count_hold  = skip_count_cur;
+    if (skip_clear) begin
+      skip_bank_hold   = '0;
+      skip_lsect_hold  = '0;
+      skip_status_hold = SCAN_OK;
+      skip_count_hold  = '0;
+    end
+
+    skip_bank_log   = skip_bank_hold;
+    skip_lsect_log  = skip_lsect_hold;
+    skip_status_log = skip_status_hold;
+    skip_count_log  = skip_count_hold;
+    if (end_skip_log) begin
+      skip_bank_log   = req_bank;
+      skip_lsect_log  = req_lsect;
+      skip_status_log = scan.status;
+      if (skip_clear) begin
+        skip_count_log = SKIP_COUNT_W'(1);
+      end else if (!(&skip_count_cur)) begin
+        skip_count_log = skip_count_cur + 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -382,6 +521,10 @@ module cbr_patrol
       skip_lsect       <= '0;
       skip_status      <= SCAN_OK;
       skip_count       <= '0;
+      skip_bank_alt    <= '0;
+      skip_lsect_alt   <= '0;
+      skip_status_alt  <= SCAN_OK;
+      skip_count_alt   <= '0;
     end else begin
       round_done_event <= round_counted;
       active           <= enable_next && !round_empty_next;
@@ -403,21 +546,14 @@ module cbr_patrol
         weak_valid <= 1'b0;
       end
 
-      if (end_skip_log) begin
-        skip_bank   <= req_bank;
-        skip_lsect  <= req_lsect;
-        skip_status <= scan.status;
-        if (skip_clear) begin
-          skip_count <= SKIP_COUNT_W'(1);
-        end else if (!(&skip_count)) begin
-          skip_count <= skip_count + 1'b1;
-        end
-      end else if (skip_clear) begin
-        skip_bank   <= '0;
-        skip_lsect  <= '0;
-        skip_status <= SCAN_OK;
-        skip_count  <= '0;
-      end
+      skip_bank       <= skip_bank_hold;
+      skip_lsect      <= skip_lsect_hold;
+      skip_status     <= skip_status_hold;
+      skip_count      <= skip_count_hold;
+      skip_bank_alt   <= skip_bank_log;
+      skip_lsect_alt  <= skip_lsect_log;
+      skip_status_alt <= skip_status_log;
+      skip_count_alt  <= skip_count_log;
     end
   end
 
@@ -434,9 +570,9 @@ module cbr_patrol
   always_comb begin
     if (outstanding) begin
       status_bank = req_bank;
-    end else if (!bank_done[!last_bank]) begin
+    end else if (!bank_done_cur[!last_bank]) begin
       status_bank = !last_bank;
-    end else if (!bank_done[last_bank]) begin
+    end else if (!bank_done_cur[last_bank]) begin
       status_bank = last_bank;
     end else begin
       status_bank = '0;
@@ -455,11 +591,11 @@ module cbr_patrol
         IDLE_INDEX:                      acc_rdata[IDLE_W-1:0] = idle_threshold;
         RANGE_INDEX, RANGE_INDEX + 4'd1: acc_rdata = range_word;
         STATUS_INDEX: begin
-          acc_rdata[LSECT_W-1:0]               = cursor[status_bank];
+          acc_rdata[LSECT_W-1:0]               = cursor_cur[status_bank];
           acc_rdata[STATUS_BANK_BIT]           = status_bank;
           acc_rdata[STATUS_SCANNING_BIT]       = outstanding;
           acc_rdata[STATUS_ACTIVE_BIT]         = active;
-          acc_rdata[STATUS_RETRY_LSB+:RETRY_W] = retry_count[status_bank];
+          acc_rdata[STATUS_RETRY_LSB+:RETRY_W] = retry_count_cur[status_bank];
           read_only                            = 1'b1;
         end
         ROUNDS_INDEX:                    acc_rdata[ROUND_W-1:0] = rounds;
@@ -475,10 +611,10 @@ module cbr_patrol
           read_only                            = 1'b1;
         end
         SKIP_INDEX: begin
-          acc_rdata[LSECT_W-1:0]                  = skip_lsect;
-          acc_rdata[SKIP_BANK_BIT]                = skip_bank;
-          acc_rdata[SKIP_STATUS_LSB+:3]           = skip_status;
-          acc_rdata[SKIP_COUNT_LSB+:SKIP_COUNT_W] = skip_count;
+          acc_rdata[LSECT_W-1:0]                  = skip_lsect_cur;
+          acc_rdata[SKIP_BANK_BIT]                = skip_bank_cur;
+          acc_rdata[SKIP_STATUS_LSB+:3]           = skip_status_cur;
+          acc_rdata[SKIP_COUNT_LSB+:SKIP_COUNT_W] = skip_count_cur;
         end
         default:                         acc_hit = 1'b0;
       endcase

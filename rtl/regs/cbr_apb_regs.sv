@@ -149,25 +149,37 @@ module cbr_apb_regs
   assign bridge_take      = rst_n && bridge.req_valid && !apb_setup;
   assign bridge.req_ready = bridge_take;
 
-  // The APB select arrives late and drives about fifty multiplexers. The
-  // address and the data take it from two different terms, so that each
-  // net carries half of the load. They differ only in reset, when no bridge
-  // request is taken.
-  logic       addr_from_bridge;
-  logic       data_from_bridge;
-  logic [3:0] apb_strb;
-  logic [3:0] bridge_strb;
+  // The APB select arrives late and drives about a hundred multiplexers.
+  // The copies of the address and the data take it from different terms, so
+  // that each net carries a part of the load. The terms differ only when no
+  // bridge request is taken and there is no APB setup phase.
+  logic              addr_from_bridge;
+  logic              cmd_addr_from_bridge;
+  logic              scan_addr_from_bridge;
+  logic              patrol_addr_from_bridge;
+  logic              data_from_bridge;
+  logic [ADDR_W-1:2] cmd_addr;
+  logic [ADDR_W-1:2] scan_addr;
+  logic [ADDR_W-1:2] patrol_addr;
+  logic [       3:0] apb_strb;
+  logic [       3:0] bridge_strb;
 
-  assign addr_from_bridge = bridge_take;
-  assign data_from_bridge = bridge.req_valid && !apb_setup;
-  assign apb_strb         = pwrite ? pstrb : 4'b0000;
-  assign bridge_strb      = {4{bridge.req_write}};
+  assign addr_from_bridge        = bridge_take;
+  assign cmd_addr_from_bridge    = rst_n && !apb_setup;
+  assign scan_addr_from_bridge   = !apb_setup;
+  assign patrol_addr_from_bridge = !(apb_setup || (!rst_n && !bridge.req_valid));
+  assign data_from_bridge        = bridge.req_valid && !apb_setup;
+  assign apb_strb                = pwrite ? pstrb : 4'b0000;
+  assign bridge_strb             = {4{bridge.req_write}};
 
-  assign acc_valid        = apb_setup || (rst_n && bridge.req_valid);
-  assign acc_write        = apb_setup ? pwrite : bridge.req_write;
-  assign acc_addr         = addr_from_bridge ? bridge.req_addr : paddr[ADDR_W-1:2];
-  assign acc_wdata        = data_from_bridge ? bridge.req_wdata : pwdata;
-  assign acc_strb         = data_from_bridge ? bridge_strb : apb_strb;
+  assign acc_valid               = apb_setup || (rst_n && bridge.req_valid);
+  assign acc_write               = apb_setup ? pwrite : bridge.req_write;
+  assign acc_addr                = addr_from_bridge ? bridge.req_addr : paddr[ADDR_W-1:2];
+  assign cmd_addr                = cmd_addr_from_bridge ? bridge.req_addr : paddr[ADDR_W-1:2];
+  assign scan_addr               = scan_addr_from_bridge ? bridge.req_addr : paddr[ADDR_W-1:2];
+  assign patrol_addr             = patrol_addr_from_bridge ? bridge.req_addr : paddr[ADDR_W-1:2];
+  assign acc_wdata               = data_from_bridge ? bridge.req_wdata : pwdata;
+  assign acc_strb                = data_from_bridge ? bridge_strb : apb_strb;
 
   // APB response
   logic [31:0] response_rdata;
@@ -183,7 +195,7 @@ module cbr_apb_regs
     end else begin
       pready  <= 1'b1;
       pslverr <= apb_setup && acc_error;
-      if (apb_setup && !acc_write) begin
+      if (apb_setup && !pwrite) begin
         response_rdata <= acc_rdata;
         response_error <= acc_error;
       end
@@ -203,7 +215,7 @@ module cbr_apb_regs
     end else begin
       bridge_responding <= bridge_take;
       if (bridge_take) begin
-        bridge_rdata <= acc_write ? '0 : acc_rdata;
+        bridge_rdata <= bridge.req_write ? '0 : acc_rdata;
         bridge_error <= acc_error;
       end
     end
@@ -258,7 +270,7 @@ module cbr_apb_regs
       .rst_n            (rst_n),
       .acc_valid        (acc_valid),
       .acc_write        (acc_write),
-      .acc_addr         (acc_addr),
+      .acc_addr         (cmd_addr),
       .acc_wdata        (acc_wdata),
       .acc_strb         (acc_strb),
       .test_mode        (test_mode),
@@ -312,7 +324,7 @@ module cbr_apb_regs
       .rst_n            (rst_n),
       .acc_valid        (acc_valid),
       .acc_write        (acc_write),
-      .acc_addr         (acc_addr),
+      .acc_addr         (scan_addr),
       .acc_wdata        (acc_wdata),
       .acc_strb         (acc_strb),
       .test_mode        (test_mode),
@@ -352,7 +364,7 @@ module cbr_apb_regs
       .rst_n              (rst_n),
       .acc_valid          (acc_valid),
       .acc_write          (acc_write),
-      .acc_addr           (acc_addr),
+      .acc_addr           (scan_addr),
       .acc_wdata          (acc_wdata),
       .acc_strb           (acc_strb),
       .acc_hit            (repair_hit),
@@ -396,7 +408,7 @@ module cbr_apb_regs
       .rst_n            (rst_n),
       .acc_valid        (acc_valid),
       .acc_write        (acc_write),
-      .acc_addr         (acc_addr),
+      .acc_addr         (patrol_addr),
       .acc_wdata        (acc_wdata),
       .acc_strb         (acc_strb),
       .acc_hit          (patrol_hit),
@@ -449,16 +461,22 @@ module cbr_apb_regs
   assign acc_store    = acc_valid && acc_write && local_hit && !local_read_only && !key_refused;
   assign global_write = acc_store && global_window_hit;
   assign cfg_write    = acc_store && cfg_window_hit;
-  assign ecc_write    = acc_store && ecc_window_hit;
+
 
   // ---------------------------------------------------------------------------
   // Test mode and lock
   // ---------------------------------------------------------------------------
   logic key_written;
+  logic apb_key;
+  logic bridge_key;
+  logic key_data;
 
+  // The key is compared on each master's data before the port multiplexer.
+  assign apb_key = pwrite && pstrb == 4'b1111 && pwdata == TEST_KEY;
+  assign bridge_key = bridge.req_write && bridge.req_wdata == TEST_KEY;
+  assign key_data = data_from_bridge ? bridge_key : apb_key;
   assign key_written = acc_valid && acc_write && global_window_hit &&
-                       global_index == TEST_CTRL_INDEX && acc_strb == 4'b1111 &&
-                       acc_wdata == TEST_KEY;
+                       global_index == TEST_CTRL_INDEX && key_data;
   assign key_refused = key_written && test_lock;
 
   always_ff @(posedge clk) begin
@@ -481,7 +499,6 @@ module cbr_apb_regs
   // ---------------------------------------------------------------------------
   // The merged words are full bus words, and only the bits of each field are kept.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [31:0] cfg_merged;
   logic [31:0] irq_en_merged;
   logic [31:0] irq_clear_word;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -508,28 +525,41 @@ module cbr_apb_regs
     endcase
   end
 
-  assign cfg_merged = merge(cfg_word, acc_wdata, acc_strb);
-
+  // Each field is merged with its own old value, so the store data does not
+  // wait for the read multiplexer.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cfg <= CFG_RESET;
     end else if (cfg_write) begin
       case (cfg_index)
-        CFG_RD_WAIT_INDEX:          cfg.rd_wait <= cfg_merged[RD_WAIT_W-1:0];
-        CFG_NOMINAL_REF_INDEX:      cfg.nominal_ref <= cfg_merged[REF_W-1:0];
-        CFG_PV_OFFSET_INDEX:        cfg.pv_offset <= cfg_merged[REF_W-1:0];
-        CFG_EV_OFFSET_INDEX:        cfg.ev_offset <= cfg_merged[REF_W-1:0];
-        CFG_SETTLE_MIN_INDEX:       cfg.settle_min <= cfg_merged[SETTLE_W-1:0];
-        CFG_SETTLE_TIMEOUT_INDEX:   cfg.settle_timeout <= cfg_merged[TIMEOUT_W-1:0];
-        CFG_HV_TIMEOUT_INDEX:       cfg.hv_timeout <= cfg_merged[TIMEOUT_W-1:0];
-        CFG_SUSPEND_CYCLES_INDEX:   cfg.suspend_cycles <= cfg_merged[SUSPEND_W-1:0];
-        CFG_RESUME_MIN_INDEX:       cfg.resume_min <= cfg_merged[PULSE_W-1:0];
-        CFG_PREEMPT_LIMIT_INDEX:    cfg.preempt_limit <= cfg_merged[PREEMPT_W-1:0];
-        CFG_PROG_PULSE_INDEX:       cfg.prog_pulse <= cfg_merged[PULSE_W-1:0];
-        CFG_ERASE_PULSE_INDEX:      cfg.erase_pulse <= cfg_merged[PULSE_W-1:0];
-        CFG_PROG_MAX_PULSES_INDEX:  cfg.prog_max_pulses <= cfg_merged[PULSE_CNT_W-1:0];
-        CFG_ERASE_MAX_PULSES_INDEX: cfg.erase_max_pulses <= cfg_merged[PULSE_CNT_W-1:0];
-        default:                    ;
+        CFG_RD_WAIT_INDEX: cfg.rd_wait <= RD_WAIT_W'(merge(32'(cfg.rd_wait), acc_wdata, acc_strb));
+        CFG_NOMINAL_REF_INDEX:
+        cfg.nominal_ref <= REF_W'(merge(32'(cfg.nominal_ref), acc_wdata, acc_strb));
+        CFG_PV_OFFSET_INDEX:
+        cfg.pv_offset <= REF_W'(merge(32'(cfg.pv_offset), acc_wdata, acc_strb));
+        CFG_EV_OFFSET_INDEX:
+        cfg.ev_offset <= REF_W'(merge(32'(cfg.ev_offset), acc_wdata, acc_strb));
+        CFG_SETTLE_MIN_INDEX:
+        cfg.settle_min <= SETTLE_W'(merge(32'(cfg.settle_min), acc_wdata, acc_strb));
+        CFG_SETTLE_TIMEOUT_INDEX:
+        cfg.settle_timeout <= TIMEOUT_W'(merge(32'(cfg.settle_timeout), acc_wdata, acc_strb));
+        CFG_HV_TIMEOUT_INDEX:
+        cfg.hv_timeout <= TIMEOUT_W'(merge(32'(cfg.hv_timeout), acc_wdata, acc_strb));
+        CFG_SUSPEND_CYCLES_INDEX:
+        cfg.suspend_cycles <= SUSPEND_W'(merge(32'(cfg.suspend_cycles), acc_wdata, acc_strb));
+        CFG_RESUME_MIN_INDEX:
+        cfg.resume_min <= PULSE_W'(merge(32'(cfg.resume_min), acc_wdata, acc_strb));
+        CFG_PREEMPT_LIMIT_INDEX:
+        cfg.preempt_limit <= PREEMPT_W'(merge(32'(cfg.preempt_limit), acc_wdata, acc_strb));
+        CFG_PROG_PULSE_INDEX:
+        cfg.prog_pulse <= PULSE_W'(merge(32'(cfg.prog_pulse), acc_wdata, acc_strb));
+        CFG_ERASE_PULSE_INDEX:
+        cfg.erase_pulse <= PULSE_W'(merge(32'(cfg.erase_pulse), acc_wdata, acc_strb));
+        CFG_PROG_MAX_PULSES_INDEX:
+        cfg.prog_max_pulses <= PULSE_CNT_W'(merge(32'(cfg.prog_max_pulses), acc_wdata, acc_strb));
+        CFG_ERASE_MAX_PULSES_INDEX:
+        cfg.erase_max_pulses <= PULSE_CNT_W'(merge(32'(cfg.erase_max_pulses), acc_wdata, acc_strb));
+        default: ;
       endcase
     end
   end
@@ -548,6 +578,8 @@ module cbr_apb_regs
   logic                   uncorr_clear;
   logic                   settle_clear;
 
+  // the counters have no refusal, so their clears leave out the error tree
+  assign ecc_write    = acc_valid && acc_write && ecc_window_hit;
   assign corr_clear   = ecc_write && ecc_index == ECC_CORR_COUNT_INDEX && |acc_strb;
   assign uncorr_clear = ecc_write && ecc_index == ECC_UNCORR_COUNT_INDEX && |acc_strb;
   assign settle_clear = ecc_write && ecc_index == SETTLE_ERR_COUNT_INDEX && |acc_strb;
@@ -601,6 +633,8 @@ module cbr_apb_regs
   logic [IRQ_W-1:0] irq_clear;
   logic [IRQ_W-1:0] irq_raw_next;
   logic [IRQ_W-1:0] irq_en_next;
+  logic             irq_raw_write;
+  logic             irq_en_write;
 
   always_comb begin
     irq_event                    = '0;
@@ -619,13 +653,16 @@ module cbr_apb_regs
   end
 
   assign irq_clear_word = merge('0, acc_wdata, acc_strb);
-  assign irq_clear = global_write && global_index == IRQ_RAW_INDEX ? irq_clear_word[IRQ_W-1:0] : '0;
+  // IRQ_RAW and IRQ_EN have no refusal, so their writes leave out the error tree.
+  assign irq_raw_write = acc_valid && acc_write && global_window_hit &&
+                         global_index == IRQ_RAW_INDEX;
+  assign irq_en_write = acc_valid && acc_write && global_window_hit && global_index == IRQ_EN_INDEX;
+  assign irq_clear = irq_raw_write ? irq_clear_word[IRQ_W-1:0] : '0;
   assign irq_en_merged = merge(32'(irq_en), acc_wdata, acc_strb);
 
   // an event in the cycle of its clear is kept
   assign irq_raw_next = (irq_raw & ~irq_clear) | irq_event;
-  assign irq_en_next = global_write && global_index == IRQ_EN_INDEX ? irq_en_merged[IRQ_W-1:0] :
-      irq_en;
+  assign irq_en_next = irq_en_write ? irq_en_merged[IRQ_W-1:0] : irq_en;
 
   // irq comes from a flop that tracks IRQ_STATUS in the same cycle
   always_ff @(posedge clk) begin

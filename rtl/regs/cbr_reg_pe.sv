@@ -119,11 +119,14 @@ module cbr_reg_pe
   // Decode
   // ---------------------------------------------------------------------------
   logic              acc_store;
+  logic              pe_refuse;
   logic              pe_window_hit;
   logic [BANK_W-1:0] pe_bank;
   logic [       3:0] pe_index;
 
-  assign acc_store     = acc_valid && acc_write && !acc_error;
+  // The start checks are the only refusal of a writable register here, so
+  // the stores leave out the rest of the error tree.
+  assign acc_store     = acc_valid && acc_write && !pe_refuse;
   assign pe_window_hit = acc_addr[11:7] == PE_WINDOW;
   assign pe_bank       = acc_addr[6];
   assign pe_index      = acc_addr[5:2];
@@ -147,7 +150,6 @@ module cbr_reg_pe
   logic       [         31:0]                        pe_rdata;
   logic                                              pe_read_only;
   logic                                              pe_start_request;
-  logic                                              pe_refuse;
   logic       [NUM_BANKS-1:0]                        pe_start;
   logic       [NUM_BANKS-1:0]                        pe_ended;
   logic       [NUM_BANKS-1:0]                        pe_cancel;
@@ -203,7 +205,7 @@ module cbr_reg_pe
     logic [31:0] addr_word;
 
     assign slot_write = acc_store && pe_window_hit && pe_bank == BANK_W'(bank);
-    assign pe_start[bank] = pe_start_request && !acc_error && pe_bank == BANK_W'(bank);
+    assign pe_start[bank] = pe_start_request && !pe_refuse && pe_bank == BANK_W'(bank);
     assign pe_ended[bank] = pe_outstanding[bank] && pe_done[bank];
 
     // A record error leaves a mapping that a later boot may change, so a
@@ -240,13 +242,15 @@ module cbr_reg_pe
             pe_sect[bank] <= addr_word[ADDR_SECT_LSB+:PSECT_W];
             pe_phys[bank] <= addr_word[ADDR_PHYS_BIT];
           end
-          PE_DATA_INDEX, PE_DATA_INDEX + 4'd1, PE_DATA_INDEX + 4'd2, PE_DATA_INDEX + 4'd3: begin
-            pe_data[bank][2'(pe_index-PE_DATA_INDEX)] <=
-                merge(pe_data[bank][2'(pe_index-PE_DATA_INDEX)], acc_wdata, acc_strb);
-          end
           PE_CTRL_INDEX: pe_op[bank] <= next_op;
           default: ;
         endcase
+        // each word merges with its own old value, not the read multiplexer
+        for (int word = 0; word < DATA_WORDS; word++) begin
+          if (pe_index == PE_DATA_INDEX + 4'(word)) begin
+            pe_data[bank][word] <= merge(pe_data[bank][word], acc_wdata, acc_strb);
+          end
+        end
       end
     end
 

@@ -189,8 +189,11 @@ module cbr_reg_repair
       if (cfg_write && acc_strb[0]) begin
         auto_repair <= acc_wdata[0];
       end
-      if (data_write) begin
-        patch_data[data_index] <= merge(patch_data[data_index], acc_wdata, acc_strb);
+      // each word merges with its own old value, not the read multiplexer
+      for (int word = 0; word < DATA_WORDS; word++) begin
+        if (data_write && data_index == DATA_INDEX_W'(word)) begin
+          patch_data[word] <= merge(patch_data[word], acc_wdata, acc_strb);
+        end
       end
     end
   end
@@ -205,6 +208,21 @@ module cbr_reg_repair
   logic         [  LSECT_W-1:0] slot_lsect;
   repair_mode_e                 slot_mode;
   logic         [   LINE_W-1:0] slot_line;
+  logic         [   BANK_W-1:0] slot_bank_q;
+  logic         [  LSECT_W-1:0] slot_lsect_q;
+  repair_mode_e                 slot_mode_q;
+  logic         [   LINE_W-1:0] slot_line_q;
+
+  // A user command is copied to the slot in the cycle after its start, from
+  // fields that any start request of an idle slot loads, refused or not.
+  // Until then the slot reads through to those fields, so the delay cannot
+  // be seen.
+  logic                         start_q;
+  logic                         issue_q;
+  logic         [   BANK_W-1:0] user_bank;
+  logic         [  LSECT_W-1:0] user_lsect;
+  repair_mode_e                 user_mode;
+  logic         [   LINE_W-1:0] user_line;
   line_t                        slot_data;
 
   logic                         start_request;
@@ -250,28 +268,47 @@ module cbr_reg_repair
       slot_valid       <= 1'b0;
       slot_outstanding <= 1'b0;
       slot_auto        <= 1'b0;
-      slot_bank        <= '0;
-      slot_lsect       <= '0;
-      slot_mode        <= REPAIR_COPY;
-      slot_line        <= '0;
+      slot_bank_q      <= '0;
+      slot_lsect_q     <= '0;
+      slot_mode_q      <= REPAIR_COPY;
+      slot_line_q      <= '0;
       slot_data        <= '0;
       auto_last        <= '0;
+      start_q          <= 1'b0;
+      issue_q          <= 1'b0;
+      user_bank        <= '0;
+      user_lsect       <= '0;
+      user_mode        <= REPAIR_COPY;
+      user_line        <= '0;
     end else begin
+      start_q <= start;
+      issue_q <= start || auto_issue;
+      if (start_request && !repair_busy) begin
+        user_bank  <= next_bank;
+        user_lsect <= next_sect[LSECT_W-1:0];
+        user_mode  <= repair_mode_e'(next_mode);
+        user_line  <= next_line;
+      end
+
       if (start) begin
         slot_valid <= 1'b1;
         slot_auto  <= 1'b0;
-        slot_bank  <= next_bank;
-        slot_lsect <= next_sect[LSECT_W-1:0];
-        slot_mode  <= repair_mode_e'(next_mode);
-        slot_line  <= next_line;
       end else if (auto_issue) begin
         slot_valid <= 1'b1;
         slot_auto  <= 1'b1;
-        slot_bank  <= auto_bank;
-        slot_lsect <= cand_lsect[auto_bank];
-        slot_mode  <= cand_mode(cand_kind[auto_bank]);
-        slot_line  <= cand_line[auto_bank];
         auto_last  <= auto_bank;
+      end
+
+      if (start_q) begin
+        slot_bank_q  <= user_bank;
+        slot_lsect_q <= user_lsect;
+        slot_mode_q  <= user_mode;
+        slot_line_q  <= user_line;
+      end else if (auto_issue) begin
+        slot_bank_q  <= auto_bank;
+        slot_lsect_q <= cand_lsect[auto_bank];
+        slot_mode_q  <= cand_mode(cand_kind[auto_bank]);
+        slot_line_q  <= cand_line[auto_bank];
       end
 
       // The data follows any start request of an idle slot, refused or not,
@@ -293,6 +330,11 @@ module cbr_reg_repair
       end
     end
   end
+
+  assign slot_bank  = start_q ? user_bank : slot_bank_q;
+  assign slot_lsect = start_q ? user_lsect : slot_lsect_q;
+  assign slot_mode  = start_q ? user_mode : slot_mode_q;
+  assign slot_line  = start_q ? user_line : slot_line_q;
 
   // The sector is held from the issue, so a user command cannot slip into the
   // engine in the cycle the repair is taken.
@@ -318,28 +360,41 @@ module cbr_reg_repair
   logic           [SPARE_W-1:0] result_spare;
   logic           [  SPARE_W:0] result_retired;
   logic           [ LINE_W-1:0] result_fail_line;
+  logic                         result_done_q;
+  repair_status_e               result_status_q;
+  logic           [SPARE_W-1:0] result_spare_q;
+  logic           [  SPARE_W:0] result_retired_q;
+  logic           [ LINE_W-1:0] result_fail_line_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      result_done      <= 1'b0;
-      result_status    <= REPAIR_OK;
-      result_spare     <= '0;
-      result_retired   <= '0;
-      result_fail_line <= '0;
-    end else if (start || auto_issue) begin
-      result_done      <= 1'b0;
-      result_status    <= REPAIR_OK;
-      result_spare     <= '0;
-      result_retired   <= '0;
-      result_fail_line <= '0;
+      result_done_q      <= 1'b0;
+      result_status_q    <= REPAIR_OK;
+      result_spare_q     <= '0;
+      result_retired_q   <= '0;
+      result_fail_line_q <= '0;
+    end else if (issue_q) begin
+      result_done_q      <= 1'b0;
+      result_status_q    <= REPAIR_OK;
+      result_spare_q     <= '0;
+      result_retired_q   <= '0;
+      result_fail_line_q <= '0;
     end else if (slot_ended) begin
-      result_done      <= 1'b1;
-      result_status    <= repair.status;
-      result_spare     <= repair.spare;
-      result_retired   <= repair.retired;
-      result_fail_line <= repair.fail_line;
+      result_done_q      <= 1'b1;
+      result_status_q    <= repair.status;
+      result_spare_q     <= repair.spare;
+      result_retired_q   <= repair.retired;
+      result_fail_line_q <= repair.fail_line;
     end
   end
+
+  // The results are cleared in the cycle after an issue, off the path of the
+  // start checks, and read as cleared in that cycle.
+  assign result_done         = issue_q ? 1'b0 : result_done_q;
+  assign result_status       = issue_q ? REPAIR_OK : result_status_q;
+  assign result_spare        = issue_q ? '0 : result_spare_q;
+  assign result_retired      = issue_q ? '0 : result_retired_q;
+  assign result_fail_line    = issue_q ? '0 : result_fail_line_q;
 
   assign repair_done_event   = slot_ended && repair.status == REPAIR_OK;
   assign repair_failed_event = slot_ended && repair.status != REPAIR_OK;

@@ -86,14 +86,14 @@ module cbr_reg_scan
   // ---------------------------------------------------------------------------
   // Decode
   // ---------------------------------------------------------------------------
-  logic                  acc_store;
+  logic                  start_refuse;
+  logic                  ctrl_access;
   logic                  bist_window_hit;
   logic [           3:0] bist_index;
   logic                  log_window_hit;
   logic [SCAN_LOG_W-1:0] log_entry_index;
   logic                  log_word;
 
-  assign acc_store       = acc_valid && acc_write && !acc_error;
   assign bist_window_hit = acc_addr[11:6] == BIST_WINDOW;
   assign bist_index      = acc_addr[5:2];
   assign log_window_hit  = acc_addr[11:9] == LOG_WINDOW;
@@ -107,6 +107,16 @@ module cbr_reg_scan
   logic    [ BANK_W-1:0] ctrl_bank;
   logic                  ctrl_phys;
   logic    [        1:0] ctrl_votes;
+  logic    [PSECT_W-1:0] ctrl_sect_q;
+  logic    [ BANK_W-1:0] ctrl_bank_q;
+  logic                  ctrl_phys_q;
+  logic    [        1:0] ctrl_votes_q;
+  logic    [PSECT_W-1:0] ctrl_sect_old;
+  logic    [ BANK_W-1:0] ctrl_bank_old;
+  logic                  ctrl_phys_old;
+  logic    [        1:0] ctrl_votes_old;
+  logic                  ctrl_undo;
+  logic                  limit_write;
   margin_t               limit_program;
   margin_t               limit_erase;
 
@@ -140,25 +150,48 @@ module cbr_reg_scan
   assign next_phys    = ctrl_merged[CTRL_PHYS_BIT];
   assign next_votes   = ctrl_merged[CTRL_VOTES_LSB+:2];
 
+  // A BIST_CTRL write is stored before its start checks are known, with the
+  // old fields kept beside it. A refused write takes them back in the next
+  // cycle, in which the fields already read as the old ones.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ctrl_sect     <= '0;
-      ctrl_bank     <= '0;
-      ctrl_phys     <= 1'b0;
-      ctrl_votes    <= '0;
+      ctrl_sect_q    <= '0;
+      ctrl_bank_q    <= '0;
+      ctrl_phys_q    <= 1'b0;
+      ctrl_votes_q   <= '0;
+      ctrl_sect_old  <= '0;
+      ctrl_bank_old  <= '0;
+      ctrl_phys_old  <= 1'b0;
+      ctrl_votes_old <= '0;
+      ctrl_undo      <= 1'b0;
+    end else begin
+      ctrl_undo      <= start_refuse;
+      ctrl_sect_old  <= ctrl_sect;
+      ctrl_bank_old  <= ctrl_bank;
+      ctrl_phys_old  <= ctrl_phys;
+      ctrl_votes_old <= ctrl_votes;
+      ctrl_sect_q    <= ctrl_access ? next_sect : ctrl_sect;
+      ctrl_bank_q    <= ctrl_access ? next_bank : ctrl_bank;
+      ctrl_phys_q    <= ctrl_access ? next_phys : ctrl_phys;
+      ctrl_votes_q   <= ctrl_access ? next_votes : ctrl_votes;
+    end
+  end
+
+  assign ctrl_sect   = ctrl_undo ? ctrl_sect_old : ctrl_sect_q;
+  assign ctrl_bank   = ctrl_undo ? ctrl_bank_old : ctrl_bank_q;
+  assign ctrl_phys   = ctrl_undo ? ctrl_phys_old : ctrl_phys_q;
+  assign ctrl_votes  = ctrl_undo ? ctrl_votes_old : ctrl_votes_q;
+
+  // BIST_LIMIT has no refusal
+  assign limit_write = acc_valid && acc_write && bist_window_hit && bist_index == BIST_LIMIT_INDEX;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       limit_program <= LIMIT_RESET;
       limit_erase   <= LIMIT_RESET;
-    end else if (acc_store && bist_window_hit) begin
-      if (bist_index == BIST_CTRL_INDEX) begin
-        ctrl_sect  <= next_sect;
-        ctrl_bank  <= next_bank;
-        ctrl_phys  <= next_phys;
-        ctrl_votes <= next_votes;
-      end
-      if (bist_index == BIST_LIMIT_INDEX) begin
-        limit_program <= limit_merged[MARGIN_W-1:0];
-        limit_erase   <= limit_merged[LIMIT_ERASE_LSB+:MARGIN_W];
-      end
+    end else if (limit_write) begin
+      limit_program <= limit_merged[MARGIN_W-1:0];
+      limit_erase   <= limit_merged[LIMIT_ERASE_LSB+:MARGIN_W];
     end
   end
 
@@ -173,7 +206,6 @@ module cbr_reg_scan
   // the engine when the patrol scan has ended.
   logic                start_request;
   logic                abort_request;
-  logic                start_refuse;
   logic                start;
   logic                scan_busy;
   logic                cmd_valid;
@@ -192,16 +224,17 @@ module cbr_reg_scan
   logic                result_patrol;
   logic  [ BANK_W-1:0] scan_bank;
 
-  // register start waiting behind a patrol scan
+  // Register command, waiting behind a patrol scan or in the slot. It is
+  // loaded by every BIST_CTRL write while no register scan is pending, so
+  // the refusal checks stay off its load path.
   logic  [ BANK_W-1:0] wait_bank;
   logic  [PSECT_W-1:0] wait_sect;
   logic                wait_phys;
   vote_e               wait_votes;
 
-  assign start_request = acc_valid && acc_write && bist_window_hit &&
-                         bist_index == BIST_CTRL_INDEX && acc_strb[3] && acc_wdata[CTRL_START_BIT];
-  assign abort_request = acc_valid && acc_write && bist_window_hit &&
-                         bist_index == BIST_CTRL_INDEX && acc_strb[3] && acc_wdata[CTRL_ABORT_BIT];
+  assign ctrl_access = acc_valid && acc_write && bist_window_hit && bist_index == BIST_CTRL_INDEX;
+  assign start_request = ctrl_access && acc_strb[3] && acc_wdata[CTRL_START_BIT];
+  assign abort_request = ctrl_access && acc_strb[3] && acc_wdata[CTRL_ABORT_BIT];
   assign patrol_owns = (cmd_valid || outstanding) && slot_patrol;
   assign scan_busy = ((cmd_valid || outstanding) && !slot_patrol) || user_wait;
   assign start_refuse = start_request &&
@@ -210,7 +243,7 @@ module cbr_reg_scan
                          (!next_phys && next_sect[PSECT_W-1]) || abort_request ||
                          (!next_phys && repair_hold[next_bank] &&
                           next_sect[LSECT_W-1:0] == repair_hold_lsect));
-  assign start = start_request && !acc_error;
+  assign start = start_request && !start_refuse;
   assign scan_ended = outstanding && bist.done;
   assign accept = cmd_valid && bist.cmd_ready;
 
@@ -218,7 +251,7 @@ module cbr_reg_scan
   // abort pulse, for a register start or for the patrol's own abort, once the
   // engine has taken it. The pulse waits a cycle when it would directly
   // follow another one.
-  assign user_abort = abort_request && !acc_error && !patrol_owns;
+  assign user_abort = abort_request && !start_refuse && !patrol_owns;
   assign patrol_live = slot_patrol && (outstanding || accept);
   assign patrol_abort = patrol_live && !scan_ended && !abort_sent && !abort &&
                         (start || user_wait || patrol.abort);
@@ -235,53 +268,44 @@ module cbr_reg_scan
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cmd_valid      <= 1'b0;
-      outstanding    <= 1'b0;
-      slot_patrol    <= 1'b0;
-      user_wait      <= 1'b0;
-      scan_done      <= 1'b0;
-      abort          <= 1'b0;
-      abort_sent     <= 1'b0;
-      result_patrol  <= 1'b0;
-      scan_bank      <= '0;
-      wait_bank      <= '0;
-      wait_sect      <= '0;
-      wait_phys      <= 1'b0;
-      wait_votes     <= VOTE_1;
-      bist.cmd_bank  <= '0;
-      bist.cmd_sect  <= '0;
-      bist.cmd_phys  <= 1'b0;
-      bist.cmd_votes <= VOTE_1;
+      cmd_valid     <= 1'b0;
+      outstanding   <= 1'b0;
+      slot_patrol   <= 1'b0;
+      user_wait     <= 1'b0;
+      scan_done     <= 1'b0;
+      abort         <= 1'b0;
+      abort_sent    <= 1'b0;
+      result_patrol <= 1'b0;
+      scan_bank     <= '0;
+      wait_bank     <= '0;
+      wait_sect     <= '0;
+      wait_phys     <= 1'b0;
+      wait_votes    <= VOTE_1;
     end else begin
       abort <= user_abort || patrol_abort;
       if (patrol_abort) abort_sent <= 1'b1;
 
-      if (start) begin
-        scan_done  <= 1'b0;
+      if (ctrl_access && !scan_busy) begin
         wait_bank  <= next_bank;
         wait_sect  <= next_sect;
         wait_phys  <= next_phys;
         wait_votes <= vote_e'(next_votes);
+      end
+
+      if (start) begin
+        scan_done <= 1'b0;
         if (patrol_owns) begin
           user_wait <= 1'b1;
         end else begin
-          cmd_valid      <= 1'b1;
-          slot_patrol    <= 1'b0;
-          bist.cmd_bank  <= next_bank;
-          bist.cmd_sect  <= next_sect;
-          bist.cmd_phys  <= next_phys;
-          bist.cmd_votes <= vote_e'(next_votes);
+          cmd_valid   <= 1'b1;
+          slot_patrol <= 1'b0;
         end
       end
 
       if (patrol_take) begin
-        cmd_valid      <= 1'b1;
-        slot_patrol    <= 1'b1;
-        abort_sent     <= 1'b0;
-        bist.cmd_bank  <= patrol.req_bank;
-        bist.cmd_sect  <= PSECT_W'(patrol.req_lsect);
-        bist.cmd_phys  <= 1'b0;
-        bist.cmd_votes <= patrol.req_votes;
+        cmd_valid   <= 1'b1;
+        slot_patrol <= 1'b1;
+        abort_sent  <= 1'b0;
       end
 
       if (accept) begin
@@ -297,17 +321,6 @@ module cbr_reg_scan
           cmd_valid   <= user_wait || start;
           slot_patrol <= 1'b0;
           user_wait   <= 1'b0;
-          if (start) begin
-            bist.cmd_bank  <= next_bank;
-            bist.cmd_sect  <= next_sect;
-            bist.cmd_phys  <= next_phys;
-            bist.cmd_votes <= vote_e'(next_votes);
-          end else begin
-            bist.cmd_bank  <= wait_bank;
-            bist.cmd_sect  <= wait_sect;
-            bist.cmd_phys  <= wait_phys;
-            bist.cmd_votes <= wait_votes;
-          end
         end else begin
           scan_done <= 1'b1;
         end
@@ -315,7 +328,12 @@ module cbr_reg_scan
     end
   end
 
+  // The patrol holds its request until the scan ends.
   assign bist.cmd_valid = cmd_valid;
+  assign bist.cmd_bank  = slot_patrol ? patrol.req_bank : wait_bank;
+  assign bist.cmd_sect  = slot_patrol ? PSECT_W'(patrol.req_lsect) : wait_sect;
+  assign bist.cmd_phys  = slot_patrol ? 1'b0 : wait_phys;
+  assign bist.cmd_votes = slot_patrol ? patrol.req_votes : wait_votes;
   assign bist.abort     = abort;
 
   // ---------------------------------------------------------------------------
