@@ -214,10 +214,10 @@ module cbr_apb_regs
       bridge_error      <= 1'b0;
     end else begin
       bridge_responding <= bridge_take;
-      if (bridge_take) begin
-        bridge_rdata <= bridge.req_write ? '0 : acc_rdata;
-        bridge_error <= acc_error;
-      end
+      // The bridge reads the response only with rsp_valid, so it is taken in
+      // every cycle and the late take stays off the read data.
+      bridge_rdata      <= bridge.req_write ? '0 : acc_rdata;
+      bridge_error      <= acc_error;
     end
   end
 
