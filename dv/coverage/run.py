@@ -142,6 +142,8 @@ def build(build_name, job, args):
     log_path = os.path.join(args.build, "log", f"{build_name}.build.log")
     command = ["verilator"] + VERILATOR_OPTIONS + [WAIVERS]
     command += ["-Mdir", build_dir, "-o", "sim", "-j", str(args.build_jobs)]
+    # tests include their shared steps by name, as the simulator of record finds them
+    command += ["-Idv/tests"]
     if job.top:
         command += ["--top-module", job.top]
     for file_list in job.file_lists:

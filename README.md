@@ -4,8 +4,14 @@ Embedded-flash test, repair and margin subsystem for a 4 MB dual-bank NOR flash
 macro, in SystemVerilog. It serves host reads over AHB5 through a zero-cycle
 sector remap and a (137,128) SECDED decoder, programs and erases with verify,
 measures the program and erase margins of a sector with a reference-sweeping
-BIST, and keeps the spare mapping as triple-redundant records in the
-information block. The flash macro itself is outside the block.
+BIST, moves weak sectors to spares, and keeps the spare mapping as
+triple-redundant records in the information block. An IEEE 1149.1 test access
+port reaches the registers through a clock-domain bridge, and a patrol
+scheduler scans the sectors in idle time. The flash macro itself is outside
+the block.
+
+This is release 1.0. Every unit of the specification is built and wired into
+`cbr_top`.
 
 ## Block diagram
 
@@ -35,15 +41,17 @@ information block. The flash macro itself is outside the block.
 ## Features
 
 - AHB5 read port: a line-buffer hit returns in 1 cycle, a miss in RD_WAIT + 3
-  cycles, remapped or not, correctable or not. Writes get the two-cycle ERROR.
+  cycles, remapped or not, correctable or not. Writes get the two-cycle ERROR,
+  and so does a read whose nominal reference does not settle in time.
 - Remap CAM of 16 entries looked up in the address phase, with shadow writes
   and an atomic swap while reads continue. Held reads are looked up again until
   they are strobed.
 - (137,128) SECDED, affine so that an erased line is a codeword, with a
   pipelined decoder, host error logging and interrupts.
 - Per-bank arbiter, sense-reference sequencer with its own settled flag and
-  1, 3 or 5 votes, macro sequencer with HV handshake and erase suspend, and a
-  program and erase engine with verify, retry and pulse limits.
+  1, 3 or 5 votes, macro sequencer with registered settle-done and HV ready
+  inputs, HV handshake and erase suspend, and a program and erase engine with
+  verify, retry and pulse limits.
 - Record store with boot load by vote and CRC-32, highest accepted slot, boot
   rewrite of torn records, and record writes of three copies.
 - Margin BIST: golden pass, program and erase edge search for 1 and 16 fail
@@ -69,11 +77,15 @@ The specification is `doc/interface.rst` with the register map in
 
 ## Building and testing
 
-The test command is `make ci`, which runs `tools-check`, `lint`, `elab`,
-`test` and `mutants`, then `coverage` and `formal` side by side. Other
-targets are `synth`, `pnr`, `pnr-check`, `equiv`, `gate-reset`, `gate-host`,
-`mutants-equivalence`, `model` (the Murphi protocol model) and `clean`. The tools behind each step, with their versions, are listed in
+The test command is `make ci`, which `.ci/run` calls after installing what it
+needs. It runs `tools-check`, `lint`, `elab`, `test` and `mutants`, then
+`coverage` and `formal` side by side. The release targets outside CI are
+`synth`, `pnr` (with `pnr-check`), `equiv`, `gate-host` and `gate-reset`.
+Other targets are `mutants-equivalence`, `model` (the Murphi protocol model)
+and `clean`. The tools behind each step, with their versions, are listed in
 `tools/README.rst`, and the verification plan is `doc/verification.rst`.
+
+The whole design is synthesized and laid out in one run, not unit by unit.
 
 ## Measured results
 
@@ -84,22 +96,23 @@ The following table gives each figure with the make target that measured it.
 | Fail counts at every visited code, noise off (target 1) | equal to the reference model | equal in 22 scans of 11 sectors per seed | `test` (scan_exact) |
 | Edge against double-precision NumPy (target 1) | within 1/16 step | largest difference 0.050 step over 77 edges | `test` (scan check) |
 | Edge within one step, noise 0.5 step, majority of 5 (target 2) | at least 98% of sectors | 100% of 200 sectors, worst edge offset exactly 1 step | `test` (scan noise bench) |
-| Full two-state, two-criterion scan, single reads (target 3) | at most 230,000 cycles | 162,301 cycles | `test` (scan_cycles) |
+| Full two-state, two-criterion scan, single reads (target 3) | at most 230,000 cycles | 162,326 cycles | `test` (scan_cycles) |
 | Line-buffer hit, remapped and plain (target 4) | 1 cycle | 1 cycle | `test` (host_remap) |
 | Miss, good or uncorrectable, remapped and plain (target 4) | RD_WAIT + 3 | 14 cycles at RD_WAIT 11, equal for all four cases | `test` (host_remap) |
-| Mutants (deliberate test bugs) | 30, at most two waived | 30 drawn: 27 killed in the last full run, 2 waived on passing equivalence runs (M07 and M09); M31 of the test access port was drawn later and run alone against its unit bench, which kills it | `mutants` |
-| RTL line and branch coverage under Verilator | 90% each | 98.9% of lines and 98.5% of branches in the last full run, which predates the cover point check; the full run was not repeated since | `coverage` |
-| Test plan cover points | every one reached | 9 of 20 reached in runs of 12 of the 58 top-level tests and the host unit bench; the other 11 are tied to tests outside those runs | `coverage` |
-| Formal proofs | every proof passes | 8 of 8 pass (4 unbounded, 4 bounded at depth 24 to 72); the sense-reference and bank proofs were last run after the registered macro inputs, the others are unchanged since their last run | `formal` |
-| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack -128.9 ps (118 endpoints negative, all from psel into the register block; 859 within 150 ps, 810 of them from psel), 64,800 cells, 11,875 um2 | `synth` |
+| Unit benches and top-level tests | all pass | 12 unit benches and 138 top-level runs pass, none listed as failing | `test` |
+| Mutants (deliberate test bugs) | 30, at most two waived | 30 rows: 28 killed, 0 survived, 2 waived on passing equivalence runs (M07, M09), 0 not run | `mutants` |
+| RTL line and branch coverage under Verilator | 90% each | COVERAGE_FIGURE | `coverage` |
+| Test plan cover points | every one reached | COVERPOINT_FIGURE | `coverage` |
+| Formal proofs | every proof passes | FORMAL_FIGURE | `formal` |
+| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack +0.7 ps, 0 endpoints negative, 513 within 150 ps; 64,551 cells, 11,891 um2 | `synth` |
 | TCK after synthesis | no negative slack at 20 ns | worst slack +2,131 ps, set by the bound of one clk period on the crossings | `synth` |
-| Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 73,649 of 73,649 signal nets routed, 0 violations, 0 antenna nets; 72,626 cells, 12,659 um2, die 158.5 um square; 253 s on 3 cores | `pnr` (`pnr-check`) |
-| Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +28.9 ps, hold +38.4 ps; BC setup +211.9 ps, hold +6.1 ps | `pnr` (`pnr-check`) |
-| Layout, TCK setup and hold slack at WC and BC | no negative slack at 20 ns | WC setup +2,140.1 ps, hold +43.1 ps; BC setup +2,253.2 ps, hold +8.6 ps (setup set by the crossing bound) | `pnr` (`pnr-check`) |
+| Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 73,291 of 73,291 signal nets routed, 0 violations, 0 antenna nets; 72,268 cells, 12,672 um2, die 158.6 um square | `pnr` (`pnr-check`) |
+| Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +29.2 ps, hold +42.5 ps; BC setup +211.9 ps, hold +7.2 ps | `pnr` (`pnr-check`) |
+| Layout, TCK setup and hold slack at WC and BC | no negative slack at 20 ns | WC setup +2,147.9 ps, hold +39.3 ps; BC setup +2,252.5 ps, hold +6.4 ps | `pnr` (`pnr-check`) |
 | Golden RAM and port delays after layout | two fakeram macros with halo, minimum and maximum delay on every port | 2 macros placed, no cell in the 2 um halo; 835 of 835 ports have both delays | `pnr` (`pnr-check`) |
-| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent in about a minute each, with the fakeram macros compared at their pins, glitches and crossings not checked, and an x of the RTL (two constant and index findings) taken as any value | `equiv` |
+| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent (156 s and 152 s), with the fakeram macros compared at their pins, glitches and crossings not checked, and an x of the RTL (a constant and an index finding) taken as any value | `equiv` |
 | Gate-level host and remap test (host_remap, seed 1) on the synthesized netlist | passes | passes | `gate-host` |
-| Gate-level reset from X, control outputs and tdo | every control output known | known in all 63 checked cycles | `gate-reset` |
+| Gate-level reset from X, control outputs, tdo and tdo_en | every control output known | known in all 63 checked cycles | `gate-reset` |
 
 ## Known issues
 
@@ -109,48 +122,44 @@ Failing tests:
 
 Open items:
 
+- Timing margin: the system clock meets 2.353 ns after synthesis by only
+  +0.7 ps with the 100 ps uncertainty margin (`make synth`). The near paths
+  start at psel, which chooses between APB and the register bridge at the
+  shared access port of the register block, and run through the write
+  decode. Small neutral edits move the figure by about 150 ps either way,
+  because synthesis spends any slack on area. The same paths meet with more
+  than 150 ps after layout, where the worst clk path (+29 ps at WC) is the HV
+  ready gate below. A wider margin would need the address decode made on each
+  master's address before the multiplexer.
+- The pulse enables are gated by the HV ready pin itself, a combinational
+  path from fm_hv_ready to fm_prog_en and fm_erase_en. It is timed with the
+  40% input and 40% output budgets and needs one gate, but the macro side
+  must not add a path back from the enables to HV ready.
+- With the patrol enabled, the results registers of a register scan are
+  replaced by the next patrol scan a few cycles after BIST_STATUS.DONE rises,
+  as the specification gives in its patrol section. Software that needs them
+  clears ENABLE before the scan.
+- An Update-DR that comes while a request from before a TCK reset is still
+  running is ignored when the reset left the request toggle low, although the
+  capture before it returned DONE. It can only happen with a register side
+  that stalls the bridge for longer than the register block ever does, and
+  the specification states it (bench case tck_reset_stalled).
+- A full record log is not compacted into the second information sector, so
+  record writes end with a record error once all 64 slots are used. A torn
+  record costs at most one extra slot.
 - The program trials of jtag_dr7 never cut a program that had already
   pulsed: at the swept offsets (up to 33 cycles after the Update-DR) the
   system reset always came before the first pulse. The check that no pulse
   follows the reset holds, but a partly pulsed program cut by the reset is
   not reached there.
-- jtag_collide decides which master wrote last from the cycles it sees on the
-  top's register bus, so its expected final values rest on that observation
-  together with the ordering rule of the specification.
-- Timing: with the register bridge as a second master, the path from psel
-  through the master choice and write decode of the register block (18 to 25
-  logic levels) misses 2.353 ns with the 100 ps uncertainty margin by up to
-  129 ps at the slow corner after synthesis (`make synth`, 118 endpoints).
-  After layout the same paths meet with over 150 ps at WC (`make pnr`). The
-  figure moves by tens of picoseconds from one netlist to the next, because
-  synthesis spends any slack on area.
-- The pulse enables are gated by the HV ready pin itself, a combinational
-  path from fm_hv_ready to fm_prog_en and fm_erase_en. It is timed with the
-  40% input and 40% output budgets and needs one gate, but the macro side
-  must not add a path back from the enables to HV ready.
-- The layout (`make pnr`) passes and is made of the whole design in one
-  run, not unit by unit. Its worst path is the HV ready gate above (+29 ps at
-  WC), behind hold buffers that the layout puts on the fm_hv_ready input.
-- With the patrol enabled, the results registers of a register scan are
-  replaced by the next patrol scan a few cycles after BIST_STATUS.DONE rises,
-  as the specification gives in its patrol section. Software that needs them
-  clears ENABLE before the scan.
-- A full record log is not compacted into the second information sector, so
-  record writes end with a record error once all 64 slots are used. A torn
-  record costs at most one extra slot.
-- ``M07``: this mutant of the host port survives its bench and is waived. It
-  loads the uncorrectable address and syndrome of the host log before their
-  event, so it differs at the port of the unit, where the equivalence run
-  fails, and the run on `cbr_top` ended without an answer after 1,327 s. The
-  register block, their only reader, samples both only with the event, and
-  the mutant is proved equal to the product in 2 s on
-  `dv/mutants/cbr_ahb_port_obs.sv`, a wrapper of the host port that samples
-  them in the same way.
-
-- `make ci` was not run whole. Its duration on 8 free cores is an estimate
-  from the coverage builds and proofs measured on a shared machine (see the
-  verification plan).
-- Mutants M07 and M09 survive and are waived as equivalent, on passing
-  equivalence runs recorded in `dv/mutants/equivalence.txt`. M25 (margin BIST step log)
-  changes nothing at any port and is caught only by a checker assertion on
-  the log's storage.
+- jtag_collide and corner_suspend_patrol decide which master wrote first from
+  the cycles they see on the top's register bus or the JTAG master's update
+  time, so their expected values rest on that observation together with the
+  ordering rule of the specification.
+- The bounded proof of the register bridge (depth 56) does not reach finding
+  T-7 of the design review. The unit bench case tck_reset_stalled covers it.
+- Mutants M07 and M09 are waived as equivalent, on passing equivalence runs
+  recorded in `dv/mutants/equivalence.txt` (M07 on a wrapper of the host port
+  that samples its log as the register block does). M25 (margin BIST step
+  log) changes nothing at any port and is caught only by a checker assertion
+  on the log's storage.
