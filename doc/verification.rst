@@ -304,74 +304,44 @@ that runs in every top-level simulation of ``make test`` and
 with line, branch and user coverage and merges the runs that pass. It fails
 below 90% of the RTL lines or branches, on an exclusion of
 ``dv/coverage/exclusions.txt`` that no longer matches its lines, and on a
-cover point of section 3 not reached. The last full run measured 98.9% of the
-lines and 98.5% of the branches, with seven exclusions, each with its reason.
-It predates the cover point check and the record store twin.
+cover point of section 3 not reached. The last full run, in ``make ci``,
+merged 150 passing runs and measured 98.8% of the RTL lines and 98.7% of its
+branches, with seven exclusions, each with its reason, and reached all 46
+cover points of the test plan.
 
 7 Run time of the CI target
 ===========================
 
 ``make ci`` runs tools-check, lint, elab, test and mutants, then coverage and
-the proofs side by side. The following table gives the measured parts and the
-estimate for a machine with 8 free cores.
+the proofs side by side. The following table gives the parts of one run of
+``.ci/run`` from a fresh clone on an 8-core machine that other jobs shared
+for part of the time.
 
-=====================  =================================================  ==========================
-Part                   Measured on the shared machine (2 jobs)            Estimate on 8 free cores
-=====================  =================================================  ==========================
-mutants                28 rows in 77 s with one mutant at a time           under 1 min
-formal                 684 s and 553 s in two runs one proof at a time,    8 to 10.5 min with two
-                       of which the bounded acceptance proof of the bank   at a time
-                       took 612 s and 476 s; all 8 proofs pass
-coverage, one build    108 s to 260 s with one compiler job under a load   80 s to 130 s of CPU
-                       of about 17; 11 builds with their runs took 23.4
-                       min of CPU, and one build took 79 s of CPU on an
-                       idle machine
-coverage, builds       15 of the 69 builds                                 12 to 19 min
-coverage, runs         30 of the 99 runs, 1 s to 25 s each but 67 s and    not estimated
-                       87 s for repair_copy
-test, lint, elab       not measured                                       not estimated
-=====================  =================================================  ==========================
+=====================================  ==========================================
+Part                                   Wall time
+=====================================  ==========================================
+install, lint, elab, unit benches,     about 13 minutes (138 top-level runs with
+top-level tests and mutants            8 jobs, 30 mutants)
+coverage builds and runs               about 52 minutes, including two runs of
+                                       repair_reset of about 600 s each
+formal, two proofs at a time           about 19 minutes, of which the bounded
+                                       acceptance proof of the bank took 1,077 s
+whole run                              65 minutes
+=====================================  ==========================================
 
-The builds of the coverage target alone take 12 to 19 minutes on 8 free
-cores, and the proofs run beside them. Whether ``make ci`` stays within half
-an hour depends on the long coverage runs (repair_reset, the scan tests) and
-on the test target, which were not measured here.
+The run exceeds the aim of half an hour. The coverage builds (about 80
+Verilator builds of 80 s to 250 s each) take most of it. In that run the
+coverage target failed on two exclusions whose lines had moved. They were
+corrected, and the coverage report was run again on the same merged data.
 
 8 Not run
 =========
 
-The patrol, corner-case and review-fix tests of this plan were run alone, each
-on every seed of the test list, and all passed. The whole test target and the
-coverage target were not run with them.
-
-The full ``make coverage`` was not repeated after the cover point check and
-the record store twin were added. A run of 11 top-level tests (host_remap,
-host_invalidate, host_remap_first, host_swap, host_first_cycle, reset_apb,
-rec_boot, rec_torn, rec_full, repair_copy and rec_lock) and of the host
-unit bench reached every new cover property of the host port, the record
-store and the first cycles, and 9 of the 20 cover points in all. The fill
-dropped by an invalidation is reached only by the host unit bench, so the
-cover modules of the test plan now also join every unit bench that holds
-their unit. The other 11 points are tied to tests outside that run. In that
-run reset_apb failed on the patrol and settle registers that the register
-block does not yet decode.
-Equivalence checking of the synthesized netlist was not run. ``make pnr``
-stops at the synthesis check, because the clock tck has no timed path yet.
-The layout configuration was run once by hand on an earlier netlist of the
-design without the repair engine: every net routed with no router DRC or
-antenna fault, setup slack +430 ps and hold slack +57 ps at the slow corner,
-and +963 ps and +7 ps at the fast corner. It was not run on the final
-netlist.
-
-The top-level JTAG tests (jtag_tap, jtag_regs, jtag_status, jtag_collide,
-jtag_reset_tck, jtag_reset_sys, jtag_dr7 and reset_jtag) were run in the
-simulator of record on the merged test access port. Every seed-1 run passes.
-The random-start seeds of jtag_tap, jtag_status, jtag_reset_tck and
-jtag_reset_sys end with TEST PASSED but fail on one bridge checker assertion
-during the power-up reset, as the known-issues list of the README gives. Of
-these tests only jtag_tap was built and run under Verilator (on an earlier
-tree, before the merge), so their share of the line and branch coverage was
-not measured.
+The Murphi protocol model (``make model``) was not run again, because the
+repair and record protocol it models did not change. The gate-level host test
+ran on the synthesized netlist, not on the routed one. The synthesis, layout,
+equivalence and gate-level targets are outside CI and were run once on the
+final RTL, with the figures given in the README.
 
 The jtag unit bench with its stalled TCK reset case passes in the simulator of
 record at seeds 1 to 6. With the fix of T-7 taken out of a copy of the tree,

@@ -101,9 +101,9 @@ The following table gives each figure with the make target that measured it.
 | Miss, good or uncorrectable, remapped and plain (target 4) | RD_WAIT + 3 | 14 cycles at RD_WAIT 11, equal for all four cases | `test` (host_remap) |
 | Unit benches and top-level tests | all pass | 12 unit benches and 138 top-level runs pass, none listed as failing | `test` |
 | Mutants (deliberate test bugs) | 30, at most two waived | 30 rows: 28 killed, 0 survived, 2 waived on passing equivalence runs (M07, M09), 0 not run | `mutants` |
-| RTL line and branch coverage under Verilator | 90% each | COVERAGE_FIGURE | `coverage` |
-| Test plan cover points | every one reached | COVERPOINT_FIGURE | `coverage` |
-| Formal proofs | every proof passes | FORMAL_FIGURE | `formal` |
+| RTL line and branch coverage under Verilator | 90% each | 98.8% of lines (2,707 of 2,739) and 98.7% of branches (928 of 940) over 150 passing runs, seven exclusions with reasons | `coverage` |
+| Test plan cover points | every one reached | 46 of 46 reached | `coverage` |
+| Formal proofs | every proof passes | 10 of 10 pass (5 unbounded by k-induction, 5 bounded at depth 24 to 72) | `formal` |
 | System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack +0.7 ps, 0 endpoints negative, 513 within 150 ps; 64,551 cells, 11,891 um2 | `synth` |
 | TCK after synthesis | no negative slack at 20 ns | worst slack +2,131 ps, set by the bound of one clk period on the crossings | `synth` |
 | Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 73,291 of 73,291 signal nets routed, 0 violations, 0 antenna nets; 72,268 cells, 12,672 um2, die 158.6 um square | `pnr` (`pnr-check`) |
@@ -156,6 +156,11 @@ Open items:
   the cycles they see on the top's register bus or the JTAG master's update
   time, so their expected values rest on that observation together with the
   ordering rule of the specification.
+- `make ci` took 65 minutes from a fresh clone on a shared 8-core machine,
+  against the aim of half an hour, most of it in the coverage builds and the
+  bounded acceptance proof of the bank (1,077 s). Its first run also failed on
+  two coverage exclusions whose lines had moved, which were corrected and
+  checked on the same coverage data.
 - The bounded proof of the register bridge (depth 56) does not reach finding
   T-7 of the design review. The unit bench case tck_reset_stalled covers it.
 - Mutants M07 and M09 are waived as equivalent, on passing equivalence runs
