@@ -13,6 +13,8 @@ rtl/if/cbr_repair_if.sv
 rtl/if/cbr_regbus_if.sv
 rtl/if/cbr_patrol_if.sv
 rtl/if/cbr_tdr_if.sv
+rtl/if/cbr_trim_if.sv
+rtl/if/cbr_trim_reg_if.sv
 rtl/ecc/cbr_secded_enc.sv
 rtl/ecc/cbr_secded_dec.sv
 rtl/ecc/cbr_crc32.sv
@@ -40,6 +42,7 @@ rtl/regs/cbr_reg_cmd.sv
 rtl/regs/cbr_reg_scan.sv
 rtl/regs/cbr_reg_repair.sv
 rtl/patrol/cbr_patrol.sv
+rtl/trim/cbr_temp_trim.sv
 rtl/jtag/cbr_tap.sv
 rtl/jtag/cbr_jtag_bridge_tck.sv
 rtl/jtag/cbr_jtag_bridge_sys.sv

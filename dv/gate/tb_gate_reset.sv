@@ -50,11 +50,17 @@ module tb_gate_reset;
   logic [        BANKS-1:0] fm_erase_en;
   logic                     irq;
   logic [        BANKS-1:0] bank_ready;
+  logic [              7:0] temp_code;
+  logic                     temp_valid;
 
   // idle macro: erased array, settled reference, no high voltage
   assign fm_rdata       = '1;
   assign fm_settle_done = '1;
   assign fm_hv_ready    = '0;
+
+  // sensor silent
+  assign temp_code      = 8'd100;
+  assign temp_valid     = 1'b0;
 
   cbr_top u_dut (
       .clk           (clk),
@@ -103,6 +109,8 @@ module tb_gate_reset;
       .fm_prog_en    (fm_prog_en),
       .fm_prog_mask  (fm_prog_mask),
       .fm_erase_en   (fm_erase_en),
+      .temp_code     (temp_code),
+      .temp_valid    (temp_valid),
       .irq           (irq),
       .bank_ready    (bank_ready)
   );

@@ -141,6 +141,9 @@ module cbr_tb;
   logic [NUM_BANKS-1:0][ CODE_W-1:0] fm_prog_mask;
   logic [NUM_BANKS-1:0]              fm_erase_en;
 
+  logic [       TEMP_W-1:0]           temp_code;
+  logic                              temp_valid;
+
   logic                              irq;
   logic [NUM_BANKS-1:0]              bank_ready;
 
@@ -194,6 +197,8 @@ module cbr_tb;
       .fm_prog_en    (fm_prog_en),
       .fm_prog_mask  (fm_prog_mask),
       .fm_erase_en   (fm_erase_en),
+      .temp_code     (temp_code),
+      .temp_valid    (temp_valid),
       .irq           (irq),
       .bank_ready    (bank_ready)
   );
@@ -263,6 +268,36 @@ module cbr_tb;
       .tdo   (tdo),
       .tdo_en(tdo_en)
   );
+
+  // ---------------------------------------------------------------------------
+  // Temperature sensor
+  // ---------------------------------------------------------------------------
+  // The sensor is silent unless a test starts it. The code is driven in every
+  // cycle, and temp_valid pulses once every sensor_period cycles.
+  logic [TEMP_W-1:0] sensor_code;
+  bit                sensor_on;
+  int unsigned       sensor_period;
+  int unsigned       sensor_count;
+
+  initial begin
+    sensor_code   = 8'd100;
+    sensor_on     = 1'b0;
+    sensor_period = 1000;
+    sensor_count  = 0;
+  end
+
+  always @(posedge clk) begin
+    temp_code <= sensor_code;
+    if (sensor_on && sensor_count + 1 >= sensor_period) begin
+      temp_valid   <= 1'b1;
+      sensor_count <= 0;
+    end else begin
+      temp_valid   <= 1'b0;
+      sensor_count <= sensor_on ? sensor_count + 1 : 0;
+    end
+  end
+
+  initial temp_valid = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Reference model and run settings

@@ -9,6 +9,7 @@ interface cbr_rec_if;
   logic                     cmd_valid;
   logic                     cmd_ready;
   spare_table_t             cmd_table;
+  logic                     cmd_store;
   logic                     done;
   logic                     committed;
   logic                     error;
@@ -21,11 +22,13 @@ interface cbr_rec_if;
   logic         [ SLOT_W:0] next_slot;
   logic                     boot_rewrite;
   logic                     rec_error;
+  logic                     active;
 
   modport store(
       input cmd_valid,
       output cmd_ready,
       input cmd_table,
+      input cmd_store,
       output done,
       output committed,
       output error,
@@ -35,13 +38,15 @@ interface cbr_rec_if;
       output seq,
       output next_slot,
       output boot_rewrite,
-      output rec_error
+      output rec_error,
+      output active
   );
 
   modport issuer(
       output cmd_valid,
       input cmd_ready,
       output cmd_table,
+      output cmd_store,
       input done,
       input committed,
       input error,
@@ -51,6 +56,7 @@ interface cbr_rec_if;
       input seq,
       input next_slot,
       input boot_rewrite,
-      input rec_error
+      input rec_error,
+      input active
   );
 endinterface

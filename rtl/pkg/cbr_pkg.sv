@@ -334,6 +334,181 @@ package cbr_pkg;
   localparam logic [IDLE_W-1:0] IDLE_THRESHOLD_RESET = 20'd1024;
   localparam logic [RETRY_W-1:0] PATROL_RETRIES_RESET = 3'd2;
 
+
+  // ---------------------------------------------------------------------------
+  // Temperature trim
+  // ---------------------------------------------------------------------------
+  localparam int unsigned TEMP_W = 8;
+  localparam int unsigned BANDS = 8;
+  localparam int unsigned BAND_W = 3;
+  localparam int unsigned TRIM_W = 5;
+  localparam int unsigned DWELL_W = 16;
+  localparam int unsigned STALE_W = 20;
+
+  localparam logic [TEMP_W-1:0] TRIM_HYST_RESET = 8'd2;
+  localparam logic [DWELL_W-1:0] TRIM_DWELL_RESET = 16'd1024;
+  localparam logic [DWELL_W-1:0] TRIM_DWELL_MIN = 16'd256;
+  localparam logic [STALE_W-1:0] TRIM_STALE_RESET = 20'd65536;
+  localparam logic [STALE_W-1:0] TRIM_STALE_MIN = 20'd256;
+
+  // code limits kept by the clamps
+  localparam ref_t NOMINAL_MIN = 8'd2;
+  localparam ref_t NOMINAL_MAX = 8'd254;
+  localparam int unsigned PV_GAP_MIN = 1;
+  localparam int unsigned EV_GAP_MIN = 2;
+
+  typedef logic signed [TRIM_W-1:0] trim_t;
+
+  typedef struct packed {
+    logic [TEMP_W-1:0] bound;
+    trim_t             read;
+    trim_t             pv;
+    trim_t             ev;
+  } trim_entry_t;
+
+  typedef trim_entry_t [BANDS-1:0] trim_table_t;
+
+  // Effective codes of one bank. With trimmed clear they are the codes of the
+  // code registers alone.
+  typedef struct packed {
+    logic trimmed;
+    ref_t nominal;
+    ref_t pv;
+    ref_t ev;
+    ref_t blank;
+  } eff_codes_t;
+
+  // trim area: three copies of two lines each, after the log slots
+  localparam int unsigned TRIM_AREA_LINE = 192;
+  localparam int unsigned TRIM_AREA_LINES = 2;
+  localparam logic [3:0] TRIM_TYPE = 4'h5;
+  localparam int unsigned TRIM_WORD_W = 2 * DATA_W;
+  localparam int unsigned TRIM_ENTRY_W = 24;
+  localparam int unsigned TRIM_TABLE_LSB = 48;
+
+
+  // ---------------------------------------------------------------------------
+  // Trim helpers
+  // ---------------------------------------------------------------------------
+  function automatic logic [9:0] code_sum(input ref_t base, input ref_t offset, input logic minus,
+                                          input trim_t trim);
+    logic signed [9:0] sum;
+    sum = minus ? $signed({2'b00, base}) - $signed({2'b00, offset}) :
+        $signed({2'b00, base}) + $signed({2'b00, offset});
+    sum = sum + 10'(trim);
+    return sum;
+  endfunction
+
+  function automatic ref_t code_sat(input logic [9:0] sum);
+    if (sum[9]) return '0;
+    if (sum[8]) return '1;
+    return sum[REF_W-1:0];
+  endfunction
+
+  // Effective codes of a bank. Without trims they follow release 1.0, with
+  // saturation at the code range. With trims every code is clamped to keep
+  // the order ev <= nominal - 2 < nominal < nominal + 1 <= pv. The bound of
+  // the entry is not used here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic eff_codes_t eff_codes(input ref_t nominal_ref, input ref_t pv_offset,
+                                           input ref_t ev_offset, input logic trimmed,
+                                           input trim_entry_t entry, output logic clamped);
+    eff_codes_t codes;
+    logic [9:0] nominal_sum;
+    ref_t       pv_raw;
+    ref_t       ev_raw;
+    ref_t       gap;
+    clamped = 1'b0;
+    codes.trimmed = trimmed;
+    if (!trimmed) begin
+      codes.nominal = nominal_ref;
+      codes.pv = code_sat(code_sum(nominal_ref, pv_offset, 1'b0, '0));
+      codes.ev = code_sat(code_sum(nominal_ref, ev_offset, 1'b1, '0));
+      gap = ev_offset >> 1;
+      codes.blank = (nominal_ref >= gap) ? nominal_ref - gap : '0;
+    end else begin
+      nominal_sum = code_sum(nominal_ref, '0, 1'b0, entry.read);
+      if ($signed(nominal_sum) < $signed(10'(NOMINAL_MIN))) begin
+        codes.nominal = NOMINAL_MIN;
+        clamped = 1'b1;
+      end else if ($signed(nominal_sum) > $signed(10'(NOMINAL_MAX))) begin
+        codes.nominal = NOMINAL_MAX;
+        clamped = 1'b1;
+      end else begin
+        codes.nominal = nominal_sum[REF_W-1:0];
+      end
+      pv_raw = code_sat(code_sum(nominal_ref, pv_offset, 1'b0, entry.pv));
+      ev_raw = code_sat(code_sum(nominal_ref, ev_offset, 1'b1, entry.ev));
+      if (pv_raw < codes.nominal + REF_W'(PV_GAP_MIN)) begin
+        codes.pv = codes.nominal + REF_W'(PV_GAP_MIN);
+        clamped = 1'b1;
+      end else begin
+        codes.pv = pv_raw;
+      end
+      if (ev_raw > codes.nominal - REF_W'(EV_GAP_MIN)) begin
+        codes.ev = codes.nominal - REF_W'(EV_GAP_MIN);
+        clamped = 1'b1;
+      end else begin
+        codes.ev = ev_raw;
+      end
+      codes.blank = codes.nominal - ((codes.nominal - codes.ev) >> 1);
+    end
+    return codes;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Configuration as one bank sees it. The code fields are replaced by the
+  // bank's effective codes when its trims are applied, so every unit that
+  // forms nominal, verify and blank-check codes from them needs no change.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic cfg_t bank_cfg(input cfg_t cfg, input eff_codes_t codes);
+    cfg_t result;
+    result = cfg;
+    if (codes.trimmed) begin
+      result.nominal_ref = codes.nominal;
+      result.pv_offset = codes.pv - codes.nominal;
+      result.ev_offset = codes.nominal - codes.ev;
+    end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Table rules: rising bounds, and every band keeps the code order with the
+  // reset values of the code registers.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic trim_table_ok(input trim_table_t table_in);
+    logic       ok;
+    logic       clamped;
+    eff_codes_t codes;
+    ok = 1'b1;
+    codes = '0;
+    for (int band = 0; band < BANDS - 2; band++) begin
+      if (table_in[band].bound >= table_in[band+1].bound) ok = 1'b0;
+    end
+    for (int band = 0; band < BANDS; band++) begin
+      codes = eff_codes(NOMINAL_REF_RESET, PV_OFFSET_RESET, EV_OFFSET_RESET, 1'b1, table_in[band],
+                        clamped);
+      if (clamped || codes.nominal == '0) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // trim area word: {type, sequence, table, reserved, CRC}, the first line on top
+  function automatic logic [TRIM_WORD_W-33:0] trim_body(input logic [SEQ_W-1:0] seq,
+                                                        input trim_table_t table_in);
+    logic [TRIM_WORD_W-33:0] body;
+    body = '0;
+    body[TRIM_WORD_W-33-:4] = TRIM_TYPE;
+    body[TRIM_WORD_W-37-:SEQ_W] = seq;
+    for (int band = 0; band < BANDS; band++) begin
+      body[TRIM_TABLE_LSB-32+TRIM_ENTRY_W*band+:TRIM_ENTRY_W] = {
+        table_in[band].bound, table_in[band].read, table_in[band].pv, table_in[band].ev, 1'b0
+      };
+    end
+    return body;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Address helpers
   // ---------------------------------------------------------------------------

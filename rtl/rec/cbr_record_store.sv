@@ -22,7 +22,8 @@ module cbr_record_store
     cbr_pe_if.issuer      pe,
     cbr_cam_upd_if.writer cam,
     cbr_rec_if.store      rec_regs,
-    cbr_rec_if.store      rec_repair
+    cbr_rec_if.store      rec_repair,
+    cbr_trim_if.store     trim
 );
 
   // ---------------------------------------------------------------------------
@@ -536,6 +537,7 @@ module cbr_record_store
   assign rec_regs.next_slot      = next_slot_q;
   assign rec_regs.boot_rewrite   = boot_rewrite_q;
   assign rec_regs.rec_error      = rec_error_q;
+  assign rec_regs.active         = 1'b0;
 
   assign rec_repair.ready        = ready_q;
   assign rec_repair.busy         = !idle;
@@ -544,5 +546,13 @@ module cbr_record_store
   assign rec_repair.next_slot    = next_slot_q;
   assign rec_repair.boot_rewrite = boot_rewrite_q;
   assign rec_repair.rec_error    = rec_error_q;
+  assign rec_repair.active       = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // Trim areas
+  // ---------------------------------------------------------------------------
+  assign trim.load_valid         = 1'b0;
+  assign trim.load_found         = 1'b0;
+  assign trim.load_table         = '0;
 
 endmodule

@@ -48,6 +48,9 @@ module cbr_apb_regs
     // second master, from the register bridge
     cbr_regbus_if.regs bridge,
 
+    // temperature trim
+    cbr_trim_reg_if.regs trim,
+
     output logic irq
 );
 
@@ -524,6 +527,24 @@ module cbr_apb_regs
       default:                    cfg_word = '0;
     endcase
   end
+
+  // code registers after this edge, for the effective codes
+  assign trim.nominal_next = (cfg_write && cfg_index == CFG_NOMINAL_REF_INDEX) ?
+      REF_W'(merge(32'(cfg.nominal_ref), acc_wdata, acc_strb)) : cfg.nominal_ref;
+  assign trim.pv_offset_next = (cfg_write && cfg_index == CFG_PV_OFFSET_INDEX) ?
+      REF_W'(merge(32'(cfg.pv_offset), acc_wdata, acc_strb)) : cfg.pv_offset;
+  assign trim.ev_offset_next = (cfg_write && cfg_index == CFG_EV_OFFSET_INDEX) ?
+      REF_W'(merge(32'(cfg.ev_offset), acc_wdata, acc_strb)) : cfg.ev_offset;
+
+  assign trim.enable_next = 1'b1;
+  assign trim.hyst = TRIM_HYST_RESET;
+  assign trim.dwell = TRIM_DWELL_RESET;
+  assign trim.stale_limit = TRIM_STALE_RESET;
+  assign trim.wr_valid = 1'b0;
+  assign trim.wr_bank = '0;
+  assign trim.wr_band = '0;
+  assign trim.wr_entry = '0;
+  assign trim.clamp_clear = '0;
 
   // Each field is merged with its own old value, so the store data does not
   // wait for the read multiplexer.

@@ -107,6 +107,8 @@ module cbr_reg_rec
   assign rec_0.cmd_table     = rec_write_table[0];
   assign rec_1.cmd_valid     = rec_cmd_valid[1];
   assign rec_1.cmd_table     = rec_write_table[1];
+  assign rec_0.cmd_store     = 1'b0;
+  assign rec_1.cmd_store     = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Decode

@@ -494,9 +494,11 @@ module cbr_repair
 
   assign rec_0.cmd_valid      = port_on[0] & rec_valid_q;
   assign rec_0.cmd_table      = port_on[0] ? rec_table_q : '0;
+  assign rec_0.cmd_store      = 1'b0;
 
   assign rec_1.cmd_valid      = port_on[1] & rec_valid_q;
   assign rec_1.cmd_table      = port_on[1] ? rec_table_q : '0;
+  assign rec_1.cmd_store      = 1'b0;
 
   // responses and state this engine has no use for
   logic unused_inputs;

@@ -60,6 +60,10 @@ module cbr_top
     output logic [NUM_BANKS-1:0][ CODE_W-1:0] fm_prog_mask,
     output logic [NUM_BANKS-1:0]              fm_erase_en,
 
+    // temperature sensor
+    input logic [TEMP_W-1:0] temp_code,
+    input logic              temp_valid,
+
     // status
     output logic                 irq,
     output logic [NUM_BANKS-1:0] bank_ready
@@ -118,6 +122,13 @@ module cbr_top
   cbr_tdr_if tdr ();
   cbr_regbus_if regbus ();
 
+  cbr_trim_reg_if trim_regs ();
+  cbr_trim_if trim_0 ();
+  cbr_trim_if trim_1 ();
+
+  cfg_t cfg_bank_0;
+  cfg_t cfg_bank_1;
+
   // ---------------------------------------------------------------------------
   // Host read port and remap CAM
   // ---------------------------------------------------------------------------
@@ -163,6 +174,22 @@ module cbr_top
   );
 
   // ---------------------------------------------------------------------------
+  // Temperature trim
+  // ---------------------------------------------------------------------------
+  cbr_temp_trim u_temp_trim (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .temp_code (temp_code),
+      .temp_valid(temp_valid),
+      .regs      (trim_regs),
+      .store_0   (trim_0),
+      .store_1   (trim_1)
+  );
+
+  assign cfg_bank_0 = bank_cfg(cfg, trim_regs.codes[0]);
+  assign cfg_bank_1 = bank_cfg(cfg, trim_regs.codes[1]);
+
+  // ---------------------------------------------------------------------------
   // Banks
   // ---------------------------------------------------------------------------
   cbr_bank #(
@@ -170,7 +197,7 @@ module cbr_top
   ) u_bank_0 (
       .clk            (clk),
       .rst_n          (rst_n),
-      .cfg            (cfg),
+      .cfg            (cfg_bank_0),
       .ready          (rec_regs_0.ready),
       .swap_invalidate(cam_upd_0.swapped),
       .macro          (macro_0),
@@ -189,7 +216,7 @@ module cbr_top
   ) u_bank_1 (
       .clk            (clk),
       .rst_n          (rst_n),
-      .cfg            (cfg),
+      .cfg            (cfg_bank_1),
       .ready          (rec_regs_1.ready),
       .swap_invalidate(cam_upd_1.swapped),
       .macro          (macro_1),
@@ -211,12 +238,13 @@ module cbr_top
   ) u_record_store_0 (
       .clk       (clk),
       .rst_n     (rst_n),
-      .cfg       (cfg),
+      .cfg       (cfg_bank_0),
       .rd        (rec_rd_0),
       .pe        (rec_pe_0),
       .cam       (cam_upd_0),
       .rec_regs  (rec_regs_0),
-      .rec_repair(rec_repair_0)
+      .rec_repair(rec_repair_0),
+      .trim      (trim_0)
   );
 
   cbr_record_store #(
@@ -224,12 +252,13 @@ module cbr_top
   ) u_record_store_1 (
       .clk       (clk),
       .rst_n     (rst_n),
-      .cfg       (cfg),
+      .cfg       (cfg_bank_1),
       .rd        (rec_rd_1),
       .pe        (rec_pe_1),
       .cam       (cam_upd_1),
       .rec_regs  (rec_regs_1),
-      .rec_repair(rec_repair_1)
+      .rec_repair(rec_repair_1),
+      .trim      (trim_1)
   );
 
   assign bank_ready[0] = rec_regs_0.ready;
@@ -266,6 +295,7 @@ module cbr_top
       .repair       (repair),
       .hostlog      (hostlog),
       .bridge       (regbus),
+      .trim         (trim_regs),
       .irq          (irq)
   );
 
