@@ -42,7 +42,8 @@ set sys_inputs [list rst_n \
                   hsel haddr* htrans* hsize* hburst* hprot* hwrite hwdata* \
                   hmastlock hnonsec hexcl hmaster* hready \
                   psel penable paddr* pwrite pwdata* pstrb* pprot* \
-                  fm_rdata* fm_settle_done* fm_hv_ready*]
+                  fm_rdata* fm_settle_done* fm_hv_ready* \
+                  temp_code* temp_valid]
 set sys_outputs [list hreadyout hresp hrdata* hexokay \
                    pready prdata* pslverr \
                    fm_rd_strobe* fm_addr* fm_ref_code* fm_hv_req* fm_hv_mode* \
