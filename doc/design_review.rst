@@ -251,3 +251,79 @@ M5 confirmed rules that were already in the plan.
        side stalls a request across a TCK reset and the next update), which
        fails with the fix taken out; the proof at depth 56 does not reach the
        case
+
+5 Findings of the review of the trim table and the log compaction
+=================================================================
+
+The sections of the plan on the two-sector record log and the temperature
+trim table were reviewed in the same way before their design work. The
+following table lists the findings and the tests that cover them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LT-1
+     - A hot power-on with a stored table of TRIM_READ +5 and TRIM_EV +9
+       reads the records before any sample at untrimmed codes. Erased cells
+       read 0 at the blank-check code, slot 63 reads not blank, the rewrite
+       finds no slot and the record error blocks every program, erase and
+       repair at every hot boot.
+     - serious
+     - The boot reads both trim areas first, waits for the first sample (at
+       most TRIM_STALE cycles), sets the band without hysteresis and loads
+       the log at the effective codes.
+     - trim_boot_extreme (each extreme, full and near-full log)
+   * - LT-2
+     - The band resets to 0 and a cold start samples inside band 0. The band
+       never changes, so the effective codes are never recomputed and the
+       cold phase reads untrimmed. Enabling the trims or loading a table at
+       a steady temperature does the same.
+     - serious
+     - The effective codes follow the applied trims in every cycle, and the
+       first sample after the trims become active sets the band directly.
+     - trim_first_sample, trim unit bench
+   * - LT-3
+     - TRIM_READ +15 with TRIM_PV -2 gives nominal 143 and program verify
+       142, so a program ends OK with cells that read 1. Other tables put
+       erase verify above nominal.
+     - moderate
+     - Clamps keep program verify above nominal and erase verify two below,
+       with a sticky flag. Tables that break the order are refused at a
+       store and rejected at boot.
+     - trim_clamp, trim unit bench, register unit bench
+   * - LT-4
+     - Effective codes registered a cycle after the register write let a
+       miss in the write cycle strobe at the old code.
+     - moderate
+     - The effective codes load on the same edge as the register write or
+       band change they follow.
+     - trim_nominal_write, trim unit bench, bank proof with free codes
+   * - LT-5
+     - Samples alternating across a bound every 40 cycles keep the nominal
+       code moving, and every host miss waits without the settle time-out.
+     - moderate
+     - TRIM_DWELL allows one band change per 256 cycles or more, and the
+       host wait bound is stated with one band change.
+     - trim_toggle, trim unit bench
+   * - LT-6
+     - Trims forced to zero while no table is loaded make a tester's table
+       do nothing on a blank part.
+     - moderate
+     - A test-mode table write makes the registers the table in use until
+       reset.
+     - trim_blank_part
+   * - LR-1 (log)
+     - Refresh and repair records fill the 64 slots of a log that is never
+       erased, and every later record write is refused for good.
+     - serious
+     - Two log sectors compacted in turn. The other sector is erased, its
+       trim area written and the new snapshot written into its first slot,
+       which makes it active on commit.
+     - rec_compact, record store unit bench, record protocol model,
+       compaction proof
