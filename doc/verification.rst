@@ -96,7 +96,7 @@ Test access port    jtag_tap, jtag_regs, jtag_status, jtag_collide
 Bridge resets       jtag_reset_tck, jtag_reset_sys, jtag_dr7
 Reference settle    settle_case5, settle_dr8, settle_timeout, bank_strobe_nominal,
                     host_settle_error
-Margin scan         scan_exact, scan_cycles, scan_cases, scan_noise_top
+Margin scan         scan_exact, scan_cycles, scan_cases, scan_noise_top, scan_hold
 Patrol              patrol_smoke, patrol_idle, patrol_round, patrol_host, patrol_abort,
                     patrol_skip, patrol_weak, patrol_retry, patrol_disable, patrol_relocate
 Corner cases        corner_suspend_patrol
@@ -111,6 +111,42 @@ strobes form runs of one physical sector, one run for each scan. The order of
 the runs must equal the model's order of the round, and a run of a scan that
 ended normally must have exactly the votes times 512 reads of each pass that
 the scan model predicts, all but the golden pass off the nominal code.
+
+In scan_hold the patrol is enabled with START_NOW and an idle threshold of 0
+while a register scan runs. The test reads every BIST result register and
+every word of the step log 50,000 cycles after DONE and again 200,000 cycles
+later, and compares each word with the image that the scan model predicts for
+the register scan. At both reads PATROL_STATUS.HELD (bit 24) must be 1,
+SCANNING and STATUS.SCAN_BUSY must be 0, and the macro must not have been read
+since DONE. A second register scan then releases the hold and must run at
+once, and its results are held and compared in the same way. The two W1C
+releases (BIST_STATUS.DONE and IRQ_RAW.SCAN_DONE) follow, in an order that
+alternates with the seed. After each of them the patrol scan must begin at
+the pins within 64 cycles of the release write, and it is checked against the
+patrol model for its sector, its reads and the PATROL_WEAK and margin
+registers. In the second hold the register scan ends UNCORRECTABLE on the
+first sector of the patrol range, which makes it a candidate, and the cursor
+must pass over it while the results stay held. A last hold is ended by a
+system reset, after which PATROL_STATUS and BIST_STATUS read 0 and a new
+START_NOW round starts at once. The test reads HELD at bit 24 of
+PATROL_STATUS and writes DONE as W1C by their positions, because the
+generated register package does not have these fields yet.
+
+The program trials of jtag_dr7 cut a program of bank 1, started over the
+bridge, with a system reset. In the first sweep the reset comes 0 to 33
+``clk`` cycles after the Update-DR in steps of 3, before the first pulse, with
+``tck`` stopped after the request. The capture after the reset must return
+SYS_RESET at offset 0 and SYS_RESET or DONE at the later offsets, with data 0.
+In the second sweep ``tck`` runs until the request has settled, and the reset
+comes 0, 1, 3, 16, 32, 48, 62, 63, 64, 65, 67, 80, 120, 160, 200 or 240
+``clk`` cycles after ``fm_prog_en`` of bank 1 first rises. With the program
+pulse of 64 cycles this cuts the first pulse, the verify read after it and the
+second pulse. Each trial checks that no pulse follows the reset, that only
+cells the data programs have moved, that raw reads at codes 128, 112, 100 and
+92 return the cells of the macro model, that host reads of the line return
+the reference model's data and response, and that the capture returns DONE
+with data 0. The sweep must cut at least one pulse, end at least one trial
+between pulses and leave at least one line partly programmed.
 
 In corner_suspend_patrol an APB write and a bridge request start a scan
 together while a patrol scan runs and an erase of another sector of the bank
@@ -185,6 +221,7 @@ APB setup phase in the cycle of a waiting bridge request    jtag_collide        
 STATUS bit 12 in reset, during the load and after           jtag_status                           test:jtag_status
 trst_n and system reset on each side of the request take    jtag_reset_tck, jtag_reset_sys,       test:jtag_reset_tck,
                                                             jtag_dr7                              test:jtag_reset_sys, test:jtag_dr7
+program cut by a system reset inside and after a pulse      jtag_dr7                              test:jtag_dr7
 bridge request during a system reset and during the load    jtag_reset_sys                        test:jtag_reset_sys
 patrol round over both ranges with a candidate skipped      patrol_smoke                          test:patrol_smoke
 patrol scan preempted by a register start, register ABORT   patrol_smoke                          test:patrol_smoke
@@ -207,6 +244,10 @@ CAM swap under a patrol scan, sector under relocation       patrol_relocate     
 erase suspend in a patrol scan, APB and bridge starts       corner_suspend_patrol                 test:corner_suspend_patrol
 record table with spare state 3 or a duplicate mapping      rec_table_check                       test:rec_table_check
 ==========================================================  ====================================  ==============================================
+
+The hold of register scan results against the patrol (scan_hold) is not a
+row of the table yet. The RTL does not hold the results, so the test fails
+and is listed in the README, and a row would fail the coverage target.
 
 A new cover point is added as a row of this table. Its cover property goes into
 the checker module of its unit, or into a bound module under ``dv/coverage``

@@ -118,7 +118,7 @@ The following table gives each figure with the make target that measured it.
 
 Failing tests:
 
-- none
+- ``scan_hold``: the RTL does not yet hold the results of a register scan against the patrol (PATROL_STATUS.HELD, W1C BIST_STATUS.DONE), so a patrol scan replaces them a few cycles after DONE and the first check, HELD 50,000 cycles after DONE, fails
 
 Open items:
 
@@ -147,11 +147,6 @@ Open items:
 - A full record log is not compacted into the second information sector, so
   record writes end with a record error once all 64 slots are used. A torn
   record costs at most one extra slot.
-- The program trials of jtag_dr7 never cut a program that had already
-  pulsed: at the swept offsets (up to 33 cycles after the Update-DR) the
-  system reset always came before the first pulse. The check that no pulse
-  follows the reset holds, but a partly pulsed program cut by the reset is
-  not reached there.
 - jtag_collide and corner_suspend_patrol decide which master wrote first from
   the cycles they see on the top's register bus or the JTAG master's update
   time, so their expected values rest on that observation together with the
