@@ -32,8 +32,24 @@ module cbr_test;
   // Delays of the system reset after the first program pulse begins, in
   // clk cycles. The pulse lasts PROG_PULSE (64) cycles at reset, and the
   // later delays reach its verify read and the second pulse.
-  localparam int PULSE_DELAYS[16] = '{0, 1, 3, 16, 32, 48, 62, 63, 64, 65, 67, 80, 120, 160, 200,
-                                      240};
+  localparam int PULSE_DELAYS[16] = '{
+      0,
+      1,
+      3,
+      16,
+      32,
+      48,
+      62,
+      63,
+      64,
+      65,
+      67,
+      80,
+      120,
+      160,
+      200,
+      240
+  };
 
   // Raw read codes of a cut line, from nominal down into the erased cells
   // that one pulse moves
@@ -208,13 +224,13 @@ module cbr_test;
   // macro model at that code
   task automatic raw_compare(input int bank, input int psect, input int line, input int code,
                              input string tag);
-    logic [  32*RAW_DATA_COUNT-1:0] words;
-    logic [            CODE_W-1:0] cells;
-    logic [                  31:0] value;
-    int                            polls;
+    logic [32*RAW_DATA_COUNT-1:0] words;
+    logic [           CODE_W-1:0] cells;
+    logic [                 31:0] value;
+    int                           polls;
     apb_write(RAW_ADDR_OFFSET,
-              (32'(bank) << RAW_ADDR_BANK_LSB) | (32'(psect) << RAW_ADDR_SECT_LSB) | 32'(line),
-              {tag, " RAW_ADDR"});
+              (32'(bank) << RAW_ADDR_BANK_LSB) | (32'(psect) << RAW_ADDR_SECT_LSB) | 32'(line), {
+              tag, " RAW_ADDR"});
     apb_write(RAW_CTRL_OFFSET, RAW_CTRL_START_MASK | 32'(code), {tag, " RAW_CTRL"});
     polls = 0;
     do begin
@@ -286,9 +302,12 @@ module cbr_test;
     cbr_tb.check(pulsed, $sformatf("%s first pulse within %0d cycles", tag, PULSE_WAIT));
     if (in_pulse) programs_cut_in_pulse++;
     else if (pulsed) programs_cut_between++;
-    cbr_tb.note($sformatf("%s: %0d pulses before the reset, reset %s a pulse", tag,
-                          cbr_tb.u_flash.prog_pulses[1] - pulses_before,
-                          in_pulse ? "inside" : "outside"));
+    cbr_tb.note($sformatf(
+                "%s: %0d pulses before the reset, reset %s a pulse",
+                tag,
+                cbr_tb.u_flash.prog_pulses[1] - pulses_before,
+                in_pulse ? "inside" : "outside"
+                ));
 
     // the checks of the earlier trials
     cbr_tb.u_jtag.idle(QUIET_TCK);
@@ -306,8 +325,8 @@ module cbr_test;
     // only cells that the data programs may move, and a pulse moves some
     moved = '0;
     for (int bit_index = 0; bit_index < CODE_W; bit_index++) begin
-      moved[bit_index] = cbr_tb.u_flash.peek_threshold(1, PROGRAM_SECTOR, line, bit_index)
-                         != threshold_before[bit_index];
+      moved[bit_index] = cbr_tb.u_flash.peek_threshold(1, PROGRAM_SECTOR, line, bit_index) !=
+          threshold_before[bit_index];
     end
     cbr_tb.check_eq(moved & target, '0, {tag, " no cell moved that stays erased"});
     if (pulsed) cbr_tb.check(moved != '0, {tag, " the pulse moved cells"});
@@ -342,10 +361,10 @@ module cbr_test;
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
     cbr_tb.jtag_model.banks_ready();
-    raw_reads_seen = 0;
-    clears_seen    = 0;
-    programs_cut   = 0;
-    error_line     = 0;
+    raw_reads_seen          = 0;
+    clears_seen             = 0;
+    programs_cut            = 0;
+    error_line              = 0;
     programs_cut_in_pulse   = 0;
     programs_cut_between    = 0;
     lines_partly_programmed = 0;

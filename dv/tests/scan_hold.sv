@@ -130,8 +130,8 @@ module cbr_test;
     do begin
       cbr_tb.wait_cycles(POLL_GAP);
       reg_read(BIST_STATUS_OFFSET, value, tag);
-    end while (!(value[BIST_STATUS_DONE_LSB] && !value[BIST_STATUS_BUSY_LSB])
-               && cbr_tb.cycle - start < SCAN_TIMEOUT);
+    end while (!(value[BIST_STATUS_DONE_LSB] && !value[BIST_STATUS_BUSY_LSB]) &&
+               cbr_tb.cycle - start < SCAN_TIMEOUT);
     done_cycle = cbr_tb.cycle;
     cbr_tb.check(value[BIST_STATUS_DONE_LSB] && !value[BIST_STATUS_BUSY_LSB], $sformatf(
                  "%s ended within %0d cycles", tag, SCAN_TIMEOUT));
@@ -150,10 +150,10 @@ module cbr_test;
   // ---------------------------------------------------------------------------
   int reads_at_done;
 
-  task automatic check_held(input longint unsigned done_cycle, input int after,
-                            input string tag);
+  task automatic check_held(input longint unsigned done_cycle, input int after, input string tag);
     logic [31:0] value;
-    if (cbr_tb.cycle < done_cycle + after) cbr_tb.wait_cycles(int'(done_cycle + after - cbr_tb.cycle));
+    if (cbr_tb.cycle < done_cycle + after)
+      cbr_tb.wait_cycles(int'(done_cycle + after - cbr_tb.cycle));
     reg_read(PATROL_STATUS_OFFSET, value, tag);
     cbr_tb.check_eq(value[PATROL_STATUS_HELD_LSB], 1'b1, {tag, " PATROL_STATUS.HELD"});
     cbr_tb.check_eq(value[PATROL_STATUS_ACTIVE_LSB], 1'b1, {tag, " PATROL_STATUS.ACTIVE"});
@@ -215,8 +215,10 @@ module cbr_test;
       cbr_tb.measure({"scan_hold_", name, "_start"},
                      real'(segments[segments_before].first_cycle - released_at));
       cbr_tb.check(segments[segments_before].first_cycle <= released_at + START_SLACK, $sformatf(
-                   "%s: patrol scan began %0d cycles after the release", tag,
-                   segments[segments_before].first_cycle - released_at));
+                   "%s: patrol scan began %0d cycles after the release",
+                   tag,
+                   segments[segments_before].first_cycle - released_at
+                   ));
     end
   endtask
 
@@ -250,16 +252,16 @@ module cbr_test;
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
-    cbr_scan_ref     register_scan;
-    image_t          expected;
-    image_t          first_look;
-    image_t          second_look;
-    release_e        first_release;
-    release_e        second_release;
-    longint unsigned done_cycle;
-    longint unsigned released_at;
-    int              segments_before;
-    logic     [31:0] value;
+    cbr_scan_ref            register_scan;
+    image_t                 expected;
+    image_t                 first_look;
+    image_t                 second_look;
+    release_e               first_release;
+    release_e               second_release;
+    longint unsigned        done_cycle;
+    longint unsigned        released_at;
+    int                     segments_before;
+    logic            [31:0] value;
 
     patrol_bench_start("scan_hold");
     cbr_tb.preload_sector_random(REG_BANK, REG_SECTOR, 32'hA100);
@@ -275,11 +277,12 @@ module cbr_test;
     for (int bit_index = 5; bit_index < 100; bit_index += 80) begin
       real threshold;
       threshold = cbr_tb.u_flash.peek_threshold(0, BAD, BAD_LINE, bit_index);
-      cbr_tb.u_flash.force_threshold(0, BAD, BAD_LINE, bit_index,
-                                     threshold < real'(cbr_tb.ref_model.nominal_ref) ? 170.0 : 90.0);
+      cbr_tb.u_flash.force_threshold(
+          0, BAD, BAD_LINE, bit_index,
+          threshold < real'(cbr_tb.ref_model.nominal_ref) ? 170.0 : 90.0);
     end
     patrol_bench_ready();
-    register_scan = new(cbr_tb.ref_model);
+    register_scan  = new(cbr_tb.ref_model);
 
     // The two W1C releases alternate with the seed, the new scan comes every time
     first_release  = cbr_tb.seed % 2 == 1 ? RELEASE_DONE : RELEASE_SCAN_DONE;
@@ -341,8 +344,8 @@ module cbr_test;
                     | (32'(SCAN_UNCORRECTABLE) << BIST_STATUS_STATUS_LSB) | BIST_STATUS_DONE_MASK,
                     "uncorrectable hold BIST_STATUS");
     for (int index = 0; index < SCAN_EDGES; index++) begin
-      cbr_tb.check_eq(first_look[3+index], 32'd0, $sformatf("uncorrectable hold BIST_EDGE%0d",
-                                                              index));
+      cbr_tb.check_eq(first_look[3+index], 32'd0, $sformatf("uncorrectable hold BIST_EDGE%0d", index
+                      ));
     end
     reg_read(pe_reg(PE_CAND_OFFSET, 0), value, "PE_CAND");
     cbr_tb.check_eq(value[PE_CAND_VALID_LSB], 1'b1, "candidate made by the register scan");
