@@ -957,9 +957,9 @@ Event                                      Outcome
 system reset, no request in flight         no request and no acknowledge are made, and the
                                            previous result stays
 system reset, request in flight            the request completes on the TCK side with SYS_RESET
-                                           unless its result had crossed back before the reset,
-                                           and it is never carried out after the reset (it may
-                                           have been carried out before)
+                                           unless the system domain had returned its result
+                                           before the reset, and it is never carried out after
+                                           the reset (it may have been carried out before)
 request arriving while the system is in    completes with SYS_RESET, not carried out
 reset or in the five ``clk`` cycles after
 request arriving while a bank loads its    completes with SYS_RESET, not carried out
@@ -978,6 +978,11 @@ reset may still be in flight. A conforming sequence needs more than that to
 load REG_ACCESS after a reset. Neither reset disturbs the traffic of the other
 domain. A system reset never waits for the TCK side, so ``tck`` may be stopped
 at any time.
+
+A result counts as returned once the system domain has moved its acknowledge
+toggle. The reset then leaves the toggle and the result in place, so the next
+capture returns that result with DONE even when ``tck`` was stopped across
+the reset and the TCK side had not yet seen the acknowledge.
 
 The register side of the bridge may leave a request waiting longer than
 section 11.1 gives, as a unit bench of the bridge does. Such a wait only

@@ -136,7 +136,9 @@ The program trials of jtag_dr7 cut a program of bank 1, started over the
 bridge, with a system reset. In the first sweep the reset comes 0 to 33
 ``clk`` cycles after the Update-DR in steps of 3, before the first pulse, with
 ``tck`` stopped after the request. The capture after the reset must return
-SYS_RESET at offset 0 and SYS_RESET or DONE at the later offsets, with data 0.
+SYS_RESET at offset 0 and SYS_RESET or DONE at the later offsets, with data 0,
+because whether the system domain returned the result before the reset
+(section 13.4) is not seen at the ports.
 In the second sweep ``tck`` runs until the request has settled, and the reset
 comes 0, 1, 3, 16, 32, 48, 62, 63, 64, 65, 67, 80, 120, 160, 200 or 240
 ``clk`` cycles after ``fm_prog_en`` of bank 1 first rises. With the program

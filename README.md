@@ -147,14 +147,6 @@ Open items:
 - A full record log is not compacted into the second information sector, so
   record writes end with a record error once all 64 slots are used. A torn
   record costs at most one extra slot.
-- In the first program sweep of jtag_dr7, where ``tck`` stops after the
-  Update-DR and the system reset follows within 33 cycles, the capture after
-  the reset returns SYS_RESET at offsets 0 and 3 and DONE from offset 6 on.
-  Section 13.4 of the interface specification gives SYS_RESET unless the
-  result had crossed back before the reset, and with ``tck`` stopped the TCK
-  side cannot have taken it. The test accepts DONE after offset 0, because
-  the rule does not say whether a result that the system side sent before
-  the reset counts as crossed back.
 - jtag_collide and corner_suspend_patrol decide which master wrote first from
   the cycles they see on the top's register bus or the JTAG master's update
   time, so their expected values rest on that observation together with the
