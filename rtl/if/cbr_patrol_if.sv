@@ -16,6 +16,9 @@ interface cbr_patrol_if;
   // a register scan is pending or running
   logic                          user_busy;
 
+  // the results of a register scan wait for software
+  logic                          results_held;
+
   // end of a patrol request, whether or not the engine took it
   logic                          done;
   scan_status_e                  status;
@@ -32,6 +35,7 @@ interface cbr_patrol_if;
       output req_votes,
       output abort,
       input user_busy,
+      input results_held,
       input done,
       input status,
       input preempted,
@@ -48,6 +52,7 @@ interface cbr_patrol_if;
       input req_votes,
       input abort,
       output user_busy,
+      output results_held,
       output done,
       output status,
       output preempted,

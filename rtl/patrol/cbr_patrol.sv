@@ -61,6 +61,7 @@ module cbr_patrol
   localparam int unsigned STATUS_SCANNING_BIT = 16;
   localparam int unsigned STATUS_ACTIVE_BIT = 17;
   localparam int unsigned STATUS_RETRY_LSB = 20;
+  localparam int unsigned STATUS_HELD_BIT = 24;
   localparam int unsigned WEAK_BANK_BIT = 12;
   localparam int unsigned WEAK_FOUND_LSB = 16;
   localparam int unsigned WEAK_VALID_BIT = 31;
@@ -381,16 +382,17 @@ module cbr_patrol
   // Request issue
   // ---------------------------------------------------------------------------
   // One request at a time, and none in the cycle a scan ends, so the cursor
-  // and the skip compare see the outcome first. With both banks ready the
-  // bank that did not have the last request goes first. The request fields
-  // are loaded also when a write that clears ENABLE cancels the issue, as
-  // they are used only with a request outstanding.
+  // and the skip compare see the outcome first. None either while the
+  // results of a register scan are held, but skips go on. With both banks
+  // ready the bank that did not have the last request goes first. The
+  // request fields are loaded also when a write that clears ENABLE cancels
+  // the issue, as they are used only with a request outstanding.
   logic              issue_ready;
   logic              issue;
   logic [BANK_W-1:0] issue_bank;
 
-  assign issue_ready = (|eligible) && !outstanding && !scan.user_busy && !scan.done &&
-                       !round_start && !aborting;
+  assign issue_ready = (|eligible) && !outstanding && !scan.user_busy && !scan.results_held &&
+                       !scan.done && !round_start && !aborting;
   assign issue = issue_ready && !disable_write;
   assign issue_bank = (&eligible) ? !last_bank : eligible[1];
 
@@ -561,10 +563,12 @@ module cbr_patrol
   // Read data
   // ---------------------------------------------------------------------------
   logic [BANK_W-1:0] status_bank;
+  logic              held_flag;
   logic              margin_word;
   logic              read_only;
 
   assign margin_word = index != MARGIN_INDEX;
+  assign held_flag   = active && scan.results_held;
 
   // the current request, else the bank that would go next
   always_comb begin
@@ -596,6 +600,7 @@ module cbr_patrol
           acc_rdata[STATUS_SCANNING_BIT]       = outstanding;
           acc_rdata[STATUS_ACTIVE_BIT]         = active;
           acc_rdata[STATUS_RETRY_LSB+:RETRY_W] = retry_count_cur[status_bank];
+          acc_rdata[STATUS_HELD_BIT]           = held_flag;
           read_only                            = 1'b1;
         end
         ROUNDS_INDEX:                    acc_rdata[ROUND_W-1:0] = rounds;

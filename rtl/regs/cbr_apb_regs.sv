@@ -314,6 +314,7 @@ module cbr_apb_regs
   logic [NUM_BANKS-1:0] scan_cand_event;
   logic                 scan_cand_weak;
   logic [  LSECT_W-1:0] scan_cand_lsect;
+  logic                 scan_done_clear;
 
   cbr_patrol_if patrol_scan ();
 
@@ -337,6 +338,7 @@ module cbr_apb_regs
       .log_rdata        (log_rdata),
       .bist             (bist),
       .patrol           (patrol_scan),
+      .scan_done_clear  (scan_done_clear),
       .scan_done_event  (scan_done_event),
       .scan_weak_event  (scan_weak_event),
       .cand_event       (scan_cand_event),
@@ -658,6 +660,7 @@ module cbr_apb_regs
                          global_index == IRQ_RAW_INDEX;
   assign irq_en_write = acc_valid && acc_write && global_window_hit && global_index == IRQ_EN_INDEX;
   assign irq_clear = irq_raw_write ? irq_clear_word[IRQ_W-1:0] : '0;
+  assign scan_done_clear = irq_clear[IRQ_SCAN_DONE];
   assign irq_en_merged = merge(32'(irq_en), acc_wdata, acc_strb);
 
   // an event in the cycle of its clear is kept

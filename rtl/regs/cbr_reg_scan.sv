@@ -33,6 +33,9 @@ module cbr_reg_scan
     // patrol scan requests
     cbr_patrol_if.scan patrol,
 
+    // IRQ_RAW.SCAN_DONE written with 1
+    input logic scan_done_clear,
+
     // events
     output logic                 scan_done_event,
     output logic                 scan_weak_event,
@@ -60,6 +63,7 @@ module cbr_reg_scan
   localparam int unsigned CTRL_VOTES_LSB = 16;
   localparam int unsigned CTRL_START_BIT = 24;
   localparam int unsigned CTRL_ABORT_BIT = 25;
+  localparam int unsigned STATUS_DONE_BIT = 1;
   localparam int unsigned STATUS_WEAK_BIT = 2;
   localparam int unsigned STATUS_PATROL_BIT = 3;
   localparam int unsigned STATUS_CODE_LSB = 4;
@@ -203,7 +207,9 @@ module cbr_reg_scan
   // ---------------------------------------------------------------------------
   // The slot holds one command, from the registers or from the patrol. A
   // register start that meets a patrol scan waits in user_wait and goes to
-  // the engine when the patrol scan has ended.
+  // the engine when the patrol scan has ended. The end of a register scan
+  // holds its results against patrol scans until software releases them,
+  // and a scan end in the cycle of a release keeps them held.
   logic                start_request;
   logic                abort_request;
   logic                start;
@@ -223,6 +229,9 @@ module cbr_reg_scan
   logic                patrol_abort;
   logic                result_patrol;
   logic  [ BANK_W-1:0] scan_bank;
+  logic                done_clear;
+  logic                results_held;
+  logic                results_release;
 
   // Register command, waiting behind a patrol scan or in the slot. It is
   // loaded by every BIST_CTRL write while no register scan is pending, so
@@ -245,6 +254,11 @@ module cbr_reg_scan
                           next_sect[LSECT_W-1:0] == repair_hold_lsect));
   assign start = start_request && !start_refuse;
   assign scan_ended = outstanding && bist.done;
+
+  // BIST_STATUS has no refusal, so its clear leaves out the error tree
+  assign done_clear = acc_valid && acc_write && bist_window_hit &&
+                      bist_index == BIST_STATUS_INDEX && acc_strb[0] && acc_wdata[STATUS_DONE_BIT];
+  assign results_release = done_clear || scan_done_clear || start;
   assign accept = cmd_valid && bist.cmd_ready;
 
   // The register ABORT reaches only a register scan. A patrol scan gets one
@@ -276,6 +290,7 @@ module cbr_reg_scan
       abort         <= 1'b0;
       abort_sent    <= 1'b0;
       result_patrol <= 1'b0;
+      results_held  <= 1'b0;
       scan_bank     <= '0;
       wait_bank     <= '0;
       wait_sect     <= '0;
@@ -291,6 +306,9 @@ module cbr_reg_scan
         wait_phys  <= next_phys;
         wait_votes <= vote_e'(next_votes);
       end
+
+      if (done_clear) scan_done <= 1'b0;
+      if (results_release) results_held <= 1'b0;
 
       if (start) begin
         scan_done <= 1'b0;
@@ -322,7 +340,8 @@ module cbr_reg_scan
           slot_patrol <= 1'b0;
           user_wait   <= 1'b0;
         end else begin
-          scan_done <= 1'b1;
+          scan_done    <= 1'b1;
+          results_held <= 1'b1;
         end
       end
     end
@@ -347,6 +366,7 @@ module cbr_reg_scan
   assign patrol_end = scan_ended && slot_patrol;
   assign patrol.req_taken = patrol_take;
   assign patrol.user_busy = scan_busy;
+  assign patrol.results_held = results_held;
   assign patrol.done = patrol_end || patrol_drop;
   assign patrol.status = patrol_end ? bist.status : SCAN_ABORTED;
   assign patrol.preempted    = patrol_end ? (user_wait || start) && bist.status == SCAN_ABORTED :
@@ -428,12 +448,13 @@ module cbr_reg_scan
         end
         BIST_STATUS_INDEX: begin
           acc_rdata[0]                              = scan_busy;
-          acc_rdata[1]                              = scan_done;
+          acc_rdata[STATUS_DONE_BIT]                = scan_done;
           acc_rdata[STATUS_PATROL_BIT]              = result_patrol;
           acc_rdata[STATUS_WEAK_BIT]                = bist.weak_sector;
           acc_rdata[STATUS_CODE_LSB+:3]             = bist.status;
           acc_rdata[STATUS_COUNT_LSB+:SCAN_LOG_W+1] = bist.log_count;
           acc_rdata[STATUS_PSECT_LSB+:PSECT_W]      = bist.psect;
+          read_only                                 = 1'b0;
         end
         BIST_LIMIT_INDEX: begin
           acc_rdata = limit_word;
