@@ -13,6 +13,7 @@ rtl/chk/cbr_line_buffer_chk.sv
 rtl/chk/cbr_macro_seq_chk.sv
 rtl/chk/cbr_margin_bist_chk.sv
 rtl/chk/cbr_patrol_chk.sv
+rtl/chk/cbr_reg_scan_chk.sv
 rtl/chk/cbr_pe_engine_chk.sv
 rtl/chk/cbr_record_store_chk.sv
 rtl/chk/cbr_remap_cam_chk.sv

@@ -29,6 +29,7 @@ module cbr_patrol_chk
     input vote_e               req_votes,
     input logic                abort,
     input logic                user_busy,
+    input logic                results_held,
     input logic                done,
     input logic                running,
 
@@ -38,9 +39,11 @@ module cbr_patrol_chk
     input logic [NUM_BANKS-1:0][LSECT_W-1:0] cursor,
     input logic [NUM_BANKS-1:0]              bank_done,
 
-    // events
+    // events and state
     input logic               round_done_event,
-    input logic [ROUND_W-1:0] rounds
+    input logic [ROUND_W-1:0] rounds,
+    input logic               active,
+    input logic               held_flag
 );
 
   // every check starts one cycle after reset
@@ -147,6 +150,19 @@ module cbr_patrol_chk
   else $error("patrol abort with no scan outstanding");
 
   // ---------------------------------------------------------------------------
+  // Held register scan results
+  // ---------------------------------------------------------------------------
+  a_held_no_request :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && results_held |->
+                   !req_valid && !running)
+  else $error("patrol scan outstanding while register scan results are held");
+
+  a_held_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |->
+                   held_flag == (active && results_held))
+  else $error("PATROL_STATUS.HELD differs from the hold of an active patrol");
+
+  // ---------------------------------------------------------------------------
   // Idle wait and skips
   // ---------------------------------------------------------------------------
   a_idle_wait :
@@ -207,6 +223,7 @@ bind cbr_patrol cbr_patrol_chk u_cbr_patrol_chk (
     .req_votes        (scan.req_votes),
     .abort            (scan.abort),
     .user_busy        (scan.user_busy),
+    .results_held     (scan.results_held),
     .done             (scan.done),
     .running          (running),
     .round_first      (round_first_cur),
@@ -214,5 +231,7 @@ bind cbr_patrol cbr_patrol_chk u_cbr_patrol_chk (
     .cursor           (cursor_cur),
     .bank_done        (bank_done_cur),
     .round_done_event (round_done_event),
-    .rounds           (rounds)
+    .rounds           (rounds),
+    .active           (active),
+    .held_flag        (held_flag)
 );

@@ -17,6 +17,8 @@ rtl/regs/cbr_reg_repair.sv
 rtl/patrol/cbr_patrol.sv
 rtl/regs/cbr_apb_regs.sv
 rtl/chk/cbr_apb_regs_chk.sv
+rtl/chk/cbr_reg_scan_chk.sv
+rtl/chk/cbr_patrol_chk.sv
 dv/tb/cbr_regs_pkg.sv
 dv/unit/regs/cbr_apb_regs_tb.sv
 --top cbr_apb_regs_tb
