@@ -815,6 +815,9 @@ package cbr_regs_pkg;
   localparam int unsigned PATROL_STATUS_RETRY_LSB = 20;
   localparam int unsigned PATROL_STATUS_RETRY_WIDTH = 3;
   localparam logic [31:0] PATROL_STATUS_RETRY_MASK = 32'h00700000;
+  localparam int unsigned PATROL_STATUS_HELD_LSB = 24;
+  localparam int unsigned PATROL_STATUS_HELD_WIDTH = 1;
+  localparam logic [31:0] PATROL_STATUS_HELD_MASK = 32'h01000000;
 
   localparam logic [REG_ADDR_W-1:0] PATROL_ROUNDS_OFFSET = 12'h914;
   localparam logic [31:0] PATROL_ROUNDS_RESET = 32'h00000000;
@@ -1932,7 +1935,7 @@ package cbr_regs_pkg;
       32'h000FFFFF,
       32'h00FF00FF,
       32'h00FF00FF,
-      32'h007310FF,
+      32'h017310FF,
       32'h0000FFFF,
       32'h800F10FF,
       32'h1FFF1FFF,
@@ -2320,7 +2323,7 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h00000000,
+      32'h00000002,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -2856,7 +2859,7 @@ package cbr_regs_pkg;
       1'b1,
       1'b1,
       1'b0,
-      1'b1,
+      1'b0,
       1'b0,
       1'b1,
       1'b1,
