@@ -839,6 +839,9 @@ patrol scan and user program or erase          pulse on the scanned sector abort
 register ABORT and patrol scan                 no effect on the patrol scan
 patrol disabled during its scan                patrol scan ended ABORTED, not retried
 patrol event and clear of its register         event kept
+release write in the cycle of a scan end       end wins, DONE, SCAN_DONE and the held results stay set
+register scan start while results are held     start accepted, results released and DONE cleared, the new scan runs
+patrol request due while results are held      no request, PATROL_STATUS.HELD set, request after the release, skips go on
 =============================================  ===========================================================
 
 13 Test access port and register bridge
@@ -1012,8 +1015,8 @@ and counts in PATROL_ROUNDS. When both ranges are empty, no round ends and
 PATROL_STATUS.ACTIVE reads 0.
 
 A scan of the cursor's sector of a bank is requested when the patrol is
-enabled, no register scan is pending or running, no patrol scan is pending or
-running, the bank is ready and the bank has had no host transfer for
+enabled, no register scan is pending or running, the results of a register
+scan are not held, no patrol scan is pending or running, the bank is ready and the bank has had no host transfer for
 IDLE_THRESHOLD cycles (START_NOW skips this wait). The engine takes the scan
 no earlier than IDLE_THRESHOLD cycles and no later than IDLE_THRESHOLD + 8
 cycles after the last host transfer to the bank, when nothing else holds it
@@ -1033,9 +1036,25 @@ becomes a candidate or is held before its scan is requested is skipped too.
 A skip costs one cycle and needs neither the idle wait nor a ready bank.
 
 The patrol leaves BIST_STATUS.BUSY, BIST_STATUS.DONE and SCAN_DONE to register
-scans. A patrol scan that starts after a register scan has ended replaces the
-results registers, with DONE still set. Software that reads the results of a
-register scan should clear ENABLE before it starts the scan.
+scans, and the end of a register scan holds its results for software. From
+the cycle after DONE rises, no patrol scan is requested and nothing changes
+the fields WEAK, PATROL, STATUS, LOG_COUNT and PSECT of BIST_STATUS, the edge,
+margin and count registers or the step log. The results are released by any
+of the following:
+
+- a write of 1 to BIST_STATUS.DONE, which clears DONE,
+- a write of 1 to IRQ_RAW.SCAN_DONE, which clears the interrupt bit,
+- an accepted register scan start, which clears DONE as before,
+- a system reset.
+
+A register scan end in the cycle of a release write wins, as events do in
+IRQ_RAW, so DONE, SCAN_DONE and the hold stay set. PATROL_STATUS.HELD reads 1
+while the patrol is active and the results are held. Skips of repair
+candidates and of sectors under relocation go on while the results are held,
+because a skip needs no scan. From the cycle after the release the patrol
+requests scans under the rules above. The idle wait counts from the last host
+transfer as usual, and with START_NOW the engine takes the next patrol scan
+within 8 cycles of the release write.
 
 14.2 End of a patrol scan
 -------------------------

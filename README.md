@@ -63,6 +63,10 @@ This is release 1.0. Every unit of the specification is built and wired into
 - Patrol scheduler: margin scans of the sectors of both banks in idle time,
   a cursor and an idle counter per bank, skips of repair candidates and
   sectors under relocation, retries, and preemption by register scans.
+- Held scan results: the results and step log of a register scan stay until
+  software releases them through BIST_STATUS.DONE, IRQ_RAW.SCAN_DONE or the
+  next register start, and no patrol scan starts meanwhile
+  (PATROL_STATUS.HELD).
 - APB4 register block with a second master port for the register bridge,
   test mode and lock, command slots, raw reads, record commands with a check
   of the spare table, scan and repair registers, host ECC and settle error
@@ -135,10 +139,6 @@ Open items:
   path from fm_hv_ready to fm_prog_en and fm_erase_en. It is timed with the
   40% input and 40% output budgets and needs one gate, but the macro side
   must not add a path back from the enables to HV ready.
-- With the patrol enabled, the results registers of a register scan are
-  replaced by the next patrol scan a few cycles after BIST_STATUS.DONE rises,
-  as the specification gives in its patrol section. Software that needs them
-  clears ENABLE before the scan.
 - An Update-DR that comes while a request from before a TCK reset is still
   running is ignored when the reset left the request toggle low, although the
   capture before it returned DONE. It can only happen with a register side
