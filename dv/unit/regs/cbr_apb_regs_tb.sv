@@ -2266,6 +2266,135 @@ module cbr_apb_regs_tb;
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
+  // ---------------------------------------------------------------------------
+  // Held results of a register scan
+  // ---------------------------------------------------------------------------
+  localparam logic [31:0] PATROL_ON = PATROL_CTRL_ENABLE_MASK | PATROL_CTRL_START_NOW_MASK;
+  localparam logic [31:0] HELD_STATE = PATROL_STATUS_HELD_MASK | PATROL_STATUS_ACTIVE_MASK |
+      PATROL_STATUS_SCANNING_MASK;
+
+  // results of the bench engine for a register scan of bank 0
+  task automatic expect_held_results(input int sect, input scan_status_e status,
+                                     input logic done, input string tag);
+    logic [31:0] data;
+    read_reg(BIST_STATUS_OFFSET, data);
+    check((data & ~BIST_STATUS_BUSY_MASK) === scan_status_word(
+          done, 1'b0, status, scan_log_count_value, sect ^ 255), $sformatf(
+          "%s: BIST_STATUS 0x%08h", tag, data));
+    expect_reg(BIST_NOMINAL_FP_OFFSET, 32'(nominal_fp_value));
+    expect_reg(log_reg(2, 1'b0), log_word(2, 1'b0));
+    expect_reg(log_reg(2, 1'b1), log_word(2, 1'b1));
+  endtask
+
+  // Waits until the bench engine ends its scan at the next edge, so that a
+  // write called next has its setup phase in the cycle of the scan end.
+  task automatic wait_scan_last_cycle();
+    for (int cycle = 0; cycle < 2 * SCAN_CYCLES; cycle++) begin
+      if (scan_running === 1'b1 && scan_left == 1) return;
+      wait_cycles(1);
+    end
+    check(1'b0, "scan end not reached");
+  endtask
+
+  task automatic wait_engine_idle();
+    for (int cycle = 0; cycle < 4 * SCAN_CYCLES; cycle++) begin
+      if (scan_running !== 1'b1 && !bist.cmd_valid) return;
+      wait_cycles(1);
+    end
+    check(1'b0, "scan engine not idle");
+  endtask
+
+  task automatic test_scan_hold();
+    int count_before;
+
+    write_reg(REPAIR_CFG_OFFSET, 32'h0);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      write_reg(pe_reg(PE_CAND_OFFSET, bank), PE_CAND_VALID_MASK);
+    end
+    write_reg(PATROL_RANGE_OFFSET,
+              (32'd200 << PATROL_RANGE_FIRST_LSB) | (32'd201 << PATROL_RANGE_LAST_LSB));
+    write_reg(PATROL_RANGE_OFFSET + 12'(PATROL_RANGE_STEP),
+              (32'd1 << PATROL_RANGE_FIRST_LSB) | (32'd0 << PATROL_RANGE_LAST_LSB));
+    write_reg(IRQ_RAW_OFFSET, '1);
+
+    // an uncorrectable register scan of sector 200 makes it a candidate
+    randomize_scan_results(9);
+    run_scan(0, 200, SCAN_UNCORRECTABLE, 1'b0);
+    expect_reg(pe_reg(PE_CAND_OFFSET, 0), PE_CAND_VALID_MASK | 32'd200,
+               PE_CAND_VALID_MASK | PE_CAND_LSECT_MASK);
+
+    // held: the candidate is skipped, sector 201 waits for the release
+    count_before = scan_commands;
+    write_reg(PATROL_CTRL_OFFSET, PATROL_ON);
+    wait_cycles(3 * SCAN_CYCLES);
+    check(scan_commands == count_before, "patrol scan while the results are held");
+    expect_reg(PATROL_STATUS_OFFSET, PATROL_STATUS_HELD_MASK | PATROL_STATUS_ACTIVE_MASK | 32'd201,
+               HELD_STATE | PATROL_STATUS_SECT_MASK);
+    expect_held_results(200, SCAN_UNCORRECTABLE, 1'b1, "held");
+
+    // a write without the strobe of DONE releases nothing
+    write_reg(BIST_STATUS_OFFSET, BIST_STATUS_DONE_MASK, 1'b0, 4'b1110);
+    wait_cycles(8);
+    check(scan_commands == count_before, "patrol scan after a write without the DONE strobe");
+    expect_reg(PATROL_STATUS_OFFSET, HELD_STATE & ~PATROL_STATUS_SCANNING_MASK, HELD_STATE);
+
+    // release through IRQ_RAW.SCAN_DONE, DONE stays set
+    write_reg(IRQ_RAW_OFFSET, IRQ_RAW_SCAN_DONE_MASK);
+    wait_cycles(6);
+    check(scan_commands == count_before + 1, "no patrol scan within 8 cycles of the release");
+    check(seen_scan_sect == 9'd201 && !seen_scan_phys, "patrol scan not of sector 201");
+    expect_reg(PATROL_STATUS_OFFSET, PATROL_STATUS_ACTIVE_MASK | PATROL_STATUS_SCANNING_MASK,
+               HELD_STATE);
+    expect_reg(BIST_STATUS_OFFSET, BIST_STATUS_DONE_MASK | BIST_STATUS_PATROL_MASK,
+               BIST_STATUS_DONE_MASK | BIST_STATUS_PATROL_MASK);
+    write_reg(PATROL_CTRL_OFFSET, 32'h0);
+    wait_engine_idle();
+    write_reg(pe_reg(PE_CAND_OFFSET, 0), PE_CAND_VALID_MASK);
+
+    // DONE write in the cycle of the scan end: the end wins
+    scan_cycles_value = SCAN_CYCLES;
+    scan_status_value = SCAN_OK;
+    scan_weak_value   = 1'b0;
+    randomize_scan_results(12);
+    write_reg(BIST_CTRL_OFFSET, scan_ctrl(0, 200, 0, BIST_CTRL_VOTES_ONE) | BIST_CTRL_START_MASK);
+    write_reg(PATROL_CTRL_OFFSET, PATROL_ON);
+    wait_scan_last_cycle();
+    count_before = scan_commands;
+    write_reg(BIST_STATUS_OFFSET, BIST_STATUS_DONE_MASK);
+    wait_cycles(3 * SCAN_CYCLES);
+    check(scan_commands == count_before, "patrol scan after a release in the cycle of the end");
+    expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_SCAN_DONE_MASK, IRQ_RAW_SCAN_DONE_MASK);
+    expect_reg(PATROL_STATUS_OFFSET, HELD_STATE & ~PATROL_STATUS_SCANNING_MASK, HELD_STATE);
+    expect_held_results(200, SCAN_OK, 1'b1, "end with a DONE write");
+
+    // a register start releases, and a SCAN_DONE write at its end holds again
+    randomize_scan_results(5);
+    write_reg(BIST_CTRL_OFFSET, scan_ctrl(0, 60, 0, BIST_CTRL_VOTES_ONE) | BIST_CTRL_START_MASK);
+    expect_reg(BIST_STATUS_OFFSET, BIST_STATUS_BUSY_MASK,
+               BIST_STATUS_BUSY_MASK | BIST_STATUS_DONE_MASK);
+    wait_scan_last_cycle();
+    count_before = scan_commands;
+    write_reg(IRQ_RAW_OFFSET, IRQ_RAW_SCAN_DONE_MASK);
+    wait_cycles(3 * SCAN_CYCLES);
+    check(scan_commands == count_before, "patrol scan after a SCAN_DONE write at the end");
+    expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_SCAN_DONE_MASK, IRQ_RAW_SCAN_DONE_MASK);
+    expect_reg(PATROL_STATUS_OFFSET, HELD_STATE & ~PATROL_STATUS_SCANNING_MASK, HELD_STATE);
+    expect_held_results(60, SCAN_OK, 1'b1, "end with a SCAN_DONE write");
+
+    // release through BIST_STATUS.DONE
+    write_reg(BIST_STATUS_OFFSET, BIST_STATUS_DONE_MASK);
+    wait_cycles(6);
+    check(scan_commands == count_before + 1, "no patrol scan within 8 cycles of the DONE write");
+    expect_reg(BIST_STATUS_OFFSET, BIST_STATUS_PATROL_MASK,
+               BIST_STATUS_DONE_MASK | BIST_STATUS_PATROL_MASK);
+    expect_reg(PATROL_STATUS_OFFSET, PATROL_STATUS_ACTIVE_MASK | PATROL_STATUS_SCANNING_MASK,
+               HELD_STATE);
+
+    write_reg(PATROL_CTRL_OFFSET, 32'h0);
+    wait_engine_idle();
+    write_reg(IRQ_RAW_OFFSET, '1);
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -2364,6 +2493,7 @@ module cbr_apb_regs_tb;
     test_settle_log();
     test_record_table_check();
     test_bridge_reset();
+    if (patrol_built) test_scan_hold();
     check(bridge_responses == bridge_takes, $sformatf(
           "%0d bridge takes, %0d responses", bridge_takes, bridge_responses));
 
