@@ -254,12 +254,12 @@ module cbr_reg_scan
                           next_sect[LSECT_W-1:0] == repair_hold_lsect));
   assign start = start_request && !start_refuse;
   assign scan_ended = outstanding && bist.done;
+  assign accept = cmd_valid && bist.cmd_ready;
 
   // BIST_STATUS has no refusal, so its clear leaves out the error tree
   assign done_clear = acc_valid && acc_write && bist_window_hit &&
                       bist_index == BIST_STATUS_INDEX && acc_strb[0] && acc_wdata[STATUS_DONE_BIT];
   assign results_release = done_clear || scan_done_clear || start;
-  assign accept = cmd_valid && bist.cmd_ready;
 
   // The register ABORT reaches only a register scan. A patrol scan gets one
   // abort pulse, for a register start or for the patrol's own abort, once the

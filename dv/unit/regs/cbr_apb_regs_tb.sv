@@ -2274,8 +2274,8 @@ module cbr_apb_regs_tb;
       PATROL_STATUS_SCANNING_MASK;
 
   // results of the bench engine for a register scan of bank 0
-  task automatic expect_held_results(input int sect, input scan_status_e status,
-                                     input logic done, input string tag);
+  task automatic expect_held_results(input int sect, input scan_status_e status, input logic done,
+                                     input string tag);
     logic [31:0] data;
     read_reg(BIST_STATUS_OFFSET, data);
     check((data & ~BIST_STATUS_BUSY_MASK) === scan_status_word(
