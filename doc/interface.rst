@@ -1037,8 +1037,8 @@ A skip costs one cycle and needs neither the idle wait nor a ready bank.
 
 The patrol leaves BIST_STATUS.BUSY, BIST_STATUS.DONE and SCAN_DONE to register
 scans, and the end of a register scan holds its results for software. From
-the cycle after DONE rises, no patrol scan is requested and nothing changes
-the fields WEAK, PATROL, STATUS, LOG_COUNT and PSECT of BIST_STATUS, the edge,
+the cycle in which DONE rises until the release, no patrol scan is requested
+and nothing changes the fields WEAK, PATROL, STATUS, LOG_COUNT and PSECT of BIST_STATUS, the edge,
 margin and count registers or the step log. The results are released by any
 of the following:
 
