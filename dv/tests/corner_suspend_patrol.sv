@@ -170,8 +170,15 @@ module cbr_test;
     cbr_tb.note($sformatf("the %s start won", slverr === 1'b0 ? "APB" : "bridge"));
     cbr_tb.measure("corner_apb_won", slverr === 1'b0 ? 1.0 : 0.0);
 
-    // The register scan runs whole, then the patrol scans its sector again
+    // The register scan runs whole and holds its results, so the patrol
+    // scans its sector again only after the release through BIST_STATUS.DONE.
     retry = patrol.predict(BANK);
+    start = cbr_tb.cycle;
+    while (cbr_tb.irq !== 1'b1 && cbr_tb.cycle - start < 2 * SCAN_TIMEOUT) cbr_tb.wait_cycles(16);
+    cbr_tb.check_eq(cbr_tb.irq, 1'b1, "register scan ended");
+    read_patrol(status, "while held");
+    cbr_tb.check(status.held && !status.scanning, "patrol held by the register scan");
+    reg_write(BIST_STATUS_OFFSET, BIST_STATUS_DONE_MASK, "release through BIST_STATUS.DONE");
     wait_psect(BANK, NEXT, 1, "next patrol sector", found);
     cbr_tb.check(segments.size() >= 4 && found == 3, $sformatf(
                  "patrol scan, register scan, patrol scan again, next sector (%0d segments)",

@@ -85,6 +85,9 @@ module cbr_test;
         cbr_tb.check(status.active && status.bank == 0 && status.sect == FIRST,
                      "patrol cursor still on the preempted sector");
         cbr_tb.check_eq(status.retry, 0, "preemption is not counted as a retry");
+        // the register scan holds its results until SCAN_DONE is cleared
+        cbr_tb.check(status.held && !status.scanning, "patrol held by the register scan");
+        reg_write(IRQ_RAW_OFFSET, IRQ_RAW_SCAN_DONE_MASK, "release through IRQ_RAW.SCAN_DONE");
         hold_patrol = 1'b0;
       end
     join

@@ -315,6 +315,15 @@ module cbr_test;
     check_irq(IRQ_RAW_SCAN_DONE_LSB, 1'b1, "SCAN_DONE raised by the register scan");
     reg_read(PATROL_ROUNDS_OFFSET, value, "PATROL_ROUNDS after the register scan");
     cbr_tb.check_eq(value, 32'd0, "preempted round not ended");
+
+    // The register scan holds its results, so the patrol waits for the
+    // release through BIST_STATUS.DONE before it scans the sector again.
+    reg_read(PATROL_STATUS_OFFSET, value, "PATROL_STATUS while held");
+    cbr_tb.check_eq(value[PATROL_STATUS_HELD_LSB], 1'b1, "patrol held by the register scan");
+    cbr_tb.check_eq(value[PATROL_STATUS_SCANNING_LSB], 1'b0, "no patrol scan while held");
+    reg_write(BIST_STATUS_OFFSET, BIST_STATUS_DONE_MASK, "release through BIST_STATUS.DONE");
+    reg_read(BIST_STATUS_OFFSET, value, "BIST_STATUS after the release");
+    cbr_tb.check_eq(value[BIST_STATUS_DONE_LSB], 1'b0, "DONE cleared by the release");
     watch_rounds(1, seen, max_retry, "preempt");
     cbr_tb.check_eq(max_retry, 0, "preemption not counted as a retry");
     reg_read(BIST_STATUS_OFFSET, value, "BIST_STATUS after the retry");

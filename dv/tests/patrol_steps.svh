@@ -93,6 +93,7 @@
   typedef struct {
     bit active;
     bit scanning;
+    bit held;
     int bank;
     int sect;
     int retry;
@@ -103,6 +104,7 @@
     reg_read(PATROL_STATUS_OFFSET, value, tag);
     seen.active   = value[PATROL_STATUS_ACTIVE_LSB];
     seen.scanning = value[PATROL_STATUS_SCANNING_LSB];
+    seen.held     = value[PATROL_STATUS_HELD_LSB];
     seen.bank     = field(value, PATROL_STATUS_BANK_MASK, PATROL_STATUS_BANK_LSB);
     seen.sect     = field(value, PATROL_STATUS_SECT_MASK, PATROL_STATUS_SECT_LSB);
     seen.retry    = field(value, PATROL_STATUS_RETRY_MASK, PATROL_STATUS_RETRY_LSB);
