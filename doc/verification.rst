@@ -128,9 +128,7 @@ registers. In the second hold the register scan ends UNCORRECTABLE on the
 first sector of the patrol range, which makes it a candidate, and the cursor
 must pass over it while the results stay held. A last hold is ended by a
 system reset, after which PATROL_STATUS and BIST_STATUS read 0 and a new
-START_NOW round starts at once. The test reads HELD at bit 24 of
-PATROL_STATUS and writes DONE as W1C by their positions, because the
-generated register package does not have these fields yet.
+START_NOW round starts at once.
 
 The program trials of jtag_dr7 cut a program of bank 1, started over the
 bridge, with a system reset. In the first sweep the reset comes 0 to 33
@@ -245,11 +243,8 @@ ENABLE cleared during a patrol scan                         patrol_disable,     
 CAM swap under a patrol scan, sector under relocation       patrol_relocate                       test:patrol_relocate
 erase suspend in a patrol scan, APB and bridge starts       corner_suspend_patrol                 test:corner_suspend_patrol
 record table with spare state 3 or a duplicate mapping      rec_table_check                       test:rec_table_check
+register scan results held against the patrol, each release scan_hold                             test:scan_hold
 ==========================================================  ====================================  ==============================================
-
-The hold of register scan results against the patrol (scan_hold) is not a
-row of the table yet. The RTL does not hold the results, so the test fails
-and is listed in the README, and a row would fail the coverage target.
 
 A new cover point is added as a row of this table. Its cover property goes into
 the checker module of its unit, or into a bound module under ``dv/coverage``

@@ -5,9 +5,6 @@
 module cbr_test;
   `include "patrol_steps.svh"
 
-  // PATROL_STATUS.HELD is not yet in the generated register package
-  localparam int unsigned PATROL_STATUS_HELD_LSB = 24;
-
   localparam int REG_BANK = 0;
   localparam int REG_SECTOR = 30;
   localparam int OTHER_BANK = 1;

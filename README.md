@@ -122,7 +122,7 @@ The following table gives each figure with the make target that measured it.
 
 Failing tests:
 
-- ``scan_hold``: the RTL does not yet hold the results of a register scan against the patrol (PATROL_STATUS.HELD, W1C BIST_STATUS.DONE), so a patrol scan replaces them a few cycles after DONE and the first check, HELD 50,000 cycles after DONE, fails
+- none
 
 Open items:
 
