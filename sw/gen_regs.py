@@ -37,7 +37,7 @@ ACCESS_TEXT = {
 # -----------------------------------------------------------------------------
 # Map loading and checks
 # -----------------------------------------------------------------------------
-FIELD_KEYS = {"name", "lsb", "width", "access", "reset", "text", "values"}
+FIELD_KEYS = {"name", "lsb", "width", "access", "reset", "text", "values", "min"}
 
 
 class Field:
@@ -59,10 +59,15 @@ class Field:
         self.reset = 0 if self.live else int(reset)
         self.text = raw["text"]
         self.values = raw.get("values", {})
+        self.min = int(raw["min"]) if "min" in raw else None
         if self.lsb + self.width > 32:
             raise ValueError(f"field {self.name} passes bit 31")
         if self.reset >> self.width:
             raise ValueError(f"field {self.name}: reset too wide")
+        if self.min is not None and (self.access != "rw" or self.min >> self.width):
+            raise ValueError(f"field {self.name}: minimum needs a wide enough rw field")
+        if self.min is not None and not self.live and self.reset < self.min:
+            raise ValueError(f"field {self.name}: reset below the minimum")
 
     @property
     def mask(self):
@@ -83,6 +88,9 @@ class Register:
         self.step = int(raw.get("step", 4))
         self.text = " ".join(str(raw["text"]).split())
         self.test_mode = bool(raw.get("test_mode", block.test_mode))
+        self.test_write = bool(raw.get("test_write", False))
+        if self.test_mode and self.test_write:
+            raise ValueError(f"{self.name}: test_mode already covers writes")
         self.fields = fields
         used = 0
         for field in fields:
@@ -222,6 +230,8 @@ def c_header(raw, blocks):
                 lines.append(f"#define {prefix}_SHIFT {field.lsb}u")
                 lines.append(f"#define {prefix}_WIDTH {field.width}u")
                 lines.append(f"#define {prefix}_MASK {hex32(field.mask)}")
+                if field.min is not None:
+                    lines.append(f"#define {prefix}_MIN {field.min}u")
                 for value_name, value in field.values.items():
                     lines.append(f"#define {prefix}_{value_name} {value}u")
     lines += ["", "#endif", ""]
@@ -268,6 +278,8 @@ def sv_package(raw, blocks):
                 lines.append(f"  localparam int unsigned {prefix}_LSB = {field.lsb};")
                 lines.append(f"  localparam int unsigned {prefix}_WIDTH = {field.width};")
                 lines.append(f"  localparam logic [31:0] {prefix}_MASK = {sv_hex(32, field.mask)};")
+                if field.min is not None:
+                    lines.append(f"  localparam int unsigned {prefix}_MIN = {field.min};")
                 for value_name, value in field.values.items():
                     lines.append(f"  localparam int unsigned {prefix}_{value_name} = {value};")
 
@@ -299,6 +311,7 @@ def sv_package(raw, blocks):
     lines += table("logic [31:0]", "REG_START_MASK", [sv_hex(32, r.mask("start")) for _, _, r in rows])
     lines += table("bit", "REG_READ_ONLY", [f"1'b{int(r.read_only)}" for _, _, r in rows])
     lines += table("bit", "REG_TEST_MODE", [f"1'b{int(r.test_mode)}" for _, _, r in rows])
+    lines += table("bit", "REG_TEST_WRITE", [f"1'b{int(r.test_write)}" for _, _, r in rows])
     lines += ["endpackage", ""]
     return "\n".join(lines)
 
@@ -334,7 +347,15 @@ def field_text(field):
     text = field.text
     if field.values:
         text += " (" + ", ".join(f"{value} {name}" for name, value in field.values.items()) + ")"
+    if field.min is not None:
+        text += f", at least {field.min}"
     return text
+
+
+def test_mode_text(reg):
+    if reg.test_mode:
+        return "yes"
+    return "write" if reg.test_write else "no"
 
 
 def rst_doc(raw, blocks):
@@ -375,9 +396,15 @@ def rst_doc(raw, blocks):
         for reg in block.registers:
             name = reg.name + (f"0..{reg.count - 1}" if reg.count > 1 else "")
             summary.append(
-                (offset_text(reg), name, reg.access_text(), "yes" if reg.test_mode else "no", reg.text.split(".")[0])
+                (offset_text(reg), name, reg.access_text(), test_mode_text(reg), reg.text.split(".")[0])
             )
     lines += rst_table(("Offset", "Name", "Access", "Test mode", "Description"), summary) + [""]
+    lines += [
+        "A register marked write in the test mode column can be read at any time, and its writes are "
+        "refused while test mode is off. A field with a minimum refuses a write that would leave it "
+        "below that value.",
+        "",
+    ]
 
     for number, block in enumerate(blocks, start=3):
         lines += title(f"{number} {block.title}", "=") + [""]

@@ -97,6 +97,12 @@ package cbr_regs_pkg;
   localparam int unsigned IRQ_RAW_HOST_SETTLE_LSB = 11;
   localparam int unsigned IRQ_RAW_HOST_SETTLE_WIDTH = 1;
   localparam logic [31:0] IRQ_RAW_HOST_SETTLE_MASK = 32'h00000800;
+  localparam int unsigned IRQ_RAW_TRIM_STALE_LSB = 12;
+  localparam int unsigned IRQ_RAW_TRIM_STALE_WIDTH = 1;
+  localparam logic [31:0] IRQ_RAW_TRIM_STALE_MASK = 32'h00001000;
+  localparam int unsigned IRQ_RAW_TRIM_CLAMP_LSB = 13;
+  localparam int unsigned IRQ_RAW_TRIM_CLAMP_WIDTH = 1;
+  localparam logic [31:0] IRQ_RAW_TRIM_CLAMP_MASK = 32'h00002000;
 
   localparam logic [REG_ADDR_W-1:0] IRQ_EN_OFFSET = 12'h014;
   localparam logic [31:0] IRQ_EN_RESET = 32'h00000000;
@@ -136,6 +142,12 @@ package cbr_regs_pkg;
   localparam int unsigned IRQ_EN_HOST_SETTLE_LSB = 11;
   localparam int unsigned IRQ_EN_HOST_SETTLE_WIDTH = 1;
   localparam logic [31:0] IRQ_EN_HOST_SETTLE_MASK = 32'h00000800;
+  localparam int unsigned IRQ_EN_TRIM_STALE_LSB = 12;
+  localparam int unsigned IRQ_EN_TRIM_STALE_WIDTH = 1;
+  localparam logic [31:0] IRQ_EN_TRIM_STALE_MASK = 32'h00001000;
+  localparam int unsigned IRQ_EN_TRIM_CLAMP_LSB = 13;
+  localparam int unsigned IRQ_EN_TRIM_CLAMP_WIDTH = 1;
+  localparam logic [31:0] IRQ_EN_TRIM_CLAMP_MASK = 32'h00002000;
 
   localparam logic [REG_ADDR_W-1:0] IRQ_STATUS_OFFSET = 12'h018;
   localparam logic [31:0] IRQ_STATUS_RESET = 32'h00000000;
@@ -175,6 +187,12 @@ package cbr_regs_pkg;
   localparam int unsigned IRQ_STATUS_HOST_SETTLE_LSB = 11;
   localparam int unsigned IRQ_STATUS_HOST_SETTLE_WIDTH = 1;
   localparam logic [31:0] IRQ_STATUS_HOST_SETTLE_MASK = 32'h00000800;
+  localparam int unsigned IRQ_STATUS_TRIM_STALE_LSB = 12;
+  localparam int unsigned IRQ_STATUS_TRIM_STALE_WIDTH = 1;
+  localparam logic [31:0] IRQ_STATUS_TRIM_STALE_MASK = 32'h00001000;
+  localparam int unsigned IRQ_STATUS_TRIM_CLAMP_LSB = 13;
+  localparam int unsigned IRQ_STATUS_TRIM_CLAMP_WIDTH = 1;
+  localparam logic [31:0] IRQ_STATUS_TRIM_CLAMP_MASK = 32'h00002000;
 
   // ---------------------------------------------------------------------------
   // Configuration
@@ -488,6 +506,9 @@ package cbr_regs_pkg;
   localparam int unsigned REC_STATE_READY_LSB = 27;
   localparam int unsigned REC_STATE_READY_WIDTH = 1;
   localparam logic [31:0] REC_STATE_READY_MASK = 32'h08000000;
+  localparam int unsigned REC_STATE_ACTIVE_LSB = 28;
+  localparam int unsigned REC_STATE_ACTIVE_WIDTH = 1;
+  localparam logic [31:0] REC_STATE_ACTIVE_MASK = 32'h10000000;
 
   localparam logic [REG_ADDR_W-1:0] REC_SPARE_OFFSET = 12'h304;
   localparam int unsigned REC_SPARE_COUNT = 8;
@@ -524,6 +545,9 @@ package cbr_regs_pkg;
   localparam int unsigned REC_CTRL_START_LSB = 0;
   localparam int unsigned REC_CTRL_START_WIDTH = 1;
   localparam logic [31:0] REC_CTRL_START_MASK = 32'h00000001;
+  localparam int unsigned REC_CTRL_STORE_LSB = 1;
+  localparam int unsigned REC_CTRL_STORE_WIDTH = 1;
+  localparam logic [31:0] REC_CTRL_STORE_MASK = 32'h00000002;
 
   localparam logic [REG_ADDR_W-1:0] REC_STATUS_OFFSET = 12'h364;
   localparam logic [31:0] REC_STATUS_RESET = 32'h00000000;
@@ -864,9 +888,109 @@ package cbr_regs_pkg;
   localparam logic [31:0] PATROL_SKIP_COUNT_MASK = 32'hFF000000;
 
   // ---------------------------------------------------------------------------
+  // Temperature trim
+  // ---------------------------------------------------------------------------
+
+  localparam logic [REG_ADDR_W-1:0] TRIM_CTRL_OFFSET = 12'hA00;
+  localparam logic [31:0] TRIM_CTRL_RESET = 32'h00000001;
+  localparam int unsigned TRIM_CTRL_ENABLE_LSB = 0;
+  localparam int unsigned TRIM_CTRL_ENABLE_WIDTH = 1;
+  localparam logic [31:0] TRIM_CTRL_ENABLE_MASK = 32'h00000001;
+
+  localparam logic [REG_ADDR_W-1:0] TRIM_HYST_OFFSET = 12'hA04;
+  localparam logic [31:0] TRIM_HYST_RESET = 32'h00000002;
+  localparam int unsigned TRIM_HYST_VALUE_LSB = 0;
+  localparam int unsigned TRIM_HYST_VALUE_WIDTH = 8;
+  localparam logic [31:0] TRIM_HYST_VALUE_MASK = 32'h000000FF;
+
+  localparam logic [REG_ADDR_W-1:0] TRIM_DWELL_OFFSET = 12'hA08;
+  localparam logic [31:0] TRIM_DWELL_RESET = 32'h00000400;
+  localparam int unsigned TRIM_DWELL_VALUE_LSB = 0;
+  localparam int unsigned TRIM_DWELL_VALUE_WIDTH = 16;
+  localparam logic [31:0] TRIM_DWELL_VALUE_MASK = 32'h0000FFFF;
+  localparam int unsigned TRIM_DWELL_VALUE_MIN = 256;
+
+  localparam logic [REG_ADDR_W-1:0] TRIM_STALE_OFFSET = 12'hA0C;
+  localparam logic [31:0] TRIM_STALE_RESET = 32'h00010000;
+  localparam int unsigned TRIM_STALE_VALUE_LSB = 0;
+  localparam int unsigned TRIM_STALE_VALUE_WIDTH = 20;
+  localparam logic [31:0] TRIM_STALE_VALUE_MASK = 32'h000FFFFF;
+  localparam int unsigned TRIM_STALE_VALUE_MIN = 256;
+
+  localparam logic [REG_ADDR_W-1:0] TRIM_STATUS_OFFSET = 12'hA10;
+  localparam logic [31:0] TRIM_STATUS_RESET = 32'h00000000;
+  localparam int unsigned TRIM_STATUS_BAND0_LSB = 0;
+  localparam int unsigned TRIM_STATUS_BAND0_WIDTH = 3;
+  localparam logic [31:0] TRIM_STATUS_BAND0_MASK = 32'h00000007;
+  localparam int unsigned TRIM_STATUS_BAND1_LSB = 4;
+  localparam int unsigned TRIM_STATUS_BAND1_WIDTH = 3;
+  localparam logic [31:0] TRIM_STATUS_BAND1_MASK = 32'h00000070;
+  localparam int unsigned TRIM_STATUS_TABLE_LSB = 8;
+  localparam int unsigned TRIM_STATUS_TABLE_WIDTH = 2;
+  localparam logic [31:0] TRIM_STATUS_TABLE_MASK = 32'h00000300;
+  localparam int unsigned TRIM_STATUS_TEST_LSB = 10;
+  localparam int unsigned TRIM_STATUS_TEST_WIDTH = 2;
+  localparam logic [31:0] TRIM_STATUS_TEST_MASK = 32'h00000C00;
+  localparam int unsigned TRIM_STATUS_ACTIVE_LSB = 12;
+  localparam int unsigned TRIM_STATUS_ACTIVE_WIDTH = 2;
+  localparam logic [31:0] TRIM_STATUS_ACTIVE_MASK = 32'h00003000;
+  localparam int unsigned TRIM_STATUS_STALE_LSB = 16;
+  localparam int unsigned TRIM_STATUS_STALE_WIDTH = 1;
+  localparam logic [31:0] TRIM_STATUS_STALE_MASK = 32'h00010000;
+  localparam int unsigned TRIM_STATUS_SEEN_LSB = 17;
+  localparam int unsigned TRIM_STATUS_SEEN_WIDTH = 1;
+  localparam logic [31:0] TRIM_STATUS_SEEN_MASK = 32'h00020000;
+
+  localparam logic [REG_ADDR_W-1:0] TRIM_FLAGS_OFFSET = 12'hA14;
+  localparam logic [31:0] TRIM_FLAGS_RESET = 32'h00000000;
+  localparam int unsigned TRIM_FLAGS_CLAMP_LSB = 0;
+  localparam int unsigned TRIM_FLAGS_CLAMP_WIDTH = 2;
+  localparam logic [31:0] TRIM_FLAGS_CLAMP_MASK = 32'h00000003;
+
+  localparam logic [REG_ADDR_W-1:0] TRIM_SAMPLE_OFFSET = 12'hA18;
+  localparam logic [31:0] TRIM_SAMPLE_RESET = 32'h00000000;
+  localparam int unsigned TRIM_SAMPLE_CODE_LSB = 0;
+  localparam int unsigned TRIM_SAMPLE_CODE_WIDTH = 8;
+  localparam logic [31:0] TRIM_SAMPLE_CODE_MASK = 32'h000000FF;
+
+  localparam logic [REG_ADDR_W-1:0] TRIM_EFF_OFFSET = 12'hA20;
+  localparam int unsigned TRIM_EFF_COUNT = 2;
+  localparam int unsigned TRIM_EFF_STEP = 4;
+  localparam logic [31:0] TRIM_EFF_RESET = 32'h00000000;
+  localparam int unsigned TRIM_EFF_NOMINAL_LSB = 0;
+  localparam int unsigned TRIM_EFF_NOMINAL_WIDTH = 8;
+  localparam logic [31:0] TRIM_EFF_NOMINAL_MASK = 32'h000000FF;
+  localparam int unsigned TRIM_EFF_PV_LSB = 8;
+  localparam int unsigned TRIM_EFF_PV_WIDTH = 8;
+  localparam logic [31:0] TRIM_EFF_PV_MASK = 32'h0000FF00;
+  localparam int unsigned TRIM_EFF_EV_LSB = 16;
+  localparam int unsigned TRIM_EFF_EV_WIDTH = 8;
+  localparam logic [31:0] TRIM_EFF_EV_MASK = 32'h00FF0000;
+  localparam int unsigned TRIM_EFF_BLANK_LSB = 24;
+  localparam int unsigned TRIM_EFF_BLANK_WIDTH = 8;
+  localparam logic [31:0] TRIM_EFF_BLANK_MASK = 32'hFF000000;
+
+  localparam logic [REG_ADDR_W-1:0] TRIM_TABLE_OFFSET = 12'hA40;
+  localparam int unsigned TRIM_TABLE_COUNT = 16;
+  localparam int unsigned TRIM_TABLE_STEP = 4;
+  localparam logic [31:0] TRIM_TABLE_RESET = 32'h00000000;
+  localparam int unsigned TRIM_TABLE_BOUND_LSB = 0;
+  localparam int unsigned TRIM_TABLE_BOUND_WIDTH = 8;
+  localparam logic [31:0] TRIM_TABLE_BOUND_MASK = 32'h000000FF;
+  localparam int unsigned TRIM_TABLE_READ_LSB = 8;
+  localparam int unsigned TRIM_TABLE_READ_WIDTH = 5;
+  localparam logic [31:0] TRIM_TABLE_READ_MASK = 32'h00001F00;
+  localparam int unsigned TRIM_TABLE_PV_LSB = 16;
+  localparam int unsigned TRIM_TABLE_PV_WIDTH = 5;
+  localparam logic [31:0] TRIM_TABLE_PV_MASK = 32'h001F0000;
+  localparam int unsigned TRIM_TABLE_EV_LSB = 24;
+  localparam int unsigned TRIM_TABLE_EV_WIDTH = 5;
+  localparam logic [31:0] TRIM_TABLE_EV_MASK = 32'h1F000000;
+
+  // ---------------------------------------------------------------------------
   // Every register, banks and words expanded
   // ---------------------------------------------------------------------------
-  localparam int unsigned REG_COUNT = 265;
+  localparam int unsigned REG_COUNT = 290;
 
   localparam string REG_NAME[REG_COUNT] = '{
       "ID",
@@ -1133,7 +1257,32 @@ package cbr_regs_pkg;
       "PATROL_WEAK",
       "PATROL_MARGIN0",
       "PATROL_MARGIN1",
-      "PATROL_SKIP"
+      "PATROL_SKIP",
+      "TRIM_CTRL",
+      "TRIM_HYST",
+      "TRIM_DWELL",
+      "TRIM_STALE",
+      "TRIM_STATUS",
+      "TRIM_FLAGS",
+      "TRIM_SAMPLE",
+      "TRIM_EFF0",
+      "TRIM_EFF1",
+      "TRIM_TABLE0",
+      "TRIM_TABLE1",
+      "TRIM_TABLE2",
+      "TRIM_TABLE3",
+      "TRIM_TABLE4",
+      "TRIM_TABLE5",
+      "TRIM_TABLE6",
+      "TRIM_TABLE7",
+      "TRIM_TABLE8",
+      "TRIM_TABLE9",
+      "TRIM_TABLE10",
+      "TRIM_TABLE11",
+      "TRIM_TABLE12",
+      "TRIM_TABLE13",
+      "TRIM_TABLE14",
+      "TRIM_TABLE15"
   };
 
   localparam logic [REG_ADDR_W-1:0] REG_ADDR[REG_COUNT] = '{
@@ -1401,7 +1550,32 @@ package cbr_regs_pkg;
       12'h918,
       12'h91C,
       12'h920,
-      12'h924
+      12'h924,
+      12'hA00,
+      12'hA04,
+      12'hA08,
+      12'hA0C,
+      12'hA10,
+      12'hA14,
+      12'hA18,
+      12'hA20,
+      12'hA24,
+      12'hA40,
+      12'hA44,
+      12'hA48,
+      12'hA4C,
+      12'hA50,
+      12'hA54,
+      12'hA58,
+      12'hA5C,
+      12'hA60,
+      12'hA64,
+      12'hA68,
+      12'hA6C,
+      12'hA70,
+      12'hA74,
+      12'hA78,
+      12'hA7C
   };
 
   localparam logic [31:0] REG_RESET[REG_COUNT] = '{
@@ -1669,6 +1843,31 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
+      32'h00000001,
+      32'h00000002,
+      32'h00000400,
+      32'h00010000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000
   };
 
@@ -1677,9 +1876,9 @@ package cbr_regs_pkg;
       32'h00000FC0,
       32'h00000001,
       32'h00000001,
-      32'h00000FFF,
-      32'h00000FFF,
-      32'h00000FFF,
+      32'h00003FFF,
+      32'h00003FFF,
+      32'h00003FFF,
       32'h0000001F,
       32'h000000FF,
       32'h000000FF,
@@ -1746,7 +1945,7 @@ package cbr_regs_pkg;
       32'h000003FF,
       32'h000003FF,
       32'h000003FF,
-      32'h00000001,
+      32'h00000003,
       32'h0000000F,
       32'h00000000,
       32'h00000000,
@@ -1765,7 +1964,7 @@ package cbr_regs_pkg;
       32'h000003FF,
       32'h000003FF,
       32'h000003FF,
-      32'h00000001,
+      32'h00000003,
       32'h0000000F,
       32'h00000000,
       32'h00000000,
@@ -1937,7 +2136,32 @@ package cbr_regs_pkg;
       32'h800F10FF,
       32'h1FFF1FFF,
       32'h1FFF1FFF,
-      32'hFF0710FF
+      32'hFF0710FF,
+      32'h00000001,
+      32'h000000FF,
+      32'h0000FFFF,
+      32'h000FFFFF,
+      32'h00030C77,
+      32'h00000003,
+      32'h000000FF,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000
   };
 
   localparam logic [31:0] REG_RW_MASK[REG_COUNT] = '{
@@ -1946,7 +2170,7 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h00000FFF,
+      32'h00003FFF,
       32'h00000000,
       32'h0000001F,
       32'h000000FF,
@@ -2205,7 +2429,32 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h00000000
+      32'h00000000,
+      32'h00000001,
+      32'h000000FF,
+      32'h0000FFFF,
+      32'h000FFFFF,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h1F1F1FFF,
+      32'h1F1F1FFF,
+      32'h1F1F1FFF,
+      32'h1F1F1FFF,
+      32'h1F1F1FFF,
+      32'h1F1F1FFF,
+      32'h1F1F1FFF,
+      32'h1F1F1FFF,
+      32'h1F1F1FFF,
+      32'h1F1F1FFF,
+      32'h1F1F1FFF,
+      32'h1F1F1FFF,
+      32'h1F1F1FFF,
+      32'h1F1F1FFF,
+      32'h1F1F1FFF,
+      32'h1F1F1FFF
   };
 
   localparam logic [31:0] REG_W1C_MASK[REG_COUNT] = '{
@@ -2213,7 +2462,7 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h00000FFF,
+      32'h00003FFF,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -2471,6 +2720,31 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h80000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000003,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000
@@ -2550,7 +2824,7 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h00000001,
+      32'h00000003,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -2569,7 +2843,7 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h00000001,
+      32'h00000003,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -2725,6 +2999,31 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h80000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -3009,6 +3308,31 @@ package cbr_regs_pkg;
       1'b0,
       1'b1,
       1'b1,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b1,
+      1'b0,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
       1'b0
   };
 
@@ -3277,7 +3601,325 @@ package cbr_regs_pkg;
       1'b0,
       1'b0,
       1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
       1'b0
+  };
+
+  localparam bit REG_TEST_WRITE[REG_COUNT] = '{
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1
   };
 
 endpackage
