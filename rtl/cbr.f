@@ -41,6 +41,7 @@ rtl/regs/cbr_reg_rec.sv
 rtl/regs/cbr_reg_cmd.sv
 rtl/regs/cbr_reg_scan.sv
 rtl/regs/cbr_reg_repair.sv
+rtl/regs/cbr_reg_trim.sv
 rtl/patrol/cbr_patrol.sv
 rtl/trim/cbr_temp_trim.sv
 rtl/jtag/cbr_tap.sv

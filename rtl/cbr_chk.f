@@ -7,6 +7,7 @@ formal/sva/cbr_remap_cam_props.sv
 formal/sva/cbr_sense_ref_props.sv
 rtl/chk/cbr_ahb_port_chk.sv
 rtl/chk/cbr_apb_regs_chk.sv
+rtl/chk/cbr_reg_trim_chk.sv
 rtl/chk/cbr_bank_arb_chk.sv
 rtl/chk/cbr_failbit_stats_chk.sv
 rtl/chk/cbr_line_buffer_chk.sv

@@ -28,8 +28,8 @@ module cbr_apb_regs_chk
 
     // interrupts
     input logic        irq,
-    input logic [11:0] irq_raw,
-    input logic [11:0] irq_en,
+    input logic [13:0] irq_raw,
+    input logic [13:0] irq_en,
 
     // test mode
     input logic test_mode,

@@ -104,7 +104,7 @@ module cbr_apb_regs
   // ---------------------------------------------------------------------------
   // Interrupt sources
   // ---------------------------------------------------------------------------
-  localparam int unsigned IRQ_W = 12;
+  localparam int unsigned IRQ_W = 14;
   localparam int unsigned IRQ_ECC_CORR = 0;
   localparam int unsigned IRQ_ECC_UNCORR = 1;
   localparam int unsigned IRQ_PE_DONE = 2;
@@ -117,6 +117,8 @@ module cbr_apb_regs
   localparam int unsigned IRQ_RECORD_ERROR = 9;
   localparam int unsigned IRQ_PATROL_DONE = 10;
   localparam int unsigned IRQ_HOST_SETTLE = 11;
+  localparam int unsigned IRQ_TRIM_STALE = 12;
+  localparam int unsigned IRQ_TRIM_CLAMP = 13;
 
   function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
                                         input logic [3:0] strb);
@@ -303,7 +305,9 @@ module cbr_apb_regs
       .pe_cand_line     (pe_cand_line),
       .pe_cand_data     (pe_cand_data),
       .repair_hold      (repair_hold),
-      .repair_hold_lsect(repair_hold_lsect)
+      .repair_hold_lsect(repair_hold_lsect),
+      .trim_table_valid (trim.table_valid),
+      .trim_rules_ok    (trim.table_ok)
   );
 
   // ---------------------------------------------------------------------------
@@ -429,6 +433,30 @@ module cbr_apb_regs
   );
 
   // ---------------------------------------------------------------------------
+  // Temperature trim registers
+  // ---------------------------------------------------------------------------
+  logic        trim_hit;
+  logic [31:0] trim_rdata;
+  logic        trim_error;
+
+  cbr_reg_trim #(
+      .ADDR_W(ADDR_W)
+  ) u_trim (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .acc_valid(acc_valid),
+      .acc_write(acc_write),
+      .acc_addr (patrol_addr),
+      .acc_wdata(acc_wdata),
+      .acc_strb (acc_strb),
+      .test_mode(test_mode),
+      .acc_hit  (trim_hit),
+      .acc_rdata(trim_rdata),
+      .acc_error(trim_error),
+      .trim     (trim)
+  );
+
+  // ---------------------------------------------------------------------------
   // Decode
   // ---------------------------------------------------------------------------
   logic       global_window_hit;
@@ -535,16 +563,6 @@ module cbr_apb_regs
       REF_W'(merge(32'(cfg.pv_offset), acc_wdata, acc_strb)) : cfg.pv_offset;
   assign trim.ev_offset_next = (cfg_write && cfg_index == CFG_EV_OFFSET_INDEX) ?
       REF_W'(merge(32'(cfg.ev_offset), acc_wdata, acc_strb)) : cfg.ev_offset;
-
-  assign trim.enable_next = 1'b1;
-  assign trim.hyst = TRIM_HYST_RESET;
-  assign trim.dwell = TRIM_DWELL_RESET;
-  assign trim.stale_limit = TRIM_STALE_RESET;
-  assign trim.wr_valid = 1'b0;
-  assign trim.wr_bank = '0;
-  assign trim.wr_band = '0;
-  assign trim.wr_entry = '0;
-  assign trim.clamp_clear = '0;
 
   // Each field is merged with its own old value, so the store data does not
   // wait for the read multiplexer.
@@ -671,6 +689,8 @@ module cbr_apb_regs
     irq_event[IRQ_RECORD_ERROR]  = |rec_error_event;
     irq_event[IRQ_PATROL_DONE]   = patrol_done_event;
     irq_event[IRQ_HOST_SETTLE]   = hostlog.settle_event;
+    irq_event[IRQ_TRIM_STALE]    = trim.stale_event;
+    irq_event[IRQ_TRIM_CLAMP]    = trim.clamp_event;
   end
 
   assign irq_clear_word = merge('0, acc_wdata, acc_strb);
@@ -781,11 +801,12 @@ module cbr_apb_regs
     end
   end
 
-  assign acc_hit = local_hit || cmd_hit || scan_hit || repair_hit || patrol_hit;
-  assign acc_rdata = local_rdata | cmd_rdata | scan_rdata | repair_rdata | patrol_rdata;
+  assign acc_hit = local_hit || cmd_hit || scan_hit || repair_hit || patrol_hit || trim_hit;
+  assign acc_rdata = local_rdata | cmd_rdata | scan_rdata | repair_rdata | patrol_rdata |
+                     trim_rdata;
   assign acc_error = acc_valid &&
                      (!acc_hit || cmd_error || scan_error || repair_error || patrol_error ||
-                      key_refused ||
+                      trim_error || key_refused ||
                       (acc_write && local_read_only));
 
 endmodule

@@ -51,7 +51,11 @@ module cbr_reg_cmd
 
     // sector under relocation
     input logic [NUM_BANKS-1:0] repair_hold,
-    input logic [  LSECT_W-1:0] repair_hold_lsect
+    input logic [  LSECT_W-1:0] repair_hold_lsect,
+
+    // trim table in use, for the store
+    input logic [NUM_BANKS-1:0] trim_table_valid,
+    input logic [NUM_BANKS-1:0] trim_rules_ok
 );
 
   // ---------------------------------------------------------------------------
@@ -144,25 +148,27 @@ module cbr_reg_cmd
   cbr_reg_rec #(
       .ADDR_W(ADDR_W)
   ) u_rec (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .acc_valid      (acc_valid),
-      .acc_write      (acc_write),
-      .acc_addr       (acc_addr),
-      .acc_wdata      (acc_wdata),
-      .acc_strb       (acc_strb),
-      .test_mode      (test_mode),
-      .acc_hit        (rec_hit),
-      .acc_rdata      (rec_rdata),
-      .acc_error      (rec_error),
-      .rec_0          (rec_0),
-      .rec_1          (rec_1),
-      .bank_ready     (bank_ready),
-      .rec_busy       (rec_busy),
-      .rec_flag_error (rec_flag_error),
-      .repair_hold    (repair_hold),
-      .rec_done_event (rec_done_event),
-      .rec_error_event(rec_error_event)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .acc_valid       (acc_valid),
+      .acc_write       (acc_write),
+      .acc_addr        (acc_addr),
+      .acc_wdata       (acc_wdata),
+      .acc_strb        (acc_strb),
+      .test_mode       (test_mode),
+      .acc_hit         (rec_hit),
+      .acc_rdata       (rec_rdata),
+      .acc_error       (rec_error),
+      .rec_0           (rec_0),
+      .rec_1           (rec_1),
+      .bank_ready      (bank_ready),
+      .rec_busy        (rec_busy),
+      .rec_flag_error  (rec_flag_error),
+      .repair_hold     (repair_hold),
+      .trim_table_valid(trim_table_valid),
+      .trim_rules_ok   (trim_rules_ok),
+      .rec_done_event  (rec_done_event),
+      .rec_error_event (rec_error_event)
   );
 
   // ---------------------------------------------------------------------------

@@ -30,6 +30,8 @@ module cbr_reg_rec
     input  logic [NUM_BANKS-1:0] rec_busy,
     input  logic [NUM_BANKS-1:0] rec_flag_error,
     input  logic [NUM_BANKS-1:0] repair_hold,
+    input  logic [NUM_BANKS-1:0] trim_table_valid,
+    input  logic [NUM_BANKS-1:0] trim_rules_ok,
     output logic [NUM_BANKS-1:0] rec_done_event,
     output logic [NUM_BANKS-1:0] rec_error_event
 );
@@ -46,6 +48,8 @@ module cbr_reg_rec
 
   // field positions
   localparam int unsigned SPARE_STATE_LSB = LSECT_W;
+  localparam int unsigned CTRL_STORE_BIT = 1;
+  localparam int unsigned STATE_ACTIVE_BIT = 28;
 
   function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
                                         input logic [3:0] strb);
@@ -82,8 +86,10 @@ module cbr_reg_rec
   logic         [NUM_BANKS-1:0][SEQ_W-1:0] rec_seq;
   logic         [NUM_BANKS-1:0][ SLOT_W:0] rec_next_slot;
   logic         [NUM_BANKS-1:0]            rec_boot_rewrite;
+  logic         [NUM_BANKS-1:0]            rec_active;
 
   logic         [NUM_BANKS-1:0]            rec_cmd_valid;
+  logic         [NUM_BANKS-1:0]            rec_cmd_store;
   spare_table_t [NUM_BANKS-1:0]            rec_write_table;
 
   assign rec_cmd_ready[0]    = rec_0.cmd_ready;
@@ -102,13 +108,15 @@ module cbr_reg_rec
   assign rec_next_slot[1]    = rec_1.next_slot;
   assign rec_boot_rewrite[0] = rec_0.boot_rewrite;
   assign rec_boot_rewrite[1] = rec_1.boot_rewrite;
+  assign rec_active[0]       = rec_0.active;
+  assign rec_active[1]       = rec_1.active;
 
   assign rec_0.cmd_valid     = rec_cmd_valid[0];
   assign rec_0.cmd_table     = rec_write_table[0];
   assign rec_1.cmd_valid     = rec_cmd_valid[1];
   assign rec_1.cmd_table     = rec_write_table[1];
-  assign rec_0.cmd_store     = 1'b0;
-  assign rec_1.cmd_store     = 1'b0;
+  assign rec_0.cmd_store     = rec_cmd_store[0];
+  assign rec_1.cmd_store     = rec_cmd_store[1];
 
   // ---------------------------------------------------------------------------
   // Decode
@@ -131,6 +139,7 @@ module cbr_reg_rec
   logic [NUM_BANKS-1:0] rec_slot_error;
   logic [NUM_BANKS-1:0] rec_flag_seen;
   logic [NUM_BANKS-1:0] rec_start;
+  logic [NUM_BANKS-1:0] store_start;
   logic [NUM_BANKS-1:0] rec_ended;
   logic [NUM_BANKS-1:0] table_bad;
 
@@ -139,6 +148,7 @@ module cbr_reg_rec
   logic                 rec_read_only;
   logic                 rec_test_only;
   logic                 rec_start_request;
+  logic                 store_request;
   logic                 rec_refuse;
   logic [  SPARE_W-1:0] rec_spare;
 
@@ -152,12 +162,13 @@ module cbr_reg_rec
     if (rec_window_hit) begin
       rec_hit = 1'b1;
       if (rec_index == REC_STATE_INDEX) begin
-        rec_rdata[SEQ_W-1:0] = rec_seq[rec_bank];
-        rec_rdata[22:16]     = rec_next_slot[rec_bank];
-        rec_rdata[24]        = rec_boot_rewrite[rec_bank];
-        rec_rdata[25]        = rec_flag_error[rec_bank];
-        rec_rdata[26]        = rec_busy[rec_bank];
-        rec_rdata[27]        = bank_ready[rec_bank];
+        rec_rdata[SEQ_W-1:0]        = rec_seq[rec_bank];
+        rec_rdata[22:16]            = rec_next_slot[rec_bank];
+        rec_rdata[24]               = rec_boot_rewrite[rec_bank];
+        rec_rdata[25]               = rec_flag_error[rec_bank];
+        rec_rdata[26]               = rec_busy[rec_bank];
+        rec_rdata[27]               = bank_ready[rec_bank];
+        rec_rdata[STATE_ACTIVE_BIT] = rec_active[rec_bank];
       end else if (rec_index >= REC_SPARE_INDEX && rec_index < REC_SPARE_INDEX + 5'(SPARES)) begin
         rec_rdata[LSECT_W-1:0] = rec_table[rec_bank][SPARE_W'(rec_index-REC_SPARE_INDEX)].lsect;
         rec_rdata[SPARE_STATE_LSB+:2] = rec_table[rec_bank][SPARE_W'(rec_index-REC_SPARE_INDEX)].state;
@@ -181,12 +192,19 @@ module cbr_reg_rec
     end
   end
 
+  // A store has the refusals of a record start, with the trim table in
+  // place of the spare table, and a write of both starts is refused.
   assign rec_start_request = acc_valid && acc_write && rec_window_hit &&
                              rec_index == REC_CTRL_INDEX && acc_strb[0] && acc_wdata[0];
+  assign store_request = acc_valid && acc_write && rec_window_hit &&
+                         rec_index == REC_CTRL_INDEX && acc_strb[0] && acc_wdata[CTRL_STORE_BIT];
   assign rec_refuse = acc_valid && acc_write && rec_window_hit &&
-                      ((rec_start_request &&
+                      (((rec_start_request || store_request) &&
                         (rec_slot_busy[rec_bank] || rec_busy[rec_bank] || !bank_ready[rec_bank] ||
-                         repair_hold[rec_bank] || table_bad[rec_bank])) ||
+                         repair_hold[rec_bank])) ||
+                       (rec_start_request && (table_bad[rec_bank] || store_request)) ||
+                       (store_request &&
+                        (!trim_table_valid[rec_bank] || !trim_rules_ok[rec_bank])) ||
                        (rec_index >= REC_TABLE_INDEX && rec_index < REC_TABLE_INDEX + 5'(SPARES) &&
                         rec_slot_busy[rec_bank]));
 
@@ -207,7 +225,9 @@ module cbr_reg_rec
         acc_wdata,
         acc_strb
     );
-    assign rec_start[bank] = rec_start_request && !acc_error && rec_bank == BANK_W'(bank);
+    assign rec_start[bank] = (rec_start_request || store_request) && !acc_error &&
+                             rec_bank == BANK_W'(bank);
+    assign store_start[bank] = store_request && !acc_error && rec_bank == BANK_W'(bank);
     assign rec_ended[bank] = rec_outstanding[bank] && rec_done[bank];
     assign rec_slot_busy[bank] = rec_cmd_valid[bank] || rec_outstanding[bank];
 
@@ -227,6 +247,7 @@ module cbr_reg_rec
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         rec_cmd_valid[bank]      <= 1'b0;
+        rec_cmd_store[bank]      <= 1'b0;
         rec_outstanding[bank]    <= 1'b0;
         rec_slot_done[bank]      <= 1'b0;
         rec_slot_committed[bank] <= 1'b0;
@@ -237,6 +258,7 @@ module cbr_reg_rec
 
         if (rec_start[bank]) begin
           rec_cmd_valid[bank]      <= 1'b1;
+          rec_cmd_store[bank]      <= store_start[bank];
           rec_slot_done[bank]      <= 1'b0;
           rec_slot_committed[bank] <= 1'b0;
           rec_slot_error[bank]     <= 1'b0;
@@ -244,6 +266,7 @@ module cbr_reg_rec
 
         if (rec_cmd_valid[bank] && rec_cmd_ready[bank]) begin
           rec_cmd_valid[bank]   <= 1'b0;
+          rec_cmd_store[bank]   <= 1'b0;
           rec_outstanding[bank] <= 1'b1;
         end
 

@@ -1,0 +1,91 @@
+// =============================================================================
+// cbr_reg_trim_chk.sv : trim register write and refusal assertions
+// =============================================================================
+
+module cbr_reg_trim_chk
+  import cbr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // register access
+    input logic acc_valid,
+    input logic acc_write,
+    input logic acc_error,
+    input logic test_mode,
+
+    // settings
+    input logic               enable,
+    input logic               enable_next,
+    input logic [ TEMP_W-1:0] hyst,
+    input logic [DWELL_W-1:0] dwell,
+    input logic [STALE_W-1:0] stale_limit,
+
+    // writes towards the trim unit
+    input logic                 wr_valid,
+    input logic [NUM_BANKS-1:0] clamp_clear
+);
+
+  // every check starts one cycle after reset
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  // ---------------------------------------------------------------------------
+  // Table writes
+  // ---------------------------------------------------------------------------
+  a_table_write_test_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> test_mode)
+  else $error("trim table written outside test mode");
+
+  a_table_write_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> acc_valid && acc_write &&
+                   !acc_error)
+  else $error("trim table write without an accepted register write");
+
+  // ---------------------------------------------------------------------------
+  // Refused writes
+  // ---------------------------------------------------------------------------
+  a_refused_no_table :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_error |-> !wr_valid && clamp_clear == '0)
+  else $error("refused access reached the trim unit");
+
+  a_refused_no_setting :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && acc_error |=> $stable(
+      {enable, hyst, dwell, stale_limit}
+  ))
+  else $error("refused access changed a trim setting");
+
+  a_refused_no_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_error |-> enable_next == enable)
+  else $error("refused access changed the trim enable");
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
+  a_enable_next :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |-> enable == $past(enable_next))
+  else $error("trim enable differs from the next value published a cycle before");
+
+  a_minimums :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |->
+                   dwell >= TRIM_DWELL_MIN && stale_limit >= TRIM_STALE_MIN)
+  else $error("TRIM_DWELL or TRIM_STALE below its minimum");
+
+endmodule
+
+bind cbr_reg_trim cbr_reg_trim_chk u_reg_trim_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .acc_valid  (acc_valid),
+    .acc_write  (acc_write),
+    .acc_error  (acc_error),
+    .test_mode  (test_mode),
+    .enable     (enable),
+    .enable_next(trim.enable_next),
+    .hyst       (hyst),
+    .dwell      (dwell),
+    .stale_limit(stale_limit),
+    .wr_valid   (trim.wr_valid),
+    .clamp_clear(trim.clamp_clear)
+);

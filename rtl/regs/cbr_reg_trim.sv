@@ -1,0 +1,252 @@
+// =============================================================================
+// cbr_reg_trim.sv : temperature trim settings, state and table registers
+// =============================================================================
+
+module cbr_reg_trim
+  import cbr_pkg::*;
+#(
+    parameter int unsigned ADDR_W = 12
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // register access, write committed in the request cycle
+    input  logic              acc_valid,
+    input  logic              acc_write,
+    input  logic [ADDR_W-1:2] acc_addr,
+    input  logic [      31:0] acc_wdata,
+    input  logic [       3:0] acc_strb,
+    input  logic              test_mode,
+    output logic              acc_hit,
+    output logic [      31:0] acc_rdata,
+    output logic              acc_error,
+
+    // trim unit
+    cbr_trim_reg_if.regs trim
+);
+
+  // ---------------------------------------------------------------------------
+  // Address map
+  // ---------------------------------------------------------------------------
+  localparam logic [4:0] TRIM_WINDOW = 5'b10100;  // 0xA00 to 0xA7F
+  localparam logic [4:0] CTRL_INDEX = 5'd0;
+  localparam logic [4:0] HYST_INDEX = 5'd1;
+  localparam logic [4:0] DWELL_INDEX = 5'd2;
+  localparam logic [4:0] STALE_INDEX = 5'd3;
+  localparam logic [4:0] STATUS_INDEX = 5'd4;
+  localparam logic [4:0] FLAGS_INDEX = 5'd5;
+  localparam logic [4:0] SAMPLE_INDEX = 5'd6;
+  localparam logic [4:0] EFF_INDEX = 5'd8;
+  localparam int unsigned TABLE_BIT = 4;  // 0xA40 to 0xA7F, 0x20 a bank
+
+  // field positions
+  localparam int unsigned STATUS_BAND1_LSB = 4;
+  localparam int unsigned STATUS_TABLE_LSB = 8;
+  localparam int unsigned STATUS_TEST_LSB = 10;
+  localparam int unsigned STATUS_ACTIVE_LSB = 12;
+  localparam int unsigned STATUS_STALE_BIT = 16;
+  localparam int unsigned STATUS_SEEN_BIT = 17;
+  localparam int unsigned EFF_PV_LSB = 8;
+  localparam int unsigned EFF_EV_LSB = 16;
+  localparam int unsigned EFF_BLANK_LSB = 24;
+  localparam int unsigned ENTRY_READ_LSB = 8;
+  localparam int unsigned ENTRY_PV_LSB = 16;
+  localparam int unsigned ENTRY_EV_LSB = 24;
+
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
+                                        input logic [3:0] strb);
+    logic [31:0] result;
+    for (int lane = 0; lane < 4; lane++) begin
+      result[8*lane+:8] = strb[lane] ? data[8*lane+:8] : old[8*lane+:8];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [31:0] entry_word(input trim_entry_t entry);
+    logic [31:0] word;
+    word                         = '0;
+    word[TEMP_W-1:0]             = entry.bound;
+    word[ENTRY_READ_LSB+:TRIM_W] = entry.read;
+    word[ENTRY_PV_LSB+:TRIM_W]   = entry.pv;
+    word[ENTRY_EV_LSB+:TRIM_W]   = entry.ev;
+    return word;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Decode
+  // ---------------------------------------------------------------------------
+  logic              window_hit;
+  logic [       4:0] index;
+  logic              table_index;
+  logic [BANK_W-1:0] table_bank;
+  logic [BAND_W-1:0] table_band;
+  logic              eff_index;
+  logic              write_access;
+
+  assign window_hit   = acc_addr[ADDR_W-1:7] == TRIM_WINDOW;
+  assign index        = acc_addr[6:2];
+  assign table_index  = index[TABLE_BIT];
+  assign table_bank   = index[3];
+  assign table_band   = index[2:0];
+  assign eff_index    = index[4:1] == EFF_INDEX[4:1];
+  assign write_access = acc_valid && acc_write && window_hit;
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
+  logic               enable;
+  logic [ TEMP_W-1:0] hyst;
+  logic [DWELL_W-1:0] dwell;
+  logic [STALE_W-1:0] stale_limit;
+  logic               ctrl_write;
+  logic               hyst_write;
+  logic               dwell_access;
+  logic               stale_access;
+  logic               dwell_refuse;
+  logic               stale_refuse;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [       31:0] ctrl_merged;  // only the field bits are kept
+  logic [       31:0] hyst_merged;
+  logic [       31:0] dwell_merged;
+  logic [       31:0] stale_merged;
+  logic [       31:0] entry_merged;
+  logic [       31:0] clear_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ctrl_merged = merge(32'(enable), acc_wdata, acc_strb);
+  assign hyst_merged = merge(32'(hyst), acc_wdata, acc_strb);
+  assign dwell_merged = merge(32'(dwell), acc_wdata, acc_strb);
+  assign stale_merged = merge(32'(stale_limit), acc_wdata, acc_strb);
+
+  // TRIM_CTRL and TRIM_HYST have no refusal, so their writes leave out the
+  // error tree and enable_next stays a short path to the trim unit.
+  assign ctrl_write = write_access && index == CTRL_INDEX;
+  assign hyst_write = write_access && index == HYST_INDEX;
+  assign dwell_access = write_access && index == DWELL_INDEX;
+  assign stale_access = write_access && index == STALE_INDEX;
+  assign dwell_refuse = dwell_access && dwell_merged[DWELL_W-1:0] < TRIM_DWELL_MIN;
+  assign stale_refuse = stale_access && stale_merged[STALE_W-1:0] < TRIM_STALE_MIN;
+
+  assign trim.enable_next = ctrl_write ? ctrl_merged[0] : enable;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable      <= 1'b1;
+      hyst        <= TRIM_HYST_RESET;
+      dwell       <= TRIM_DWELL_RESET;
+      stale_limit <= TRIM_STALE_RESET;
+    end else begin
+      enable <= trim.enable_next;
+      if (hyst_write) begin
+        hyst <= hyst_merged[TEMP_W-1:0];
+      end
+      if (dwell_access && !dwell_refuse) begin
+        dwell <= dwell_merged[DWELL_W-1:0];
+      end
+      if (stale_access && !stale_refuse) begin
+        stale_limit <= stale_merged[STALE_W-1:0];
+      end
+    end
+  end
+
+  assign trim.hyst        = hyst;
+  assign trim.dwell       = dwell;
+  assign trim.stale_limit = stale_limit;
+
+  // ---------------------------------------------------------------------------
+  // Table write and clamp clear
+  // ---------------------------------------------------------------------------
+  // The entry is merged with the table in use, so a partial write keeps the
+  // other fields. The trim unit takes it on the edge of the write.
+  logic        table_write;
+  logic        table_refuse;
+  trim_entry_t entry_next;
+
+  assign table_write = write_access && table_index && test_mode && |acc_strb;
+  assign table_refuse = write_access && table_index && !test_mode;
+  assign entry_merged = merge(entry_word(trim.table_[table_bank][table_band]), acc_wdata, acc_strb);
+
+  assign entry_next.bound = entry_merged[TEMP_W-1:0];
+  assign entry_next.read = entry_merged[ENTRY_READ_LSB+:TRIM_W];
+  assign entry_next.pv = entry_merged[ENTRY_PV_LSB+:TRIM_W];
+  assign entry_next.ev = entry_merged[ENTRY_EV_LSB+:TRIM_W];
+
+  assign trim.wr_valid = table_write;
+  assign trim.wr_bank = table_bank;
+  assign trim.wr_band = table_band;
+  assign trim.wr_entry = entry_next;
+
+  assign clear_word = merge('0, acc_wdata, acc_strb);
+  assign trim.clamp_clear = (write_access && index == FLAGS_INDEX) ? clear_word[NUM_BANKS-1:0] : '0;
+
+  // ---------------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------------
+  logic              read_only;
+  logic       [31:0] status_word;
+  /* verilator lint_off UNUSEDSIGNAL */
+  eff_codes_t        eff;  // the trimmed flag is not shown
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    status_word                               = '0;
+    status_word[BAND_W-1:0]                   = trim.band[0];
+    status_word[STATUS_BAND1_LSB+:BAND_W]     = trim.band[1];
+    status_word[STATUS_TABLE_LSB+:NUM_BANKS]  = trim.table_valid;
+    status_word[STATUS_TEST_LSB+:NUM_BANKS]   = trim.table_test;
+    status_word[STATUS_ACTIVE_LSB+:NUM_BANKS] = trim.active;
+    status_word[STATUS_STALE_BIT]             = trim.stale;
+    status_word[STATUS_SEEN_BIT]              = trim.seen;
+  end
+
+  assign eff = trim.codes[index[0]];
+
+  always_comb begin
+    acc_hit   = 1'b0;
+    acc_rdata = '0;
+    read_only = 1'b1;
+    if (window_hit) begin
+      acc_hit = 1'b1;
+      if (table_index) begin
+        acc_rdata = entry_word(trim.table_[table_bank][table_band]);
+        read_only = 1'b0;
+      end else if (eff_index) begin
+        acc_rdata[REF_W-1:0]            = eff.nominal;
+        acc_rdata[EFF_PV_LSB+:REF_W]    = eff.pv;
+        acc_rdata[EFF_EV_LSB+:REF_W]    = eff.ev;
+        acc_rdata[EFF_BLANK_LSB+:REF_W] = eff.blank;
+      end else begin
+        case (index)
+          CTRL_INDEX: begin
+            acc_rdata[0] = enable;
+            read_only    = 1'b0;
+          end
+          HYST_INDEX: begin
+            acc_rdata[TEMP_W-1:0] = hyst;
+            read_only             = 1'b0;
+          end
+          DWELL_INDEX: begin
+            acc_rdata[DWELL_W-1:0] = dwell;
+            read_only              = 1'b0;
+          end
+          STALE_INDEX: begin
+            acc_rdata[STALE_W-1:0] = stale_limit;
+            read_only              = 1'b0;
+          end
+          STATUS_INDEX: acc_rdata = status_word;
+          FLAGS_INDEX: begin
+            acc_rdata[NUM_BANKS-1:0] = trim.clamp;
+            read_only                = 1'b0;
+          end
+          SAMPLE_INDEX: acc_rdata[TEMP_W-1:0] = trim.sample;
+          default:      acc_hit = 1'b0;
+        endcase
+      end
+    end
+  end
+
+  // errors are decided before any store, so a refused access changes nothing
+  assign acc_error = acc_valid && acc_hit &&
+                     ((acc_write && read_only) || dwell_refuse || stale_refuse || table_refuse);
+
+endmodule
