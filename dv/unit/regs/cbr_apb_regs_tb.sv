@@ -45,6 +45,7 @@ module cbr_apb_regs_tb;
   cbr_bist_if bist ();
   cbr_repair_if repair ();
   cbr_regbus_if bridge ();
+  cbr_trim_reg_if trim ();
 
   cbr_apb_regs u_dut (
       .clk          (clk),
@@ -74,6 +75,7 @@ module cbr_apb_regs_tb;
       .repair       (repair),
       .hostlog      (hostlog),
       .bridge       (bridge),
+      .trim         (trim),
       .irq          (irq)
   );
 
@@ -140,6 +142,8 @@ module cbr_apb_regs_tb;
   logic         [    SEQ_W-1:0] rec_seq_value      [NUM_BANKS];
   logic         [     SLOT_W:0] rec_slot_value     [NUM_BANKS];
   logic         [NUM_BANKS-1:0] rec_rewrite_value;
+  logic         [NUM_BANKS-1:0] rec_active_value;
+  logic                         seen_store         [NUM_BANKS];
   int                           rec_commands       [NUM_BANKS];
   spare_table_t                 seen_table         [NUM_BANKS];
 
@@ -210,6 +214,7 @@ module cbr_apb_regs_tb;
     assign rec[bank].next_slot = rec_slot_value[bank];
     assign rec[bank].boot_rewrite = rec_rewrite_value[bank];
     assign rec[bank].rec_error = rec_error_flag[bank];
+    assign rec[bank].active = rec_active_value[bank];
 
     always @(posedge clk) begin
       if (!rst_n) begin
@@ -226,10 +231,81 @@ module cbr_apb_regs_tb;
           rec_left           <= REC_CYCLES;
           rec_commands[bank] <= rec_commands[bank] + 1;
           seen_table[bank]   <= rec[bank].cmd_table;
+          seen_store[bank]   <= rec[bank].cmd_store;
         end
       end
     end
   end : g_stub
+
+  // Trim unit: the table in use is loaded by trim_boot_load and then follows
+  // the table writes. Band, state, sample and codes are set by the tests, and
+  // a clamp in the cycle of its clear keeps the flag.
+  trim_table_t [NUM_BANKS-1:0]             trim_table_value;
+  logic        [NUM_BANKS-1:0]             trim_valid_value;
+  logic        [NUM_BANKS-1:0]             trim_test_value;
+  trim_table_t [NUM_BANKS-1:0]             trim_boot_table;
+  logic        [NUM_BANKS-1:0]             trim_boot_valid;
+  logic                                    trim_boot_load;
+  logic        [NUM_BANKS-1:0][BAND_W-1:0] trim_band_value;
+  logic        [NUM_BANKS-1:0]             trim_active_value;
+  logic                                    trim_stale_value;
+  logic                                    trim_seen_value;
+  logic        [   TEMP_W-1:0]             trim_sample_value;
+  eff_codes_t  [NUM_BANKS-1:0]             trim_codes_value;
+  logic        [NUM_BANKS-1:0]             trim_clamp_value;
+  logic        [NUM_BANKS-1:0]             trim_clamp_set;
+  logic                                    trim_stale_pulse;
+  logic                                    trim_clamp_pulse;
+  int                                      trim_writes;
+  logic        [   BANK_W-1:0]             seen_trim_bank;
+  logic        [   BAND_W-1:0]             seen_trim_band;
+  trim_entry_t                             seen_trim_entry;
+  int                                      trim_clears;
+  logic        [NUM_BANKS-1:0]             seen_trim_clear;
+
+  assign trim.band        = trim_band_value;
+  assign trim.table_valid = trim_valid_value;
+  assign trim.table_test  = trim_test_value;
+  assign trim.active      = trim_active_value;
+  assign trim.clamp       = trim_clamp_value;
+  assign trim.stale       = trim_stale_value;
+  assign trim.seen        = trim_seen_value;
+  assign trim.sample      = trim_sample_value;
+  assign trim.codes       = trim_codes_value;
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_trim_table
+    assign trim.table_[bank] = trim_valid_value[bank] ? trim_table_value[bank] : '0;
+  end
+  assign trim.stale_event = trim_stale_pulse;
+  assign trim.clamp_event = trim_clamp_pulse;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_trim_ok
+    assign trim.table_ok[bank] = trim_table_ok(trim_table_value[bank]);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || trim_boot_load) begin
+      trim_table_value <= trim_boot_table;
+      trim_valid_value <= trim_boot_valid;
+      trim_test_value  <= '0;
+      trim_clamp_value <= '0;
+    end else begin
+      if (trim.wr_valid) begin
+        if (!trim_valid_value[trim.wr_bank]) trim_table_value[trim.wr_bank] <= '0;
+        trim_table_value[trim.wr_bank][trim.wr_band] <= trim.wr_entry;
+        trim_valid_value[trim.wr_bank]               <= 1'b1;
+        trim_test_value[trim.wr_bank]                <= 1'b1;
+        trim_writes                                  <= trim_writes + 1;
+        seen_trim_bank                               <= trim.wr_bank;
+        seen_trim_band                               <= trim.wr_band;
+        seen_trim_entry                              <= trim.wr_entry;
+      end
+      if (trim.clamp_clear != '0) begin
+        trim_clears     <= trim_clears + 1;
+        seen_trim_clear <= trim.clamp_clear;
+      end
+      trim_clamp_value <= (trim_clamp_value & ~trim.clamp_clear) | trim_clamp_set;
+    end
+  end
 
   // margin scan engine: runs scan_cycles_value cycles, or ends at an abort
   logic                             scan_running;
@@ -542,6 +618,10 @@ module cbr_apb_regs_tb;
         if (REG_ADDR[index] == PATROL_CTRL_OFFSET) begin
           value    = (value & ~PATROL_CTRL_VOTES_MASK) | (32'd1 << PATROL_CTRL_VOTES_LSB);
           kept_off = PATROL_CTRL_ENABLE_MASK;
+        end
+        // bit 8 set and bit 9 clear keep the value and its inverse at 256 or more
+        if (REG_ADDR[index] == TRIM_DWELL_OFFSET || REG_ADDR[index] == TRIM_STALE_OFFSET) begin
+          value = (value | 32'h100) & ~32'h200;
         end
         write_reg(REG_ADDR[index], value & ~kept_off);
         expect_reg(REG_ADDR[index], value & ~kept_off, REG_RW_MASK[index]);
@@ -2264,6 +2344,501 @@ module cbr_apb_regs_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Temperature trim
+  // ---------------------------------------------------------------------------
+  function automatic logic [11:0] trim_table_reg(input int bank, input int band);
+    return TRIM_TABLE_OFFSET + 12'(4 * (8 * bank + band));
+  endfunction
+
+  function automatic logic [31:0] trim_entry_word(input trim_entry_t entry);
+    logic [31:0] word;
+    word = '0;
+    word[TRIM_TABLE_BOUND_LSB+:8] = entry.bound;
+    word[TRIM_TABLE_READ_LSB+:5]  = entry.read;
+    word[TRIM_TABLE_PV_LSB+:5]    = entry.pv;
+    word[TRIM_TABLE_EV_LSB+:5]    = entry.ev;
+    return word;
+  endfunction
+
+  function automatic trim_entry_t trim_word_entry(input logic [31:0] word);
+    trim_entry_t entry;
+    entry.bound = word[TRIM_TABLE_BOUND_LSB+:8];
+    entry.read  = word[TRIM_TABLE_READ_LSB+:5];
+    entry.pv    = word[TRIM_TABLE_PV_LSB+:5];
+    entry.ev    = word[TRIM_TABLE_EV_LSB+:5];
+    return entry;
+  endfunction
+
+  function automatic logic [31:0] byte_merge(input logic [31:0] old, input logic [31:0] data,
+                                             input logic [3:0] strb);
+    logic [31:0] result;
+    result = old;
+    for (int lane = 0; lane < 4; lane++) if (strb[lane]) result[8*lane+:8] = data[8*lane+:8];
+    return result;
+  endfunction
+
+  // Table rules: rising bounds 0 to 6, and with NOMINAL_REF 128, PV_OFFSET 16
+  // and EV_OFFSET 16 every band keeps 2 <= nominal <= 254, pv >= nominal + 1
+  // and ev <= nominal - 2 without a clamp.
+  function automatic logic trim_table_acceptable(input trim_table_t table_value);
+    int nominal;
+    int pv;
+    int ev;
+    for (int band = 0; band < 6; band++) begin
+      if (table_value[band].bound >= table_value[band+1].bound) return 1'b0;
+    end
+    for (int band = 0; band < 8; band++) begin
+      nominal = 128 + int'(table_value[band].read);
+      pv = 144 + int'(table_value[band].pv);
+      ev = 112 + int'(table_value[band].ev);
+      if (nominal < 2 || nominal > 254 || pv < nominal + 1 || ev > nominal - 2) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Good tables keep the rules by construction, the others break them often.
+  function automatic trim_table_t random_trim_table(input logic make_good);
+    trim_table_t table_value;
+    int          bound;
+    int          read;
+    int          pv;
+    int          ev;
+    bound = $urandom_range(0, 40);
+    for (int band = 0; band < 8; band++) begin
+      table_value[band].bound = 8'(bound);
+      bound += make_good ? $urandom_range(1, 30) : $urandom_range(0, 30);
+      if (make_good) begin
+        read = $urandom_range(0, 31) - 16;
+        pv   = read - $urandom_range(0, 15);
+        ev   = read + $urandom_range(0, 14);
+        if (pv < -16) pv = -16;
+        if (ev > 15) ev = 15;
+        table_value[band].read = trim_t'(read);
+        table_value[band].pv   = trim_t'(pv);
+        table_value[band].ev   = trim_t'(ev);
+      end else begin
+        table_value[band].read = trim_t'($urandom_range(0, 31));
+        table_value[band].pv   = trim_t'($urandom_range(0, 31));
+        table_value[band].ev   = trim_t'($urandom_range(0, 31));
+      end
+    end
+    return table_value;
+  endfunction
+
+  task automatic write_trim_table(input int bank, input trim_table_t table_value);
+    for (int band = 0; band < 8; band++) begin
+      write_reg(trim_table_reg(bank, band), trim_entry_word(table_value[band]));
+    end
+  endtask
+
+  task automatic trim_boot(input logic [NUM_BANKS-1:0] valid, input trim_table_t table_0,
+                           input trim_table_t table_1);
+    trim_boot_valid    = valid;
+    trim_boot_table[0] = table_0;
+    trim_boot_table[1] = table_1;
+    trim_boot_load     = 1'b1;
+    wait_cycles(1);
+    trim_boot_load = 1'b0;
+  endtask
+
+  task automatic test_trim_settings();
+    logic [31:0] data;
+    int          writes_before;
+    int          clears_before;
+    writes_before = trim_writes;
+    clears_before = trim_clears;
+    reset_dut(3);
+    wait_cycles(1);
+    check(
+        trim.enable_next === 1'b1 && trim.hyst === 8'd2 && trim.dwell === 16'd1024 &&
+              trim.stale_limit === 20'd65536,
+        "trim settings after reset differ from ENABLE 1, HYST 2, DWELL 1024, STALE 65536");
+    check(trim.wr_valid === 1'b0 && trim.clamp_clear === '0, "trim writes out of reset");
+
+    // TRIM_CTRL reaches enable_next in the cycle of the write
+    for (int value = 0; value < 2; value++) begin
+      check(trim.enable_next === logic'(1 - value), "enable_next before the write");
+      fork
+        write_reg(TRIM_CTRL_OFFSET, 32'(value));
+        begin
+          @(posedge clk);
+          #0.5;
+          check(trim.enable_next === logic'(value), $sformatf(
+                "enable_next not %0d in the cycle of the TRIM_CTRL write", value));
+        end
+      join
+      check(trim.enable_next === logic'(value), "enable_next after the write");
+      expect_reg(TRIM_CTRL_OFFSET, 32'(value));
+    end
+    write_reg(TRIM_CTRL_OFFSET, 32'h0, 1'b0, 4'b1110);
+    expect_reg(TRIM_CTRL_OFFSET, 32'h1);
+    check(trim.enable_next === 1'b1, "TRIM_CTRL write without its byte strobe took effect");
+
+    // TRIM_HYST
+    write_reg(TRIM_HYST_OFFSET, 32'hFFFF_FF07);
+    expect_reg(TRIM_HYST_OFFSET, 32'h7);
+    check(trim.hyst === 8'd7, "hyst not published");
+
+    // TRIM_DWELL refuses a write that leaves it below 256
+    write_reg(TRIM_DWELL_OFFSET, 32'd256);
+    expect_reg(TRIM_DWELL_OFFSET, 32'd256);
+    write_reg(TRIM_DWELL_OFFSET, 32'd255, 1'b1);
+    expect_reg(TRIM_DWELL_OFFSET, 32'd256);
+    write_reg(TRIM_DWELL_OFFSET, 32'h0000_FFFF);
+    write_reg(TRIM_DWELL_OFFSET, 32'h0000_0000, 1'b0, 4'b0001);
+    expect_reg(TRIM_DWELL_OFFSET, 32'h0000_FF00);
+    write_reg(TRIM_DWELL_OFFSET, 32'h0000_0000, 1'b1, 4'b0010);
+    expect_reg(TRIM_DWELL_OFFSET, 32'h0000_FF00);
+    write_reg(TRIM_DWELL_OFFSET, 32'h0001_0000, 1'b1);
+    write_reg(TRIM_DWELL_OFFSET, 32'hFFFF_FFFF, 1'b0, 4'b0000);
+    expect_reg(TRIM_DWELL_OFFSET, 32'h0000_FF00);
+    check(trim.dwell === 16'hFF00, "dwell not published or changed by a refused write");
+    bridge_write(TRIM_DWELL_OFFSET, 32'd100, 1'b1);
+    bridge_write(TRIM_DWELL_OFFSET, 32'd300);
+    bridge_read(TRIM_DWELL_OFFSET, data);
+    check(data === 32'd300, $sformatf("TRIM_DWELL over the bridge 0x%08h", data));
+
+    // TRIM_STALE
+    write_reg(TRIM_STALE_OFFSET, 32'd256);
+    write_reg(TRIM_STALE_OFFSET, 32'd255, 1'b1);
+    expect_reg(TRIM_STALE_OFFSET, 32'd256);
+    write_reg(TRIM_STALE_OFFSET, 32'hFFFF_FFFF);
+    expect_reg(TRIM_STALE_OFFSET, 32'h000F_FFFF);
+    write_reg(TRIM_STALE_OFFSET, 32'h0010_0000, 1'b1);
+    write_reg(TRIM_STALE_OFFSET, 32'h0000_0000, 1'b0, 4'b0100);
+    write_reg(TRIM_STALE_OFFSET, 32'h0000_0000, 1'b1, 4'b0011);
+    expect_reg(TRIM_STALE_OFFSET, 32'h0000_FFFF);
+    check(trim.stale_limit === 20'h0FFFF, "stale_limit not published");
+    bridge_write(TRIM_STALE_OFFSET, 32'h0000_00FF, 1'b1);
+    expect_reg(TRIM_STALE_OFFSET, 32'h0000_FFFF);
+
+    write_reg(TRIM_HYST_OFFSET, cbr_regs_pkg::TRIM_HYST_RESET);
+    write_reg(TRIM_DWELL_OFFSET, cbr_regs_pkg::TRIM_DWELL_RESET);
+    write_reg(TRIM_STALE_OFFSET, cbr_regs_pkg::TRIM_STALE_RESET);
+    check(trim_writes == writes_before && trim_clears == clears_before,
+          "settings writes reached the table or flags");
+  endtask
+
+  task automatic test_trim_state_reads();
+    logic [31:0] expected;
+    for (int trial = 0; trial < 20; trial++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        trim_band_value[bank]  = BAND_W'($urandom);
+        trim_codes_value[bank] = 33'({$urandom, $urandom});
+      end
+      trim_active_value = 2'($urandom);
+      trim_stale_value  = 1'($urandom);
+      trim_seen_value   = 1'($urandom);
+      trim_sample_value = 8'($urandom);
+      trim_boot(2'($urandom), random_trim_table(1'b1), random_trim_table(1'b0));
+      expected = (32'(trim_band_value[0]) << TRIM_STATUS_BAND0_LSB) |
+          (32'(trim_band_value[1]) << TRIM_STATUS_BAND1_LSB) |
+          (32'(trim_boot_valid) << TRIM_STATUS_TABLE_LSB) |
+          (32'(trim_active_value) << TRIM_STATUS_ACTIVE_LSB) |
+          (32'(trim_stale_value) << TRIM_STATUS_STALE_LSB) |
+          (32'(trim_seen_value) << TRIM_STATUS_SEEN_LSB);
+      expect_reg(TRIM_STATUS_OFFSET, expected);
+      expect_reg(TRIM_SAMPLE_OFFSET, 32'(trim_sample_value));
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        expect_reg(TRIM_EFF_OFFSET + 12'(4 * bank),
+                   (32'(trim_codes_value[bank].nominal) << TRIM_EFF_NOMINAL_LSB) |
+                       (32'(trim_codes_value[bank].pv) << TRIM_EFF_PV_LSB) |
+                       (32'(trim_codes_value[bank].ev) << TRIM_EFF_EV_LSB) |
+                       (32'(trim_codes_value[bank].blank) << TRIM_EFF_BLANK_LSB));
+        for (int band = 0; band < 8; band++) begin
+          expect_reg(trim_table_reg(bank, band), trim_boot_valid[bank] ? trim_entry_word(
+                     trim_boot_table[bank][band]) : 32'h0);
+        end
+      end
+    end
+
+    // read-only words refuse writes outside test mode too
+    write_reg(TRIM_STATUS_OFFSET, 32'h0, 1'b1);
+    write_reg(TRIM_SAMPLE_OFFSET, 32'h0, 1'b1);
+    write_reg(TRIM_EFF_OFFSET + 12'd4, 32'h0, 1'b1);
+    write_reg(12'hA1C, 32'h0, 1'b1);
+    trim_band_value   = '0;
+    trim_active_value = '0;
+    trim_stale_value  = 1'b0;
+    trim_seen_value   = 1'b0;
+    trim_sample_value = '0;
+    trim_boot('0, '0, '0);
+  endtask
+
+  task automatic test_trim_table();
+    logic        [31:0] data;
+    logic        [31:0] word;
+    logic        [ 3:0] strb;
+    trim_table_t        model         [NUM_BANKS];
+    int                 writes_before;
+    int                 bank;
+    int                 band;
+
+    // outside test mode the tables read and refuse writes
+    for (int index = 0; index < 16; index++) begin
+      expect_reg(TRIM_TABLE_OFFSET + 12'(4 * index), 32'h0);
+    end
+    writes_before = trim_writes;
+    write_reg(trim_table_reg(1, 3), 32'h0102_0304, 1'b1);
+    bridge_write(trim_table_reg(0, 0), 32'h0102_0304, 1'b1);
+    wait_cycles(2);
+    check(trim_writes == writes_before, "table write outside test mode reached the trim unit");
+    check(trim_valid_value == '0 && trim_test_value == '0, "refused table write made a table");
+
+    // a write in test mode reaches the trim unit merged with the table in use
+    test_on();
+    write_reg(trim_table_reg(1, 3), 32'hFF0B_1A37);
+    check(
+        trim_writes == writes_before + 1 && seen_trim_bank == 1'b1 && seen_trim_band == 3'd3 &&
+              seen_trim_entry == trim_word_entry(
+        32'hFF0B_1A37), "table write not passed as bank 1, band 3");
+    expect_reg(trim_table_reg(1, 3), 32'h1F0B_1A37);
+    check(trim_valid_value == 2'b10 && trim_test_value == 2'b10,
+          "first test-mode write did not make the table in use");
+    expect_reg(TRIM_STATUS_OFFSET,
+               (32'b10 << TRIM_STATUS_TABLE_LSB) | (32'b10 << TRIM_STATUS_TEST_LSB),
+               TRIM_STATUS_TABLE_MASK | TRIM_STATUS_TEST_MASK);
+    write_reg(trim_table_reg(1, 3), 32'hFFFF_FFFF, 1'b0, 4'b0000);
+    wait_cycles(2);
+    check(trim_writes == writes_before + 1, "table write with no strobe reached the trim unit");
+
+    // boot table, then partial writes over it
+    trim_boot(2'b01, random_trim_table(1'b1), '0);
+    model[0] = trim_boot_table[0];
+    model[1] = '0;
+    test_off();
+    for (int index = 0; index < 8; index++) begin
+      expect_reg(trim_table_reg(0, index), trim_entry_word(model[0][index]));
+    end
+    test_on();
+    for (int trial = 0; trial < 60; trial++) begin
+      bank = trial % 2;
+      band = $urandom_range(0, 7);
+      word = $urandom;
+      strb = 4'($urandom);
+      writes_before = trim_writes;
+      if (trial % 5 == 4) begin
+        bridge_write(trim_table_reg(bank, band), word);
+        strb = 4'hF;
+      end else begin
+        write_reg(trim_table_reg(bank, band), word, 1'b0, strb);
+      end
+      wait_cycles(1);
+      if (strb != 0) begin
+        model[bank][band] =
+            trim_word_entry(byte_merge(trim_entry_word(model[bank][band]), word, strb));
+        check(
+            trim_writes == writes_before + 1 && seen_trim_bank == BANK_W'(bank) &&
+                  seen_trim_band == BAND_W'(band) && seen_trim_entry == model[bank][band],
+            $sformatf(
+            "table write %0d, bank %0d band %0d strobes %b: entry %h, expected %h",
+            trial,
+            bank,
+            band,
+            strb,
+            seen_trim_entry,
+            model[bank][band]
+            ));
+      end else begin
+        check(trim_writes == writes_before, "table write with no strobe reached the trim unit");
+      end
+      read_reg(trim_table_reg(bank, band), data);
+      check(data === trim_entry_word(model[bank][band]), $sformatf(
+            "table read bank %0d band %0d 0x%08h", bank, band, data));
+    end
+
+    // the lock turns test mode off, and table writes are refused again
+    writes_before = trim_writes;
+    write_reg(TEST_LOCK_OFFSET, 32'h1);
+    write_reg(trim_table_reg(0, 7), 32'h0, 1'b1);
+    wait_cycles(2);
+    check(trim_writes == writes_before, "table write while locked reached the trim unit");
+    reset_dut(3);
+  endtask
+
+  task automatic test_trim_flags_irq();
+    int clears_before;
+
+    // sticky flags read from the trim unit, cleared by writing 1
+    trim_clamp_set = 2'b11;
+    wait_cycles(1);
+    trim_clamp_set = 2'b00;
+    expect_reg(TRIM_FLAGS_OFFSET, 32'h3);
+    clears_before = trim_clears;
+    write_reg(TRIM_FLAGS_OFFSET, 32'h1, 1'b0, 4'b0000);
+    write_reg(TRIM_FLAGS_OFFSET, 32'hFFFF_FFFC);
+    wait_cycles(1);
+    check(trim_clears == clears_before, "clamp clear without a 1 in CLAMP");
+    write_reg(TRIM_FLAGS_OFFSET, 32'h1);
+    wait_cycles(1);
+    check(trim_clears == clears_before + 1 && seen_trim_clear == 2'b01, "clamp clear of bank 0");
+    expect_reg(TRIM_FLAGS_OFFSET, 32'h2);
+
+    // a clamp in the cycle of the clear keeps the flag, so the clear must
+    // come in the cycle of the write
+    trim_clamp_set = 2'b01;
+    wait_cycles(1);
+    trim_clamp_set = 2'b00;
+    fork
+      write_reg(TRIM_FLAGS_OFFSET, 32'h3);
+      begin
+        @(posedge clk);
+        #0.1;
+        trim_clamp_set = 2'b10;
+        @(posedge clk);
+        #0.1;
+        trim_clamp_set = 2'b00;
+      end
+    join
+    expect_reg(TRIM_FLAGS_OFFSET, 32'h2);
+    check(seen_trim_clear == 2'b11, "clamp clear of both banks");
+    write_reg(TRIM_FLAGS_OFFSET, 32'h2);
+    expect_reg(TRIM_FLAGS_OFFSET, 32'h0);
+
+    // interrupt bits 12 and 13
+    write_reg(IRQ_RAW_OFFSET, '1);
+    write_reg(IRQ_EN_OFFSET, IRQ_EN_TRIM_STALE_MASK | IRQ_EN_TRIM_CLAMP_MASK);
+    check(irq === 1'b0, "irq high before a trim event");
+    trim_stale_pulse = 1'b1;
+    wait_cycles(1);
+    trim_stale_pulse = 1'b0;
+    wait_cycles(1);
+    check(irq === 1'b1, "irq low after the stale event");
+    expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_TRIM_STALE_MASK);
+    expect_reg(IRQ_STATUS_OFFSET, IRQ_STATUS_TRIM_STALE_MASK);
+    trim_clamp_pulse = 1'b1;
+    wait_cycles(1);
+    trim_clamp_pulse = 1'b0;
+    expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_TRIM_STALE_MASK | IRQ_RAW_TRIM_CLAMP_MASK);
+    write_reg(IRQ_RAW_OFFSET, IRQ_RAW_TRIM_STALE_MASK);
+    expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_TRIM_CLAMP_MASK);
+    fork
+      write_reg(IRQ_RAW_OFFSET, IRQ_RAW_TRIM_CLAMP_MASK | IRQ_RAW_TRIM_STALE_MASK);
+      begin
+        @(posedge clk);
+        #0.1;
+        trim_clamp_pulse = 1'b1;
+        @(posedge clk);
+        #0.1;
+        trim_clamp_pulse = 1'b0;
+      end
+    join
+    expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_TRIM_CLAMP_MASK);
+    check(irq === 1'b1, "trim clamp event lost in the cycle of its clear");
+    write_reg(IRQ_RAW_OFFSET, '1);
+    write_reg(IRQ_EN_OFFSET, 32'h0);
+    check(irq === 1'b0, "irq high after the trim events were cleared");
+  endtask
+
+  task automatic test_store();
+    trim_table_t        table_value;
+    logic               expect_ok;
+    int                 count_before;
+    int                 accepted;
+    int                 refused;
+    logic        [31:0] data;
+
+    rec_commit_value = '1;
+
+    // outside test mode REC_CTRL is refused
+    trim_boot(2'b11, random_trim_table(1'b1), random_trim_table(1'b1));
+    write_reg(rec_reg(REC_CTRL_OFFSET, 0), REC_CTRL_STORE_MASK, 1'b1);
+    test_on();
+
+    // no table in use
+    trim_boot(2'b00, '0, '0);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      count_before = rec_commands[bank];
+      write_reg(rec_reg(REC_CTRL_OFFSET, bank), REC_CTRL_STORE_MASK, 1'b1);
+      wait_cycles(REC_CYCLES + 2);
+      check(rec_commands[bank] == count_before, "store without a table issued");
+    end
+
+    // tables written in test mode, good and bad
+    accepted = 0;
+    refused  = 0;
+    for (int trial = 0; trial < 40; trial++) begin
+      int bank;
+      bank = trial % NUM_BANKS;
+      table_value = random_trim_table(trial % 3 != 2);
+      expect_ok = trim_table_acceptable(table_value);
+      write_trim_table(bank, table_value);
+      count_before = rec_commands[bank];
+      if (trial[2]) bridge_write(rec_reg(REC_CTRL_OFFSET, bank), REC_CTRL_STORE_MASK, !expect_ok);
+      else write_reg(rec_reg(REC_CTRL_OFFSET, bank), REC_CTRL_STORE_MASK, !expect_ok);
+      if (expect_ok) begin
+        accepted++;
+        wait_record_done(bank);
+        check(rec_commands[bank] == count_before + 1 && seen_store[bank] === 1'b1,
+              "accepted store not issued once as a store");
+        expect_reg(rec_reg(REC_STATUS_OFFSET, bank),
+                   REC_STATUS_DONE_MASK | REC_STATUS_COMMITTED_MASK);
+      end else begin
+        refused++;
+        wait_cycles(REC_CYCLES + 2);
+        check(rec_commands[bank] == count_before, "store of a table that breaks the rules issued");
+      end
+    end
+    check(accepted >= 8 && refused >= 8, $sformatf(
+          "store trials unbalanced: %0d accepted, %0d refused", accepted, refused));
+    expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_RECORD_DONE_MASK,
+               IRQ_RAW_RECORD_DONE_MASK | IRQ_RAW_RECORD_ERROR_MASK);
+    write_reg(IRQ_RAW_OFFSET, '1);
+
+    // a boot table is stored, and the spare table check does not apply
+    table_value = random_trim_table(1'b1);
+    while (!trim_table_acceptable(table_value)) table_value = random_trim_table(1'b1);
+    trim_boot(2'b11, table_value, table_value);
+    write_reg(rec_reg(REC_TABLE_OFFSET, 1), 32'h300);
+    count_before = rec_commands[1];
+    write_reg(rec_reg(REC_CTRL_OFFSET, 1), REC_CTRL_STORE_MASK);
+    wait_record_done(1);
+    check(rec_commands[1] == count_before + 1 && seen_store[1] === 1'b1, "boot table not stored");
+    write_reg(rec_reg(REC_TABLE_OFFSET, 1), 32'h0);
+
+    // both starts at once, busy store, bank not ready, slot busy
+    count_before = rec_commands[0];
+    write_reg(rec_reg(REC_CTRL_OFFSET, 0), REC_CTRL_STORE_MASK | REC_CTRL_START_MASK, 1'b1);
+    rec_hold_busy[0] = 1'b1;
+    write_reg(rec_reg(REC_CTRL_OFFSET, 0), REC_CTRL_STORE_MASK, 1'b1);
+    rec_hold_busy[0]   = 1'b0;
+    rec_ready_value[0] = 1'b0;
+    write_reg(rec_reg(REC_CTRL_OFFSET, 0), REC_CTRL_STORE_MASK, 1'b1);
+    rec_ready_value[0] = 1'b1;
+    wait_cycles(REC_CYCLES + 2);
+    check(rec_commands[0] == count_before, "refused store issued");
+    write_reg(rec_reg(REC_CTRL_OFFSET, 0), REC_CTRL_STORE_MASK);
+    read_reg(rec_reg(REC_STATUS_OFFSET, 0), data);
+    write_reg(rec_reg(REC_CTRL_OFFSET, 0), REC_CTRL_STORE_MASK, 1'b1);
+    check(data[REC_STATUS_BUSY_LSB] === 1'b1, "REC_STATUS.BUSY low during a store");
+    wait_record_done(0);
+    check(rec_commands[0] == count_before + 1, "store beside a running one not refused");
+
+    // a record write after a store is no store, and a failed store ends in error
+    write_reg(rec_reg(REC_CTRL_OFFSET, 0), REC_CTRL_START_MASK);
+    wait_record_done(0);
+    check(seen_store[0] === 1'b0, "record write issued as a store");
+    rec_commit_value[0] = 1'b0;
+    write_reg(rec_reg(REC_CTRL_OFFSET, 0), REC_CTRL_STORE_MASK);
+    wait_record_done(0);
+    expect_reg(rec_reg(REC_STATUS_OFFSET, 0), REC_STATUS_DONE_MASK | REC_STATUS_ERROR_MASK);
+    expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_RECORD_DONE_MASK | IRQ_RAW_RECORD_ERROR_MASK,
+               IRQ_RAW_RECORD_DONE_MASK | IRQ_RAW_RECORD_ERROR_MASK);
+    write_reg(IRQ_RAW_OFFSET, '1);
+    rec_commit_value = '0;
+
+    // active information sector
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      rec_active_value[bank] = 1'b1;
+      expect_reg(rec_reg(REC_STATE_OFFSET, bank), REC_STATE_ACTIVE_MASK, REC_STATE_ACTIVE_MASK);
+      rec_active_value[bank] = 1'b0;
+      expect_reg(rec_reg(REC_STATE_OFFSET, bank), 32'h0, REC_STATE_ACTIVE_MASK);
+    end
+    test_off();
+    trim_boot('0, '0, '0);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -2320,6 +2895,20 @@ module cbr_apb_regs_tb;
     rec_commit_value = '0;
     rec_error_flag = '0;
     rec_rewrite_value = '0;
+    rec_active_value = '0;
+    trim_boot_table = '0;
+    trim_boot_valid = '0;
+    trim_boot_load = 1'b0;
+    trim_band_value = '0;
+    trim_active_value = '0;
+    trim_stale_value = 1'b0;
+    trim_seen_value = 1'b0;
+    trim_sample_value = '0;
+    trim_clamp_set = '0;
+    trim_stale_pulse = 1'b0;
+    trim_clamp_pulse = 1'b0;
+    trim_writes = 0;
+    trim_clears = 0;
     scan_cycles_value = SCAN_CYCLES;
     scan_hold_ready = 1'b0;
     scan_commands = 0;
@@ -2336,6 +2925,13 @@ module cbr_apb_regs_tb;
       rec_table_value[bank] = '0;
       rec_seq_value[bank] = '0;
       rec_slot_value[bank] = '0;
+      trim_codes_value[bank] = '{
+          trimmed: 1'b0,
+          nominal: 8'd128,
+          pv: 8'd144,
+          ev: 8'd112,
+          blank: 8'd120
+      };
     end
 
     reset_dut(4);
@@ -2363,6 +2959,11 @@ module cbr_apb_regs_tb;
     test_bridge_log();
     test_settle_log();
     test_record_table_check();
+    test_trim_settings();
+    test_trim_state_reads();
+    test_trim_table();
+    test_trim_flags_irq();
+    test_store();
     test_bridge_reset();
     check(bridge_responses == bridge_takes, $sformatf(
           "%0d bridge takes, %0d responses", bridge_takes, bridge_responses));
