@@ -2669,7 +2669,7 @@ module cbr_apb_regs_tb;
     write_reg(TRIM_FLAGS_OFFSET, 32'hFFFF_FFFC);
     wait_cycles(1);
     check(trim_clears == clears_before, "clamp clear without a 1 in CLAMP");
-    write_reg(TRIM_FLAGS_OFFSET, 32'h1);
+    write_reg(TRIM_FLAGS_OFFSET, 32'hFFFF_FF01, 1'b0, 4'b0001);
     wait_cycles(1);
     check(trim_clears == clears_before + 1 && seen_trim_clear == 2'b01, "clamp clear of bank 0");
     expect_reg(TRIM_FLAGS_OFFSET, 32'h2);
