@@ -155,6 +155,20 @@ irq         out    1      OR of the enabled interrupt status bits
 bank_ready  out    2      bank has loaded its records and serves host reads
 ==========  =====  =====  ======================================================
 
+2.7 Temperature sensor
+----------------------
+
+The temperature sensor delivers its samples synchronous to ``clk``. Section 15
+describes how they trim the reference codes. The following table lists the
+sensor ports.
+
+==========  =====  =====  ======================================================
+Port        Dir    Width  Description
+==========  =====  =====  ======================================================
+temp_code   in     8      sensor code, rises with temperature
+temp_valid  in     1      one-cycle strobe of a new sample in temp_code
+==========  =====  =====  ======================================================
+
 3 Clocks and resets
 ===================
 
@@ -689,6 +703,9 @@ The log has 64 slots in physical sector 264. Copy c (0, 1 or 2) of slot k is
 line 64c + k. Physical sector 265 is reserved. Slots are written in order and
 never erased by the block.
 
+The information sectors also hold the trim areas of section 15.6, which the
+boot reads before the log.
+
 10.3 Boot load
 --------------
 
@@ -839,6 +856,12 @@ patrol scan and user program or erase          pulse on the scanned sector abort
 register ABORT and patrol scan                 no effect on the patrol scan
 patrol disabled during its scan                patrol scan ended ABORTED, not retried
 patrol event and clear of its register         event kept
+band change and NOMINAL_REF write, one cycle   both take effect on that edge, the codes follow both
+trim table write and band change, one cycle    both apply
+TRIM_CTRL.ENABLE rise and sample, one cycle    the sample sets the band directly
+band change and scan start                     scan uses the codes in force at its start, the new ones when the change is on the same edge
+band change during a store                     store keeps the codes sampled at its start and writes the table in use at its start
+clamp and clear of its CLAMP flag, one cycle   flag kept
 =============================================  ===========================================================
 
 13 Test access port and register bridge
@@ -1071,3 +1094,149 @@ patrol scan that is pending or running, and the sector is not retried. A weak
 result of a scan that ends after ENABLE was cleared still updates PATROL_WEAK.
 An event in the cycle of a clear of PATROL_ROUNDS, PATROL_WEAK.VALID or
 PATROL_SKIP is kept, as in IRQ_RAW.
+
+15 Temperature trim
+===================
+
+15.1 Operation
+--------------
+
+The sense reference codes that suit a cell array drift with temperature. The
+trim unit follows the samples of the temperature sensor (section 2.7), places
+them in one of eight bands for each bank and offsets the codes of the bank by
+the entry of its band in the bank's trim table. One unit serves both banks,
+and each bank has a band of its own.
+
+The trims of a bank are applied when all of the following hold:
+
+* TRIM_CTRL.ENABLE is set (its reset value is 1).
+* The bank has a table in use. It has one when a valid table was loaded from
+  its trim area at boot, or when one of its TRIM_TABLE registers was written in
+  test mode. The first such write makes the registers the table in use until
+  reset. The other entries keep their values, which are 0 on a blank part.
+* A sample has set the band since the trims became active.
+
+Otherwise the codes of the bank are the untrimmed codes of release 1.0.
+TRIM_STATUS.ACTIVE shows the banks whose trims are applied.
+
+15.2 Trim table
+---------------
+
+A table holds one entry for each band b from 0 to 7. The following table gives
+the fields of an entry.
+
+=========  =====  ============================================================
+Field      Bits   Description
+=========  =====  ============================================================
+BOUND      8      highest sensor code of band b, unused for band 7
+READ       5      offset of the nominal code, -16 to +15 reference steps
+PV         5      offset of the program-verify code, -16 to +15 steps
+EV         5      offset of the erase-verify code, -16 to +15 steps
+=========  =====  ============================================================
+
+A table is accepted only when BOUND[0] < BOUND[1] < ... < BOUND[6] and every
+band, applied to the reset values of the code registers (NOMINAL_REF 128,
+PV_OFFSET 16 and EV_OFFSET 16), needs none of the clamps of section 15.4. A
+table that breaks these rules is rejected at boot and refused by a store. A
+test-mode write to TRIM_TABLE is not checked, and the store of section 15.6
+then refuses the table.
+
+15.3 Band selection
+-------------------
+
+The band of a sample s is the number of bounds b from 0 to 6 with s greater
+than BOUND[b]. The first sample after reset sets the band of each bank
+directly, without hysteresis or dwell. So does the first sample after the
+trims of a bank become active, which happens when its table is loaded at
+boot, at its first test-mode table write and when ENABLE changes from 0 to 1.
+
+Every later sample is compared with the bounds moved by TRIM_HYST. Let u be
+the number of bounds with s greater than BOUND + TRIM_HYST and d the number
+with s greater than BOUND - TRIM_HYST, where both sums saturate at 0 and 255.
+The band rises to u when u is above the band and falls to d when d is below
+the band. Otherwise it stays. The band of a bank changes at most once in
+TRIM_DWELL cycles, counted from its last change, and a direct set counts as a
+change.
+
+A band change takes effect in the cycle after the sample is registered.
+
+When no sample has arrived for TRIM_STALE cycles, counted from the last
+``temp_valid`` or from reset, TRIM_STATUS.STALE is set and its rise sets
+TRIM_STALE in IRQ_RAW. The bands are held while STALE is set. The next sample
+clears STALE and is treated with hysteresis. TRIM_STATUS.SEEN is set by the
+first sample after reset, and TRIM_SAMPLE holds the last sample.
+
+15.4 Effective codes
+--------------------
+
+Each bank has four effective codes, which TRIM_EFF shows. The following table
+gives them from the code registers and the entry e of the current band.
+Saturation keeps a code in 0 to 255, and the division is rounded down.
+
+=================  ==================================  ==========================================
+Code               Untrimmed                           Trimmed
+=================  ==================================  ==========================================
+nominal            NOMINAL_REF                         NOMINAL_REF + e.READ, clamped to 2 to 254
+program verify     NOMINAL_REF + PV_OFFSET, saturated  NOMINAL_REF + PV_OFFSET + e.PV, saturated,
+                                                       at least nominal + 1
+erase verify       NOMINAL_REF - EV_OFFSET, saturated  NOMINAL_REF - EV_OFFSET + e.EV, saturated,
+                                                       at most nominal - 2
+blank check        NOMINAL_REF - EV_OFFSET / 2,        nominal - (nominal - erase verify) / 2
+                   at least 0
+=================  ==================================  ==========================================
+
+The clamp of the nominal code to 2 to 254 and the two limits against the
+nominal code are clamps. Any clamp that acts sets the CLAMP flag of the bank
+in TRIM_FLAGS, which stays set until software clears it, and its rise sets
+TRIM_CLAMP in IRQ_RAW. Saturation alone is no clamp.
+
+The effective codes are registered in the trim unit and load on the same
+clock edge as the change they follow: a write of NOMINAL_REF, PV_OFFSET,
+EV_OFFSET, TRIM_CTRL or a table entry, or a band change. A change of the
+effective nominal code takes the host fast path away in its own cycle,
+exactly as a write of NOMINAL_REF does (section 6.2).
+
+15.5 Codes of running operations
+--------------------------------
+
+Program and erase commands, record writes, compactions, the boot load of the
+log, relocation copies and margin scans take their codes at their start and
+keep them to their end. A band change during such an operation reaches the
+next one. Host reads always use the effective nominal code in force.
+
+The waits of section 4.2 hold with one band change in the data phase of a
+host read. A band change moves the codes of its bank as a NOMINAL_REF write
+does and falls under the rows for a code that is not nominal. Because
+TRIM_DWELL is at least 256 cycles and exceeds one settle span plus RD_WAIT + 3
+(E + R + 3, which is 122 cycles with the 200 ns settle of the macro,
+SETTLE_MIN at most 87 and RD_WAIT at most 31), no host read meets a second
+band change of its bank. With a larger SETTLE_MIN the bound holds while
+E + R + 3 stays below TRIM_DWELL.
+
+15.6 Trim areas and store
+-------------------------
+
+Physical sectors 264 and 265 of each bank each hold a log and a trim area, and
+the trim area keeps the table of the bank (section 10). At boot each bank
+reads its trim areas first, then waits for a sample for at most TRIM_STALE
+cycles, and then loads its log at the effective codes.
+
+A store, started by REC_CTRL.STORE in test mode, is a compaction of the log
+that writes the table in use into the trim area. It is refused when the bank
+has no table in use, when that table breaks the rules of section 15.2, while
+the record store is busy or the bank is not ready, and in every other case in
+which a record write start is refused. It ends as a record write does, with
+REC_STATUS and the RECORD_DONE and RECORD_ERROR interrupts. The table written
+is the table in use at the start of the store. REC_STATE.ACTIVE gives the
+information sector that holds the log.
+
+15.7 Registers
+--------------
+
+The trim registers form the TRIM block of the document Registers. TRIM_CTRL,
+TRIM_HYST, TRIM_DWELL and TRIM_STALE hold the settings, and a write that
+leaves TRIM_DWELL or TRIM_STALE below 256 is refused with PSLVERR (REFUSED on
+the register bridge). TRIM_TABLE can be read at any time and shows the table
+in use, or 0 without one. A write to it is refused while test mode is off.
+TRIM_STATUS, TRIM_SAMPLE and TRIM_EFF are read only, and TRIM_FLAGS.CLAMP is
+cleared by writing 1, where a clamp in the cycle of the clear keeps the flag.
