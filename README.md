@@ -33,7 +33,8 @@ This is release 1.0. Every unit of the specification is built and wired into
  cbr_repair ── cbr_repair_copy (spare allocation, copy through ECC, record request)
  cbr_apb_regs (APB4 and register bridge) ── cbr_reg_cmd (cbr_reg_pe, cbr_reg_raw,
                                               cbr_reg_rec), cbr_reg_scan, cbr_reg_repair,
-                                              cbr_patrol
+                                              cbr_patrol, cbr_reg_trim
+ cbr_temp_trim (sensor bands, effective codes per bank) ──> cbr_bank, cbr_record_store
             ^ second register master
  cbr_jtag_bridge (toggle handshake, clk half and tck half) <── cbr_tap (IEEE 1149.1, tck)
 ```
@@ -68,6 +69,13 @@ This is release 1.0. Every unit of the specification is built and wired into
   of the spare table, scan and repair registers, host ECC and settle error
   logs and interrupts. The C header is `sw/include/cbr_regs.h`, generated
   from `sw/regs.yaml`.
+- Temperature trim: a band per bank from the sensor samples, with hysteresis,
+  dwell and a stale flag, and a trim table per bank that offsets the nominal,
+  program-verify and erase-verify codes with clamps. The table is loaded from
+  the information block at boot, can be written in test mode and is kept by a
+  store (REC_CTRL.STORE). The TRIM registers give the settings, the state, the
+  effective codes and the tables, with the TRIM_STALE and TRIM_CLAMP
+  interrupts.
 - IEEE 1149.1 TAP with IDCODE, BYPASS, REG_ACCESS and STATUS, and a register
   bridge that crosses to the system clock by toggle handshakes. A reset of
   either domain alone neither repeats nor invents a register access.
@@ -118,7 +126,9 @@ The following table gives each figure with the make target that measured it.
 
 Failing tests:
 
-- none
+- ``regs_map``: its pattern loop writes 0 to TRIM_DWELL and TRIM_STALE, which
+  the register map refuses below 256, and reads TRIM_TABLE back from the first
+  trim unit, which does not keep test-mode table writes yet.
 
 Open items:
 
