@@ -55,6 +55,9 @@ module cbr_apb_regs_chk
     input logic [NUM_BANKS-1:0] rec_slot_busy,
     input logic [NUM_BANKS-1:0] rec_busy,
     input logic [NUM_BANKS-1:0] rec_error,
+    input logic [NUM_BANKS-1:0] store_start,
+    input logic [NUM_BANKS-1:0] trim_table_valid,
+    input logic [NUM_BANKS-1:0] trim_rules_ok,
 
     // margin scan
     input logic                scan_start,
@@ -242,6 +245,11 @@ module cbr_apb_regs_chk
     assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && rec_start[bank] |->
                      !rec_busy[bank] && bank_ready[bank] && !rec_slot_busy[bank])
     else $error("record write issued to busy or not ready bank %0d", bank);
+
+    a_store_start :
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && store_start[bank] |->
+                     test_mode && trim_table_valid[bank] && trim_rules_ok[bank])
+    else $error("store of bank %0d started without a trim table that keeps the rules", bank);
   end
 
   // ---------------------------------------------------------------------------
@@ -360,6 +368,9 @@ bind cbr_apb_regs cbr_apb_regs_chk u_cbr_apb_regs_chk (
     .rec_slot_busy(u_cmd.u_rec.rec_slot_busy),
     .rec_busy(rec_busy),
     .rec_error(rec_flag_error),
+    .store_start(u_cmd.u_rec.store_start),
+    .trim_table_valid(trim.table_valid),
+    .trim_rules_ok(trim.table_ok),
     .scan_start(u_scan.start),
     .scan_busy(u_scan.scan_busy),
     .scan_start_bank(u_scan.next_bank),
