@@ -1152,7 +1152,8 @@ boot, at its first test-mode table write and when ENABLE changes from 0 to 1.
 
 Every later sample is compared with the bounds moved by TRIM_HYST. Let u be
 the number of bounds with s greater than BOUND + TRIM_HYST and d the number
-with s greater than BOUND - TRIM_HYST, where both sums saturate at 0 and 255.
+with s greater than BOUND - TRIM_HYST, where the sum saturates at 255 and the
+difference at 0.
 The band rises to u when u is above the band and falls to d when d is below
 the band. Otherwise it stays. The band of a bank changes at most once in
 TRIM_DWELL cycles, counted from its last change, and a direct set counts as a
