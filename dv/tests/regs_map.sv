@@ -112,12 +112,24 @@ module cbr_test;
       if (REG_RW_MASK[index] == 0) continue;
       patterns = '{32'hFFFF_FFFF, 32'h0000_0000, 32'hA5A5_A5A5, 32'h5A5A_5A5A, $urandom()};
       reg_read(REG_ADDR[index], previous, REG_NAME[index]);
+      expected = previous;
       foreach (patterns[pick]) begin
         pattern = patterns[pick] & ~REG_START_MASK[index] & ~REG_W1C_MASK[index];
         // PATROL_CTRL refuses a VOTES value of 3
         if (REG_ADDR[index] == PATROL_CTRL_OFFSET &&
             (pattern & PATROL_CTRL_VOTES_MASK) == PATROL_CTRL_VOTES_MASK) begin
           pattern &= ~(32'd2 << PATROL_CTRL_VOTES_LSB);
+        end
+        // TRIM_DWELL and TRIM_STALE refuse a value below their minimum
+        if ((REG_ADDR[index] == TRIM_DWELL_OFFSET &&
+             (pattern & TRIM_DWELL_VALUE_MASK) < TRIM_DWELL_VALUE_MIN) ||
+            (REG_ADDR[index] == TRIM_STALE_OFFSET &&
+             (pattern & TRIM_STALE_VALUE_MASK) < TRIM_STALE_VALUE_MIN)) begin
+          cbr_tb.u_apb.write(REG_ADDR[index], pattern, 4'hF, slverr);
+          cbr_tb.check_eq(slverr, 1'b1, $sformatf("%s pattern %h refused", REG_NAME[index], pattern));
+          reg_expect(REG_ADDR[index], expected, $sformatf("%s unchanged by %h", REG_NAME[index],
+                                                          pattern));
+          continue;
         end
         reg_write(REG_ADDR[index], pattern, REG_NAME[index]);
         expected = (pattern & REG_RW_MASK[index]) | (previous & ~REG_RW_MASK[index] & ~REG_START_MASK[index]);
