@@ -55,6 +55,19 @@ static cell_config_t config = {
     144.5, /* program-verify level plus half a step */
 };
 
+/* Temperature term: every threshold moves by a coefficient times the
+ * distance of the sensor code from the reference code. A cell counts as
+ * programmed when its stored threshold lies at or above the split level. */
+typedef struct {
+  double reference_code;
+  double prog_coefficient;
+  double erased_coefficient;
+  double split;
+  int code;
+} temperature_t;
+
+static temperature_t temperature = {100.0, 0.0, 0.0, 128.0, 100};
+
 static uint64_t model_seed = 1;
 static uint64_t noise_state = 0x9e3779b97f4a7c15ULL;
 
@@ -190,6 +203,18 @@ static double cell_threshold(int bank, int psect, int line, int bit) {
   return fresh_threshold(bank, psect, line, bit, 0);
 }
 
+static double temperature_term(double threshold) {
+  double coefficient =
+      threshold >= temperature.split ? temperature.prog_coefficient : temperature.erased_coefficient;
+  return coefficient * ((double)temperature.code - temperature.reference_code);
+}
+
+/* Threshold as a read sees it, with the temperature term. */
+static double read_threshold(int bank, int psect, int line, int bit) {
+  double threshold = cell_threshold(bank, psect, line, bit);
+  return threshold + temperature_term(threshold);
+}
+
 static int vec_bit(const svBitVecVal *vec, int bit) { return (vec[bit / 32] >> (bit % 32)) & 1; }
 
 /* ---------------------------------------------------------------------------
@@ -243,6 +268,17 @@ void fm_config_verify(double erased_cap, double prog_floor) {
   config.prog_floor = prog_floor;
 }
 
+void fm_config_temperature(double reference_code, double prog_coefficient,
+                           double erased_coefficient, double split) {
+  temperature.reference_code = reference_code;
+  temperature.prog_coefficient = prog_coefficient;
+  temperature.erased_coefficient = erased_coefficient;
+  temperature.split = split;
+}
+
+void fm_set_temperature(int code) { temperature.code = code; }
+
+/* Stored threshold, without the temperature term. */
 double fm_threshold(int bank, int psect, int line, int bit) {
   if (!valid_cell(bank, psect, line, bit)) return -1.0;
   return cell_threshold(bank, psect, line, bit);
@@ -285,6 +321,7 @@ void fm_read_line(int bank, int psect, int line, int code, double sigma, svBitVe
   for (int bit = 0; bit < CELLS; bit++) {
     double threshold =
         entry ? entry->threshold[bit] : fresh_threshold(bank, psect, line, bit, 0);
+    threshold += temperature_term(threshold);
     if (sigma > 0.0 && fabs(threshold - (double)code) < 6.0 * sigma) {
       threshold += sigma * noise_gauss();
     }
@@ -297,7 +334,7 @@ int fm_ones_at(int bank, int psect, int line, int code) {
   int ones = 0;
   if (!valid_cell(bank, psect, line, 0)) return 0;
   for (int bit = 0; bit < CELLS; bit++) {
-    if (cell_threshold(bank, psect, line, bit) < (double)code) ones++;
+    if (read_threshold(bank, psect, line, bit) < (double)code) ones++;
   }
   return ones;
 }
@@ -379,7 +416,7 @@ void fm_scan_profile(int bank, int psect) {
   if (valid_cell(bank, psect, 0, 0)) {
     for (int line = 0; line < LINES; line++) {
       for (int bit = 0; bit < CELLS; bit++) {
-        int code = first_code_reading_one(cell_threshold(bank, psect, line, bit));
+        int code = first_code_reading_one(read_threshold(bank, psect, line, bit));
         if (vec_bit(scan_expected[line], bit)) {
           first_erase[code]++;
           erased_cells++;

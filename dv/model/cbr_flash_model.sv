@@ -73,6 +73,13 @@ package cbr_flash_dpi_pkg;
     input int  psect,
     input real fraction
   );
+  import "DPI-C" function void fm_config_temperature(
+    input real reference_code,
+    input real prog_coefficient,
+    input real erased_coefficient,
+    input real split
+  );
+  import "DPI-C" function void fm_set_temperature(input int code);
   import "DPI-C" function int fm_touched_lines();
   import "DPI-C" function int fm_random(input int range);
 
@@ -106,6 +113,13 @@ module cbr_flash_model
   real                             noise_sigma = 0.0;
   int                              prog_full_cycles = 64;
   int                              erase_full_cycles = 4096;
+
+  // temperature term, off by default
+  real                             temp_reference = 100.0;
+  real                             temp_prog_coefficient = 0.0;
+  real                             temp_erased_coefficient = 0.0;
+  real                             temp_split = 128.0;
+  int                              temp_code = 100;
 
   // ---------------------------------------------------------------------------
   // State and counters
@@ -215,6 +229,32 @@ module cbr_flash_model
   // ---------------------------------------------------------------------------
   function automatic void init(input int unsigned seed);
     fm_init(int'(seed));
+    void'($value$plusargs("temp_ref=%f", temp_reference));
+    void'($value$plusargs("temp_prog_coef=%f", temp_prog_coefficient));
+    void'($value$plusargs("temp_erased_coef=%f", temp_erased_coefficient));
+    void'($value$plusargs("temp_split=%f", temp_split));
+    fm_config_temperature(temp_reference, temp_prog_coefficient, temp_erased_coefficient,
+                          temp_split);
+    fm_set_temperature(temp_code);
+  endfunction
+
+  // Every threshold moves by coefficient x (sensor code - reference code),
+  // with the programmed coefficient for cells at or above the split level.
+  function automatic void set_temperature_model(input real prog_coefficient,
+                                                input real erased_coefficient,
+                                                input real reference_code = 100.0,
+                                                input real split = 128.0);
+    temp_prog_coefficient   = prog_coefficient;
+    temp_erased_coefficient = erased_coefficient;
+    temp_reference          = reference_code;
+    temp_split              = split;
+    fm_config_temperature(temp_reference, temp_prog_coefficient, temp_erased_coefficient,
+                          temp_split);
+  endfunction
+
+  function automatic void set_temperature(input int code);
+    temp_code = code;
+    fm_set_temperature(code);
   endfunction
 
   function automatic void preload_line(input int bank, input int psect, input int line,
