@@ -46,6 +46,20 @@ package cbr_ref_pkg;
     int pv_offset = int'(PV_OFFSET_RESET);
 
     // -------------------------------------------------------------------------
+    // Temperature trim: effective codes per bank and the temperature term
+    // -------------------------------------------------------------------------
+    bit trimmed[NUM_BANKS];
+    int trim_nominal[NUM_BANKS];
+    int trim_pv[NUM_BANKS];
+    int trim_ev[NUM_BANKS];
+    int trim_blank[NUM_BANKS];
+    real temp_reference = 100.0;
+    real temp_prog_coefficient = 0.0;
+    real temp_erased_coefficient = 0.0;
+    real temp_split = 128.0;
+    int temp_code = 100;
+
+    // -------------------------------------------------------------------------
     // SECDED tables
     // -------------------------------------------------------------------------
     // position[b] is the Hamming position of codeword bit b (0 for the overall
@@ -63,6 +77,7 @@ package cbr_ref_pkg;
     int boot_seq[NUM_BANKS];
     bit boot_rewrite[NUM_BANKS];
     int highest_nonblank[NUM_BANKS];
+    int active_sector[NUM_BANKS];
 
     // -------------------------------------------------------------------------
     // Line buffers, two per bank with logical tags
@@ -96,7 +111,68 @@ package cbr_ref_pkg;
         boot_seq[bank]         = 0;
         boot_rewrite[bank]     = 1'b0;
         highest_nonblank[bank] = -1;
+        active_sector[bank]    = int'(PSECT_INFO_BASE);
+        trimmed[bank]          = 1'b0;
       end
+      void'($value$plusargs("temp_ref=%f", temp_reference));
+      void'($value$plusargs("temp_prog_coef=%f", temp_prog_coefficient));
+      void'($value$plusargs("temp_erased_coef=%f", temp_erased_coefficient));
+      void'($value$plusargs("temp_split=%f", temp_split));
+    endfunction
+
+    // =========================================================================
+    // Effective codes
+    // =========================================================================
+    function int nominal_code(input int bank);
+      return trimmed[bank] ? trim_nominal[bank] : nominal_ref;
+    endfunction
+
+    function int pv_code(input int bank);
+      return trimmed[bank] ? trim_pv[bank] : (nominal_ref + pv_offset > 255 ? 255 : nominal_ref + pv_offset);
+    endfunction
+
+    function int ev_code(input int bank);
+      return trimmed[bank] ? trim_ev[bank] : (nominal_ref < ev_offset ? 0 : nominal_ref - ev_offset);
+    endfunction
+
+    function int blank_code(input int bank);
+      return trimmed[bank] ? trim_blank[bank]
+          : (nominal_ref < ev_offset / 2 ? 0 : nominal_ref - ev_offset / 2);
+    endfunction
+
+    function void set_trimmed_codes(input int bank, input bit on, input int nominal, input int pv,
+                                    input int ev, input int blank);
+      trimmed[bank]      = on;
+      trim_nominal[bank] = nominal;
+      trim_pv[bank]      = pv;
+      trim_ev[bank]      = ev;
+      trim_blank[bank]   = blank;
+    endfunction
+
+    function void set_temperature_model(input real prog_coefficient, input real erased_coefficient,
+                                        input real reference_code, input real split);
+      temp_prog_coefficient   = prog_coefficient;
+      temp_erased_coefficient = erased_coefficient;
+      temp_reference          = reference_code;
+      temp_split              = split;
+    endfunction
+
+    function void set_temperature(input int code);
+      temp_code = code;
+    endfunction
+
+    // Threshold a read sees, from the stored threshold of the macro model
+    function real read_threshold(input int bank, input int psect, input int line, input int index);
+      real stored;
+      real coefficient;
+      stored = fm_threshold(bank, psect, line, index);
+      coefficient = stored >= temp_split ? temp_prog_coefficient : temp_erased_coefficient;
+      return stored + coefficient * (real'(temp_code) - temp_reference);
+    endfunction
+
+    function bit temperature_on();
+      return real'(temp_code) != temp_reference
+          && (temp_prog_coefficient != 0.0 || temp_erased_coefficient != 0.0);
     endfunction
 
     // =========================================================================
@@ -263,6 +339,12 @@ package cbr_ref_pkg;
     function logic [CODE_W-1:0] read_cells(input int bank, input int psect, input int line,
                                            input int code);
       bit [CODE_W-1:0] data;
+      if (temperature_on()) begin
+        for (int index = 0; index < CODE_W; index++) begin
+          data[index] = read_threshold(bank, psect, line, index) < real'(code);
+        end
+        return data;
+      end
       fm_read_line(bank, psect, line, code, 0.0, data);
       return data;
     endfunction
@@ -270,14 +352,14 @@ package cbr_ref_pkg;
     // =========================================================================
     // Record log at boot
     // =========================================================================
-    function slot_result_t read_slot(input int bank, input int slot);
+    function slot_result_t read_slot(input int bank, input int slot,
+                                     input int psect = int'(PSECT_INFO_BASE));
       slot_result_t result;
       logic [CODE_W-1:0] erased_view;
       decode_t copies[RECORD_COPIES];
       result.blank = 1'b1;
       for (int copy = 0; copy < RECORD_COPIES; copy++) begin
-        erased_view =
-            read_cells(bank, PSECT_INFO_BASE, LOG_SLOTS * copy + slot, nominal_ref - ev_offset / 2);
+        erased_view = read_cells(bank, psect, LOG_SLOTS * copy + slot, blank_code(bank));
         if (erased_view != {CODE_W{1'b1}}) result.blank = 1'b0;
       end
       result.accepted = 1'b0;
@@ -285,8 +367,7 @@ package cbr_ref_pkg;
       result.voted    = '1;
       if (result.blank) return result;
       for (int copy = 0; copy < RECORD_COPIES; copy++) begin
-        copies[copy] =
-            decode(read_cells(bank, PSECT_INFO_BASE, LOG_SLOTS * copy + slot, nominal_ref));
+        copies[copy] = decode(read_cells(bank, psect, LOG_SLOTS * copy + slot, nominal_code(bank)));
       end
       result.voted = (copies[0].data & copies[1].data) | (copies[0].data & copies[2].data)
                    | (copies[1].data & copies[2].data);
@@ -300,33 +381,65 @@ package cbr_ref_pkg;
       return result;
     endfunction
 
-    // The accepted record in the highest slot gives the spare table.
-    function void boot_load(input int bank);
+    // Log of one sector by the release 1.0 rules: chosen slot and seq_number,
+    // highest non-blank slot, rewrite need and table.
+    function void sector_log(input int bank, input int psect, output int chosen, output int seq_number,
+                             output int highest, output bit rewrite, output logic [9:0] table_out[SPARES]);
       slot_result_t result;
       bit           any_nonblank;
       bit           chosen_clean;
-      boot_slot[bank]        = -1;
-      boot_seq[bank]         = 0;
-      highest_nonblank[bank] = -1;
-      any_nonblank           = 1'b0;
-      chosen_clean           = 1'b1;
-      for (int spare = 0; spare < SPARES; spare++) spare_table[bank][spare] = '0;
+      chosen       = -1;
+      seq_number     = 0;
+      highest      = -1;
+      any_nonblank = 1'b0;
+      chosen_clean = 1'b1;
+      for (int spare = 0; spare < SPARES; spare++) table_out[spare] = '0;
       for (int slot = 0; slot < LOG_SLOTS; slot++) begin
-        result = read_slot(bank, slot);
+        result = read_slot(bank, slot, psect);
         if (result.blank) continue;
-        any_nonblank           = 1'b1;
-        highest_nonblank[bank] = slot;
+        any_nonblank = 1'b1;
+        highest      = slot;
         if (result.accepted) begin
-          boot_slot[bank] = slot;
-          boot_seq[bank]  = int'(result.voted[123:112]);
-          chosen_clean    = result.clean;
+          chosen       = slot;
+          seq_number     = int'(result.voted[123:112]);
+          chosen_clean = result.clean;
           for (int spare = 0; spare < SPARES; spare++) begin
-            spare_table[bank][spare] = result.voted[32+10*spare+:10];
+            table_out[spare] = result.voted[32+10*spare+:10];
           end
         end
       end
-      boot_rewrite[bank] = any_nonblank && (boot_slot[bank] < 0 || !chosen_clean
-                                            || highest_nonblank[bank] > boot_slot[bank]);
+      rewrite = any_nonblank && (chosen < 0 || !chosen_clean || highest > chosen);
+    endfunction
+
+    // Sequence a is newer than b when it is ahead by 1 to 2047, modulo 4096.
+    function bit sequence_newer(input int a, input int b);
+      int ahead;
+      ahead = (a - b) & 12'hFFF;
+      return ahead >= 1 && ahead <= 2047;
+    endfunction
+
+    // Both information sectors are loaded. The sector whose chosen record is
+    // newer is active, and with no accepted record at all sector 264 is.
+    function void boot_load(input int bank);
+      int         chosen   [2];
+      int         seq_number [2];
+      int         highest  [2];
+      bit         rewrite  [2];
+      logic [9:0] tables   [2][SPARES];
+      int         winner;
+      for (int index = 0; index < 2; index++) begin
+        sector_log(bank, int'(PSECT_INFO_BASE) + index, chosen[index], seq_number[index],
+                   highest[index], rewrite[index], tables[index]);
+      end
+      winner = 0;
+      if (chosen[0] < 0 && chosen[1] >= 0) winner = 1;
+      if (chosen[0] >= 0 && chosen[1] >= 0 && sequence_newer(seq_number[1], seq_number[0])) winner = 1;
+      active_sector[bank]    = int'(PSECT_INFO_BASE) + winner;
+      boot_slot[bank]        = chosen[winner];
+      boot_seq[bank]         = seq_number[winner];
+      highest_nonblank[bank] = highest[winner];
+      boot_rewrite[bank]     = rewrite[winner];
+      spare_table[bank]      = tables[winner];
       for (int sector = 0; sector < MAIN_SECTORS; sector++) phys_of[bank][sector] = sector;
       for (int spare = 0; spare < SPARES; spare++) begin
         if (spare_table[bank][spare][9:8] == 2'd1) begin
@@ -339,7 +452,10 @@ package cbr_ref_pkg;
     function void on_reset();
       clear_buffers();
       clear_log();
-      for (int bank = 0; bank < NUM_BANKS; bank++) boot_load(bank);
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        trimmed[bank] = 1'b0;
+        boot_load(bank);
+      end
     endfunction
 
     function int phys_sector(input int bank, input int sector);
@@ -352,7 +468,7 @@ package cbr_ref_pkg;
       int highest;
       highest = -1;
       for (int slot = 0; slot < LOG_SLOTS; slot++) begin
-        if (!read_slot(bank, slot).blank) highest = slot;
+        if (!read_slot(bank, slot, active_sector[bank]).blank) highest = slot;
       end
       return highest + 1 < LOG_SLOTS ? highest + 1 : -1;
     endfunction
@@ -367,7 +483,7 @@ package cbr_ref_pkg;
       logic [CODE_W-1:0] target;
       logic [CODE_W-1:0] cells;
       target = encode(data);
-      cells  = read_cells(bank, psect, line, nominal_ref - ev_offset / 2);
+      cells  = read_cells(bank, psect, line, blank_code(bank));
       return (target & ~cells) == '0;
     endfunction
 
@@ -377,7 +493,7 @@ package cbr_ref_pkg;
                                              input logic [DATA_W-1:0] data);
       logic [CODE_W-1:0] target;
       target = encode(data);
-      return ~target & read_cells(bank, psect, line, nominal_ref + pv_offset);
+      return ~target & read_cells(bank, psect, line, pv_code(bank));
     endfunction
 
     // A program passed verify when no target-0 cell reads 1 at the
@@ -390,7 +506,7 @@ package cbr_ref_pkg;
 
     function bit erase_verified(input int bank, input int psect);
       for (int line = 0; line < LINES; line++) begin
-        if (read_cells(bank, psect, line, nominal_ref - ev_offset) != {CODE_W{1'b1}}) return 1'b0;
+        if (read_cells(bank, psect, line, ev_code(bank)) != {CODE_W{1'b1}}) return 1'b0;
       end
       return 1'b1;
     endfunction
@@ -431,7 +547,7 @@ package cbr_ref_pkg;
       int psect;
       bank  = int'(addr[21]);
       psect = phys_of[bank][addr[20:13]];
-      return decode(read_cells(bank, psect, int'(addr[12:4]), nominal_ref));
+      return decode(read_cells(bank, psect, int'(addr[12:4]), nominal_code(bank)));
     endfunction
 
     function logic [31:0] host_word(input logic [31:0] addr);
