@@ -521,6 +521,328 @@ module cbr_tb;
     end
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Temperature trim
+  // ---------------------------------------------------------------------------
+  // The trim model follows the sensor from the pins and the registers from
+  // the tasks below, so tests change trim registers only through them.
+  cbr_ref_trim_pkg::cbr_ref_trim trim_model = new();
+
+  // Host strobe check: every strobe of the given physical sector of a bank
+  // must come at the effective nominal code in force, after it settled. An
+  // old code is allowed for a window after a change of the model's nominal.
+  int                            host_sector        [NUM_BANKS] = '{-1, -1};
+  int                            host_strobes       [NUM_BANKS] = '{0, 0};
+  int                            host_strobe_faults = 0;
+  int                            nominal_before     [NUM_BANKS] = '{128, 128};
+  longint                        nominal_event      [NUM_BANKS] = '{0, 0};
+  int                            nominal_window     [NUM_BANKS] = '{0, 0};
+  int                            band_changes       [NUM_BANKS] = '{0, 0};
+  longint                        band_change_cycle  [NUM_BANKS] = '{0, 0};
+
+  always @(sensor_code) begin
+    u_flash.set_temperature(int'(sensor_code));
+    if (ref_model != null) ref_model.set_temperature(int'(sensor_code));
+  end
+
+  always @(posedge rst_n) begin
+    trim_model.power_on(longint'(cycle));
+    if (ref_model != null) trim_model.boot_tables(ref_model);
+    trim_sync(0);
+  end
+
+  always @(posedge clk) begin
+    bit [NUM_BANKS-1:0] waiting;
+    bit [NUM_BANKS-1:0] changed;
+    if (rst_n === 1'b1 && bench_ready) begin
+      trim_model.advance(longint'(cycle));
+      if (temp_valid === 1'b1) begin
+        for (int bank = 0; bank < NUM_BANKS; bank++) waiting[bank] = trim_model.boot_waiting[bank];
+        changed = trim_model.sample(int'(temp_code), longint'(cycle));
+        trim_sync(cbr_ref_trim_pkg::LATENCY + 1);
+        for (int bank = 0; bank < NUM_BANKS; bank++) begin
+          if (waiting[bank]) begin
+            ref_model.boot_load(bank);
+            trim_model.boot_waiting[bank] = 1'b0;
+          end
+          if (changed[bank]) begin
+            band_changes[bank]++;
+            band_change_cycle[bank] = longint'(cycle);
+            if (verbose) note($sformatf("model band %0d of bank %0d", trim_model.band[bank], bank));
+          end
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    bit ok;
+    int code;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (rst_n === 1'b1 && host_sector[bank] >= 0 && fm_rd_strobe[bank] === 1'b1
+          && int'(fm_addr[bank][MADDR_W-1-:PSECT_W]) == host_sector[bank]) begin
+        host_strobes[bank]++;
+        code = int'(fm_ref_code[bank]);
+        ok = !u_flash.settling[bank] && (code == ref_model.nominal_code(bank)
+            || (longint'(cycle) - nominal_event[bank] <= longint'(nominal_window[bank])
+                && code == nominal_before[bank]));
+        if (!ok) begin
+          host_strobe_faults++;
+          note($sformatf("host strobe bank %0d at code %0d, nominal in force %0d%s", bank, code,
+                         ref_model.nominal_code(bank), u_flash.settling[bank] ? ", settling" : ""));
+        end
+      end
+    end
+  end
+
+  // Hands the model's effective codes to the reference model and notes a
+  // nominal change for the strobe check.
+  function automatic void trim_sync(input int window);
+    cbr_ref_trim_pkg::codes_t codes;
+    int                       previous;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      previous = ref_model == null ? 128 : ref_model.nominal_code(bank);
+      codes  = trim_model.effective(bank);
+      if (ref_model != null) begin
+        ref_model.set_trimmed_codes(bank, trim_model.applied(bank), codes.nominal, codes.pv,
+                                    codes.ev, codes.blank);
+      end
+      if (codes.nominal != previous) begin
+        nominal_before[bank] = previous;
+        nominal_event[bank]  = longint'(cycle);
+        nominal_window[bank] = window;
+      end
+    end
+  endfunction
+
+  function automatic void temperature_model(input real prog_coefficient,
+                                            input real erased_coefficient,
+                                            input real reference_code = 100.0);
+    u_flash.set_temperature_model(prog_coefficient, erased_coefficient, reference_code);
+    ref_model.set_temperature_model(prog_coefficient, erased_coefficient, reference_code, 128.0);
+  endfunction
+
+  // Sensor stimulus
+  task automatic sensor_set(input int code);
+    sensor_code = 8'(code);
+  endtask
+
+  task automatic sensor_start(input int period);
+    to_low_phase();
+    sensor_period = period;
+    sensor_count  = 0;
+    sensor_on     = 1'b1;
+  endtask
+
+  task automatic sensor_stop();
+    to_low_phase();
+    sensor_on = 1'b0;
+  endtask
+
+  // One sample of the given code at the next rising edge
+  task automatic sensor_sample(input int code);
+    bit          was_on;
+    int unsigned was_period;
+    to_low_phase();
+    was_on        = sensor_on;
+    was_period    = sensor_period;
+    sensor_code   = 8'(code);
+    sensor_period = 1;
+    sensor_on     = 1'b1;
+    @(posedge clk);
+    @(negedge clk);
+    sensor_on     = was_on;
+    sensor_period = was_period;
+    sensor_count  = 0;
+  endtask
+
+  // Register access of the trim
+  task automatic trim_write(input logic [11:0] addr, input logic [31:0] data,
+                            input bit expect_refused, input string tag);
+    logic slverr;
+    u_apb.write(addr, data, 4'hF, slverr);
+    check_eq(slverr, expect_refused, {tag, expect_refused ? " refused" : " accepted"});
+  endtask
+
+  task automatic trim_read(input logic [11:0] addr, output logic [31:0] data, input string tag);
+    logic slverr;
+    u_apb.read(addr, data, slverr);
+    check_eq(slverr, 1'b0, {tag, " read accepted"});
+  endtask
+
+  task automatic test_mode_on();
+    trim_write(cbr_regs_pkg::TEST_CTRL_OFFSET, cbr_regs_pkg::TEST_KEY, 1'b0, "test mode");
+  endtask
+
+  task automatic test_mode_off();
+    trim_write(cbr_regs_pkg::TEST_CTRL_OFFSET, 32'd0, 1'b0, "test mode off");
+  endtask
+
+  task automatic trim_write_entry(input int bank, input int index,
+                                  input cbr_ref_trim_pkg::entry_t entry,
+                                  input bit expect_refused = 1'b0);
+    cbr_ref_trim_pkg::table_t table_value;
+    logic [31:0]              word;
+    logic                     slverr;
+    table_value[index] = entry;
+    word = {3'd0, 5'(entry.ev), 3'd0, 5'(entry.pv), 3'd0, 5'(entry.read), 8'(entry.bound)};
+    u_apb.write(cbr_ref_trim_pkg::TRIM_TABLE_OFFSET + cbr_ref_trim_pkg::TRIM_TABLE_STRIDE * 12'(bank)
+                + 12'(4 * index), word, 4'hF, slverr);
+    check_eq(slverr, expect_refused, $sformatf("TRIM_TABLE bank %0d band %0d write %s", bank,
+                                               index, expect_refused ? "refused" : "accepted"));
+    if (!slverr && !expect_refused) begin
+      trim_model.write_entry(bank, index, entry);
+      trim_sync(0);
+    end
+  endtask
+
+  task automatic trim_write_table(input int bank, input cbr_ref_trim_pkg::table_t table_value);
+    for (int index = 0; index < cbr_ref_trim_pkg::BAND_COUNT; index++) begin
+      trim_write_entry(bank, index, table_value[index]);
+    end
+  endtask
+
+  task automatic trim_set_enable(input bit value);
+    trim_write(cbr_ref_trim_pkg::TRIM_CTRL_OFFSET, 32'(value), 1'b0, "TRIM_CTRL");
+    trim_model.write_enable(value);
+    trim_sync(0);
+  endtask
+
+  task automatic trim_set_nominal(input int value);
+    trim_write(cbr_regs_pkg::CFG_NOMINAL_REF_OFFSET, 32'(value), 1'b0, "NOMINAL_REF");
+    ref_model.nominal_ref = value;
+    trim_model.write_codes(value, trim_model.pv_offset, trim_model.ev_offset);
+    trim_sync(0);
+  endtask
+
+  task automatic trim_set_offsets(input int pv_value, input int ev_value);
+    trim_write(cbr_regs_pkg::CFG_PV_OFFSET_OFFSET, 32'(pv_value), 1'b0, "PV_OFFSET");
+    trim_write(cbr_regs_pkg::CFG_EV_OFFSET_OFFSET, 32'(ev_value), 1'b0, "EV_OFFSET");
+    ref_model.pv_offset = pv_value;
+    ref_model.ev_offset = ev_value;
+    trim_model.write_codes(trim_model.nominal_ref, pv_value, ev_value);
+    trim_sync(0);
+  endtask
+
+  // Hysteresis, dwell and stale limit; a refused write leaves the model as it is
+  task automatic trim_set_timing(input int hyst_value, input int dwell_value,
+                                 input int stale_value);
+    bit dwell_refused;
+    bit stale_refused;
+    dwell_refused = dwell_value < 256;
+    stale_refused = stale_value < 256;
+    trim_write(cbr_ref_trim_pkg::TRIM_HYST_OFFSET, 32'(hyst_value), 1'b0, "TRIM_HYST");
+    trim_write(cbr_ref_trim_pkg::TRIM_DWELL_OFFSET, 32'(dwell_value), dwell_refused, "TRIM_DWELL");
+    trim_write(cbr_ref_trim_pkg::TRIM_STALE_OFFSET, 32'(stale_value), stale_refused, "TRIM_STALE");
+    trim_model.hyst = hyst_value;
+    if (!dwell_refused) trim_model.dwell = dwell_value;
+    if (!stale_refused) trim_model.stale_limit = stale_value;
+  endtask
+
+  // Register views against the model
+  task automatic trim_check_status(input string tag);
+    logic [31:0] value;
+    logic [31:0] mask;
+    trim_read(cbr_ref_trim_pkg::TRIM_STATUS_OFFSET, value, tag);
+    mask = trim_model.status_mask();
+    check_eq(value & mask, trim_model.status_word() & mask, {tag, " TRIM_STATUS"});
+  endtask
+
+  task automatic trim_check_eff(input string tag);
+    logic [31:0] value;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      trim_read(cbr_ref_trim_pkg::TRIM_EFF_OFFSET + cbr_ref_trim_pkg::TRIM_EFF_STRIDE * 12'(bank),
+                value, tag);
+      check_eq(value, trim_model.eff_word(bank), $sformatf("%s TRIM_EFF bank %0d", tag, bank));
+    end
+  endtask
+
+  task automatic trim_check_table(input int bank, input string tag);
+    logic [31:0] value;
+    for (int index = 0; index < cbr_ref_trim_pkg::BAND_COUNT; index++) begin
+      trim_read(cbr_ref_trim_pkg::TRIM_TABLE_OFFSET + cbr_ref_trim_pkg::TRIM_TABLE_STRIDE * 12'(bank)
+                + 12'(4 * index), value, tag);
+      check_eq(value, trim_model.table_word(bank, index), $sformatf(
+               "%s TRIM_TABLE bank %0d band %0d", tag, bank, index));
+    end
+  endtask
+
+  task automatic trim_check_flags(input string tag);
+    logic [31:0] value;
+    trim_read(cbr_ref_trim_pkg::TRIM_FLAGS_OFFSET, value, tag);
+    check_eq(value & 32'h3, trim_model.flags_word(), {tag, " TRIM_FLAGS"});
+    trim_read(cbr_regs_pkg::IRQ_RAW_OFFSET, value, tag);
+    check_eq(value[cbr_ref_trim_pkg::IRQ_TRIM_STALE_LSB], trim_model.irq_stale, {
+             tag, " IRQ_RAW.TRIM_STALE"});
+    check_eq(value[cbr_ref_trim_pkg::IRQ_TRIM_CLAMP_LSB], trim_model.irq_clamp, {
+             tag, " IRQ_RAW.TRIM_CLAMP"});
+  endtask
+
+  // Clears both trim interrupt bits and the clamp flags of the given banks
+  task automatic trim_clear_flags(input bit [NUM_BANKS-1:0] banks);
+    trim_write(cbr_ref_trim_pkg::TRIM_FLAGS_OFFSET, 32'(banks), 1'b0, "TRIM_FLAGS clear");
+    trim_model.clear_flags(banks);
+    trim_write(cbr_regs_pkg::IRQ_RAW_OFFSET, (32'd1 << cbr_ref_trim_pkg::IRQ_TRIM_STALE_LSB)
+               | (32'd1 << cbr_ref_trim_pkg::IRQ_TRIM_CLAMP_LSB), 1'b0, "IRQ_RAW clear");
+    trim_model.irq_stale = 1'b0;
+    trim_model.irq_clamp = 1'b0;
+    trim_model.update_clamps();
+  endtask
+
+  // Waits until the bank shows its effective nominal settled and quiet
+  task automatic wait_trim_idle(input int bank, input int timeout = 200_000);
+    int quiet;
+    int waited;
+    quiet  = 0;
+    waited = 0;
+    while (quiet < 8 && waited < timeout) begin
+      @(posedge clk);
+      waited++;
+      if (fm_ref_code[bank] === 8'(ref_model.nominal_code(bank)) && fm_settle_done[bank] === 1'b1
+          && fm_hv_req[bank] === 1'b0 && fm_rd_strobe[bank] === 1'b0
+          && !u_flash.access_open[bank]) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+    end
+    check(quiet >= 8, $sformatf("bank %0d idle at code %0d within %0d cycles", bank,
+                                ref_model.nominal_code(bank), timeout));
+    to_low_phase();
+  endtask
+
+  // Information block backdoor. A bad copy holds the inverted word.
+  function automatic void preload_trim_area(input int bank, input int psect, input int seq_number,
+                                            input cbr_ref_trim_pkg::table_t table_value,
+                                            input bit [2:0] bad_copies = 3'b000);
+    logic [255:0] word;
+    word = trim_model.make_word(seq_number, table_value);
+    for (int copy = 0; copy < 3; copy++) begin
+      u_flash.preload_line(bank, psect, cbr_ref_trim_pkg::AREA_LINE + 2 * copy,
+                           ref_model.encode(bad_copies[copy] ? ~word[255:128] : word[255:128]));
+      u_flash.preload_line(bank, psect, cbr_ref_trim_pkg::AREA_LINE + 2 * copy + 1,
+                           ref_model.encode(bad_copies[copy] ? ~word[127:0] : word[127:0]));
+    end
+  endfunction
+
+  function automatic void preload_log_record(input int bank, input int psect, input int slot,
+                                             input int sequence_number,
+                                             input logic [9:0] entries[SPARES]);
+    logic [CODE_W-1:0] codeword;
+    codeword = ref_model.record_codeword(sequence_number, entries);
+    for (int copy = 0; copy < RECORD_COPIES; copy++) begin
+      u_flash.preload_line(bank, psect, LOG_SLOTS * copy + slot, codeword);
+    end
+  endfunction
+
+  // Slots first to first + count - 1 with sequence numbers from sequence_number
+  function automatic void preload_log(input int bank, input int psect, input int first, input int count,
+                                      input int sequence_number, input logic [9:0] entries[SPARES]);
+    for (int slot = first; slot < first + count; slot++) begin
+      preload_log_record(bank, psect, slot, sequence_number + slot - first, entries);
+    end
+  endfunction
+
   function automatic void check(input bit condition, input string message);
     if (!condition) begin
       errors++;
