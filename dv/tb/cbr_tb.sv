@@ -843,6 +843,95 @@ module cbr_tb;
     end
   endfunction
 
+  // Power-on at a sensor code: the sensor starts after the reset release, so
+  // its first sample comes after the trim areas are read.
+  task automatic trim_power_on(input int code, input int period = 1000);
+    sensor_stop();
+    sensor_set(code);
+    reset_dut();
+    sensor_start(period);
+    wait_bank_ready();
+    wait_cycles(cbr_ref_trim_pkg::LATENCY + 2);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Record store commands and checks
+  // ---------------------------------------------------------------------------
+  function automatic logic [11:0] rec_register(input logic [11:0] offset, input int bank);
+    return offset + 12'(bank) * cbr_regs_pkg::REC_STRIDE;
+  endfunction
+
+  task automatic rec_write_start(input int bank, input logic [9:0] entries[SPARES],
+                                 input bit expect_refused = 1'b0);
+    for (int spare = 0; spare < SPARES; spare++) begin
+      trim_write(rec_register(cbr_regs_pkg::REC_TABLE_OFFSET, bank) + 12'(4 * spare),
+                 32'(entries[spare]), 1'b0, "REC_TABLE");
+    end
+    trim_write(rec_register(cbr_regs_pkg::REC_CTRL_OFFSET, bank),
+               cbr_regs_pkg::REC_CTRL_START_MASK, expect_refused, "REC_CTRL.START");
+  endtask
+
+  task automatic rec_store_start(input int bank, input bit expect_refused = 1'b0);
+    trim_write(rec_register(cbr_regs_pkg::REC_CTRL_OFFSET, bank),
+               cbr_ref_trim_pkg::REC_CTRL_STORE_MASK, expect_refused, "REC_CTRL.STORE");
+  endtask
+
+  task automatic rec_wait_done(input int bank, output logic [31:0] status,
+                               input int timeout = 2_000_000);
+    int waited;
+    waited = 0;
+    do begin
+      trim_read(rec_register(cbr_regs_pkg::REC_STATUS_OFFSET, bank), status, "REC_STATUS");
+      if (status[cbr_regs_pkg::REC_STATUS_DONE_LSB] !== 1'b1) wait_cycles(64);
+      waited += 66;
+    end while (status[cbr_regs_pkg::REC_STATUS_DONE_LSB] !== 1'b1 && waited < timeout);
+    check(status[cbr_regs_pkg::REC_STATUS_DONE_LSB] === 1'b1, $sformatf(
+          "record write of bank %0d ended within %0d cycles", bank, timeout));
+  endtask
+
+  // REC_STATE with its active sector, and the spare table in REC_SPARE and
+  // the CAM, against what the test expects
+  task automatic check_log_state(input int bank, input int psect, input int seq_number,
+                                 input int next_slot, input bit rewrite,
+                                 input logic [9:0] entries[SPARES], input string tag);
+    logic [31:0] value;
+    logic [31:0] expected;
+    expected = cbr_regs_pkg::REC_STATE_READY_MASK
+             | (rewrite ? cbr_regs_pkg::REC_STATE_BOOT_REWRITE_MASK : 32'd0)
+             | (32'(psect - cbr_ref_trim_pkg::INFO_SECTOR_0) << cbr_ref_trim_pkg::REC_STATE_ACTIVE_LSB)
+             | (32'(next_slot) << cbr_regs_pkg::REC_STATE_NEXT_SLOT_LSB) | 32'(seq_number & 12'hFFF);
+    trim_read(rec_register(cbr_regs_pkg::REC_STATE_OFFSET, bank), value, tag);
+    check_eq(value, expected, $sformatf("%s REC_STATE bank %0d", tag, bank));
+    for (int spare = 0; spare < SPARES; spare++) begin
+      trim_read(rec_register(cbr_regs_pkg::REC_SPARE_OFFSET, bank) + 12'(4 * spare), value, tag);
+      check_eq(value, 32'(entries[spare]), $sformatf("%s REC_SPARE bank %0d spare %0d", tag, bank,
+                                                     spare));
+      trim_read(cbr_regs_pkg::CAM_ENTRY_OFFSET + 12'(4 * (8 * bank + spare)), value, tag);
+      expected = entries[spare][9:8] == 2'd1 ? (cbr_regs_pkg::CAM_ENTRY_VALID_MASK
+                                               | 32'(entries[spare][7:0])) : 32'd0;
+      check_eq(value, expected, $sformatf("%s CAM bank %0d spare %0d", tag, bank, spare));
+    end
+  endtask
+
+  // Host reads of word 0 of lines first to first + count - 1 of a logical
+  // sector against the reference model. Returns the lines the model reads
+  // with a corrected or an uncorrectable error.
+  task automatic host_sweep(input int bank, input int lsect, input int first, input int count,
+                            output int corrected, output int uncorrectable, input string tag);
+    cbr_ref_pkg::decode_t line;
+    logic [31:0]          addr;
+    int                   cycles;
+    corrected     = 0;
+    uncorrectable = 0;
+    for (int index = first; index < first + count; index++) begin
+      addr = {10'd0, 1'(bank), 8'(lsect), 9'(index), 4'd0};
+      line = ref_model.host_line(addr);
+      if (line.single) corrected++;
+      if (line.double_error) uncorrectable++;
+      host_read_check(addr, tag, 1'b0, 3'd2, cycles);
+    end
+  endtask
+
   function automatic void check(input bit condition, input string message);
     if (!condition) begin
       errors++;
