@@ -323,7 +323,8 @@ package cbr_ref_trim_pkg;
       return trimmed_codes(nominal_ref, pv_offset, ev_offset, tables[bank][band[bank]]);
     endfunction
 
-    // Any clamp in force sets the sticky flag; a rise raises the interrupt.
+    // A clamp in the codes of a load sets the sticky flag, and a rise raises
+    // the interrupt. A clear takes effect until the next load that clamps.
     function void update_clamps();
       codes_t codes;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -368,7 +369,6 @@ package cbr_ref_trim_pkg;
     // Stale flag at a given cycle
     function void advance(input longint now);
       if (!stale && now - last_sample > longint'(stale_limit)) begin
-        if (now - last_sample <= longint'(stale_limit) + LATENCY) ambiguous = 1'b1;
         stale     = 1'b1;
         irq_stale = 1'b1;
         for (int bank = 0; bank < NUM_BANKS; bank++) boot_waiting[bank] = 1'b0;
@@ -382,6 +382,10 @@ package cbr_ref_trim_pkg;
       int                 target;
       longint             elapsed;
       advance(now);
+      if (now - last_sample >= longint'(stale_limit) - LATENCY
+          && now - last_sample <= longint'(stale_limit) + LATENCY) begin
+        ambiguous = 1'b1;
+      end
       changed     = '0;
       stale       = 1'b0;
       seen        = 1'b1;
@@ -450,7 +454,6 @@ package cbr_ref_trim_pkg;
 
     function void clear_flags(input bit [NUM_BANKS-1:0] mask);
       for (int bank = 0; bank < NUM_BANKS; bank++) if (mask[bank]) clamp[bank] = 1'b0;
-      update_clamps();
     endfunction
 
     // =========================================================================

@@ -786,7 +786,6 @@ module cbr_tb;
                | (32'd1 << cbr_ref_trim_pkg::IRQ_TRIM_CLAMP_LSB), 1'b0, "IRQ_RAW clear");
     trim_model.irq_stale = 1'b0;
     trim_model.irq_clamp = 1'b0;
-    trim_model.update_clamps();
   endtask
 
   // Waits until the bank shows its effective nominal settled and quiet
