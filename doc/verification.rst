@@ -25,6 +25,34 @@ a lone one-cycle settle-done high, the HV ramp, program and erase shifts per
 pulse, Gaussian read noise drawn only near the applied code, power loss at any
 cycle, and protocol checks on the pins.
 
+The macro model adds a temperature term to every cell threshold. A cell moves
+by its coefficient times the distance of the sensor code from a reference code
+(100 by default), with one coefficient for programmed cells and another for
+erased ones. A cell counts as programmed when its stored threshold lies at or
+above 128. Both coefficients are zero by default, so a test that does not set
+them sees the thresholds of release 1.0. They are set by the plusargs
+``+temp_prog_coef``, ``+temp_erased_coef`` and ``+temp_ref`` or by the
+testbench task ``temperature_model``, and the term follows ``sensor_code`` of
+the testbench. The reference model forms the same term from the stored
+thresholds on its own.
+
+The trim part of the reference model (``cbr_ref_trim``) follows the sensor
+samples at the pins and the trim registers through the testbench tasks. It
+gives the band of each bank with hysteresis, dwell and the stale rule, the
+effective codes and clamp flags, the trim area word with its CRC, the table
+chosen at boot and the register views. Its CRC is checked against values
+computed with zlib at every start. A sweep of 2.9 million code and trim
+combinations, run once outside the test list when the model was written, found
+its codes, table rules and trim area words equal to the code functions of the
+shared package. The
+design may take a few cycles from ``temp_valid`` to a band change, so the
+model predicts the band at the cycle of the sample and the tests read the
+registers eight or more cycles later. A sample that falls within eight cycles
+of a dwell or stale limit is flagged by the model, and the tests check that no
+such sample was used. The record part of the model loads the log of both
+information sectors and takes the sector with the newer chosen record as
+active.
+
 Bound checker modules carry the concurrent assertions of every unit and are on
 in every simulation. Unit benches test the codec, CRC, CAM, host port, bank
 datapath, program and erase engine, record store, register block, margin BIST,
@@ -87,7 +115,10 @@ Host read path      host_single, host_burst, host_lru, host_erased, host_ecc,
 Remap and swap      host_remap, host_remap_first, host_swap, host_invalidate
 Program and erase   pe_program, pe_erase, pe_exhaust, pe_hv_timeout, pe_both_banks,
                     pe_starve, host_suspend, pe_raw_vote
-Records             rec_boot, rec_torn, rec_full, rec_lock, rec_power_loss
+Records             rec_boot, rec_torn, rec_full, rec_lock, rec_power_loss, rec_compact
+Temperature trim    trim_reads, trim_boot_extreme, trim_first_sample, trim_clamp,
+                    trim_nominal_write, trim_toggle, trim_blank_part, trim_hysteresis,
+                    trim_during_ops
 Registers           regs_map, regs_pslverr, regs_irq, regs_first_cycle
 Resets              host_first_cycle, host_reset_short, reset_ahb_miss,
                     reset_ahb_burst, reset_ahb_held, reset_apb, reset_pe_prog,
@@ -111,6 +142,63 @@ strobes form runs of one physical sector, one run for each scan. The order of
 the runs must equal the model's order of the round, and a run of a scan that
 ended normally must have exactly the votes times 512 reads of each pass that
 the scan model predicts, all but the golden pass off the nominal code.
+
+The temperature trim tests check the following. Every test that makes host
+reads names a host-only sector of each bank to the testbench, which checks that
+every strobe of it comes at the effective nominal code in force and after the
+macro settled. An old code is accepted only in the cycle of a register write
+that moved the nominal and within nine cycles of a sample that moved it.
+
+==================  ==========================================================================
+Test                Checks
+==================  ==========================================================================
+trim_reads          At sensor codes 200 and 0 with the temperature term on, untrimmed reads
+                    of a sector in each bank show ECC events, and after a power-on with the
+                    stored table the same reads are clean. Data, responses and the ECC log
+                    are compared with the model.
+trim_boot_extreme   Power-on at codes 0 and 200 with a stored table, a full log in bank 0
+                    and a log with one blank slot in bank 1: the banks become ready, no
+                    record error, no rewrite, REC_STATE, the spare table and the CAM as
+                    preloaded, and clean reads of the remapped sector.
+trim_first_sample   A first sample in band 0, the band the trim resets to, applies the
+                    trims. TRIM_ENABLE off and on and the first test-mode table write leave
+                    the codes untrimmed until the next sample, and a later write reloads
+                    them at once. Host strobes follow the model at every step.
+trim_clamp          Clamps at nominal 254 and 2, a raised program-verify code and a lowered
+                    erase-verify code, with TRIM_EFF, TRIM_FLAGS, IRQ_RAW and irq. A store is
+                    refused with no table in use, with bounds out of order and with a
+                    table that breaks the code order, and makes no pulse.
+trim_nominal_write  48 writes of NOMINAL_REF and of the trim table entry in use, each with a
+                    host miss started zero to three cycles later.
+trim_toggle         The sensor toggles between codes 45 and 56 across a bound every 40
+                    cycles under host reads. No data phase exceeds 203 cycles (the wait for
+                    a code change with a read in flight, one more settle span and the miss).
+                    The nominal changes at the pins equal the model's band changes, and no
+                    two come within TRIM_DWELL.
+trim_blank_part     Trial trims on a part with no table, a store into sector 265 with its
+                    trim area word and record, then a boot that loads the table and makes
+                    sector 265 active.
+trim_hysteresis     At each of the seven bounds: a sample at the hysteresis limit keeps the
+                    band, one code past it changes the band, a change inside the dwell is
+                    held. A stale sensor sets STALE and its interrupt and holds the band,
+                    and the next sample is taken with hysteresis. A boot with a table and no
+                    sensor waits TRIM_STALE cycles and runs untrimmed.
+trim_during_ops     A band change during a program, an erase, a margin scan, a relocation
+                    copy and a compaction. The strobes of each keep the codes of its start
+                    (the golden pass of the scan at the nominal code of its start).
+rec_compact         Three compactions between sectors 264 and 265 with a boot after each,
+                    one with no table in use, power loss in the erase, in the trim area
+                    write and in each copy of the slot-0 record and after the commit, a
+                    trim area with one or two bad copies or torn, and power loss during a
+                    store.
+==================  ==========================================================================
+
+In rec_compact a cut in copy 1 or copy 2 of the new record may leave two whole
+copies, which the vote accepts. The test then accepts either sector as active,
+as section 10.5 of the interface specification gives for a record write, and
+requires the same outcome on the next boot. A cut in the erase, in the trim
+area write or in copy 0 must leave the old sector active with every slot of its
+log intact.
 
 In corner_suspend_patrol an APB write and a bridge request start a scan
 together while a patrol scan runs and an erase of another sector of the bank
@@ -217,7 +305,30 @@ runs every test of ``dv/tests/list.txt`` and every unit bench that has a
 ``bench.f``, so new units, checkers and tests join without a change to the
 flow.
 
-3.1 Measurement of the JTAG cover points
+3.1 Cover points of the temperature trim
+----------------------------------------
+
+The cover points of the temperature trim are kept apart from the table above
+until their tests pass on the merged design, because the coverage target fails
+on a point whose test has no passing run. They then join that table. The
+following table gives them.
+
+==========================================================  ====================================
+Cover point                                                  Reached by
+==========================================================  ====================================
+reads at both temperature extremes, untrimmed and trimmed    test:trim_reads
+boot at both extremes with a full and a near-full log        test:trim_boot_extreme
+first sample inside the reset band                           test:trim_first_sample
+clamp at each limit, refused store of each kind              test:trim_clamp
+host miss in the cycle of a nominal code write               test:trim_nominal_write
+band changes under host reads at the dwell limit             test:trim_toggle
+store on a blank part and boot with the stored table         test:trim_blank_part
+hysteresis at every bound, stale sensor, absent sensor       test:trim_hysteresis
+band change during each kind of long operation               test:trim_during_ops
+compaction, power loss at each of its phases                 test:rec_compact
+==========================================================  ====================================
+
+3.2 Measurement of the JTAG cover points
 ----------------------------------------
 
 The JTAG cover points are measured inside the tests, and a test fails when its
@@ -342,6 +453,14 @@ repair and record protocol it models did not change. The gate-level host test
 ran on the synthesized netlist, not on the routed one. The synthesis, layout,
 equivalence and gate-level targets are outside CI and were run once on the
 final RTL, with the figures given in the README.
+
+The temperature trim tests and rec_compact were run only on the RTL of this
+branch, which has the sensor ports and the untrimmed codes but not yet the
+trim, its registers or the compaction. There they fail as the README lists,
+on refused trim registers, reads at the untrimmed nominal and full logs that
+are not compacted. Their checks of the merged design have not been run. The
+code-keeping checks of trim_during_ops pass on this RTL, because its codes
+never change, so they have not yet been seen to fail.
 
 The jtag unit bench with its stalled TCK reset case passes in the simulator of
 record at seeds 1 to 6. With the fix of T-7 taken out of a copy of the tree,

@@ -46,6 +46,11 @@ module cbr_test;
     int         strobes;
 
     cbr_tb.begin_test("trim_nominal_write");
+
+    // Weak tails off: the model predicts the data of a read at the code in
+    // force when it is issued, and a tail cell near nominal would read
+    // differently at the old and the new code.
+    cbr_tb.u_flash.set_cells(88.0, 6.0, 168.0, 6.0, 0.0, 12.0);
     for (int spare = 0; spare < SPARES; spare++) entries[spare] = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       cbr_tb.preload_trim_area(bank, INFO_SECTOR_0, 1, uniform_table(20, 30, 4, 4, 4));

@@ -55,6 +55,11 @@ module cbr_test;
     int         model_changes;
 
     cbr_tb.begin_test("trim_toggle");
+
+    // Weak tails off: the model predicts the data of a read at the code in
+    // force when it is issued, and a tail cell near nominal would read
+    // differently at the old and the new code.
+    cbr_tb.u_flash.set_cells(88.0, 6.0, 168.0, 6.0, 0.0, 12.0);
     table_value = uniform_table(20, 30, 0, 0, 0);
     table_value[2] = '{80, 6, 6, 6};
     for (int spare = 0; spare < SPARES; spare++) entries[spare] = '0;
