@@ -748,6 +748,12 @@ module cbr_tb;
     check_eq(value & mask, trim_model.status_word() & mask, {tag, " TRIM_STATUS"});
   endtask
 
+  task automatic trim_check_sample(input string tag);
+    logic [31:0] value;
+    trim_read(cbr_ref_trim_pkg::TRIM_SAMPLE_OFFSET, value, tag);
+    check_eq(value & 32'hFF, 32'(trim_model.last_code), {tag, " TRIM_SAMPLE"});
+  endtask
+
   task automatic trim_check_eff(input string tag);
     logic [31:0] value;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin

@@ -113,6 +113,14 @@ module cbr_test;
                     tag, " trim area word"});
   endfunction
 
+  // One cell of a line flipped as programmed or erased
+  function automatic void flip_cell(input int psect, input int line, input int index);
+    logic [CODE_W-1:0] codeword;
+    codeword = cbr_tb.u_flash.read_ideal(BANK, psect, line, 128);
+    codeword[index] = ~codeword[index];
+    cbr_tb.u_flash.preload_line(BANK, psect, line, codeword);
+  endfunction
+
   function automatic void erase_info();
     cbr_tb.u_flash.preload_sector_erased(BANK, INFO_SECTOR_0);
     cbr_tb.u_flash.preload_sector_erased(BANK, INFO_SECTOR_1);
@@ -267,6 +275,46 @@ module cbr_test;
     cbr_tb.trim_power_on(STEADY);
     check_boot(INFO_SECTOR_1, entries, "boot after a compaction without a table");
 
+    // A boot rewrite with no blank slot left compacts
+    erase_info();
+    spare_entries(9, entries);
+    cbr_tb.preload_trim_area(BANK, INFO_SECTOR_0, 1, table_of(0));
+    cbr_tb.preload_log(BANK, INFO_SECTOR_0, 0, LOG_SLOTS, 1, entries);
+    flip_cell(INFO_SECTOR_0, LOG_SLOTS + LOG_SLOTS - 1, 17);
+    cbr_tb.trim_power_on(STEADY);
+    cbr_tb.check(cbr_tb.ref_model.boot_rewrite[BANK] && cbr_tb.ref_model.boot_slot[BANK] == LOG_SLOTS - 1,
+                 "model: unclean top slot of a full log needs a rewrite");
+    cbr_tb.check_log_state(BANK, INFO_SECTOR_1, LOG_SLOTS + 1, 1, 1'b1, entries,
+                           "boot rewrite into a full log");
+    check_area(INFO_SECTOR_1, LOG_SLOTS + 1, table_of(0), "boot rewrite");
+    cbr_tb.trim_power_on(STEADY);
+    check_boot(INFO_SECTOR_1, entries, "boot after the rewrite");
+
+    // A compaction whose erase fails raises the record error and keeps the
+    // old sector
+    erase_info();
+    spare_entries(10, entries);
+    cbr_tb.preload_log(BANK, INFO_SECTOR_0, 0, LOG_SLOTS, 1, entries);
+    cbr_tb.u_flash.stick_cell(BANK, INFO_SECTOR_1, 300, 5, 200.0);
+    cbr_tb.trim_power_on(STEADY);
+    cbr_tb.test_mode_on();
+    begin
+      logic [9:0] other[SPARES];
+      spare_entries(11, other);
+      cbr_tb.rec_write_start(BANK, other);
+      cbr_tb.rec_wait_done(BANK, status, TIMEOUT);
+    end
+    cbr_tb.check_eq(status & 32'hF, cbr_regs_pkg::REC_STATUS_DONE_MASK
+                    | cbr_regs_pkg::REC_STATUS_ERROR_MASK, "failed compaction erase ends with an error");
+    cbr_tb.trim_read(cbr_regs_pkg::IRQ_RAW_OFFSET, status, "IRQ_RAW");
+    cbr_tb.check_eq(status[cbr_regs_pkg::IRQ_RAW_RECORD_ERROR_LSB], 1'b1, "RECORD_ERROR raised");
+    cbr_tb.trim_read(cbr_tb.rec_register(cbr_regs_pkg::REC_STATE_OFFSET, BANK), status, "REC_STATE");
+    cbr_tb.check_eq(status[cbr_regs_pkg::REC_STATE_REC_ERROR_LSB], 1'b1, "REC_STATE.REC_ERROR");
+    cbr_tb.check_eq(status[REC_STATE_ACTIVE_LSB], 1'b0, "sector 264 still active");
+    cbr_tb.trim_power_on(STEADY);
+    check_boot(INFO_SECTOR_0, entries, "boot after a failed compaction");
+    check_log_whole(INFO_SECTOR_0, LOG_SLOTS, 1, entries, "failed compaction");
+
     // Resets at each phase of a compaction
     for (int cut = CUT_ERASE; cut <= CUT_COMMITTED; cut++) cut_case(cut_e'(cut));
 
@@ -301,6 +349,7 @@ module cbr_test;
       cbr_tb.test_mode_on();
       clear_pulses(INFO_SECTOR_1);
       cbr_tb.rec_store_start(BANK);
+      cbr_tb.rec_store_start(BANK, 1'b1);
       if (trial == 0) begin
         waited = 0;
         while (erase_cycles < 500 && waited < TIMEOUT) begin

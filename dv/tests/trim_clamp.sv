@@ -55,6 +55,8 @@ module cbr_test;
     cbr_tb.begin_test("trim_clamp");
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
+    cbr_tb.trim_write_entry(0, 0, '{20, 1, 1, 1}, 1'b1);
+    cbr_tb.trim_check_table(0, "write outside test mode");
     cbr_tb.test_mode_on();
     cbr_tb.trim_write(cbr_regs_pkg::IRQ_EN_OFFSET, 32'd1 << IRQ_TRIM_CLAMP_LSB, 1'b0, "IRQ_EN");
 

@@ -32,6 +32,7 @@ module cbr_test;
                                                               code));
     cbr_tb.trim_check_status(tag);
     cbr_tb.trim_check_eff(tag);
+    cbr_tb.trim_check_sample(tag);
   endtask
 
   task automatic past_dwell();
