@@ -851,11 +851,17 @@ module cbr_tb;
   // Power-on at a sensor code: the sensor starts after the reset release, so
   // its first sample comes after the trim areas are read.
   task automatic trim_power_on(input int code, input int period = 1000);
+    int waited;
     sensor_stop();
     sensor_set(code);
     reset_dut();
     sensor_start(period);
     wait_bank_ready();
+    waited = 0;
+    while (!trim_model.seen && waited < period + 8) begin
+      wait_cycles(1);
+      waited++;
+    end
     wait_cycles(cbr_ref_trim_pkg::LATENCY + 2);
   endtask
 

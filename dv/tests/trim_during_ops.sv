@@ -109,6 +109,31 @@ module cbr_test;
                       1'b0, "REPAIR_CTRL");
   endtask
 
+  // Results of the scan against the scan model at the nominal code of its
+  // start
+  task automatic check_scan_results(input int nominal);
+    cbr_ref_scan_pkg::cbr_scan_ref expected;
+    logic [31:0]                   value;
+    int                            margin;
+    expected = new(cbr_tb.ref_model);
+    expected.predict(BANK, SCAN_SECTOR, nominal);
+    cbr_tb.trim_read(cbr_regs_pkg::BIST_NOMINAL_FP_OFFSET, value, "BIST_NOMINAL_FP");
+    cbr_tb.check_eq(value & cbr_regs_pkg::BIST_NOMINAL_FP_COUNT_MASK,
+                    expected.fail_program[nominal], "scan F_P at the nominal of its start");
+    for (int index = 0; index < SCAN_EDGES; index++) begin
+      cbr_tb.trim_read(cbr_regs_pkg::BIST_EDGE_OFFSET + 12'(cbr_regs_pkg::BIST_EDGE_STEP * index),
+                       value, "BIST_EDGE");
+      cbr_tb.check_eq(value[cbr_regs_pkg::BIST_EDGE_FOUND_LSB], expected.edges[index].found,
+                      $sformatf("scan edge %0d found", index));
+      if (!expected.edges[index].found) continue;
+      margin = int'((value & cbr_regs_pkg::BIST_EDGE_MARGIN_MASK) >> cbr_regs_pkg::BIST_EDGE_MARGIN_LSB);
+      cbr_tb.check_eq(MARGIN_W'(margin), MARGIN_W'(expected.edges[index].margin), $sformatf(
+                      "scan edge %0d margin against the nominal of its start", index));
+      cbr_tb.check_eq(value & cbr_regs_pkg::BIST_EDGE_POSITION_MASK, expected.edges[index].position,
+                      $sformatf("scan edge %0d position", index));
+    end
+  endtask
+
   // Moves the band back to 3 and waits out the dwell, then returns the codes
   // in force.
   task automatic band_low(output codes_t codes);
@@ -215,6 +240,7 @@ module cbr_test;
     cbr_tb.check_eq(golden_faults, 0, "scan golden pass at the nominal of its start");
     cbr_tb.check_eq((value & cbr_regs_pkg::BIST_STATUS_STATUS_MASK)
                     >> cbr_regs_pkg::BIST_STATUS_STATUS_LSB, 0, "scan status OK");
+    check_scan_results(codes.nominal);
 
     // Relocation copy to spare 0
     band_low(codes);
