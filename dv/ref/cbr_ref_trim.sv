@@ -280,6 +280,26 @@ package cbr_ref_trim_pkg;
     endfunction
 
     // =========================================================================
+    // Record writes
+    // =========================================================================
+    // Where the next record write of a bank goes, from the log as the cells
+    // hold it now: the active sector, or slot 0 of the other sector when the
+    // active one has no blank slot left, which is a compaction.
+    function void next_write(input cbr_ref_pkg::cbr_ref_model cells, input int bank,
+                             output int psect, output int slot, output int seq_number,
+                             output bit compacts);
+      cells.boot_load(bank);
+      seq_number = (cells.boot_seq[bank] + 1) & 12'hFFF;
+      slot       = cells.next_record_slot(bank);
+      psect      = cells.active_sector[bank];
+      compacts   = slot < 0;
+      if (compacts) begin
+        psect = psect == INFO_SECTOR_0 ? INFO_SECTOR_1 : INFO_SECTOR_0;
+        slot  = 0;
+      end
+    endfunction
+
+    // =========================================================================
     // Codes
     // =========================================================================
     function int saturate(input int value);

@@ -238,6 +238,15 @@ module cbr_test;
       to   = round % 2 == 0 ? INFO_SECTOR_1 : INFO_SECTOR_0;
       clear_pulses(to);
       spare_entries(4 + round, entries);
+      begin
+        int psect;
+        int slot;
+        int next_seq;
+        bit compacts;
+        cbr_tb.trim_model.next_write(cbr_tb.ref_model, BANK, psect, slot, next_seq, compacts);
+        cbr_tb.check(compacts && psect == to && slot == 0 && next_seq == seq_number + 1, $sformatf(
+                     "model: write %0d compacts into slot 0 of sector %0d", round, to));
+      end
       record_write(entries, $sformatf("compaction %0d", round));
       seq_number++;
       cbr_tb.check(erase_cycles > 0 && trim_pulses > 0 && copy_pulses[0] > 0, $sformatf(
