@@ -44,5 +44,8 @@ rtl/jtag/cbr_tap.sv
 rtl/jtag/cbr_jtag_bridge_tck.sv
 rtl/jtag/cbr_jtag_bridge_sys.sv
 rtl/jtag/cbr_jtag_bridge.sv
+rtl/regs/cbr_reg_port.sv
+rtl/regs/cbr_reg_cfg.sv
+rtl/regs/cbr_reg_irq.sv
 rtl/regs/cbr_apb_regs.sv
 rtl/top/cbr_top.sv

@@ -337,8 +337,8 @@ bind cbr_apb_regs cbr_apb_regs_chk u_cbr_apb_regs_chk (
     .bridge_rsp_rdata(bridge.rsp_rdata),
     .bridge_rsp_error(bridge.rsp_error),
     .irq(irq),
-    .irq_raw(irq_raw),
-    .irq_en(irq_en),
+    .irq_raw(u_irq.irq_raw),
+    .irq_en(u_irq.irq_en),
     .test_mode(test_mode),
     .test_lock(test_lock),
     .test_store        ((u_cmd.u_raw.acc_store && u_cmd.u_raw.acc_hit) ||

@@ -15,6 +15,9 @@ rtl/regs/cbr_reg_cmd.sv
 rtl/regs/cbr_reg_scan.sv
 rtl/regs/cbr_reg_repair.sv
 rtl/patrol/cbr_patrol.sv
+rtl/regs/cbr_reg_port.sv
+rtl/regs/cbr_reg_cfg.sv
+rtl/regs/cbr_reg_irq.sv
 rtl/regs/cbr_apb_regs.sv
 rtl/chk/cbr_apb_regs_chk.sv
 dv/tb/cbr_regs_pkg.sv

@@ -1,0 +1,187 @@
+// =============================================================================
+// cbr_reg_port.sv : register access port for APB and the bridge
+// =============================================================================
+
+module cbr_reg_port
+  import cbr_pkg::*;
+#(
+    parameter int unsigned ADDR_W   = 12,
+    parameter int unsigned STATUS_W = 12,
+    parameter int unsigned MASTERS  = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB4, word address
+    input  logic              psel,
+    input  logic              penable,
+    input  logic [ADDR_W-1:2] paddr,
+    input  logic              pwrite,
+    input  logic [      31:0] pwdata,
+    input  logic [       3:0] pstrb,
+    output logic              pready,
+    output logic [      31:0] prdata,
+    output logic              pslverr,
+
+    // second master
+          cbr_regbus_if.regs                bridge,
+    input logic              [STATUS_W-1:0] status_word,
+
+    // request, with each master's own address and write flag
+    output logic                           apb_access,
+    output logic                           bridge_access,
+    output logic [MASTERS-1:0][ADDR_W-1:2] master_addr,
+    output logic [MASTERS-1:0]             master_write,
+    output logic [MASTERS-1:0]             master_key,
+    output logic                           acc_valid,
+    output logic                           acc_write,
+    output logic [       31:0]             acc_wdata,
+    output logic [        3:0]             acc_strb,
+
+    // address copies for the register units
+    output logic [ADDR_W-1:2] cmd_addr,
+    output logic [ADDR_W-1:2] scan_addr,
+    output logic [ADDR_W-1:2] repair_addr,
+    output logic [ADDR_W-1:2] patrol_addr,
+
+    // local registers, one response per master
+    input logic [MASTERS-1:0]       local_hit,
+    input logic [MASTERS-1:0][31:0] local_rdata,
+    input logic [MASTERS-1:0]       local_error,
+
+    // register units, for the master that holds the port
+    input logic        unit_hit,
+    input logic [31:0] unit_rdata,
+    input logic        unit_error,
+    input logic [31:0] log_rdata
+);
+
+  localparam int unsigned APB_MASTER = 0;
+  localparam int unsigned BRIDGE_MASTER = 1;
+  localparam logic [31:0] TEST_KEY = 32'h7E57_C0DE;
+
+  // ---------------------------------------------------------------------------
+  // Master selection
+  // ---------------------------------------------------------------------------
+  // APB requests in its setup phase, so the registered response is on the bus
+  // in the access phase. The bridge gets the port in cycles without an APB
+  // setup phase. APB has at most one setup phase in two cycles, so a waiting
+  // bridge request is taken in the next one.
+  logic bridge_take;
+
+  assign apb_access                  = psel && !penable;
+  assign bridge_access               = rst_n && bridge.req_valid;
+  assign bridge_take                 = bridge_access && !apb_access;
+  assign bridge.req_ready            = bridge_take;
+
+  assign acc_valid                   = apb_access || bridge_access;
+  assign acc_write                   = apb_access ? pwrite : bridge.req_write;
+
+  // each master's view
+  assign master_addr[APB_MASTER]     = paddr;
+  assign master_addr[BRIDGE_MASTER]  = bridge.req_addr;
+  assign master_write[APB_MASTER]    = pwrite;
+  assign master_write[BRIDGE_MASTER] = bridge.req_write;
+
+  // The key is compared on each master's data before the multiplexer.
+  assign master_key[APB_MASTER]      = pwrite && pstrb == 4'b1111 && pwdata == TEST_KEY;
+  assign master_key[BRIDGE_MASTER]   = bridge.req_write && bridge.req_wdata == TEST_KEY;
+
+  // ---------------------------------------------------------------------------
+  // Address and data multiplexers
+  // ---------------------------------------------------------------------------
+  // The APB select arrives late and drives about a hundred multiplexers. Each
+  // address copy takes it from a different term, so that each net carries a
+  // part of the load. The terms differ only in cycles where no master holds
+  // the port.
+  logic cmd_from_bridge;
+  logic scan_from_bridge;
+  logic repair_from_bridge;
+  logic patrol_from_bridge;
+  logic data_from_bridge;
+
+  assign cmd_from_bridge    = rst_n && !apb_access;
+  assign scan_from_bridge   = !apb_access;
+  assign repair_from_bridge = !apb_access && (bridge.req_valid || !rst_n);
+  assign patrol_from_bridge = !(apb_access || (!rst_n && !bridge.req_valid));
+  assign data_from_bridge   = bridge.req_valid && !apb_access;
+
+  assign cmd_addr           = cmd_from_bridge ? bridge.req_addr : paddr;
+  assign scan_addr          = scan_from_bridge ? bridge.req_addr : paddr;
+  assign repair_addr        = repair_from_bridge ? bridge.req_addr : paddr;
+  assign patrol_addr        = patrol_from_bridge ? bridge.req_addr : paddr;
+  assign acc_wdata          = data_from_bridge ? bridge.req_wdata : pwdata;
+  assign acc_strb           = data_from_bridge ? {4{bridge.req_write}} : (pwrite ? pstrb : 4'b0000);
+
+  // ---------------------------------------------------------------------------
+  // Response per master
+  // ---------------------------------------------------------------------------
+  // The units decode the address copy of the master that holds the port, so
+  // their response is added to both masters' local responses.
+  logic [MASTERS-1:0]       master_hit;
+  logic [MASTERS-1:0][31:0] master_rdata;
+  logic [MASTERS-1:0]       master_error;
+
+  for (genvar master = 0; master < MASTERS; master++) begin : g_master
+    assign master_hit[master]   = local_hit[master] || unit_hit;
+    assign master_rdata[master] = local_rdata[master] | unit_rdata;
+    assign master_error[master] = !master_hit[master] || local_error[master] || unit_error;
+  end
+
+  // ---------------------------------------------------------------------------
+  // APB response
+  // ---------------------------------------------------------------------------
+  logic [31:0] response_rdata;
+  logic        response_error;
+  logic        bridge_responding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pready         <= 1'b0;
+      response_rdata <= '0;
+      response_error <= 1'b0;
+      pslverr        <= 1'b0;
+    end else begin
+      pready  <= 1'b1;
+      pslverr <= apb_access && master_error[APB_MASTER];
+      if (apb_access && !pwrite) begin
+        response_rdata <= master_rdata[APB_MASTER];
+        response_error <= master_error[APB_MASTER];
+      end
+    end
+  end
+
+  // Step log words are zero outside the cycle after a log read. The cycle
+  // after a bridge take is never an APB access phase, and its log word is
+  // kept off PRDATA. A refused read shows 0 until the next read, as the
+  // bridge response does.
+  assign prdata = response_error ? '0 : response_rdata | (bridge_responding ? '0 : log_rdata);
+
+  // ---------------------------------------------------------------------------
+  // Bridge response
+  // ---------------------------------------------------------------------------
+  logic [31:0] bridge_rdata;
+  logic        bridge_error;
+
+  // The bridge reads the response only with rsp_valid, so the bridge view is
+  // taken in every cycle and the late APB select stays off these flops.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bridge_responding <= 1'b0;
+      bridge_rdata      <= '0;
+      bridge_error      <= 1'b0;
+    end else begin
+      bridge_responding <= bridge_take;
+      bridge_rdata      <= bridge.req_write ? '0 : master_rdata[BRIDGE_MASTER];
+      bridge_error      <= bridge_access && master_error[BRIDGE_MASTER];
+    end
+  end
+
+  assign bridge.rsp_valid = bridge_responding;
+  // A refused read returns 0. The error masks the stored word at the output,
+  // which keeps the error tree off the read data flops.
+  assign bridge.rsp_rdata = bridge_error ? '0 : bridge_rdata | (bridge_responding ? log_rdata : '0);
+  assign bridge.rsp_error = bridge_error;
+  assign bridge.status = JTAG_STATUS_W'(status_word);
+
+endmodule
