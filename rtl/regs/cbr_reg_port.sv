@@ -68,6 +68,7 @@ module cbr_reg_port
   // setup phase. APB has at most one setup phase in two cycles, so a waiting
   // bridge request is taken in the next one.
   logic bridge_take;
+  logic bridge_responding;
 
   assign apb_access                  = psel && !penable;
   assign bridge_access               = rst_n && bridge.req_valid;
@@ -90,21 +91,21 @@ module cbr_reg_port
   // ---------------------------------------------------------------------------
   // Address and data multiplexers
   // ---------------------------------------------------------------------------
-  // The APB select arrives late and drives about a hundred multiplexers. Each
-  // address copy takes it from a different term, so that each net carries a
-  // part of the load. The terms differ only in cycles where no master holds
-  // the port.
+  // The APB select arrives late and drives every copy of the address and the
+  // data. Each copy takes it with a different term, because synthesis merges
+  // copies of one function into a single net with too much load. The terms
+  // differ only in cycles where no master holds the port.
   logic cmd_from_bridge;
   logic scan_from_bridge;
   logic repair_from_bridge;
   logic patrol_from_bridge;
   logic data_from_bridge;
 
-  assign cmd_from_bridge    = rst_n && !apb_access;
-  assign scan_from_bridge   = !apb_access;
-  assign repair_from_bridge = !apb_access && (bridge.req_valid || !rst_n);
-  assign patrol_from_bridge = !(apb_access || (!rst_n && !bridge.req_valid));
-  assign data_from_bridge   = bridge.req_valid && !apb_access;
+  assign cmd_from_bridge    = !apb_access && (bridge.req_valid || !bridge.req_write);
+  assign scan_from_bridge   = !apb_access && bridge.req_valid;
+  assign repair_from_bridge = !apb_access && (bridge.req_valid || bridge_responding);
+  assign patrol_from_bridge = !apb_access && (bridge.req_valid || !bridge_responding);
+  assign data_from_bridge   = !apb_access && (bridge.req_valid || bridge.req_write);
 
   assign cmd_addr           = cmd_from_bridge ? bridge.req_addr : paddr;
   assign scan_addr          = scan_from_bridge ? bridge.req_addr : paddr;
@@ -133,7 +134,6 @@ module cbr_reg_port
   // ---------------------------------------------------------------------------
   logic [31:0] response_rdata;
   logic        response_error;
-  logic        bridge_responding;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
