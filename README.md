@@ -31,9 +31,9 @@ This is release 1.0. Every unit of the specification is built and wired into
             ^
  cbr_margin_bist ── cbr_bist_search, cbr_failbit_stats, golden RAM (cbr_ram_sp)
  cbr_repair ── cbr_repair_copy (spare allocation, copy through ECC, record request)
- cbr_apb_regs (APB4 and register bridge) ── cbr_reg_cmd (cbr_reg_pe, cbr_reg_raw,
-                                              cbr_reg_rec), cbr_reg_scan, cbr_reg_repair,
-                                              cbr_patrol
+ cbr_apb_regs ── cbr_reg_port (APB4 and register bridge), cbr_reg_cfg, cbr_reg_irq,
+                 cbr_reg_cmd (cbr_reg_pe, cbr_reg_raw, cbr_reg_rec), cbr_reg_scan,
+                 cbr_reg_repair, cbr_patrol
             ^ second register master
  cbr_jtag_bridge (toggle handshake, clk half and tck half) <── cbr_tap (IEEE 1149.1, tck)
 ```
@@ -104,8 +104,8 @@ The following table gives each figure with the make target that measured it.
 | RTL line and branch coverage under Verilator | 90% each | 98.8% of lines (2,707 of 2,739) and 98.7% of branches (928 of 940) over 150 passing runs, seven exclusions with reasons | `coverage` |
 | Test plan cover points | every one reached | 46 of 46 reached | `coverage` |
 | Formal proofs | every proof passes | 10 of 10 pass (5 unbounded by k-induction, 5 bounded at depth 24 to 72) | `formal` |
-| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack +0.7 ps, 0 endpoints negative, 513 within 150 ps; 64,551 cells, 11,891 um2 | `synth` |
-| TCK after synthesis | no negative slack at 20 ns | worst slack +2,131 ps, set by the bound of one clk period on the crossings | `synth` |
+| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack +71.4 ps, 0 endpoints negative, 278 within 150 ps (all on paths of the register block); 65,097 cells, 11,938 um2 | `synth` |
+| TCK after synthesis | no negative slack at 20 ns | worst slack +2,132 ps, set by the bound of one clk period on the crossings | `synth` |
 | Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 73,291 of 73,291 signal nets routed, 0 violations, 0 antenna nets; 72,268 cells, 12,672 um2, die 158.6 um square | `pnr` (`pnr-check`) |
 | Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +29.2 ps, hold +42.5 ps; BC setup +211.9 ps, hold +7.2 ps | `pnr` (`pnr-check`) |
 | Layout, TCK setup and hold slack at WC and BC | no negative slack at 20 ns | WC setup +2,147.9 ps, hold +39.3 ps; BC setup +2,252.5 ps, hold +6.4 ps | `pnr` (`pnr-check`) |
@@ -122,15 +122,21 @@ Failing tests:
 
 Open items:
 
-- Timing margin: the system clock meets 2.353 ns after synthesis by only
-  +0.7 ps with the 100 ps uncertainty margin (`make synth`). The near paths
-  start at psel, which chooses between APB and the register bridge at the
-  shared access port of the register block, and run through the write
-  decode. Small neutral edits move the figure by about 150 ps either way,
-  because synthesis spends any slack on area. The same paths meet with more
-  than 150 ps after layout, where the worst clk path (+29 ps at WC) is the HV
-  ready gate below. A wider margin would need the address decode made on each
-  master's address before the multiplexer.
+- Timing margin: the system clock meets 2.353 ns after synthesis by +71.4 ps
+  with the 100 ps uncertainty margin (`make synth`). The near paths start at
+  psel and run through the address copies of the register port into the
+  decode of the register units, the worst into the start decode of
+  cbr_reg_repair and the 128 enables of its command data.
+  The local registers decode each master's address before the APB select,
+  but cbr_reg_cmd, cbr_reg_scan, cbr_reg_repair and cbr_patrol still decode
+  the multiplexed address themselves. Neutral changes of the select terms
+  moved the figure between -82 ps and +71 ps, because synthesis spends any
+  slack on area. A wider margin would need those units to take each master's
+  decoded selects too.
+- The layout, equivalence and gate-level rows of the measured results, and
+  the coverage, mutant, formal and full test rows, were measured before the
+  register block was split into cbr_reg_port, cbr_reg_cfg and cbr_reg_irq
+  and have not been run again since.
 - The pulse enables are gated by the HV ready pin itself, a combinational
   path from fm_hv_ready to fm_prog_en and fm_erase_en. It is timed with the
   40% input and 40% output budgets and needs one gate, but the macro side
