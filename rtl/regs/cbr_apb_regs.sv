@@ -385,7 +385,6 @@ module cbr_apb_regs
     irq_event[IRQ_HOST_SETTLE]   = hostlog.settle_event;
   end
 
-
   cbr_reg_irq #(
       .ADDR_W (ADDR_W),
       .IRQ_W  (IRQ_W),
