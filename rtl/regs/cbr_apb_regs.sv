@@ -48,6 +48,9 @@ module cbr_apb_regs
     // second master, from the register bridge
     cbr_regbus_if.regs bridge,
 
+    // temperature trim
+    cbr_trim_reg_if.regs trim,
+
     output logic irq
 );
 
@@ -58,7 +61,7 @@ module cbr_apb_regs
   // ---------------------------------------------------------------------------
   // Interrupt sources
   // ---------------------------------------------------------------------------
-  localparam int unsigned IRQ_W = 12;
+  localparam int unsigned IRQ_W = 14;
   localparam int unsigned IRQ_ECC_CORR = 0;
   localparam int unsigned IRQ_ECC_UNCORR = 1;
   localparam int unsigned IRQ_PE_DONE = 2;
@@ -71,6 +74,8 @@ module cbr_apb_regs
   localparam int unsigned IRQ_RECORD_ERROR = 9;
   localparam int unsigned IRQ_PATROL_DONE = 10;
   localparam int unsigned IRQ_HOST_SETTLE = 11;
+  localparam int unsigned IRQ_TRIM_STALE = 12;
+  localparam int unsigned IRQ_TRIM_CLAMP = 13;
 
   // ---------------------------------------------------------------------------
   // Access port
@@ -80,6 +85,8 @@ module cbr_apb_regs
   logic [ MASTERS-1:0][ADDR_W-1:2] master_addr;
   logic [ MASTERS-1:0]             master_write;
   logic [ MASTERS-1:0]             master_key;
+  logic [ MASTERS-1:0][      31:0] master_wdata;
+  logic [ MASTERS-1:0][       3:0] master_strb;
   logic                            acc_valid;
   logic                            acc_write;
   logic [        31:0]             acc_wdata;
@@ -88,6 +95,7 @@ module cbr_apb_regs
   logic [  ADDR_W-1:2]             scan_addr;
   logic [  ADDR_W-1:2]             repair_addr;
   logic [  ADDR_W-1:2]             patrol_addr;
+  logic [  ADDR_W-1:2]             trim_addr;
   logic [ MASTERS-1:0]             local_hit;
   logic [ MASTERS-1:0][      31:0] local_rdata;
   logic [ MASTERS-1:0]             local_error;
@@ -120,6 +128,8 @@ module cbr_apb_regs
       .master_addr  (master_addr),
       .master_write (master_write),
       .master_key   (master_key),
+      .master_wdata (master_wdata),
+      .master_strb  (master_strb),
       .acc_valid    (acc_valid),
       .acc_write    (acc_write),
       .acc_wdata    (acc_wdata),
@@ -128,6 +138,7 @@ module cbr_apb_regs
       .scan_addr    (scan_addr),
       .repair_addr  (repair_addr),
       .patrol_addr  (patrol_addr),
+      .trim_addr    (trim_addr),
       .local_hit    (local_hit),
       .local_rdata  (local_rdata),
       .local_error  (local_error),
@@ -158,12 +169,17 @@ module cbr_apb_regs
       .master_addr  (master_addr),
       .master_write (master_write),
       .master_key   (master_key),
+      .master_wdata (master_wdata),
+      .master_strb  (master_strb),
       .acc_wdata    (acc_wdata),
       .acc_strb     (acc_strb),
       .local_hit    (cfg_hit),
       .local_rdata  (cfg_rdata),
       .local_error  (cfg_error),
       .cfg          (cfg),
+      .nominal_next (trim.nominal_next),
+      .pv_offset_next(trim.pv_offset_next),
+      .ev_offset_next(trim.ev_offset_next),
       .test_mode    (test_mode),
       .test_lock    (test_lock),
       .status_word  (status_word),
@@ -236,7 +252,9 @@ module cbr_apb_regs
       .pe_cand_line     (pe_cand_line),
       .pe_cand_data     (pe_cand_data),
       .repair_hold      (repair_hold),
-      .repair_hold_lsect(repair_hold_lsect)
+      .repair_hold_lsect(repair_hold_lsect),
+      .trim_table_valid (trim.table_valid),
+      .trim_rules_ok    (trim.table_ok)
   );
 
   // ---------------------------------------------------------------------------
@@ -250,6 +268,7 @@ module cbr_apb_regs
   logic [NUM_BANKS-1:0] scan_cand_event;
   logic                 scan_cand_weak;
   logic [  LSECT_W-1:0] scan_cand_lsect;
+  logic                 scan_done_clear;
 
   cbr_patrol_if patrol_scan ();
 
@@ -273,6 +292,7 @@ module cbr_apb_regs
       .log_rdata        (log_rdata),
       .bist             (bist),
       .patrol           (patrol_scan),
+      .scan_done_clear  (scan_done_clear),
       .scan_done_event  (scan_done_event),
       .scan_weak_event  (scan_weak_event),
       .cand_event       (scan_cand_event),
@@ -362,12 +382,37 @@ module cbr_apb_regs
   );
 
   // ---------------------------------------------------------------------------
+  // Temperature trim registers
+  // ---------------------------------------------------------------------------
+  logic        trim_hit;
+  logic [31:0] trim_rdata;
+  logic        trim_error;
+
+  cbr_reg_trim #(
+      .ADDR_W(ADDR_W)
+  ) u_trim (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .acc_valid(acc_valid),
+      .acc_write(acc_write),
+      .acc_addr (trim_addr),
+      .acc_wdata(acc_wdata),
+      .acc_strb (acc_strb),
+      .test_mode(test_mode),
+      .acc_hit  (trim_hit),
+      .acc_rdata(trim_rdata),
+      .acc_error(trim_error),
+      .trim     (trim)
+  );
+
+  // ---------------------------------------------------------------------------
   // Interrupts and host logs
   // ---------------------------------------------------------------------------
   logic [  IRQ_W-1:0]       irq_event;
   logic [MASTERS-1:0]       irq_hit;
   logic [MASTERS-1:0][31:0] irq_rdata;
   logic [MASTERS-1:0]       irq_error;
+  logic [  IRQ_W-1:0]       irq_clear;
 
   always_comb begin
     irq_event                    = '0;
@@ -383,6 +428,8 @@ module cbr_apb_regs
     irq_event[IRQ_RECORD_ERROR]  = |rec_error_event;
     irq_event[IRQ_PATROL_DONE]   = patrol_done_event;
     irq_event[IRQ_HOST_SETTLE]   = hostlog.settle_event;
+    irq_event[IRQ_TRIM_STALE]    = trim.stale_event;
+    irq_event[IRQ_TRIM_CLAMP]    = trim.clamp_event;
   end
 
   cbr_reg_irq #(
@@ -403,6 +450,7 @@ module cbr_apb_regs
       .local_error  (irq_error),
       .hostlog      (hostlog),
       .irq_event    (irq_event),
+      .irq_clear    (irq_clear),
       .irq          (irq)
   );
 
@@ -423,8 +471,11 @@ module cbr_apb_regs
   assign local_rdata = cfg_rdata | irq_rdata;
   assign local_error = cfg_error | irq_error;
 
-  assign unit_hit    = cmd_hit || scan_hit || repair_hit || patrol_hit;
-  assign unit_rdata  = cmd_rdata | scan_rdata | repair_rdata | patrol_rdata;
-  assign unit_error  = cmd_error || scan_error || repair_error || patrol_error;
+  assign unit_hit    = cmd_hit || scan_hit || repair_hit || patrol_hit || trim_hit;
+  assign unit_rdata  = cmd_rdata | scan_rdata | repair_rdata | patrol_rdata | trim_rdata;
+  assign unit_error  = cmd_error || scan_error || repair_error || patrol_error || trim_error;
+
+  // a write of 1 to IRQ_RAW.SCAN_DONE releases held scan results
+  assign scan_done_clear = irq_clear[IRQ_SCAN_DONE];
 
 endmodule

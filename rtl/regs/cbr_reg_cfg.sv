@@ -18,6 +18,8 @@ module cbr_reg_cfg
     input logic [MASTERS-1:0][ADDR_W-1:2] master_addr,
     input logic [MASTERS-1:0]             master_write,
     input logic [MASTERS-1:0]             master_key,
+    input logic [MASTERS-1:0][      31:0] master_wdata,
+    input logic [MASTERS-1:0][       3:0] master_strb,
     input logic [       31:0]             acc_wdata,
     input logic [        3:0]             acc_strb,
 
@@ -28,6 +30,9 @@ module cbr_reg_cfg
 
     // registers
     output cfg_t                                cfg,
+    output ref_t                                nominal_next,
+    output ref_t                                pv_offset_next,
+    output ref_t                                ev_offset_next,
     output logic                                test_mode,
     output logic                                test_lock,
     input  logic [   STATUS_W-1:0]              status_word,
@@ -164,55 +169,87 @@ module cbr_reg_cfg
   end
 
   // ---------------------------------------------------------------------------
+  // Reference codes after this edge
+  // ---------------------------------------------------------------------------
+  // The trim unit adds and clamps these values into its effective-code flops
+  // on the same edge. Each master merges its own data, so the APB select
+  // only picks the result.
+  ref_t [MASTERS-1:0] nominal_master;
+  ref_t [MASTERS-1:0] pv_offset_master;
+  ref_t [MASTERS-1:0] ev_offset_master;
+
+  for (genvar master = 0; master < MASTERS; master++) begin : g_code
+    logic store;
+
+    assign store = master_write[master] && cfg_hit[master];
+
+    assign nominal_master[master] =
+        (store && cfg_onehot[master][CFG_NOMINAL_REF_INDEX]) ?
+        REF_W'(merge(32'(cfg.nominal_ref), master_wdata[master], master_strb[master])) :
+        cfg.nominal_ref;
+    assign pv_offset_master[master] =
+        (store && cfg_onehot[master][CFG_PV_OFFSET_INDEX]) ?
+        REF_W'(merge(32'(cfg.pv_offset), master_wdata[master], master_strb[master])) :
+        cfg.pv_offset;
+    assign ev_offset_master[master] =
+        (store && cfg_onehot[master][CFG_EV_OFFSET_INDEX]) ?
+        REF_W'(merge(32'(cfg.ev_offset), master_wdata[master], master_strb[master])) :
+        cfg.ev_offset;
+  end
+
+  assign nominal_next   = apb_access    ? nominal_master[APB_MASTER] :
+                          bridge_access ? nominal_master[BRIDGE_MASTER] : cfg.nominal_ref;
+  assign pv_offset_next = apb_access    ? pv_offset_master[APB_MASTER] :
+                          bridge_access ? pv_offset_master[BRIDGE_MASTER] : cfg.pv_offset;
+  assign ev_offset_next = apb_access    ? ev_offset_master[APB_MASTER] :
+                          bridge_access ? ev_offset_master[BRIDGE_MASTER] : cfg.ev_offset;
+
+  // ---------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------
   // Each field is merged with its own old value, so the store data does not
-  // wait for the read multiplexer.
+  // wait for the read multiplexer. The reference codes load their next values.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cfg <= CFG_RESET;
-    end else if (cfg_write) begin
-      if (cfg_selected[CFG_RD_WAIT_INDEX]) begin
-        cfg.rd_wait <= RD_WAIT_W'(merge(32'(cfg.rd_wait), acc_wdata, acc_strb));
-      end
-      if (cfg_selected[CFG_NOMINAL_REF_INDEX]) begin
-        cfg.nominal_ref <= REF_W'(merge(32'(cfg.nominal_ref), acc_wdata, acc_strb));
-      end
-      if (cfg_selected[CFG_PV_OFFSET_INDEX]) begin
-        cfg.pv_offset <= REF_W'(merge(32'(cfg.pv_offset), acc_wdata, acc_strb));
-      end
-      if (cfg_selected[CFG_EV_OFFSET_INDEX]) begin
-        cfg.ev_offset <= REF_W'(merge(32'(cfg.ev_offset), acc_wdata, acc_strb));
-      end
-      if (cfg_selected[CFG_SETTLE_MIN_INDEX]) begin
-        cfg.settle_min <= SETTLE_W'(merge(32'(cfg.settle_min), acc_wdata, acc_strb));
-      end
-      if (cfg_selected[CFG_SETTLE_TIMEOUT_INDEX]) begin
-        cfg.settle_timeout <= TIMEOUT_W'(merge(32'(cfg.settle_timeout), acc_wdata, acc_strb));
-      end
-      if (cfg_selected[CFG_HV_TIMEOUT_INDEX]) begin
-        cfg.hv_timeout <= TIMEOUT_W'(merge(32'(cfg.hv_timeout), acc_wdata, acc_strb));
-      end
-      if (cfg_selected[CFG_SUSPEND_CYCLES_INDEX]) begin
-        cfg.suspend_cycles <= SUSPEND_W'(merge(32'(cfg.suspend_cycles), acc_wdata, acc_strb));
-      end
-      if (cfg_selected[CFG_RESUME_MIN_INDEX]) begin
-        cfg.resume_min <= PULSE_W'(merge(32'(cfg.resume_min), acc_wdata, acc_strb));
-      end
-      if (cfg_selected[CFG_PREEMPT_LIMIT_INDEX]) begin
-        cfg.preempt_limit <= PREEMPT_W'(merge(32'(cfg.preempt_limit), acc_wdata, acc_strb));
-      end
-      if (cfg_selected[CFG_PROG_PULSE_INDEX]) begin
-        cfg.prog_pulse <= PULSE_W'(merge(32'(cfg.prog_pulse), acc_wdata, acc_strb));
-      end
-      if (cfg_selected[CFG_ERASE_PULSE_INDEX]) begin
-        cfg.erase_pulse <= PULSE_W'(merge(32'(cfg.erase_pulse), acc_wdata, acc_strb));
-      end
-      if (cfg_selected[CFG_PROG_MAX_PULSES_INDEX]) begin
-        cfg.prog_max_pulses <= PULSE_CNT_W'(merge(32'(cfg.prog_max_pulses), acc_wdata, acc_strb));
-      end
-      if (cfg_selected[CFG_ERASE_MAX_PULSES_INDEX]) begin
-        cfg.erase_max_pulses <= PULSE_CNT_W'(merge(32'(cfg.erase_max_pulses), acc_wdata, acc_strb));
+    end else begin
+      cfg.nominal_ref <= nominal_next;
+      cfg.pv_offset   <= pv_offset_next;
+      cfg.ev_offset   <= ev_offset_next;
+      if (cfg_write) begin
+        if (cfg_selected[CFG_RD_WAIT_INDEX]) begin
+          cfg.rd_wait <= RD_WAIT_W'(merge(32'(cfg.rd_wait), acc_wdata, acc_strb));
+        end
+        if (cfg_selected[CFG_SETTLE_MIN_INDEX]) begin
+          cfg.settle_min <= SETTLE_W'(merge(32'(cfg.settle_min), acc_wdata, acc_strb));
+        end
+        if (cfg_selected[CFG_SETTLE_TIMEOUT_INDEX]) begin
+          cfg.settle_timeout <= TIMEOUT_W'(merge(32'(cfg.settle_timeout), acc_wdata, acc_strb));
+        end
+        if (cfg_selected[CFG_HV_TIMEOUT_INDEX]) begin
+          cfg.hv_timeout <= TIMEOUT_W'(merge(32'(cfg.hv_timeout), acc_wdata, acc_strb));
+        end
+        if (cfg_selected[CFG_SUSPEND_CYCLES_INDEX]) begin
+          cfg.suspend_cycles <= SUSPEND_W'(merge(32'(cfg.suspend_cycles), acc_wdata, acc_strb));
+        end
+        if (cfg_selected[CFG_RESUME_MIN_INDEX]) begin
+          cfg.resume_min <= PULSE_W'(merge(32'(cfg.resume_min), acc_wdata, acc_strb));
+        end
+        if (cfg_selected[CFG_PREEMPT_LIMIT_INDEX]) begin
+          cfg.preempt_limit <= PREEMPT_W'(merge(32'(cfg.preempt_limit), acc_wdata, acc_strb));
+        end
+        if (cfg_selected[CFG_PROG_PULSE_INDEX]) begin
+          cfg.prog_pulse <= PULSE_W'(merge(32'(cfg.prog_pulse), acc_wdata, acc_strb));
+        end
+        if (cfg_selected[CFG_ERASE_PULSE_INDEX]) begin
+          cfg.erase_pulse <= PULSE_W'(merge(32'(cfg.erase_pulse), acc_wdata, acc_strb));
+        end
+        if (cfg_selected[CFG_PROG_MAX_PULSES_INDEX]) begin
+          cfg.prog_max_pulses <= PULSE_CNT_W'(merge(32'(cfg.prog_max_pulses), acc_wdata, acc_strb));
+        end
+        if (cfg_selected[CFG_ERASE_MAX_PULSES_INDEX]) begin
+          cfg.erase_max_pulses <= PULSE_CNT_W'(merge(32'(cfg.erase_max_pulses), acc_wdata, acc_strb));
+        end
       end
     end
   end

@@ -6,7 +6,7 @@ module cbr_reg_irq
   import cbr_pkg::*;
 #(
     parameter int unsigned ADDR_W  = 12,
-    parameter int unsigned IRQ_W   = 12,
+    parameter int unsigned IRQ_W   = 14,
     parameter int unsigned MASTERS = 2
 ) (
     input logic clk,
@@ -25,9 +25,10 @@ module cbr_reg_irq
     output logic [MASTERS-1:0][31:0] local_rdata,
     output logic [MASTERS-1:0]       local_error,
 
-    // events
-          cbr_hostlog_if.regs             hostlog,
-    input logic               [IRQ_W-1:0] irq_event,
+    // events and the IRQ_RAW clear
+           cbr_hostlog_if.regs             hostlog,
+    input  logic               [IRQ_W-1:0] irq_event,
+    output logic               [IRQ_W-1:0] irq_clear,
 
     output logic irq
 );
@@ -177,7 +178,6 @@ module cbr_reg_irq
   /* verilator lint_on UNUSEDSIGNAL */
   logic [IRQ_W-1:0] irq_raw;
   logic [IRQ_W-1:0] irq_en;
-  logic [IRQ_W-1:0] irq_clear;
   logic [IRQ_W-1:0] irq_raw_next;
   logic [IRQ_W-1:0] irq_en_next;
 

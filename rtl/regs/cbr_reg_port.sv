@@ -33,6 +33,8 @@ module cbr_reg_port
     output logic [MASTERS-1:0][ADDR_W-1:2] master_addr,
     output logic [MASTERS-1:0]             master_write,
     output logic [MASTERS-1:0]             master_key,
+    output logic [MASTERS-1:0][      31:0] master_wdata,
+    output logic [MASTERS-1:0][       3:0] master_strb,
     output logic                           acc_valid,
     output logic                           acc_write,
     output logic [       31:0]             acc_wdata,
@@ -43,6 +45,7 @@ module cbr_reg_port
     output logic [ADDR_W-1:2] scan_addr,
     output logic [ADDR_W-1:2] repair_addr,
     output logic [ADDR_W-1:2] patrol_addr,
+    output logic [ADDR_W-1:2] trim_addr,
 
     // local registers, one response per master
     input logic [MASTERS-1:0]       local_hit,
@@ -83,6 +86,10 @@ module cbr_reg_port
   assign master_addr[BRIDGE_MASTER]  = bridge.req_addr;
   assign master_write[APB_MASTER]    = pwrite;
   assign master_write[BRIDGE_MASTER] = bridge.req_write;
+  assign master_wdata[APB_MASTER]    = pwdata;
+  assign master_wdata[BRIDGE_MASTER] = bridge.req_wdata;
+  assign master_strb[APB_MASTER]     = pwrite ? pstrb : 4'b0000;
+  assign master_strb[BRIDGE_MASTER]  = {4{bridge.req_write}};
 
   // The key is compared on each master's data before the multiplexer.
   assign master_key[APB_MASTER]      = pwrite && pstrb == 4'b1111 && pwdata == TEST_KEY;
@@ -99,18 +106,21 @@ module cbr_reg_port
   logic scan_from_bridge;
   logic repair_from_bridge;
   logic patrol_from_bridge;
+  logic trim_from_bridge;
   logic data_from_bridge;
 
   assign cmd_from_bridge    = !apb_access && (bridge.req_valid || !bridge.req_write);
   assign scan_from_bridge   = !apb_access && bridge.req_valid;
   assign repair_from_bridge = !apb_access && (bridge.req_valid || bridge_responding);
   assign patrol_from_bridge = !apb_access && (bridge.req_valid || !bridge_responding);
+  assign trim_from_bridge   = !apb_access && (bridge.req_valid || (bridge.req_write && bridge_responding));
   assign data_from_bridge   = !apb_access && (bridge.req_valid || bridge.req_write);
 
   assign cmd_addr           = cmd_from_bridge ? bridge.req_addr : paddr;
   assign scan_addr          = scan_from_bridge ? bridge.req_addr : paddr;
   assign repair_addr        = repair_from_bridge ? bridge.req_addr : paddr;
   assign patrol_addr        = patrol_from_bridge ? bridge.req_addr : paddr;
+  assign trim_addr          = trim_from_bridge ? bridge.req_addr : paddr;
   assign acc_wdata          = data_from_bridge ? bridge.req_wdata : pwdata;
   assign acc_strb           = data_from_bridge ? {4{bridge.req_write}} : (pwrite ? pstrb : 4'b0000);
 

@@ -33,7 +33,8 @@ This is release 1.0. Every unit of the specification is built and wired into
  cbr_repair ── cbr_repair_copy (spare allocation, copy through ECC, record request)
  cbr_apb_regs ── cbr_reg_port (APB4 and register bridge), cbr_reg_cfg, cbr_reg_irq,
                  cbr_reg_cmd (cbr_reg_pe, cbr_reg_raw, cbr_reg_rec), cbr_reg_scan,
-                 cbr_reg_repair, cbr_patrol
+                 cbr_reg_repair, cbr_patrol, cbr_reg_trim
+ cbr_temp_trim (sensor bands, effective codes per bank) ──> cbr_bank, cbr_record_store
             ^ second register master
  cbr_jtag_bridge (toggle handshake, clk half and tck half) <── cbr_tap (IEEE 1149.1, tck)
 ```
@@ -63,11 +64,22 @@ This is release 1.0. Every unit of the specification is built and wired into
 - Patrol scheduler: margin scans of the sectors of both banks in idle time,
   a cursor and an idle counter per bank, skips of repair candidates and
   sectors under relocation, retries, and preemption by register scans.
+- Held scan results: the results and step log of a register scan stay until
+  software releases them through BIST_STATUS.DONE, IRQ_RAW.SCAN_DONE or the
+  next register start, and no patrol scan starts meanwhile
+  (PATROL_STATUS.HELD).
 - APB4 register block with a second master port for the register bridge,
   test mode and lock, command slots, raw reads, record commands with a check
   of the spare table, scan and repair registers, host ECC and settle error
   logs and interrupts. The C header is `sw/include/cbr_regs.h`, generated
   from `sw/regs.yaml`.
+- Temperature trim: a band per bank from the sensor samples, with hysteresis,
+  dwell and a stale flag, and a trim table per bank that offsets the nominal,
+  program-verify and erase-verify codes with clamps. The table is loaded from
+  the information block at boot, can be written in test mode and is kept by a
+  store (REC_CTRL.STORE). The TRIM registers give the settings, the state, the
+  effective codes and the tables, with the TRIM_STALE and TRIM_CLAMP
+  interrupts.
 - IEEE 1149.1 TAP with IDCODE, BYPASS, REG_ACCESS and STATUS, and a register
   bridge that crosses to the system clock by toggle handshakes. A reset of
   either domain alone neither repeats nor invents a register access.
@@ -118,7 +130,8 @@ The following table gives each figure with the make target that measured it.
 
 Failing tests:
 
-- none
+- ``regs_map``: it reads TRIM_TABLE back from the first trim unit, which does
+  not keep test-mode table writes yet.
 
 Open items:
 
@@ -141,10 +154,6 @@ Open items:
   path from fm_hv_ready to fm_prog_en and fm_erase_en. It is timed with the
   40% input and 40% output budgets and needs one gate, but the macro side
   must not add a path back from the enables to HV ready.
-- With the patrol enabled, the results registers of a register scan are
-  replaced by the next patrol scan a few cycles after BIST_STATUS.DONE rises,
-  as the specification gives in its patrol section. Software that needs them
-  clears ENABLE before the scan.
 - An Update-DR that comes while a request from before a TCK reset is still
   running is ignored when the reset left the request toggle low, although the
   capture before it returned DONE. It can only happen with a register side
@@ -153,11 +162,6 @@ Open items:
 - A full record log is not compacted into the second information sector, so
   record writes end with a record error once all 64 slots are used. A torn
   record costs at most one extra slot.
-- The program trials of jtag_dr7 never cut a program that had already
-  pulsed: at the swept offsets (up to 33 cycles after the Update-DR) the
-  system reset always came before the first pulse. The check that no pulse
-  follows the reset holds, but a partly pulsed program cut by the reset is
-  not reached there.
 - jtag_collide and corner_suspend_patrol decide which master wrote first from
   the cycles they see on the top's register bus or the JTAG master's update
   time, so their expected values rest on that observation together with the
