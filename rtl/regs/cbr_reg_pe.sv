@@ -124,8 +124,9 @@ module cbr_reg_pe
   logic [BANK_W-1:0] pe_bank;
   logic [       3:0] pe_index;
 
-  // The start checks are the only refusal of a writable register here, so
-  // the stores leave out the rest of the error tree.
+  // The start checks are the only refusal of a writable register here, and
+  // they refuse only PE_CTRL. The stores leave out the rest of the error
+  // tree, and the address and data words leave out the start checks too.
   assign acc_store     = acc_valid && acc_write && !pe_refuse;
   assign pe_window_hit = acc_addr[11:7] == PE_WINDOW;
   assign pe_bank       = acc_addr[6];
@@ -201,10 +202,12 @@ module cbr_reg_pe
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_pe
     logic        slot_write;
+    logic        word_write;
     logic        next_op;
     logic [31:0] addr_word;
 
     assign slot_write = acc_store && pe_window_hit && pe_bank == BANK_W'(bank);
+    assign word_write = acc_valid && acc_write && pe_window_hit && pe_bank == BANK_W'(bank);
     assign pe_start[bank] = pe_start_request && !pe_refuse && pe_bank == BANK_W'(bank);
     assign pe_ended[bank] = pe_outstanding[bank] && pe_done[bank];
 
@@ -235,19 +238,18 @@ module cbr_reg_pe
         pe_phys[bank] <= 1'b0;
         pe_data[bank] <= '0;
         pe_op[bank]   <= 1'b0;
-      end else if (slot_write) begin
-        case (pe_index)
-          PE_ADDR_INDEX: begin
-            pe_line[bank] <= addr_word[LINE_W-1:0];
-            pe_sect[bank] <= addr_word[ADDR_SECT_LSB+:PSECT_W];
-            pe_phys[bank] <= addr_word[ADDR_PHYS_BIT];
-          end
-          PE_CTRL_INDEX: pe_op[bank] <= next_op;
-          default: ;
-        endcase
+      end else begin
+        if (slot_write && pe_index == PE_CTRL_INDEX) begin
+          pe_op[bank] <= next_op;
+        end
+        if (word_write && pe_index == PE_ADDR_INDEX) begin
+          pe_line[bank] <= addr_word[LINE_W-1:0];
+          pe_sect[bank] <= addr_word[ADDR_SECT_LSB+:PSECT_W];
+          pe_phys[bank] <= addr_word[ADDR_PHYS_BIT];
+        end
         // each word merges with its own old value, not the read multiplexer
         for (int word = 0; word < DATA_WORDS; word++) begin
-          if (pe_index == PE_DATA_INDEX + 4'(word)) begin
+          if (word_write && pe_index == PE_DATA_INDEX + 4'(word)) begin
             pe_data[bank][word] <= merge(pe_data[bank][word], acc_wdata, acc_strb);
           end
         end
