@@ -273,10 +273,17 @@ module cbr_apb_regs
   cbr_patrol_if patrol_scan ();
 
   cbr_reg_scan #(
-      .ADDR_W(ADDR_W)
+      .ADDR_W (ADDR_W),
+      .MASTERS(MASTERS)
   ) u_scan (
       .clk              (clk),
       .rst_n            (rst_n),
+      .apb_access       (apb_access),
+      .bridge_access    (bridge_access),
+      .master_addr      (master_addr),
+      .master_write     (master_write),
+      .master_wdata     (master_wdata),
+      .master_strb      (master_strb),
       .acc_valid        (acc_valid),
       .acc_write        (acc_write),
       .acc_addr         (scan_addr),
@@ -314,10 +321,17 @@ module cbr_apb_regs
   logic [NUM_BANKS-1:0][LSECT_W-1:0] cand_lsect;
 
   cbr_reg_repair #(
-      .ADDR_W(ADDR_W)
+      .ADDR_W (ADDR_W),
+      .MASTERS(MASTERS)
   ) u_repair (
       .clk                (clk),
       .rst_n              (rst_n),
+      .apb_access         (apb_access),
+      .bridge_access      (bridge_access),
+      .master_addr        (master_addr),
+      .master_write       (master_write),
+      .master_wdata       (master_wdata),
+      .master_strb        (master_strb),
       .acc_valid          (acc_valid),
       .acc_write          (acc_write),
       .acc_addr           (repair_addr),
@@ -384,25 +398,32 @@ module cbr_apb_regs
   // ---------------------------------------------------------------------------
   // Temperature trim registers
   // ---------------------------------------------------------------------------
-  logic        trim_hit;
-  logic [31:0] trim_rdata;
-  logic        trim_error;
+  logic [MASTERS-1:0]       trim_hit;
+  logic [MASTERS-1:0][31:0] trim_rdata;
+  logic [MASTERS-1:0]       trim_error;
 
   cbr_reg_trim #(
-      .ADDR_W(ADDR_W)
+      .ADDR_W (ADDR_W),
+      .MASTERS(MASTERS)
   ) u_trim (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .acc_valid(acc_valid),
-      .acc_write(acc_write),
-      .acc_addr (trim_addr),
-      .acc_wdata(acc_wdata),
-      .acc_strb (acc_strb),
-      .test_mode(test_mode),
-      .acc_hit  (trim_hit),
-      .acc_rdata(trim_rdata),
-      .acc_error(trim_error),
-      .trim     (trim)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .apb_access   (apb_access),
+      .bridge_access(bridge_access),
+      .master_addr  (master_addr),
+      .master_write (master_write),
+      .master_wdata (master_wdata),
+      .master_strb  (master_strb),
+      .acc_valid    (acc_valid),
+      .acc_write    (acc_write),
+      .acc_addr     (trim_addr),
+      .acc_wdata    (acc_wdata),
+      .acc_strb     (acc_strb),
+      .test_mode    (test_mode),
+      .local_hit    (trim_hit),
+      .local_rdata  (trim_rdata),
+      .local_error  (trim_error),
+      .trim         (trim)
   );
 
   // ---------------------------------------------------------------------------
@@ -467,13 +488,13 @@ module cbr_apb_regs
   assign status_word[10]  = bist.busy;
   assign status_word[11]  = patrol_active;
 
-  assign local_hit   = cfg_hit | irq_hit;
-  assign local_rdata = cfg_rdata | irq_rdata;
-  assign local_error = cfg_error | irq_error;
+  assign local_hit   = cfg_hit | irq_hit | trim_hit;
+  assign local_rdata = cfg_rdata | irq_rdata | trim_rdata;
+  assign local_error = cfg_error | irq_error | trim_error;
 
-  assign unit_hit    = cmd_hit || scan_hit || repair_hit || patrol_hit || trim_hit;
-  assign unit_rdata  = cmd_rdata | scan_rdata | repair_rdata | patrol_rdata | trim_rdata;
-  assign unit_error  = cmd_error || scan_error || repair_error || patrol_error || trim_error;
+  assign unit_hit    = cmd_hit || scan_hit || repair_hit || patrol_hit;
+  assign unit_rdata  = cmd_rdata | scan_rdata | repair_rdata | patrol_rdata;
+  assign unit_error  = cmd_error || scan_error || repair_error || patrol_error;
 
   // a write of 1 to IRQ_RAW.SCAN_DONE releases held scan results
   assign scan_done_clear = irq_clear[IRQ_SCAN_DONE];

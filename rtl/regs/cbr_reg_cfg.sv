@@ -172,37 +172,52 @@ module cbr_reg_cfg
   // Reference codes after this edge
   // ---------------------------------------------------------------------------
   // The trim unit adds and clamps these values into its effective-code flops
-  // on the same edge. Each master merges its own data, so the APB select
-  // only picks the result.
-  ref_t [MASTERS-1:0] nominal_master;
-  ref_t [MASTERS-1:0] pv_offset_master;
-  ref_t [MASTERS-1:0] ev_offset_master;
+  // on the same edge. Each master decodes and merges its own request, and
+  // the APB select meets only the write terms. These pick the merged words,
+  // which keeps the load on the APB select small.
+  logic [MASTERS-1:0][2:0]      code_store;
+  ref_t [MASTERS-1:0][2:0]      code_merged;
+  ref_t              [2:0]      code_old;
 
+  assign code_old[0] = cfg.nominal_ref;
+  assign code_old[1] = cfg.pv_offset;
+  assign code_old[2] = cfg.ev_offset;
+
+  // The code registers compare the whole address on their own, apart from
+  // the shared window decode and its load.
   for (genvar master = 0; master < MASTERS; master++) begin : g_code
-    logic store;
+    logic [ADDR_W-1:2] addr;
 
-    assign store = master_write[master] && cfg_hit[master];
+    assign addr = master_addr[master];
+    assign code_store[master][0] = master_write[master] &&
+                                   addr == {CFG_WINDOW, CFG_NOMINAL_REF_INDEX};
+    assign code_store[master][1] = master_write[master] &&
+                                   addr == {CFG_WINDOW, CFG_PV_OFFSET_INDEX};
+    assign code_store[master][2] = master_write[master] &&
+                                   addr == {CFG_WINDOW, CFG_EV_OFFSET_INDEX};
 
-    assign nominal_master[master] =
-        (store && cfg_onehot[master][CFG_NOMINAL_REF_INDEX]) ?
-        REF_W'(merge(32'(cfg.nominal_ref), master_wdata[master], master_strb[master])) :
-        cfg.nominal_ref;
-    assign pv_offset_master[master] =
-        (store && cfg_onehot[master][CFG_PV_OFFSET_INDEX]) ?
-        REF_W'(merge(32'(cfg.pv_offset), master_wdata[master], master_strb[master])) :
-        cfg.pv_offset;
-    assign ev_offset_master[master] =
-        (store && cfg_onehot[master][CFG_EV_OFFSET_INDEX]) ?
-        REF_W'(merge(32'(cfg.ev_offset), master_wdata[master], master_strb[master])) :
-        cfg.ev_offset;
+    for (genvar code = 0; code < 3; code++) begin : g_merge
+      assign code_merged[master][code] =
+          REF_W'(merge(32'(code_old[code]), master_wdata[master], master_strb[master]));
+    end
   end
 
-  assign nominal_next   = apb_access    ? nominal_master[APB_MASTER] :
-                          bridge_access ? nominal_master[BRIDGE_MASTER] : cfg.nominal_ref;
-  assign pv_offset_next = apb_access    ? pv_offset_master[APB_MASTER] :
-                          bridge_access ? pv_offset_master[BRIDGE_MASTER] : cfg.pv_offset;
-  assign ev_offset_next = apb_access    ? ev_offset_master[APB_MASTER] :
-                          bridge_access ? ev_offset_master[BRIDGE_MASTER] : cfg.ev_offset;
+  logic [2:0] apb_code_write;
+  logic [2:0] bridge_code_write;
+  ref_t [2:0] code_next;
+
+  assign apb_code_write    = {3{apb_access}} & code_store[APB_MASTER];
+  assign bridge_code_write = {3{!apb_access && bridge_access}} & code_store[BRIDGE_MASTER];
+
+  for (genvar code = 0; code < 3; code++) begin : g_next
+    assign code_next[code] = apb_code_write[code]    ? code_merged[APB_MASTER][code] :
+                             bridge_code_write[code] ? code_merged[BRIDGE_MASTER][code] :
+                                                       code_old[code];
+  end
+
+  assign nominal_next   = code_next[0];
+  assign pv_offset_next = code_next[1];
+  assign ev_offset_next = code_next[2];
 
   // ---------------------------------------------------------------------------
   // Configuration

@@ -5,10 +5,19 @@
 module cbr_reg_repair
   import cbr_pkg::*;
 #(
-    parameter int unsigned ADDR_W = 12
+    parameter int unsigned ADDR_W  = 12,
+    parameter int unsigned MASTERS = 2
 ) (
     input logic clk,
     input logic rst_n,
+
+    // request, with each master's own address and data
+    input logic                           apb_access,
+    input logic                           bridge_access,
+    input logic [MASTERS-1:0][ADDR_W-1:2] master_addr,
+    input logic [MASTERS-1:0]             master_write,
+    input logic [MASTERS-1:0][      31:0] master_wdata,
+    input logic [MASTERS-1:0][       3:0] master_strb,
 
     // register access, write committed in the request cycle
     input  logic              acc_valid,
@@ -54,6 +63,8 @@ module cbr_reg_repair
   // ---------------------------------------------------------------------------
   // Address map
   // ---------------------------------------------------------------------------
+  localparam int unsigned APB_MASTER = 0;
+  localparam int unsigned BRIDGE_MASTER = 1;
   localparam int unsigned DATA_WORDS = DATA_W / 32;
   localparam int unsigned DATA_INDEX_W = $clog2(DATA_WORDS);
 
@@ -120,6 +131,19 @@ module cbr_reg_repair
   assign cand_bank         = acc_addr[6];
   assign repair_window_hit = acc_addr[11:6] == REPAIR_WINDOW;
   assign repair_index      = acc_addr[5:2];
+
+  // The start bit is decoded on each master's own request, so the APB select
+  // meets only the last gate of start_request.
+  logic [MASTERS-1:0] master_start;
+
+  for (genvar master = 0; master < MASTERS; master++) begin : g_start
+    logic [ADDR_W-1:2] addr;
+
+    assign addr = master_addr[master];
+    assign master_start[master] = master_write[master] && addr[11:6] == REPAIR_WINDOW &&
+                                  addr[5:2] == REPAIR_CTRL_INDEX && master_strb[master][3] &&
+                                  master_wdata[master][CTRL_START_BIT];
+  end
 
   // ---------------------------------------------------------------------------
   // Command registers
@@ -224,6 +248,7 @@ module cbr_reg_repair
   repair_mode_e                 user_mode;
   logic         [   LINE_W-1:0] user_line;
   line_t                        slot_data;
+  logic                         data_load_q;
 
   logic                         start_request;
   logic                         start_refuse;
@@ -241,9 +266,8 @@ module cbr_reg_repair
   assign repair_busy = slot_valid || slot_outstanding || repair.busy;
   assign bank_open = bank_ready & ~rec_busy & ~rec_flag_error;
 
-  assign start_request = acc_valid && acc_write && repair_window_hit &&
-                         repair_index == REPAIR_CTRL_INDEX && acc_strb[3] &&
-                         acc_wdata[CTRL_START_BIT];
+  assign start_request = apb_access ? master_start[APB_MASTER] :
+                                       bridge_access && master_start[BRIDGE_MASTER];
   assign start_refuse = start_request &&
                         (repair_busy || !bank_open[next_bank] || next_sect[PSECT_W-1] ||
                          next_mode == MODE_INVALID);
@@ -253,8 +277,11 @@ module cbr_reg_repair
 
   // Any start request holds the candidates back for a cycle, so the issue
   // does not wait for the refusal decode of the same access.
+  logic auto_ready;
+
   assign auto_want = {NUM_BANKS{auto_repair}} & cand_valid & bank_open;
-  assign auto_issue = |auto_want && !repair_busy && !start_request;
+  assign auto_ready = |auto_want && !repair_busy;
+  assign auto_issue = auto_ready && !start_request;
   assign auto_bank = (auto_want[1] && (!auto_want[0] || auto_last == BANK_W'(0))) ? BANK_W'(1) :
       BANK_W'(0);
 
@@ -273,6 +300,7 @@ module cbr_reg_repair
       slot_mode_q      <= REPAIR_COPY;
       slot_line_q      <= '0;
       slot_data        <= '0;
+      data_load_q      <= 1'b0;
       auto_last        <= '0;
       start_q          <= 1'b0;
       issue_q          <= 1'b0;
@@ -312,12 +340,17 @@ module cbr_reg_repair
       end
 
       // The data follows any start request of an idle slot, refused or not,
-      // because only a command uses it. This keeps the refusal logic off the
-      // enables of its 128 flops.
-      if (start_request && !repair_busy) begin
-        slot_data <= patch_data;
-      end else if (auto_issue) begin
+      // one cycle late, and cmd_data reads through to REPAIR_DATA until then.
+      // REPAIR_DATA cannot change at the edge of the start, so the port sees
+      // the same words. The candidate data loads whenever an issue is ready,
+      // also in a cycle whose start request holds the issue back, because the
+      // read-through of the start covers that cycle. Neither the start decode
+      // nor the refusal reaches the enables of the 128 flops.
+      data_load_q <= start_request && !repair_busy;
+      if (auto_ready) begin
         slot_data <= cand_data[auto_bank];
+      end else if (data_load_q) begin
+        slot_data <= patch_data;
       end
 
       if (slot_taken) begin
@@ -352,7 +385,7 @@ module cbr_reg_repair
   assign repair.cmd_lsect = slot_lsect;
   assign repair.cmd_mode = slot_mode;
   assign repair.cmd_line = slot_line;
-  assign repair.cmd_data = slot_data;
+  assign repair.cmd_data = data_load_q ? line_t'(patch_data) : slot_data;
 
   // result
   logic                         result_done;

@@ -5,10 +5,19 @@
 module cbr_reg_scan
   import cbr_pkg::*;
 #(
-    parameter int unsigned ADDR_W = 12
+    parameter int unsigned ADDR_W  = 12,
+    parameter int unsigned MASTERS = 2
 ) (
     input logic clk,
     input logic rst_n,
+
+    // request, with each master's own address and data
+    input logic                           apb_access,
+    input logic                           bridge_access,
+    input logic [MASTERS-1:0][ADDR_W-1:2] master_addr,
+    input logic [MASTERS-1:0]             master_write,
+    input logic [MASTERS-1:0][      31:0] master_wdata,
+    input logic [MASTERS-1:0][       3:0] master_strb,
 
     // register access, write committed in the request cycle
     input  logic                 acc_valid,
@@ -47,6 +56,9 @@ module cbr_reg_scan
   // ---------------------------------------------------------------------------
   // Address map
   // ---------------------------------------------------------------------------
+  localparam int unsigned APB_MASTER = 0;
+  localparam int unsigned BRIDGE_MASTER = 1;
+
   localparam logic [5:0] BIST_WINDOW = 6'b010100;  // 0x500 to 0x53f
   localparam logic [3:0] BIST_CTRL_INDEX = 4'd0;
   localparam logic [3:0] BIST_STATUS_INDEX = 4'd1;
@@ -252,7 +264,62 @@ module cbr_reg_scan
                          (!next_phys && next_sect[PSECT_W-1]) || abort_request ||
                          (!next_phys && repair_hold[next_bank] &&
                           next_sect[LSECT_W-1:0] == repair_hold_lsect));
-  assign start = start_request && !start_refuse;
+
+  // ---------------------------------------------------------------------------
+  // Start and abort per master
+  // ---------------------------------------------------------------------------
+  // Each master checks its own BIST_CTRL write against the start rules that
+  // depend on the written fields, and the APB select meets only the last
+  // gates of start and user_abort. A write with both START and ABORT is
+  // refused and aborts nothing. The multiplexed decode above gives the
+  // refusal for the response and the undo of the fields.
+  logic [MASTERS-1:0] master_start;
+  logic [MASTERS-1:0] master_abort;
+
+  for (genvar master = 0; master < MASTERS; master++) begin : g_start
+    logic [ADDR_W-1:2] addr;
+    logic              ctrl_write;
+    logic              start_bit;
+    logic              abort_bit;
+    logic              field_refuse;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [      31:0] merged;  // only the field bits are kept
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [PSECT_W-1:0] sect;
+    logic [ BANK_W-1:0] bank;
+    logic               phys;
+    logic [        1:0] votes;
+
+    assign addr = master_addr[master];
+    assign ctrl_write = master_write[master] && addr[11:6] == BIST_WINDOW &&
+                        addr[5:2] == BIST_CTRL_INDEX && master_strb[master][3];
+    assign start_bit = master_wdata[master][CTRL_START_BIT];
+    assign abort_bit = master_wdata[master][CTRL_ABORT_BIT];
+
+    assign merged = merge(ctrl_word, master_wdata[master], master_strb[master]);
+    assign sect   = merged[PSECT_W-1:0];
+    assign bank   = merged[CTRL_BANK_BIT];
+    assign phys   = merged[CTRL_PHYS_BIT];
+    assign votes  = merged[CTRL_VOTES_LSB+:2];
+
+    assign field_refuse = !bank_ready[bank] || votes == VOTES_INVALID ||
+                          (phys && (!test_mode || sect > SCAN_PSECT_LAST)) ||
+                          (!phys && sect[PSECT_W-1]) || abort_bit ||
+                          (!phys && repair_hold[bank] && sect[LSECT_W-1:0] == repair_hold_lsect);
+
+    assign master_start[master] = ctrl_write && start_bit && !field_refuse;
+    assign master_abort[master] = ctrl_write && abort_bit && !start_bit;
+  end
+
+  logic start_selected;
+  logic abort_selected;
+
+  assign start_selected = apb_access ? master_start[APB_MASTER] :
+                                       bridge_access && master_start[BRIDGE_MASTER];
+  assign abort_selected = apb_access ? master_abort[APB_MASTER] :
+                                       bridge_access && master_abort[BRIDGE_MASTER];
+
+  assign start = start_selected && !scan_busy;
   assign scan_ended = outstanding && bist.done;
   assign accept = cmd_valid && bist.cmd_ready;
 
@@ -265,7 +332,7 @@ module cbr_reg_scan
   // abort pulse, for a register start or for the patrol's own abort, once the
   // engine has taken it. The pulse waits a cycle when it would directly
   // follow another one.
-  assign user_abort = abort_request && !start_refuse && !patrol_owns;
+  assign user_abort = abort_selected && !patrol_owns;
   assign patrol_live = slot_patrol && (outstanding || accept);
   assign patrol_abort = patrol_live && !scan_ended && !abort_sent && !abort &&
                         (start || user_wait || patrol.abort);

@@ -5,10 +5,19 @@
 module cbr_reg_trim
   import cbr_pkg::*;
 #(
-    parameter int unsigned ADDR_W = 12
+    parameter int unsigned ADDR_W  = 12,
+    parameter int unsigned MASTERS = 2
 ) (
     input logic clk,
     input logic rst_n,
+
+    // request, with each master's own address and data
+    input logic                           apb_access,
+    input logic                           bridge_access,
+    input logic [MASTERS-1:0][ADDR_W-1:2] master_addr,
+    input logic [MASTERS-1:0]             master_write,
+    input logic [MASTERS-1:0][      31:0] master_wdata,
+    input logic [MASTERS-1:0][       3:0] master_strb,
 
     // register access, write committed in the request cycle
     input  logic              acc_valid,
@@ -17,9 +26,11 @@ module cbr_reg_trim
     input  logic [      31:0] acc_wdata,
     input  logic [       3:0] acc_strb,
     input  logic              test_mode,
-    output logic              acc_hit,
-    output logic [      31:0] acc_rdata,
-    output logic              acc_error,
+
+    // response per master
+    output logic [MASTERS-1:0]       local_hit,
+    output logic [MASTERS-1:0][31:0] local_rdata,
+    output logic [MASTERS-1:0]       local_error,
 
     // trim unit
     cbr_trim_reg_if.regs trim
@@ -28,6 +39,9 @@ module cbr_reg_trim
   // ---------------------------------------------------------------------------
   // Address map
   // ---------------------------------------------------------------------------
+  localparam int unsigned APB_MASTER = 0;
+  localparam int unsigned BRIDGE_MASTER = 1;
+
   localparam logic [4:0] TRIM_WINDOW = 5'b10100;  // 0xA00 to 0xA7F
   localparam logic [4:0] CTRL_INDEX = 5'd0;
   localparam logic [4:0] HYST_INDEX = 5'd1;
@@ -80,7 +94,6 @@ module cbr_reg_trim
   logic              table_index;
   logic [BANK_W-1:0] table_bank;
   logic [BAND_W-1:0] table_band;
-  logic              eff_index;
   logic              write_access;
 
   assign window_hit   = acc_addr[ADDR_W-1:7] == TRIM_WINDOW;
@@ -88,7 +101,6 @@ module cbr_reg_trim
   assign table_index  = index[TABLE_BIT];
   assign table_bank   = index[3];
   assign table_band   = index[2:0];
-  assign eff_index    = index[4:1] == EFF_INDEX[4:1];
   assign write_access = acc_valid && acc_write && window_hit;
 
   // ---------------------------------------------------------------------------
@@ -98,12 +110,6 @@ module cbr_reg_trim
   logic [ TEMP_W-1:0] hyst;
   logic [DWELL_W-1:0] dwell;
   logic [STALE_W-1:0] stale_limit;
-  logic               ctrl_write;
-  logic               hyst_write;
-  logic               dwell_access;
-  logic               stale_access;
-  logic               dwell_refuse;
-  logic               stale_refuse;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [       31:0] ctrl_merged;  // only the field bits are kept
   logic [       31:0] hyst_merged;
@@ -113,19 +119,67 @@ module cbr_reg_trim
   logic [       31:0] clear_word;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ctrl_merged = merge(32'(enable), acc_wdata, acc_strb);
-  assign hyst_merged = merge(32'(hyst), acc_wdata, acc_strb);
+  // stored words
+  assign ctrl_merged  = merge(32'(enable), acc_wdata, acc_strb);
+  assign hyst_merged  = merge(32'(hyst), acc_wdata, acc_strb);
   assign dwell_merged = merge(32'(dwell), acc_wdata, acc_strb);
   assign stale_merged = merge(32'(stale_limit), acc_wdata, acc_strb);
 
-  // TRIM_CTRL and TRIM_HYST have no refusal, so their writes leave out the
-  // error tree and enable_next stays a short path to the trim unit.
-  assign ctrl_write = write_access && index == CTRL_INDEX;
-  assign hyst_write = write_access && index == HYST_INDEX;
-  assign dwell_access = write_access && index == DWELL_INDEX;
-  assign stale_access = write_access && index == STALE_INDEX;
-  assign dwell_refuse = dwell_access && dwell_merged[DWELL_W-1:0] < TRIM_DWELL_MIN;
-  assign stale_refuse = stale_access && stale_merged[STALE_W-1:0] < TRIM_STALE_MIN;
+  // ---------------------------------------------------------------------------
+  // Setting stores per master
+  // ---------------------------------------------------------------------------
+  // Each master decodes its own request and checks its own data against the
+  // minimums, so the APB select meets only the last gate of every store
+  // enable. The stored words come from the shared data bus, which keeps the
+  // load on the APB select small. TRIM_CTRL and TRIM_HYST have no refusal,
+  // and enable_next stays a short path to the trim unit.
+  logic [MASTERS-1:0] ctrl_store;
+  logic [MASTERS-1:0] hyst_store;
+  logic [MASTERS-1:0] dwell_store;
+  logic [MASTERS-1:0] stale_store;
+  logic [MASTERS-1:0] value_refuse;
+
+  for (genvar master = 0; master < MASTERS; master++) begin : g_store
+    logic        write;
+    logic [ 4:0] address_index;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [31:0] dwell_word;  // only the field bits are kept
+    logic [31:0] stale_word;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign write = master_write[master] && master_addr[master][ADDR_W-1:7] == TRIM_WINDOW;
+    assign address_index = master_addr[master][6:2];
+
+    assign dwell_word = merge(32'(dwell), master_wdata[master], master_strb[master]);
+    assign stale_word = merge(32'(stale_limit), master_wdata[master], master_strb[master]);
+
+    assign ctrl_store[master]  = write && address_index == CTRL_INDEX;
+    assign hyst_store[master]  = write && address_index == HYST_INDEX;
+    assign dwell_store[master] = write && address_index == DWELL_INDEX &&
+                                 dwell_word[DWELL_W-1:0] >= TRIM_DWELL_MIN;
+    assign stale_store[master] = write && address_index == STALE_INDEX &&
+                                 stale_word[STALE_W-1:0] >= TRIM_STALE_MIN;
+
+    // writes below the minimums, and table writes outside test mode
+    assign value_refuse[master] =
+        (write && address_index == DWELL_INDEX && dwell_word[DWELL_W-1:0] < TRIM_DWELL_MIN) ||
+        (write && address_index == STALE_INDEX && stale_word[STALE_W-1:0] < TRIM_STALE_MIN) ||
+        (write && address_index[TABLE_BIT] && !test_mode);
+  end
+
+  logic ctrl_write;
+  logic hyst_write;
+  logic dwell_write;
+  logic stale_write;
+
+  assign ctrl_write  = apb_access ? ctrl_store[APB_MASTER] :
+                                    bridge_access && ctrl_store[BRIDGE_MASTER];
+  assign hyst_write  = apb_access ? hyst_store[APB_MASTER] :
+                                    bridge_access && hyst_store[BRIDGE_MASTER];
+  assign dwell_write = apb_access ? dwell_store[APB_MASTER] :
+                                    bridge_access && dwell_store[BRIDGE_MASTER];
+  assign stale_write = apb_access ? stale_store[APB_MASTER] :
+                                    bridge_access && stale_store[BRIDGE_MASTER];
 
   assign trim.enable_next = ctrl_write ? ctrl_merged[0] : enable;
 
@@ -140,10 +194,10 @@ module cbr_reg_trim
       if (hyst_write) begin
         hyst <= hyst_merged[TEMP_W-1:0];
       end
-      if (dwell_access && !dwell_refuse) begin
+      if (dwell_write) begin
         dwell <= dwell_merged[DWELL_W-1:0];
       end
-      if (stale_access && !stale_refuse) begin
+      if (stale_write) begin
         stale_limit <= stale_merged[STALE_W-1:0];
       end
     end
@@ -159,11 +213,9 @@ module cbr_reg_trim
   // The entry is merged with the table in use, so a partial write keeps the
   // other fields. The trim unit takes it on the edge of the write.
   logic        table_write;
-  logic        table_refuse;
   trim_entry_t entry_next;
 
   assign table_write = write_access && table_index && test_mode && |acc_strb;
-  assign table_refuse = write_access && table_index && !test_mode;
   assign entry_merged = merge(entry_word(trim.table_[table_bank][table_band]), acc_wdata, acc_strb);
 
   assign entry_next.bound = entry_merged[TEMP_W-1:0];
@@ -180,13 +232,12 @@ module cbr_reg_trim
   assign trim.clamp_clear = (write_access && index == FLAGS_INDEX) ? clear_word[NUM_BANKS-1:0] : '0;
 
   // ---------------------------------------------------------------------------
-  // Read data
+  // Read data per master
   // ---------------------------------------------------------------------------
-  logic              read_only;
-  logic       [31:0] status_word;
-  /* verilator lint_off UNUSEDSIGNAL */
-  eff_codes_t        eff;  // the trimmed flag is not shown
-  /* verilator lint_on UNUSEDSIGNAL */
+  // The trim registers answer each master from its own address, next to the
+  // local registers, so they stay off the address copies and the late APB
+  // select.
+  logic [31:0] status_word;
 
   always_comb begin
     status_word                               = '0;
@@ -199,54 +250,77 @@ module cbr_reg_trim
     status_word[STATUS_SEEN_BIT]              = trim.seen;
   end
 
-  assign eff = trim.codes[index[0]];
+  for (genvar master = 0; master < MASTERS; master++) begin : g_read
+    logic              hit_window;
+    logic [       4:0] address_index;
+    logic [BANK_W-1:0] bank;
+    logic [BAND_W-1:0] band;
+    logic              read_only;
+    /* verilator lint_off UNUSEDSIGNAL */
+    eff_codes_t        eff;  // the trimmed flag is not shown
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  always_comb begin
-    acc_hit   = 1'b0;
-    acc_rdata = '0;
-    read_only = 1'b1;
-    if (window_hit) begin
-      acc_hit = 1'b1;
-      if (table_index) begin
-        acc_rdata = entry_word(trim.table_[table_bank][table_band]);
-        read_only = 1'b0;
-      end else if (eff_index) begin
-        acc_rdata[REF_W-1:0]            = eff.nominal;
-        acc_rdata[EFF_PV_LSB+:REF_W]    = eff.pv;
-        acc_rdata[EFF_EV_LSB+:REF_W]    = eff.ev;
-        acc_rdata[EFF_BLANK_LSB+:REF_W] = eff.blank;
-      end else begin
-        case (index)
-          CTRL_INDEX: begin
-            acc_rdata[0] = enable;
-            read_only    = 1'b0;
-          end
-          HYST_INDEX: begin
-            acc_rdata[TEMP_W-1:0] = hyst;
-            read_only             = 1'b0;
-          end
-          DWELL_INDEX: begin
-            acc_rdata[DWELL_W-1:0] = dwell;
-            read_only              = 1'b0;
-          end
-          STALE_INDEX: begin
-            acc_rdata[STALE_W-1:0] = stale_limit;
-            read_only              = 1'b0;
-          end
-          STATUS_INDEX: acc_rdata = status_word;
-          FLAGS_INDEX: begin
-            acc_rdata[NUM_BANKS-1:0] = trim.clamp;
-            read_only                = 1'b0;
-          end
-          SAMPLE_INDEX: acc_rdata[TEMP_W-1:0] = trim.sample;
-          default:      acc_hit = 1'b0;
-        endcase
+    assign hit_window    = master_addr[master][ADDR_W-1:7] == TRIM_WINDOW;
+    assign address_index = master_addr[master][6:2];
+    assign bank          = address_index[3];
+    assign band          = address_index[2:0];
+    assign eff           = trim.codes[address_index[0]];
+
+    always_comb begin
+      local_hit[master]   = 1'b0;
+      local_rdata[master] = '0;
+      read_only           = 1'b1;
+      if (hit_window) begin
+        local_hit[master] = 1'b1;
+        if (address_index[TABLE_BIT]) begin
+          local_rdata[master] = entry_word(trim.table_[bank][band]);
+          read_only           = 1'b0;
+        end else if (address_index[4:1] == EFF_INDEX[4:1]) begin
+          local_rdata[master][REF_W-1:0]            = eff.nominal;
+          local_rdata[master][EFF_PV_LSB+:REF_W]    = eff.pv;
+          local_rdata[master][EFF_EV_LSB+:REF_W]    = eff.ev;
+          local_rdata[master][EFF_BLANK_LSB+:REF_W] = eff.blank;
+        end else begin
+          case (address_index)
+            CTRL_INDEX: begin
+              local_rdata[master][0] = enable;
+              read_only              = 1'b0;
+            end
+            HYST_INDEX: begin
+              local_rdata[master][TEMP_W-1:0] = hyst;
+              read_only                       = 1'b0;
+            end
+            DWELL_INDEX: begin
+              local_rdata[master][DWELL_W-1:0] = dwell;
+              read_only                        = 1'b0;
+            end
+            STALE_INDEX: begin
+              local_rdata[master][STALE_W-1:0] = stale_limit;
+              read_only                        = 1'b0;
+            end
+            STATUS_INDEX: local_rdata[master] = status_word;
+            FLAGS_INDEX: begin
+              local_rdata[master][NUM_BANKS-1:0] = trim.clamp;
+              read_only                          = 1'b0;
+            end
+            SAMPLE_INDEX: local_rdata[master][TEMP_W-1:0] = trim.sample;
+            default:      local_hit[master] = 1'b0;
+          endcase
+        end
       end
     end
+
+    // errors are decided before any store, so a refused access changes nothing
+    assign local_error[master] = local_hit[master] &&
+                                 ((master_write[master] && read_only) || value_refuse[master]);
   end
 
-  // errors are decided before any store, so a refused access changes nothing
-  assign acc_error = acc_valid && acc_hit &&
-                     ((acc_write && read_only) || dwell_refuse || stale_refuse || table_refuse);
+  // refusal of the access that holds the port, for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic acc_error;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign acc_error = apb_access ? local_error[APB_MASTER] :
+                                  bridge_access && local_error[BRIDGE_MASTER];
 
 endmodule
