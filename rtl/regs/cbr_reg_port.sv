@@ -100,27 +100,56 @@ module cbr_reg_port
   // ---------------------------------------------------------------------------
   // The APB select arrives late and drives every copy of the address and the
   // data. Each copy takes it with a different term, because synthesis merges
-  // copies of one function into a single net with too much load. The terms
-  // differ only in cycles where no master holds the port.
+  // copies of one function into a single net with too much load. The window
+  // bits and the index bits of a unit's copy take separate terms to halve
+  // that load again. The terms differ only in cycles where no master holds
+  // the port.
+  localparam int unsigned INDEX_MSB = 5;
+
+  logic [ADDR_W-1:2] bridge_addr;
+
+  assign bridge_addr = bridge.req_addr;
+
   logic cmd_from_bridge;
+  logic cmd_index_from_bridge;
   logic scan_from_bridge;
+  logic scan_index_from_bridge;
   logic repair_from_bridge;
+  logic repair_index_from_bridge;
   logic patrol_from_bridge;
+  logic patrol_index_from_bridge;
   logic trim_from_bridge;
   logic data_from_bridge;
 
-  assign cmd_from_bridge    = !apb_access && (bridge.req_valid || !bridge.req_write);
-  assign scan_from_bridge   = !apb_access && bridge.req_valid;
-  assign repair_from_bridge = !apb_access && (bridge.req_valid || bridge_responding);
-  assign patrol_from_bridge = !apb_access && (bridge.req_valid || !bridge_responding);
-  assign trim_from_bridge   = !apb_access && (bridge.req_valid || (bridge.req_write && bridge_responding));
-  assign data_from_bridge   = !apb_access && (bridge.req_valid || bridge.req_write);
+  assign cmd_from_bridge          = !apb_access && (bridge.req_valid || !bridge.req_write);
+  assign cmd_index_from_bridge    = !apb_access && (bridge.req_valid || !pwrite);
+  assign scan_from_bridge         = !apb_access && bridge.req_valid;
+  assign scan_index_from_bridge   = !apb_access && (bridge.req_valid || pwrite);
+  assign repair_from_bridge       = !apb_access && (bridge.req_valid || bridge_responding);
+  assign repair_index_from_bridge = !apb_access && (bridge.req_valid || psel);
+  assign patrol_from_bridge       = !apb_access && (bridge.req_valid || !bridge_responding);
+  assign patrol_index_from_bridge = !apb_access && (bridge.req_valid || !psel);
+  assign trim_from_bridge         = !apb_access &&
+                                    (bridge.req_valid || (bridge.req_write && bridge_responding));
+  assign data_from_bridge         = !apb_access && (bridge.req_valid || bridge.req_write);
 
-  assign cmd_addr           = cmd_from_bridge ? bridge.req_addr : paddr;
-  assign scan_addr          = scan_from_bridge ? bridge.req_addr : paddr;
-  assign repair_addr        = repair_from_bridge ? bridge.req_addr : paddr;
-  assign patrol_addr        = patrol_from_bridge ? bridge.req_addr : paddr;
-  assign trim_addr          = trim_from_bridge ? bridge.req_addr : paddr;
+  assign cmd_addr[ADDR_W-1:INDEX_MSB+1]    = cmd_from_bridge ?
+      bridge_addr[ADDR_W-1:INDEX_MSB+1] : paddr[ADDR_W-1:INDEX_MSB+1];
+  assign cmd_addr[INDEX_MSB:2]             = cmd_index_from_bridge ?
+      bridge_addr[INDEX_MSB:2] : paddr[INDEX_MSB:2];
+  assign scan_addr[ADDR_W-1:INDEX_MSB+1]   = scan_from_bridge ?
+      bridge_addr[ADDR_W-1:INDEX_MSB+1] : paddr[ADDR_W-1:INDEX_MSB+1];
+  assign scan_addr[INDEX_MSB:2]            = scan_index_from_bridge ?
+      bridge_addr[INDEX_MSB:2] : paddr[INDEX_MSB:2];
+  assign repair_addr[ADDR_W-1:INDEX_MSB+1] = repair_from_bridge ?
+      bridge_addr[ADDR_W-1:INDEX_MSB+1] : paddr[ADDR_W-1:INDEX_MSB+1];
+  assign repair_addr[INDEX_MSB:2]          = repair_index_from_bridge ?
+      bridge_addr[INDEX_MSB:2] : paddr[INDEX_MSB:2];
+  assign patrol_addr[ADDR_W-1:INDEX_MSB+1] = patrol_from_bridge ?
+      bridge_addr[ADDR_W-1:INDEX_MSB+1] : paddr[ADDR_W-1:INDEX_MSB+1];
+  assign patrol_addr[INDEX_MSB:2]          = patrol_index_from_bridge ?
+      bridge_addr[INDEX_MSB:2] : paddr[INDEX_MSB:2];
+  assign trim_addr                         = trim_from_bridge ? bridge.req_addr : paddr;
   assign acc_wdata          = data_from_bridge ? bridge.req_wdata : pwdata;
   assign acc_strb           = data_from_bridge ? {4{bridge.req_write}} : (pwrite ? pstrb : 4'b0000);
 
