@@ -15,6 +15,8 @@ module cbr_reg_cfg
     // request, with each master's own address and write flag
     input logic                           apb_access,
     input logic                           bridge_access,
+    input logic                           apb_write_access,
+    input logic                           bridge_write_access,
     input logic [MASTERS-1:0][ADDR_W-1:2] master_addr,
     input logic [MASTERS-1:0]             master_write,
     input logic [MASTERS-1:0]             master_key,
@@ -175,9 +177,9 @@ module cbr_reg_cfg
   // on the same edge. Each master decodes and merges its own request, and
   // the APB select meets only the write terms. These pick the merged words,
   // which keeps the load on the APB select small.
-  logic [MASTERS-1:0][2:0]      code_store;
-  ref_t [MASTERS-1:0][2:0]      code_merged;
-  ref_t              [2:0]      code_old;
+  logic [MASTERS-1:0][2:0] code_store;
+  ref_t [MASTERS-1:0][2:0] code_merged;
+  ref_t [        2:0]      code_old;
 
   assign code_old[0] = cfg.nominal_ref;
   assign code_old[1] = cfg.pv_offset;
@@ -197,8 +199,9 @@ module cbr_reg_cfg
                                    addr == {CFG_WINDOW, CFG_EV_OFFSET_INDEX};
 
     for (genvar code = 0; code < 3; code++) begin : g_merge
-      assign code_merged[master][code] =
-          REF_W'(merge(32'(code_old[code]), master_wdata[master], master_strb[master]));
+      assign code_merged[master][code] = REF_W'(merge(
+          32'(code_old[code]), master_wdata[master], master_strb[master]
+      ));
     end
   end
 
@@ -206,8 +209,8 @@ module cbr_reg_cfg
   logic [2:0] bridge_code_write;
   ref_t [2:0] code_next;
 
-  assign apb_code_write    = {3{apb_access}} & code_store[APB_MASTER];
-  assign bridge_code_write = {3{!apb_access && bridge_access}} & code_store[BRIDGE_MASTER];
+  assign apb_code_write    = {3{apb_write_access}} & code_store[APB_MASTER];
+  assign bridge_code_write = {3{bridge_write_access}} & code_store[BRIDGE_MASTER];
 
   for (genvar code = 0; code < 3; code++) begin : g_next
     assign code_next[code] = apb_code_write[code]    ? code_merged[APB_MASTER][code] :
@@ -263,7 +266,8 @@ module cbr_reg_cfg
           cfg.prog_max_pulses <= PULSE_CNT_W'(merge(32'(cfg.prog_max_pulses), acc_wdata, acc_strb));
         end
         if (cfg_selected[CFG_ERASE_MAX_PULSES_INDEX]) begin
-          cfg.erase_max_pulses <= PULSE_CNT_W'(merge(32'(cfg.erase_max_pulses), acc_wdata, acc_strb));
+          cfg.erase_max_pulses <=
+              PULSE_CNT_W'(merge(32'(cfg.erase_max_pulses), acc_wdata, acc_strb));
         end
       end
     end

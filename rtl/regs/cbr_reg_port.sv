@@ -30,6 +30,8 @@ module cbr_reg_port
     // request, with each master's own address and write flag
     output logic                           apb_access,
     output logic                           bridge_access,
+    output logic                           apb_write_access,
+    output logic                           bridge_write_access,
     output logic [MASTERS-1:0][ADDR_W-1:2] master_addr,
     output logic [MASTERS-1:0]             master_write,
     output logic [MASTERS-1:0]             master_key,
@@ -79,6 +81,11 @@ module cbr_reg_port
   assign bridge.req_ready            = bridge_take;
 
   assign acc_valid                   = apb_access || bridge_access;
+
+  // Write stores select the master with their own terms, which keeps their
+  // load off the APB select of the reads.
+  assign apb_write_access            = apb_access && pwrite;
+  assign bridge_write_access         = bridge_take && bridge.req_write;
   assign acc_write                   = apb_access ? pwrite : bridge.req_write;
 
   // each master's view
@@ -121,17 +128,17 @@ module cbr_reg_port
   logic trim_from_bridge;
   logic data_from_bridge;
 
-  assign cmd_from_bridge          = !apb_access && (bridge.req_valid || !bridge.req_write);
-  assign cmd_index_from_bridge    = !apb_access && (bridge.req_valid || !pwrite);
-  assign scan_from_bridge         = !apb_access && bridge.req_valid;
-  assign scan_index_from_bridge   = !apb_access && (bridge.req_valid || pwrite);
-  assign repair_from_bridge       = !apb_access && (bridge.req_valid || bridge_responding);
+  assign cmd_from_bridge = !apb_access && (bridge.req_valid || !bridge.req_write);
+  assign cmd_index_from_bridge = !apb_access && (bridge.req_valid || !pwrite);
+  assign scan_from_bridge = !apb_access && bridge.req_valid;
+  assign scan_index_from_bridge = !apb_access && (bridge.req_valid || pwrite);
+  assign repair_from_bridge = !apb_access && (bridge.req_valid || bridge_responding);
   assign repair_index_from_bridge = !apb_access && (bridge.req_valid || psel);
-  assign patrol_from_bridge       = !apb_access && (bridge.req_valid || !bridge_responding);
+  assign patrol_from_bridge = !apb_access && (bridge.req_valid || !bridge_responding);
   assign patrol_index_from_bridge = !apb_access && (bridge.req_valid || !psel);
   assign trim_from_bridge         = !apb_access &&
                                     (bridge.req_valid || (bridge.req_write && bridge_responding));
-  assign data_from_bridge         = !apb_access && (bridge.req_valid || bridge.req_write);
+  assign data_from_bridge = !apb_access && (bridge.req_valid || bridge.req_write);
 
   assign cmd_addr[ADDR_W-1:INDEX_MSB+1]    = cmd_from_bridge ?
       bridge_addr[ADDR_W-1:INDEX_MSB+1] : paddr[ADDR_W-1:INDEX_MSB+1];
@@ -149,9 +156,9 @@ module cbr_reg_port
       bridge_addr[ADDR_W-1:INDEX_MSB+1] : paddr[ADDR_W-1:INDEX_MSB+1];
   assign patrol_addr[INDEX_MSB:2]          = patrol_index_from_bridge ?
       bridge_addr[INDEX_MSB:2] : paddr[INDEX_MSB:2];
-  assign trim_addr                         = trim_from_bridge ? bridge.req_addr : paddr;
-  assign acc_wdata          = data_from_bridge ? bridge.req_wdata : pwdata;
-  assign acc_strb           = data_from_bridge ? {4{bridge.req_write}} : (pwrite ? pstrb : 4'b0000);
+  assign trim_addr = trim_from_bridge ? bridge.req_addr : paddr;
+  assign acc_wdata = data_from_bridge ? bridge.req_wdata : pwdata;
+  assign acc_strb = data_from_bridge ? {4{bridge.req_write}} : (pwrite ? pstrb : 4'b0000);
 
   // ---------------------------------------------------------------------------
   // Response per master

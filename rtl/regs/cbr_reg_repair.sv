@@ -12,8 +12,8 @@ module cbr_reg_repair
     input logic rst_n,
 
     // request, with each master's own address and data
-    input logic                           apb_access,
-    input logic                           bridge_access,
+    input logic                           apb_write_access,
+    input logic                           bridge_write_access,
     input logic [MASTERS-1:0][ADDR_W-1:2] master_addr,
     input logic [MASTERS-1:0]             master_write,
     input logic [MASTERS-1:0][      31:0] master_wdata,
@@ -266,8 +266,8 @@ module cbr_reg_repair
   assign repair_busy = slot_valid || slot_outstanding || repair.busy;
   assign bank_open = bank_ready & ~rec_busy & ~rec_flag_error;
 
-  assign start_request = apb_access ? master_start[APB_MASTER] :
-                                       bridge_access && master_start[BRIDGE_MASTER];
+  assign start_request = apb_write_access ? master_start[APB_MASTER] :
+                                       bridge_write_access && master_start[BRIDGE_MASTER];
   assign start_refuse = start_request &&
                         (repair_busy || !bank_open[next_bank] || next_sect[PSECT_W-1] ||
                          next_mode == MODE_INVALID);

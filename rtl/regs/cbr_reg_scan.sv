@@ -12,8 +12,8 @@ module cbr_reg_scan
     input logic rst_n,
 
     // request, with each master's own address and data
-    input logic                           apb_access,
-    input logic                           bridge_access,
+    input logic                           apb_write_access,
+    input logic                           bridge_write_access,
     input logic [MASTERS-1:0][ADDR_W-1:2] master_addr,
     input logic [MASTERS-1:0]             master_write,
     input logic [MASTERS-1:0][      31:0] master_wdata,
@@ -277,13 +277,13 @@ module cbr_reg_scan
   logic [MASTERS-1:0] master_abort;
 
   for (genvar master = 0; master < MASTERS; master++) begin : g_start
-    logic [ADDR_W-1:2] addr;
-    logic              ctrl_write;
-    logic              start_bit;
-    logic              abort_bit;
-    logic              field_refuse;
+    logic [ ADDR_W-1:2] addr;
+    logic               ctrl_write;
+    logic               start_bit;
+    logic               abort_bit;
+    logic               field_refuse;
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [      31:0] merged;  // only the field bits are kept
+    logic [       31:0] merged;  // only the field bits are kept
     /* verilator lint_on UNUSEDSIGNAL */
     logic [PSECT_W-1:0] sect;
     logic [ BANK_W-1:0] bank;
@@ -297,10 +297,10 @@ module cbr_reg_scan
     assign abort_bit = master_wdata[master][CTRL_ABORT_BIT];
 
     assign merged = merge(ctrl_word, master_wdata[master], master_strb[master]);
-    assign sect   = merged[PSECT_W-1:0];
-    assign bank   = merged[CTRL_BANK_BIT];
-    assign phys   = merged[CTRL_PHYS_BIT];
-    assign votes  = merged[CTRL_VOTES_LSB+:2];
+    assign sect = merged[PSECT_W-1:0];
+    assign bank = merged[CTRL_BANK_BIT];
+    assign phys = merged[CTRL_PHYS_BIT];
+    assign votes = merged[CTRL_VOTES_LSB+:2];
 
     assign field_refuse = !bank_ready[bank] || votes == VOTES_INVALID ||
                           (phys && (!test_mode || sect > SCAN_PSECT_LAST)) ||
@@ -314,10 +314,10 @@ module cbr_reg_scan
   logic start_selected;
   logic abort_selected;
 
-  assign start_selected = apb_access ? master_start[APB_MASTER] :
-                                       bridge_access && master_start[BRIDGE_MASTER];
-  assign abort_selected = apb_access ? master_abort[APB_MASTER] :
-                                       bridge_access && master_abort[BRIDGE_MASTER];
+  assign start_selected = apb_write_access ? master_start[APB_MASTER] :
+                                       bridge_write_access && master_start[BRIDGE_MASTER];
+  assign abort_selected = apb_write_access ? master_abort[APB_MASTER] :
+                                       bridge_write_access && master_abort[BRIDGE_MASTER];
 
   assign start = start_selected && !scan_busy;
   assign scan_ended = outstanding && bist.done;

@@ -14,18 +14,20 @@ module cbr_reg_trim
     // request, with each master's own address and data
     input logic                           apb_access,
     input logic                           bridge_access,
+    input logic                           apb_write_access,
+    input logic                           bridge_write_access,
     input logic [MASTERS-1:0][ADDR_W-1:2] master_addr,
     input logic [MASTERS-1:0]             master_write,
     input logic [MASTERS-1:0][      31:0] master_wdata,
     input logic [MASTERS-1:0][       3:0] master_strb,
 
     // register access, write committed in the request cycle
-    input  logic              acc_valid,
-    input  logic              acc_write,
-    input  logic [ADDR_W-1:2] acc_addr,
-    input  logic [      31:0] acc_wdata,
-    input  logic [       3:0] acc_strb,
-    input  logic              test_mode,
+    input logic              acc_valid,
+    input logic              acc_write,
+    input logic [ADDR_W-1:2] acc_addr,
+    input logic [      31:0] acc_wdata,
+    input logic [       3:0] acc_strb,
+    input logic              test_mode,
 
     // response per master
     output logic [MASTERS-1:0]       local_hit,
@@ -153,8 +155,8 @@ module cbr_reg_trim
     assign dwell_word = merge(32'(dwell), master_wdata[master], master_strb[master]);
     assign stale_word = merge(32'(stale_limit), master_wdata[master], master_strb[master]);
 
-    assign ctrl_store[master]  = write && address_index == CTRL_INDEX;
-    assign hyst_store[master]  = write && address_index == HYST_INDEX;
+    assign ctrl_store[master] = write && address_index == CTRL_INDEX;
+    assign hyst_store[master] = write && address_index == HYST_INDEX;
     assign dwell_store[master] = write && address_index == DWELL_INDEX &&
                                  dwell_word[DWELL_W-1:0] >= TRIM_DWELL_MIN;
     assign stale_store[master] = write && address_index == STALE_INDEX &&
@@ -172,14 +174,14 @@ module cbr_reg_trim
   logic dwell_write;
   logic stale_write;
 
-  assign ctrl_write  = apb_access ? ctrl_store[APB_MASTER] :
-                                    bridge_access && ctrl_store[BRIDGE_MASTER];
-  assign hyst_write  = apb_access ? hyst_store[APB_MASTER] :
-                                    bridge_access && hyst_store[BRIDGE_MASTER];
-  assign dwell_write = apb_access ? dwell_store[APB_MASTER] :
-                                    bridge_access && dwell_store[BRIDGE_MASTER];
-  assign stale_write = apb_access ? stale_store[APB_MASTER] :
-                                    bridge_access && stale_store[BRIDGE_MASTER];
+  assign ctrl_write  = apb_write_access ? ctrl_store[APB_MASTER] :
+                                          bridge_write_access && ctrl_store[BRIDGE_MASTER];
+  assign hyst_write  = apb_write_access ? hyst_store[APB_MASTER] :
+                                          bridge_write_access && hyst_store[BRIDGE_MASTER];
+  assign dwell_write = apb_write_access ? dwell_store[APB_MASTER] :
+                                          bridge_write_access && dwell_store[BRIDGE_MASTER];
+  assign stale_write = apb_write_access ? stale_store[APB_MASTER] :
+                                          bridge_write_access && stale_store[BRIDGE_MASTER];
 
   assign trim.enable_next = ctrl_write ? ctrl_merged[0] : enable;
 
@@ -251,13 +253,13 @@ module cbr_reg_trim
   end
 
   for (genvar master = 0; master < MASTERS; master++) begin : g_read
-    logic              hit_window;
-    logic [       4:0] address_index;
-    logic [BANK_W-1:0] bank;
-    logic [BAND_W-1:0] band;
-    logic              read_only;
+    logic                    hit_window;
+    logic       [       4:0] address_index;
+    logic       [BANK_W-1:0] bank;
+    logic       [BAND_W-1:0] band;
+    logic                    read_only;
     /* verilator lint_off UNUSEDSIGNAL */
-    eff_codes_t        eff;  // the trimmed flag is not shown
+    eff_codes_t              eff;  // the trimmed flag is not shown
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign hit_window    = master_addr[master][ADDR_W-1:7] == TRIM_WINDOW;
