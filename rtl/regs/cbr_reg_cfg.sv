@@ -205,17 +205,18 @@ module cbr_reg_cfg
     end
   end
 
-  logic [2:0] apb_code_write;
-  logic [2:0] bridge_code_write;
+  // Each master's next value is ready before the APB write term, which then
+  // picks one of them in the last gate.
+  ref_t [2:0] apb_next;
+  ref_t [2:0] bridge_next;
   ref_t [2:0] code_next;
 
-  assign apb_code_write    = {3{apb_write_access}} & code_store[APB_MASTER];
-  assign bridge_code_write = {3{bridge_write_access}} & code_store[BRIDGE_MASTER];
-
   for (genvar code = 0; code < 3; code++) begin : g_next
-    assign code_next[code] = apb_code_write[code]    ? code_merged[APB_MASTER][code] :
-                             bridge_code_write[code] ? code_merged[BRIDGE_MASTER][code] :
-                                                       code_old[code];
+    assign apb_next[code] = code_store[APB_MASTER][code] ? code_merged[APB_MASTER][code] :
+        code_old[code];
+    assign bridge_next[code] = (bridge_write_access && code_store[BRIDGE_MASTER][code]) ?
+        code_merged[BRIDGE_MASTER][code] : code_old[code];
+    assign code_next[code] = apb_write_access ? apb_next[code] : bridge_next[code];
   end
 
   assign nominal_next   = code_next[0];
