@@ -116,8 +116,8 @@ The following table gives each figure with the make target that measured it.
 | RTL line and branch coverage under Verilator | 90% each | 98.8% of lines (2,707 of 2,739) and 98.7% of branches (928 of 940) over 150 passing runs, seven exclusions with reasons | `coverage` |
 | Test plan cover points | every one reached | 46 of 46 reached | `coverage` |
 | Formal proofs | every proof passes | 10 of 10 pass (5 unbounded by k-induction, 5 bounded at depth 24 to 72) | `formal` |
-| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack +71.4 ps, 0 endpoints negative, 278 within 150 ps (all on paths of the register block); 65,097 cells, 11,938 um2 | `synth` |
-| TCK after synthesis | no negative slack at 20 ns | worst slack +2,132 ps, set by the bound of one clk period on the crossings | `synth` |
+| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack +70.0 ps, 0 endpoints negative, 53 within 150 ps (register read data and errors, raw read registers, effective codes of the trim unit, macro sequencer address); 66,154 cells, 12,053 um2 | `synth` |
+| TCK after synthesis | no negative slack at 20 ns | worst slack +2,130 ps, set by the bound of one clk period on the crossings | `synth` |
 | Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 73,291 of 73,291 signal nets routed, 0 violations, 0 antenna nets; 72,268 cells, 12,672 um2, die 158.6 um square | `pnr` (`pnr-check`) |
 | Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +29.2 ps, hold +42.5 ps; BC setup +211.9 ps, hold +7.2 ps | `pnr` (`pnr-check`) |
 | Layout, TCK setup and hold slack at WC and BC | no negative slack at 20 ns | WC setup +2,147.9 ps, hold +39.3 ps; BC setup +2,252.5 ps, hold +6.4 ps | `pnr` (`pnr-check`) |
@@ -135,21 +135,29 @@ Failing tests:
 
 Open items:
 
-- Timing margin: the system clock meets 2.353 ns after synthesis by +71.4 ps
-  with the 100 ps uncertainty margin (`make synth`). The near paths start at
-  psel and run through the address copies of the register port into the
-  decode of the register units, the worst into the start decode of
-  cbr_reg_repair and the 128 enables of its command data.
-  The local registers decode each master's address before the APB select,
-  but cbr_reg_cmd, cbr_reg_scan, cbr_reg_repair and cbr_patrol still decode
-  the multiplexed address themselves. Neutral changes of the select terms
-  moved the figure between -82 ps and +71 ps, because synthesis spends any
-  slack on area. A wider margin would need those units to take each master's
-  decoded selects too.
+- Timing margin: the system clock meets 2.353 ns after synthesis by +70.0 ps
+  with the 100 ps uncertainty margin (`make synth`), short of the +100 ps
+  aimed at. The near paths start at penable and end in the read data and
+  error flops of cbr_reg_port, through an address copy and the read
+  multiplexers of the register units, and in the effective-code flops of
+  cbr_temp_trim, through the write select of the reference codes, the code
+  adder and the clamps. The stores of cbr_reg_cfg, cbr_reg_irq and
+  cbr_reg_trim, the scan and repair starts and the reference codes after the
+  edge are decoded on each master's request before the APB select, and the
+  trim registers answer reads per master. The reads of cbr_reg_cmd,
+  cbr_reg_scan, cbr_reg_repair and cbr_patrol and the other stores of
+  cbr_reg_cmd and cbr_patrol still decode the multiplexed address copies.
+  Changes of the select terms and of their load moved the figure between
+  -160 ps and +70 ps. Synthesis leaves the late APB select and its copies
+  with a high fan-out and slow slews and spends any slack on area, so the
+  figure of one run is not a stable margin.
 - The layout, equivalence and gate-level rows of the measured results, and
   the coverage, mutant, formal and full test rows, were measured before the
   register block was split into cbr_reg_port, cbr_reg_cfg and cbr_reg_irq
-  and have not been run again since.
+  and before the trim registers were merged into it, and have not been run
+  again since.
+- The repair unit bench does not build, because its cbr_record_store
+  instance leaves the new trim port unconnected.
 - The pulse enables are gated by the HV ready pin itself, a combinational
   path from fm_hv_ready to fm_prog_en and fm_erase_en. It is timed with the
   40% input and 40% output budgets and needs one gate, but the macro side
