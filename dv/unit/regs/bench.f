@@ -17,6 +17,9 @@ rtl/regs/cbr_reg_scan.sv
 rtl/regs/cbr_reg_repair.sv
 rtl/regs/cbr_reg_trim.sv
 rtl/patrol/cbr_patrol.sv
+rtl/regs/cbr_reg_port.sv
+rtl/regs/cbr_reg_cfg.sv
+rtl/regs/cbr_reg_irq.sv
 rtl/regs/cbr_apb_regs.sv
 rtl/chk/cbr_apb_regs_chk.sv
 rtl/chk/cbr_reg_scan_chk.sv
