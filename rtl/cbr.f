@@ -42,6 +42,7 @@ rtl/regs/cbr_reg_cmd.sv
 rtl/regs/cbr_reg_scan.sv
 rtl/regs/cbr_reg_repair.sv
 rtl/patrol/cbr_patrol.sv
+rtl/trim/cbr_trim_bank.sv
 rtl/trim/cbr_temp_trim.sv
 rtl/jtag/cbr_tap.sv
 rtl/jtag/cbr_jtag_bridge_tck.sv

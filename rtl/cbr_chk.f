@@ -21,3 +21,4 @@ rtl/chk/cbr_secded_dec_chk.sv
 rtl/chk/cbr_sense_ref_chk.sv
 rtl/chk/cbr_tap_chk.sv
 rtl/chk/cbr_jtag_bridge_chk.sv
+rtl/chk/cbr_temp_trim_chk.sv

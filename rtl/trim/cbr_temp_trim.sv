@@ -14,53 +14,113 @@ module cbr_temp_trim
 
     cbr_trim_reg_if.trim regs,
     cbr_trim_if.trim     store_0,
-    cbr_trim_if.trim     store_1
+    cbr_trim_if.trim     store_1,
+
+    // nominal code of each bank after this edge, for units that sample it
+    output ref_t [NUM_BANKS-1:0] nominal_next
 );
 
   // ---------------------------------------------------------------------------
-  // Effective codes
+  // Sample and age
   // ---------------------------------------------------------------------------
-  eff_codes_t [NUM_BANKS-1:0] codes_q;
-  logic       [NUM_BANKS-1:0] clamped;
-  eff_codes_t [NUM_BANKS-1:0] codes_next;
+  logic [ TEMP_W-1:0] sample_q;
+  logic               seen_q;
+  logic [STALE_W-1:0] age_q;
+  logic               stale_q;
+  logic               stale_event_q;
+  logic               enable_q;
+  logic               stale_next;
 
-  always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      codes_next[bank] = eff_codes(regs.nominal_next, regs.pv_offset_next, regs.ev_offset_next,
-                                   1'b0, '0, clamped[bank]);
-    end
-  end
+  // The age counts cycles from the last temp_valid, or from reset, and the
+  // flag is high while it exceeds TRIM_STALE.
+  assign stale_next = ~temp_valid & (age_q >= regs.stale_limit);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      codes_q <= '0;
+      sample_q      <= '0;
+      seen_q        <= 1'b0;
+      age_q         <= '0;
+      stale_q       <= 1'b0;
+      stale_event_q <= 1'b0;
+      enable_q      <= 1'b1;
     end else begin
-      codes_q <= codes_next;
+      if (temp_valid) begin
+        sample_q <= temp_code;
+        seen_q   <= 1'b1;
+        age_q    <= STALE_W'(1);
+      end else if (age_q != '1) begin
+        age_q <= age_q + 1'b1;
+      end
+      stale_q       <= stale_next;
+      stale_event_q <= stale_next & ~stale_q;
+      enable_q      <= regs.enable_next;
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Banks
+  // ---------------------------------------------------------------------------
+  logic        [NUM_BANKS-1:0] load_valid;
+  logic        [NUM_BANKS-1:0] load_found;
+  trim_table_t [NUM_BANKS-1:0] load_table;
+  logic        [NUM_BANKS-1:0] clamp_event;
+  logic        [NUM_BANKS-1:0] boot_go;
+
+  assign load_valid = {store_1.load_valid, store_0.load_valid};
+  assign load_found = {store_1.load_found, store_0.load_found};
+  assign load_table = {store_1.load_table, store_0.load_table};
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    cbr_trim_bank u_bank (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .sample        (sample_q),
+        .take          (temp_valid),
+        .fresh         (seen_q & ~stale_q),
+        .stale         (stale_q),
+        .hyst          (regs.hyst),
+        .dwell_limit   (regs.dwell),
+        .enable_next   (regs.enable_next),
+        .enable        (enable_q),
+        .nominal_next  (regs.nominal_next),
+        .pv_offset_next(regs.pv_offset_next),
+        .ev_offset_next(regs.ev_offset_next),
+        .load_valid    (load_valid[b]),
+        .load_found    (load_found[b]),
+        .load_table    (load_table[b]),
+        .wr_valid      (regs.wr_valid && regs.wr_bank == BANK_W'(b)),
+        .wr_band       (regs.wr_band),
+        .wr_entry      (regs.wr_entry),
+        .clamp_clear   (regs.clamp_clear[b]),
+        .band          (regs.band[b]),
+        .table_valid   (regs.table_valid[b]),
+        .table_test    (regs.table_test[b]),
+        .table_ok      (regs.table_ok[b]),
+        .active        (regs.active[b]),
+        .clamp         (regs.clamp[b]),
+        .clamp_event   (clamp_event[b]),
+        .codes         (regs.codes[b]),
+        .nominal_after (nominal_next[b]),
+        .table_out     (regs.table_[b]),
+        .boot_go       (boot_go[b])
+    );
   end
 
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign regs.band        = '0;
-  assign regs.table_valid = '0;
-  assign regs.table_test  = '0;
-  assign regs.table_ok    = '0;
-  assign regs.active      = '0;
-  assign regs.clamp       = '0;
-  assign regs.stale       = 1'b0;
-  assign regs.seen        = 1'b0;
-  assign regs.sample      = '0;
-  assign regs.codes       = codes_q;
-  assign regs.table_      = '0;
-  assign regs.stale_event = 1'b0;
-  assign regs.clamp_event = 1'b0;
+  assign regs.stale        = stale_q;
+  assign regs.seen         = seen_q;
+  assign regs.sample       = sample_q;
+  assign regs.stale_event  = stale_event_q;
+  assign regs.clamp_event  = |clamp_event;
 
-  assign store_0.boot_go   = 1'b1;
-  assign store_0.use_valid = 1'b0;
-  assign store_0.use_table = '0;
-  assign store_1.boot_go   = 1'b1;
-  assign store_1.use_valid = 1'b0;
-  assign store_1.use_table = '0;
+  // compactions write the table in use
+  assign store_0.boot_go   = boot_go[0];
+  assign store_0.use_valid = regs.table_valid[0];
+  assign store_0.use_table = regs.table_[0];
+  assign store_1.boot_go   = boot_go[1];
+  assign store_1.use_valid = regs.table_valid[1];
+  assign store_1.use_table = regs.table_[1];
 
 endmodule

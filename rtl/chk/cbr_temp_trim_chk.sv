@@ -1,0 +1,248 @@
+// =============================================================================
+// cbr_temp_trim_chk.sv : trim band and effective code assertions and bind
+// =============================================================================
+
+module cbr_temp_trim_chk
+  import cbr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // inputs of one bank
+    input logic               take,
+    input logic               stale,
+    input logic [DWELL_W-1:0] dwell_limit,
+    input logic               enable_next,
+    input ref_t               nominal_next,
+    input ref_t               pv_offset_next,
+    input ref_t               ev_offset_next,
+    input logic               load_valid,
+    input logic               load_found,
+    input logic               wr_valid,
+    input logic               clamp_clear,
+
+    // outputs
+    input logic        [BAND_W-1:0] band,
+    input logic                     table_valid,
+    input logic                     table_ok,
+    input logic                     active,
+    input logic                     clamp,
+    input logic                     clamp_event,
+    input eff_codes_t               codes,
+    input ref_t                     nominal_after,
+    input trim_table_t              table_out,
+    input logic                     boot_go
+);
+
+  // ---------------------------------------------------------------------------
+  // Registered inputs
+  // ---------------------------------------------------------------------------
+  logic                     rst_n_q;
+  logic                     enable_q;
+  ref_t                     nominal_q;
+  ref_t                     pv_offset_q;
+  ref_t                     ev_offset_q;
+  logic                     input_event_q;
+  logic       [DWELL_W-1:0] since_q;
+  logic                     load_found_seen_q;
+  logic                     load_seen_q;
+  logic       [        2:0] take_q;
+  eff_codes_t               expected;
+  logic                     expected_clamp;
+
+  always_ff @(posedge clk) begin
+    rst_n_q     <= rst_n;
+    enable_q    <= enable_next;
+    nominal_q   <= nominal_next;
+    pv_offset_q <= pv_offset_next;
+    ev_offset_q <= ev_offset_next;
+  end
+
+  // any input that may move the codes at this edge
+  always_ff @(posedge clk) begin
+    input_event_q <= (enable_next != enable_q) || (nominal_next != nominal_q) ||
+        (pv_offset_next != pv_offset_q) || (ev_offset_next != ev_offset_q) || wr_valid ||
+        load_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_q           <= '1;
+      load_found_seen_q <= 1'b0;
+      load_seen_q       <= 1'b0;
+      take_q            <= '0;
+    end else begin
+      if (rst_n_q && band != $past(band)) since_q <= DWELL_W'(1);
+      else if (since_q != '1) since_q <= since_q + 1'b1;
+      if (load_valid) load_seen_q <= 1'b1;
+      if (load_valid && load_found) load_found_seen_q <= 1'b1;
+      take_q <= {take_q[1:0], take};
+    end
+  end
+
+  always_comb begin
+    expected = eff_codes(nominal_q, pv_offset_q, ev_offset_q, codes.trimmed, table_out[band],
+                         expected_clamp);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Codes
+  // ---------------------------------------------------------------------------
+  a_codes :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |-> codes == expected)
+  else
+    $error("effective codes %h differ from eff_codes of the registered state %h", codes, expected);
+
+  a_codes_next :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |-> codes.nominal == $past(
+      nominal_after
+  ))
+  else $error("published next nominal code was not the code loaded");
+
+  a_trimmed_needs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_q && codes.trimmed |-> enable_q && table_valid && active)
+  else $error("trims applied without TRIM_ENABLE or a table");
+
+  a_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_q && codes.trimmed |->
+      codes.nominal >= NOMINAL_MIN && codes.nominal <= NOMINAL_MAX &&
+      9'(codes.ev) + 9'(EV_GAP_MIN) <= 9'(codes.nominal) && codes.nominal < codes.pv)
+  else $error("trimmed codes out of order");
+
+  a_codes_change_on_event :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && $past(
+      rst_n
+  ) && codes != $past(
+      codes
+  ) |-> input_event_q || band != $past(
+      band
+  ) || codes.trimmed != $past(
+      codes.trimmed
+  ))
+  else $error("codes changed without a write, band change, enable or table event");
+
+  a_table_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) table_ok == trim_table_ok(table_out))
+  else $error("table check differs from trim_table_ok");
+
+  // ---------------------------------------------------------------------------
+  // Band
+  // ---------------------------------------------------------------------------
+  // A change inside the dwell is a direct set, three cycles after its sample.
+  a_dwell :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && $past(
+      rst_n
+  ) && band != $past(
+      band
+  ) |-> $past(
+      since_q
+  ) >= $past(
+      dwell_limit
+  ) || take_q[2])
+  else $error("band changed %0d cycles after the last change", $past(since_q));
+
+  a_band_needs_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && $past(
+      rst_n
+  ) && band != $past(
+      band
+  ) |-> !$past(
+      stale
+  ) || take_q[2])
+  else $error("band moved on a stale sample");
+
+  // ---------------------------------------------------------------------------
+  // Clamp flag
+  // ---------------------------------------------------------------------------
+  a_clamp_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && clamp && !$past(
+      clamp
+  ) |-> clamp_event)
+  else $error("clamp flag rose without its event");
+
+  a_clamp_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_q && clamp_event |-> clamp && codes.trimmed && expected_clamp)
+  else $error("clamp event without a clamp of the loaded codes");
+
+  a_clamp_sets_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_q && codes.trimmed && expected_clamp |-> clamp)
+  else $error("loaded codes were clamped but the flag is clear");
+
+  a_clamp_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && $past(
+      rst_n
+  ) && $past(
+      clamp_clear
+  ) && clamp |-> clamp_event)
+  else $error("clamp flag kept through a clear without a new clamp");
+
+  // ---------------------------------------------------------------------------
+  // Boot release
+  // ---------------------------------------------------------------------------
+  a_boot_go_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && $past(boot_go) |-> boot_go)
+  else $error("boot_go fell");
+
+  a_boot_go_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && boot_go |-> load_seen_q)
+  else $error("boot_go before the store reported its table");
+
+  a_boot_go_blank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_q && load_valid && !load_found |=> boot_go)
+  else $error("boot_go not raised at once without a table");
+
+  a_boot_go_reason :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && $past(
+      rst_n
+  ) && boot_go && !$past(
+      boot_go
+  ) |-> $past(
+      load_valid && !load_found
+  ) || (load_found_seen_q && ($past(
+      stale
+  ) || take_q[2])))
+  else $error("boot_go raised without a sample, a stale sensor or a blank part");
+
+  c_direct_inside_dwell :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n_q && band != $past(
+      band
+  ) && $past(
+      since_q
+  ) < $past(
+      dwell_limit
+  ));
+  c_clamp :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n_q && clamp_event);
+
+endmodule
+
+bind cbr_trim_bank cbr_temp_trim_chk u_temp_trim_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .take          (take),
+    .stale         (stale),
+    .dwell_limit   (dwell_limit),
+    .enable_next   (enable_next),
+    .nominal_next  (nominal_next),
+    .pv_offset_next(pv_offset_next),
+    .ev_offset_next(ev_offset_next),
+    .load_valid    (load_valid),
+    .load_found    (load_found),
+    .wr_valid      (wr_valid),
+    .clamp_clear   (clamp_clear),
+    .band          (band),
+    .table_valid   (table_valid),
+    .table_ok      (table_ok),
+    .active        (active),
+    .clamp         (clamp),
+    .clamp_event   (clamp_event),
+    .codes         (codes),
+    .nominal_after (nominal_after),
+    .table_out     (table_out),
+    .boot_go       (boot_go)
+);

@@ -1,0 +1,325 @@
+// =============================================================================
+// cbr_trim_bank.sv : band, table and effective codes of one bank
+// =============================================================================
+
+module cbr_trim_bank
+  import cbr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // shared sample state
+    input logic [ TEMP_W-1:0] sample,
+    input logic               take,
+    input logic               fresh,
+    input logic               stale,
+    input logic [ TEMP_W-1:0] hyst,
+    input logic [DWELL_W-1:0] dwell_limit,
+
+    // code registers after this edge
+    input logic enable_next,
+    input logic enable,
+    input ref_t nominal_next,
+    input ref_t pv_offset_next,
+    input ref_t ev_offset_next,
+
+    // table sources
+    input logic                     load_valid,
+    input logic                     load_found,
+    input trim_table_t              load_table,
+    input logic                     wr_valid,
+    input logic        [BAND_W-1:0] wr_band,
+    input trim_entry_t              wr_entry,
+    input logic                     clamp_clear,
+
+    // state and codes
+    output logic        [BAND_W-1:0] band,
+    output logic                     table_valid,
+    output logic                     table_test,
+    output logic                     table_ok,
+    output logic                     active,
+    output logic                     clamp,
+    output logic                     clamp_event,
+    output eff_codes_t               codes,
+    output ref_t                     nominal_after,
+    output trim_table_t              table_out,
+    output logic                     boot_go
+);
+
+  localparam int unsigned BOUNDS = BANDS - 1;
+
+  typedef logic [BAND_W-1:0] band_t;
+
+  function automatic logic [TEMP_W-1:0] add_sat(input logic [TEMP_W-1:0] a,
+                                                input logic [TEMP_W-1:0] b);
+    logic [TEMP_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[TEMP_W] ? '1 : sum[TEMP_W-1:0];
+  endfunction
+
+  function automatic logic [TEMP_W-1:0] sub_sat(input logic [TEMP_W-1:0] a,
+                                                input logic [TEMP_W-1:0] b);
+    return (a > b) ? a - b : '0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  trim_table_t               table_q;
+  logic                      table_valid_q;
+  logic                      table_test_q;
+  band_t                     band_q;
+  logic                      band_set_q;
+  logic                      direct_q;
+  logic                      direct_take_q;
+  logic                      direct_ready_q;
+  band_t                     up_q;
+  band_t                     down_q;
+  band_t                     level_q;
+  logic                      fresh_q;
+  logic        [DWELL_W-1:0] dwell_q;
+  eff_codes_t                codes_q;
+  ref_t                      blank_plain_q;
+  logic                      clamp_q;
+  logic                      clamp_event_q;
+  logic                      boot_wait_q;
+  logic                      boot_go_q;
+
+  // ---------------------------------------------------------------------------
+  // Activation events
+  // ---------------------------------------------------------------------------
+  // The trims become active again on a found table at boot, on the first
+  // test-mode table write and on TRIM_ENABLE rising. The next sample after
+  // such an event sets the band directly.
+  logic                      load_take;
+  logic                      first_write;
+  logic                      arm;
+
+  assign load_take   = load_valid & load_found & ~table_test_q;
+  assign first_write = wr_valid & ~table_test_q;
+  assign arm         = (enable_next & ~enable) | load_take | first_write;
+
+  // A sample takes a pending direct set when it is registered. An event that
+  // comes while the sample is still in the pipeline cancels it, because the
+  // sample is older than the event.
+  logic apply_direct;
+
+  assign apply_direct = direct_ready_q & ~arm;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      direct_q       <= 1'b1;
+      direct_take_q  <= 1'b0;
+      direct_ready_q <= 1'b0;
+    end else begin
+      if (take) direct_q <= 1'b0;
+      else if (arm) direct_q <= 1'b1;
+      direct_take_q  <= take & (direct_q | arm);
+      direct_ready_q <= direct_take_q & ~arm;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bound counts
+  // ---------------------------------------------------------------------------
+  band_t up_count;
+  band_t down_count;
+  band_t level_count;
+
+  always_comb begin
+    up_count    = '0;
+    down_count  = '0;
+    level_count = '0;
+    for (int index = 0; index < BOUNDS; index++) begin
+      if (sample > add_sat(table_q[index].bound, hyst)) up_count = up_count + 1'b1;
+      if (sample > sub_sat(table_q[index].bound, hyst)) down_count = down_count + 1'b1;
+      if (sample > table_q[index].bound) level_count = level_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      up_q    <= '0;
+      down_q  <= '0;
+      level_q <= '0;
+      fresh_q <= 1'b0;
+    end else begin
+      up_q    <= up_count;
+      down_q  <= down_count;
+      level_q <= level_count;
+      fresh_q <= fresh;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Band decision
+  // ---------------------------------------------------------------------------
+  logic  dwell_done;
+  logic  band_move;
+  logic  band_change;
+  band_t band_pick;
+  band_t band_next;
+  logic  band_set_next;
+
+  assign dwell_done = dwell_q >= dwell_limit;
+
+  // The pick ignores the activation events, which only come late in the
+  // cycle. An event leaves the codes untrimmed, so the entry of a wrong pick
+  // is never used.
+  always_comb begin
+    band_move = 1'b0;
+    band_pick = band_q;
+    if (direct_ready_q) begin
+      band_pick = level_q;
+    end else if (fresh_q && dwell_done && up_q > band_q) begin
+      band_move = 1'b1;
+      band_pick = up_q;
+    end else if (fresh_q && dwell_done && down_q < band_q) begin
+      band_move = 1'b1;
+      band_pick = down_q;
+    end
+  end
+
+  always_comb begin
+    band_next = band_pick;
+    if (direct_ready_q && arm) band_next = band_q;
+  end
+
+  assign band_change   = apply_direct | band_move;
+  assign band_set_next = ~arm & (apply_direct | band_set_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      band_q     <= '0;
+      band_set_q <= 1'b0;
+      dwell_q    <= '1;
+    end else begin
+      band_q     <= band_next;
+      band_set_q <= band_set_next;
+      if (band_change) dwell_q <= DWELL_W'(1);
+      else if (dwell_q != '1) dwell_q <= dwell_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Table in use
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_q       <= '0;
+      table_valid_q <= 1'b0;
+      table_test_q  <= 1'b0;
+    end else if (wr_valid) begin
+      table_q[wr_band] <= wr_entry;
+      table_valid_q    <= 1'b1;
+      table_test_q     <= 1'b1;
+    end else if (load_take) begin
+      table_q       <= load_table;
+      table_valid_q <= 1'b1;
+    end
+  end
+
+  // Only reset constants enter the check, so it reduces to a few narrow
+  // compares per band and is taken straight from the table flops.
+  assign table_ok = trim_table_ok(table_q);
+
+  // ---------------------------------------------------------------------------
+  // Effective codes
+  // ---------------------------------------------------------------------------
+  // The entry is chosen from registered state. Only the adders and clamps of
+  // eff_codes follow the late next values of the code registers.
+  logic        trimmed_next;
+  trim_entry_t entry_next;
+  eff_codes_t  codes_next;
+  logic        clamped;
+  logic        clamp_now;
+
+  assign trimmed_next = enable_next & table_valid_q & band_set_next;
+  assign entry_next   = (wr_valid && wr_band == band_pick) ? wr_entry : table_q[band_pick];
+  always_comb begin
+    codes_next =
+        eff_codes(nominal_next, pv_offset_next, ev_offset_next, trimmed_next, entry_next, clamped);
+  end
+
+  assign clamp_now = clamped & trimmed_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      codes_q <= '{
+          trimmed: 1'b0,
+          nominal: NOMINAL_REF_RESET,
+          pv: NOMINAL_REF_RESET + PV_OFFSET_RESET,
+          ev: NOMINAL_REF_RESET - EV_OFFSET_RESET,
+          blank: '0
+      };
+      blank_plain_q <= NOMINAL_REF_RESET - (EV_OFFSET_RESET >> 1);
+    end else begin
+      codes_q.trimmed <= codes_next.trimmed;
+      codes_q.nominal <= codes_next.nominal;
+      codes_q.pv <= codes_next.pv;
+      codes_q.ev <= codes_next.ev;
+      codes_q.blank <= '0;
+      blank_plain_q <= (nominal_next >= (ev_offset_next >> 1)) ?
+          nominal_next - (ev_offset_next >> 1) : '0;
+    end
+  end
+
+  // the blank code of eff_codes is formed again below
+  logic unused_blank;
+  assign unused_blank = ^codes_next.blank;
+
+  // Blank-check code from the registered codes, which keeps a third adder
+  // off the path from the register write.
+  ref_t blank_trimmed;
+
+  assign blank_trimmed = codes_q.nominal - ((codes_q.nominal - codes_q.ev) >> 1);
+
+  always_comb begin
+    codes       = codes_q;
+    codes.blank = codes_q.trimmed ? blank_trimmed : blank_plain_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Clamp flag
+  // ---------------------------------------------------------------------------
+  // A clamp in the cycle of the clear wins, and counts as a new rise.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clamp_q       <= 1'b0;
+      clamp_event_q <= 1'b0;
+    end else begin
+      clamp_q       <= clamp_now | (clamp_q & ~clamp_clear);
+      clamp_event_q <= clamp_now & (~clamp_q | clamp_clear);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Boot release of the record store
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      boot_wait_q <= 1'b0;
+      boot_go_q   <= 1'b0;
+    end else begin
+      if (load_valid && load_found) boot_wait_q <= 1'b1;
+      else if (boot_go_q) boot_wait_q <= 1'b0;
+
+      if (load_valid && !load_found) boot_go_q <= 1'b1;
+      else if (boot_wait_q && (apply_direct || stale)) boot_go_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign band          = band_q;
+  assign table_valid   = table_valid_q;
+  assign table_test    = table_test_q;
+  assign active        = codes_q.trimmed;
+  assign clamp         = clamp_q;
+  assign clamp_event   = clamp_event_q;
+  assign nominal_after = codes_next.nominal;
+  assign table_out     = table_q;
+  assign boot_go       = boot_go_q;
+
+endmodule
