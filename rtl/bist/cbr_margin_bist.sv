@@ -9,6 +9,9 @@ module cbr_margin_bist
     input logic rst_n,
     input cfg_t cfg,
 
+    // nominal code of each bank after this edge, sampled at the scan start
+    input ref_t [NUM_BANKS-1:0] bank_nominal,
+
     cbr_bist_if.engine cmd,
     cbr_cam_if.user    lk,
 
@@ -240,6 +243,7 @@ module cbr_margin_bist
   ref_t                          next_code;
   logic        [     PASS_W-1:0] side_passes;
   logic                          search_cancel;
+  ref_t                          start_nominal;
 
   cbr_failbit_stats u_stats (
       .clk            (clk),
@@ -270,7 +274,7 @@ module cbr_margin_bist
       .rst_n          (rst_n),
       .start          (accept),
       .cancel         (search_cancel),
-      .nominal        (cfg.nominal_ref),
+      .nominal        (start_nominal),
       .limit_program  (cmd.limit_program),
       .limit_erase    (cmd.limit_erase),
       .result_valid   (result_valid),
@@ -301,6 +305,7 @@ module cbr_margin_bist
   logic [PSECT_W-1:0] scan_psect;
 
   assign accept = (state == ST_IDLE) && cmd.cmd_valid;
+  assign start_nominal = bank_nominal[cmd.cmd_bank];
   assign scan_psect = cmd.cmd_phys ? cmd.cmd_sect : lk.psect;
   assign pass_complete = (rsp_count == PASS_LINES) && !stage_valid && !expect_valid && !stats_busy;
   assign drained = !req_valid && (inflight == '0) && !stage_valid && !expect_valid && !stats_busy;
@@ -370,7 +375,7 @@ module cbr_margin_bist
             lsect       <= cmd.cmd_sect[LSECT_W-1:0];
             lsect_valid <= !cmd.cmd_phys;
             votes       <= cmd.cmd_votes;
-            code        <= cfg.nominal_ref;
+            code        <= start_nominal;
             golden      <= 1'b1;
             nominal_fp  <= '0;
             nominal_fe  <= '0;

@@ -7,7 +7,7 @@ module cbr_margin_bist_chk
 (
     input logic clk,
     input logic rst_n,
-    input ref_t nominal_ref,
+    input ref_t [NUM_BANKS-1:0] bank_nominal,
 
     // command and results
     input logic                          cmd_valid,
@@ -73,7 +73,7 @@ module cbr_margin_bist_chk
       erase_passes    <= '0;
     end else if (accept) begin
       bank            <= cmd_bank;
-      nominal         <= nominal_ref;
+      nominal         <= bank_nominal[cmd_bank];
       limit_program_q <= limit_program;
       limit_erase_q   <= limit_erase;
       program_passes  <= '0;
@@ -290,7 +290,7 @@ endmodule
 bind cbr_margin_bist cbr_margin_bist_chk u_margin_bist_chk (
     .clk            (clk),
     .rst_n          (rst_n),
-    .nominal_ref    (cfg.nominal_ref),
+    .bank_nominal   (bank_nominal),
     .cmd_valid      (cmd.cmd_valid),
     .cmd_ready      (cmd.cmd_ready),
     .cmd_bank       (cmd.cmd_bank),

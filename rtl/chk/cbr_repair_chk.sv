@@ -7,7 +7,7 @@ module cbr_repair_chk
 (
     input logic clk,
     input logic rst_n,
-    input ref_t nominal_ref,
+    input ref_t [NUM_BANKS-1:0] bank_nominal,
 
     // command port
     input logic                           cmd_valid,
@@ -391,12 +391,32 @@ module cbr_repair_chk
   // ---------------------------------------------------------------------------
   // Source reads
   // ---------------------------------------------------------------------------
+  // Each copy starts when the engine takes the spare erase, and its reads use
+  // the nominal code of the bank at that edge. A request still held from an
+  // earlier copy keeps its own code.
+  ref_t copy_nominal;
+  logic rd_held_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_nominal <= '0;
+      rd_held_q    <= 1'b0;
+    end else begin
+      if (pe_accept && sel_pe_op == PE_ERASE) copy_nominal <= bank_nominal[bank];
+      rd_held_q <= active && sel_rd_valid && !sel_rd_ready;
+    end
+  end
+
   a_read_source :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n_q && active && sel_rd_valid |->
-      sel_rd_psect == source && sel_rd_ref == nominal_ref && sel_rd_votes == VOTE_1 &&
-      mode != REPAIR_NO_COPY)
-  else $error("source read not of the current sector at nominal with one vote");
+      sel_rd_psect == source && sel_rd_votes == VOTE_1 && mode != REPAIR_NO_COPY)
+  else $error("source read not of the current sector with one vote");
+
+  a_read_copy_nominal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_q && active && sel_rd_valid && !rd_held_q |-> sel_rd_ref == copy_nominal)
+  else $error("source read not at the nominal code taken at the copy start");
 
   a_read_after_erase_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -460,7 +480,7 @@ endmodule
 bind cbr_repair cbr_repair_chk u_repair_chk (
     .clk               (clk),
     .rst_n             (rst_n),
-    .nominal_ref       (cfg.nominal_ref),
+    .bank_nominal      (bank_nominal),
     .cmd_valid         (cmd.cmd_valid),
     .cmd_ready         (cmd.cmd_ready),
     .cmd_bank          (cmd.cmd_bank),

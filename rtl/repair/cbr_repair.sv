@@ -9,6 +9,9 @@ module cbr_repair
     input logic rst_n,
     input cfg_t cfg,
 
+    // nominal code of each bank after this edge, sampled at the copy start
+    input ref_t [NUM_BANKS-1:0] bank_nominal,
+
     cbr_repair_if.engine cmd,
 
     cbr_bank_if.client rd_0,
@@ -58,6 +61,7 @@ module cbr_repair
   logic           [   LINE_W-1:0] fail_line_q;
   logic                           map_q;
   logic                           run_q;
+  ref_t                           copy_nominal_q;
 
   logic                           pe_valid_q;
   pe_op_e                         pe_op_q;
@@ -204,7 +208,7 @@ module cbr_repair
       .rst_n      (rst_n),
       .run        (run_q),
       .source     (source_psect),
-      .nominal_ref(cfg.nominal_ref),
+      .nominal_ref(copy_nominal_q),
       .req_valid  (copy_req_valid),
       .req_ready  (rd_req_ready),
       .req_addr   (copy_req_addr),
@@ -250,28 +254,29 @@ module cbr_repair
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q      <= ST_IDLE;
-      busy_q       <= 1'b0;
-      done_q       <= 1'b0;
-      status_q     <= REPAIR_OK;
-      final_q      <= REPAIR_OK;
-      bank_q       <= '0;
-      lsect_q      <= '0;
-      mode_q       <= REPAIR_COPY;
-      patch_line_q <= '0;
-      patch_ones_q <= 1'b0;
-      table_q      <= '0;
-      spare_q      <= '0;
-      retired_q    <= '0;
-      line_q       <= '0;
-      fail_line_q  <= '0;
-      map_q        <= 1'b0;
-      run_q        <= 1'b0;
-      pe_valid_q   <= 1'b0;
-      pe_op_q      <= PE_ERASE;
-      pe_addr_q    <= '0;
-      rec_valid_q  <= 1'b0;
-      rec_table_q  <= '0;
+      state_q        <= ST_IDLE;
+      busy_q         <= 1'b0;
+      done_q         <= 1'b0;
+      status_q       <= REPAIR_OK;
+      final_q        <= REPAIR_OK;
+      bank_q         <= '0;
+      lsect_q        <= '0;
+      mode_q         <= REPAIR_COPY;
+      patch_line_q   <= '0;
+      patch_ones_q   <= 1'b0;
+      table_q        <= '0;
+      spare_q        <= '0;
+      retired_q      <= '0;
+      line_q         <= '0;
+      fail_line_q    <= '0;
+      map_q          <= 1'b0;
+      run_q          <= 1'b0;
+      copy_nominal_q <= NOMINAL_REF_RESET;
+      pe_valid_q     <= 1'b0;
+      pe_op_q        <= PE_ERASE;
+      pe_addr_q      <= '0;
+      rec_valid_q    <= 1'b0;
+      rec_table_q    <= '0;
     end else begin
       done_q <= 1'b0;
 
@@ -321,9 +326,10 @@ module cbr_repair
         // command taken just before the hold rose has ended by then.
         ST_ERASE: begin
           if (pe_ready) begin
-            pe_valid_q <= 1'b0;
-            run_q      <= mode_q != REPAIR_NO_COPY;
-            state_q    <= ST_ERASE_WAIT;
+            pe_valid_q     <= 1'b0;
+            run_q          <= mode_q != REPAIR_NO_COPY;
+            copy_nominal_q <= bank_nominal[bank_q];
+            state_q        <= ST_ERASE_WAIT;
           end
         end
 

@@ -128,6 +128,7 @@ module cbr_top
 
   cfg_t cfg_bank_0;
   cfg_t cfg_bank_1;
+  ref_t [NUM_BANKS-1:0] bank_nominal;
 
   // ---------------------------------------------------------------------------
   // Host read port and remap CAM
@@ -177,13 +178,14 @@ module cbr_top
   // Temperature trim
   // ---------------------------------------------------------------------------
   cbr_temp_trim u_temp_trim (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .temp_code (temp_code),
-      .temp_valid(temp_valid),
-      .regs      (trim_regs),
-      .store_0   (trim_0),
-      .store_1   (trim_1)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .temp_code   (temp_code),
+      .temp_valid  (temp_valid),
+      .regs        (trim_regs),
+      .store_0     (trim_0),
+      .store_1     (trim_1),
+      .nominal_next(bank_nominal)
   );
 
   assign cfg_bank_0 = bank_cfg(cfg, trim_regs.codes[0]);
@@ -303,33 +305,35 @@ module cbr_top
   // Margin BIST
   // ---------------------------------------------------------------------------
   cbr_margin_bist u_margin_bist (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cfg        (cfg),
-      .cmd        (bist),
-      .lk         (lk_bist),
-      .rd_0       (bist_rd_0),
-      .rd_1       (bist_rd_1),
-      .macro_0    (macro_0),
-      .macro_1    (macro_1),
-      .bank_ready (bank_ready),
-      .cam_swapped({cam_upd_1.swapped, cam_upd_0.swapped})
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .bank_nominal(bank_nominal),
+      .cmd         (bist),
+      .lk          (lk_bist),
+      .rd_0        (bist_rd_0),
+      .rd_1        (bist_rd_1),
+      .macro_0     (macro_0),
+      .macro_1     (macro_1),
+      .bank_ready  (bank_ready),
+      .cam_swapped ({cam_upd_1.swapped, cam_upd_0.swapped})
   );
 
   // ---------------------------------------------------------------------------
   // Repair allocator and relocation
   // ---------------------------------------------------------------------------
   cbr_repair u_repair (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg),
-      .cmd  (repair),
-      .rd_0 (repair_rd_0),
-      .rd_1 (repair_rd_1),
-      .pe_0 (repair_pe_0),
-      .pe_1 (repair_pe_1),
-      .rec_0(rec_repair_0),
-      .rec_1(rec_repair_1)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .bank_nominal(bank_nominal),
+      .cmd         (repair),
+      .rd_0        (repair_rd_0),
+      .rd_1        (repair_rd_1),
+      .pe_0        (repair_pe_0),
+      .pe_1        (repair_pe_1),
+      .rec_0       (rec_repair_0),
+      .rec_1       (rec_repair_1)
   );
 
   // ---------------------------------------------------------------------------

@@ -71,17 +71,18 @@ module cbr_margin_bist_tb;
   logic [NUM_BANKS-1:0] cam_swapped;
 
   cbr_margin_bist u_dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cfg        (cfg),
-      .cmd        (scan),
-      .lk         (lk),
-      .rd_0       (bist_rd_0),
-      .rd_1       (bist_rd_1),
-      .macro_0    (macro_0),
-      .macro_1    (macro_1),
-      .bank_ready (bank_ready),
-      .cam_swapped(cam_swapped)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .bank_nominal({cfg.nominal_ref, cfg.nominal_ref}),
+      .cmd         (scan),
+      .lk          (lk),
+      .rd_0        (bist_rd_0),
+      .rd_1        (bist_rd_1),
+      .macro_0     (macro_0),
+      .macro_1     (macro_1),
+      .bank_ready  (bank_ready),
+      .cam_swapped (cam_swapped)
   );
 
   cbr_bank #(

@@ -69,14 +69,15 @@ module cbr_repair_tb;
   // Engine, bank 0, its record store and the CAM
   // ---------------------------------------------------------------------------
   cbr_repair u_dut (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .cfg  (cfg),
-      .cmd  (cmd),
-      .rd_0 (repair_rd_0),
-      .rd_1 (repair_rd_1),
-      .pe_0 (repair_pe_0),
-      .pe_1 (repair_pe_1),
+      .cfg(cfg),
+      .bank_nominal({cfg.nominal_ref, cfg.nominal_ref}),
+      .cmd(cmd),
+      .rd_0(repair_rd_0),
+      .rd_1(repair_rd_1),
+      .pe_0(repair_pe_0),
+      .pe_1(repair_pe_1),
       .rec_0(rec_repair_0),
       .rec_1(rec_repair_1)
   );
@@ -100,6 +101,13 @@ module cbr_repair_tb;
       .user_pe        (user_pe)
   );
 
+  // no trim table: the boot load goes ahead at once
+  cbr_trim_if trim_0 ();
+
+  assign trim_0.boot_go   = 1'b1;
+  assign trim_0.use_valid = 1'b0;
+  assign trim_0.use_table = '0;
+
   cbr_record_store #(
       .BANK_ID(0)
   ) u_record_store (
@@ -110,7 +118,8 @@ module cbr_repair_tb;
       .pe        (rec_pe),
       .cam       (cam_upd_0),
       .rec_regs  (rec_regs),
-      .rec_repair(rec_repair_0)
+      .rec_repair(rec_repair_0),
+      .trim      (trim_0)
   );
 
   cbr_remap_cam u_remap_cam (

@@ -87,17 +87,18 @@ module cbr_scan_tb;
   );
 
   cbr_margin_bist u_bist (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cfg        (cfg),
-      .cmd        (bist),
-      .lk         (lookup),
-      .rd_0       (bist_rd_0),
-      .rd_1       (bist_rd_1),
-      .macro_0    (macro_0),
-      .macro_1    (macro_1),
-      .bank_ready (2'b01),
-      .cam_swapped(2'b00)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .bank_nominal({cfg.nominal_ref, cfg.nominal_ref}),
+      .cmd         (bist),
+      .lk          (lookup),
+      .rd_0        (bist_rd_0),
+      .rd_1        (bist_rd_1),
+      .macro_0     (macro_0),
+      .macro_1     (macro_1),
+      .bank_ready  (2'b01),
+      .cam_swapped (2'b00)
   );
 
   // CAM stub
