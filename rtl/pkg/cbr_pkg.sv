@@ -392,11 +392,14 @@ package cbr_pkg;
   // ---------------------------------------------------------------------------
   function automatic logic [9:0] code_sum(input ref_t base, input ref_t offset, input logic minus,
                                           input trim_t trim);
-    logic signed [9:0] sum;
-    sum = minus ? $signed({2'b00, base}) - $signed({2'b00, offset}) :
-        $signed({2'b00, base}) + $signed({2'b00, offset});
-    sum = sum + 10'(trim);
-    return sum;
+    logic signed [10:0] sum;
+    sum = minus ? $signed({3'b000, base}) - $signed({3'b000, offset}) :
+        $signed({3'b000, base}) + $signed({3'b000, offset});
+    sum = sum + 11'(trim);
+    // Fold a sum above 511 (255 + 255 + 15 at most) into the 10-bit result,
+    // which would otherwise wrap negative and saturate to 0.
+    if (sum > 11'sd511) sum = 11'sd511;
+    return sum[9:0];
   endfunction
 
   function automatic ref_t code_sat(input logic [9:0] sum);
