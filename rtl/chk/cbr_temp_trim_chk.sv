@@ -35,7 +35,7 @@ module cbr_temp_trim_chk
 );
 
   // ---------------------------------------------------------------------------
-  // Registered inputs
+  // Previous cycle
   // ---------------------------------------------------------------------------
   logic                     rst_n_q;
   logic                     enable_q;
@@ -43,19 +43,38 @@ module cbr_temp_trim_chk
   ref_t                     pv_offset_q;
   ref_t                     ev_offset_q;
   logic                     input_event_q;
+  logic       [ BAND_W-1:0] band_q;
+  eff_codes_t               codes_q;
+  ref_t                     nominal_after_q;
+  logic       [DWELL_W-1:0] dwell_limit_q;
+  logic                     stale_q;
+  logic                     clamp_q;
+  logic                     clamp_clear_q;
+  logic                     boot_go_q;
+  logic                     load_blank_q;
   logic       [DWELL_W-1:0] since_q;
   logic                     load_found_seen_q;
   logic                     load_seen_q;
   logic       [        2:0] take_q;
   eff_codes_t               expected;
   logic                     expected_clamp;
+  logic                     band_moved;
 
   always_ff @(posedge clk) begin
-    rst_n_q     <= rst_n;
-    enable_q    <= enable_next;
-    nominal_q   <= nominal_next;
-    pv_offset_q <= pv_offset_next;
-    ev_offset_q <= ev_offset_next;
+    rst_n_q         <= rst_n;
+    enable_q        <= enable_next;
+    nominal_q       <= nominal_next;
+    pv_offset_q     <= pv_offset_next;
+    ev_offset_q     <= ev_offset_next;
+    band_q          <= band;
+    codes_q         <= codes;
+    nominal_after_q <= nominal_after;
+    dwell_limit_q   <= dwell_limit;
+    stale_q         <= stale;
+    clamp_q         <= clamp;
+    clamp_clear_q   <= clamp_clear;
+    boot_go_q       <= boot_go;
+    load_blank_q    <= load_valid && !load_found;
   end
 
   // any input that may move the codes at this edge
@@ -65,6 +84,9 @@ module cbr_temp_trim_chk
         load_valid;
   end
 
+  assign band_moved = rst_n_q && band != band_q;
+
+  // cycles since the band last moved, one less than the unit's own count
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       since_q           <= '1;
@@ -72,7 +94,7 @@ module cbr_temp_trim_chk
       load_seen_q       <= 1'b0;
       take_q            <= '0;
     end else begin
-      if (rst_n_q && band != $past(band)) since_q <= DWELL_W'(1);
+      if (band_moved) since_q <= DWELL_W'(1);
       else if (since_q != '1) since_q <= since_q + 1'b1;
       if (load_valid) load_seen_q <= 1'b1;
       if (load_valid && load_found) load_found_seen_q <= 1'b1;
@@ -94,9 +116,7 @@ module cbr_temp_trim_chk
     $error("effective codes %h differ from eff_codes of the registered state %h", codes, expected);
 
   a_codes_next :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |-> codes.nominal == $past(
-      nominal_after
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |-> codes.nominal == nominal_after_q)
   else $error("published next nominal code was not the code loaded");
 
   a_trimmed_needs :
@@ -112,15 +132,9 @@ module cbr_temp_trim_chk
   else $error("trimmed codes out of order");
 
   a_codes_change_on_event :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && $past(
-      rst_n
-  ) && codes != $past(
-      codes
-  ) |-> input_event_q || band != $past(
-      band
-  ) || codes.trimmed != $past(
-      codes.trimmed
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_q && codes != codes_q |->
+      input_event_q || band_moved || codes.trimmed != codes_q.trimmed)
   else $error("codes changed without a write, band change, enable or table event");
 
   a_table_ok :
@@ -130,36 +144,22 @@ module cbr_temp_trim_chk
   // ---------------------------------------------------------------------------
   // Band
   // ---------------------------------------------------------------------------
-  // A change inside the dwell is a direct set, three cycles after its sample.
+  // A move inside the dwell is a direct set, three cycles after its sample.
   a_dwell :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && $past(
-      rst_n
-  ) && band != $past(
-      band
-  ) |-> $past(
-      since_q
-  ) >= $past(
-      dwell_limit
-  ) || take_q[2])
-  else $error("band changed %0d cycles after the last change", $past(since_q));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      band_moved |-> since_q >= dwell_limit_q || take_q[2])
+  else
+    $error("band moved %0d cycles after the last move with a dwell of %0d", since_q, dwell_limit_q);
 
-  a_band_needs_sample :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && $past(
-      rst_n
-  ) && band != $past(
-      band
-  ) |-> !$past(
-      stale
-  ) || take_q[2])
+  a_band_needs_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) band_moved |-> !stale_q || take_q[2])
   else $error("band moved on a stale sample");
 
   // ---------------------------------------------------------------------------
   // Clamp flag
   // ---------------------------------------------------------------------------
   a_clamp_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && clamp && !$past(
-      clamp
-  ) |-> clamp_event)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && clamp && !clamp_q |-> clamp_event)
   else $error("clamp flag rose without its event");
 
   a_clamp_event :
@@ -173,18 +173,15 @@ module cbr_temp_trim_chk
   else $error("loaded codes were clamped but the flag is clear");
 
   a_clamp_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && $past(
-      rst_n
-  ) && $past(
-      clamp_clear
-  ) && clamp |-> clamp_event)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_q && clamp_clear_q && clamp |-> clamp_event)
   else $error("clamp flag kept through a clear without a new clamp");
 
   // ---------------------------------------------------------------------------
   // Boot release
   // ---------------------------------------------------------------------------
   a_boot_go_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && $past(boot_go) |-> boot_go)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && boot_go_q |-> boot_go)
   else $error("boot_go fell");
 
   a_boot_go_after_load :
@@ -192,30 +189,17 @@ module cbr_temp_trim_chk
   else $error("boot_go before the store reported its table");
 
   a_boot_go_blank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_q && load_valid && !load_found |=> boot_go)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && load_blank_q |-> boot_go)
   else $error("boot_go not raised at once without a table");
 
   a_boot_go_reason :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && $past(
-      rst_n
-  ) && boot_go && !$past(
-      boot_go
-  ) |-> $past(
-      load_valid && !load_found
-  ) || (load_found_seen_q && ($past(
-      stale
-  ) || take_q[2])))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_q && boot_go && !boot_go_q |->
+      load_blank_q || (load_found_seen_q && (stale_q || take_q[2])))
   else $error("boot_go raised without a sample, a stale sensor or a blank part");
 
   c_direct_inside_dwell :
-  cover property (@(posedge clk) disable iff (!rst_n) rst_n_q && band != $past(
-      band
-  ) && $past(
-      since_q
-  ) < $past(
-      dwell_limit
-  ));
+  cover property (@(posedge clk) disable iff (!rst_n) band_moved && since_q < dwell_limit_q);
   c_clamp :
   cover property (@(posedge clk) disable iff (!rst_n) rst_n_q && clamp_event);
 

@@ -1,0 +1,735 @@
+// =============================================================================
+// cbr_temp_trim_tb.sv : temperature trim unit testbench with its own model
+// =============================================================================
+
+module cbr_temp_trim_tb;
+  import cbr_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Bench settings
+  // ---------------------------------------------------------------------------
+  localparam realtime CLK_HALF = 1.1765ns;
+  localparam int RANDOM_CYCLES = 400_000;
+  localparam int BOUNDS = BANDS - 1;
+  localparam int LAG = 3;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #(CLK_HALF) clk = ~clk;
+
+  int errors = 0;
+  int checks = 0;
+
+  initial begin
+    #(2.353ns * 5_000_000);
+    $display("FAIL cbr_temp_trim_tb watchdog");
+    $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Unit under test
+  // ---------------------------------------------------------------------------
+  cbr_trim_reg_if regs ();
+  cbr_trim_if store_0 ();
+  cbr_trim_if store_1 ();
+
+  logic [   TEMP_W-1:0] temp_code;
+  logic                 temp_valid;
+  ref_t [NUM_BANKS-1:0] nominal_next;
+
+  cbr_temp_trim u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .temp_code   (temp_code),
+      .temp_valid  (temp_valid),
+      .regs        (regs),
+      .store_0     (store_0),
+      .store_1     (store_1),
+      .nominal_next(nominal_next)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Register block stand-in
+  // ---------------------------------------------------------------------------
+  // The code registers are held here, and each cycle's write is shown on the
+  // next values as the register block shows it.
+  int reg_nominal;
+  int reg_pv_offset;
+  int reg_ev_offset;
+  bit reg_enable;
+
+  int write_nominal;
+  int write_pv_offset;
+  int write_ev_offset;
+  int write_enable;
+
+  assign regs.nominal_next   = ref_t'(write_nominal >= 0 ? write_nominal : reg_nominal);
+  assign regs.pv_offset_next = ref_t'(write_pv_offset >= 0 ? write_pv_offset : reg_pv_offset);
+  assign regs.ev_offset_next = ref_t'(write_ev_offset >= 0 ? write_ev_offset : reg_ev_offset);
+  assign regs.enable_next    = write_enable >= 0 ? write_enable[0] : reg_enable;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reg_nominal   <= int'(NOMINAL_REF_RESET);
+      reg_pv_offset <= int'(PV_OFFSET_RESET);
+      reg_ev_offset <= int'(EV_OFFSET_RESET);
+      reg_enable    <= 1'b1;
+    end else begin
+      reg_nominal   <= int'(regs.nominal_next);
+      reg_pv_offset <= int'(regs.pv_offset_next);
+      reg_ev_offset <= int'(regs.ev_offset_next);
+      reg_enable    <= regs.enable_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Model
+  // ---------------------------------------------------------------------------
+  // Written from the rules of band selection and effective codes. A sample
+  // in cycle t is registered at the end of t, its bound counts are formed in
+  // t + 1 and the band decision is made in t + 2, so the band and the codes
+  // follow it from cycle t + 3. Every decision uses the counts of the cycle
+  // before, with the STALE flag and the seen flag of that cycle.
+  typedef struct {
+    int bound;
+    int read;
+    int pv;
+    int ev;
+  } entry_m;
+
+  typedef struct {
+    bit trimmed;
+    int nominal;
+    int pv;
+    int ev;
+    int blank;
+    bit clamped;
+  } codes_m;
+
+  // shared
+  int m_sample;
+  bit m_seen;
+  int m_age;
+  bit m_stale;
+  bit m_stale_event;
+  bit m_enable;
+
+  // per bank
+  entry_m m_table[NUM_BANKS][BANDS];
+  bit m_table_valid[NUM_BANKS];
+  bit m_table_test[NUM_BANKS];
+  int m_band[NUM_BANKS];
+  bit m_band_set[NUM_BANKS];
+  int m_since[NUM_BANKS];
+  bit m_pending[NUM_BANKS];
+  bit m_direct_age1[NUM_BANKS];
+  bit m_direct_age2[NUM_BANKS];
+  int m_up[NUM_BANKS];
+  int m_down[NUM_BANKS];
+  int m_level[NUM_BANKS];
+  bit m_fresh[NUM_BANKS];
+  codes_m m_codes[NUM_BANKS];
+  bit m_clamp[NUM_BANKS];
+  bit m_clamp_event[NUM_BANKS];
+  bit m_boot_wait[NUM_BANKS];
+  bit m_boot_go[NUM_BANKS];
+  int m_nominal_next[NUM_BANKS];
+
+  function automatic int sat(input int value);
+    return value < 0 ? 0 : (value > 255 ? 255 : value);
+  endfunction
+
+  function automatic int signed5(input logic [TRIM_W-1:0] bits);
+    return bits[TRIM_W-1] ? int'(bits) - 32 : int'(bits);
+  endfunction
+
+  function automatic entry_m to_model(input trim_entry_t entry);
+    entry_m result;
+    result.bound = int'(entry.bound);
+    result.read  = signed5(entry.read);
+    result.pv    = signed5(entry.pv);
+    result.ev    = signed5(entry.ev);
+    return result;
+  endfunction
+
+  function automatic codes_m model_codes(input int nominal_ref, input int pv_offset,
+                                         input int ev_offset, input bit trimmed,
+                                         input entry_m entry);
+    codes_m result;
+    int     raw;
+    result.trimmed = trimmed;
+    result.clamped = 1'b0;
+    if (!trimmed) begin
+      result.nominal = nominal_ref;
+      result.pv      = sat(nominal_ref + pv_offset);
+      result.ev      = sat(nominal_ref - ev_offset);
+      result.blank   = sat(nominal_ref - ev_offset / 2);
+      return result;
+    end
+    raw = nominal_ref + entry.read;
+    result.nominal = raw < 2 ? 2 : (raw > 254 ? 254 : raw);
+    if (result.nominal != raw) result.clamped = 1'b1;
+    raw = sat(nominal_ref + pv_offset + entry.pv);
+    result.pv = raw;
+    if (raw < result.nominal + 1) begin
+      result.pv      = result.nominal + 1;
+      result.clamped = 1'b1;
+    end
+    raw = sat(nominal_ref - ev_offset + entry.ev);
+    result.ev = raw;
+    if (raw > result.nominal - 2) begin
+      result.ev      = result.nominal - 2;
+      result.clamped = 1'b1;
+    end
+    result.blank = result.nominal - (result.nominal - result.ev) / 2;
+    return result;
+  endfunction
+
+  function automatic bit model_table_ok(input int bank);
+    codes_m codes;
+    for (int band = 0; band + 1 < BOUNDS; band++) begin
+      if (m_table[bank][band].bound >= m_table[bank][band+1].bound) return 1'b0;
+    end
+    for (int band = 0; band < BANDS; band++) begin
+      codes = model_codes(128, 16, 16, 1'b1, m_table[bank][band]);
+      if (codes.clamped) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // inputs of the cycle, sampled before the edge
+  typedef struct {
+    bit          temp_valid;
+    int          temp_code;
+    int          hyst;
+    int          dwell;
+    int          stale_limit;
+    int          nominal;
+    int          pv_offset;
+    int          ev_offset;
+    bit          enable;
+    bit          wr_valid;
+    int          wr_bank;
+    int          wr_band;
+    trim_entry_t wr_entry;
+    bit          load_valid[NUM_BANKS];
+    bit          load_found[NUM_BANKS];
+    trim_table_t load_table[NUM_BANKS];
+    bit          clamp_clear[NUM_BANKS];
+  } inputs_m;
+
+  function automatic inputs_m sample_inputs();
+    inputs_m in;
+    in.temp_valid  = temp_valid;
+    in.temp_code   = int'(temp_code);
+    in.hyst        = int'(regs.hyst);
+    in.dwell       = int'(regs.dwell);
+    in.stale_limit = int'(regs.stale_limit);
+    in.nominal     = int'(regs.nominal_next);
+    in.pv_offset   = int'(regs.pv_offset_next);
+    in.ev_offset   = int'(regs.ev_offset_next);
+    in.enable      = regs.enable_next;
+    in.wr_valid    = regs.wr_valid;
+    in.wr_bank     = int'(regs.wr_bank);
+    in.wr_band     = int'(regs.wr_band);
+    in.wr_entry    = regs.wr_entry;
+    in.load_valid  = '{store_0.load_valid, store_1.load_valid};
+    in.load_found  = '{store_0.load_found, store_1.load_found};
+    in.load_table  = '{store_0.load_table, store_1.load_table};
+    in.clamp_clear = '{regs.clamp_clear[0], regs.clamp_clear[1]};
+    return in;
+  endfunction
+
+  task automatic model_reset();
+    m_sample = 0;
+    m_seen = 1'b0;
+    m_age = 0;
+    m_stale = 1'b0;
+    m_stale_event = 1'b0;
+    m_enable = 1'b1;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int band = 0; band < BANDS; band++) m_table[bank][band] = '{0, 0, 0, 0};
+      m_table_valid[bank] = 1'b0;
+      m_table_test[bank]  = 1'b0;
+      m_band[bank]        = 0;
+      m_band_set[bank]    = 1'b0;
+      m_since[bank]       = 65535;
+      m_pending[bank]     = 1'b1;
+      m_direct_age1[bank] = 1'b0;
+      m_direct_age2[bank] = 1'b0;
+      m_up[bank]          = 0;
+      m_down[bank]        = 0;
+      m_level[bank]       = 0;
+      m_fresh[bank]       = 1'b0;
+      m_codes[bank]       = model_codes(128, 16, 16, 1'b0, m_table[bank][0]);
+      m_clamp[bank]       = 1'b0;
+      m_clamp_event[bank] = 1'b0;
+      m_boot_wait[bank]   = 1'b0;
+      m_boot_go[bank]     = 1'b0;
+    end
+  endtask
+
+  // coverage counts of the cases the bench must reach
+  int cover_direct;
+  int cover_rise;
+  int cover_fall;
+  int cover_dwell_hold;
+  int cover_stale_hold;
+  int cover_cancelled;
+  int cover_enable_with_sample;
+  int cover_write_with_band;
+  int cover_table_with_band;
+  int cover_clamp_low;
+  int cover_clamp_high;
+  int cover_clamp_pv;
+  int cover_clamp_ev;
+  int cover_boot_sample;
+  int cover_boot_stale;
+
+  task automatic model_step(input inputs_m in);
+    int     up_new       [NUM_BANKS];
+    int     down_new     [NUM_BANKS];
+    int     level_new    [NUM_BANKS];
+    bit     stale_new;
+    bit     activation;
+    bit     direct_now;
+    bit     move;
+    int     band_new;
+    bit     band_set_new;
+    bit     trimmed;
+    entry_m entry;
+    codes_m codes;
+    bit     stale_before;
+
+    stale_before = m_stale;
+
+    // bound counts of this cycle, used by the next decision
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      up_new[bank]    = 0;
+      down_new[bank]  = 0;
+      level_new[bank] = 0;
+      for (int index = 0; index < BOUNDS; index++) begin
+        if (m_sample > sat(m_table[bank][index].bound + in.hyst)) up_new[bank]++;
+        if (m_sample > sat(m_table[bank][index].bound - in.hyst)) down_new[bank]++;
+        if (m_sample > m_table[bank][index].bound) level_new[bank]++;
+      end
+    end
+
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      activation = (in.enable && !m_enable) ||
+          (in.load_valid[bank] && in.load_found[bank] && !m_table_test[bank]) ||
+          (in.wr_valid && in.wr_bank == bank && !m_table_test[bank]);
+
+      // band decision
+      direct_now = m_direct_age2[bank] && !activation;
+      move = 1'b0;
+      band_new = m_band[bank];
+      if (m_direct_age2[bank] && activation) cover_cancelled++;
+      if (direct_now) begin
+        band_new = m_level[bank];
+        cover_direct++;
+      end else if (!m_direct_age2[bank] && m_fresh[bank]) begin
+        if (m_up[bank] > m_band[bank] || m_down[bank] < m_band[bank]) begin
+          if (m_since[bank] >= in.dwell) begin
+            move     = 1'b1;
+            band_new = m_up[bank] > m_band[bank] ? m_up[bank] : m_down[bank];
+            if (m_up[bank] > m_band[bank]) cover_rise++;
+            else cover_fall++;
+          end else begin
+            cover_dwell_hold++;
+          end
+        end
+      end else if (!m_fresh[bank] && m_seen &&
+                   (m_up[bank] > m_band[bank] || m_down[bank] < m_band[bank])) begin
+        cover_stale_hold++;
+      end
+      band_set_new = !activation && (direct_now || m_band_set[bank]);
+      if (band_new != m_band[bank] && (in.wr_valid || in.nominal != reg_nominal)) begin
+        if (in.wr_valid) cover_table_with_band++;
+        else cover_write_with_band++;
+      end
+      if (in.temp_valid && in.enable && !m_enable) cover_enable_with_sample++;
+
+      // table in use after this edge
+      if (in.wr_valid && in.wr_bank == bank) begin
+        m_table[bank][in.wr_band] = to_model(in.wr_entry);
+        trimmed = in.enable && m_table_valid[bank] && band_set_new;
+        m_table_valid[bank] = 1'b1;
+        m_table_test[bank] = 1'b1;
+      end else begin
+        trimmed = in.enable && m_table_valid[bank] && band_set_new;
+        if (in.load_valid[bank] && in.load_found[bank] && !m_table_test[bank]) begin
+          for (int band = 0; band < BANDS; band++) begin
+            m_table[bank][band] = to_model(in.load_table[bank][band]);
+          end
+          m_table_valid[bank] = 1'b1;
+        end
+      end
+
+      // codes of the new band with this cycle's register values
+      entry = m_table[bank][band_new];
+      codes = model_codes(in.nominal, in.pv_offset, in.ev_offset, trimmed, entry);
+      m_nominal_next[bank] = codes.nominal;
+      if (codes.clamped) begin
+        if (in.nominal + entry.read < 2) cover_clamp_low++;
+        else if (in.nominal + entry.read > 254) cover_clamp_high++;
+        else if (sat(in.nominal + in.pv_offset + entry.pv) <= codes.nominal) cover_clamp_pv++;
+        else cover_clamp_ev++;
+      end
+      m_clamp_event[bank] = codes.clamped && (!m_clamp[bank] || in.clamp_clear[bank]);
+      m_clamp[bank] = codes.clamped || (m_clamp[bank] && !in.clamp_clear[bank]);
+      m_codes[bank] = codes;
+
+      // boot release
+      if (!m_boot_go[bank]) begin
+        if (in.load_valid[bank] && !in.load_found[bank]) begin
+          m_boot_go[bank] = 1'b1;
+        end else if (m_boot_wait[bank] && (direct_now || stale_before)) begin
+          m_boot_go[bank] = 1'b1;
+          if (direct_now) cover_boot_sample++;
+          else cover_boot_stale++;
+        end
+      end
+      if (in.load_valid[bank] && in.load_found[bank]) m_boot_wait[bank] = 1'b1;
+
+      // dwell, direct-set pipeline and counts
+      if (direct_now || move) m_since[bank] = 1;
+      else if (m_since[bank] < 65535) m_since[bank]++;
+      m_band[bank]        = band_new;
+      m_band_set[bank]    = band_set_new;
+      m_direct_age2[bank] = m_direct_age1[bank] && !activation;
+      m_direct_age1[bank] = in.temp_valid && (m_pending[bank] || activation);
+      if (in.temp_valid) m_pending[bank] = 1'b0;
+      else if (activation) m_pending[bank] = 1'b1;
+      m_fresh[bank] = m_seen && !m_stale;
+      m_up[bank]    = up_new[bank];
+      m_down[bank]  = down_new[bank];
+      m_level[bank] = level_new[bank];
+    end
+
+    // sample and age
+    stale_new = !in.temp_valid && (m_age + 1 > in.stale_limit);
+    m_stale_event = stale_new && !m_stale;
+    m_stale = stale_new;
+    if (in.temp_valid) begin
+      m_sample = in.temp_code;
+      m_seen   = 1'b1;
+      m_age    = 1;
+    end else if (m_age < (1 << STALE_W) - 1) begin
+      m_age++;
+    end
+    m_enable = in.enable;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Comparison
+  // ---------------------------------------------------------------------------
+  task automatic check(input bit condition, input string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      if (errors <= 20) $display("ERROR at %0t: %s", $time, message);
+    end
+  endtask
+
+  task automatic compare();
+    eff_codes_t  codes;
+    trim_entry_t entry;
+    check(
+        int'(regs.sample) == m_sample && regs.seen == m_seen && regs.stale == m_stale &&
+          regs.stale_event == m_stale_event,
+        $sformatf(
+        "sample %0d seen %0b stale %0b event %0b, model %0d %0b %0b %0b",
+        regs.sample,
+        regs.seen,
+        regs.stale,
+        regs.stale_event,
+        m_sample,
+        m_seen,
+        m_stale,
+        m_stale_event
+        ));
+    check(regs.clamp_event == (m_clamp_event[0] || m_clamp_event[1]), $sformatf(
+          "clamp event %0b, model %0b %0b", regs.clamp_event, m_clamp_event[0], m_clamp_event[1]));
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      codes = regs.codes[bank];
+      check(int'(regs.band[bank]) == m_band[bank], $sformatf(
+            "bank %0d band %0d, model %0d", bank, regs.band[bank], m_band[bank]));
+      check(
+          codes.trimmed == m_codes[bank].trimmed && int'(codes.nominal) == m_codes[bank].nominal &&
+            int'(codes.pv) == m_codes[bank].pv && int'(codes.ev) == m_codes[bank].ev &&
+            int'(codes.blank) == m_codes[bank].blank,
+          $sformatf(
+          "bank %0d codes %0b %0d %0d %0d %0d, model %0b %0d %0d %0d %0d",
+          bank,
+          codes.trimmed,
+          codes.nominal,
+          codes.pv,
+          codes.ev,
+          codes.blank,
+          m_codes[bank].trimmed,
+          m_codes[bank].nominal,
+          m_codes[bank].pv,
+          m_codes[bank].ev,
+          m_codes[bank].blank
+          ));
+      check(regs.active[bank] == m_codes[bank].trimmed, $sformatf(
+            "bank %0d active %0b", bank, regs.active[bank]));
+      check(regs.clamp[bank] == m_clamp[bank], $sformatf(
+            "bank %0d clamp %0b, model %0b", bank, regs.clamp[bank], m_clamp[bank]));
+      check(
+          regs.table_valid[bank] == m_table_valid[bank] &&
+            regs.table_test[bank] == m_table_test[bank] &&
+            regs.table_ok[bank] == model_table_ok(
+          bank), $sformatf(
+          "bank %0d table valid %0b test %0b ok %0b, model %0b %0b %0b",
+          bank,
+          regs.table_valid[bank],
+          regs.table_test[bank],
+          regs.table_ok[bank],
+          m_table_valid[bank],
+          m_table_test[bank],
+          model_table_ok(
+              bank
+          )
+          ));
+      for (int band = 0; band < BANDS; band++) begin
+        entry = regs.table_[bank][band];
+        check(int'(entry.bound) == m_table[bank][band].bound && signed5(entry.read
+              ) == m_table[bank][band].read && signed5(entry.pv
+              ) == m_table[bank][band].pv && signed5(entry.ev) == m_table[bank][band].ev, $sformatf(
+              "bank %0d table entry %0d differs", bank, band));
+      end
+    end
+    check(store_0.boot_go == m_boot_go[0] && store_1.boot_go == m_boot_go[1], $sformatf(
+          "boot_go %0b %0b, model %0b %0b",
+          store_0.boot_go,
+          store_1.boot_go,
+          m_boot_go[0],
+          m_boot_go[1]
+          ));
+    check(
+        store_0.use_valid == m_table_valid[0] && store_1.use_valid == m_table_valid[1] &&
+          store_0.use_table == regs.table_[0] && store_1.use_table == regs.table_[1],
+        "compaction table differs from the table in use");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus settings
+  // ---------------------------------------------------------------------------
+  int sample_rate;
+  int write_rate;
+  int table_rate;
+  int enable_rate;
+  int clear_rate;
+  int code_center;
+  int code_spread;
+
+  function automatic trim_entry_t random_entry(input int band, input bit wide);
+    trim_entry_t entry;
+    entry.bound = TEMP_W'(band * 32 + 16 + $urandom_range(0, 12) - 6);
+    if (wide) begin
+      entry.read = trim_t'($urandom_range(0, 31));
+      entry.pv   = trim_t'($urandom_range(0, 31));
+      entry.ev   = trim_t'($urandom_range(0, 31));
+    end else begin
+      entry.read = trim_t'(int'($urandom_range(0, 8)) - 4);
+      entry.pv   = trim_t'(int'($urandom_range(0, 8)) - 4);
+      entry.ev   = trim_t'(int'($urandom_range(0, 8)) - 4);
+    end
+    return entry;
+  endfunction
+
+  function automatic trim_table_t random_table(input bit wide);
+    trim_table_t result;
+    for (int band = 0; band < BANDS; band++) result[band] = random_entry(band, wide);
+    return result;
+  endfunction
+
+  function automatic int random_code();
+    unique case ($urandom_range(
+        0, 9
+    ))
+      0: return $urandom_range(0, 6);
+      1: return $urandom_range(249, 255);
+      default: return $urandom_range(0, 255);
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Drive and check
+  // ---------------------------------------------------------------------------
+  bit model_on;
+
+  always @(posedge clk) begin
+    inputs_m in;
+    if (model_on) begin
+      in = sample_inputs();
+      model_step(in);
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        check(int'(nominal_next[bank]) == m_nominal_next[bank], $sformatf(
+              "bank %0d next nominal %0d, model %0d", bank, nominal_next[bank], m_nominal_next[bank]
+              ));
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (model_on && rst_n) compare();
+  end
+
+  task automatic idle_inputs();
+    temp_valid         = 1'b0;
+    write_nominal      = -1;
+    write_pv_offset    = -1;
+    write_ev_offset    = -1;
+    write_enable       = -1;
+    regs.wr_valid      = 1'b0;
+    regs.clamp_clear   = '0;
+    store_0.load_valid = 1'b0;
+    store_1.load_valid = 1'b0;
+  endtask
+
+  // one cycle of random requests, changed after the falling edge
+  task automatic random_cycle();
+    @(negedge clk);
+    idle_inputs();
+    temp_code = TEMP_W'(sat(code_center + int'($urandom_range(0, 2 * code_spread)) - code_spread));
+    if ($urandom_range(0, 999) < sample_rate) temp_valid = 1'b1;
+    if ($urandom_range(0, 999) < write_rate) begin
+      unique case ($urandom_range(
+          0, 2
+      ))
+        0: write_nominal = random_code();
+        1: write_pv_offset = $urandom_range(0, 3) == 0 ? random_code() : $urandom_range(0, 40);
+        default:
+        write_ev_offset = $urandom_range(0, 3) == 0 ? random_code() : $urandom_range(0, 40);
+      endcase
+    end
+    if ($urandom_range(0, 999) < enable_rate) write_enable = $urandom_range(0, 1);
+    if ($urandom_range(0, 999) < table_rate) begin
+      regs.wr_valid = 1'b1;
+      regs.wr_bank  = BANK_W'($urandom_range(0, 1));
+      regs.wr_band  = BAND_W'($urandom_range(0, BANDS - 1));
+      regs.wr_entry = random_entry(int'(regs.wr_band), $urandom_range(0, 2) == 0);
+    end
+    if ($urandom_range(0, 999) < clear_rate) regs.clamp_clear = NUM_BANKS'($urandom_range(1, 3));
+    if ($urandom_range(0, 999) < 40) code_center = $urandom_range(0, 255);
+  endtask
+
+  task automatic reset_unit();
+    @(negedge clk);
+    rst_n = 1'b0;
+    idle_inputs();
+    model_on = 1'b0;
+    repeat (3) @(negedge clk);
+    model_reset();
+    rst_n    = 1'b1;
+    model_on = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cases
+  // ---------------------------------------------------------------------------
+  initial begin
+    rst_n              = 1'b0;
+    model_on           = 1'b0;
+    temp_code          = '0;
+    regs.hyst          = TRIM_HYST_RESET;
+    regs.dwell         = DWELL_W'(24);
+    regs.stale_limit   = STALE_W'(400);
+    regs.wr_bank       = '0;
+    regs.wr_band       = '0;
+    regs.wr_entry      = '0;
+    store_0.load_found = 1'b0;
+    store_1.load_found = 1'b0;
+    store_0.load_table = '0;
+    store_1.load_table = '0;
+    code_center        = 128;
+    code_spread        = 40;
+    idle_inputs();
+
+    // Boot: bank 0 finds a table and waits for a sample, bank 1 is blank.
+    reset_unit();
+    repeat (20) @(negedge clk);
+    store_0.load_valid = 1'b1;
+    store_0.load_found = 1'b1;
+    store_0.load_table = random_table(1'b0);
+    store_1.load_valid = 1'b1;
+    store_1.load_found = 1'b0;
+    @(negedge clk);
+    idle_inputs();
+    repeat (30) @(negedge clk);
+    temp_code  = 8'd90;
+    temp_valid = 1'b1;
+    @(negedge clk);
+    idle_inputs();
+    repeat (10) @(negedge clk);
+
+    // Boot with a silent sensor: bank 1 is released by the stale flag.
+    reset_unit();
+    store_1.load_valid = 1'b1;
+    store_1.load_found = 1'b1;
+    store_1.load_table = random_table(1'b0);
+    store_0.load_valid = 1'b1;
+    store_0.load_found = 1'b1;
+    store_0.load_table = random_table(1'b1);
+    @(negedge clk);
+    idle_inputs();
+    repeat (int'(regs.stale_limit) + 20) @(negedge clk);
+
+    // Random traffic in phases of different rates and settings.
+    for (int phase = 0; phase < 16; phase++) begin
+      sample_rate = phase % 4 == 0 ? 300 : (phase % 4 == 1 ? 60 : 8);
+      write_rate = phase % 3 == 0 ? 5 : 60;
+      table_rate = phase % 2 == 0 ? 4 : 30;
+      enable_rate = phase % 5 == 0 ? 20 : 2;
+      clear_rate = 20;
+      code_spread = phase % 2 == 0 ? 10 : 60;
+      regs.hyst = TEMP_W'($urandom_range(0, 12));
+      regs.dwell = DWELL_W'($urandom_range(1, 60));
+      regs.stale_limit = STALE_W'($urandom_range(30, 600));
+      if (phase % 4 == 3) reset_unit();
+      if (phase % 4 == 3) begin
+        store_0.load_valid = 1'b1;
+        store_0.load_found = $urandom_range(0, 1);
+        store_0.load_table = random_table($urandom_range(0, 1));
+        store_1.load_valid = 1'b1;
+        store_1.load_found = 1'b1;
+        store_1.load_table = random_table($urandom_range(0, 1));
+        @(negedge clk);
+        idle_inputs();
+      end
+      repeat (RANDOM_CYCLES / 16) random_cycle();
+    end
+
+    @(negedge clk);
+    idle_inputs();
+    repeat (LAG + 2) @(negedge clk);
+
+    $display("cover direct %0d rise %0d fall %0d dwell hold %0d stale hold %0d cancelled %0d",
+             cover_direct, cover_rise, cover_fall, cover_dwell_hold, cover_stale_hold,
+             cover_cancelled);
+    $display("cover enable with sample %0d write with band %0d table with band %0d",
+             cover_enable_with_sample, cover_write_with_band, cover_table_with_band);
+    $display("cover clamp low %0d high %0d pv %0d ev %0d, boot by sample %0d by stale %0d",
+             cover_clamp_low, cover_clamp_high, cover_clamp_pv, cover_clamp_ev, cover_boot_sample,
+             cover_boot_stale);
+    check(
+        cover_direct > 0 && cover_rise > 0 && cover_fall > 0 && cover_dwell_hold > 0 &&
+          cover_stale_hold > 0 && cover_cancelled > 0,
+        "band cases not all reached");
+    check(cover_enable_with_sample > 0 && cover_write_with_band > 0 && cover_table_with_band > 0,
+          "same-cycle cases not all reached");
+    check(cover_clamp_low > 0 && cover_clamp_high > 0 && cover_clamp_pv > 0 && cover_clamp_ev > 0,
+          "clamps not all reached");
+    check(cover_boot_sample > 0 && cover_boot_stale > 0, "boot releases not all reached");
+
+    if (errors == 0) $display("PASS cbr_temp_trim_tb (%0d checks)", checks);
+    else $display("FAIL cbr_temp_trim_tb (%0d errors in %0d checks)", errors, checks);
+    $finish;
+  end
+
+endmodule
