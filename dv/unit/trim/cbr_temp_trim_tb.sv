@@ -628,6 +628,9 @@ module cbr_temp_trim_tb;
     model_reset();
     rst_n    = 1'b1;
     model_on = 1'b1;
+
+    // reset values, before the first edge out of reset
+    #1ps compare();
   endtask
 
   // ---------------------------------------------------------------------------
