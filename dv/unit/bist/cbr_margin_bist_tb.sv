@@ -70,11 +70,18 @@ module cbr_margin_bist_tb;
   logic [NUM_BANKS-1:0] bank_ready;
   logic [NUM_BANKS-1:0] cam_swapped;
 
+  // nominal codes of the banks as the trim unit gives them, forced in one case
+  bit                   nominal_override = 1'b0;
+  ref_t [NUM_BANKS-1:0] nominal_forced;
+  ref_t [NUM_BANKS-1:0] bist_nominal;
+
+  assign bist_nominal = nominal_override ? nominal_forced : {cfg.nominal_ref, cfg.nominal_ref};
+
   cbr_margin_bist u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
       .cfg         (cfg),
-      .bank_nominal({cfg.nominal_ref, cfg.nominal_ref}),
+      .bank_nominal(bist_nominal),
       .cmd         (scan),
       .lk          (lk),
       .rd_0        (bist_rd_0),
@@ -715,6 +722,24 @@ module cbr_margin_bist_tb;
     check_scan("weak limit", nominal);
     check(!scan.lsect_valid, "physical scan reports a logical sector");
     scan.limit_program = margin_t'(128);
+
+    // The nominal codes move while the scan runs, and bank 1 has another
+    // code. The scan keeps the code of its bank taken at the start.
+    nominal_override = 1'b1;
+    nominal_forced   = {ref_t'(nominal + 20), ref_t'(nominal)};
+    model_scan(nominal, 128, 128);
+    fork
+      run_scan(0, SECTOR_MAIN, 1'b1, VOTE_1);
+      begin
+        wait (scan.busy);
+        @(negedge clk);
+        nominal_forced = {ref_t'(nominal - 5), ref_t'(nominal + 9)};
+        repeat (3000) @(negedge clk);
+        nominal_forced = {ref_t'(nominal + 3), ref_t'(nominal - 7)};
+      end
+    join
+    check_scan("nominal moving during the scan", nominal);
+    nominal_override = 1'b0;
 
     // remapped logical sector, three votes, host reads and a pulse elsewhere
     remap_on     = 1'b1;
