@@ -68,11 +68,18 @@ module cbr_repair_tb;
   // ---------------------------------------------------------------------------
   // Engine, bank 0, its record store and the CAM
   // ---------------------------------------------------------------------------
+  // nominal codes of the banks as the trim unit gives them, forced in one case
+  bit                                  nominal_override = 1'b0;
+  ref_t [  NUM_BANKS-1:0]              nominal_forced;
+  ref_t [  NUM_BANKS-1:0]              repair_nominal;
+
+  assign repair_nominal = nominal_override ? nominal_forced : {cfg.nominal_ref, cfg.nominal_ref};
+
   cbr_repair u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg),
-      .bank_nominal({cfg.nominal_ref, cfg.nominal_ref}),
+      .bank_nominal(repair_nominal),
       .cmd(cmd),
       .rd_0(repair_rd_0),
       .rd_1(repair_rd_1),
@@ -711,6 +718,27 @@ module cbr_repair_tb;
     run_repair("plain copy", plan, '0, 1'b1);
   endtask
 
+  // The nominal codes move once the copy has started, and bank 1 has another
+  // code. The source reads keep the code of bank 0 taken at the copy start.
+  task automatic case_nominal_moving();
+    plan_t plan;
+    fresh_array();
+    fill_sector(9, 100);
+    boot("nominal moving");
+    plan             = new_plan('0, 9, REPAIR_COPY);
+    nominal_override = 1'b1;
+    nominal_forced   = {ref_t'(cfg.nominal_ref + 25), cfg.nominal_ref};
+    fork
+      run_repair("nominal moving", plan, '0, 1'b1);
+      begin
+        wait (u_dut.run_q);
+        @(negedge clk);
+        nominal_forced = {cfg.nominal_ref, ref_t'(cfg.nominal_ref + 40)};
+      end
+    join
+    nominal_override = 1'b0;
+  endtask
+
   // the last line needs no program, so the copy ends from the read stage
   task automatic case_last_line_erased();
     plan_t   plan;
@@ -968,6 +996,7 @@ module cbr_repair_tb;
     case_reset_record(2, 1'b0);
     case_reset_copy();
     case_plain_copy();
+    case_nominal_moving();
     case_last_line_erased();
 
     check(u_flash.protocol_errors == 0, "macro protocol errors");
