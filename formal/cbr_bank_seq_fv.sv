@@ -19,6 +19,8 @@ module cbr_bank_seq_fv
     input logic rst_n,
     input cfg_t cfg_start,
     input ref_t nominal_ref,
+    input ref_t pv_offset,
+    input ref_t ev_offset,
     input logic ready,
 
     // host port
@@ -71,10 +73,14 @@ module cbr_bank_seq_fv
     if (init_q) cfg_q <= cfg_start;
   end
 
-  // NOMINAL_REF may be written at any time, the rest stays fixed.
+  // The bank's codes follow the temperature trim as well as the register
+  // writes, so NOMINAL_REF and both offsets may change in any cycle. The rest
+  // stays fixed.
   always_comb begin
     cfg             = cfg_q;
     cfg.nominal_ref = nominal_ref;
+    cfg.pv_offset   = pv_offset;
+    cfg.ev_offset   = ev_offset;
   end
 
   always_comb begin
