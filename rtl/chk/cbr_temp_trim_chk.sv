@@ -47,6 +47,8 @@ module cbr_temp_trim_chk
   eff_codes_t               codes_q;
   ref_t                     nominal_after_q;
   logic       [DWELL_W-1:0] dwell_limit_q;
+  logic       [DWELL_W-1:0] dwell_limit_qq;
+  logic       [        2:0] stale_history;
   logic                     stale_q;
   logic                     clamp_q;
   logic                     clamp_clear_q;
@@ -55,7 +57,7 @@ module cbr_temp_trim_chk
   logic       [DWELL_W-1:0] since_q;
   logic                     load_found_seen_q;
   logic                     load_seen_q;
-  logic       [        2:0] take_q;
+  logic       [        3:0] take_q;
   eff_codes_t               expected;
   logic                     expected_clamp;
   logic                     band_moved;
@@ -70,6 +72,8 @@ module cbr_temp_trim_chk
     codes_q         <= codes;
     nominal_after_q <= nominal_after;
     dwell_limit_q   <= dwell_limit;
+    dwell_limit_qq  <= dwell_limit_q;
+    stale_history   <= {stale_history[1:0], stale};
     stale_q         <= stale;
     clamp_q         <= clamp;
     clamp_clear_q   <= clamp_clear;
@@ -98,7 +102,7 @@ module cbr_temp_trim_chk
       else if (since_q != '1) since_q <= since_q + 1'b1;
       if (load_valid) load_seen_q <= 1'b1;
       if (load_valid && load_found) load_found_seen_q <= 1'b1;
-      take_q <= {take_q[1:0], take};
+      take_q <= {take_q[2:0], take};
     end
   end
 
@@ -144,15 +148,19 @@ module cbr_temp_trim_chk
   // ---------------------------------------------------------------------------
   // Band
   // ---------------------------------------------------------------------------
-  // A move inside the dwell is a direct set, three cycles after its sample.
+  // A move inside the dwell is a direct set, four cycles after its sample.
+  // The decision was made two cycles before the move shows, with the dwell
+  // and the STALE flag of the cycle before it.
   a_dwell :
   assert property (@(posedge clk) disable iff (!rst_n)
-      band_moved |-> since_q >= dwell_limit_q || take_q[2])
+      band_moved |-> since_q >= dwell_limit_qq || take_q[3])
   else
-    $error("band moved %0d cycles after the last move with a dwell of %0d", since_q, dwell_limit_q);
+    $error(
+        "band moved %0d cycles after the last move with a dwell of %0d", since_q, dwell_limit_qq
+    );
 
   a_band_needs_fresh :
-  assert property (@(posedge clk) disable iff (!rst_n) band_moved |-> !stale_q || take_q[2])
+  assert property (@(posedge clk) disable iff (!rst_n) band_moved |-> !stale_history[2] || take_q[3])
   else $error("band moved on a stale sample");
 
   // ---------------------------------------------------------------------------
@@ -195,11 +203,11 @@ module cbr_temp_trim_chk
   a_boot_go_reason :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n_q && boot_go && !boot_go_q |->
-      load_blank_q || (load_found_seen_q && (stale_q || take_q[2])))
+      load_blank_q || (load_found_seen_q && (stale_q || take_q[3])))
   else $error("boot_go raised without a sample, a stale sensor or a blank part");
 
   c_direct_inside_dwell :
-  cover property (@(posedge clk) disable iff (!rst_n) band_moved && since_q < dwell_limit_q);
+  cover property (@(posedge clk) disable iff (!rst_n) band_moved && since_q < dwell_limit_qq);
   c_clamp :
   cover property (@(posedge clk) disable iff (!rst_n) rst_n_q && clamp_event);
 

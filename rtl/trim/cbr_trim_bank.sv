@@ -73,6 +73,9 @@ module cbr_trim_bank
   logic                      direct_q;
   logic                      direct_take_q;
   logic                      direct_ready_q;
+  logic                      direct_pick_q;
+  band_t                     pick_q;
+  logic                      move_q;
   band_t                     up_q;
   band_t                     down_q;
   band_t                     level_q;
@@ -104,18 +107,20 @@ module cbr_trim_bank
   // sample is older than the event.
   logic apply_direct;
 
-  assign apply_direct = direct_ready_q & ~arm;
+  assign apply_direct = direct_pick_q & ~arm;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       direct_q       <= 1'b1;
       direct_take_q  <= 1'b0;
       direct_ready_q <= 1'b0;
+      direct_pick_q  <= 1'b0;
     end else begin
       if (take) direct_q <= 1'b0;
       else if (arm) direct_q <= 1'b1;
       direct_take_q  <= take & (direct_q | arm);
       direct_ready_q <= direct_take_q & ~arm;
+      direct_pick_q  <= direct_ready_q & ~arm;
     end
   end
 
@@ -154,40 +159,53 @@ module cbr_trim_bank
   // ---------------------------------------------------------------------------
   // Band decision
   // ---------------------------------------------------------------------------
+  // The decision is registered a cycle ahead of the band, so that the band
+  // and the entry it selects come from flops in front of the code adders.
   logic  dwell_done;
-  logic  band_move;
+  logic  pending;
+  logic  move;
+  band_t pick;
   logic  band_change;
-  band_t band_pick;
+  band_t band_select;
   band_t band_next;
   logic  band_set_next;
 
   assign dwell_done = dwell_q >= dwell_limit;
+  assign pending    = move_q | direct_pick_q;
 
-  // The pick ignores the activation events, which only come late in the
-  // cycle. An event leaves the codes untrimmed, so the entry of a wrong pick
-  // is never used.
   always_comb begin
-    band_move = 1'b0;
-    band_pick = band_q;
+    move = 1'b0;
+    pick = band_q;
     if (direct_ready_q) begin
-      band_pick = level_q;
-    end else if (fresh_q && dwell_done && up_q > band_q) begin
-      band_move = 1'b1;
-      band_pick = up_q;
-    end else if (fresh_q && dwell_done && down_q < band_q) begin
-      band_move = 1'b1;
-      band_pick = down_q;
+      pick = level_q;
+    end else if (!pending && fresh_q && dwell_done && up_q > band_q) begin
+      move = 1'b1;
+      pick = up_q;
+    end else if (!pending && fresh_q && dwell_done && down_q < band_q) begin
+      move = 1'b1;
+      pick = down_q;
     end
   end
 
-  always_comb begin
-    band_next = band_pick;
-    if (direct_ready_q && arm) band_next = band_q;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_q <= '0;
+      move_q <= 1'b0;
+    end else begin
+      pick_q <= pick;
+      move_q <= move;
+    end
   end
 
-  assign band_change   = apply_direct | band_move;
+  // An activation event leaves the codes untrimmed, so the entry of a direct
+  // set that it cancels is never used and the select can ignore the event.
+  assign band_change   = move_q | apply_direct;
+  assign band_select   = pending ? pick_q : band_q;
+  assign band_next     = band_change ? pick_q : band_q;
   assign band_set_next = ~arm & (apply_direct | band_set_q);
 
+  // A move decided in the cycle after a change lands two edges after it, so
+  // the count restarts at 2 and the moves stay TRIM_DWELL edges apart.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       band_q     <= '0;
@@ -196,7 +214,7 @@ module cbr_trim_bank
     end else begin
       band_q     <= band_next;
       band_set_q <= band_set_next;
-      if (band_change) dwell_q <= DWELL_W'(1);
+      if (band_change) dwell_q <= DWELL_W'(2);
       else if (dwell_q != '1) dwell_q <= dwell_q + 1'b1;
     end
   end
@@ -235,7 +253,7 @@ module cbr_trim_bank
   logic        clamp_now;
 
   assign trimmed_next = enable_next & table_valid_q & band_set_next;
-  assign entry_next   = (wr_valid && wr_band == band_pick) ? wr_entry : table_q[band_pick];
+  assign entry_next   = (wr_valid && wr_band == band_select) ? wr_entry : table_q[band_select];
   always_comb begin
     codes_next =
         eff_codes(nominal_next, pv_offset_next, ev_offset_next, trimmed_next, entry_next, clamped);

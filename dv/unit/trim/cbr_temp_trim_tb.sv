@@ -11,7 +11,7 @@ module cbr_temp_trim_tb;
   localparam realtime CLK_HALF = 1.1765ns;
   localparam int RANDOM_CYCLES = 400_000;
   localparam int BOUNDS = BANDS - 1;
-  localparam int LAG = 3;
+  localparam int LAG = 4;
 
   logic clk;
   logic rst_n;
@@ -89,9 +89,10 @@ module cbr_temp_trim_tb;
   // ---------------------------------------------------------------------------
   // Written from the rules of band selection and effective codes. A sample
   // in cycle t is registered at the end of t, its bound counts are formed in
-  // t + 1 and the band decision is made in t + 2, so the band and the codes
-  // follow it from cycle t + 3. Every decision uses the counts of the cycle
-  // before, with the STALE flag and the seen flag of that cycle.
+  // t + 1, the band decision is made in t + 2 and applied at the end of t + 3,
+  // so the band and the codes follow it from cycle t + 4. Every decision uses
+  // the counts of the cycle before, with the STALE flag and the seen flag of
+  // that cycle, and none is made while an earlier one waits to be applied.
   typedef struct {
     int bound;
     int read;
@@ -122,7 +123,11 @@ module cbr_temp_trim_tb;
   bit m_table_test[NUM_BANKS];
   int m_band[NUM_BANKS];
   bit m_band_set[NUM_BANKS];
-  int m_since[NUM_BANKS];
+  longint m_last_change[NUM_BANKS];
+  longint m_cycle;
+  int m_pick[NUM_BANKS];
+  bit m_move[NUM_BANKS];
+  bit m_direct_pick[NUM_BANKS];
   bit m_pending[NUM_BANKS];
   bit m_direct_age1[NUM_BANKS];
   bit m_direct_age2[NUM_BANKS];
@@ -249,13 +254,17 @@ module cbr_temp_trim_tb;
     m_stale = 1'b0;
     m_stale_event = 1'b0;
     m_enable = 1'b1;
+    m_cycle = 0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       for (int band = 0; band < BANDS; band++) m_table[bank][band] = '{0, 0, 0, 0};
       m_table_valid[bank] = 1'b0;
       m_table_test[bank]  = 1'b0;
       m_band[bank]        = 0;
       m_band_set[bank]    = 1'b0;
-      m_since[bank]       = 65535;
+      m_last_change[bank] = -100_000;
+      m_pick[bank]        = 0;
+      m_move[bank]        = 1'b0;
+      m_direct_pick[bank] = 1'b0;
       m_pending[bank]     = 1'b1;
       m_direct_age1[bank] = 1'b0;
       m_direct_age2[bank] = 1'b0;
@@ -296,6 +305,7 @@ module cbr_temp_trim_tb;
     bit     activation;
     bit     direct_now;
     bit     move;
+    int     pick;
     int     band_new;
     bit     band_set_new;
     bit     trimmed;
@@ -322,24 +332,26 @@ module cbr_temp_trim_tb;
           (in.load_valid[bank] && in.load_found[bank] && !m_table_test[bank]) ||
           (in.wr_valid && in.wr_bank == bank && !m_table_test[bank]);
 
-      // band decision
-      direct_now = m_direct_age2[bank] && !activation;
+      // band applied at this edge, from the decision of the cycle before
+      direct_now = m_direct_pick[bank] && !activation;
+      band_new = (m_move[bank] || direct_now) ? m_pick[bank] : m_band[bank];
+      if (m_direct_pick[bank] && activation) cover_cancelled++;
+      if (direct_now) cover_direct++;
+
+      // decision of this cycle, applied at the next edge
       move = 1'b0;
-      band_new = m_band[bank];
-      if (m_direct_age2[bank] && activation) cover_cancelled++;
-      if (direct_now) begin
-        band_new = m_level[bank];
-        cover_direct++;
-      end else if (!m_direct_age2[bank] && m_fresh[bank]) begin
-        if (m_up[bank] > m_band[bank] || m_down[bank] < m_band[bank]) begin
-          if (m_since[bank] >= in.dwell) begin
-            move     = 1'b1;
-            band_new = m_up[bank] > m_band[bank] ? m_up[bank] : m_down[bank];
-            if (m_up[bank] > m_band[bank]) cover_rise++;
-            else cover_fall++;
-          end else begin
-            cover_dwell_hold++;
-          end
+      pick = m_band[bank];
+      if (m_direct_age2[bank]) begin
+        pick = m_level[bank];
+      end else if (!m_move[bank] && !m_direct_pick[bank] && m_fresh[bank] &&
+                   (m_up[bank] > m_band[bank] || m_down[bank] < m_band[bank])) begin
+        if (m_cycle + 1 - m_last_change[bank] >= in.dwell) begin
+          move = 1'b1;
+          pick = m_up[bank] > m_band[bank] ? m_up[bank] : m_down[bank];
+          if (m_up[bank] > m_band[bank]) cover_rise++;
+          else cover_fall++;
+        end else begin
+          cover_dwell_hold++;
         end
       end else if (!m_fresh[bank] && m_seen &&
                    (m_up[bank] > m_band[bank] || m_down[bank] < m_band[bank])) begin
@@ -395,9 +407,11 @@ module cbr_temp_trim_tb;
       if (in.load_valid[bank] && in.load_found[bank]) m_boot_wait[bank] = 1'b1;
 
       // dwell, direct-set pipeline and counts
-      if (direct_now || move) m_since[bank] = 1;
-      else if (m_since[bank] < 65535) m_since[bank]++;
+      if (direct_now || m_move[bank]) m_last_change[bank] = m_cycle;
       m_band[bank]        = band_new;
+      m_pick[bank]        = pick;
+      m_move[bank]        = move;
+      m_direct_pick[bank] = m_direct_age2[bank] && !activation;
       m_band_set[bank]    = band_set_new;
       m_direct_age2[bank] = m_direct_age1[bank] && !activation;
       m_direct_age1[bank] = in.temp_valid && (m_pending[bank] || activation);
@@ -421,6 +435,7 @@ module cbr_temp_trim_tb;
       m_age++;
     end
     m_enable = in.enable;
+    m_cycle++;
   endtask
 
   // ---------------------------------------------------------------------------
