@@ -7,6 +7,7 @@ safety
 preempt
 accept
 host
+host_change
 
 [options]
 safety: mode bmc
@@ -17,18 +18,22 @@ accept: mode bmc
 accept: depth 72
 host: mode bmc
 host: depth 40
+host_change: mode bmc
+host_change: depth 48
 
 [engines]
 safety: smtbmc yices
 preempt: smtbmc yices
 accept: smtbmc yices
 host: smtbmc yices
+host_change: smtbmc yices
 
 [script]
 safety: read_slang --top cbr_bank_seq_fv cbr_pkg.sv cbr_bank_if.sv cbr_host_if.sv cbr_macro_if.sv cbr_bank_arb.sv cbr_sense_ref.sv cbr_macro_seq.sv cbr_bank_seq_fv.sv
 preempt: read_slang --top cbr_bank_seq_fv -G PREEMPT=1 cbr_pkg.sv cbr_bank_if.sv cbr_host_if.sv cbr_macro_if.sv cbr_bank_arb.sv cbr_sense_ref.sv cbr_macro_seq.sv cbr_bank_seq_fv.sv
 accept: read_slang --top cbr_bank_seq_fv -G LIVE=1 cbr_pkg.sv cbr_bank_if.sv cbr_host_if.sv cbr_macro_if.sv cbr_bank_arb.sv cbr_sense_ref.sv cbr_macro_seq.sv cbr_bank_seq_fv.sv
 host: read_slang --top cbr_bank_seq_fv -G HOST_END=1 cbr_pkg.sv cbr_bank_if.sv cbr_host_if.sv cbr_macro_if.sv cbr_bank_arb.sv cbr_sense_ref.sv cbr_macro_seq.sv cbr_bank_seq_fv.sv
+host_change: read_slang --top cbr_bank_seq_fv -G HOST_END=1 -G HOST_CHANGE=1 cbr_pkg.sv cbr_bank_if.sv cbr_host_if.sv cbr_macro_if.sv cbr_bank_arb.sv cbr_sense_ref.sv cbr_macro_seq.sv cbr_bank_seq_fv.sv
 prep -top cbr_bank_seq_fv
 
 [files]

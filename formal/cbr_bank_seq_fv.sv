@@ -11,6 +11,8 @@ module cbr_bank_seq_fv
     parameter bit PREEMPT = 1'b0,
     // 1 checks the end of a held host read on an idle bank
     parameter bit HOST_END = 1'b0,
+    // 1 lets the nominal code change once in the host end check
+    parameter bit HOST_CHANGE = 1'b0,
     parameter int unsigned ACCEPT_BOUND = 64,
     // wait cycles beyond SETTLE_TIMEOUT + RD_WAIT that fail the bound
     parameter int unsigned HOST_END_MARGIN = 1
@@ -508,7 +510,8 @@ module cbr_bank_seq_fv
   // ---------------------------------------------------------------------------
   // With the lower clients and the engine idle and a small configuration, a
   // held host read is issued or ended by a settle error after at most
-  // SETTLE_TIMEOUT + RD_WAIT cycles of waiting. A margin of 0 fails.
+  // SETTLE_TIMEOUT + RD_WAIT cycles of waiting, or twice that with one change
+  // of the nominal code. A margin of 0 fails.
   if (HOST_END) begin : g_host_end
     logic [7:0] host_wait_q;
 
@@ -516,10 +519,26 @@ module cbr_bank_seq_fv
       assume (cfg.rd_wait >= RD_WAIT_W'(1) && cfg.rd_wait <= RD_WAIT_W'(3));
       assume (cfg.settle_min <= SETTLE_W'(8));
       assume (cfg.settle_timeout >= TIMEOUT_W'(1) && cfg.settle_timeout <= TIMEOUT_W'(12));
-      assume (nominal_ref == cfg_q.nominal_ref);
       assume (lo_valid == '0);
       assume (ready);
     end
+
+    // A band change of the trim unit moves the nominal code at most once in
+    // the wait of a read, because TRIM_DWELL is longer than that wait.
+    logic nominal_moved_q;
+    ref_t nominal_last_q;
+
+    always_ff @(posedge clk) begin
+      if (init_q) nominal_moved_q <= 1'b0;
+      else if (nominal_ref != cfg_q.nominal_ref) nominal_moved_q <= 1'b1;
+    end
+
+    always_comb begin
+      if (!HOST_CHANGE) assume (nominal_ref == cfg_q.nominal_ref);
+      else if (nominal_moved_q) assume (nominal_ref == nominal_last_q);
+    end
+
+    always_ff @(posedge clk) nominal_last_q <= nominal_ref;
 
     always_ff @(posedge clk) begin
       if (!rst_n || !host_req_valid || host.req_ready || host.req_error) begin
@@ -532,7 +551,8 @@ module cbr_bank_seq_fv
     always_comb begin
       if (rst_n) begin
         a_host_end_bound :
-        assert (32'(host_wait_q) < 32'(cfg.settle_timeout) + 32'(cfg.rd_wait) + HOST_END_MARGIN);
+        assert (32'(host_wait_q) < (HOST_CHANGE ? 32'd2 : 32'd1) *
+                (32'(cfg.settle_timeout) + 32'(cfg.rd_wait)) + HOST_END_MARGIN);
       end
     end
   end

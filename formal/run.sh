@@ -21,6 +21,7 @@ proofs=(
   cbr_bank_seq:safety
   cbr_bank_seq:preempt
   cbr_bank_seq:host
+  cbr_bank_seq:host_change
   cbr_pe_engine
   cbr_record_store
   cbr_jtag_bridge
