@@ -62,6 +62,73 @@ module cbr_trim_bank
     return (a > b) ? a - b : '0;
   endfunction
 
+  // Trimmed codes equal to those of eff_codes. Each clamp is decided from
+  // sums formed side by side instead of from the clamped nominal code: with
+  // the nominal code inside its limits, pv is raised when PV_OFFSET + pv -
+  // read is below 1 and ev is lowered when ev - read - EV_OFFSET is above -2.
+  // This keeps a compare off the path behind each adder.
+  typedef logic signed [REF_W+2:0] wide_t;
+
+  function automatic ref_t wide_sat(input wide_t value);
+    if (value < 0) return '0;
+    if (value > wide_t'(255)) return '1;
+    return value[REF_W-1:0];
+  endfunction
+
+  function automatic eff_codes_t trim_codes(input ref_t nominal_ref, input ref_t pv_offset,
+                                            input ref_t ev_offset, input trim_t read,
+                                            input trim_t pv, input trim_t ev, output logic clamped);
+    eff_codes_t result;
+    wide_t      nominal_base;
+    wide_t      read_sum;
+    ref_t       read_above;
+    ref_t       read_below;
+    wide_t      pv_sum;
+    wide_t      ev_sum;
+    wide_t      pv_gap;
+    wide_t      ev_gap;
+    logic       low;
+    logic       high;
+    logic       raise;
+    logic       lower;
+
+    nominal_base = wide_t'({1'b0, nominal_ref});
+    read_sum = nominal_base + wide_t'(read);
+    read_above = nominal_ref + REF_W'(read) + REF_W'(PV_GAP_MIN);
+    read_below = nominal_ref + REF_W'(read) - REF_W'(EV_GAP_MIN);
+    pv_sum = nominal_base + wide_t'({1'b0, pv_offset}) + wide_t'(pv);
+    ev_sum = nominal_base - wide_t'({1'b0, ev_offset}) + wide_t'(ev);
+    pv_gap = wide_t'({1'b0, pv_offset}) + wide_t'(pv) - wide_t'(read);
+    ev_gap = wide_t'(ev) - wide_t'(read) - wide_t'({1'b0, ev_offset});
+
+    low = read_sum < wide_t'(NOMINAL_MIN);
+    high = read_sum > wide_t'(NOMINAL_MAX);
+    raise = low ? (pv_sum < wide_t'(NOMINAL_MIN) + wide_t'(PV_GAP_MIN)) :
+        high ? (pv_sum < wide_t'(NOMINAL_MAX) + wide_t'(PV_GAP_MIN)) :
+        (pv_gap < wide_t'(PV_GAP_MIN));
+    lower = low ? (ev_sum > wide_t'(NOMINAL_MIN) - wide_t'(EV_GAP_MIN)) :
+        high ? (ev_sum > wide_t'(NOMINAL_MAX) - wide_t'(EV_GAP_MIN)) :
+        (ev_gap > -wide_t'(EV_GAP_MIN));
+
+    result.trimmed = 1'b1;
+    result.nominal = low ? NOMINAL_MIN : (high ? NOMINAL_MAX : read_sum[REF_W-1:0]);
+    if (raise) begin
+      result.pv = low ? NOMINAL_MIN + REF_W'(PV_GAP_MIN) :
+          (high ? NOMINAL_MAX + REF_W'(PV_GAP_MIN) : read_above);
+    end else begin
+      result.pv = wide_sat(pv_sum);
+    end
+    if (lower) begin
+      result.ev = low ? NOMINAL_MIN - REF_W'(EV_GAP_MIN) :
+          (high ? NOMINAL_MAX - REF_W'(EV_GAP_MIN) : read_below);
+    end else begin
+      result.ev = wide_sat(ev_sum);
+    end
+    result.blank = '0;
+    clamped      = low | high | raise | lower;
+    return result;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
@@ -244,22 +311,37 @@ module cbr_trim_bank
   // ---------------------------------------------------------------------------
   // Effective codes
   // ---------------------------------------------------------------------------
-  // The entry is chosen from registered state. Only the adders and clamps of
-  // eff_codes follow the late next values of the code registers.
+  // The entry is chosen from registered state, so only adders, compares
+  // against constants and muxes follow the late next values of the code
+  // registers.
   logic        trimmed_next;
   trim_entry_t entry_next;
+  eff_codes_t  plain_codes;
+  eff_codes_t  trim_result;
   eff_codes_t  codes_next;
-  logic        clamped;
+  logic        plain_clamped;
+  logic        trim_clamped;
   logic        clamp_now;
 
   assign trimmed_next = enable_next & table_valid_q & band_set_next;
   assign entry_next   = (wr_valid && wr_band == band_select) ? wr_entry : table_q[band_select];
+
   always_comb begin
-    codes_next =
-        eff_codes(nominal_next, pv_offset_next, ev_offset_next, trimmed_next, entry_next, clamped);
+    plain_codes =
+        eff_codes(nominal_next, pv_offset_next, ev_offset_next, 1'b0, entry_next, plain_clamped);
+    trim_result = trim_codes(
+      nominal_next,
+      pv_offset_next,
+      ev_offset_next,
+      entry_next.read,
+      entry_next.pv,
+      entry_next.ev,
+      trim_clamped
+    );
+    codes_next = trimmed_next ? trim_result : plain_codes;
   end
 
-  assign clamp_now = clamped & trimmed_next;
+  assign clamp_now = trim_clamped & trimmed_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -284,7 +366,7 @@ module cbr_trim_bank
 
   // the blank code of eff_codes is formed again below
   logic unused_blank;
-  assign unused_blank = ^codes_next.blank;
+  assign unused_blank = ^{codes_next.blank, plain_clamped};
 
   // Blank-check code from the registered codes, which keeps a third adder
   // off the path from the register write.

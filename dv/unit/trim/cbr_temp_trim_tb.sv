@@ -649,6 +649,64 @@ module cbr_temp_trim_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Trimmed code arithmetic against eff_codes
+  // ---------------------------------------------------------------------------
+  // The unit forms its clamps from sums side by side. Every nominal and pv
+  // code is compared with the ev code held below its clamp, and every ev code
+  // with the pv code held above it, so each clamp flag is seen alone.
+  task automatic sweep_codes();
+    eff_codes_t  expected;
+    eff_codes_t  formed;
+    logic        expected_clamp;
+    logic        formed_clamp;
+    trim_entry_t entry;
+    longint      differ;
+    differ = 0;
+    for (int nominal = 0; nominal < 256; nominal++) begin
+      for (int offset = 0; offset < 256; offset++) begin
+        for (int read = -16; read < 16; read++) begin
+          for (int trim = -16; trim < 16; trim++) begin
+            for (int side = 0; side < 2; side++) begin
+              entry.bound = '0;
+              entry.read = trim_t'(read);
+              entry.pv = trim_t'(side == 0 ? trim : 15);
+              entry.ev = trim_t'(side == 0 ? -16 : trim);
+              expected = eff_codes(
+                  ref_t'(nominal),
+                  side == 0 ? ref_t'(offset) : 8'd255,
+                  side == 0 ? 8'd255 : ref_t'(offset),
+                  1'b1,
+                  entry,
+                  expected_clamp
+              );
+              formed = u_dut.g_bank[0].u_bank.trim_codes(
+                  ref_t'(nominal),
+                  side == 0 ? ref_t'(offset) : 8'd255,
+                  side == 0 ? 8'd255 : ref_t'(offset),
+                  entry.read,
+                  entry.pv,
+                  entry.ev,
+                  formed_clamp
+              );
+              if (formed.nominal != expected.nominal || formed.pv != expected.pv ||
+                  formed.ev != expected.ev || formed_clamp != expected_clamp) begin
+                differ++;
+                if (differ <= 5) begin
+                  $display(
+                      "ERROR codes of %0d %0d %0d %0d side %0d: %0d %0d %0d %0b, eff_codes %0d %0d %0d %0b",
+                      nominal, offset, read, trim, side, formed.nominal, formed.pv, formed.ev,
+                      formed_clamp, expected.nominal, expected.pv, expected.ev, expected_clamp);
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+    check(differ == 0, $sformatf("%0d trimmed code sets differ from eff_codes", differ));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Cases
   // ---------------------------------------------------------------------------
   initial begin
@@ -668,6 +726,8 @@ module cbr_temp_trim_tb;
     code_center        = 128;
     code_spread        = 40;
     idle_inputs();
+
+    sweep_codes();
 
     // Boot: bank 0 finds a table and waits for a sample, bank 1 is blank.
     reset_unit();
