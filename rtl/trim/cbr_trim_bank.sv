@@ -364,7 +364,8 @@ module cbr_trim_bank
     end
   end
 
-  // the blank code of eff_codes is formed again below
+  // The blank code is formed below from the registered codes, and the plain
+  // codes never clamp.
   logic unused_blank;
   assign unused_blank = ^{codes_next.blank, plain_clamped};
 
