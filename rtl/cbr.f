@@ -29,6 +29,9 @@ rtl/bank/cbr_sense_ref.sv
 rtl/bank/cbr_bank_arb.sv
 rtl/bank/cbr_pe_engine.sv
 rtl/bank/cbr_bank.sv
+rtl/rec/cbr_rec_log_scan.sv
+rtl/rec/cbr_rec_trim_scan.sv
+rtl/rec/cbr_rec_writer.sv
 rtl/rec/cbr_record_store.sv
 rtl/bist/cbr_failbit_stats.sv
 rtl/bist/cbr_bist_search.sv

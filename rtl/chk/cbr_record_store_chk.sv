@@ -1,5 +1,5 @@
 // =============================================================================
-// cbr_record_store_chk.sv : record store commit and handshake assertions
+// cbr_record_store_chk.sv : record store commit, sector and handshake assertions
 // =============================================================================
 
 module cbr_record_store_chk
@@ -41,11 +41,23 @@ module cbr_record_store_chk
     input logic            busy,
     input logic            boot_rewrite,
     input logic            rec_error,
-    input logic [SLOT_W:0] next_slot
+    input logic [SLOT_W:0] next_slot,
+    input logic            active,
+    input logic            choosing
 );
 
   localparam int unsigned LOG_LINES = LOG_SLOTS * RECORD_COPIES;
+  localparam int unsigned AREA_END = TRIM_AREA_LINE + RECORD_COPIES * TRIM_AREA_LINES;
   localparam int unsigned COUNT_W = 8;
+  localparam logic [PSECT_W-1:0] FIRST_PSECT = PSECT_W'(PSECT_INFO_BASE);
+
+  function automatic logic info_sector(input maddr_t addr);
+    return addr.psect == FIRST_PSECT || addr.psect == FIRST_PSECT + 1'b1;
+  endfunction
+
+  function automatic logic [PSECT_W-1:0] sector_psect(input logic sector);
+    return FIRST_PSECT + PSECT_W'(sector);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Tracking
@@ -54,8 +66,11 @@ module cbr_record_store_chk
   logic                     swap_in_command;
   logic                     pe_outstanding;
   logic [       LINE_W-1:0] pe_last_line;
+  logic [      PSECT_W-1:0] pe_last_psect;
+  logic                     pe_last_record;
   logic [              1:0] copies_ok;
   logic [       SLOT_W-1:0] copies_slot;
+  logic [      PSECT_W-1:0] copies_psect;
   logic [      COUNT_W-1:0] reads_outstanding;
   logic                     command_accept;
   logic [LINE_W-SLOT_W-1:0] done_copy;
@@ -72,8 +87,11 @@ module cbr_record_store_chk
       swap_in_command   <= 1'b0;
       pe_outstanding    <= 1'b0;
       pe_last_line      <= '0;
+      pe_last_psect     <= '0;
+      pe_last_record    <= 1'b0;
       copies_ok         <= '0;
       copies_slot       <= '0;
+      copies_psect      <= '0;
       reads_outstanding <= '0;
     end else begin
       if (cam_swapped) swap_seen <= 1'b1;
@@ -83,19 +101,23 @@ module cbr_record_store_chk
       if (pe_cmd_valid && pe_cmd_ready) begin
         pe_outstanding <= 1'b1;
         pe_last_line   <= pe_cmd_addr.line;
+        pe_last_psect  <= pe_cmd_addr.psect;
+        pe_last_record <= pe_cmd_op == PE_PROG && pe_cmd_addr.line < LINE_W'(LOG_LINES);
       end else if (pe_done) begin
         pe_outstanding <= 1'b0;
       end
 
-      // run of verified copies 0, 1, 2 of one slot
+      // run of verified copies 0, 1, 2 of one slot; erases and trim lines break it
       if (command_accept) begin
         copies_ok <= '0;
       end else if (pe_done) begin
-        if (pe_status != PE_OK) copies_ok <= '0;
+        if (pe_status != PE_OK || !pe_last_record) copies_ok <= '0;
         else if (done_copy == '0) begin
-          copies_ok   <= 2'd1;
-          copies_slot <= done_slot;
-        end else if (done_slot == copies_slot && done_copy == (LINE_W - SLOT_W)'(copies_ok)) begin
+          copies_ok    <= 2'd1;
+          copies_slot  <= done_slot;
+          copies_psect <= pe_last_psect;
+        end else if (done_slot == copies_slot && pe_last_psect == copies_psect &&
+                     done_copy == (LINE_W - SLOT_W)'(copies_ok)) begin
           copies_ok <= copies_ok + 2'd1;
         end else begin
           copies_ok <= '0;
@@ -139,17 +161,19 @@ module cbr_record_store_chk
   // ---------------------------------------------------------------------------
   // Log addressing
   // ---------------------------------------------------------------------------
-  a_pe_log_only :
+  a_pe_info_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pe_cmd_valid |-> pe_cmd_op == PE_PROG && !pe_cmd_lsect_valid &&
-      pe_cmd_addr.psect == PSECT_W'(PSECT_INFO_BASE) && pe_cmd_addr.line < LINE_W'(LOG_LINES))
-  else $error("program command outside the record log");
+      pe_cmd_valid |-> !pe_cmd_lsect_valid && info_sector(pe_cmd_addr) &&
+      (pe_cmd_op == PE_ERASE || pe_cmd_addr.line < LINE_W'(LOG_LINES) ||
+       (pe_cmd_addr.line >= LINE_W'(TRIM_AREA_LINE) && pe_cmd_addr.line < LINE_W'(AREA_END))))
+  else $error("program or erase outside the record log and trim areas");
 
-  a_rd_log_only :
+  a_rd_info_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_req_valid |-> rd_req_op == OP_READ &&
-      rd_req_addr.psect == PSECT_W'(PSECT_INFO_BASE) && rd_req_addr.line < LINE_W'(LOG_LINES))
-  else $error("read request outside the record log");
+      rd_req_valid |-> rd_req_op == OP_READ && info_sector(rd_req_addr) &&
+      (rd_req_addr.line < LINE_W'(LOG_LINES) ||
+       (rd_req_addr.line >= LINE_W'(TRIM_AREA_LINE) && rd_req_addr.line < LINE_W'(AREA_END))))
+  else $error("read request outside the record log and trim areas");
 
   a_no_reads_when_ready :
   assert property (@(posedge clk) disable iff (!rst_n) ready |-> !rd_req_valid)
@@ -158,6 +182,34 @@ module cbr_record_store_chk
   a_next_slot_range :
   assert property (@(posedge clk) disable iff (!rst_n) next_slot <= (SLOT_W + 1)'(LOG_SLOTS))
   else $error("next slot out of range");
+
+  // ---------------------------------------------------------------------------
+  // Active sector
+  // ---------------------------------------------------------------------------
+  a_erase_inactive_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pe_cmd_valid && pe_cmd_op == PE_ERASE |-> pe_cmd_addr.psect == sector_psect(!active))
+  else $error("erase of the active information sector");
+
+  a_trim_write_inactive_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pe_cmd_valid && pe_cmd_op == PE_PROG && pe_cmd_addr.line >= LINE_W'(LOG_LINES)
+      |-> pe_cmd_addr.psect == sector_psect(!active))
+  else $error("trim area write to the active information sector");
+
+  // Slots below the next slot of the active sector hold its committed records.
+  a_no_program_below_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pe_cmd_valid && pe_cmd_op == PE_PROG && pe_cmd_addr.psect == sector_psect(active) &&
+      pe_cmd_addr.line < LINE_W'(LOG_LINES)
+      |-> (SLOT_W + 1)'(pe_cmd_addr.line[SLOT_W-1:0]) >= next_slot)
+  else $error("program over a committed slot of the active sector");
+
+  a_active_on_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$past(choosing) && $changed(active) |-> copies_ok == 2'd3 &&
+      copies_psect == sector_psect(active))
+  else $error("active sector changed without a committed record in it");
 
   // ---------------------------------------------------------------------------
   // Handshakes
@@ -263,5 +315,7 @@ bind cbr_record_store cbr_record_store_chk u_record_store_chk (
     .busy              (rec_regs.busy),
     .boot_rewrite      (rec_regs.boot_rewrite),
     .rec_error         (rec_regs.rec_error),
-    .next_slot         (rec_regs.next_slot)
+    .next_slot         (rec_regs.next_slot),
+    .active            (rec_regs.active),
+    .choosing          (state_q == ST_CHOOSE)
 );

@@ -1,14 +1,15 @@
 // =============================================================================
-// cbr_record_store.sv : repair-record boot load and record write
+// cbr_record_store.sv : repair-record boot load, record write and compaction
 // =============================================================================
 
 module cbr_record_store
-  import cbr_pkg::*;
+  import cbr_pkg::*, cbr_ecc_pkg::CRC_W;
 #(
     // The store only drives its own bank's ports, so the bank number is unused.
     /* verilator lint_off UNUSEDPARAM */
-    parameter int unsigned BANK_ID = 0
+    parameter int unsigned BANK_ID = 0,
     /* verilator lint_on UNUSEDPARAM */
+    parameter int unsigned SLOTS   = LOG_SLOTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,66 +30,37 @@ module cbr_record_store
   // ---------------------------------------------------------------------------
   // Constants and types
   // ---------------------------------------------------------------------------
-  localparam int unsigned COPY_W = 2;
-  localparam int unsigned CRC_W = 32;
-  localparam int unsigned BODY_W = DATA_W - CRC_W;
+  localparam int unsigned SECTORS = 2;
   localparam int unsigned ISSUERS = 2;
   localparam int unsigned ISSUER_REGS = 0;
   localparam int unsigned ISSUER_REP = 1;
+  localparam int unsigned RECORD_BODY_W = DATA_W - CRC_W;
+  localparam int unsigned TRIM_BODY_W = TRIM_WORD_W - CRC_W;
 
-  // A slot pointer one wider than a slot index, LOG_SLOTS meaning none left
-  localparam logic [SLOT_W:0] SLOT_NONE = (SLOT_W + 1)'(LOG_SLOTS);
-  localparam logic [COPY_W-1:0] COPY_LAST = COPY_W'(RECORD_COPIES - 1);
   localparam logic [SPARE_W-1:0] SPARE_LAST = SPARE_W'(SPARES - 1);
-  localparam logic [PSECT_W-1:0] LOG_PSECT = PSECT_W'(PSECT_INFO_BASE);
 
   typedef enum logic [3:0] {
-    ST_BLANK_SCAN,
-    ST_READ_START,
-    ST_READ_SCAN,
+    ST_TRIM_START,
+    ST_TRIM_WAIT,
+    ST_TRIM_REPORT,
+    ST_GO_WAIT,
+    ST_LOG_START,
+    ST_LOG_WAIT,
     ST_CHOOSE,
-    ST_CRC,
-    ST_CRC_WAIT,
-    ST_PROGRAM,
-    ST_PROGRAM_WAIT,
+    ST_WRITE_START,
+    ST_WRITE_WAIT,
     ST_SHADOW,
     ST_SWAP,
     ST_SWAP_WAIT,
     ST_IDLE
   } state_e;
 
-  // ---------------------------------------------------------------------------
-  // Helpers
-  // ---------------------------------------------------------------------------
-  function automatic logic [SLOT_W:0] next_nonblank(input logic [LOG_SLOTS-1:0] mask,
-                                                    input logic [SLOT_W:0] from);
-    logic [SLOT_W:0] result;
-    result = SLOT_NONE;
-    for (int slot = LOG_SLOTS - 1; slot >= 0; slot--) begin
-      if (mask[slot] && ((SLOT_W + 1)'(slot) >= from)) result = (SLOT_W + 1)'(slot);
-    end
-    return result;
-  endfunction
-
-  function automatic maddr_t log_line(input logic [SLOT_W-1:0] slot, input logic [COPY_W-1:0] copy);
-    maddr_t addr;
-    addr.psect = LOG_PSECT;
-    addr.line  = LINE_W'({copy, slot});
-    return addr;
-  endfunction
-
-  function automatic logic table_sane(input spare_table_t table_in);
-    logic sane;
-    sane = 1'b1;
-    for (int first = 0; first < SPARES; first++) begin
-      if (table_in[first].state == SPARE_BAD) sane = 1'b0;
-      for (int second = first + 1; second < SPARES; second++) begin
-        if (table_in[first].state == SPARE_MAPPED && table_in[second].state == SPARE_MAPPED &&
-            table_in[first].lsect == table_in[second].lsect)
-          sane = 1'b0;
-      end
-    end
-    return sane;
+  // newer by 1 to 2047 modulo 4096
+  function automatic logic seq_newer(input logic [SEQ_W-1:0] candidate,
+                                     input logic [SEQ_W-1:0] reference);
+    logic [SEQ_W-1:0] ahead;
+    ahead = candidate - reference;
+    return (ahead != '0) && !ahead[SEQ_W-1];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -97,45 +69,35 @@ module cbr_record_store
   state_e                           state_q;
   logic                             boot_q;
   logic                             owner_q;
+  logic                             sector_q;
+  ref_t                             nominal_q;
+  ref_t                             blank_q;
 
-  // log scan pointers
-  logic         [         SLOT_W:0] issue_slot_q;
-  logic         [       COPY_W-1:0] issue_copy_q;
-  logic         [         SLOT_W:0] resp_slot_q;
-  logic         [       COPY_W-1:0] resp_copy_q;
-  logic                             slot_nonblank_q;
-  logic         [    LOG_SLOTS-1:0] nonblank_q;
-  logic                             any_nonblank_q;
-  logic         [       SLOT_W-1:0] top_nonblank_q;
+  // trim areas found at boot
+  logic         [      SECTORS-1:0] trim_found_q;
+  logic         [SECTORS-1:0][SEQ_W-1:0] trim_seq_q;
+  trim_table_t  [      SECTORS-1:0] trim_table_q;
 
-  // copies of the slot being read, then vote and check stages
-  line_t        [RECORD_COPIES-1:0] copy_data_q;
-  logic         [RECORD_COPIES-1:0] copy_error_q;
-  logic                             vote_valid_q;
-  logic         [       SLOT_W-1:0] vote_slot_q;
-  logic                             check_valid_q;
-  logic         [       SLOT_W-1:0] check_slot_q;
-  record_t                          check_record_q;
-  logic                             check_clean_q;
-
-  // highest accepted slot so far
-  logic                             best_valid_q;
-  logic         [       SLOT_W-1:0] best_slot_q;
-  logic                             best_clean_q;
-  spare_table_t                     best_table_q;
-  logic         [        SEQ_W-1:0] best_seq_q;
+  // log results per sector
+  logic         [      SECTORS-1:0] any_nonblank_q;
+  logic         [SECTORS-1:0][SLOT_W-1:0] top_nonblank_q;
+  logic         [      SECTORS-1:0] best_valid_q;
+  logic         [SECTORS-1:0][SLOT_W-1:0] best_slot_q;
+  logic         [      SECTORS-1:0] best_clean_q;
+  spare_table_t [      SECTORS-1:0] best_table_q;
+  logic         [SECTORS-1:0][SEQ_W-1:0] best_seq_q;
 
   // record being written
-  logic         [         SLOT_W:0] write_slot_q;
-  logic         [       COPY_W-1:0] write_copy_q;
+  logic                             write_compact_q;
   logic         [        SEQ_W-1:0] write_seq_q;
   spare_table_t                     write_table_q;
-  logic         [        CRC_W-1:0] write_crc_q;
+  logic         [         SLOT_W:0] write_slot_q;
   logic                             write_committed_q;
   logic         [      SPARE_W-1:0] shadow_index_q;
 
   // published state
   logic                             ready_q;
+  logic                             active_q;
   spare_table_t                     table_q;
   logic         [        SEQ_W-1:0] seq_q;
   logic         [         SLOT_W:0] next_slot_q;
@@ -147,123 +109,254 @@ module cbr_record_store
   logic         [      ISSUERS-1:0] error_q;
 
   // ---------------------------------------------------------------------------
-  // CRC unit, shared by the boot check and the record write
+  // CRC units, shared by the boot passes and the writer
   // ---------------------------------------------------------------------------
-  line_t                            voted;
-  logic                             crc_in_valid;
-  logic         [       BODY_W-1:0] crc_in_body;
-  logic                             crc_out_valid;
-  logic         [        CRC_W-1:0] crc_out;
-  logic         [       BODY_W-1:0] write_body;
+  logic                     log_crc_valid;
+  logic [RECORD_BODY_W-1:0] log_crc_body;
+  logic                     write_crc_valid;
+  logic [RECORD_BODY_W-1:0] write_crc_body;
+  logic                     crc_out_valid;
+  logic [        CRC_W-1:0] crc_out;
 
-  assign write_body   = {RECORD_TYPE, write_seq_q, write_table_q};
+  logic                     trim_scan_crc_valid;
+  logic [  TRIM_BODY_W-1:0] trim_scan_crc_body;
+  logic                     write_trim_crc_valid;
+  logic [  TRIM_BODY_W-1:0] write_trim_crc_body;
+  logic                     trim_crc_out_valid;
+  logic [        CRC_W-1:0] trim_crc_out;
 
-  assign crc_in_valid = vote_valid_q || (state_q == ST_CRC && write_slot_q != SLOT_NONE);
-  assign crc_in_body  = (state_q == ST_CRC) ? write_body : voted[DATA_W-1:CRC_W];
-
-  cbr_crc32 u_crc32 (
+  cbr_crc32 u_record_crc (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (crc_in_valid),
-      .in_body  (crc_in_body),
+      .in_valid (log_crc_valid || write_crc_valid),
+      .in_body  (write_crc_valid ? write_crc_body : log_crc_body),
       .out_valid(crc_out_valid),
       .out_crc  (crc_out)
   );
 
-  // ---------------------------------------------------------------------------
-  // Read requests
-  // ---------------------------------------------------------------------------
-  ref_t blank_ref;
-  ref_t blank_offset;
-  logic scanning;
-  logic rd_fire;
+  cbr_crc32 #(
+      .IN_W(TRIM_BODY_W)
+  ) u_trim_crc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (trim_scan_crc_valid || write_trim_crc_valid),
+      .in_body  (write_trim_crc_valid ? write_trim_crc_body : trim_scan_crc_body),
+      .out_valid(trim_crc_out_valid),
+      .out_crc  (trim_crc_out)
+  );
 
-  // The blank check reads halfway between the erase-verify code and nominal.
-  // Erased cells sit below the erase-verify code, so read noise there cannot
-  // make a blank slot look written, while a torn pulse that moved cells past
-  // the check code is still seen. A fainter tear is harmless, because its
-  // cells read 1 at nominal and the program blank check at the same code
-  // guards every copy written over it.
-  assign blank_offset = cfg.ev_offset >> 1;
-  assign blank_ref = (cfg.nominal_ref >= blank_offset) ? cfg.nominal_ref - blank_offset : '0;
-  assign scanning = (state_q == ST_BLANK_SCAN) || (state_q == ST_READ_SCAN);
+  // ---------------------------------------------------------------------------
+  // Trim area pass
+  // ---------------------------------------------------------------------------
+  logic        trim_scan_start;
+  logic        trim_scan_done;
+  logic        trim_req_valid;
+  maddr_t      trim_req_addr;
+  logic        trim_scan_found;
+  logic [SEQ_W-1:0] trim_scan_seq;
+  trim_table_t trim_scan_table;
 
-  assign rd.req_valid = scanning && (issue_slot_q != SLOT_NONE);
-  assign rd.req_op = OP_READ;
-  assign rd.req_addr = log_line(issue_slot_q[SLOT_W-1:0], issue_copy_q);
-  assign rd.req_ref = (state_q == ST_BLANK_SCAN) ? blank_ref : cfg.nominal_ref;
+  assign trim_scan_start = (state_q == ST_TRIM_START);
+
+  cbr_rec_trim_scan u_trim_scan (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (trim_scan_start),
+      .sector       (sector_q),
+      .done         (trim_scan_done),
+      .req_valid    (trim_req_valid),
+      .req_ready    (rd.req_ready),
+      .req_addr     (trim_req_addr),
+      .rsp_valid    (rd.rsp_valid),
+      .rsp_data     (rd.rsp_data),
+      .crc_valid    (trim_scan_crc_valid),
+      .crc_body     (trim_scan_crc_body),
+      .crc_out_valid(trim_crc_out_valid),
+      .crc_out      (trim_crc_out),
+      .found        (trim_scan_found),
+      .seq          (trim_scan_seq),
+      .table_       (trim_scan_table)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Log pass
+  // ---------------------------------------------------------------------------
+  logic                log_scan_start;
+  logic                log_scan_done;
+  logic                log_req_valid;
+  maddr_t              log_req_addr;
+  ref_t                log_req_ref;
+  logic                log_any_nonblank;
+  logic [SLOT_W-1:0]   log_top_nonblank;
+  logic                log_best_valid;
+  logic [SLOT_W-1:0]   log_best_slot;
+  logic                log_best_clean;
+  spare_table_t        log_best_table;
+  logic [ SEQ_W-1:0]   log_best_seq;
+
+  assign log_scan_start = (state_q == ST_LOG_START);
+
+  cbr_rec_log_scan #(
+      .SLOTS(SLOTS)
+  ) u_log_scan (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (log_scan_start),
+      .sector       (sector_q),
+      .nominal_ref  (nominal_q),
+      .blank_ref    (blank_q),
+      .done         (log_scan_done),
+      .req_valid    (log_req_valid),
+      .req_ready    (rd.req_ready),
+      .req_addr     (log_req_addr),
+      .req_ref      (log_req_ref),
+      .rsp_valid    (rd.rsp_valid),
+      .rsp_status   (rd.rsp_status),
+      .rsp_voted    (rd.rsp_voted),
+      .rsp_data     (rd.rsp_data),
+      .rsp_single   (rd.rsp_single),
+      .rsp_double   (rd.rsp_double),
+      .crc_valid    (log_crc_valid),
+      .crc_body     (log_crc_body),
+      .crc_out_valid(crc_out_valid),
+      .crc_out      (crc_out),
+      .any_nonblank (log_any_nonblank),
+      .top_nonblank (log_top_nonblank),
+      .best_valid   (log_best_valid),
+      .best_slot    (log_best_slot),
+      .best_clean   (log_best_clean),
+      .best_table   (log_best_table),
+      .best_seq     (log_best_seq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read port, one pass at a time
+  // ---------------------------------------------------------------------------
+  assign rd.req_valid = trim_req_valid || log_req_valid;
+  assign rd.req_op    = OP_READ;
+  assign rd.req_addr  = trim_req_valid ? trim_req_addr : log_req_addr;
+  assign rd.req_ref   = trim_req_valid ? nominal_q : log_req_ref;
   assign rd.req_votes = VOTE_1;
-  assign rd.req_mask = '0;
-
-  assign rd_fire = rd.req_valid && rd.req_ready;
+  assign rd.req_mask  = '0;
 
   // ---------------------------------------------------------------------------
-  // Response decode
+  // Writer
   // ---------------------------------------------------------------------------
-  logic                 copy_blank;
-  logic                 slot_nonblank;
-  logic [LOG_SLOTS-1:0] nonblank_next;
-  logic                 resp_last_copy;
+  logic              write_start;
+  logic              write_done;
+  logic              write_committed;
+  logic              write_commit_sector;
+  logic [SLOT_W-1:0] write_commit_slot;
+  logic              write_abandon;
+  logic [  SLOT_W:0] write_abandon_next;
+  logic              write_compacting;
+  logic              write_target;
 
-  assign copy_blank     = (&rd.rsp_voted) && (rd.rsp_status == RSP_OK);
-  assign slot_nonblank  = slot_nonblank_q || !copy_blank;
-  assign resp_last_copy = (resp_copy_q == COPY_LAST);
+  assign write_start = (state_q == ST_WRITE_START);
 
-  always_comb begin
-    nonblank_next = nonblank_q;
-    nonblank_next[resp_slot_q[SLOT_W-1:0]] = slot_nonblank;
-  end
+  cbr_rec_writer #(
+      .SLOTS(SLOTS)
+  ) u_writer (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start             (write_start),
+      .compact           (write_compact_q),
+      .sector            (active_q),
+      .slot              (write_slot_q),
+      .seq               (write_seq_q),
+      .table_            (write_table_q),
+      .trim_valid        (trim.use_valid),
+      .trim_table        (trim.use_table),
+      .done              (write_done),
+      .committed         (write_committed),
+      .commit_sector     (write_commit_sector),
+      .commit_slot       (write_commit_slot),
+      .abandon           (write_abandon),
+      .abandon_next      (write_abandon_next),
+      .compacting        (write_compacting),
+      .target_sector     (write_target),
+      .crc_valid         (write_crc_valid),
+      .crc_body          (write_crc_body),
+      .crc_out_valid     (crc_out_valid),
+      .crc_out           (crc_out),
+      .trim_crc_valid    (write_trim_crc_valid),
+      .trim_crc_body     (write_trim_crc_body),
+      .trim_crc_out_valid(trim_crc_out_valid),
+      .trim_crc_out      (trim_crc_out),
+      .pe_cmd_valid      (pe.cmd_valid),
+      .pe_cmd_ready      (pe.cmd_ready),
+      .pe_cmd_op         (pe.cmd_op),
+      .pe_cmd_addr       (pe.cmd_addr),
+      .pe_cmd_data       (pe.cmd_data),
+      .pe_done           (pe.done),
+      .pe_status         (pe.status)
+  );
 
-  // ---------------------------------------------------------------------------
-  // Vote and acceptance
-  // ---------------------------------------------------------------------------
-  logic vote_clean;
-  logic table_ok;
-  logic accept;
-
-  assign voted = (copy_data_q[0] & copy_data_q[1]) | (copy_data_q[0] & copy_data_q[2]) |
-                 (copy_data_q[1] & copy_data_q[2]);
-
-  assign vote_clean = !(|copy_error_q) && (copy_data_q[0] == copy_data_q[1]) &&
-                      (copy_data_q[0] == copy_data_q[2]);
-
-  assign table_ok = table_sane(check_record_q.table_);
-  assign accept = check_valid_q && crc_out_valid && (check_record_q.rtype == RECORD_TYPE) &&
-                  (check_record_q.crc == crc_out) && table_ok;
-
-  // ---------------------------------------------------------------------------
-  // Boot decision
-  // ---------------------------------------------------------------------------
-  spare_table_t             chosen_table;
-  logic         [SEQ_W-1:0] chosen_seq;
-  logic         [ SLOT_W:0] log_end;
-  logic                     rewrite_needed;
-
-  assign chosen_table = best_valid_q ? best_table_q : '0;
-  assign chosen_seq = best_valid_q ? best_seq_q : '0;
-  assign log_end = any_nonblank_q ? (SLOT_W + 1)'(top_nonblank_q) + 1'b1 : '0;
-  assign rewrite_needed = any_nonblank_q &&
-                          (!best_valid_q || !best_clean_q || (top_nonblank_q != best_slot_q));
-
-  // ---------------------------------------------------------------------------
-  // Program commands and CAM shadow
-  // ---------------------------------------------------------------------------
-  record_t write_record;
-
-  assign write_record       = {write_body, write_crc_q};
-
-  assign pe.cmd_valid       = (state_q == ST_PROGRAM);
-  assign pe.cmd_op          = PE_PROG;
-  assign pe.cmd_addr        = log_line(write_slot_q[SLOT_W-1:0], write_copy_q);
-  assign pe.cmd_data        = write_record;
   assign pe.cmd_lsect_valid = 1'b0;
   assign pe.cmd_lsect       = '0;
 
-  assign cam.sh_we          = (state_q == ST_SHADOW);
-  assign cam.sh_spare       = shadow_index_q;
-  assign cam.sh_valid       = (write_table_q[shadow_index_q].state == SPARE_MAPPED);
-  assign cam.sh_lsect       = write_table_q[shadow_index_q].lsect;
-  assign cam.swap           = (state_q == ST_SWAP);
+  // ---------------------------------------------------------------------------
+  // Blank-check code
+  // ---------------------------------------------------------------------------
+  // The blank check reads halfway between the erase-verify code and nominal.
+  // Erased cells sit below the erase-verify code, so read noise there cannot
+  // make a blank slot look written, while a torn pulse that moved cells past
+  // the check code is still seen.
+  ref_t blank_offset;
+  ref_t blank_ref;
+
+  assign blank_offset = cfg.ev_offset >> 1;
+  assign blank_ref = (cfg.nominal_ref >= blank_offset) ? cfg.nominal_ref - blank_offset : '0;
+
+  // ---------------------------------------------------------------------------
+  // Trim table choice
+  // ---------------------------------------------------------------------------
+  logic trim_pick;
+
+  assign trim_pick = trim_found_q[1] &&
+                     (!trim_found_q[0] || seq_newer(trim_seq_q[1], trim_seq_q[0]));
+
+  assign trim.load_valid = (state_q == ST_TRIM_REPORT);
+  assign trim.load_found = (state_q == ST_TRIM_REPORT) && (|trim_found_q);
+  assign trim.load_table = (|trim_found_q) ? trim_table_q[trim_pick] : '0;
+
+  // ---------------------------------------------------------------------------
+  // Active sector choice
+  // ---------------------------------------------------------------------------
+  // The sector with the newer chosen record is active. Equal numbers can only
+  // follow a compaction whose first record was torn and read as rejected at
+  // one boot, after which the old sector took a record in a slot that read
+  // blank. That record came later and lies in the higher slot, so the higher
+  // slot wins a tie.
+  logic [SEQ_W-1:0] seq_ahead;
+  logic             pick;
+  logic             chosen_valid;
+  spare_table_t     chosen_table;
+  logic [SEQ_W-1:0] chosen_seq;
+  logic [ SLOT_W:0] log_end;
+  logic             rewrite_needed;
+
+  assign seq_ahead = best_seq_q[1] - best_seq_q[0];
+  assign pick = best_valid_q[1] &&
+                (!best_valid_q[0] || seq_newer(best_seq_q[1], best_seq_q[0]) ||
+                 (seq_ahead == '0 && best_slot_q[1] > best_slot_q[0]));
+
+  assign chosen_valid = best_valid_q[pick];
+  assign chosen_table = chosen_valid ? best_table_q[pick] : '0;
+  assign chosen_seq = chosen_valid ? best_seq_q[pick] : '0;
+  assign log_end = any_nonblank_q[pick] ? (SLOT_W + 1)'(top_nonblank_q[pick]) + 1'b1 : '0;
+  assign rewrite_needed = any_nonblank_q[pick] &&
+                          (!chosen_valid || !best_clean_q[pick] ||
+                           (top_nonblank_q[pick] != best_slot_q[pick]));
+
+  // ---------------------------------------------------------------------------
+  // CAM shadow
+  // ---------------------------------------------------------------------------
+  assign cam.sh_we    = (state_q == ST_SHADOW);
+  assign cam.sh_spare = shadow_index_q;
+  assign cam.sh_valid = (write_table_q[shadow_index_q].state == SPARE_MAPPED);
+  assign cam.sh_lsect = write_table_q[shadow_index_q].lsect;
+  assign cam.swap     = (state_q == ST_SWAP);
 
   // ---------------------------------------------------------------------------
   // Issuer arbitration, repair first
@@ -271,46 +364,42 @@ module cbr_record_store
   logic idle;
   logic accept_repair;
   logic accept_regs;
+  logic accept_store;
 
   assign idle          = (state_q == ST_IDLE);
   assign accept_repair = idle && rec_repair.cmd_valid;
   assign accept_regs   = idle && rec_regs.cmd_valid && !rec_repair.cmd_valid;
+  assign accept_store  = accept_regs && rec_regs.cmd_store;
 
   // ---------------------------------------------------------------------------
   // Control
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q           <= ST_BLANK_SCAN;
+      state_q           <= ST_TRIM_START;
       boot_q            <= 1'b1;
       owner_q           <= 1'b0;
-      issue_slot_q      <= '0;
-      issue_copy_q      <= '0;
-      resp_slot_q       <= '0;
-      resp_copy_q       <= '0;
-      slot_nonblank_q   <= 1'b0;
-      nonblank_q        <= '0;
-      any_nonblank_q    <= 1'b0;
+      sector_q          <= 1'b0;
+      nominal_q         <= '0;
+      blank_q           <= '0;
+      trim_found_q      <= '0;
+      trim_seq_q        <= '0;
+      trim_table_q      <= '0;
+      any_nonblank_q    <= '0;
       top_nonblank_q    <= '0;
-      copy_error_q      <= '0;
-      vote_valid_q      <= 1'b0;
-      vote_slot_q       <= '0;
-      check_valid_q     <= 1'b0;
-      check_slot_q      <= '0;
-      check_clean_q     <= 1'b0;
-      best_valid_q      <= 1'b0;
+      best_valid_q      <= '0;
       best_slot_q       <= '0;
-      best_clean_q      <= 1'b0;
+      best_clean_q      <= '0;
       best_table_q      <= '0;
       best_seq_q        <= '0;
-      write_slot_q      <= '0;
-      write_copy_q      <= '0;
+      write_compact_q   <= 1'b0;
       write_seq_q       <= '0;
       write_table_q     <= '0;
-      write_crc_q       <= '0;
+      write_slot_q      <= '0;
       write_committed_q <= 1'b0;
       shadow_index_q    <= '0;
       ready_q           <= 1'b0;
+      active_q          <= 1'b0;
       table_q           <= '0;
       seq_q             <= '0;
       next_slot_q       <= '0;
@@ -320,142 +409,96 @@ module cbr_record_store
       committed_q       <= '0;
       error_q           <= '0;
     end else begin
-      done_q        <= '0;
-      vote_valid_q  <= 1'b0;
-      check_valid_q <= vote_valid_q;
-      check_slot_q  <= vote_slot_q;
-      check_clean_q <= vote_clean;
+      done_q <= '0;
 
-      // issue side of both scans
-      if (rd_fire) begin
-        if (issue_copy_q == COPY_LAST) begin
-          issue_copy_q <= '0;
-          if (state_q == ST_BLANK_SCAN) issue_slot_q <= issue_slot_q + 1'b1;
-          else issue_slot_q <= next_nonblank(nonblank_q, issue_slot_q + 1'b1);
-        end else begin
-          issue_copy_q <= issue_copy_q + 1'b1;
-        end
-      end
-
-      // highest accepted slot wins, and slots come back in ascending order
-      if (accept) begin
-        best_valid_q <= 1'b1;
-        best_slot_q  <= check_slot_q;
-        best_clean_q <= check_clean_q;
-        best_table_q <= check_record_q.table_;
-        best_seq_q   <= check_record_q.seq;
-      end
+      if (write_abandon) next_slot_q <= write_abandon_next;
 
       unique case (state_q)
-        // blank check of every copy at the erase-verify code
-        ST_BLANK_SCAN: begin
-          if (rd.rsp_valid) begin
-            if (resp_last_copy) begin
-              resp_copy_q     <= '0;
-              slot_nonblank_q <= 1'b0;
-              nonblank_q      <= nonblank_next;
-              if (slot_nonblank) begin
-                any_nonblank_q <= 1'b1;
-                top_nonblank_q <= resp_slot_q[SLOT_W-1:0];
-              end
-              if (resp_slot_q == SLOT_NONE - 1'b1) begin
-                state_q <= ST_READ_START;
-              end else begin
-                resp_slot_q <= resp_slot_q + 1'b1;
-              end
-            end else begin
-              resp_copy_q     <= resp_copy_q + 1'b1;
-              slot_nonblank_q <= slot_nonblank;
-            end
+        // trim areas of both sectors at the untrimmed nominal code
+        ST_TRIM_START: begin
+          if (!sector_q) nominal_q <= cfg.nominal_ref;
+          state_q <= ST_TRIM_WAIT;
+        end
+
+        ST_TRIM_WAIT: begin
+          if (trim_scan_done) begin
+            trim_found_q[sector_q] <= trim_scan_found;
+            trim_seq_q[sector_q]   <= trim_scan_seq;
+            trim_table_q[sector_q] <= trim_scan_table;
+            sector_q               <= !sector_q;
+            state_q                <= sector_q ? ST_TRIM_REPORT : ST_TRIM_START;
           end
         end
 
-        // the first non-blank slot is looked up from the finished mask
-        ST_READ_START: begin
-          issue_slot_q <= next_nonblank(nonblank_q, '0);
-          issue_copy_q <= '0;
-          resp_slot_q  <= next_nonblank(nonblank_q, '0);
-          resp_copy_q  <= '0;
-          state_q      <= ST_READ_SCAN;
+        ST_TRIM_REPORT: begin
+          state_q <= ST_GO_WAIT;
         end
 
-        // nominal reads of the non-blank slots
-        ST_READ_SCAN: begin
-          if (rd.rsp_valid) begin
-            copy_error_q[resp_copy_q] <= rd.rsp_single || rd.rsp_double ||
-                                         (rd.rsp_status != RSP_OK);
-            if (resp_last_copy) begin
-              resp_copy_q  <= '0;
-              vote_valid_q <= 1'b1;
-              vote_slot_q  <= resp_slot_q[SLOT_W-1:0];
-              resp_slot_q  <= next_nonblank(nonblank_q, resp_slot_q + 1'b1);
-            end else begin
-              resp_copy_q <= resp_copy_q + 1'b1;
-            end
-          end else if (resp_slot_q == SLOT_NONE && !vote_valid_q && !check_valid_q) begin
-            state_q <= ST_CHOOSE;
+        ST_GO_WAIT: begin
+          if (trim.boot_go) state_q <= ST_LOG_START;
+        end
+
+        // both logs at the codes taken once after boot_go
+        ST_LOG_START: begin
+          if (!sector_q) begin
+            nominal_q <= cfg.nominal_ref;
+            blank_q   <= blank_ref;
+          end
+          state_q <= ST_LOG_WAIT;
+        end
+
+        ST_LOG_WAIT: begin
+          if (log_scan_done) begin
+            any_nonblank_q[sector_q] <= log_any_nonblank;
+            top_nonblank_q[sector_q] <= log_top_nonblank;
+            best_valid_q[sector_q]   <= log_best_valid;
+            best_slot_q[sector_q]    <= log_best_slot;
+            best_clean_q[sector_q]   <= log_best_clean;
+            best_table_q[sector_q]   <= log_best_table;
+            best_seq_q[sector_q]     <= log_best_seq;
+            sector_q                 <= !sector_q;
+            state_q                  <= sector_q ? ST_CHOOSE : ST_LOG_START;
           end
         end
 
         ST_CHOOSE: begin
-          table_q        <= chosen_table;
-          seq_q          <= chosen_seq;
-          next_slot_q    <= log_end;
-          boot_rewrite_q <= rewrite_needed;
-          write_table_q  <= chosen_table;
-          write_seq_q    <= chosen_seq + 1'b1;
-          write_slot_q   <= log_end;
-          write_copy_q   <= '0;
-          shadow_index_q <= '0;
-          state_q        <= rewrite_needed ? ST_CRC : ST_SHADOW;
+          active_q          <= pick;
+          table_q           <= chosen_table;
+          seq_q             <= chosen_seq;
+          next_slot_q       <= log_end;
+          boot_rewrite_q    <= rewrite_needed;
+          write_compact_q   <= 1'b0;
+          write_table_q     <= chosen_table;
+          write_seq_q       <= chosen_seq + 1'b1;
+          write_slot_q      <= log_end;
+          write_committed_q <= 1'b0;
+          shadow_index_q    <= '0;
+          state_q           <= rewrite_needed ? ST_WRITE_START : ST_SHADOW;
         end
 
-        // body CRC, or give up when the log is full
-        ST_CRC: begin
-          if (write_slot_q == SLOT_NONE) begin
-            rec_error_q <= 1'b1;
-            if (boot_q) begin
-              shadow_index_q <= '0;
-              state_q        <= ST_SHADOW;
+        ST_WRITE_START: begin
+          state_q <= ST_WRITE_WAIT;
+        end
+
+        // the new sector of a compaction becomes active with its first record
+        ST_WRITE_WAIT: begin
+          if (write_done) begin
+            if (write_committed) begin
+              write_committed_q <= 1'b1;
+              active_q          <= write_commit_sector;
+              next_slot_q       <= (SLOT_W + 1)'(write_commit_slot) + 1'b1;
+              shadow_index_q    <= '0;
+              state_q           <= ST_SHADOW;
             end else begin
-              done_q[owner_q]  <= 1'b1;
-              error_q[owner_q] <= 1'b1;
-              state_q          <= ST_IDLE;
-            end
-          end else begin
-            state_q <= ST_CRC_WAIT;
-          end
-        end
-
-        ST_CRC_WAIT: begin
-          if (crc_out_valid) begin
-            write_crc_q  <= crc_out;
-            write_copy_q <= '0;
-            state_q      <= ST_PROGRAM;
-          end
-        end
-
-        ST_PROGRAM: begin
-          if (pe.cmd_ready) state_q <= ST_PROGRAM_WAIT;
-        end
-
-        // a failed copy abandons the slot and the record starts again above it
-        ST_PROGRAM_WAIT: begin
-          if (pe.done) begin
-            if (pe.status == PE_OK) begin
-              if (write_copy_q == COPY_LAST) begin
-                write_committed_q <= 1'b1;
-                shadow_index_q    <= '0;
-                state_q           <= ST_SHADOW;
+              rec_error_q <= 1'b1;
+              if (boot_q) begin
+                shadow_index_q <= '0;
+                state_q        <= ST_SHADOW;
               end else begin
-                write_copy_q <= write_copy_q + 1'b1;
-                state_q      <= ST_PROGRAM;
+                done_q[owner_q]  <= 1'b1;
+                error_q[owner_q] <= 1'b1;
+                state_q          <= ST_IDLE;
               end
-            end else begin
-              write_slot_q <= write_slot_q + 1'b1;
-              next_slot_q  <= write_slot_q + 1'b1;
-              write_copy_q <= '0;
-              state_q      <= ST_CRC;
             end
           end
         end
@@ -472,9 +515,8 @@ module cbr_record_store
         ST_SWAP_WAIT: begin
           if (cam.swapped) begin
             if (write_committed_q) begin
-              table_q     <= write_table_q;
-              seq_q       <= write_seq_q;
-              next_slot_q <= write_slot_q + 1'b1;
+              table_q <= write_table_q;
+              seq_q   <= write_seq_q;
             end
             if (boot_q) begin
               ready_q <= 1'b1;
@@ -487,15 +529,17 @@ module cbr_record_store
           end
         end
 
+        // A store compacts at once and keeps the current table.
         ST_IDLE: begin
           if (accept_repair || accept_regs) begin
             owner_q           <= accept_repair ? 1'(ISSUER_REP) : 1'(ISSUER_REGS);
-            write_table_q     <= accept_repair ? rec_repair.cmd_table : rec_regs.cmd_table;
+            write_table_q     <= accept_repair ? rec_repair.cmd_table :
+                                 accept_store ? table_q : rec_regs.cmd_table;
+            write_compact_q   <= accept_store;
             write_seq_q       <= seq_q + 1'b1;
             write_slot_q      <= next_slot_q;
-            write_copy_q      <= '0;
             write_committed_q <= 1'b0;
-            state_q           <= ST_CRC;
+            state_q           <= ST_WRITE_START;
             if (accept_repair) begin
               committed_q[ISSUER_REP] <= 1'b0;
               error_q[ISSUER_REP]     <= 1'b0;
@@ -506,15 +550,9 @@ module cbr_record_store
           end
         end
 
-        default: state_q <= ST_BLANK_SCAN;
+        default: state_q <= ST_TRIM_START;
       endcase
     end
-  end
-
-  // copy and vote data, used only under their valid flags, so left without reset
-  always_ff @(posedge clk) begin
-    if (state_q == ST_READ_SCAN && rd.rsp_valid) copy_data_q[resp_copy_q] <= rd.rsp_data;
-    if (vote_valid_q) check_record_q <= voted;
   end
 
   // ---------------------------------------------------------------------------
@@ -537,7 +575,7 @@ module cbr_record_store
   assign rec_regs.next_slot      = next_slot_q;
   assign rec_regs.boot_rewrite   = boot_rewrite_q;
   assign rec_regs.rec_error      = rec_error_q;
-  assign rec_regs.active         = 1'b0;
+  assign rec_regs.active         = active_q;
 
   assign rec_repair.ready        = ready_q;
   assign rec_repair.busy         = !idle;
@@ -546,13 +584,10 @@ module cbr_record_store
   assign rec_repair.next_slot    = next_slot_q;
   assign rec_repair.boot_rewrite = boot_rewrite_q;
   assign rec_repair.rec_error    = rec_error_q;
-  assign rec_repair.active       = 1'b0;
+  assign rec_repair.active       = active_q;
 
-  // ---------------------------------------------------------------------------
-  // Trim areas
-  // ---------------------------------------------------------------------------
-  assign trim.load_valid         = 1'b0;
-  assign trim.load_found         = 1'b0;
-  assign trim.load_table         = '0;
+  // phase outputs read only by the checkers
+  logic unused_phase;
+  assign unused_phase = write_compacting ^ write_target ^ rec_repair.cmd_store;
 
 endmodule

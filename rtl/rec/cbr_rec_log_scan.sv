@@ -1,0 +1,288 @@
+// =============================================================================
+// cbr_rec_log_scan.sv : boot scan of one sector's record log
+// =============================================================================
+
+module cbr_rec_log_scan
+  import cbr_pkg::*, cbr_ecc_pkg::CRC_W;
+#(
+    parameter int unsigned SLOTS = LOG_SLOTS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // pass control, codes held by the caller for the whole pass
+    input  logic start,
+    input  logic sector,
+    input  ref_t nominal_ref,
+    input  ref_t blank_ref,
+    output logic done,
+
+    // bank reads
+    output logic      req_valid,
+    input  logic      req_ready,
+    output maddr_t    req_addr,
+    output ref_t      req_ref,
+    input  logic      rsp_valid,
+    input  bank_rsp_e rsp_status,
+    input  codeword_t rsp_voted,
+    input  line_t     rsp_data,
+    input  logic      rsp_single,
+    input  logic      rsp_double,
+
+    // shared record CRC
+    output logic                     crc_valid,
+    output logic [DATA_W-CRC_W-1:0]  crc_body,
+    input  logic                     crc_out_valid,
+    input  logic [       CRC_W-1:0]  crc_out,
+
+    // result of the pass
+    output logic              any_nonblank,
+    output logic [SLOT_W-1:0] top_nonblank,
+    output logic              best_valid,
+    output logic [SLOT_W-1:0] best_slot,
+    output logic              best_clean,
+    output spare_table_t      best_table,
+    output logic [ SEQ_W-1:0] best_seq
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants and types
+  // ---------------------------------------------------------------------------
+  localparam int unsigned COPY_W = 2;
+  localparam logic [SLOT_W:0] SLOT_NONE = (SLOT_W + 1)'(SLOTS);
+  localparam logic [COPY_W-1:0] COPY_LAST = COPY_W'(RECORD_COPIES - 1);
+
+  typedef enum logic [1:0] {
+    SC_IDLE,
+    SC_BLANK,
+    SC_READ_START,
+    SC_READ
+  } scan_e;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic logic [SLOT_W:0] next_nonblank(input logic [SLOTS-1:0] mask,
+                                                    input logic [SLOT_W:0] from);
+    logic [SLOT_W:0] result;
+    result = SLOT_NONE;
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+      if (mask[slot] && ((SLOT_W + 1)'(slot) >= from)) result = (SLOT_W + 1)'(slot);
+    end
+    return result;
+  endfunction
+
+  function automatic logic table_sane(input spare_table_t table_in);
+    logic sane;
+    sane = 1'b1;
+    for (int first = 0; first < SPARES; first++) begin
+      if (table_in[first].state == SPARE_BAD) sane = 1'b0;
+      for (int second = first + 1; second < SPARES; second++) begin
+        if (table_in[first].state == SPARE_MAPPED && table_in[second].state == SPARE_MAPPED &&
+            table_in[first].lsect == table_in[second].lsect)
+          sane = 1'b0;
+      end
+    end
+    return sane;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  scan_e                           state_q;
+  logic                            sector_q;
+
+  logic        [        SLOT_W:0] issue_slot_q;
+  logic        [      COPY_W-1:0] issue_copy_q;
+  logic        [        SLOT_W:0] resp_slot_q;
+  logic        [      COPY_W-1:0] resp_copy_q;
+  logic                           slot_nonblank_q;
+  logic        [       SLOTS-1:0] nonblank_q;
+
+  line_t       [RECORD_COPIES-1:0] copy_data_q;
+  logic        [RECORD_COPIES-1:0] copy_error_q;
+  logic                            vote_valid_q;
+  logic        [      SLOT_W-1:0] vote_slot_q;
+  logic                            check_valid_q;
+  logic        [      SLOT_W-1:0] check_slot_q;
+  record_t                         check_record_q;
+  logic                            check_clean_q;
+
+  // ---------------------------------------------------------------------------
+  // Read requests
+  // ---------------------------------------------------------------------------
+  logic scanning;
+  logic rd_fire;
+
+  assign scanning      = (state_q == SC_BLANK) || (state_q == SC_READ);
+  assign req_valid     = scanning && (issue_slot_q != SLOT_NONE);
+  assign req_addr.psect = PSECT_W'(PSECT_INFO_BASE) + PSECT_W'(sector_q);
+  assign req_addr.line = LINE_W'(issue_copy_q) * LINE_W'(LOG_SLOTS) +
+                         LINE_W'(issue_slot_q[SLOT_W-1:0]);
+  assign req_ref       = (state_q == SC_BLANK) ? blank_ref : nominal_ref;
+  assign rd_fire       = req_valid && req_ready;
+
+  // ---------------------------------------------------------------------------
+  // Response decode
+  // ---------------------------------------------------------------------------
+  logic copy_blank;
+  logic slot_nonblank;
+  logic resp_last_copy;
+
+  assign copy_blank     = (&rsp_voted) && (rsp_status == RSP_OK);
+  assign slot_nonblank  = slot_nonblank_q || !copy_blank;
+  assign resp_last_copy = (resp_copy_q == COPY_LAST);
+
+  // ---------------------------------------------------------------------------
+  // Vote and acceptance
+  // ---------------------------------------------------------------------------
+  line_t voted;
+  logic  vote_clean;
+  logic  accept;
+
+  assign voted = (copy_data_q[0] & copy_data_q[1]) | (copy_data_q[0] & copy_data_q[2]) |
+                 (copy_data_q[1] & copy_data_q[2]);
+
+  assign vote_clean = !(|copy_error_q) && (copy_data_q[0] == copy_data_q[1]) &&
+                      (copy_data_q[0] == copy_data_q[2]);
+
+  assign accept = check_valid_q && crc_out_valid && (check_record_q.rtype == RECORD_TYPE) &&
+                  (check_record_q.crc == crc_out) && table_sane(check_record_q.table_);
+
+  assign crc_valid = vote_valid_q;
+  assign crc_body  = voted[DATA_W-1:CRC_W];
+
+  // ---------------------------------------------------------------------------
+  // Control
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q         <= SC_IDLE;
+      sector_q        <= 1'b0;
+      issue_slot_q    <= '0;
+      issue_copy_q    <= '0;
+      resp_slot_q     <= '0;
+      resp_copy_q     <= '0;
+      slot_nonblank_q <= 1'b0;
+      nonblank_q      <= '0;
+      copy_error_q    <= '0;
+      vote_valid_q    <= 1'b0;
+      vote_slot_q     <= '0;
+      check_valid_q   <= 1'b0;
+      check_slot_q    <= '0;
+      check_clean_q   <= 1'b0;
+      any_nonblank    <= 1'b0;
+      top_nonblank    <= '0;
+      best_valid      <= 1'b0;
+      best_slot       <= '0;
+      best_clean      <= 1'b0;
+      best_table      <= '0;
+      best_seq        <= '0;
+      done            <= 1'b0;
+    end else begin
+      done          <= 1'b0;
+      vote_valid_q  <= 1'b0;
+      check_valid_q <= vote_valid_q;
+      check_slot_q  <= vote_slot_q;
+      check_clean_q <= vote_clean;
+
+      // issue side of both passes
+      if (rd_fire) begin
+        if (issue_copy_q == COPY_LAST) begin
+          issue_copy_q <= '0;
+          if (state_q == SC_BLANK) issue_slot_q <= issue_slot_q + 1'b1;
+          else issue_slot_q <= next_nonblank(nonblank_q, issue_slot_q + 1'b1);
+        end else begin
+          issue_copy_q <= issue_copy_q + 1'b1;
+        end
+      end
+
+      // slots come back in ascending order, so the last accepted one is the highest
+      if (accept) begin
+        best_valid <= 1'b1;
+        best_slot  <= check_slot_q;
+        best_clean <= check_clean_q;
+        best_table <= check_record_q.table_;
+        best_seq   <= check_record_q.seq;
+      end
+
+      unique case (state_q)
+        SC_IDLE: begin
+          if (start) begin
+            sector_q        <= sector;
+            issue_slot_q    <= '0;
+            issue_copy_q    <= '0;
+            resp_slot_q     <= '0;
+            resp_copy_q     <= '0;
+            slot_nonblank_q <= 1'b0;
+            nonblank_q      <= '0;
+            any_nonblank    <= 1'b0;
+            top_nonblank    <= '0;
+            best_valid      <= 1'b0;
+            best_slot       <= '0;
+            best_clean      <= 1'b0;
+            best_table      <= '0;
+            best_seq        <= '0;
+            state_q         <= SC_BLANK;
+          end
+        end
+
+        // blank check of every copy
+        SC_BLANK: begin
+          if (rsp_valid) begin
+            if (resp_last_copy) begin
+              resp_copy_q                          <= '0;
+              slot_nonblank_q                      <= 1'b0;
+              nonblank_q[resp_slot_q[SLOT_W-1:0]] <= slot_nonblank;
+              if (slot_nonblank) begin
+                any_nonblank <= 1'b1;
+                top_nonblank <= resp_slot_q[SLOT_W-1:0];
+              end
+              if (resp_slot_q == SLOT_NONE - 1'b1) state_q <= SC_READ_START;
+              else resp_slot_q <= resp_slot_q + 1'b1;
+            end else begin
+              resp_copy_q     <= resp_copy_q + 1'b1;
+              slot_nonblank_q <= slot_nonblank;
+            end
+          end
+        end
+
+        // the first non-blank slot is looked up from the finished mask
+        SC_READ_START: begin
+          issue_slot_q <= next_nonblank(nonblank_q, '0);
+          issue_copy_q <= '0;
+          resp_slot_q  <= next_nonblank(nonblank_q, '0);
+          resp_copy_q  <= '0;
+          state_q      <= SC_READ;
+        end
+
+        // nominal reads of the non-blank slots
+        SC_READ: begin
+          if (rsp_valid) begin
+            copy_error_q[resp_copy_q] <= rsp_single || rsp_double || (rsp_status != RSP_OK);
+            if (resp_last_copy) begin
+              resp_copy_q  <= '0;
+              vote_valid_q <= 1'b1;
+              vote_slot_q  <= resp_slot_q[SLOT_W-1:0];
+              resp_slot_q  <= next_nonblank(nonblank_q, resp_slot_q + 1'b1);
+            end else begin
+              resp_copy_q <= resp_copy_q + 1'b1;
+            end
+          end else if (resp_slot_q == SLOT_NONE && !vote_valid_q && !check_valid_q) begin
+            done    <= 1'b1;
+            state_q <= SC_IDLE;
+          end
+        end
+
+        default: state_q <= SC_IDLE;
+      endcase
+    end
+  end
+
+  // copy and vote data, used only under their valid flags
+  always_ff @(posedge clk) begin
+    if (state_q == SC_READ && rsp_valid) copy_data_q[resp_copy_q] <= rsp_data;
+    if (vote_valid_q) check_record_q <= voted;
+  end
+
+endmodule
