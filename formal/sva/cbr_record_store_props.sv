@@ -10,6 +10,7 @@ module cbr_record_store_props
 
     input logic       pe_cmd_valid,
     input logic       pe_cmd_ready,
+    input pe_op_e     pe_cmd_op,
     input maddr_t     pe_cmd_addr,
     input line_t      pe_cmd_data,
     input logic       pe_done,
@@ -24,6 +25,8 @@ module cbr_record_store_props
     input logic         regs_cmd_valid,
     input logic         regs_cmd_ready,
     input spare_table_t regs_cmd_table,
+    input logic         regs_cmd_store,
+    input spare_table_t current_table,
     input logic         regs_done,
     input logic         regs_committed,
     input logic         repair_cmd_valid,
@@ -37,6 +40,7 @@ module cbr_record_store_props
   localparam int unsigned TABLE_W = $bits(spare_table_t);
   localparam int unsigned CRC_W = 32;
   localparam logic [RECORD_COPIES-1:0] ALL_COPIES = '1;
+  localparam int unsigned LOG_LINES = LOG_SLOTS * RECORD_COPIES;
 
   // ---------------------------------------------------------------------------
   // Record write in progress and copies ended OK
@@ -44,8 +48,12 @@ module cbr_record_store_props
   logic                             accept_regs;
   logic                             accept_repair;
   logic                             pe_accept;
+  logic                             pe_record;
   logic         [       COPY_W-1:0] pe_copy;
   logic         [       SLOT_W-1:0] pe_slot;
+  logic                             open_record_q;
+  logic         [      PSECT_W-1:0] open_psect_q;
+  logic         [      PSECT_W-1:0] ok_psect_q;
 
   logic                             write_q;
   spare_table_t                     table_q;
@@ -57,6 +65,7 @@ module cbr_record_store_props
   assign accept_regs   = regs_cmd_valid && regs_cmd_ready;
   assign accept_repair = repair_cmd_valid && repair_cmd_ready;
   assign pe_accept     = pe_cmd_valid && pe_cmd_ready;
+  assign pe_record     = pe_cmd_op == PE_PROG && pe_cmd_addr.line < LINE_W'(LOG_LINES);
   assign pe_copy       = pe_cmd_addr.line[SLOT_W+:COPY_W];
   assign pe_slot       = pe_cmd_addr.line[SLOT_W-1:0];
 
@@ -64,29 +73,39 @@ module cbr_record_store_props
     if (!rst_n) begin
       write_q     <= 1'b0;
       table_q     <= '0;
-      open_copy_q <= '0;
-      open_slot_q <= '0;
-      ok_slot_q   <= '0;
-      ok_copies_q <= '0;
+      open_copy_q   <= '0;
+      open_slot_q   <= '0;
+      open_record_q <= 1'b0;
+      open_psect_q  <= '0;
+      ok_slot_q     <= '0;
+      ok_psect_q    <= '0;
+      ok_copies_q   <= '0;
     end else begin
       if (accept_repair || accept_regs) begin
         write_q     <= 1'b1;
-        table_q     <= accept_repair ? repair_cmd_table : regs_cmd_table;
+        table_q     <= accept_repair ? repair_cmd_table :
+                       regs_cmd_store ? current_table : regs_cmd_table;
         ok_copies_q <= '0;
       end else if (regs_done || repair_done) begin
         write_q <= 1'b0;
       end
 
+      // copies of one slot of one sector; erases and trim lines end a run
       if (pe_accept) begin
-        open_copy_q <= pe_copy;
-        open_slot_q <= pe_slot;
-        if (pe_copy == '0 || pe_slot != ok_slot_q) begin
+        open_copy_q   <= pe_copy;
+        open_slot_q   <= pe_slot;
+        open_record_q <= pe_record;
+        open_psect_q  <= pe_cmd_addr.psect;
+        if (!pe_record || pe_copy == '0 || pe_slot != ok_slot_q ||
+            pe_cmd_addr.psect != ok_psect_q) begin
           ok_copies_q <= '0;
           ok_slot_q   <= pe_slot;
+          ok_psect_q  <= pe_cmd_addr.psect;
         end
       end
       if (pe_done) begin
-        if (pe_status == PE_OK && open_slot_q == ok_slot_q) begin
+        if (pe_status == PE_OK && open_record_q && open_slot_q == ok_slot_q &&
+            open_psect_q == ok_psect_q) begin
           ok_copies_q[open_copy_q] <= 1'b1;
         end else begin
           ok_copies_q <= '0;
@@ -116,7 +135,7 @@ module cbr_record_store_props
 
   p_program_holds_table :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_q && pe_cmd_valid |-> pe_cmd_data[CRC_W+:TABLE_W] == table_q)
+      write_q && pe_cmd_valid && pe_record |-> pe_cmd_data[CRC_W+:TABLE_W] == table_q)
   else $error("record copy does not hold the table of the command");
 
   p_shadow_holds_table :
@@ -135,6 +154,7 @@ bind cbr_record_store cbr_record_store_props u_record_store_props (
     .rst_n           (rst_n),
     .pe_cmd_valid    (pe.cmd_valid),
     .pe_cmd_ready    (pe.cmd_ready),
+    .pe_cmd_op       (pe.cmd_op),
     .pe_cmd_addr     (pe.cmd_addr),
     .pe_cmd_data     (pe.cmd_data),
     .pe_done         (pe.done),
@@ -147,6 +167,8 @@ bind cbr_record_store cbr_record_store_props u_record_store_props (
     .regs_cmd_valid  (rec_regs.cmd_valid),
     .regs_cmd_ready  (rec_regs.cmd_ready),
     .regs_cmd_table  (rec_regs.cmd_table),
+    .regs_cmd_store  (rec_regs.cmd_store),
+    .current_table   (rec_regs.table_),
     .regs_done       (rec_regs.done),
     .regs_committed  (rec_regs.committed),
     .repair_cmd_valid(rec_repair.cmd_valid),

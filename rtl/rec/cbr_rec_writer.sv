@@ -13,6 +13,7 @@ module cbr_rec_writer
     // write request, sampled at start
     input logic               start,
     input logic               compact,
+    input logic               clear,
     input logic               sector,
     input logic [   SLOT_W:0] slot,
     input logic [  SEQ_W-1:0] seq,
@@ -23,6 +24,7 @@ module cbr_rec_writer
     // outcome, one cycle
     output logic              done,
     output logic              committed,
+    output logic              cleared,
     output logic              commit_sector,
     output logic [SLOT_W-1:0] commit_slot,
 
@@ -84,6 +86,7 @@ module cbr_rec_writer
   logic                           sector_q;
   logic                           compact_q;
   logic                           forced_q;
+  logic                           clear_q;
   logic         [       SLOT_W:0] slot_q;
   logic         [     COPY_W-1:0] copy_q;
   logic         [      SEQ_W-1:0] seq_q;
@@ -166,6 +169,7 @@ module cbr_rec_writer
       sector_q      <= 1'b0;
       compact_q     <= 1'b0;
       forced_q      <= 1'b0;
+      clear_q       <= 1'b0;
       slot_q        <= '0;
       copy_q        <= '0;
       seq_q         <= '0;
@@ -177,6 +181,7 @@ module cbr_rec_writer
       trim_line_q   <= '0;
       done          <= 1'b0;
       committed     <= 1'b0;
+      cleared       <= 1'b0;
       commit_sector <= 1'b0;
       commit_slot   <= '0;
       abandon       <= 1'b0;
@@ -184,6 +189,7 @@ module cbr_rec_writer
     end else begin
       done      <= 1'b0;
       committed <= 1'b0;
+      cleared   <= 1'b0;
       abandon   <= 1'b0;
 
       unique case (state_q)
@@ -192,13 +198,19 @@ module cbr_rec_writer
             sector_q     <= sector;
             compact_q    <= 1'b0;
             forced_q     <= compact;
+            clear_q      <= clear;
             slot_q       <= slot;
             copy_q       <= '0;
             seq_q        <= seq;
             table_q      <= table_;
             trim_valid_q <= trim_valid;
             trim_table_q <= trim_table;
-            state_q      <= WR_CRC;
+            if (clear) begin
+              compact_q <= 1'b1;
+              state_q   <= WR_ERASE;
+            end else begin
+              state_q <= WR_CRC;
+            end
           end
         end
 
@@ -258,7 +270,7 @@ module cbr_rec_writer
           end
         end
 
-        // erase of the other sector, with verify
+        // Erase of the other sector, with verify. A clear ends after it.
         WR_ERASE: begin
           if (pe_cmd_ready) state_q <= WR_ERASE_WAIT;
         end
@@ -267,8 +279,9 @@ module cbr_rec_writer
           if (pe_done) begin
             slot_q <= '0;
             copy_q <= '0;
-            if (!pe_ok) begin
+            if (!pe_ok || clear_q) begin
               done    <= 1'b1;
+              cleared <= pe_ok;
               state_q <= WR_IDLE;
             end else if (trim_valid_q) begin
               state_q <= WR_TRIM_CRC;

@@ -47,6 +47,8 @@ module cbr_record_store
     ST_LOG_START,
     ST_LOG_WAIT,
     ST_CHOOSE,
+    ST_CLEAR_START,
+    ST_CLEAR_WAIT,
     ST_WRITE_START,
     ST_WRITE_WAIT,
     ST_SHADOW,
@@ -89,6 +91,7 @@ module cbr_record_store
 
   // record being written
   logic                             write_compact_q;
+  logic                             rewrite_q;
   logic         [        SEQ_W-1:0] write_seq_q;
   spare_table_t                     write_table_q;
   logic         [         SLOT_W:0] write_slot_q;
@@ -243,8 +246,10 @@ module cbr_record_store
   // Writer
   // ---------------------------------------------------------------------------
   logic              write_start;
+  logic              write_clear;
   logic              write_done;
   logic              write_committed;
+  logic              write_cleared;
   logic              write_commit_sector;
   logic [SLOT_W-1:0] write_commit_slot;
   logic              write_abandon;
@@ -252,7 +257,8 @@ module cbr_record_store
   logic              write_compacting;
   logic              write_target;
 
-  assign write_start = (state_q == ST_WRITE_START);
+  assign write_start = (state_q == ST_WRITE_START) || (state_q == ST_CLEAR_START);
+  assign write_clear = (state_q == ST_CLEAR_START);
 
   cbr_rec_writer #(
       .SLOTS(SLOTS)
@@ -261,6 +267,7 @@ module cbr_record_store
       .rst_n             (rst_n),
       .start             (write_start),
       .compact           (write_compact_q),
+      .clear             (write_clear),
       .sector            (active_q),
       .slot              (write_slot_q),
       .seq               (write_seq_q),
@@ -269,6 +276,7 @@ module cbr_record_store
       .trim_table        (trim.use_table),
       .done              (write_done),
       .committed         (write_committed),
+      .cleared           (write_cleared),
       .commit_sector     (write_commit_sector),
       .commit_slot       (write_commit_slot),
       .abandon           (write_abandon),
@@ -335,6 +343,7 @@ module cbr_record_store
   logic [SEQ_W-1:0] chosen_seq;
   logic [ SLOT_W:0] log_end;
   logic             rewrite_needed;
+  logic             clear_needed;
 
   assign seq_ahead = best_seq_q[1] - best_seq_q[0];
   assign pick = best_valid_q[1] &&
@@ -348,6 +357,13 @@ module cbr_record_store
   assign rewrite_needed = any_nonblank_q[pick] &&
                           (!chosen_valid || !best_clean_q[pick] ||
                            (top_nonblank_q[pick] != best_slot_q[pick]));
+
+  // A compaction cut before its first record committed can leave a torn
+  // record on top of the other sector, which a later boot might accept. The
+  // boot erases that sector, unless a compaction into it follows anyway.
+  assign clear_needed = any_nonblank_q[!pick] &&
+                        (!best_valid_q[!pick] || top_nonblank_q[!pick] != best_slot_q[!pick]) &&
+                        !(rewrite_needed && log_end == (SLOT_W + 1)'(SLOTS));
 
   // ---------------------------------------------------------------------------
   // CAM shadow
@@ -393,6 +409,7 @@ module cbr_record_store
       best_table_q      <= '0;
       best_seq_q        <= '0;
       write_compact_q   <= 1'b0;
+      rewrite_q         <= 1'b0;
       write_seq_q       <= '0;
       write_table_q     <= '0;
       write_slot_q      <= '0;
@@ -473,7 +490,21 @@ module cbr_record_store
           write_slot_q      <= log_end;
           write_committed_q <= 1'b0;
           shadow_index_q    <= '0;
-          state_q           <= rewrite_needed ? ST_WRITE_START : ST_SHADOW;
+          rewrite_q         <= rewrite_needed;
+          if (clear_needed) state_q <= ST_CLEAR_START;
+          else if (rewrite_needed) state_q <= ST_WRITE_START;
+          else state_q <= ST_SHADOW;
+        end
+
+        ST_CLEAR_START: begin
+          state_q <= ST_CLEAR_WAIT;
+        end
+
+        ST_CLEAR_WAIT: begin
+          if (write_done) begin
+            if (!write_cleared) rec_error_q <= 1'b1;
+            state_q <= rewrite_q ? ST_WRITE_START : ST_SHADOW;
+          end
         end
 
         ST_WRITE_START: begin

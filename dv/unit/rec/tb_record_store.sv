@@ -9,22 +9,50 @@ module tb_record_store;
   // Bench constants
   // ---------------------------------------------------------------------------
   localparam int LOG_LINES = LOG_SLOTS * RECORD_COPIES;
+  localparam int AREA_LINES = RECORD_COPIES * TRIM_AREA_LINES;
+  localparam int SECTOR_LINES = TRIM_AREA_LINE + AREA_LINES;
+  localparam int MODEL_LINES = 2 * SECTOR_LINES;
+  localparam int WORD_BYTES = TRIM_WORD_W / 8 - 4;
   localparam int BOOT_LIMIT = 100_000;
   localparam int WRITE_LIMIT = 20_000;
   localparam int TEAR_CELLS_MAX = 3;
 
   typedef struct {
     bit               exact;
+    bit               trim_exact;
+    bit               trim_found;
+    trim_table_t      trim_table;
+    bit               active;
     spare_table_t     table_;
     logic [SEQ_W-1:0] seq;
     int               next_slot;
     bit               rewrite;
     bit               rec_error;
     int               rewrite_slot;
+    bit               rewrite_compact;
     line_t            rewrite_record;
+    bit               clear;
   } boot_expect_t;
 
+  // one sector's log as the boot sees it
   typedef struct {
+    int               top;
+    int               chosen;
+    bit               clean;
+    bit               uncertain_above;
+    spare_table_t     table_;
+    logic [SEQ_W-1:0] seq;
+  } sector_view_t;
+
+  typedef struct {
+    bit               found;
+    bit               exact;
+    logic [SEQ_W-1:0] seq;
+    trim_table_t      table_;
+  } trim_view_t;
+
+  typedef struct {
+    pe_op_e     op;
     maddr_t     addr;
     line_t      data;
     pe_status_e status;
@@ -46,6 +74,11 @@ module tb_record_store;
   cfg_t cfg = CFG_RESET;
   int   cycle = 0;
   int   errors = 0;
+  int   expect_sector = 0;
+
+  // trim word vectors, good tables and bad words
+  trim_table_t            trim_vectors_good     [$];
+  logic [TRIM_WORD_W-1:0] trim_vectors_bad_words[$];
 
   always #1 clk = ~clk;
 
@@ -54,6 +87,7 @@ module tb_record_store;
   cbr_cam_upd_if cam ();
   cbr_rec_if rec_regs ();
   cbr_rec_if rec_repair ();
+  cbr_trim_if trim ();
 
   cbr_record_store #(
       .BANK_ID(0)
@@ -65,7 +99,8 @@ module tb_record_store;
       .pe        (pe),
       .cam       (cam),
       .rec_regs  (rec_regs),
-      .rec_repair(rec_repair)
+      .rec_repair(rec_repair),
+      .trim      (trim)
   );
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -73,12 +108,13 @@ module tb_record_store;
   // ---------------------------------------------------------------------------
   // Information block model
   // ---------------------------------------------------------------------------
-  // Each log line keeps the codeword it was last programmed with, the cells
-  // that are programmed, and torn cells that read 0 at the erase-verify code
-  // and at random at nominal.
-  codeword_t line_target[LOG_LINES];
-  codeword_t line_prog  [LOG_LINES];
-  codeword_t line_torn  [LOG_LINES];
+  // Each line of the log and trim area of both sectors keeps the codeword it
+  // was last programmed with, the cells that are programmed, and torn cells
+  // that read 0 at the erase-verify code and at random at nominal. Sector 1
+  // follows sector 0 in the arrays.
+  codeword_t line_target[MODEL_LINES];
+  codeword_t line_prog  [MODEL_LINES];
+  codeword_t line_torn  [MODEL_LINES];
 
   function automatic check_t check_bits(input line_t data);
     check_t parity;
@@ -97,16 +133,64 @@ module tb_record_store;
   endfunction
 
   // bitwise CRC-32, zlib polynomial, body sent most significant byte first
-  function automatic logic [31:0] crc32_body(input logic [95:0] body);
+  function automatic logic [31:0] crc32_bytes(input logic [223:0] body, input int bytes);
     logic [31:0] crc;
     crc = 32'hFFFF_FFFF;
-    for (int byte_index = 11; byte_index >= 0; byte_index--) begin
+    for (int byte_index = bytes - 1; byte_index >= 0; byte_index--) begin
       for (int bit_index = 0; bit_index < 8; bit_index++) begin
         if (crc[0] ^ body[byte_index*8+bit_index]) crc = (crc >> 1) ^ 32'hEDB8_8320;
         else crc = crc >> 1;
       end
     end
     return ~crc;
+  endfunction
+
+  function automatic logic [31:0] crc32_body(input logic [95:0] body);
+    return crc32_bytes(224'(body), 12);
+  endfunction
+
+  // trim area word, written field by field from the layout
+  function automatic logic [TRIM_WORD_W-1:0] make_trim_word(input logic [SEQ_W-1:0] seq,
+                                                             input trim_table_t table_in);
+    logic [TRIM_WORD_W-1:0] word;
+    word = '0;
+    word[255:252] = 4'h5;
+    word[251:240] = seq;
+    for (int band = 0; band < BANDS; band++) begin
+      word[48+24*band+:24] = {
+        table_in[band].bound, table_in[band].read, table_in[band].pv, table_in[band].ev, 1'b0
+      };
+    end
+    word[31:0] = crc32_bytes(word[255:32], WORD_BYTES);
+    return word;
+  endfunction
+
+  // table rules of the specification, on the reset codes 128, 16 and 16
+  function automatic bit bench_table_ok(input trim_table_t table_in);
+    for (int band = 0; band < BANDS - 2; band++)
+    if (table_in[band].bound >= table_in[band+1].bound) return 1'b0;
+    for (int band = 0; band < BANDS; band++) begin
+      int nominal;
+      int pv;
+      int ev;
+      nominal = 128 + int'(table_in[band].read);
+      pv      = 144 + int'(table_in[band].pv);
+      ev      = 112 + int'(table_in[band].ev);
+      if (nominal < 2 || nominal > 254) return 1'b0;
+      if (pv < nominal + 1 || ev > nominal - 2) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic trim_table_t word_table(input logic [TRIM_WORD_W-1:0] word);
+    trim_table_t table_out;
+    for (int band = 0; band < BANDS; band++) begin
+      table_out[band].bound = word[48+24*band+16+:8];
+      table_out[band].read  = word[48+24*band+11+:5];
+      table_out[band].pv    = word[48+24*band+6+:5];
+      table_out[band].ev    = word[48+24*band+1+:5];
+    end
+    return table_out;
   endfunction
 
   function automatic line_t make_record(input logic [SEQ_W-1:0] seq, input spare_table_t table_in);
@@ -119,8 +203,12 @@ module tb_record_store;
     return copy * LOG_SLOTS + slot;
   endfunction
 
+  function automatic int at(input int sector, input int line);
+    return sector * SECTOR_LINES + line;
+  endfunction
+
   function automatic void erase_log();
-    for (int line = 0; line < LOG_LINES; line++) begin
+    for (int line = 0; line < MODEL_LINES; line++) begin
       line_target[line] = '1;
       line_prog[line]   = '0;
       line_torn[line]   = '0;
@@ -135,6 +223,26 @@ module tb_record_store;
 
   function automatic void put_slot(input int slot, input line_t data);
     for (int copy = 0; copy < RECORD_COPIES; copy++) put_line(log_index(slot, copy), data);
+  endfunction
+
+  function automatic void put_slot_in(input int sector, input int slot, input line_t data);
+    for (int copy = 0; copy < RECORD_COPIES; copy++)
+    put_line(at(sector, log_index(slot, copy)), data);
+  endfunction
+
+  function automatic void put_trim_copy(input int sector, input int copy,
+                                        input logic [TRIM_WORD_W-1:0] word);
+    put_line(at(sector, TRIM_AREA_LINE + 2 * copy), word[TRIM_WORD_W-1:DATA_W]);
+    put_line(at(sector, TRIM_AREA_LINE + 2 * copy + 1), word[DATA_W-1:0]);
+  endfunction
+
+  function automatic void put_trim(input int sector, input logic [TRIM_WORD_W-1:0] word);
+    for (int copy = 0; copy < RECORD_COPIES; copy++) put_trim_copy(sector, copy, word);
+  endfunction
+
+  // cells as read with every torn cell at one value
+  function automatic codeword_t read_fixed(input int line, input bit torn_value);
+    return ~line_prog[line] & (~line_torn[line] | {CODE_W{torn_value}});
   endfunction
 
   function automatic codeword_t read_cells(input int line, input bit erase_verify);
@@ -171,6 +279,55 @@ module tb_record_store;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Trim unit stub
+  // ---------------------------------------------------------------------------
+  // boot_go follows the load after go_delay cycles. The table in use follows
+  // the loaded one unless use_forced is set.
+  bit          load_seen = 1'b0;
+  bit          go_seen = 1'b0;
+  int          load_count = 0;
+  bit          load_found_seen = 1'b0;
+  trim_table_t load_table_seen = '0;
+  int          go_delay = 3;
+  int          go_timer = 0;
+  bit          use_forced = 1'b0;
+  bit          forced_valid = 1'b0;
+  trim_table_t forced_table = '0;
+  bit          loaded_valid = 1'b0;
+  trim_table_t loaded_table = '0;
+
+  assign trim.boot_go   = go_seen;
+  assign trim.use_valid = use_forced ? forced_valid : loaded_valid;
+  assign trim.use_table = use_forced ? forced_table : loaded_table;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_seen    <= 1'b0;
+      go_seen      <= 1'b0;
+      go_timer     <= 0;
+      loaded_valid <= 1'b0;
+      loaded_table <= '0;
+    end else begin
+      if (trim.load_valid) begin
+        if (load_seen) begin
+          $error("second trim load in one boot");
+          errors++;
+        end
+        load_seen       <= 1'b1;
+        load_count      <= load_count + 1;
+        load_found_seen <= trim.load_found;
+        load_table_seen <= trim.load_table;
+        loaded_valid    <= trim.load_found;
+        loaded_table    <= trim.load_found ? trim.load_table : '0;
+        go_timer        <= go_delay;
+      end else if (load_seen && !go_seen) begin
+        if (go_timer == 0) go_seen <= 1'b1;
+        else go_timer <= go_timer - 1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Bank read stub
   // ---------------------------------------------------------------------------
   response_t rsp_queue              [$];
@@ -196,14 +353,30 @@ module tb_record_store;
       if (rd.req_valid && rd.req_ready) begin
         response_t response;
         int        line;
+        int        sector;
         bit        erase_verify;
-        line = int'(rd.req_addr.line);
-        if (rd.req_addr.psect != PSECT_W'(PSECT_INFO_BASE) || line >= LOG_LINES ||
+        line   = int'(rd.req_addr.line);
+        sector = int'(rd.req_addr.psect) - PSECT_INFO_BASE;
+        if (sector < 0 || sector > 1 || line >= SECTOR_LINES ||
+            (line >= LOG_LINES && line < TRIM_AREA_LINE) ||
             rd.req_op != OP_READ || rd.req_votes != VOTE_1) begin
           $error("read request outside the log: psect %0d line %0d", rd.req_addr.psect, line);
           errors++;
-          line = 0;
+          line   = 0;
+          sector = 0;
         end
+
+        // trim areas first, then the logs after boot_go
+        if (line >= TRIM_AREA_LINE && (load_seen || rd.req_ref != cfg.nominal_ref)) begin
+          $error("trim area read after the load or at code %0d", rd.req_ref);
+          errors++;
+        end
+        if (line < LOG_LINES && !go_seen) begin
+          $error("log read before boot_go");
+          errors++;
+        end
+        line = at(sector, line);
+
         if (rd.req_ref == ev_ref) erase_verify = 1'b1;
         else if (rd.req_ref == cfg.nominal_ref) erase_verify = 1'b0;
         else begin
@@ -273,6 +446,25 @@ module tb_record_store;
     return fail_copy ? fail_status : PE_OK;
   endfunction
 
+  // A cut or failed erase leaves each programmed cell of the sector either
+  // programmed or erased, at random but fixed, so a later boot reads it one way.
+  function automatic pe_status_e erase_sector(input int sector, input bit tear, input bit fail);
+    for (int line = 0; line < SECTOR_LINES; line++) begin
+      int index;
+      index = at(sector, line);
+      if (tear || fail) begin
+        for (int cell_index = 0; cell_index < CODE_W; cell_index++)
+        if ($urandom_range(1)) line_prog[index][cell_index] = 1'b0;
+        line_torn[index] = '0;
+      end else begin
+        line_target[index] = '1;
+        line_prog[index]   = '0;
+        line_torn[index]   = '0;
+      end
+    end
+    return fail ? fail_status : PE_OK;
+  endfunction
+
   always @(posedge clk) begin
     pe.done <= 1'b0;
     if (!rst_n) begin
@@ -284,21 +476,29 @@ module tb_record_store;
       if (pe.cmd_valid && pe.cmd_ready) begin
         pe_log_t entry;
         int      line;
+        int      sector;
         bit      tear;
         bit      fail_copy;
-        line = int'(pe.cmd_addr.line);
-        if (pe.cmd_addr.psect != PSECT_W'(PSECT_INFO_BASE) || line >= LOG_LINES ||
-            pe.cmd_op != PE_PROG || pe.cmd_lsect_valid) begin
-          $error("program command outside the log: psect %0d line %0d", pe.cmd_addr.psect, line);
+        line   = int'(pe.cmd_addr.line);
+        sector = int'(pe.cmd_addr.psect) - PSECT_INFO_BASE;
+        if (sector < 0 || sector > 1 || pe.cmd_lsect_valid ||
+            (pe.cmd_op == PE_PROG && (line >= SECTOR_LINES ||
+                                      (line >= LOG_LINES && line < TRIM_AREA_LINE))) ||
+            (pe.cmd_op != PE_PROG && pe.cmd_op != PE_ERASE)) begin
+          $error("command outside the information block: psect %0d line %0d", pe.cmd_addr.psect,
+                 line);
           errors++;
-          line = 0;
+          line   = 0;
+          sector = 0;
         end
         tear = (pe_count == tear_at);
         fail_copy = 1'b0;
         foreach (fail_at[index]) if (fail_at[index] == pe_count) fail_copy = 1'b1;
+        entry.op     = pe.cmd_op;
         entry.addr   = pe.cmd_addr;
         entry.data   = pe.cmd_data;
-        entry.status = program_line(line, pe.cmd_data, tear, fail_copy);
+        if (pe.cmd_op == PE_ERASE) entry.status = erase_sector(sector, tear, fail_copy);
+        else entry.status = program_line(at(sector, line), pe.cmd_data, tear, fail_copy);
         pe_log.push_back(entry);
         pe_count++;
         if (tear) begin
@@ -366,74 +566,146 @@ module tb_record_store;
     return 1'b1;
   endfunction
 
-  // Torn cells make a slot's nominal reads uncertain. The prediction is exact
-  // only when every uncertain slot lies below the chosen slot.
-  function automatic boot_expect_t predict_boot();
-    boot_expect_t expect_boot;
-    bit           nonblank      [LOG_SLOTS];
-    bit           uncertain     [LOG_SLOTS];
-    bit           accepted      [LOG_SLOTS];
-    bit           clean         [LOG_SLOTS];
-    line_t        voted         [LOG_SLOTS];
-    int           top;
-    int           chosen;
-    record_t      chosen_fields;
-
-    top    = -1;
-    chosen = -1;
+  // Torn cells make a slot's nominal reads uncertain. The view of a sector is
+  // exact only when every uncertain slot lies below its chosen slot.
+  function automatic sector_view_t view_sector(input int sector);
+    sector_view_t view;
+    line_t        voted;
+    view.top             = -1;
+    view.chosen          = -1;
+    view.clean           = 1'b0;
+    view.uncertain_above = 1'b0;
+    view.table_          = '0;
+    view.seq             = '0;
     for (int slot = 0; slot < LOG_SLOTS; slot++) begin
-      line_t data [RECORD_COPIES];
-      bit    error[RECORD_COPIES];
-      nonblank[slot]  = 1'b0;
-      uncertain[slot] = 1'b0;
-      accepted[slot]  = 1'b0;
-      clean[slot]     = 1'b0;
-      voted[slot]     = '0;
+      line_t data     [RECORD_COPIES];
+      bit    error    [RECORD_COPIES];
+      bit    nonblank;
+      bit    uncertain;
+      nonblank  = 1'b0;
+      uncertain = 1'b0;
       for (int copy = 0; copy < RECORD_COPIES; copy++) begin
         int line;
-        line = log_index(slot, copy);
-        if (read_cells(line, 1'b1) != '1) nonblank[slot] = 1'b1;
-        if (line_torn[line] != '0) uncertain[slot] = 1'b1;
+        line = at(sector, log_index(slot, copy));
+        if (read_cells(line, 1'b1) != '1) nonblank = 1'b1;
+        if (line_torn[line] != '0) uncertain = 1'b1;
       end
-      if (!nonblank[slot]) continue;
-      top = slot;
-      if (uncertain[slot]) continue;
+      if (!nonblank) continue;
+      view.top = slot;
+      if (uncertain) begin
+        view.uncertain_above = 1'b1;
+        continue;
+      end
       for (int copy = 0; copy < RECORD_COPIES; copy++) begin
         bit single;
         bit double_error;
         int line;
-        line = log_index(slot, copy);
+        line = at(sector, log_index(slot, copy));
         decode(line, read_cells(line, 1'b0), data[copy], single, double_error);
         error[copy] = single || double_error;
       end
-      voted[slot] = (data[0] & data[1]) | (data[0] & data[2]) | (data[1] & data[2]);
-      accepted[slot] = record_ok(voted[slot]);
-      clean[slot] = !error[0] && !error[1] && !error[2] && data[0] == voted[slot] &&
-                    data[1] == voted[slot] && data[2] == voted[slot];
-      if (accepted[slot]) chosen = slot;
+      voted = (data[0] & data[1]) | (data[0] & data[2]) | (data[1] & data[2]);
+      if (record_ok(voted)) begin
+        record_t fields;
+        fields               = record_t'(voted);
+        view.chosen          = slot;
+        view.uncertain_above = 1'b0;
+        view.table_          = fields.table_;
+        view.seq             = fields.seq;
+        view.clean           = !error[0] && !error[1] && !error[2] && data[0] == voted &&
+                               data[1] == voted && data[2] == voted;
+      end
+    end
+    return view;
+  endfunction
+
+  // Trim area of one sector, voted with the torn cells read both ways
+  function automatic trim_view_t view_trim(input int sector);
+    trim_view_t view;
+    bit         found_way [2];
+    logic [TRIM_WORD_W-1:0] word_way[2];
+    for (int way = 0; way < 2; way++) begin
+      logic [TRIM_WORD_W-1:0] words[RECORD_COPIES];
+      logic [TRIM_WORD_W-1:0] voted;
+      for (int copy = 0; copy < RECORD_COPIES; copy++) begin
+        for (int half = 0; half < 2; half++) begin
+          int    line;
+          line_t data;
+          bit    single;
+          bit    double_error;
+          line = at(sector, TRIM_AREA_LINE + 2 * copy + half);
+          decode(line, read_fixed(line, 1'(way)), data, single, double_error);
+          if (half == 0) words[copy][TRIM_WORD_W-1:DATA_W] = data;
+          else words[copy][DATA_W-1:0] = data;
+        end
+      end
+      voted = (words[0] & words[1]) | (words[0] & words[2]) | (words[1] & words[2]);
+      word_way[way]  = voted;
+      found_way[way] = voted[255:252] == 4'h5 &&
+                       voted[31:0] == crc32_bytes(voted[255:32], WORD_BYTES) &&
+                       bench_table_ok(word_table(voted));
+    end
+    view.exact  = found_way[0] == found_way[1] && (!found_way[0] || word_way[0] == word_way[1]);
+    view.found  = found_way[0];
+    view.seq    = word_way[0][251:240];
+    view.table_ = word_table(word_way[0]);
+    return view;
+  endfunction
+
+  function automatic bit seq_newer(input logic [SEQ_W-1:0] candidate,
+                                   input logic [SEQ_W-1:0] reference);
+    logic [SEQ_W-1:0] ahead;
+    ahead = candidate - reference;
+    return ahead >= 1 && ahead <= 2047;
+  endfunction
+
+  function automatic boot_expect_t predict_boot();
+    boot_expect_t expect_boot;
+    sector_view_t views      [2];
+    trim_view_t   trims      [2];
+    sector_view_t active_view;
+    bit           pick;
+    bit           trim_pick;
+
+    for (int sector = 0; sector < 2; sector++) begin
+      views[sector] = view_sector(sector);
+      trims[sector] = view_trim(sector);
     end
 
-    expect_boot.exact = 1'b1;
-    for (int slot = chosen + 1; slot < LOG_SLOTS; slot++)
-    if (uncertain[slot]) expect_boot.exact = 1'b0;
+    trim_pick = trims[1].found && (!trims[0].found || seq_newer(trims[1].seq, trims[0].seq));
+    expect_boot.trim_exact = trims[0].exact && trims[1].exact;
+    expect_boot.trim_found = trims[0].found || trims[1].found;
+    expect_boot.trim_table = expect_boot.trim_found ? trims[trim_pick].table_ : '0;
 
-    chosen_fields              = record_t'(chosen >= 0 ? voted[chosen] : '0);
-    expect_boot.table_         = chosen >= 0 ? chosen_fields.table_ : '0;
-    expect_boot.seq            = chosen >= 0 ? chosen_fields.seq : '0;
-    expect_boot.rewrite        = top >= 0 && (chosen < 0 || !clean[chosen] || top != chosen);
-    expect_boot.rec_error      = 1'b0;
-    expect_boot.next_slot      = top + 1;
-    expect_boot.rewrite_slot   = -1;
-    expect_boot.rewrite_record = '0;
+    pick = views[1].chosen >= 0 &&
+           (views[0].chosen < 0 || seq_newer(views[1].seq, views[0].seq) ||
+            (views[1].seq == views[0].seq && views[1].chosen > views[0].chosen));
+    active_view = views[pick];
+
+    expect_boot.exact           = !views[0].uncertain_above && !views[1].uncertain_above;
+    expect_boot.active          = pick;
+    expect_boot.table_          = active_view.table_;
+    expect_boot.seq             = active_view.seq;
+    expect_boot.rewrite         = active_view.top >= 0 &&
+        (active_view.chosen < 0 || !active_view.clean || active_view.top != active_view.chosen);
+    expect_boot.rec_error       = 1'b0;
+    expect_boot.next_slot       = active_view.top + 1;
+    expect_boot.rewrite_slot    = -1;
+    expect_boot.rewrite_compact = 1'b0;
+    expect_boot.rewrite_record  = '0;
+    expect_boot.clear = views[!pick].top >= 0 && views[!pick].top != views[!pick].chosen &&
+                        !(expect_boot.rewrite && active_view.top + 1 >= LOG_SLOTS);
     if (expect_boot.rewrite) begin
-      if (top + 1 >= LOG_SLOTS) begin
-        expect_boot.rec_error = 1'b1;
-        expect_boot.next_slot = LOG_SLOTS;
+      expect_boot.rewrite_record = make_record(expect_boot.seq + 1'b1, expect_boot.table_);
+      expect_boot.seq            = expect_boot.seq + 1'b1;
+      if (active_view.top + 1 >= LOG_SLOTS) begin
+        expect_boot.rewrite_compact = 1'b1;
+        expect_boot.rewrite_slot    = 0;
+        expect_boot.active          = !pick;
+        expect_boot.next_slot       = 1;
       end else begin
-        expect_boot.rewrite_slot   = top + 1;
-        expect_boot.rewrite_record = make_record(expect_boot.seq + 1'b1, expect_boot.table_);
-        expect_boot.seq            = expect_boot.seq + 1'b1;
-        expect_boot.next_slot      = top + 2;
+        expect_boot.rewrite_slot = active_view.top + 1;
+        expect_boot.next_slot    = active_view.top + 2;
       end
     end
     return expect_boot;
@@ -510,23 +782,20 @@ module tb_record_store;
     end
   endfunction
 
-  function automatic void check_record_writes(input string name, input int first_log,
-                                              input int slot, input line_t record);
-    if (pe_log.size() - first_log != RECORD_COPIES) begin
-      fail($sformatf(
-           "%s: %0d program commands, expected %0d", name, pe_log.size() - first_log, RECORD_COPIES
-           ));
-      return;
-    end
+  function automatic void check_record_at(input string name, input int index, input int sector,
+                                          input int slot, input line_t record);
     for (int copy = 0; copy < RECORD_COPIES; copy++) begin
       pe_log_t entry;
-      entry = pe_log[first_log+copy];
-      if (int'(entry.addr.line) != log_index(slot, copy))
+      entry = pe_log[index+copy];
+      if (entry.op != PE_PROG || int'(entry.addr.psect) != PSECT_INFO_BASE + sector ||
+          int'(entry.addr.line) != log_index(slot, copy))
         fail($sformatf(
-             "%s: copy %0d written to line %0d, expected %0d",
+             "%s: copy %0d written to psect %0d line %0d, expected %0d line %0d",
              name,
              copy,
+             entry.addr.psect,
              entry.addr.line,
+             PSECT_INFO_BASE + sector,
              log_index(
                  slot, copy
              )
@@ -536,17 +805,81 @@ module tb_record_store;
     end
   endfunction
 
+  function automatic void check_record_writes(input string name, input int first_log,
+                                              input int slot, input line_t record);
+    if (pe_log.size() - first_log != RECORD_COPIES) begin
+      fail($sformatf(
+           "%s: %0d program commands, expected %0d", name, pe_log.size() - first_log, RECORD_COPIES
+           ));
+      return;
+    end
+    check_record_at(name, first_log, expect_sector, slot, record);
+  endfunction
+
+  // erase of the new sector, its trim area when a table is in use, then the
+  // record in slot 0
+  function automatic void check_compaction(input string name, input int first_log,
+                                           input int sector, input line_t record,
+                                           input bit trim_valid, input trim_table_t trim_table);
+    logic [TRIM_WORD_W-1:0] word;
+    int                     count;
+    int                     index;
+    record_t                fields;
+    fields = record_t'(record);
+    count  = 1 + (trim_valid ? AREA_LINES : 0) + RECORD_COPIES;
+    if (pe_log.size() - first_log != count) begin
+      fail($sformatf(
+           "%s: %0d commands in the compaction, expected %0d", name, pe_log.size() - first_log, count
+           ));
+      return;
+    end
+    if (pe_log[first_log].op != PE_ERASE || int'(pe_log[first_log].addr.psect) !=
+        PSECT_INFO_BASE + sector)
+      fail($sformatf("%s: first command is not an erase of psect %0d", name,
+                     PSECT_INFO_BASE + sector));
+    index = first_log + 1;
+    if (trim_valid) begin
+      word = make_trim_word(fields.seq, trim_table);
+      for (int line = 0; line < AREA_LINES; line++) begin
+        pe_log_t entry;
+        entry = pe_log[index+line];
+        if (entry.op != PE_PROG || int'(entry.addr.psect) != PSECT_INFO_BASE + sector ||
+            int'(entry.addr.line) != TRIM_AREA_LINE + line)
+          fail($sformatf("%s: trim line %0d at psect %0d line %0d", name, line, entry.addr.psect,
+                         entry.addr.line));
+        if (entry.data != (line % 2 == 0 ? word[TRIM_WORD_W-1:DATA_W] : word[DATA_W-1:0]))
+          fail($sformatf("%s: trim line %0d data %h", name, line, entry.data));
+      end
+      index += AREA_LINES;
+    end
+    check_record_at(name, index, sector, 0, record);
+  endfunction
+
   // Boot and compare against the model. Returns the table the store chose.
   task automatic boot_and_check(input string name, output spare_table_t table_out);
     boot_expect_t expect_boot;
     int           first_log;
+    bit           use_valid;
+    trim_table_t  use_table;
     expect_boot = predict_boot();
     first_log   = pe_log.size();
     reset_dut(3);
     wait_ready(name);
     table_out = rec_regs.table_;
     check_cam(name, rec_regs.table_);
+    if (expect_boot.trim_exact) begin
+      if (load_found_seen != expect_boot.trim_found)
+        fail($sformatf("%s: trim found %0b, expected %0b", name, load_found_seen,
+                       expect_boot.trim_found));
+      if (load_table_seen != expect_boot.trim_table)
+        fail($sformatf("%s: trim table %h, expected %h", name, load_table_seen,
+                       expect_boot.trim_table));
+    end
     if (!expect_boot.exact) return;
+    use_valid = use_forced ? forced_valid : expect_boot.trim_found;
+    use_table = use_forced ? forced_table : expect_boot.trim_table;
+    if (rec_regs.active != expect_boot.active)
+      fail($sformatf("%s: active %0b, expected %0b", name, rec_regs.active, expect_boot.active));
     if (rec_regs.table_ != expect_boot.table_)
       fail($sformatf("%s: table %h, expected %h", name, rec_regs.table_, expect_boot.table_));
     if (rec_regs.seq != expect_boot.seq)
@@ -560,18 +893,32 @@ module tb_record_store;
     if (rec_regs.rec_error != expect_boot.rec_error)
       fail($sformatf(
            "%s: record error %0b, expected %0b", name, rec_regs.rec_error, expect_boot.rec_error));
-    if (expect_boot.rewrite_slot >= 0)
-      check_record_writes(name, first_log, expect_boot.rewrite_slot, expect_boot.rewrite_record);
-    else if (pe_log.size() != first_log)
+    if (expect_boot.clear) begin
+      if (pe_log.size() == first_log || pe_log[first_log].op != PE_ERASE ||
+          int'(pe_log[first_log].addr.psect) != PSECT_INFO_BASE + !expect_boot.active)
+        fail($sformatf("%s: the other sector was not cleared", name));
+      first_log++;
+    end
+    if (expect_boot.rewrite_compact)
+      check_compaction(name, first_log, expect_boot.active, expect_boot.rewrite_record, use_valid,
+                       use_table);
+    else if (expect_boot.rewrite_slot >= 0) begin
+      if (pe_log.size() - first_log != RECORD_COPIES)
+        fail($sformatf("%s: %0d program commands in the rewrite", name, pe_log.size() - first_log));
+      else
+        check_record_at(name, first_log, expect_boot.active, expect_boot.rewrite_slot,
+                        expect_boot.rewrite_record);
+    end else if (pe_log.size() != first_log)
       fail($sformatf("%s: %0d unexpected program commands", name, pe_log.size() - first_log));
     if (rec_regs.busy || rec_repair.busy || !rec_repair.ready)
       fail($sformatf(
            "%s: state after boot busy=%0b ready=%0b", name, rec_regs.busy, rec_repair.ready));
+    expect_sector = rec_regs.active;
   endtask
 
   // Issue one record write and wait for its done. A power cut ends the wait.
-  task automatic write_record(input bit from_repair, input spare_table_t table_in,
-                              output bit committed, output bit error_flag);
+  task automatic write_command(input bit from_repair, input bit store, input spare_table_t table_in,
+                               output bit committed, output bit error_flag);
     int waited;
     @(negedge clk);
     if (from_repair) begin
@@ -579,6 +926,7 @@ module tb_record_store;
       rec_repair.cmd_table = table_in;
     end else begin
       rec_regs.cmd_valid = 1'b1;
+      rec_regs.cmd_store = store;
       rec_regs.cmd_table = table_in;
     end
     waited = 0;
@@ -589,6 +937,7 @@ module tb_record_store;
     @(negedge clk);
     rec_repair.cmd_valid = 1'b0;
     rec_regs.cmd_valid = 1'b0;
+    rec_regs.cmd_store = 1'b0;
     waited = 0;
     committed = 1'b0;
     error_flag = 1'b0;
@@ -604,6 +953,11 @@ module tb_record_store;
     if (!power_cut) fail("record write did not finish");
   endtask
 
+  task automatic write_record(input bit from_repair, input spare_table_t table_in,
+                              output bit committed, output bit error_flag);
+    write_command(from_repair, 1'b0, table_in, committed, error_flag);
+  endtask
+
   // Expected state after a committed write of table_in
   task automatic check_after_write(input string name, input int first_log, input int slot,
                                    input logic [SEQ_W-1:0] seq, input spare_table_t table_in);
@@ -615,6 +969,24 @@ module tb_record_store;
     if (rec_regs.seq != seq) fail($sformatf("%s: seq %0d, expected %0d", name, rec_regs.seq, seq));
     if (int'(rec_regs.next_slot) != slot + 1)
       fail($sformatf("%s: next slot %0d, expected %0d", name, rec_regs.next_slot, slot + 1));
+    if (rec_regs.active != 1'(expect_sector)) fail($sformatf("%s: active sector moved", name));
+    check_cam(name, table_in);
+  endtask
+
+  // Expected state after a committed write that compacted into the other sector
+  task automatic check_after_compaction(input string name, input int first_log,
+                                        input logic [SEQ_W-1:0] seq, input spare_table_t table_in,
+                                        input bit trim_valid, input trim_table_t trim_table);
+    check_compaction(name, first_log, !expect_sector, make_record(seq, table_in), trim_valid,
+                     trim_table);
+    @(negedge clk);
+    expect_sector = !expect_sector;
+    if (rec_regs.active != 1'(expect_sector))
+      fail($sformatf("%s: active %0b, expected %0b", name, rec_regs.active, expect_sector));
+    if (rec_regs.table_ != table_in) fail($sformatf("%s: table not updated", name));
+    if (rec_regs.seq != seq) fail($sformatf("%s: seq %0d, expected %0d", name, rec_regs.seq, seq));
+    if (int'(rec_regs.next_slot) != 1)
+      fail($sformatf("%s: next slot %0d, expected 1", name, rec_regs.next_slot));
     check_cam(name, table_in);
   endtask
 
@@ -840,49 +1212,306 @@ module tb_record_store;
     end
   endtask
 
+  // a full sector compacts into the other one
   task automatic case_full_log();
-    spare_table_t chosen;
-    spare_table_t previous;
-    int           first_log;
-    int           swaps;
-    bit           committed;
-    bit           error_flag;
-    int           line;
+    spare_table_t             chosen;
+    spare_table_t             table_in;
+    int                       first_log;
+    bit                       committed;
+    bit                       error_flag;
+    int                       line;
+    logic         [SEQ_W-1:0] seq;
 
     erase_log();
     fill_slots(0, LOG_SLOTS, 7);
     boot_and_check("full log", chosen);
+    table_in  = random_table();
+    seq       = rec_regs.seq + 1'b1;
     first_log = pe_log.size();
-    swaps     = swap_count;
-    write_record(1'b1, random_table(), committed, error_flag);
-    if (committed || !error_flag) fail("full log: write not refused");
-    if (!rec_regs.rec_error) fail("full log: record error not raised");
-    if (pe_log.size() != first_log || swap_count != swaps)
-      fail("full log: log or CAM touched by a refused write");
-    check_cam("full log after refusal", chosen);
+    write_record(1'b1, table_in, committed, error_flag);
+    if (!committed || error_flag) fail("full log: write not committed");
+    check_after_compaction("full log", first_log, seq, table_in, 1'b0, '0);
+    boot_and_check("full log reboot", chosen);
+    if (chosen != table_in || rec_regs.active != 1'b1) fail("full log: reboot lost the compaction");
 
-    // an unclean top slot that cannot be rewritten
+    // an unclean top slot rewritten by a compaction at boot
     erase_log();
     fill_slots(0, LOG_SLOTS, 9);
     line = log_index(LOG_SLOTS - 1, 2);
     line_prog[line][5] = ~line_prog[line][5];
     boot_and_check("full log unclean top", chosen);
+    if (rec_regs.active != 1'b1) fail("full log unclean top: no compaction at boot");
 
-    // log full after the last slot is abandoned
+    // the last slots abandoned, then the compaction
     erase_log();
     fill_slots(0, LOG_SLOTS - 2, 11);
-    boot_and_check("nearly full", previous);
-    first_log = pe_log.size();
+    boot_and_check("nearly full", chosen);
+    table_in = random_table();
+    seq      = rec_regs.seq + 1'b1;
     fail_at.push_back(pe_count);
     fail_at.push_back(pe_count + 2);
-    write_record(1'b0, random_table(), committed, error_flag);
+    first_log = pe_log.size() + 3;
+    write_record(1'b0, table_in, committed, error_flag);
     fail_at.delete();
-    if (committed || !error_flag) fail("nearly full: write did not fail");
-    if (pe_log.size() - first_log != 3) fail("nearly full: copies written after the slots ran out");
-    @(negedge clk);
-    if (rec_regs.next_slot != (SLOT_W + 1)'(LOG_SLOTS)) fail("nearly full: next slot not 64");
-    if (rec_regs.table_ != previous) fail("nearly full: table changed by a failed write");
-    check_cam("nearly full after failure", previous);
+    if (!committed || error_flag) fail("nearly full: write not committed");
+    check_after_compaction("nearly full", first_log, seq, table_in, 1'b0, '0);
+    boot_and_check("nearly full reboot", chosen);
+    if (chosen != table_in) fail("nearly full: reboot lost the table");
+  endtask
+
+  // Many writes through three compactions, with a table in use, against a
+  // model of the log kept here
+  task automatic case_compaction_run();
+    spare_table_t             chosen;
+    spare_table_t             table_in;
+    trim_table_t              trim_table;
+    int                       first_log;
+    int                       model_next;
+    int                       compactions;
+    bit                       committed;
+    bit                       error_flag;
+    logic         [SEQ_W-1:0] seq;
+
+    erase_log();
+    trim_table = trim_vectors_good[0];
+    put_trim(0, make_trim_word(SEQ_W'(4000), trim_table));
+    fill_slots(0, 50, 4001);
+    boot_and_check("compaction run", chosen);
+    model_next  = rec_regs.next_slot;
+    compactions = 0;
+    while (compactions < 3) begin
+      table_in  = random_table();
+      seq       = rec_regs.seq + 1'b1;
+      first_log = pe_log.size();
+      write_record(1'($urandom_range(1)), table_in, committed, error_flag);
+      if (!committed || error_flag) begin
+        fail($sformatf("compaction run: write %0d not committed", seq));
+        break;
+      end
+      if (model_next == LOG_SLOTS) begin
+        check_after_compaction($sformatf("compaction run %0d", compactions), first_log, seq,
+                               table_in, 1'b1, trim_table);
+        model_next = 1;
+        compactions++;
+        boot_and_check($sformatf("compaction run reboot %0d", compactions), chosen);
+        if (chosen != table_in) fail("compaction run: reboot lost the table");
+      end else begin
+        check_after_write($sformatf("compaction run slot %0d", model_next), first_log, model_next,
+                          seq, table_in);
+        model_next++;
+      end
+    end
+  endtask
+
+  // store: the current table into a new sector, with the table in use
+  task automatic case_store();
+    spare_table_t             chosen;
+    spare_table_t             current;
+    trim_table_t              in_use;
+    int                       first_log;
+    bit                       committed;
+    bit                       error_flag;
+    logic         [SEQ_W-1:0] seq;
+
+    erase_log();
+    put_trim(0, make_trim_word(SEQ_W'(5), trim_vectors_good[1]));
+    fill_slots(0, 12, 20);
+    boot_and_check("store setup", chosen);
+    if (!load_found_seen || load_table_seen != trim_vectors_good[1])
+      fail("store setup: trim table not loaded");
+    current      = rec_regs.table_;
+    in_use       = trim_vectors_good[2];
+    use_forced   = 1'b1;
+    forced_valid = 1'b1;
+    forced_table = in_use;
+    seq          = rec_regs.seq + 1'b1;
+    first_log    = pe_log.size();
+    write_command(1'b0, 1'b1, random_table(), committed, error_flag);
+    if (!committed || error_flag) fail("store: not committed");
+    check_after_compaction("store", first_log, seq, current, 1'b1, in_use);
+    use_forced = 1'b0;
+    boot_and_check("store reboot", chosen);
+    if (load_table_seen != in_use || rec_regs.active != 1'b1 || chosen != current)
+      fail("store reboot: stored table or active sector not found");
+
+    // a second store moves back to sector 264
+    first_log = pe_log.size();
+    seq       = rec_regs.seq + 1'b1;
+    write_command(1'b0, 1'b1, '0, committed, error_flag);
+    if (!committed || error_flag) fail("second store: not committed");
+    check_after_compaction("second store", first_log, seq, current, 1'b1, in_use);
+    boot_and_check("second store reboot", chosen);
+  endtask
+
+  // records in both sectors
+  task automatic case_both_sectors();
+    spare_table_t chosen;
+    line_t        garbage;
+
+    erase_log();
+    fill_slots(0, 10, 100);
+    for (int slot = 0; slot < 4; slot++)
+    put_slot_in(1, slot, make_record(SEQ_W'(110 + slot), random_table()));
+    boot_and_check("both sectors, 265 newer", chosen);
+    if (rec_regs.active != 1'b1) fail("both sectors: 265 not active");
+
+    erase_log();
+    fill_slots(0, 6, 4090);
+    for (int slot = 0; slot < 3; slot++)
+    put_slot_in(1, slot, make_record(SEQ_W'(slot), random_table()));
+    boot_and_check("both sectors, sequence wrap", chosen);
+    if (rec_regs.active != 1'b1) fail("both sectors: wrapped sequence not newer");
+
+    erase_log();
+    for (int slot = 0; slot < 5; slot++)
+    put_slot_in(1, slot, make_record(SEQ_W'(50 + slot), random_table()));
+    fill_slots(0, 3, 60);
+    boot_and_check("both sectors, 264 newer", chosen);
+    if (rec_regs.active != 1'b0) fail("both sectors: 264 not active");
+
+    erase_log();
+    fill_slots(0, 3, 60);
+    garbage = {$urandom, $urandom, $urandom, $urandom};
+    put_slot_in(1, 0, garbage);
+    boot_and_check("both sectors, 265 rejected", chosen);
+
+    erase_log();
+    for (int slot = 0; slot < 7; slot++)
+    put_slot_in(1, slot, make_record(SEQ_W'(300 + slot), random_table()));
+    boot_and_check("only 265", chosen);
+
+    // a torn top slot of the active 265 is rewritten in 265
+    line_prog[at(1, log_index(6, 1))][9] = ~line_prog[at(1, log_index(6, 1))][9];
+    boot_and_check("265 unclean top", chosen);
+  endtask
+
+  // trim area votes
+  task automatic case_trim_vote();
+    spare_table_t           chosen;
+    logic [TRIM_WORD_W-1:0] word;
+    logic [TRIM_WORD_W-1:0] other;
+    int                     line;
+
+    word = make_trim_word(SEQ_W'(30), trim_vectors_good[3]);
+
+    erase_log();
+    fill_slots(0, 2, 1);
+    put_trim(0, word);
+    boot_and_check("trim good", chosen);
+    if (!load_found_seen) fail("trim good: not found");
+
+    put_trim_copy(0, 1, {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                         $urandom});
+    boot_and_check("trim one bad copy", chosen);
+    if (!load_found_seen) fail("trim one bad copy: not found");
+
+    put_trim(0, word);
+    line = at(0, TRIM_AREA_LINE + 4);
+    for (int cell_index = 0; cell_index < 40; cell_index += 3)
+    if (line_prog[line][cell_index]) begin
+      line_prog[line][cell_index] = 1'b0;
+      line_torn[line][cell_index] = 1'b1;
+    end
+    boot_and_check("trim torn copy", chosen);
+    if (!load_found_seen) fail("trim torn copy: not found");
+
+    other = word;
+    other[100] = ~other[100];
+    put_trim(0, other);
+    boot_and_check("trim CRC bad", chosen);
+    if (load_found_seen) fail("trim CRC bad: found");
+
+    put_trim(0, trim_vectors_bad_words[0]);
+    boot_and_check("trim table rule broken", chosen);
+    if (load_found_seen) fail("trim table rule broken: found");
+
+    // both sectors, the newer number wins, also across the wrap
+    put_trim(0, make_trim_word(SEQ_W'(4094), trim_vectors_good[4]));
+    put_trim(1, make_trim_word(SEQ_W'(3), trim_vectors_good[5]));
+    boot_and_check("trim both sectors", chosen);
+    if (load_table_seen != trim_vectors_good[5]) fail("trim both sectors: older table taken");
+
+    put_trim(1, trim_vectors_bad_words[1]);
+    boot_and_check("trim other sector rejected", chosen);
+    if (load_table_seen != trim_vectors_good[4]) fail("trim other sector: good table lost");
+
+    // two blank copies and one good one
+    erase_log();
+    put_trim_copy(1, 2, word);
+    boot_and_check("trim two blank copies", chosen);
+    if (load_found_seen) fail("trim two blank copies: found");
+
+    // boot_go late: the log waits for it
+    go_delay = 400;
+    boot_and_check("late boot_go", chosen);
+    go_delay = 3;
+  endtask
+
+  // Power cut at every step of a compaction: erase, six trim lines, three
+  // record copies. Sector 265 holds an older log, so a cut erase leaves
+  // records in it.
+  task automatic case_compaction_reset(input int step);
+    spare_table_t             chosen;
+    spare_table_t             old_table;
+    spare_table_t             new_table;
+    spare_table_t             first_choice;
+    codeword_t                snapshot  [LOG_LINES];
+    int                       first_log;
+    bit                       committed;
+    bit                       error_flag;
+    logic         [SEQ_W-1:0] old_seq;
+    string                    name;
+
+    name = $sformatf("compaction cut at step %0d", step);
+    erase_log();
+    for (int slot = 0; slot < LOG_SLOTS; slot++)
+    put_slot_in(1, slot, make_record(SEQ_W'(200 + slot), random_table()));
+    put_trim(1, make_trim_word(SEQ_W'(200), trim_vectors_good[6]));
+    fill_slots(0, LOG_SLOTS, 264);
+    put_trim(0, make_trim_word(SEQ_W'(264), trim_vectors_good[7]));
+    boot_and_check({name, " setup"}, old_table);
+    old_seq = rec_regs.seq;
+    if (rec_regs.active != 1'b0) fail({name, ": setup not on 264"});
+    for (int line = 0; line < LOG_LINES; line++) snapshot[line] = line_prog[line];
+
+    new_table = random_table();
+    first_log = pe_log.size();
+    tear_at   = pe_count + step;
+    write_record(1'b0, new_table, committed, error_flag);
+    tear_at = -1;
+    if (!power_cut || committed) fail({name, ": the write was not cut"});
+    if (pe_log.size() - first_log != step + 1) fail({name, ": cut at another command"});
+
+    for (int boot = 0; boot < 3; boot++) begin
+      boot_and_check($sformatf("%s boot %0d", name, boot), chosen);
+      for (int line = 0; line < LOG_LINES; line++)
+      if (line_prog[line] != snapshot[line]) begin
+        fail($sformatf("%s: line %0d of the old log changed", name, line));
+        break;
+      end
+      if (boot == 0) begin
+        first_choice = chosen;
+        $display("%s: %s mapping, sector %0d active", name, chosen == new_table ? "new" : "old",
+                 rec_regs.active);
+        if (step <= AREA_LINES + 1 && (chosen != old_table || rec_regs.active != 1'b0 ||
+                                        rec_regs.seq != old_seq))
+          fail({name, ": old sector not active with its table"});
+        if (step == AREA_LINES + 3 && (chosen != new_table || rec_regs.active != 1'b1))
+          fail({name, ": two good copies were lost"});
+        if (chosen != old_table && chosen != new_table) fail({name, ": mapping is neither"});
+        if ((chosen == new_table) != (rec_regs.active == 1'b1))
+          fail({name, ": new mapping outside the new sector"});
+      end else if (chosen != first_choice) begin
+        fail({name, ": mapping changed after the first boot"});
+      end
+    end
+
+    // the log goes on from there
+    new_table = random_table();
+    write_record(1'b1, new_table, committed, error_flag);
+    if (!committed) fail({name, ": next write not committed"});
+    boot_and_check({name, " after the next write"}, chosen);
+    if (chosen != new_table) fail({name, ": next write lost"});
   endtask
 
   task automatic case_failing_copy();
@@ -1008,6 +1637,48 @@ module tb_record_store;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Trim word vectors, checked against the bench CRC and table rules
+  // ---------------------------------------------------------------------------
+
+  task automatic read_trim_vectors();
+    string                  path;
+    int                     file;
+    int                     count;
+    string                  text;
+    logic [TRIM_WORD_W-1:0] word;
+    int                     ok;
+    if (!$value$plusargs("trim_vectors=%s", path)) path = "dv/cases/rec_trim_vectors.txt";
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    count = 0;
+    while ($fgets(
+        text, file
+    ) > 0) begin
+      if (text.len() == 0 || text[0] == "#") continue;
+      if ($sscanf(text, "%h %d", word, ok) != 2) begin
+        fail($sformatf("unparsed trim vector line: %s", text));
+        continue;
+      end
+      if (word[31:0] != crc32_bytes(word[255:32], WORD_BYTES))
+        fail($sformatf("bench trim CRC differs on %h", word));
+      if (bench_table_ok(word_table(word)) != 1'(ok))
+        fail($sformatf("bench table rules differ on %h", word));
+      if (make_trim_word(word[251:240], word_table(word)) != word)
+        fail($sformatf("bench trim word layout differs on %h", word));
+      if (ok != 0) trim_vectors_good.push_back(word_table(word));
+      else trim_vectors_bad_words.push_back(word);
+      count++;
+    end
+    $fclose(file);
+    if (trim_vectors_good.size() < 8 || trim_vectors_bad_words.size() < 2)
+      fail($sformatf("only %0d trim vectors read", count));
+    $display("trim vectors checked: %0d", count);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // CRC reference check against the vector file
   // ---------------------------------------------------------------------------
   task automatic check_crc_vectors();
@@ -1049,11 +1720,14 @@ module tb_record_store;
     void'($urandom(seed));
     rec_regs.cmd_valid   = 1'b0;
     rec_regs.cmd_table   = '0;
+    rec_regs.cmd_store   = 1'b0;
     rec_repair.cmd_valid = 1'b0;
     rec_repair.cmd_table = '0;
+    rec_repair.cmd_store = 1'b0;
     erase_log();
 
     check_crc_vectors();
+    read_trim_vectors();
     case_no_records();
     case_many_slots();
     case_highest_slot_wins();
@@ -1069,6 +1743,13 @@ module tb_record_store;
     case_two_issuers();
     case_reset_mid_boot();
     case_other_codes();
+    case_both_sectors();
+    case_trim_vote();
+    case_store();
+    case_compaction_run();
+    for (int step = 0; step < 1 + AREA_LINES + RECORD_COPIES; step++)
+    for (int trial = 0; trial < (step == AREA_LINES + 2 ? 4 : 1); trial++)
+    case_compaction_reset(step);
 
     if (errors == 0) $display("PASS tb_record_store");
     else $display("FAIL tb_record_store: %0d errors", errors);
