@@ -1,5 +1,5 @@
 // =============================================================================
-// rec_full.sv : record writes and boot rewrites with the log full
+// rec_full.sv : compaction of a full log and boot on the new sector
 // =============================================================================
 
 module cbr_test;
@@ -52,15 +52,33 @@ module cbr_test;
     end
   endtask
 
+  // table of bank 0 against expected entries, in REC_SPARE and the CAM
+  task automatic check_entries(input int bank, input logic [9:0] entries[SPARES], input string tag);
+    logic [31:0] value;
+    logic [31:0] expected;
+    for (int spare = 0; spare < SPARES; spare++) begin
+      reg_read(rec_reg(REC_SPARE_OFFSET, bank) + 12'(4 * spare), value, tag);
+      cbr_tb.check_eq(value, 32'(entries[spare]), $sformatf("%s REC_SPARE %0d", tag, spare));
+      reg_read(CAM_ENTRY_OFFSET + 12'(4 * (8 * bank + spare)), value, tag);
+      expected = entries[spare][9:8] == 2'd1 ? (CAM_ENTRY_VALID_MASK | 32'(entries[spare][7:0]))
+                                             : 32'd0;
+      cbr_tb.check_eq(value, expected, $sformatf("%s CAM entry %0d", tag, 8 * bank + spare));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
-  // Program pulses of bank 0
+  // Program and erase pulses of bank 0
   // ---------------------------------------------------------------------------
   int prog_rises;
   bit prog_on;
+  int erase_rises;
+  bit erase_on;
 
   always @(posedge cbr_tb.clk) begin
     if (cbr_tb.fm_prog_en[0] === 1'b1 && !prog_on) prog_rises++;
     prog_on = cbr_tb.fm_prog_en[0] === 1'b1;
+    if (cbr_tb.fm_erase_en[0] === 1'b1 && !erase_on) erase_rises++;
+    erase_on = cbr_tb.fm_erase_en[0] === 1'b1;
   end
 
   // ---------------------------------------------------------------------------
@@ -88,6 +106,9 @@ module cbr_test;
   // ---------------------------------------------------------------------------
   initial begin
     logic [       9:0] entries       [SPARES];
+    logic [       9:0] new_entries   [SPARES];
+    logic [CODE_W-1:0] old_top;
+    int                erases_before;
     logic [CODE_W-1:0] codeword;
     logic [      31:0] value;
     logic [      31:0] kept;
@@ -113,11 +134,21 @@ module cbr_test;
                     "full log: next slot 64, sequence 64");
     check_table(0, "full log");
 
-    // Record write with no slot left
+    // Record write with no slot left: the log compacts into sector 265. The
+    // new table keeps spares 0 and 1 and maps spare 2. The expected records
+    // are built by the reference model's record encoder.
+    for (int spare = 0; spare < SPARES; spare++) new_entries[spare] = '0;
+    new_entries[0] = {2'd1, 8'd164};
+    new_entries[1] = {2'd1, 8'd7};
+    new_entries[2] = {2'd1, 8'h33};
     reg_write(IRQ_EN_OFFSET, IRQ_EN_RECORD_ERROR_MASK, "IRQ_EN");
     reg_write(TEST_CTRL_OFFSET, TEST_KEY, "test key");
-    reg_write(rec_reg(REC_TABLE_OFFSET, 0) + 12'd8, 32'h0000_0133, "REC_TABLE2");
+    for (int spare = 0; spare < 3; spare++)
+    reg_write(rec_reg(REC_TABLE_OFFSET, 0) + 12'(4 * spare), 32'(new_entries[spare]),
+              "REC_TABLE");
     pulses_before = prog_rises;
+    erases_before = erase_rises;
+    old_top       = cbr_tb.u_flash.read_ideal(0, PSECT_INFO_BASE, LOG_SLOTS + 63, 128);
     reads_on      = 1'b1;
     fork
       host_traffic();
@@ -129,51 +160,60 @@ module cbr_test;
       reg_read(rec_reg(REC_STATUS_OFFSET, 0), value, "REC_STATUS");
       polls++;
     end while (value[REC_STATUS_DONE_LSB] !== 1'b1 && polls < 100_000);
-    cbr_tb.check_eq(value, REC_STATUS_DONE_MASK | REC_STATUS_ERROR_MASK,
-                    "record write not committed");
+    cbr_tb.check_eq(value, REC_STATUS_DONE_MASK | REC_STATUS_COMMITTED_MASK,
+                    "compacting record write committed");
     cbr_tb.wait_cycles(200);
     reads_on = 1'b0;
     wait (!reads_running);
     cbr_tb.to_low_phase();
-    cbr_tb.check(reads_done > 3, "host reads ran during the record write");
-    cbr_tb.check_eq(prog_rises, pulses_before, "no program pulse for a full log");
-    cbr_tb.check_eq(cbr_tb.irq, 1'b1, "irq raised by the record error");
-    reg_read(IRQ_RAW_OFFSET, value, "IRQ_RAW");
-    cbr_tb.check(
-        value[IRQ_RAW_RECORD_ERROR_LSB] === 1'b1 && value[IRQ_RAW_RECORD_DONE_LSB] === 1'b1,
-        "RECORD_ERROR and RECORD_DONE raised");
+    cbr_tb.check(reads_done > 3, "host reads ran during the compaction");
+    cbr_tb.check_eq(erase_rises - erases_before > 0, 1'b1, "sector 265 erased");
+    cbr_tb.check(prog_rises - pulses_before >= RECORD_COPIES, "three copies programmed");
+    cbr_tb.check_eq(cbr_tb.irq, 1'b0, "no record error");
+    cbr_tb.check_eq(cbr_tb.dut.rec_regs_0.active, 1'b1, "sector 265 active");
+    for (int copy = 0; copy < RECORD_COPIES; copy++) begin
+      codeword = cbr_tb.u_flash.read_ideal(0, PSECT_INFO_BASE + 1, LOG_SLOTS * copy, 128);
+      cbr_tb.check_eq(codeword, cbr_tb.ref_model.record_codeword(65, new_entries), $sformatf(
+                      "copy %0d of the record in slot 0 of sector 265", copy));
+    end
+    cbr_tb.check_eq(cbr_tb.u_flash.read_ideal(0, PSECT_INFO_BASE, LOG_SLOTS + 63, 128), old_top,
+                    "sector 264 kept its log");
     reg_read(rec_reg(REC_STATE_OFFSET, 0), value, "REC_STATE");
-    cbr_tb.check_eq(value,
-                    REC_STATE_READY_MASK | REC_STATE_REC_ERROR_MASK
-                    | (32'd64 << REC_STATE_NEXT_SLOT_LSB) | 32'd64,
-                    "REC_STATE after the failure");
-    check_table(0, "after the failed write");
+    cbr_tb.check_eq(value, REC_STATE_READY_MASK | (32'd1 << REC_STATE_NEXT_SLOT_LSB) | 32'd65,
+                    "REC_STATE after the compaction");
+    check_entries(0, new_entries, "after the compaction");
     reg_read(rec_reg(REC_STATE_OFFSET, 1), value, "REC_STATE bank 1");
     cbr_tb.check_eq(value[REC_STATE_REC_ERROR_LSB], 1'b0, "bank 1 has no record error");
     cbr_tb.host_read_check(host_addr(0, 7, 3, 1), "sector 7 from spare 1", 1'b0, 3'd2, cycles);
     cbr_tb.host_read_check(host_addr(0, 6, 3, 1), "sector 6", 1'b0, 3'd2, cycles);
 
-    // Boot with the chosen slot unclean and no slot for the rewrite
-    codeword = cbr_tb.u_flash.read_ideal(0, PSECT_INFO_BASE, LOG_SLOTS + 63, 128);
-    codeword[50] = ~codeword[50];
-    cbr_tb.u_flash.preload_line(0, PSECT_INFO_BASE, LOG_SLOTS + 63, codeword);
+    // The next boot takes sector 265. The reference model reads only sector
+    // 264, so the checks here use the table written above.
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
-    cbr_tb.check_eq(cbr_tb.ref_model.boot_slot[0], 63, "model chose slot 63 again");
-    cbr_tb.check(cbr_tb.ref_model.boot_rewrite[0], "model: slot 63 unclean, rewrite wanted");
     reg_read(rec_reg(REC_STATE_OFFSET, 0), value, "REC_STATE");
-    cbr_tb.check_eq(
-        value & (REC_STATE_READY_MASK | REC_STATE_REC_ERROR_MASK
-                             | REC_STATE_NEXT_SLOT_MASK | REC_STATE_BUSY_MASK),
-        REC_STATE_READY_MASK | REC_STATE_REC_ERROR_MASK | (32'd64 << REC_STATE_NEXT_SLOT_LSB),
-        "ready with the record error, no slot left");
-    cbr_tb.note($sformatf("REC_STATE after the failed rewrite: %h", value));
-    check_table(0, "failed rewrite");
-    reg_read(IRQ_RAW_OFFSET, value, "IRQ_RAW");
-    cbr_tb.check_eq(value[IRQ_RAW_RECORD_ERROR_LSB], 1'b1, "RECORD_ERROR raised by the boot");
+    cbr_tb.check_eq(value & ~REC_STATE_BUSY_MASK,
+                    REC_STATE_READY_MASK | (32'd1 << REC_STATE_NEXT_SLOT_LSB) | 32'd65,
+                    "boot on sector 265: next slot 1, sequence 65, no rewrite");
+    cbr_tb.check_eq(cbr_tb.dut.rec_regs_0.active, 1'b1, "sector 265 active after the boot");
+    check_entries(0, new_entries, "boot on sector 265");
+
+    // An unclean record in sector 265 is rewritten into its next slot.
+    codeword = cbr_tb.u_flash.read_ideal(0, PSECT_INFO_BASE + 1, 2 * LOG_SLOTS, 128);
+    codeword[50] = ~codeword[50];
+    cbr_tb.u_flash.preload_line(0, PSECT_INFO_BASE + 1, 2 * LOG_SLOTS, codeword);
+    cbr_tb.reset_dut();
+    cbr_tb.wait_bank_ready();
+    reg_read(rec_reg(REC_STATE_OFFSET, 0), value, "REC_STATE");
+    cbr_tb.check_eq(value & (REC_STATE_READY_MASK | REC_STATE_REC_ERROR_MASK
+                             | REC_STATE_NEXT_SLOT_MASK | REC_STATE_SEQ_MASK),
+                    REC_STATE_READY_MASK | (32'd2 << REC_STATE_NEXT_SLOT_LSB) | 32'd66,
+                    "rewrite into slot 1 of sector 265");
+    cbr_tb.check_eq(cbr_tb.u_flash.read_ideal(0, PSECT_INFO_BASE + 1, 1, 128),
+                    cbr_tb.ref_model.record_codeword(66, new_entries), "rewritten record");
+    check_entries(0, new_entries, "after the rewrite");
     cbr_tb.wait_bank_idle(0);
-    cbr_tb.host_read_check(host_addr(0, 7, 9, 2), "sector 7 after the failed rewrite", 1'b1, 3'd2,
-                           cycles);
+    cbr_tb.host_read_check(host_addr(0, 7, 9, 2), "sector 7 after the rewrite", 1'b1, 3'd2, cycles);
     kept = cbr_tb.u_ahb.rd_data[0];
     cbr_tb.host_read_check(host_addr(0, 8, 9, 2), "sector 8", 1'b1, 3'd2, cycles);
     cbr_tb.check(kept !== cbr_tb.u_ahb.rd_data[0], "sectors 7 and 8 differ");
