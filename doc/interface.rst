@@ -645,7 +645,7 @@ does not hand a user program or erase of the sector to the program engine (a
 command that already waits waits on), refuses a margin scan start of the
 sector and refuses a test-mode record write to the bank. Commands to other
 sectors proceed. A reset during the copy leaves no record, so the old mapping
-stands. A reset during the record write follows the outcomes of section 10.5.
+stands. A reset during the record write follows the outcomes of section 10.7.
 
 9.5 Automatic repair
 --------------------
@@ -682,63 +682,140 @@ over twelve bytes, sent most significant first, so the first byte is bits
 127:120. A record is accepted when its type and CRC match, no spare has state 3
 and no two mapped spares name the same logical sector.
 
-10.2 Log
---------
+10.2 Information block
+----------------------
 
-The log has 64 slots in physical sector 264. Copy c (0, 1 or 2) of slot k is
-line 64c + k. Physical sector 265 is reserved. Slots are written in order and
-never erased by the block.
+Physical sectors 264 and 265 of each bank each hold a record log and a trim
+area, and exactly one of them is the active sector. The log of a sector has
+64 slots, and copy c (0, 1 or 2) of slot k is line 64c + k. The trim area
+holds three copies of a trim word in lines 192 to 197. Copy c is lines
+192 + 2c (first line) and 193 + 2c (second line). Every line is stored as the
+data of one codeword. Records are appended to the active sector, and its
+slots are never erased while it is active. The record interface publishes
+the active sector (``active`` 0 for sector 264, 1 for 265), and
+REC_STATE.NEXT_SLOT gives the next blank slot of the active sector.
 
-10.3 Boot load
+Sequence numbers are compared modulo 4096. A number is newer than another
+when it is ahead of it by 1 to 2047.
+
+10.3 Trim area
 --------------
 
-After reset each bank reads all 64 slots. A slot is blank when every cell of its
-three copies reads 1 at the blank-check code, which lies halfway between the
-erase-verify code and nominal (NOMINAL_REF minus EV_OFFSET / 2, rounded down).
-Erased cells sit below the erase-verify code, so read noise cannot make a blank
-slot look written. A torn pulse that moved cells past the blank-check code
-makes the slot not blank on every boot. A fainter tear can read blank, which is
+The trim word W[255:0] is the first line in bits 255:128 and the second line in
+bits 127:0. The following table gives its fields.
+
+===========  ==========================================================
+Bits         Field
+===========  ==========================================================
+255:252      type, 0x5
+251:240      sequence number
+239:48       band b at bits [48+24*b+23 : 48+24*b], b = 0 to 7
+47:32        zero
+31:0         CRC-32 of bits 255:32
+===========  ==========================================================
+
+A band field holds BOUND[7:0], TRIM_READ[4:0], TRIM_PV[4:0] and TRIM_EV[4:0]
+from its top down, with a zero in bit 0. The CRC is the zlib CRC-32 of
+section 10.1 over 28 bytes, sent most significant first. A trim word is
+accepted when its type and CRC match and its table passes the table rules
+of the trim unit.
+
+10.4 Boot load
+--------------
+
+After reset each bank loads its trim table and its records in the following
+order. The bank becomes ready at the end.
+
+1. Both trim areas are read at the nominal code without trims, sampled when
+   the reads start. The three copies of each area are corrected, voted bit by
+   bit and tested for acceptance, so a blank area is never accepted. The
+   accepted word with the newer sequence number gives the table, which is
+   reported to the trim unit in one cycle (``load_valid``, with
+   ``load_found`` and ``load_table``).
+2. The store waits for ``boot_go`` from the trim unit.
+3. The logs of both sectors are read at the codes sampled when ``boot_go`` is
+   seen, which are the bank's effective codes. Each log is read by the rules
+   below, and the sector whose chosen record is newer becomes active. A sector
+   without an accepted record is never active, and with no record in either
+   sector, sector 264 is active. Equal sequence numbers in both sectors are
+   decided for the higher chosen slot, and then for sector 264.
+4. The other sector is erased when its highest slot that is not blank holds no
+   accepted record, unless a compaction into it follows in the same boot.
+5. The chosen record is written again when the log of the active sector needs
+   it (below).
+6. The table is written into the CAM shadow and swapped, and only then does
+   ``bank_ready`` rise.
+
+A slot is blank when every cell of its three copies reads 1 at the
+blank-check code, which lies halfway between the erase-verify code and
+nominal (NOMINAL_REF minus EV_OFFSET / 2, rounded down). Erased cells sit
+below the erase-verify code, so read noise cannot make a blank slot look
+written. A torn pulse that moved cells past the blank-check code makes the
+slot not blank on every boot. A fainter tear can read blank, which is
 harmless. Its cells stay below the blank-check code and so read 1 at nominal,
 and a record written over it must first pass the program blank check at the
-same code, or the record moves to the next slot. For each slot that is not
-blank,
-the three copies are read at the nominal code and corrected, the three corrected
-records are voted bit by bit (an uncorrectable copy votes with its data bits as
-read), and the voted record is tested for acceptance.
-The accepted record in the highest slot wins, whatever its sequence number. A
-slot is clean when its three copies decode without error and equal the voted
+same code, or the record moves to the next slot.
+
+Each log is read in two passes. The first reads all 192 copies at the
+blank-check code and the second reads the copies of the slots that are not
+blank at the nominal code. The three copies of a slot are corrected, voted bit
+by bit (an uncorrectable copy votes with its data bits as read) and tested for
+acceptance. A read that ends with an error status counts as not blank in the
+first pass and as unclean in the second. The accepted record in the highest
+slot of a sector is that sector's chosen record, whatever its sequence number.
+A slot is clean when its three copies decode without error and equal the voted
 record.
 
-The chosen table is written again before the bank becomes ready when the chosen
-slot is not clean, when a slot that is not blank lies above the chosen slot, or
-when no record was accepted while some slot is not blank. It is written with
-the chosen sequence number plus one (1 when none was chosen, with an empty
-table) into the lowest blank slot above the highest slot that is not blank. A
-slot that cannot be rewritten raises the record error and the bank still
-becomes ready with the chosen table. The table is then written into the CAM
-shadow and swapped, and only then does ``bank_ready`` rise.
+The chosen record of the active sector is written again when it is not clean,
+when a slot that is not blank lies above it, or when no record was accepted
+while some slot of the active sector is not blank. It is written with the
+chosen sequence number plus one (1 when none was chosen, with an empty table)
+into the lowest blank slot above the highest slot that is not blank, or by a
+compaction (section 10.5) when the active sector has no such slot. A rewrite
+or erase that fails raises the record error, and the bank still becomes ready
+with the chosen table.
 
-The boot runs in two passes. The first reads all 192 copies at the
-blank-check code and the second reads the copies of the slots that are not
-blank at the nominal code. A read that ends with an error status counts as not
-blank in the first pass and as unclean in the second.
+The erase of step 4 removes a compaction that was cut before its record
+committed. Its record can be torn in a way that the vote accepts on one boot
+and rejects on another, and an old record left above it in the log of the
+active sector would then lose to it. A sector that was left by a completed
+compaction has an accepted record on top and is kept.
 
 A torn record costs at most one extra slot, because the rewrite makes a clean
-slot that is the highest one, and later boots choose it without a rewrite. A torn third copy can read clean on
-one boot and unclean on a later one, so its rewrite may come at that later
-boot. The mapping is the same on both, because the first two copies decide the
-vote.
+slot that is the highest one, and later boots choose it without a rewrite. A
+torn third copy can read clean on one boot and unclean on a later one, so its
+rewrite may come at that later boot. The mapping is the same on both, because
+the first two copies decide the vote.
 
-10.4 Record write
------------------
+10.5 Record write and compaction
+--------------------------------
 
 A record write takes a new spare table and writes it with the current sequence
 number plus one into the lowest blank slot above the highest slot that is not
-blank, copies 0, 1 and 2 in order, each as a program command with verify. The
-record is committed when all three copies end OK. A copy that fails abandons the
-slot and the record is written again in the next slot. When no slot is left, the
-write ends with a record error. After the commit the CAM shadow of the bank is
-written and swapped, which invalidates the line buffers of that bank.
+blank in the active sector, copies 0, 1 and 2 in order, each as a program
+command with verify. The record is committed when all three copies end OK. A
+copy that fails abandons the slot and the record is written again in the next
+slot. After the commit the CAM shadow of the bank is written and swapped,
+which invalidates the line buffers of that bank.
+
+When the active sector has no blank slot left, the write compacts the log
+into the other sector in the following steps.
+
+1. The other sector is erased with verify by an erase command on that
+   physical sector.
+2. When the trim unit has a table in use (``use_valid``), the trim area of
+   the other sector is written with that table and the sequence number of
+   the record, lines 192 to 197 in order. Without a table in use the trim
+   area is left blank.
+3. The record is written into slot 0 of the other sector as above. A copy
+   that fails moves it to the next slot of that sector.
+
+The other sector becomes active when the record commits. The log therefore
+never ends, and a sector left by a compaction keeps its log until the next
+compaction erases it. A failed erase or trim line, or a record that finds no
+slot in the other sector, ends the write with a record error and without a
+commit, and the old sector stays active. The table in use and the record are
+taken when the write starts and kept to its end.
 
 The record store is busy during the boot and during a write, and it refuses
 a write while it is busy or the bank is not ready. The record error flag stays
@@ -747,22 +824,48 @@ command: a start gets PSLVERR, and a command not yet taken by the engine ends
 ABORTED. A failed write or rewrite can leave a slot that a later boot resolves
 either way, so data written meanwhile could land under a mapping that does not
 survive. Host reads and further record writes continue, and a record write
-that commits clears the doubt because its slot is the highest. The next free slot moves above an abandoned slot even when the
-write later fails.
+that commits clears the doubt because its slot is the highest. The next free
+slot moves above an abandoned slot even when the write later fails.
 
-10.5 Outcomes of a reset during a record write
+10.6 Store
+----------
+
+A store command (``cmd_store`` with ``cmd_valid`` from the register block, in
+test mode) is a compaction of the current state. The trim area of the other
+sector receives the table in use, and slot 0 receives the current spare table
+with the next sequence number, whatever the command's table holds. It commits,
+ends and fails as a compacting record write does. The register block refuses a
+store when the bank has no table in use, when that table fails the table rules,
+when the store is busy and when the bank is not ready.
+
+10.7 Outcomes of a reset during a record write
 ----------------------------------------------
 
-The following table gives the mapping after a reset in each phase of a record
-write.
+The following table gives the active sector and the mapping after a reset in
+each phase of a record write, a compaction or a store. Old means the sector
+that was active and the table of its last committed record.
 
-==========================  ===================================================
-Reset during                Mapping after the next boot
-==========================  ===================================================
-copy 0                      old, the slot fails the vote or reads blank
-copy 1 or copy 2            old or new, made final by the boot rewrite
-CAM swap after the commit   new
-==========================  ===================================================
+================================  ==============  ====================================================
+Reset during                      Active sector   Mapping after the next boot
+================================  ==============  ====================================================
+copy 0 of an appended record      old             old, the slot fails the vote or reads blank
+copy 1 or copy 2, appended        old             old or new, made final by the boot rewrite
+CAM swap after the commit         old             new
+compaction erase                  old             old, the other sector is erased again at boot
+compaction trim area              old             old; the other sector is erased at boot when its
+                                                  log is not blank; an accepted trim word in it is
+                                                  loaded
+copy 0 of the compaction record   old             old, the other sector is erased at boot
+copy 1 of the compaction record   old or new      old with the other sector erased at boot, or new
+                                                  with the record rewritten into slot 1
+copy 2 of the compaction record   new             new, rewritten into slot 1 when not clean
+CAM swap after a compaction       new             new
+================================  ==============  ====================================================
+
+A store follows the compaction rows with its own table in the trim area. When
+a store is cut after two or more copies of its trim area are written, the next
+boot loads the stored trim table even though its record did not commit,
+because the trim areas are read before the logs.
 
 11 Registers
 ============
@@ -819,6 +922,9 @@ host read and CAM swap of that bank            read uses the mapping in force at
 user command and CAM swap of that bank         command uses the mapping in force when taken
 line fill and invalidation of that bank        fill dropped, data still returned
 record write and user command, one bank        command waits for the whole write, ABORTED on error
+store and record write, one bank               the one taken first runs to its end; a repair write taken with it goes first
+band change during a compaction or store       trim table and record kept as taken at the start of the write
+band change during a boot log pass             both logs read at the codes sampled when ``boot_go`` was seen
 relocation and user command to that sector     command waits until the relocation ends
 relocation and scan start of that sector       scan start refused (PSLVERR)
 manual repair start and automatic issue        manual start first
