@@ -856,8 +856,8 @@ compaction trim area              old             old; the other sector is erase
                                                   log is not blank; an accepted trim word in it is
                                                   loaded
 copy 0 of the compaction record   old             old, the other sector is erased at boot
-copy 1 of the compaction record   old or new      old with the other sector erased at boot, or new
-                                                  with the record rewritten into slot 1
+copy 1 of the compaction record   old or new      old with the other sector erased at boot, or
+                                                  new with the record rewritten into slot 1
 copy 2 of the compaction record   new             new, rewritten into slot 1 when not clean
 CAM swap after a compaction       new             new
 ================================  ==============  ====================================================
@@ -922,7 +922,7 @@ host read and CAM swap of that bank            read uses the mapping in force at
 user command and CAM swap of that bank         command uses the mapping in force when taken
 line fill and invalidation of that bank        fill dropped, data still returned
 record write and user command, one bank        command waits for the whole write, ABORTED on error
-store and record write, one bank               the one taken first runs to its end; a repair write taken with it goes first
+store and record write, one bank               the first taken runs to its end, repair first in one cycle
 band change during a compaction or store       trim table and record kept as taken at the start of the write
 band change during a boot log pass             both logs read at the codes sampled when ``boot_go`` was seen
 relocation and user command to that sector     command waits until the relocation ends
