@@ -23,6 +23,7 @@ proofs=(
   cbr_bank_seq:host
   cbr_pe_engine
   cbr_record_store
+  cbr_record_store_compact
   cbr_jtag_bridge
 )
 if [ $# -gt 0 ]; then

@@ -1,5 +1,5 @@
 // =============================================================================
-// cbr_record_store_props.sv : record commit before swap for simulation
+// cbr_record_store_props.sv : record commit and compaction rules for simulation
 // =============================================================================
 
 module cbr_record_store_props
@@ -33,7 +33,14 @@ module cbr_record_store_props
     input logic         repair_cmd_ready,
     input spare_table_t repair_cmd_table,
     input logic         repair_done,
-    input logic         repair_committed
+    input logic         repair_committed,
+
+    // boot choice and active sector
+    input logic              choosing,
+    input logic              chosen_valid,
+    input logic              chosen_sector,
+    input logic [SLOT_W-1:0] chosen_slot,
+    input logic              active
 );
 
   localparam int unsigned COPY_W = 2;
@@ -144,6 +151,57 @@ module cbr_record_store_props
       && (!cam_sh_valid || cam_sh_lsect == table_q[cam_sh_spare].lsect))
   else $error("shadow entry differs from the committed table");
 
+  // ---------------------------------------------------------------------------
+  // Latest committed record kept
+  // ---------------------------------------------------------------------------
+  // The boot's chosen record is the latest one until three copies of another
+  // slot end OK.
+  logic              pe_sector;
+  logic              third_ok;
+  logic              started_q;
+  logic              keep_valid_q;
+  logic              keep_sector_q;
+  logic [SLOT_W-1:0] keep_slot_q;
+
+  assign pe_sector = pe_cmd_addr.psect[0];
+  assign third_ok = pe_done && pe_status == PE_OK && open_record_q && open_copy_q == COPY_W'(2) &&
+                    ok_copies_q == 3'b011 && open_slot_q == ok_slot_q &&
+                    open_psect_q == ok_psect_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started_q     <= 1'b0;
+      keep_valid_q  <= 1'b0;
+      keep_sector_q <= 1'b0;
+      keep_slot_q   <= '0;
+    end else if (choosing) begin
+      started_q     <= 1'b1;
+      keep_valid_q  <= chosen_valid;
+      keep_sector_q <= chosen_sector;
+      keep_slot_q   <= chosen_slot;
+    end else if (third_ok) begin
+      keep_valid_q  <= 1'b1;
+      keep_sector_q <= ok_psect_q[0];
+      keep_slot_q   <= ok_slot_q;
+    end
+  end
+
+  p_keep_not_erased :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_q && keep_valid_q && pe_accept && pe_cmd_op == PE_ERASE |-> pe_sector != keep_sector_q)
+  else $error("erase of the sector that holds the latest committed record");
+
+  p_keep_not_programmed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_q && keep_valid_q && pe_accept && pe_record && pe_sector == keep_sector_q
+      |-> pe_slot != keep_slot_q)
+  else $error("program over the latest committed record");
+
+  p_erase_other_sector :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pe_cmd_valid && pe_cmd_op == PE_ERASE |-> pe_sector != active)
+  else $error("erase of the active sector");
+
   c_swap_after_write :
   cover property (@(posedge clk) disable iff (!rst_n) write_q && cam_swap);
 
@@ -175,5 +233,10 @@ bind cbr_record_store cbr_record_store_props u_record_store_props (
     .repair_cmd_ready(rec_repair.cmd_ready),
     .repair_cmd_table(rec_repair.cmd_table),
     .repair_done     (rec_repair.done),
-    .repair_committed(rec_repair.committed)
+    .repair_committed(rec_repair.committed),
+    .choosing        (state_q == ST_CHOOSE),
+    .chosen_valid    (chosen_valid),
+    .chosen_sector   (pick),
+    .chosen_slot     (best_slot_q[pick]),
+    .active          (active_q)
 );

@@ -11,6 +11,7 @@ rtl/rec/cbr_rec_trim_scan.sv
 rtl/rec/cbr_rec_writer.sv
 rtl/rec/cbr_record_store.sv
 rtl/chk/cbr_record_store_chk.sv
+formal/sva/cbr_record_store_props.sv
 dv/unit/rec/tb_record_store.sv
 --top tb_record_store
 +seed=1
