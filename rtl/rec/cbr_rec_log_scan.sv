@@ -42,7 +42,8 @@ module cbr_rec_log_scan
     output logic [SLOT_W-1:0] best_slot,
     output logic              best_clean,
     output spare_table_t      best_table,
-    output logic [ SEQ_W-1:0] best_seq
+    output logic [ SEQ_W-1:0] best_seq,
+    output logic [ SEQ_W-1:0] first_seq
 );
 
   // ---------------------------------------------------------------------------
@@ -178,6 +179,7 @@ module cbr_rec_log_scan
       best_clean      <= 1'b0;
       best_table      <= '0;
       best_seq        <= '0;
+      first_seq       <= '0;
       done            <= 1'b0;
     end else begin
       done          <= 1'b0;
@@ -198,6 +200,7 @@ module cbr_rec_log_scan
       end
 
       // slots come back in ascending order, so the last accepted one is the highest
+      if (accept && !best_valid) first_seq <= check_record_q.seq;
       if (accept) begin
         best_valid <= 1'b1;
         best_slot  <= check_slot_q;
@@ -223,6 +226,7 @@ module cbr_rec_log_scan
             best_clean      <= 1'b0;
             best_table      <= '0;
             best_seq        <= '0;
+            first_seq       <= '0;
             state_q         <= SC_BLANK;
           end
         end

@@ -13,6 +13,8 @@ module cbr_rec_writer
     // write request, sampled at start
     input logic               start,
     input logic               compact,
+    input logic               erase_ok,
+    input logic               skip_seq,
     input logic               clear,
     input logic               sector,
     input logic [   SLOT_W:0] slot,
@@ -27,6 +29,7 @@ module cbr_rec_writer
     output logic              cleared,
     output logic              commit_sector,
     output logic [SLOT_W-1:0] commit_slot,
+    output logic [ SEQ_W-1:0] commit_seq,
 
     // a slot of the active sector given up, with the next slot
     output logic              abandon,
@@ -86,6 +89,7 @@ module cbr_rec_writer
   logic                           sector_q;
   logic                           compact_q;
   logic                           forced_q;
+  logic                           full_q;
   logic                           clear_q;
   logic         [       SLOT_W:0] slot_q;
   logic         [     COPY_W-1:0] copy_q;
@@ -169,6 +173,7 @@ module cbr_rec_writer
       sector_q      <= 1'b0;
       compact_q     <= 1'b0;
       forced_q      <= 1'b0;
+      full_q        <= 1'b0;
       clear_q       <= 1'b0;
       slot_q        <= '0;
       copy_q        <= '0;
@@ -184,6 +189,7 @@ module cbr_rec_writer
       cleared       <= 1'b0;
       commit_sector <= 1'b0;
       commit_slot   <= '0;
+      commit_seq    <= '0;
       abandon       <= 1'b0;
       abandon_next  <= '0;
     end else begin
@@ -198,6 +204,7 @@ module cbr_rec_writer
             sector_q     <= sector;
             compact_q    <= 1'b0;
             forced_q     <= compact;
+            full_q       <= 1'b0;
             clear_q      <= clear;
             slot_q       <= slot;
             copy_q       <= '0;
@@ -222,7 +229,14 @@ module cbr_rec_writer
         WR_CRC_WAIT: begin
           if (crc_out_valid) begin
             crc_q <= crc_out;
-            if (forced_q || slot_q == SLOT_NONE) begin
+            if ((forced_q || full_q || slot_q == SLOT_NONE) && !erase_ok) begin
+              done    <= 1'b1;
+              state_q <= WR_IDLE;
+            end else if (skip_seq && !full_q && slot_q == SLOT_NONE) begin
+              full_q  <= 1'b1;
+              seq_q   <= seq_q + 1'b1;
+              state_q <= WR_CRC;
+            end else if (forced_q || full_q || slot_q == SLOT_NONE) begin
               compact_q <= 1'b1;
               state_q   <= WR_ERASE;
             end else begin
@@ -237,6 +251,11 @@ module cbr_rec_writer
 
         // A failed copy gives up the slot. Past the last slot of the active
         // sector the write compacts, past the last of the new sector it fails.
+        // Without erase_ok the active sector holds no clean record of the
+        // table, and the erase would remove the only stable copy, so the
+        // write fails instead. A boot rewrite that compacts takes the next
+        // number but one, because the cut record it replaces may stay
+        // readable in the old sector with the next number.
         WR_PROGRAM_WAIT: begin
           if (pe_done) begin
             if (pe_ok) begin
@@ -245,6 +264,7 @@ module cbr_rec_writer
                 committed     <= 1'b1;
                 commit_sector <= target;
                 commit_slot   <= slot_q[SLOT_W-1:0];
+                commit_seq    <= seq_q;
                 state_q       <= WR_IDLE;
               end else begin
                 copy_q  <= copy_q + 1'b1;
@@ -259,9 +279,13 @@ module cbr_rec_writer
               end
               if (slot_q + 1'b1 != SLOT_NONE) begin
                 state_q <= WR_PROGRAM;
-              end else if (compact_q) begin
+              end else if (compact_q || !erase_ok) begin
                 done    <= 1'b1;
                 state_q <= WR_IDLE;
+              end else if (skip_seq) begin
+                full_q  <= 1'b1;
+                seq_q   <= seq_q + 1'b1;
+                state_q <= WR_CRC;
               end else begin
                 compact_q <= 1'b1;
                 state_q   <= WR_ERASE;

@@ -88,10 +88,12 @@ module cbr_record_store
   logic         [      SECTORS-1:0] best_clean_q;
   spare_table_t [      SECTORS-1:0] best_table_q;
   logic         [SECTORS-1:0][SEQ_W-1:0] best_seq_q;
+  logic         [SECTORS-1:0][SEQ_W-1:0] first_seq_q;
 
   // record being written
   logic                             write_compact_q;
   logic                             rewrite_q;
+  logic                             stable_q;
   logic         [        SEQ_W-1:0] write_seq_q;
   spare_table_t                     write_table_q;
   logic         [         SLOT_W:0] write_slot_q;
@@ -196,6 +198,7 @@ module cbr_record_store
   logic                log_best_clean;
   spare_table_t        log_best_table;
   logic [ SEQ_W-1:0]   log_best_seq;
+  logic [ SEQ_W-1:0]   log_first_seq;
 
   assign log_scan_start = (state_q == ST_LOG_START);
 
@@ -229,7 +232,8 @@ module cbr_record_store
       .best_slot    (log_best_slot),
       .best_clean   (log_best_clean),
       .best_table   (log_best_table),
-      .best_seq     (log_best_seq)
+      .best_seq     (log_best_seq),
+      .first_seq    (log_first_seq)
   );
 
   // ---------------------------------------------------------------------------
@@ -252,6 +256,7 @@ module cbr_record_store
   logic              write_cleared;
   logic              write_commit_sector;
   logic [SLOT_W-1:0] write_commit_slot;
+  logic [ SEQ_W-1:0] write_commit_seq;
   logic              write_abandon;
   logic [  SLOT_W:0] write_abandon_next;
   logic              write_compacting;
@@ -267,6 +272,8 @@ module cbr_record_store
       .rst_n             (rst_n),
       .start             (write_start),
       .compact           (write_compact_q),
+      .erase_ok          (stable_q),
+      .skip_seq          (boot_q),
       .clear             (write_clear),
       .sector            (active_q),
       .slot              (write_slot_q),
@@ -279,6 +286,7 @@ module cbr_record_store
       .cleared           (write_cleared),
       .commit_sector     (write_commit_sector),
       .commit_slot       (write_commit_slot),
+      .commit_seq        (write_commit_seq),
       .abandon           (write_abandon),
       .abandon_next      (write_abandon_next),
       .compacting        (write_compacting),
@@ -331,11 +339,10 @@ module cbr_record_store
   // ---------------------------------------------------------------------------
   // Active sector choice
   // ---------------------------------------------------------------------------
-  // The sector with the newer chosen record is active. Equal numbers can only
-  // follow a compaction whose first record was torn and read as rejected at
-  // one boot, after which the old sector took a record in a slot that read
-  // blank. That record came later and lies in the higher slot, so the higher
-  // slot wins a tie.
+  // The sector with the newer chosen record is active. Equal numbers come from
+  // one record found in both sectors, as a retry after a failed copy or a
+  // cut erase of the old sector shows. The sector whose lowest accepted
+  // record is newer then wins, which is the sector the record was moved to.
   logic [SEQ_W-1:0] seq_ahead;
   logic             pick;
   logic             chosen_valid;
@@ -348,7 +355,7 @@ module cbr_record_store
   assign seq_ahead = best_seq_q[1] - best_seq_q[0];
   assign pick = best_valid_q[1] &&
                 (!best_valid_q[0] || seq_newer(best_seq_q[1], best_seq_q[0]) ||
-                 (seq_ahead == '0 && best_slot_q[1] > best_slot_q[0]));
+                 (seq_ahead == '0 && seq_newer(first_seq_q[1], first_seq_q[0])));
 
   assign chosen_valid = best_valid_q[pick];
   assign chosen_table = chosen_valid ? best_table_q[pick] : '0;
@@ -359,11 +366,10 @@ module cbr_record_store
                            (top_nonblank_q[pick] != best_slot_q[pick]));
 
   // A compaction cut before its first record committed can leave a torn
-  // record on top of the other sector, which a later boot might accept. The
-  // boot erases that sector, unless a compaction into it follows anyway.
-  assign clear_needed = any_nonblank_q[!pick] &&
-                        (!best_valid_q[!pick] || top_nonblank_q[!pick] != best_slot_q[!pick]) &&
-                        !(rewrite_needed && log_end == (SLOT_W + 1)'(SLOTS));
+  // record in the other sector, which a later boot might accept. A sector
+  // without an accepted record holds nothing else of use, so the boot erases
+  // it before any rewrite.
+  assign clear_needed = any_nonblank_q[!pick] && !best_valid_q[!pick];
 
   // ---------------------------------------------------------------------------
   // CAM shadow
@@ -408,8 +414,10 @@ module cbr_record_store
       best_clean_q      <= '0;
       best_table_q      <= '0;
       best_seq_q        <= '0;
+      first_seq_q       <= '0;
       write_compact_q   <= 1'b0;
       rewrite_q         <= 1'b0;
+      stable_q          <= 1'b0;
       write_seq_q       <= '0;
       write_table_q     <= '0;
       write_slot_q      <= '0;
@@ -473,6 +481,7 @@ module cbr_record_store
             best_clean_q[sector_q]   <= log_best_clean;
             best_table_q[sector_q]   <= log_best_table;
             best_seq_q[sector_q]     <= log_best_seq;
+            first_seq_q[sector_q]    <= log_first_seq;
             sector_q                 <= !sector_q;
             state_q                  <= sector_q ? ST_CHOOSE : ST_LOG_START;
           end
@@ -491,6 +500,7 @@ module cbr_record_store
           write_committed_q <= 1'b0;
           shadow_index_q    <= '0;
           rewrite_q         <= rewrite_needed;
+          stable_q          <= !chosen_valid || best_clean_q[pick];
           if (clear_needed) state_q <= ST_CLEAR_START;
           else if (rewrite_needed) state_q <= ST_WRITE_START;
           else state_q <= ST_SHADOW;
@@ -500,10 +510,12 @@ module cbr_record_store
           state_q <= ST_CLEAR_WAIT;
         end
 
+        // the rewrite follows a clear that succeeded
         ST_CLEAR_WAIT: begin
           if (write_done) begin
             if (!write_cleared) rec_error_q <= 1'b1;
-            state_q <= rewrite_q ? ST_WRITE_START : ST_SHADOW;
+            shadow_index_q <= '0;
+            state_q        <= (rewrite_q && write_cleared) ? ST_WRITE_START : ST_SHADOW;
           end
         end
 
@@ -516,8 +528,10 @@ module cbr_record_store
           if (write_done) begin
             if (write_committed) begin
               write_committed_q <= 1'b1;
+              stable_q          <= 1'b1;
               active_q          <= write_commit_sector;
               next_slot_q       <= (SLOT_W + 1)'(write_commit_slot) + 1'b1;
+              write_seq_q       <= write_commit_seq;
               shadow_index_q    <= '0;
               state_q           <= ST_SHADOW;
             end else begin

@@ -42,6 +42,7 @@ module tb_record_store;
     bit               uncertain_above;
     spare_table_t     table_;
     logic [SEQ_W-1:0] seq;
+    logic [SEQ_W-1:0] first_seq;
   } sector_view_t;
 
   typedef struct {
@@ -577,6 +578,7 @@ module tb_record_store;
     view.uncertain_above = 1'b0;
     view.table_          = '0;
     view.seq             = '0;
+    view.first_seq       = '0;
     for (int slot = 0; slot < LOG_SLOTS; slot++) begin
       line_t data     [RECORD_COPIES];
       bit    error    [RECORD_COPIES];
@@ -608,6 +610,7 @@ module tb_record_store;
       if (record_ok(voted)) begin
         record_t fields;
         fields               = record_t'(voted);
+        if (view.chosen < 0) view.first_seq = fields.seq;
         view.chosen          = slot;
         view.uncertain_above = 1'b0;
         view.table_          = fields.table_;
@@ -679,7 +682,7 @@ module tb_record_store;
 
     pick = views[1].chosen >= 0 &&
            (views[0].chosen < 0 || seq_newer(views[1].seq, views[0].seq) ||
-            (views[1].seq == views[0].seq && views[1].chosen > views[0].chosen));
+            (views[1].seq == views[0].seq && seq_newer(views[1].first_seq, views[0].first_seq)));
     active_view = views[pick];
 
     expect_boot.exact           = !views[0].uncertain_above && !views[1].uncertain_above;
@@ -693,17 +696,22 @@ module tb_record_store;
     expect_boot.rewrite_slot    = -1;
     expect_boot.rewrite_compact = 1'b0;
     expect_boot.rewrite_record  = '0;
-    expect_boot.clear = views[!pick].top >= 0 && views[!pick].top != views[!pick].chosen &&
-                        !(expect_boot.rewrite && active_view.top + 1 >= LOG_SLOTS);
+    // a sector with nothing accepted is erased first; a rewrite that compacts
+    // needs a clean chosen record and skips one number
+    expect_boot.clear = views[!pick].top >= 0 && views[!pick].chosen < 0;
     if (expect_boot.rewrite) begin
-      expect_boot.rewrite_record = make_record(expect_boot.seq + 1'b1, expect_boot.table_);
-      expect_boot.seq            = expect_boot.seq + 1'b1;
-      if (active_view.top + 1 >= LOG_SLOTS) begin
+      if (active_view.top + 1 >= LOG_SLOTS && active_view.chosen >= 0 && !active_view.clean) begin
+        expect_boot.rec_error = 1'b1;
+      end else if (active_view.top + 1 >= LOG_SLOTS) begin
+        expect_boot.rewrite_record  = make_record(expect_boot.seq + 2'd2, expect_boot.table_);
+        expect_boot.seq             = expect_boot.seq + 2'd2;
         expect_boot.rewrite_compact = 1'b1;
         expect_boot.rewrite_slot    = 0;
         expect_boot.active          = !pick;
         expect_boot.next_slot       = 1;
       end else begin
+        expect_boot.rewrite_record = make_record(expect_boot.seq + 1'b1, expect_boot.table_);
+        expect_boot.seq            = expect_boot.seq + 1'b1;
         expect_boot.rewrite_slot = active_view.top + 1;
         expect_boot.next_slot    = active_view.top + 2;
       end
@@ -1240,7 +1248,17 @@ module tb_record_store;
     line = log_index(LOG_SLOTS - 1, 2);
     line_prog[line][5] = ~line_prog[line][5];
     boot_and_check("full log unclean top", chosen);
-    if (rec_regs.active != 1'b1) fail("full log unclean top: no compaction at boot");
+    if (!rec_regs.rec_error || rec_regs.active != 1'b0)
+      fail("full log unclean top: compacted without a clean record");
+
+    // a torn slot above a clean top record of a full sector: compaction at boot
+    erase_log();
+    fill_slots(0, LOG_SLOTS - 1, 13);
+    line = log_index(LOG_SLOTS - 1, 0);
+    line_prog[line][3] = 1'b1;
+    line_prog[line][70] = 1'b1;
+    boot_and_check("full log torn top", chosen);
+    if (rec_regs.active != 1'b1) fail("full log torn top: no compaction at boot");
 
     // the last slots abandoned, then the compaction
     erase_log();
