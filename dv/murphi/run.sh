@@ -10,11 +10,16 @@ threads=${MURPHI_THREADS:-2}
 mkdir -p "$out"
 failures=0
 
-# Build one model variant from sed edits of the constants.
+# Build one model variant from sed edits of the constants. The record log
+# model ends idle once its budgets are spent, so it checks progress by its
+# liveness property instead of the deadlock check.
+model=cbr_repair
+deadlock=stuck
+
 build() {
   local name=$1 edits=$2
-  sed -E "$edits" "$here/cbr_repair.m" > "$out/$name.m"
-  rumur --threads "$threads" --deadlock-detection stuck "$out/$name.m" -o "$out/$name.c"
+  sed -E "$edits" "$here/$model.m" > "$out/$name.m"
+  rumur --threads "$threads" --deadlock-detection "$deadlock" "$out/$name.m" -o "$out/$name.c"
   cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
 }
 
@@ -62,6 +67,21 @@ check_caught release_at_commit "$small; $(set_const RELEASE_AT_SWAP 0)" "$data"
 check_caught no_boot_rewrite "$small; $(set_const BOOT_REWRITE 0)" "$boot"
 check_caught boot_stops_at_blank "$small; $(set_const BOOT_SCAN_ALL 0)" "$boot"
 check_caught no_read_only "$small; $(set_const NSLOTS 2); $(set_const READ_ONLY_ON_LOG_ERROR 0)" "$boot"
+
+# Two-sector log with compaction, two slots per sector
+model=cbr_record_log
+deadlock=off
+latest="boot resolves to the latest committed mapping or the one being written"
+kept="the latest committed mapping has a slot that every boot accepts"
+check_pass log_compaction ""
+check_pass log_compaction_empty_start "$(set_const START_FULL 0)"
+check_caught log_no_clear "$(set_const CLEAR_AT_BOOT 0)" "$latest"
+check_caught log_unstable_erase "$(set_const STABLE_ERASE 0)" "$kept"
+check_caught log_no_skip "$(set_const SKIP_SEQ 0)" "$latest"
+check_caught log_tie_to_264 "$(set_const TIE_BY_FIRST 0)" "$latest"
+check_caught log_highest_slot "$(set_const ACTIVE_BY_SEQ 0)" "$kept"
+check_caught log_erase_active "$(set_const ERASE_OTHER 0)" "$kept"
+check_caught log_no_boot_rewrite "$(set_const BOOT_REWRITE 0)" "$kept"
 
 if [[ $failures -ne 0 ]]; then
   echo "$failures model check(s) failed"

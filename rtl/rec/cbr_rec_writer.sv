@@ -253,9 +253,10 @@ module cbr_rec_writer
         // sector the write compacts, past the last of the new sector it fails.
         // Without erase_ok the active sector holds no clean record of the
         // table, and the erase would remove the only stable copy, so the
-        // write fails instead. A boot rewrite that compacts takes the next
-        // number but one, because the cut record it replaces may stay
-        // readable in the old sector with the next number.
+        // write fails instead. A write that compacts after giving up a slot,
+        // and a boot rewrite that compacts, take the next number but one,
+        // because a record with the next number may stay readable in the
+        // old sector.
         WR_PROGRAM_WAIT: begin
           if (pe_done) begin
             if (pe_ok) begin
@@ -282,13 +283,10 @@ module cbr_rec_writer
               end else if (compact_q || !erase_ok) begin
                 done    <= 1'b1;
                 state_q <= WR_IDLE;
-              end else if (skip_seq) begin
+              end else begin
                 full_q  <= 1'b1;
                 seq_q   <= seq_q + 1'b1;
                 state_q <= WR_CRC;
-              end else begin
-                compact_q <= 1'b1;
-                state_q   <= WR_ERASE;
               end
             end
           end

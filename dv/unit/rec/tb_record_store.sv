@@ -1260,12 +1260,12 @@ module tb_record_store;
     boot_and_check("full log torn top", chosen);
     if (rec_regs.active != 1'b1) fail("full log torn top: no compaction at boot");
 
-    // the last slots abandoned, then the compaction
+    // the last slots abandoned, then the compaction, which skips one number
     erase_log();
     fill_slots(0, LOG_SLOTS - 2, 11);
     boot_and_check("nearly full", chosen);
     table_in = random_table();
-    seq      = rec_regs.seq + 1'b1;
+    seq      = rec_regs.seq + 2'd2;
     fail_at.push_back(pe_count);
     fail_at.push_back(pe_count + 2);
     first_log = pe_log.size() + 3;

@@ -1,0 +1,631 @@
+-- =============================================================================
+-- cbr_record_log.m : two-sector record log with compaction
+-- =============================================================================
+
+const
+  NSLOTS:        2;
+  MAXSEQ:        12;
+  MAXTAB:        6;
+  POWER_LOSSES:  2;
+  WRITES:        3;
+  STORES:        1;
+  COPY_FAILS:    1;
+  ERASE_FAILS:   1;
+  START_FULL:    1;
+
+  -- Protocol switches. The values below are the rules the model signs off;
+  -- run.sh flips each one to show that the checks catch its absence.
+  CLEAR_AT_BOOT:   1;
+  BOOT_REWRITE:    1;
+  ACTIVE_BY_SEQ:   1;
+  ERASE_OTHER:     1;
+  SKIP_SEQ:        1;
+  TIE_BY_FIRST:    1;
+  STABLE_ERASE:    1;
+
+type
+  sect_t:         0..1;
+  slot_t:         0..NSLOTS-1;
+  slot_or_none_t: 0..NSLOTS;
+  copy_t:         0..2;
+  seq_t:          0..MAXSEQ;
+  tab_t:          0..MAXTAB;
+  outcome_t:      0..2;
+  budget_t:       0..3;
+
+  copy_state_t:  enum {BLANK, FAINT, PARTIAL, GOOD};
+  store_state_t: enum {ST_SCAN, ST_DECIDE, ST_CLEAR, ST_WRITE, ST_ERASE, ST_CHECK, ST_PULSE,
+                       ST_IDLE};
+
+var
+  -- ---------------------------------------------------------------------------
+  -- Information block: copies, and the record each slot was last given
+  -- ---------------------------------------------------------------------------
+  copies:  array[sect_t] of array[slot_t] of array[copy_t] of copy_state_t;
+  rec_tab: array[sect_t] of array[slot_t] of tab_t;
+  rec_seq: array[sect_t] of array[slot_t] of seq_t;
+
+  -- ---------------------------------------------------------------------------
+  -- Ghost state and budgets
+  -- ---------------------------------------------------------------------------
+  durable:       tab_t;
+  pending_valid: boolean;
+  pending:       tab_t;
+  fresh:         tab_t;
+  losses_left:   budget_t;
+  writes_left:   budget_t;
+  stores_left:   budget_t;
+  fails_left:    budget_t;
+  erase_fails:   budget_t;
+
+  -- ---------------------------------------------------------------------------
+  -- Record store
+  -- ---------------------------------------------------------------------------
+  store:       store_state_t;
+  ready:       boolean;
+  rec_error:   boolean;
+  table:       tab_t;
+  table_seq:   seq_t;
+  active:      sect_t;
+  next_slot:   slot_or_none_t;
+
+  scan_sect:   sect_t;
+  scan_slot:   slot_t;
+  scan_top:    array[sect_t] of slot_or_none_t;
+  scan_chosen: array[sect_t] of slot_or_none_t;
+  scan_clean:  array[sect_t] of boolean;
+  scan_first:  array[sect_t] of slot_or_none_t;
+
+  rewrite_due:  boolean;
+  clear_due:    boolean;
+  stable:       boolean;
+  clearing:     boolean;
+  compacting:   boolean;
+  write_sect:   sect_t;
+  write_slot:   slot_or_none_t;
+  write_copy:   copy_t;
+  write_tab:    tab_t;
+  write_seq:    seq_t;
+  write_boot:   boolean;
+  write_pulsed: boolean;
+  abandoned:    boolean;
+
+-- =============================================================================
+-- Helpers
+-- =============================================================================
+
+procedure start_boot();
+begin
+  store     := ST_SCAN;
+  ready     := false;
+  rec_error := false;
+  scan_sect := 0;
+  scan_slot := 0;
+  for s: sect_t do
+    scan_top[s]    := NSLOTS;
+    scan_chosen[s] := NSLOTS;
+    scan_clean[s]  := true;
+    scan_first[s]  := NSLOTS;
+  end;
+  undefine table;
+  undefine table_seq;
+  undefine active;
+  undefine next_slot;
+  rewrite_due  := false;
+  clear_due    := false;
+  stable       := false;
+  clearing     := false;
+  compacting   := false;
+  undefine write_sect;
+  undefine write_slot;
+  undefine write_copy;
+  undefine write_tab;
+  undefine write_seq;
+  undefine write_boot;
+  undefine write_pulsed;
+  abandoned := false;
+end;
+
+procedure end_write();
+begin
+  compacting := false;
+  abandoned  := false;
+  undefine write_sect;
+  undefine write_slot;
+  undefine write_copy;
+  undefine write_tab;
+  undefine write_seq;
+  undefine write_boot;
+  undefine write_pulsed;
+end;
+
+-- the boot goes on after a clear or a rewrite, or the command ends
+procedure after_write();
+begin
+  if write_boot then
+    store := ST_IDLE;
+    ready := true;
+    if !rec_error then
+      durable       := table;
+      pending_valid := false;
+      undefine pending;
+    end;
+  else
+    if !write_pulsed then
+      pending_valid := false;
+      undefine pending;
+    end;
+    store := ST_IDLE;
+  end;
+  end_write();
+end;
+
+-- the boot rewrite, after any clear
+procedure start_rewrite();
+begin
+  if rewrite_due then
+    rewrite_due := false;
+    write_tab   := table;
+    write_seq   := table_seq + 1;
+    write_sect  := active;
+    write_slot  := next_slot;
+    store       := ST_WRITE;
+  else
+    after_write();
+  end;
+end;
+
+procedure write_error();
+begin
+  rec_error := true;
+  after_write();
+end;
+
+function newer(a: seq_t; b: seq_t): boolean;
+begin
+  return a > b;
+end;
+
+function good_copies(s: sect_t; k: slot_t): 0..3;
+var count: 0..3;
+begin
+  count := 0;
+  for c: copy_t do
+    if copies[s][k][c] = GOOD then count := count + 1; end;
+  end;
+  return count;
+end;
+
+-- Cells of a cut erase: a copy that was not blank reads any way at all.
+procedure erase_cells(s: sect_t; final: boolean);
+begin
+  for k: slot_t do
+    for c: copy_t do
+      if final then
+        copies[s][k][c] := BLANK;
+      elsif copies[s][k][c] != BLANK then
+        copies[s][k][c] := PARTIAL;
+      end;
+    end;
+    if final then
+      undefine rec_tab[s][k];
+      undefine rec_seq[s][k];
+    end;
+  end;
+end;
+
+-- =============================================================================
+-- Start state: a full sector 264 with two committed records, or an empty block
+-- =============================================================================
+
+startstate "power on"
+begin
+  for s: sect_t do
+    for k: slot_t do
+      for c: copy_t do
+        copies[s][k][c] := BLANK;
+      end;
+      undefine rec_tab[s][k];
+      undefine rec_seq[s][k];
+    end;
+  end;
+  durable := 0;
+  if START_FULL = 1 then
+    for k: slot_t do
+      for c: copy_t do
+        copies[0][k][c] := GOOD;
+      end;
+      rec_tab[0][k] := k + 1;
+      rec_seq[0][k] := k + 1;
+    end;
+    durable := NSLOTS;
+  end;
+  fresh         := durable + 1;
+  pending_valid := false;
+  undefine pending;
+  losses_left   := POWER_LOSSES;
+  writes_left   := WRITES;
+  stores_left   := STORES;
+  fails_left    := COPY_FAILS;
+  erase_fails   := ERASE_FAILS;
+  start_boot();
+end;
+
+-- =============================================================================
+-- Power loss
+-- =============================================================================
+
+rule "power loss"
+  losses_left > 0
+==>
+begin
+  losses_left := losses_left - 1;
+  start_boot();
+end;
+
+-- =============================================================================
+-- Boot load of both logs
+-- =============================================================================
+
+-- Outcome per copy: FAINT 0 blank, 1 not blank at the blank-check code;
+-- PARTIAL 0 clean record, 1 record after correction, 2 unreadable.
+function outcome_ok(state: copy_state_t; o: outcome_t): boolean;
+begin
+  switch state
+  case BLANK:   return o = 0;
+  case FAINT:   return o < 2;
+  case PARTIAL: return true;
+  else          return o = 0;
+  endswitch;
+end;
+
+ruleset o0: outcome_t; o1: outcome_t; o2: outcome_t do
+rule "boot scan slot"
+  store = ST_SCAN
+  & outcome_ok(copies[scan_sect][scan_slot][0], o0)
+  & outcome_ok(copies[scan_sect][scan_slot][1], o1)
+  & outcome_ok(copies[scan_sect][scan_slot][2], o2)
+==>
+var
+  outcome: array[copy_t] of outcome_t;
+  blank:   boolean;
+  votes:   0..3;
+  clean:   boolean;
+begin
+  outcome[0] := o0;
+  outcome[1] := o1;
+  outcome[2] := o2;
+  blank := true;
+  votes := 0;
+  clean := true;
+  for c: copy_t do
+    switch copies[scan_sect][scan_slot][c]
+    case BLANK:
+      clean := false;
+    case FAINT:
+      if outcome[c] = 1 then blank := false; end;
+      clean := false;
+    case PARTIAL:
+      blank := false;
+      if outcome[c] = 0 then votes := votes + 1; end;
+      if outcome[c] = 1 then votes := votes + 1; clean := false; end;
+      if outcome[c] = 2 then clean := false; end;
+    case GOOD:
+      blank := false;
+      votes := votes + 1;
+    endswitch;
+  end;
+
+  if !blank then
+    scan_top[scan_sect] := scan_slot;
+    if votes >= 2 then
+      scan_chosen[scan_sect] := scan_slot;
+      scan_clean[scan_sect]  := clean;
+      if scan_first[scan_sect] = NSLOTS then
+        scan_first[scan_sect] := scan_slot;
+      end;
+    end;
+  end;
+  if scan_slot = NSLOTS - 1 then
+    scan_slot := 0;
+    if scan_sect = 1 then
+      store := ST_DECIDE;
+    else
+      scan_sect := 1;
+    end;
+  else
+    scan_slot := scan_slot + 1;
+  end;
+end;
+end;
+
+rule "boot choose active sector"
+  store = ST_DECIDE
+==>
+var
+  pick:     sect_t;
+  valid:    array[sect_t] of boolean;
+  seq:      array[sect_t] of seq_t;
+  top:      slot_or_none_t;
+  chosen:   slot_or_none_t;
+  other:    sect_t;
+  full:     boolean;
+begin
+  for s: sect_t do
+    valid[s] := scan_chosen[s] < NSLOTS;
+    if valid[s] then
+      seq[s] := rec_seq[s][scan_chosen[s]];
+    else
+      seq[s] := 0;
+    end;
+  end;
+  pick := 0;
+  if valid[1] then
+    if !valid[0] then
+      pick := 1;
+    elsif ACTIVE_BY_SEQ = 1 then
+      if newer(seq[1], seq[0]) then
+        pick := 1;
+      elsif seq[1] = seq[0] & TIE_BY_FIRST = 1
+            & newer(rec_seq[1][scan_first[1]], rec_seq[0][scan_first[0]]) then
+        pick := 1;
+      end;
+    elsif scan_chosen[1] > scan_chosen[0] then
+      pick := 1;
+    end;
+  end;
+  other  := 1 - pick;
+  active := pick;
+  top    := scan_top[pick];
+  chosen := scan_chosen[pick];
+
+  if chosen < NSLOTS then
+    table     := rec_tab[pick][chosen];
+    table_seq := rec_seq[pick][chosen];
+  else
+    table     := 0;
+    table_seq := 0;
+  end;
+
+  assert table = durable | (pending_valid & table = pending)
+    "boot resolves to the latest committed mapping or the one being written";
+
+  rewrite_due := top < NSLOTS
+               & (chosen = NSLOTS | !scan_clean[pick] | top != chosen)
+               & BOOT_REWRITE = 1;
+  if top < NSLOTS then
+    next_slot := top + 1;
+  else
+    next_slot := 0;
+  end;
+  full      := next_slot = NSLOTS;
+  stable    := chosen = NSLOTS | scan_clean[pick] | STABLE_ERASE = 0;
+  clear_due := CLEAR_AT_BOOT = 1 & scan_top[other] < NSLOTS & scan_chosen[other] = NSLOTS;
+
+  for s: sect_t do
+    scan_top[s]    := NSLOTS;
+    scan_chosen[s] := NSLOTS;
+    scan_clean[s]  := true;
+    scan_first[s]  := NSLOTS;
+  end;
+
+  write_boot   := true;
+  write_pulsed := false;
+  if clear_due then
+    clear_due  := false;
+    clearing   := true;
+    write_sect := other;
+    store      := ST_ERASE;
+  else
+    start_rewrite();
+  end;
+end;
+
+-- =============================================================================
+-- Record write, compaction and clear
+-- =============================================================================
+
+rule "record write"
+  store = ST_IDLE & ready & !rec_error & writes_left > 0 & fresh < MAXTAB
+==>
+begin
+  writes_left   := writes_left - 1;
+  write_tab     := fresh;
+  fresh         := fresh + 1;
+  pending_valid := true;
+  pending       := write_tab;
+  write_seq     := table_seq + 1;
+  write_sect    := active;
+  write_slot    := next_slot;
+  write_boot    := false;
+  write_pulsed  := false;
+  store         := ST_WRITE;
+end;
+
+-- the current table into a new sector
+rule "store"
+  store = ST_IDLE & ready & !rec_error & stores_left > 0 & stable
+==>
+begin
+  stores_left   := stores_left - 1;
+  write_tab     := table;
+  pending_valid := true;
+  pending       := table;
+  write_seq     := table_seq + 1;
+  write_boot    := false;
+  write_pulsed  := false;
+  compacting    := true;
+  if ERASE_OTHER = 1 then
+    write_sect := 1 - active;
+  else
+    write_sect := active;
+  end;
+  store := ST_ERASE;
+end;
+
+rule "record slot"
+  store = ST_WRITE
+==>
+begin
+  if write_slot < NSLOTS then
+    write_copy := 0;
+    store      := ST_CHECK;
+  elsif compacting | !stable then
+    write_error();
+  else
+    compacting := true;
+    -- A boot rewrite or a write that gave up a slot leaves a record with the
+    -- same number behind, so it skips that number.
+    if (write_boot | abandoned) & SKIP_SEQ = 1 then
+      write_seq := write_seq + 1;
+    end;
+    if ERASE_OTHER = 1 then
+      write_sect := 1 - active;
+    else
+      write_sect := active;
+    end;
+    store := ST_ERASE;
+  end;
+end;
+
+-- A cut may come between the two steps, leaving any copy of the sector in
+-- any state.
+rule "erase pulse, partial"
+  store = ST_ERASE
+==>
+begin
+  erase_cells(write_sect, false);
+end;
+
+rule "erase verified"
+  store = ST_ERASE
+==>
+begin
+  erase_cells(write_sect, true);
+  if clearing then
+    clearing := false;
+    start_rewrite();
+  else
+    write_slot := 0;
+    write_copy := 0;
+    store      := ST_CHECK;
+  end;
+end;
+
+rule "erase exhausted"
+  store = ST_ERASE & erase_fails > 0
+==>
+begin
+  erase_fails := erase_fails - 1;
+  erase_cells(write_sect, false);
+  clearing    := false;
+  rewrite_due := false;
+  write_error();
+end;
+
+procedure abandon_slot();
+begin
+  write_slot := write_slot + 1;
+  if !compacting then
+    next_slot := write_slot;
+    abandoned := true;
+  end;
+  undefine write_copy;
+  store := ST_WRITE;
+end;
+
+ruleset faint_blank: boolean do
+rule "record copy blank check"
+  store = ST_CHECK
+  & (faint_blank | copies[write_sect][write_slot][write_copy] = FAINT)
+==>
+begin
+  switch copies[write_sect][write_slot][write_copy]
+  case BLANK:
+    store := ST_PULSE;
+  case FAINT:
+    if faint_blank then
+      store := ST_PULSE;
+    else
+      abandon_slot();
+    end;
+  else
+    abandon_slot();
+  endswitch;
+  if store = ST_PULSE then
+    rec_tab[write_sect][write_slot] := write_tab;
+    rec_seq[write_sect][write_slot] := write_seq;
+  end;
+end;
+end;
+
+-- Outcome 0 faint, 1 partial, 2 verified.
+ruleset outcome: outcome_t do
+rule "record copy pulse"
+  store = ST_PULSE
+==>
+begin
+  write_pulsed := true;
+  switch outcome
+  case 0:
+    if copies[write_sect][write_slot][write_copy] != PARTIAL then
+      copies[write_sect][write_slot][write_copy] := FAINT;
+    end;
+  case 1:
+    copies[write_sect][write_slot][write_copy] := PARTIAL;
+  case 2:
+    copies[write_sect][write_slot][write_copy] := GOOD;
+    if write_copy = 2 then
+      -- committed
+      durable       := write_tab;
+      pending_valid := false;
+      undefine pending;
+      table     := write_tab;
+      table_seq := write_seq;
+      if compacting then
+        active := write_sect;
+      end;
+      next_slot := write_slot + 1;
+      stable    := true;
+      after_write();
+    else
+      write_copy := write_copy + 1;
+      store      := ST_CHECK;
+    end;
+  endswitch;
+end;
+end;
+
+rule "record copy exhausted"
+  store = ST_PULSE & fails_left > 0
+==>
+begin
+  fails_left   := fails_left - 1;
+  write_pulsed := true;
+  copies[write_sect][write_slot][write_copy] := PARTIAL;
+  abandon_slot();
+end;
+
+-- =============================================================================
+-- Invariants
+-- =============================================================================
+
+-- A slot with two good copies is accepted by every boot. The mapping being
+-- written may stand in for the committed one, because the boot check above
+-- allows either.
+function held(t: tab_t): boolean;
+begin
+  return exists s: sect_t do exists k: slot_t do
+           !isundefined(rec_tab[s][k]) & rec_tab[s][k] = t & good_copies(s, k) >= 2
+         end end;
+end;
+
+invariant "the latest committed mapping has a slot that every boot accepts"
+  durable = 0 | rec_error | held(durable) | (pending_valid & held(pending));
+
+invariant "only a compaction writes outside the active sector"
+  (store = ST_CHECK | store = ST_PULSE) & !isundefined(active) & write_sect != active
+  -> compacting;
+
+liveness "bank becomes ready and idle"
+  ready & store = ST_IDLE;
