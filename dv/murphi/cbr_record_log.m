@@ -75,6 +75,7 @@ var
   scan_chosen: array[sect_t] of slot_or_none_t;
   scan_clean:  array[sect_t] of boolean;
   scan_first:  array[sect_t] of slot_or_none_t;
+  scan_zero:   array[sect_t] of boolean;
 
   rewrite_due:  boolean;
   clear_due:    boolean;
@@ -106,6 +107,7 @@ begin
     scan_chosen[s] := NSLOTS;
     scan_clean[s]  := true;
     scan_first[s]  := NSLOTS;
+    scan_zero[s]   := false;
   end;
   undefine table;
   undefine table_seq;
@@ -318,6 +320,9 @@ begin
 
   if !blank then
     scan_top[scan_sect] := scan_slot;
+    if scan_slot = 0 then
+      scan_zero[scan_sect] := true;
+    end;
     if votes >= 2 then
       scan_chosen[scan_sect] := scan_slot;
       scan_clean[scan_sect]  := clean;
@@ -400,13 +405,14 @@ begin
   end;
   full      := next_slot = NSLOTS;
   stable    := chosen = NSLOTS | scan_clean[pick] | STABLE_ERASE = 0;
-  clear_due := CLEAR_AT_BOOT = 1 & scan_top[other] < NSLOTS & scan_chosen[other] = NSLOTS;
+  clear_due := CLEAR_AT_BOOT = 1 & scan_zero[other] & scan_chosen[other] = NSLOTS;
 
   for s: sect_t do
     scan_top[s]    := NSLOTS;
     scan_chosen[s] := NSLOTS;
     scan_clean[s]  := true;
     scan_first[s]  := NSLOTS;
+    scan_zero[s]   := false;
   end;
 
   write_boot   := true;

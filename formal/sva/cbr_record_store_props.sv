@@ -78,8 +78,8 @@ module cbr_record_store_props
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_q     <= 1'b0;
-      table_q     <= '0;
+      write_q       <= 1'b0;
+      table_q       <= '0;
       open_copy_q   <= '0;
       open_slot_q   <= '0;
       open_record_q <= 1'b0;
@@ -89,7 +89,7 @@ module cbr_record_store_props
       ok_copies_q   <= '0;
     end else begin
       if (accept_repair || accept_regs) begin
-        write_q     <= 1'b1;
+        write_q <= 1'b1;
         table_q     <= accept_repair ? repair_cmd_table :
                        regs_cmd_store ? current_table : regs_cmd_table;
         ok_copies_q <= '0;

@@ -163,16 +163,18 @@ module cbr_record_store_chk
   // ---------------------------------------------------------------------------
   a_pe_info_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pe_cmd_valid |-> !pe_cmd_lsect_valid && info_sector(pe_cmd_addr) &&
-      (pe_cmd_op == PE_ERASE || pe_cmd_addr.line < LINE_W'(LOG_LINES) ||
-       (pe_cmd_addr.line >= LINE_W'(TRIM_AREA_LINE) && pe_cmd_addr.line < LINE_W'(AREA_END))))
+      pe_cmd_valid |-> !pe_cmd_lsect_valid && info_sector(
+      pe_cmd_addr
+  ) && (pe_cmd_op == PE_ERASE || pe_cmd_addr.line < LINE_W'(LOG_LINES) ||
+        (pe_cmd_addr.line >= LINE_W'(TRIM_AREA_LINE) && pe_cmd_addr.line < LINE_W'(AREA_END))))
   else $error("program or erase outside the record log and trim areas");
 
   a_rd_info_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_req_valid |-> rd_req_op == OP_READ && info_sector(rd_req_addr) &&
-      (rd_req_addr.line < LINE_W'(LOG_LINES) ||
-       (rd_req_addr.line >= LINE_W'(TRIM_AREA_LINE) && rd_req_addr.line < LINE_W'(AREA_END))))
+      rd_req_valid |-> rd_req_op == OP_READ && info_sector(
+      rd_req_addr
+  ) && (rd_req_addr.line < LINE_W'(LOG_LINES) ||
+        (rd_req_addr.line >= LINE_W'(TRIM_AREA_LINE) && rd_req_addr.line < LINE_W'(AREA_END))))
   else $error("read request outside the record log and trim areas");
 
   a_no_reads_when_ready :
@@ -188,27 +190,36 @@ module cbr_record_store_chk
   // ---------------------------------------------------------------------------
   a_erase_inactive_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pe_cmd_valid && pe_cmd_op == PE_ERASE |-> pe_cmd_addr.psect == sector_psect(!active))
+      pe_cmd_valid && pe_cmd_op == PE_ERASE |-> pe_cmd_addr.psect == sector_psect(
+      !active
+  ))
   else $error("erase of the active information sector");
 
   a_trim_write_inactive_only :
   assert property (@(posedge clk) disable iff (!rst_n)
       pe_cmd_valid && pe_cmd_op == PE_PROG && pe_cmd_addr.line >= LINE_W'(LOG_LINES)
-      |-> pe_cmd_addr.psect == sector_psect(!active))
+      |-> pe_cmd_addr.psect == sector_psect(
+      !active
+  ))
   else $error("trim area write to the active information sector");
 
   // Slots below the next slot of the active sector hold its committed records.
   a_no_program_below_next :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pe_cmd_valid && pe_cmd_op == PE_PROG && pe_cmd_addr.psect == sector_psect(active) &&
-      pe_cmd_addr.line < LINE_W'(LOG_LINES)
-      |-> (SLOT_W + 1)'(pe_cmd_addr.line[SLOT_W-1:0]) >= next_slot)
+      pe_cmd_valid && pe_cmd_op == PE_PROG && pe_cmd_addr.psect == sector_psect(
+      active
+  ) && pe_cmd_addr.line < LINE_W'(LOG_LINES) |-> (SLOT_W + 1)'(pe_cmd_addr.line[SLOT_W-1:0]) >=
+      next_slot)
   else $error("program over a committed slot of the active sector");
 
   a_active_on_commit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$past(choosing) && $changed(active) |-> copies_ok == 2'd3 &&
-      copies_psect == sector_psect(active))
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      choosing
+  ) && $changed(
+      active
+  ) |-> copies_ok == 2'd3 && copies_psect == sector_psect(
+      active
+  ))
   else $error("active sector changed without a committed record in it");
 
   // ---------------------------------------------------------------------------

@@ -30,20 +30,21 @@ module cbr_rec_log_scan
     input  logic      rsp_double,
 
     // shared record CRC
-    output logic                     crc_valid,
-    output logic [DATA_W-CRC_W-1:0]  crc_body,
-    input  logic                     crc_out_valid,
-    input  logic [       CRC_W-1:0]  crc_out,
+    output logic                    crc_valid,
+    output logic [DATA_W-CRC_W-1:0] crc_body,
+    input  logic                    crc_out_valid,
+    input  logic [       CRC_W-1:0] crc_out,
 
     // result of the pass
-    output logic              any_nonblank,
-    output logic [SLOT_W-1:0] top_nonblank,
-    output logic              best_valid,
-    output logic [SLOT_W-1:0] best_slot,
-    output logic              best_clean,
-    output spare_table_t      best_table,
-    output logic [ SEQ_W-1:0] best_seq,
-    output logic [ SEQ_W-1:0] first_seq
+    output logic                      any_nonblank,
+    output logic                      first_nonblank,
+    output logic         [SLOT_W-1:0] top_nonblank,
+    output logic                      best_valid,
+    output logic         [SLOT_W-1:0] best_slot,
+    output logic                      best_clean,
+    output spare_table_t              best_table,
+    output logic         [ SEQ_W-1:0] best_seq,
+    output logic         [ SEQ_W-1:0] first_seq
 );
 
   // ---------------------------------------------------------------------------
@@ -90,38 +91,38 @@ module cbr_rec_log_scan
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  scan_e                           state_q;
-  logic                            sector_q;
+  scan_e                       state_q;
+  logic                        sector_q;
 
-  logic        [        SLOT_W:0] issue_slot_q;
-  logic        [      COPY_W-1:0] issue_copy_q;
-  logic        [        SLOT_W:0] resp_slot_q;
-  logic        [      COPY_W-1:0] resp_copy_q;
-  logic                           slot_nonblank_q;
-  logic        [       SLOTS-1:0] nonblank_q;
+  logic    [         SLOT_W:0] issue_slot_q;
+  logic    [       COPY_W-1:0] issue_copy_q;
+  logic    [         SLOT_W:0] resp_slot_q;
+  logic    [       COPY_W-1:0] resp_copy_q;
+  logic                        slot_nonblank_q;
+  logic    [        SLOTS-1:0] nonblank_q;
 
-  line_t       [RECORD_COPIES-1:0] copy_data_q;
-  logic        [RECORD_COPIES-1:0] copy_error_q;
-  logic                            vote_valid_q;
-  logic        [      SLOT_W-1:0] vote_slot_q;
-  logic                            check_valid_q;
-  logic        [      SLOT_W-1:0] check_slot_q;
-  record_t                         check_record_q;
-  logic                            check_clean_q;
+  line_t   [RECORD_COPIES-1:0] copy_data_q;
+  logic    [RECORD_COPIES-1:0] copy_error_q;
+  logic                        vote_valid_q;
+  logic    [       SLOT_W-1:0] vote_slot_q;
+  logic                        check_valid_q;
+  logic    [       SLOT_W-1:0] check_slot_q;
+  record_t                     check_record_q;
+  logic                        check_clean_q;
 
   // ---------------------------------------------------------------------------
   // Read requests
   // ---------------------------------------------------------------------------
-  logic scanning;
-  logic rd_fire;
+  logic                        scanning;
+  logic                        rd_fire;
 
-  assign scanning      = (state_q == SC_BLANK) || (state_q == SC_READ);
-  assign req_valid     = scanning && (issue_slot_q != SLOT_NONE);
+  assign scanning = (state_q == SC_BLANK) || (state_q == SC_READ);
+  assign req_valid = scanning && (issue_slot_q != SLOT_NONE);
   assign req_addr.psect = PSECT_W'(PSECT_INFO_BASE) + PSECT_W'(sector_q);
   assign req_addr.line = LINE_W'(issue_copy_q) * LINE_W'(LOG_SLOTS) +
                          LINE_W'(issue_slot_q[SLOT_W-1:0]);
-  assign req_ref       = (state_q == SC_BLANK) ? blank_ref : nominal_ref;
-  assign rd_fire       = req_valid && req_ready;
+  assign req_ref = (state_q == SC_BLANK) ? blank_ref : nominal_ref;
+  assign rd_fire = req_valid && req_ready;
 
   // ---------------------------------------------------------------------------
   // Response decode
@@ -148,10 +149,14 @@ module cbr_rec_log_scan
                       (copy_data_q[0] == copy_data_q[2]);
 
   assign accept = check_valid_q && crc_out_valid && (check_record_q.rtype == RECORD_TYPE) &&
-                  (check_record_q.crc == crc_out) && table_sane(check_record_q.table_);
+                  (check_record_q.crc == crc_out) && table_sane(
+      check_record_q.table_
+  );
+
+  assign first_nonblank = nonblank_q[0];
 
   assign crc_valid = vote_valid_q;
-  assign crc_body  = voted[DATA_W-1:CRC_W];
+  assign crc_body = voted[DATA_W-1:CRC_W];
 
   // ---------------------------------------------------------------------------
   // Control
@@ -235,8 +240,8 @@ module cbr_rec_log_scan
         SC_BLANK: begin
           if (rsp_valid) begin
             if (resp_last_copy) begin
-              resp_copy_q                          <= '0;
-              slot_nonblank_q                      <= 1'b0;
+              resp_copy_q                         <= '0;
+              slot_nonblank_q                     <= 1'b0;
               nonblank_q[resp_slot_q[SLOT_W-1:0]] <= slot_nonblank;
               if (slot_nonblank) begin
                 any_nonblank <= 1'b1;

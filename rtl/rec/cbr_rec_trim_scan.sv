@@ -14,11 +14,11 @@ module cbr_rec_trim_scan
     output logic done,
 
     // bank reads
-    output logic      req_valid,
-    input  logic      req_ready,
-    output maddr_t    req_addr,
-    input  logic      rsp_valid,
-    input  line_t     rsp_data,
+    output logic   req_valid,
+    input  logic   req_ready,
+    output maddr_t req_addr,
+    input  logic   rsp_valid,
+    input  line_t  rsp_data,
 
     // shared trim CRC
     output logic                         crc_valid,
@@ -27,9 +27,9 @@ module cbr_rec_trim_scan
     input  logic [            CRC_W-1:0] crc_out,
 
     // result of the pass
-    output logic              found,
-    output logic [SEQ_W-1:0]  seq,
-    output trim_table_t       table_
+    output logic                    found,
+    output logic        [SEQ_W-1:0] seq,
+    output trim_table_t             table_
 );
 
   // ---------------------------------------------------------------------------
@@ -61,14 +61,14 @@ module cbr_rec_trim_scan
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  trim_scan_e                          state_q;
-  logic                                sector_q;
-  logic        [         INDEX_W-1:0] issue_q;
-  logic        [         INDEX_W-1:0] resp_q;
-  line_t       [      AREA_LINES-1:0] lines_q;
-  word_t                               voted_q;
-  logic                                type_ok_q;
-  logic                                table_ok_q;
+  trim_scan_e                  state_q;
+  logic                        sector_q;
+  logic       [   INDEX_W-1:0] issue_q;
+  logic       [   INDEX_W-1:0] resp_q;
+  line_t      [AREA_LINES-1:0] lines_q;
+  word_t                       voted_q;
+  logic                        type_ok_q;
+  logic                        table_ok_q;
 
   // ---------------------------------------------------------------------------
   // Read requests, lines in address order
@@ -93,7 +93,7 @@ module cbr_rec_trim_scan
                  (copy_word[1] & copy_word[2]);
 
   assign crc_valid = (state_q == TS_CHECK);
-  assign crc_body  = voted_q[TRIM_WORD_W-1:CRC_W];
+  assign crc_body = voted_q[TRIM_WORD_W-1:CRC_W];
 
   // ---------------------------------------------------------------------------
   // Control

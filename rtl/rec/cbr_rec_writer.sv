@@ -11,17 +11,17 @@ module cbr_rec_writer
     input logic rst_n,
 
     // write request, sampled at start
-    input logic               start,
-    input logic               compact,
-    input logic               erase_ok,
-    input logic               skip_seq,
-    input logic               clear,
-    input logic               sector,
-    input logic [   SLOT_W:0] slot,
-    input logic [  SEQ_W-1:0] seq,
-    input spare_table_t       table_,
-    input logic               trim_valid,
-    input trim_table_t        trim_table,
+    input logic                     start,
+    input logic                     compact,
+    input logic                     erase_ok,
+    input logic                     skip_seq,
+    input logic                     clear,
+    input logic                     sector,
+    input logic         [ SLOT_W:0] slot,
+    input logic         [SEQ_W-1:0] seq,
+    input spare_table_t             table_,
+    input logic                     trim_valid,
+    input trim_table_t              trim_table,
 
     // outcome, one cycle
     output logic              done,
@@ -32,8 +32,8 @@ module cbr_rec_writer
     output logic [ SEQ_W-1:0] commit_seq,
 
     // a slot of the active sector given up, with the next slot
-    output logic              abandon,
-    output logic [  SLOT_W:0] abandon_next,
+    output logic            abandon,
+    output logic [SLOT_W:0] abandon_next,
 
     // phase, for the checkers
     output logic compacting,
@@ -41,7 +41,7 @@ module cbr_rec_writer
 
     // shared CRC units
     output logic                         crc_valid,
-    output logic [DATA_W-CRC_W-1:0]      crc_body,
+    output logic [     DATA_W-CRC_W-1:0] crc_body,
     input  logic                         crc_out_valid,
     input  logic [            CRC_W-1:0] crc_out,
     output logic                         trim_crc_valid,
@@ -85,28 +85,28 @@ module cbr_rec_writer
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  write_e                         state_q;
-  logic                           sector_q;
-  logic                           compact_q;
-  logic                           forced_q;
-  logic                           full_q;
-  logic                           clear_q;
-  logic         [       SLOT_W:0] slot_q;
-  logic         [     COPY_W-1:0] copy_q;
-  logic         [      SEQ_W-1:0] seq_q;
-  spare_table_t                   table_q;
-  logic         [      CRC_W-1:0] crc_q;
-  logic                           trim_valid_q;
-  trim_table_t                    trim_table_q;
-  logic         [      CRC_W-1:0] trim_crc_q;
-  logic         [    INDEX_W-1:0] trim_line_q;
+  write_e                               state_q;
+  logic                                 sector_q;
+  logic                                 compact_q;
+  logic                                 forced_q;
+  logic                                 full_q;
+  logic                                 clear_q;
+  logic         [             SLOT_W:0] slot_q;
+  logic         [           COPY_W-1:0] copy_q;
+  logic         [            SEQ_W-1:0] seq_q;
+  spare_table_t                         table_q;
+  logic         [            CRC_W-1:0] crc_q;
+  logic                                 trim_valid_q;
+  trim_table_t                          trim_table_q;
+  logic         [            CRC_W-1:0] trim_crc_q;
+  logic         [          INDEX_W-1:0] trim_line_q;
 
   // ---------------------------------------------------------------------------
   // Record and trim words
   // ---------------------------------------------------------------------------
-  logic [DATA_W-CRC_W-1:0]      record_body;
-  logic [TRIM_WORD_W-CRC_W-1:0] trim_word_body;
-  logic [TRIM_WORD_W-1:0]       trim_word;
+  logic         [     DATA_W-CRC_W-1:0] record_body;
+  logic         [TRIM_WORD_W-CRC_W-1:0] trim_word_body;
+  logic         [      TRIM_WORD_W-1:0] trim_word;
 
   assign record_body    = {RECORD_TYPE, seq_q, table_q};
   assign trim_word_body = trim_body(seq_q, trim_table_q);

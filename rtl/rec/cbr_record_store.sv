@@ -68,67 +68,68 @@ module cbr_record_store
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  state_e                           state_q;
-  logic                             boot_q;
-  logic                             owner_q;
-  logic                             sector_q;
-  ref_t                             nominal_q;
-  ref_t                             blank_q;
+  state_e                                       state_q;
+  logic                                         boot_q;
+  logic                                         owner_q;
+  logic                                         sector_q;
+  ref_t                                         nominal_q;
+  ref_t                                         blank_q;
 
   // trim areas found at boot
-  logic         [      SECTORS-1:0] trim_found_q;
-  logic         [SECTORS-1:0][SEQ_W-1:0] trim_seq_q;
-  trim_table_t  [      SECTORS-1:0] trim_table_q;
+  logic         [      SECTORS-1:0]             trim_found_q;
+  logic         [      SECTORS-1:0][ SEQ_W-1:0] trim_seq_q;
+  trim_table_t  [      SECTORS-1:0]             trim_table_q;
 
   // log results per sector
-  logic         [      SECTORS-1:0] any_nonblank_q;
-  logic         [SECTORS-1:0][SLOT_W-1:0] top_nonblank_q;
-  logic         [      SECTORS-1:0] best_valid_q;
-  logic         [SECTORS-1:0][SLOT_W-1:0] best_slot_q;
-  logic         [      SECTORS-1:0] best_clean_q;
-  spare_table_t [      SECTORS-1:0] best_table_q;
-  logic         [SECTORS-1:0][SEQ_W-1:0] best_seq_q;
-  logic         [SECTORS-1:0][SEQ_W-1:0] first_seq_q;
+  logic         [      SECTORS-1:0]             any_nonblank_q;
+  logic         [      SECTORS-1:0]             first_nonblank_q;
+  logic         [      SECTORS-1:0][SLOT_W-1:0] top_nonblank_q;
+  logic         [      SECTORS-1:0]             best_valid_q;
+  logic         [      SECTORS-1:0][SLOT_W-1:0] best_slot_q;
+  logic         [      SECTORS-1:0]             best_clean_q;
+  spare_table_t [      SECTORS-1:0]             best_table_q;
+  logic         [      SECTORS-1:0][ SEQ_W-1:0] best_seq_q;
+  logic         [      SECTORS-1:0][ SEQ_W-1:0] first_seq_q;
 
   // record being written
-  logic                             write_compact_q;
-  logic                             rewrite_q;
-  logic                             stable_q;
-  logic         [        SEQ_W-1:0] write_seq_q;
-  spare_table_t                     write_table_q;
-  logic         [         SLOT_W:0] write_slot_q;
-  logic                             write_committed_q;
-  logic         [      SPARE_W-1:0] shadow_index_q;
+  logic                                         write_compact_q;
+  logic                                         rewrite_q;
+  logic                                         stable_q;
+  logic         [        SEQ_W-1:0]             write_seq_q;
+  spare_table_t                                 write_table_q;
+  logic         [         SLOT_W:0]             write_slot_q;
+  logic                                         write_committed_q;
+  logic         [      SPARE_W-1:0]             shadow_index_q;
 
   // published state
-  logic                             ready_q;
-  logic                             active_q;
-  spare_table_t                     table_q;
-  logic         [        SEQ_W-1:0] seq_q;
-  logic         [         SLOT_W:0] next_slot_q;
-  logic                             boot_rewrite_q;
-  logic                             rec_error_q;
+  logic                                         ready_q;
+  logic                                         active_q;
+  spare_table_t                                 table_q;
+  logic         [        SEQ_W-1:0]             seq_q;
+  logic         [         SLOT_W:0]             next_slot_q;
+  logic                                         boot_rewrite_q;
+  logic                                         rec_error_q;
 
-  logic         [      ISSUERS-1:0] done_q;
-  logic         [      ISSUERS-1:0] committed_q;
-  logic         [      ISSUERS-1:0] error_q;
+  logic         [      ISSUERS-1:0]             done_q;
+  logic         [      ISSUERS-1:0]             committed_q;
+  logic         [      ISSUERS-1:0]             error_q;
 
   // ---------------------------------------------------------------------------
   // CRC units, shared by the boot passes and the writer
   // ---------------------------------------------------------------------------
-  logic                     log_crc_valid;
-  logic [RECORD_BODY_W-1:0] log_crc_body;
-  logic                     write_crc_valid;
-  logic [RECORD_BODY_W-1:0] write_crc_body;
-  logic                     crc_out_valid;
-  logic [        CRC_W-1:0] crc_out;
+  logic                                         log_crc_valid;
+  logic         [RECORD_BODY_W-1:0]             log_crc_body;
+  logic                                         write_crc_valid;
+  logic         [RECORD_BODY_W-1:0]             write_crc_body;
+  logic                                         crc_out_valid;
+  logic         [        CRC_W-1:0]             crc_out;
 
-  logic                     trim_scan_crc_valid;
-  logic [  TRIM_BODY_W-1:0] trim_scan_crc_body;
-  logic                     write_trim_crc_valid;
-  logic [  TRIM_BODY_W-1:0] write_trim_crc_body;
-  logic                     trim_crc_out_valid;
-  logic [        CRC_W-1:0] trim_crc_out;
+  logic                                         trim_scan_crc_valid;
+  logic         [  TRIM_BODY_W-1:0]             trim_scan_crc_body;
+  logic                                         write_trim_crc_valid;
+  logic         [  TRIM_BODY_W-1:0]             write_trim_crc_body;
+  logic                                         trim_crc_out_valid;
+  logic         [        CRC_W-1:0]             trim_crc_out;
 
   cbr_crc32 u_record_crc (
       .clk      (clk),
@@ -153,13 +154,13 @@ module cbr_record_store
   // ---------------------------------------------------------------------------
   // Trim area pass
   // ---------------------------------------------------------------------------
-  logic        trim_scan_start;
-  logic        trim_scan_done;
-  logic        trim_req_valid;
-  maddr_t      trim_req_addr;
-  logic        trim_scan_found;
-  logic [SEQ_W-1:0] trim_scan_seq;
-  trim_table_t trim_scan_table;
+  logic                    trim_scan_start;
+  logic                    trim_scan_done;
+  logic                    trim_req_valid;
+  maddr_t                  trim_req_addr;
+  logic                    trim_scan_found;
+  logic        [SEQ_W-1:0] trim_scan_seq;
+  trim_table_t             trim_scan_table;
 
   assign trim_scan_start = (state_q == ST_TRIM_START);
 
@@ -186,54 +187,56 @@ module cbr_record_store
   // ---------------------------------------------------------------------------
   // Log pass
   // ---------------------------------------------------------------------------
-  logic                log_scan_start;
-  logic                log_scan_done;
-  logic                log_req_valid;
-  maddr_t              log_req_addr;
-  ref_t                log_req_ref;
-  logic                log_any_nonblank;
-  logic [SLOT_W-1:0]   log_top_nonblank;
-  logic                log_best_valid;
-  logic [SLOT_W-1:0]   log_best_slot;
-  logic                log_best_clean;
-  spare_table_t        log_best_table;
-  logic [ SEQ_W-1:0]   log_best_seq;
-  logic [ SEQ_W-1:0]   log_first_seq;
+  logic                      log_scan_start;
+  logic                      log_scan_done;
+  logic                      log_req_valid;
+  maddr_t                    log_req_addr;
+  ref_t                      log_req_ref;
+  logic                      log_any_nonblank;
+  logic                      log_first_nonblank;
+  logic         [SLOT_W-1:0] log_top_nonblank;
+  logic                      log_best_valid;
+  logic         [SLOT_W-1:0] log_best_slot;
+  logic                      log_best_clean;
+  spare_table_t              log_best_table;
+  logic         [ SEQ_W-1:0] log_best_seq;
+  logic         [ SEQ_W-1:0] log_first_seq;
 
   assign log_scan_start = (state_q == ST_LOG_START);
 
   cbr_rec_log_scan #(
       .SLOTS(SLOTS)
   ) u_log_scan (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start        (log_scan_start),
-      .sector       (sector_q),
-      .nominal_ref  (nominal_q),
-      .blank_ref    (blank_q),
-      .done         (log_scan_done),
-      .req_valid    (log_req_valid),
-      .req_ready    (rd.req_ready),
-      .req_addr     (log_req_addr),
-      .req_ref      (log_req_ref),
-      .rsp_valid    (rd.rsp_valid),
-      .rsp_status   (rd.rsp_status),
-      .rsp_voted    (rd.rsp_voted),
-      .rsp_data     (rd.rsp_data),
-      .rsp_single   (rd.rsp_single),
-      .rsp_double   (rd.rsp_double),
-      .crc_valid    (log_crc_valid),
-      .crc_body     (log_crc_body),
-      .crc_out_valid(crc_out_valid),
-      .crc_out      (crc_out),
-      .any_nonblank (log_any_nonblank),
-      .top_nonblank (log_top_nonblank),
-      .best_valid   (log_best_valid),
-      .best_slot    (log_best_slot),
-      .best_clean   (log_best_clean),
-      .best_table   (log_best_table),
-      .best_seq     (log_best_seq),
-      .first_seq    (log_first_seq)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (log_scan_start),
+      .sector        (sector_q),
+      .nominal_ref   (nominal_q),
+      .blank_ref     (blank_q),
+      .done          (log_scan_done),
+      .req_valid     (log_req_valid),
+      .req_ready     (rd.req_ready),
+      .req_addr      (log_req_addr),
+      .req_ref       (log_req_ref),
+      .rsp_valid     (rd.rsp_valid),
+      .rsp_status    (rd.rsp_status),
+      .rsp_voted     (rd.rsp_voted),
+      .rsp_data      (rd.rsp_data),
+      .rsp_single    (rd.rsp_single),
+      .rsp_double    (rd.rsp_double),
+      .crc_valid     (log_crc_valid),
+      .crc_body      (log_crc_body),
+      .crc_out_valid (crc_out_valid),
+      .crc_out       (crc_out),
+      .any_nonblank  (log_any_nonblank),
+      .first_nonblank(log_first_nonblank),
+      .top_nonblank  (log_top_nonblank),
+      .best_valid    (log_best_valid),
+      .best_slot     (log_best_slot),
+      .best_clean    (log_best_clean),
+      .best_table    (log_best_table),
+      .best_seq      (log_best_seq),
+      .first_seq     (log_first_seq)
   );
 
   // ---------------------------------------------------------------------------
@@ -329,8 +332,9 @@ module cbr_record_store
   // ---------------------------------------------------------------------------
   logic trim_pick;
 
-  assign trim_pick = trim_found_q[1] &&
-                     (!trim_found_q[0] || seq_newer(trim_seq_q[1], trim_seq_q[0]));
+  assign trim_pick = trim_found_q[1] && (!trim_found_q[0] || seq_newer(
+      trim_seq_q[1], trim_seq_q[0]
+  ));
 
   assign trim.load_valid = (state_q == ST_TRIM_REPORT);
   assign trim.load_found = (state_q == ST_TRIM_REPORT) && (|trim_found_q);
@@ -339,23 +343,25 @@ module cbr_record_store
   // ---------------------------------------------------------------------------
   // Active sector choice
   // ---------------------------------------------------------------------------
-  // The sector with the newer chosen record is active. Equal numbers come from
-  // one record found in both sectors, as a retry after a failed copy or a
-  // cut erase of the old sector shows. The sector whose lowest accepted
-  // record is newer then wins, which is the sector the record was moved to.
-  logic [SEQ_W-1:0] seq_ahead;
-  logic             pick;
-  logic             chosen_valid;
-  spare_table_t     chosen_table;
-  logic [SEQ_W-1:0] chosen_seq;
-  logic [ SLOT_W:0] log_end;
-  logic             rewrite_needed;
-  logic             clear_needed;
+  // The sector with the newer chosen record is active. Equal numbers mean that
+  // one record is readable in both sectors, and the sector whose lowest
+  // accepted record is newer is the one the record was moved to.
+  logic         [SEQ_W-1:0] seq_ahead;
+  logic                     newer_1;
+  logic                     first_newer_1;
+  logic                     pick;
+  logic                     chosen_valid;
+  spare_table_t             chosen_table;
+  logic         [SEQ_W-1:0] chosen_seq;
+  logic         [ SLOT_W:0] log_end;
+  logic                     rewrite_needed;
+  logic                     clear_needed;
 
   assign seq_ahead = best_seq_q[1] - best_seq_q[0];
+  assign newer_1 = seq_newer(best_seq_q[1], best_seq_q[0]);
+  assign first_newer_1 = seq_newer(first_seq_q[1], first_seq_q[0]);
   assign pick = best_valid_q[1] &&
-                (!best_valid_q[0] || seq_newer(best_seq_q[1], best_seq_q[0]) ||
-                 (seq_ahead == '0 && seq_newer(first_seq_q[1], first_seq_q[0])));
+      (!best_valid_q[0] || newer_1 || (seq_ahead == '0 && first_newer_1));
 
   assign chosen_valid = best_valid_q[pick];
   assign chosen_table = chosen_valid ? best_table_q[pick] : '0;
@@ -366,19 +372,19 @@ module cbr_record_store
                            (top_nonblank_q[pick] != best_slot_q[pick]));
 
   // A compaction cut before its first record committed can leave a torn
-  // record in the other sector, which a later boot might accept. A sector
-  // without an accepted record holds nothing else of use, so the boot erases
-  // it before any rewrite.
-  assign clear_needed = any_nonblank_q[!pick] && !best_valid_q[!pick];
+  // record from slot 0 up in the other sector, which a later boot might
+  // accept. A sector without an accepted record holds nothing else of use,
+  // so the boot erases it before any rewrite.
+  assign clear_needed = first_nonblank_q[!pick] && !best_valid_q[!pick];
 
   // ---------------------------------------------------------------------------
   // CAM shadow
   // ---------------------------------------------------------------------------
-  assign cam.sh_we    = (state_q == ST_SHADOW);
+  assign cam.sh_we = (state_q == ST_SHADOW);
   assign cam.sh_spare = shadow_index_q;
   assign cam.sh_valid = (write_table_q[shadow_index_q].state == SPARE_MAPPED);
   assign cam.sh_lsect = write_table_q[shadow_index_q].lsect;
-  assign cam.swap     = (state_q == ST_SWAP);
+  assign cam.swap = (state_q == ST_SWAP);
 
   // ---------------------------------------------------------------------------
   // Issuer arbitration, repair first
@@ -408,6 +414,7 @@ module cbr_record_store
       trim_seq_q        <= '0;
       trim_table_q      <= '0;
       any_nonblank_q    <= '0;
+      first_nonblank_q  <= '0;
       top_nonblank_q    <= '0;
       best_valid_q      <= '0;
       best_slot_q       <= '0;
@@ -474,16 +481,17 @@ module cbr_record_store
 
         ST_LOG_WAIT: begin
           if (log_scan_done) begin
-            any_nonblank_q[sector_q] <= log_any_nonblank;
-            top_nonblank_q[sector_q] <= log_top_nonblank;
-            best_valid_q[sector_q]   <= log_best_valid;
-            best_slot_q[sector_q]    <= log_best_slot;
-            best_clean_q[sector_q]   <= log_best_clean;
-            best_table_q[sector_q]   <= log_best_table;
-            best_seq_q[sector_q]     <= log_best_seq;
-            first_seq_q[sector_q]    <= log_first_seq;
-            sector_q                 <= !sector_q;
-            state_q                  <= sector_q ? ST_CHOOSE : ST_LOG_START;
+            any_nonblank_q[sector_q]   <= log_any_nonblank;
+            first_nonblank_q[sector_q] <= log_first_nonblank;
+            top_nonblank_q[sector_q]   <= log_top_nonblank;
+            best_valid_q[sector_q]     <= log_best_valid;
+            best_slot_q[sector_q]      <= log_best_slot;
+            best_clean_q[sector_q]     <= log_best_clean;
+            best_table_q[sector_q]     <= log_best_table;
+            best_seq_q[sector_q]       <= log_best_seq;
+            first_seq_q[sector_q]      <= log_first_seq;
+            sector_q                   <= !sector_q;
+            state_q                    <= sector_q ? ST_CHOOSE : ST_LOG_START;
           end
         end
 
@@ -577,14 +585,14 @@ module cbr_record_store
         // A store compacts at once and keeps the current table.
         ST_IDLE: begin
           if (accept_repair || accept_regs) begin
-            owner_q           <= accept_repair ? 1'(ISSUER_REP) : 1'(ISSUER_REGS);
+            owner_q <= accept_repair ? 1'(ISSUER_REP) : 1'(ISSUER_REGS);
             write_table_q     <= accept_repair ? rec_repair.cmd_table :
                                  accept_store ? table_q : rec_regs.cmd_table;
-            write_compact_q   <= accept_store;
-            write_seq_q       <= seq_q + 1'b1;
-            write_slot_q      <= next_slot_q;
+            write_compact_q <= accept_store;
+            write_seq_q <= seq_q + 1'b1;
+            write_slot_q <= next_slot_q;
             write_committed_q <= 1'b0;
-            state_q           <= ST_WRITE_START;
+            state_q <= ST_WRITE_START;
             if (accept_repair) begin
               committed_q[ISSUER_REP] <= 1'b0;
               error_q[ISSUER_REP]     <= 1'b0;

@@ -37,6 +37,7 @@ module tb_record_store;
   // one sector's log as the boot sees it
   typedef struct {
     int               top;
+    bit               zero;
     int               chosen;
     bit               clean;
     bit               uncertain_above;
@@ -573,6 +574,7 @@ module tb_record_store;
     sector_view_t view;
     line_t        voted;
     view.top             = -1;
+    view.zero            = 1'b0;
     view.chosen          = -1;
     view.clean           = 1'b0;
     view.uncertain_above = 1'b0;
@@ -594,6 +596,7 @@ module tb_record_store;
       end
       if (!nonblank) continue;
       view.top = slot;
+      if (slot == 0) view.zero = 1'b1;
       if (uncertain) begin
         view.uncertain_above = 1'b1;
         continue;
@@ -698,7 +701,7 @@ module tb_record_store;
     expect_boot.rewrite_record  = '0;
     // a sector with nothing accepted is erased first; a rewrite that compacts
     // needs a clean chosen record and skips one number
-    expect_boot.clear = views[!pick].top >= 0 && views[!pick].chosen < 0;
+    expect_boot.clear = views[!pick].zero && views[!pick].chosen < 0;
     if (expect_boot.rewrite) begin
       if (active_view.top + 1 >= LOG_SLOTS && active_view.chosen >= 0 && !active_view.clean) begin
         expect_boot.rec_error = 1'b1;
