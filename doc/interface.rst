@@ -737,10 +737,11 @@ order. The bank becomes ready at the end.
    seen, which are the bank's effective codes. Each log is read by the rules
    below, and the sector whose chosen record is newer becomes active. A sector
    without an accepted record is never active, and with no record in either
-   sector, sector 264 is active. Equal sequence numbers in both sectors are
-   decided for the higher chosen slot, and then for sector 264.
-4. The other sector is erased when its highest slot that is not blank holds no
-   accepted record, unless a compaction into it follows in the same boot.
+   sector, sector 264 is active. When both chosen records have the same
+   sequence number, the sector whose lowest accepted record is newer becomes
+   active, and with equal numbers there too, sector 264.
+4. The other sector is erased when its slot 0 is not blank and none of its
+   slots holds an accepted record.
 5. The chosen record is written again when the log of the active sector needs
    it (below).
 6. The table is written into the CAM shadow and swapped, and only then does
@@ -770,16 +771,18 @@ The chosen record of the active sector is written again when it is not clean,
 when a slot that is not blank lies above it, or when no record was accepted
 while some slot of the active sector is not blank. It is written with the
 chosen sequence number plus one (1 when none was chosen, with an empty table)
-into the lowest blank slot above the highest slot that is not blank, or by a
-compaction (section 10.5) when the active sector has no such slot. A rewrite
-or erase that fails raises the record error, and the bank still becomes ready
-with the chosen table.
+into the lowest blank slot above the highest slot that is not blank. When the
+active sector has no such slot, the rewrite is a compaction (section 10.5) and
+takes the chosen number plus two, because the record that was cut may keep the
+number plus one in the old sector. A rewrite or erase that fails raises the
+record error, and the bank still becomes ready with the chosen table.
 
 The erase of step 4 removes a compaction that was cut before its record
 committed. Its record can be torn in a way that the vote accepts on one boot
-and rejects on another, and an old record left above it in the log of the
-active sector would then lose to it. A sector that was left by a completed
-compaction has an accepted record on top and is kept.
+and rejects on another, so it would otherwise take over the bank at some later
+boot after newer records were written to the active sector. A sector that
+holds an accepted record is kept, because all of its records are older than
+those of the active sector.
 
 A torn record costs at most one extra slot, because the rewrite makes a clean
 slot that is the highest one, and later boots choose it without a rewrite. A
@@ -817,6 +820,15 @@ slot in the other sector, ends the write with a record error and without a
 commit, and the old sector stays active. The table in use and the record are
 taken when the write starts and kept to its end.
 
+The erase is made only while the active sector holds a clean record of the
+current table, which is the chosen record when the boot found it clean, or any
+record committed since the boot. Otherwise the write ends at once with a record
+error, because a record with a torn copy may be accepted on one boot and
+rejected on the next, and the erase would remove the older records that stand
+in for it. A write that gave up a slot of the old sector before it compacts
+takes the current sequence number plus two, since the abandoned slot can still
+be read with the number plus one.
+
 The record store is busy during the boot and during a write, and it refuses
 a write while it is busy or the bank is not ready. The record error flag stays
 set until reset. While it is set, the bank takes no user program or erase
@@ -834,9 +846,10 @@ A store command (``cmd_store`` with ``cmd_valid`` from the register block, in
 test mode) is a compaction of the current state. The trim area of the other
 sector receives the table in use, and slot 0 receives the current spare table
 with the next sequence number, whatever the command's table holds. It commits,
-ends and fails as a compacting record write does. The register block refuses a
-store when the bank has no table in use, when that table fails the table rules,
-when the store is busy and when the bank is not ready.
+ends and fails as a compacting record write does, including the record error
+when the active sector holds no clean record of the current table. The register
+block refuses a store when the bank has no table in use, when that table fails
+the table rules, when the store is busy and when the bank is not ready.
 
 10.7 Outcomes of a reset during a record write
 ----------------------------------------------
@@ -851,10 +864,9 @@ Reset during                      Active sector   Mapping after the next boot
 copy 0 of an appended record      old             old, the slot fails the vote or reads blank
 copy 1 or copy 2, appended        old             old or new, made final by the boot rewrite
 CAM swap after the commit         old             new
-compaction erase                  old             old, the other sector is erased again at boot
-compaction trim area              old             old; the other sector is erased at boot when its
-                                                  log is not blank; an accepted trim word in it is
-                                                  loaded
+compaction erase                  old             old
+compaction trim area              old             old, and an accepted trim word in the other
+                                                  sector is loaded
 copy 0 of the compaction record   old             old, the other sector is erased at boot
 copy 1 of the compaction record   old or new      old with the other sector erased at boot, or
                                                   new with the record rewritten into slot 1
