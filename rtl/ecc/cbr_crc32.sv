@@ -3,22 +3,23 @@
 // =============================================================================
 
 module cbr_crc32
-  import cbr_ecc_pkg::*;
+  import cbr_ecc_pkg::CRC_W;
 #(
-    parameter int unsigned IN_W = BODY_W
+    // body width in bits, a whole number of bytes
+    parameter int unsigned BODY_W = cbr_ecc_pkg::BODY_W
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic              in_valid,
-    input logic [IN_W-1:0] in_body,
+    input logic [BODY_W-1:0] in_body,
 
     output logic             out_valid,
     output logic [CRC_W-1:0] out_crc
 );
 
-  localparam int unsigned BYTES = IN_W / 8;
-  localparam int unsigned TERM_W = IN_W + 1;
+  localparam int unsigned BYTES = BODY_W / 8;
+  localparam int unsigned TERM_W = BODY_W + 1;
   localparam logic [CRC_W-1:0] POLY = 32'hEDB8_8320;
 
   typedef logic [CRC_W-1:0][TERM_W-1:0] crc_terms_t;
@@ -27,18 +28,18 @@ module cbr_crc32
   // XOR matrix
   // ---------------------------------------------------------------------------
   // Runs the bit-serial reflected CRC once at elaboration on symbolic state.
-  // Term bit k < IN_W stands for in_body[k] and term bit IN_W for the
+  // Term bit k < BODY_W stands for in_body[k] and term bit BODY_W for the
   // constant 1 that the initial value and final XOR bring in.
   function automatic crc_terms_t build_terms();
     crc_terms_t state;
     logic [TERM_W-1:0] feedback;
     int unsigned body_bit;
     for (int unsigned j = 0; j < CRC_W; j++) begin
-      state[j] = TERM_W'(1) << IN_W;
+      state[j] = TERM_W'(1) << BODY_W;
     end
     for (int unsigned b = 0; b < BYTES; b++) begin
       for (int unsigned k = 0; k < 8; k++) begin
-        body_bit = IN_W - 8 * (b + 1) + k;
+        body_bit = BODY_W - 8 * (b + 1) + k;
         feedback = state[0] ^ (TERM_W'(1) << body_bit);
         for (int unsigned j = 0; j < CRC_W - 1; j++) begin
           state[j] = state[j+1];
@@ -50,7 +51,7 @@ module cbr_crc32
       end
     end
     for (int unsigned j = 0; j < CRC_W; j++) begin
-      state[j] = state[j] ^ (TERM_W'(1) << IN_W);
+      state[j] = state[j] ^ (TERM_W'(1) << BODY_W);
     end
     return state;
   endfunction

@@ -35,9 +35,6 @@ module cbr_rec_writer
     output logic            abandon,
     output logic [SLOT_W:0] abandon_next,
 
-    // phase, for the checkers
-    output logic compacting,
-    output logic target_sector,
 
     // shared CRC units
     output logic                         crc_valid,
@@ -156,9 +153,6 @@ module cbr_rec_writer
       default: ;
     endcase
   end
-
-  assign compacting    = compact_q;
-  assign target_sector = target;
 
   // ---------------------------------------------------------------------------
   // Sequencer

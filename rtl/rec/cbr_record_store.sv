@@ -141,7 +141,7 @@ module cbr_record_store
   );
 
   cbr_crc32 #(
-      .IN_W(TRIM_BODY_W)
+      .BODY_W(TRIM_BODY_W)
   ) u_trim_crc (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -262,8 +262,6 @@ module cbr_record_store
   logic [ SEQ_W-1:0] write_commit_seq;
   logic              write_abandon;
   logic [  SLOT_W:0] write_abandon_next;
-  logic              write_compacting;
-  logic              write_target;
 
   assign write_start = (state_q == ST_WRITE_START) || (state_q == ST_CLEAR_START);
   assign write_clear = (state_q == ST_CLEAR_START);
@@ -292,8 +290,6 @@ module cbr_record_store
       .commit_seq        (write_commit_seq),
       .abandon           (write_abandon),
       .abandon_next      (write_abandon_next),
-      .compacting        (write_compacting),
-      .target_sector     (write_target),
       .crc_valid         (write_crc_valid),
       .crc_body          (write_crc_body),
       .crc_out_valid     (crc_out_valid),
@@ -639,8 +635,8 @@ module cbr_record_store
   assign rec_repair.rec_error    = rec_error_q;
   assign rec_repair.active       = active_q;
 
-  // phase outputs read only by the checkers
-  logic unused_phase;
-  assign unused_phase = write_compacting ^ write_target ^ rec_repair.cmd_store;
+  // the repair engine sends no store
+  logic unused_store;
+  assign unused_store = rec_repair.cmd_store;
 
 endmodule
