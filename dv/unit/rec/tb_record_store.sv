@@ -338,8 +338,25 @@ module tb_record_store;
   int        last_due = 0;
   logic      rd_ready_random = 1'b0;
   ref_t      ev_ref;
+  ref_t      pass_nominal;
+  ref_t      pass_blank;
+  ref_t      trim_nominal;
+  logic      go_seen_q = 1'b0;
 
   assign ev_ref = (cfg.nominal_ref >= (cfg.ev_offset >> 1)) ? cfg.nominal_ref - (cfg.ev_offset >> 1) : '0;
+
+  // Codes of each pass: the trim pass at the codes seen when the reset ends,
+  // the log pass at those seen with boot_go.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      trim_nominal <= cfg.nominal_ref;
+    end else if (trim.boot_go && !go_seen_q) begin
+      pass_nominal <= cfg.nominal_ref;
+      pass_blank   <= ev_ref;
+    end
+  end
+
+  always @(posedge clk) go_seen_q <= rst_n && trim.boot_go;
   assign rd.req_ready = rd_ready_random;
   assign rd.rsp_syndrome = '0;
 
@@ -369,7 +386,7 @@ module tb_record_store;
         end
 
         // trim areas first, then the logs after boot_go
-        if (line >= TRIM_AREA_LINE && (load_seen || rd.req_ref != cfg.nominal_ref)) begin
+        if (line >= TRIM_AREA_LINE && (load_seen || rd.req_ref != trim_nominal)) begin
           $error("trim area read after the load or at code %0d", rd.req_ref);
           errors++;
         end
@@ -379,8 +396,11 @@ module tb_record_store;
         end
         line = at(sector, line);
 
-        if (rd.req_ref == ev_ref) erase_verify = 1'b1;
-        else if (rd.req_ref == cfg.nominal_ref) erase_verify = 1'b0;
+        if (int'(rd.req_addr.line) < LOG_LINES && rd.req_ref == pass_blank) erase_verify = 1'b1;
+        else if (int'(rd.req_addr.line) < LOG_LINES && rd.req_ref == pass_nominal)
+          erase_verify = 1'b0;
+        else if (int'(rd.req_addr.line) >= TRIM_AREA_LINE && rd.req_ref == trim_nominal)
+          erase_verify = 1'b0;
         else begin
           $error("read at unexpected code %0d", rd.req_ref);
           errors++;
@@ -1468,6 +1488,79 @@ module tb_record_store;
     go_delay = 3;
   endtask
 
+  // Codes that change after boot_go leave the log pass at the codes taken
+  // with boot_go. The reads at the new codes would be flagged by the read stub.
+  task automatic case_codes_held();
+    spare_table_t chosen;
+    int           waited;
+    erase_log();
+    fill_slots(0, 6, 600);
+    for (int slot = 0; slot < 3; slot++)
+    put_slot_in(1, slot, make_record(SEQ_W'(500 + slot), random_table()));
+    reset_dut(3);
+    waited = 0;
+    while (!go_seen && waited < BOOT_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (40) @(negedge clk);
+    cfg.nominal_ref = 8'd110;
+    cfg.ev_offset   = 8'd30;
+    wait_ready("codes held");
+    if (rec_regs.active != 1'b0 || rec_regs.seq != SEQ_W'(605))
+      fail("codes held: wrong choice after the code change");
+    cfg = CFG_RESET;
+  endtask
+
+  // a store and a repair write in one cycle: the repair write first
+  task automatic case_store_meets_write();
+    spare_table_t chosen;
+    spare_table_t repair_table;
+    int           first_log;
+    int           waited;
+    bit           store_done;
+    erase_log();
+    fill_slots(0, 5, 700);
+    boot_and_check("store meets write setup", chosen);
+    repair_table = random_table();
+    first_log    = pe_log.size();
+    use_forced   = 1'b1;
+    forced_valid = 1'b0;
+    @(negedge clk);
+    rec_repair.cmd_valid = 1'b1;
+    rec_repair.cmd_table = repair_table;
+    rec_regs.cmd_valid   = 1'b1;
+    rec_regs.cmd_store   = 1'b1;
+    @(negedge clk);
+    rec_repair.cmd_valid = 1'b0;
+    store_done = 1'b0;
+    waited     = 0;
+    while (!store_done && waited < 2 * WRITE_LIMIT) begin
+      if (rec_regs.cmd_valid && rec_regs.cmd_ready) begin
+        @(negedge clk);
+        rec_regs.cmd_valid = 1'b0;
+        rec_regs.cmd_store = 1'b0;
+      end
+      if (rec_regs.done) store_done = 1'b1;
+      @(negedge clk);
+      waited++;
+    end
+    use_forced = 1'b0;
+    if (!store_done || !rec_regs.committed) fail("store meets write: store not committed");
+    if (pe_log.size() - first_log != RECORD_COPIES + 1 + RECORD_COPIES)
+      fail($sformatf("store meets write: %0d commands", pe_log.size() - first_log));
+    else begin
+      check_record_at("store meets write, repair", first_log, 0, 5,
+                      make_record(SEQ_W'(705), repair_table));
+      if (pe_log[first_log+3].op != PE_ERASE) fail("store meets write: no erase after the write");
+      check_record_at("store meets write, store", first_log + 4, 1, 0,
+                      make_record(SEQ_W'(706), repair_table));
+    end
+    boot_and_check("store meets write reboot", chosen);
+    if (chosen != repair_table || rec_regs.active != 1'b1)
+      fail("store meets write: reboot lost the stored table");
+  endtask
+
   // Power cut at every step of a compaction: erase, six trim lines, three
   // record copies. Sector 265 holds an older log, so a cut erase leaves
   // records in it.
@@ -1765,6 +1858,8 @@ module tb_record_store;
     case_reset_mid_boot();
     case_other_codes();
     case_both_sectors();
+    case_codes_held();
+    case_store_meets_write();
     case_trim_vote();
     case_store();
     case_compaction_run();
