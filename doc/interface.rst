@@ -877,7 +877,9 @@ CAM swap after a compaction       new             new
 A store follows the compaction rows with its own table in the trim area. When
 a store is cut after two or more copies of its trim area are written, the next
 boot loads the stored trim table even though its record did not commit,
-because the trim areas are read before the logs.
+because the trim areas are read before the logs. When the cut also left slot 0
+of the other sector written without an accepted record, that boot erases the
+sector, so later boots load the older trim table again.
 
 11 Registers
 ============
