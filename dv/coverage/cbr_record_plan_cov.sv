@@ -37,9 +37,9 @@ bind cbr_record_store cbr_record_plan_cov u_record_plan_cov (
     .clk         (clk),
     .rst_n       (rst_n),
     .booting     (boot_q),
-    .checked     (check_valid_q && crc_out_valid),
-    .accepted    (accept),
+    .checked     (u_log_scan.check_valid_q && crc_out_valid),
+    .accepted    (u_log_scan.accept),
     .boot_rewrite(boot_rewrite_q),
-    .log_full    (state_q == ST_CRC && write_slot_q == SLOT_NONE),
+    .log_full    (state_q == ST_WRITE_START && write_slot_q == (SLOT_W + 1)'(SLOTS)),
     .swap        (cam.swap)
 );
