@@ -1,10 +1,13 @@
 // =============================================================================
-// cbr_crc32.sv : registered CRC-32 of a 12-byte record body
+// cbr_crc32.sv : registered CRC-32 of a record or trim body
 // =============================================================================
 
 module cbr_crc32
-  import cbr_ecc_pkg::*;
-(
+  import cbr_ecc_pkg::CRC_W;
+#(
+    // body width in bits, a whole number of bytes
+    parameter int unsigned BODY_W = cbr_ecc_pkg::BODY_W
+) (
     input logic clk,
     input logic rst_n,
 
