@@ -1301,10 +1301,21 @@ the band. Otherwise it stays. The band of a bank changes at most once in
 TRIM_DWELL cycles, counted from its last change, and a direct set counts as a
 change.
 
-A band change takes effect in the cycle after the sample is registered.
+Let cycle t be the cycle in which ``temp_valid`` is high. TRIM_SAMPLE and
+SEEN take the sample, and STALE clears, from cycle t + 1. A band change or a
+direct set that the sample makes, and the effective codes that follow it, take
+effect from cycle t + 4. The hysteresis decision is made again in every cycle
+against the last sample, so a change that the dwell holds back is made when
+the dwell ends, unless STALE is set. A direct set may follow a change sooner
+than TRIM_DWELL, and it starts the dwell again. The trims of a bank go
+untrimmed on the edge of the event that makes them active (table loaded,
+first test-mode table write, ENABLE set), and the first sample whose
+``temp_valid`` is in that cycle or later sets the band directly. A change of
+TRIM_HYST or of a bound reaches the decision two cycles later.
 
 When no sample has arrived for TRIM_STALE cycles, counted from the last
-``temp_valid`` or from reset, TRIM_STATUS.STALE is set and its rise sets
+``temp_valid`` or from reset, TRIM_STATUS.STALE is set in cycle
+t + TRIM_STALE + 1 (or TRIM_STALE + 1 cycles after reset) and its rise sets
 TRIM_STALE in IRQ_RAW. The bands are held while STALE is set. The next sample
 clears STALE and is treated with hysteresis. TRIM_STATUS.SEEN is set by the
 first sample after reset, and TRIM_SAMPLE holds the last sample.
