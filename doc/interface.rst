@@ -1342,7 +1342,9 @@ blank check        NOMINAL_REF - EV_OFFSET / 2,        nominal - (nominal - eras
 The clamp of the nominal code to 2 to 254 and the two limits against the
 nominal code are clamps. Any clamp that acts sets the CLAMP flag of the bank
 in TRIM_FLAGS, which stays set until software clears it, and its rise sets
-TRIM_CLAMP in IRQ_RAW. Saturation alone is no clamp.
+TRIM_CLAMP in IRQ_RAW. Saturation alone is no clamp. The codes are formed
+again in every cycle, so a clamp that still acts sets the flag again in the
+cycle after a clear, and a clear in the cycle of a clamp leaves the flag set.
 
 The effective codes are registered in the trim unit and load on the same
 clock edge as the change they follow: a write of NOMINAL_REF, PV_OFFSET,
