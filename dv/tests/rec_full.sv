@@ -179,8 +179,8 @@ module cbr_test;
     cbr_tb.check_eq(cbr_tb.u_flash.read_ideal(0, PSECT_INFO_BASE, LOG_SLOTS + 63, 128), old_top,
                     "sector 264 kept its log");
     reg_read(rec_reg(REC_STATE_OFFSET, 0), value, "REC_STATE");
-    cbr_tb.check_eq(value, REC_STATE_READY_MASK | (32'd1 << REC_STATE_NEXT_SLOT_LSB) | 32'd65,
-                    "REC_STATE after the compaction");
+    cbr_tb.check_eq(value, REC_STATE_READY_MASK | REC_STATE_ACTIVE_MASK |
+                    (32'd1 << REC_STATE_NEXT_SLOT_LSB) | 32'd65, "REC_STATE after the compaction");
     check_entries(0, new_entries, "after the compaction");
     reg_read(rec_reg(REC_STATE_OFFSET, 1), value, "REC_STATE bank 1");
     cbr_tb.check_eq(value[REC_STATE_REC_ERROR_LSB], 1'b0, "bank 1 has no record error");
@@ -193,7 +193,8 @@ module cbr_test;
     cbr_tb.wait_bank_ready();
     reg_read(rec_reg(REC_STATE_OFFSET, 0), value, "REC_STATE");
     cbr_tb.check_eq(value & ~REC_STATE_BUSY_MASK,
-                    REC_STATE_READY_MASK | (32'd1 << REC_STATE_NEXT_SLOT_LSB) | 32'd65,
+                    REC_STATE_READY_MASK | REC_STATE_ACTIVE_MASK |
+                    (32'd1 << REC_STATE_NEXT_SLOT_LSB) | 32'd65,
                     "boot on sector 265: next slot 1, sequence 65, no rewrite");
     cbr_tb.check_eq(cbr_tb.dut.rec_regs_0.active, 1'b1, "sector 265 active after the boot");
     check_entries(0, new_entries, "boot on sector 265");

@@ -18,6 +18,9 @@ rtl/bank/cbr_sense_ref.sv
 rtl/bank/cbr_macro_seq.sv
 rtl/bank/cbr_bank_arb.sv
 rtl/bank/cbr_bank.sv
+rtl/rec/cbr_rec_log_scan.sv
+rtl/rec/cbr_rec_trim_scan.sv
+rtl/rec/cbr_rec_writer.sv
 rtl/rec/cbr_record_store.sv
 rtl/repair/cbr_repair_copy.sv
 rtl/repair/cbr_repair.sv
