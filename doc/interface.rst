@@ -1345,6 +1345,7 @@ in TRIM_FLAGS, which stays set until software clears it, and its rise sets
 TRIM_CLAMP in IRQ_RAW. Saturation alone is no clamp. The codes are formed
 again in every cycle, so a clamp that still acts sets the flag again in the
 cycle after a clear, and a clear in the cycle of a clamp leaves the flag set.
+Such a clear counts as a new rise and sets TRIM_CLAMP in IRQ_RAW again.
 
 The effective codes are registered in the trim unit and load on the same
 clock edge as the change they follow: a write of NOMINAL_REF, PV_OFFSET,

@@ -344,7 +344,7 @@ package cbr_ref_trim_pkg;
     endfunction
 
     // A clamp in the codes of a load sets the sticky flag, and a rise raises
-    // the interrupt. A clear takes effect until the next load that clamps.
+    // the interrupt.
     function void update_clamps();
       codes_t codes;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -472,8 +472,18 @@ package cbr_ref_trim_pkg;
       update_clamps();
     endfunction
 
+    // A clamp that still acts keeps the flag through the clear and counts as
+    // a new rise, because the codes are formed again in every cycle.
     function void clear_flags(input bit [NUM_BANKS-1:0] mask);
-      for (int bank = 0; bank < NUM_BANKS; bank++) if (mask[bank]) clamp[bank] = 1'b0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (mask[bank]) begin
+          clamp[bank] = 1'b0;
+          if (effective(bank).clamped) begin
+            clamp[bank] = 1'b1;
+            irq_clamp   = 1'b1;
+          end
+        end
+      end
     endfunction
 
     // =========================================================================

@@ -9,7 +9,7 @@ module cbr_test;
   localparam int STEADY = 100;
 
   // Sets a case, checks the effective codes, the flags and the interrupt,
-  // then clears the flags.
+  // then clears the flags with and without the clamp acting.
   task automatic clamp_case(input int bank, input int nominal_ref, input entry_t entry,
                             input int nominal, input int pv, input int ev, input string tag);
     codes_t codes;
@@ -32,7 +32,20 @@ module cbr_test;
     cbr_tb.trim_check_status(tag);
     cbr_tb.check_eq(cbr_tb.irq, 1'b1, {tag, " irq"});
 
+    // A clamp that still acts keeps its flag through a clear
     cbr_tb.trim_clear_flags(2'b11);
+    cbr_tb.wait_cycles(4);
+    cbr_tb.check(cbr_tb.trim_model.clamp[bank], {tag, " model: flag kept by the clamp"});
+    cbr_tb.trim_check_flags({tag, " clear while clamped"});
+
+    // No clamp left acting, so the next case sees a rise
+    for (int index = 0; index < BAND_COUNT; index++) begin
+      cbr_tb.trim_write_entry(bank, index, '{20 + 30 * index, 0, 0, 0});
+    end
+    cbr_tb.trim_clear_flags(2'b11);
+    cbr_tb.wait_cycles(4);
+    cbr_tb.check(!cbr_tb.trim_model.clamp[bank], {tag, " model: flag cleared"});
+    cbr_tb.trim_check_flags({tag, " clear without a clamp"});
   endtask
 
   task automatic refused_store(input int bank, input string tag);
