@@ -386,13 +386,36 @@ package cbr_ref_trim_pkg;
       return band[bank];
     endfunction
 
-    // Stale flag at a given cycle
-    function void advance(input longint now);
+    // Held band changes and the stale flag at a given cycle. A change that
+    // the dwell held back is made when the dwell ends, in the cycle given as
+    // its sample cycle, unless the sensor went stale first. A sample in that
+    // same cycle is taken by the sample path instead. Returns a mask of the
+    // banks whose band changed.
+    function bit [NUM_BANKS-1:0] advance(input longint now);
+      bit     [NUM_BANKS-1:0] changed;
+      int                     target;
+      longint                 due;
+      changed = '0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (seen && band_set[bank] && !direct_pending[bank]) begin
+          target = hysteresis_band(bank, last_code);
+          due    = last_change[bank] + longint'(dwell);
+          if (target != band[bank] && due < now && due - last_sample < longint'(stale_limit)) begin
+            if (due - last_sample >= longint'(stale_limit) - LATENCY) ambiguous = 1'b1;
+            band[bank]        = target;
+            last_change[bank] = due;
+            changed[bank]     = 1'b1;
+            changes[bank]++;
+          end
+        end
+      end
+      if (changed != '0) update_clamps();
       if (!stale && now - last_sample > longint'(stale_limit)) begin
         stale     = 1'b1;
         irq_stale = 1'b1;
         for (int bank = 0; bank < NUM_BANKS; bank++) boot_waiting[bank] = 1'b0;
       end
+      return changed;
     endfunction
 
     // One sample at the cycle of its temp_valid. Returns a mask of the banks
@@ -401,7 +424,7 @@ package cbr_ref_trim_pkg;
       bit [NUM_BANKS-1:0] changed;
       int                 target;
       longint             elapsed;
-      advance(now);
+      void'(advance(now));
       if (now - last_sample >= longint'(stale_limit) - LATENCY
           && now - last_sample <= longint'(stale_limit) + LATENCY) begin
         ambiguous = 1'b1;

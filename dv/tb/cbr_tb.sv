@@ -554,8 +554,22 @@ module cbr_tb;
   always @(posedge clk) begin
     bit [NUM_BANKS-1:0] waiting;
     bit [NUM_BANKS-1:0] changed;
+    bit [NUM_BANKS-1:0] held;
     if (rst_n === 1'b1 && bench_ready) begin
-      trim_model.advance(longint'(cycle));
+      held = trim_model.advance(longint'(cycle));
+
+      // change released at the end of the dwell
+      if (held != '0) begin
+        trim_sync(cbr_ref_trim_pkg::LATENCY + 1);
+        for (int bank = 0; bank < NUM_BANKS; bank++) begin
+          if (held[bank]) begin
+            band_changes[bank]++;
+            band_change_cycle[bank] = longint'(cycle);
+            if (verbose) note($sformatf("model band %0d of bank %0d", trim_model.band[bank], bank));
+          end
+        end
+      end
+
       if (temp_valid === 1'b1) begin
         for (int bank = 0; bank < NUM_BANKS; bank++) waiting[bank] = trim_model.boot_waiting[bank];
         changed = trim_model.sample(int'(temp_code), longint'(cycle));

@@ -35,6 +35,13 @@ module cbr_test;
     cbr_tb.trim_check_sample(tag);
   endtask
 
+  // No sample: the band of bank 0 after a change made at the end of a dwell
+  task automatic settled(input int band, input string tag);
+    cbr_tb.check_eq(cbr_tb.trim_model.band[0], band, $sformatf("%s: model band", tag));
+    cbr_tb.trim_check_status(tag);
+    cbr_tb.trim_check_eff(tag);
+  endtask
+
   task automatic past_dwell();
     cbr_tb.wait_cycles(DWELL + 40);
   endtask
@@ -67,6 +74,10 @@ module cbr_test;
       step(bound + HYST, index, $sformatf("bound %0d up inside", index));
       step(bound + HYST + 1, index + 1, $sformatf("bound %0d up across", index));
       step(bound - HYST, index + 1, $sformatf("bound %0d down held by the dwell", index));
+      past_dwell();
+      settled(index, $sformatf("bound %0d down at the end of the dwell", index));
+      past_dwell();
+      step(bound + HYST + 1, index + 1, $sformatf("bound %0d up after the held change", index));
       past_dwell();
       step(bound - HYST + 1, index + 1, $sformatf("bound %0d down inside", index));
       step(bound - HYST, index, $sformatf("bound %0d down across", index));
