@@ -1358,7 +1358,9 @@ exactly as a write of NOMINAL_REF does (section 6.2).
 
 Program and erase commands, record writes, compactions, the boot load of the
 log, relocation copies and margin scans take their codes at their start and
-keep them to their end. A band change during such an operation reaches the
+keep them to their end. A record write, compaction, store or relocation copy
+takes the codes after the clock edge of its start, so a band change on that
+edge is taken, and every program, erase and verify of the operation uses them. A band change during such an operation reaches the
 next one. Host reads always use the effective nominal code in force.
 
 The waits of section 4.2 hold with one band change in the data phase of a

@@ -12,6 +12,8 @@ module cbr_bank
     input cfg_t cfg,
     input logic ready,
     input logic swap_invalidate,
+    input logic rec_hold,
+    input logic repair_hold,
 
     cbr_macro_if.seq macro,
     cbr_host_if.bank host,
@@ -111,12 +113,61 @@ module cbr_bank
   assign user_pe.status      = pe_cmd.status;
   assign user_pe.pulses      = pe_cmd.pulses;
 
+  // ---------------------------------------------------------------------------
+  // Codes of record writes and relocations
+  // ---------------------------------------------------------------------------
+  // A record write or relocation keeps the codes in force in the first cycle
+  // of its hold, which are the codes after its start edge, for every program
+  // and erase it issues. A band change on the start edge is taken.
+  typedef struct packed {
+    ref_t nominal_ref;
+    ref_t pv_offset;
+    ref_t ev_offset;
+  } op_codes_t;
+
+  op_codes_t rec_codes_q;
+  op_codes_t repair_codes_q;
+  logic      rec_hold_q;
+  logic      repair_hold_q;
+  op_codes_t live_codes;
+  cfg_t      pe_cfg;
+
+  assign live_codes = '{nominal_ref: cfg.nominal_ref, pv_offset: cfg.pv_offset,
+                        ev_offset: cfg.ev_offset};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rec_hold_q     <= 1'b0;
+      repair_hold_q  <= 1'b0;
+      rec_codes_q    <= '0;
+      repair_codes_q <= '0;
+    end else begin
+      rec_hold_q    <= rec_hold;
+      repair_hold_q <= repair_hold;
+      if (rec_hold && !rec_hold_q) rec_codes_q <= live_codes;
+      if (repair_hold && !repair_hold_q) repair_codes_q <= live_codes;
+    end
+  end
+
+  always_comb begin
+    pe_cfg = cfg;
+    if (pe_select == PE_FROM_REC && rec_hold_q) begin
+      pe_cfg.nominal_ref = rec_codes_q.nominal_ref;
+      pe_cfg.pv_offset   = rec_codes_q.pv_offset;
+      pe_cfg.ev_offset   = rec_codes_q.ev_offset;
+    end else if (pe_select == PE_FROM_REPAIR && repair_hold_q) begin
+      pe_cfg.nominal_ref = repair_codes_q.nominal_ref;
+      pe_cfg.pv_offset   = repair_codes_q.pv_offset;
+      pe_cfg.ev_offset   = repair_codes_q.ev_offset;
+    end
+  end
+
   cbr_pe_engine #(
       .BANK_ID(BANK_ID)
   ) u_pe_engine (
       .clk    (clk),
       .rst_n  (rst_n),
-      .cfg    (cfg),
+      .cfg    (pe_cfg),
       .cmd    (pe_cmd),
       .rd     (pe_rd),
       .hv_hold(hv_hold)

@@ -8,6 +8,7 @@ module cbr_repair_chk
     input logic clk,
     input logic rst_n,
     input ref_t [NUM_BANKS-1:0] bank_nominal,
+    input logic [NUM_BANKS-1:0] bank_hold,
 
     // command port
     input logic                           cmd_valid,
@@ -391,9 +392,9 @@ module cbr_repair_chk
   // ---------------------------------------------------------------------------
   // Source reads
   // ---------------------------------------------------------------------------
-  // Each copy starts when the engine takes the spare erase, and its reads use
-  // the nominal code of the bank at that edge. A request still held from an
-  // earlier copy keeps its own code.
+  // The reads of a copy use the nominal code of the bank after the edge that
+  // accepted the repair command. A request still held from an earlier copy
+  // keeps its own code.
   ref_t copy_nominal;
   logic rd_held_q;
 
@@ -402,7 +403,7 @@ module cbr_repair_chk
       copy_nominal <= '0;
       rd_held_q    <= 1'b0;
     end else begin
-      if (pe_accept && sel_pe_op == PE_ERASE) copy_nominal <= bank_nominal[bank];
+      if (accept && !refuse) copy_nominal <= bank_nominal[cmd_bank];
       rd_held_q <= active && sel_rd_valid && !sel_rd_ready;
     end
   end
@@ -469,6 +470,11 @@ module cbr_repair_chk
       rst_n_q && done && active && status == REPAIR_NO_SPARE |-> record_written == |retired_set)
   else $error("no-spare ending with the wrong record");
 
+  a_bank_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_q |-> bank_hold == (busy ? NUM_BANKS'(1) << bank : '0))
+  else $error("bank codes held other than by the running repair");
+
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {cmd_ready, busy, done, hold, rd_req_valid, pe_cmd_valid, rec_cmd_valid}
@@ -481,6 +487,7 @@ bind cbr_repair cbr_repair_chk u_repair_chk (
     .clk               (clk),
     .rst_n             (rst_n),
     .bank_nominal      (bank_nominal),
+    .bank_hold         (bank_hold),
     .cmd_valid         (cmd.cmd_valid),
     .cmd_ready         (cmd.cmd_ready),
     .cmd_bank          (cmd.cmd_bank),

@@ -12,6 +12,9 @@ module cbr_repair
     // nominal code of each bank after this edge, sampled at the copy start
     input ref_t [NUM_BANKS-1:0] bank_nominal,
 
+    // bank whose codes the running relocation keeps
+    output logic [NUM_BANKS-1:0] bank_hold,
+
     cbr_repair_if.engine cmd,
 
     cbr_bank_if.client rd_0,
@@ -292,8 +295,9 @@ module cbr_repair
               status_q <= REPAIR_REFUSED;
               done_q   <= 1'b1;
             end else begin
-              busy_q       <= 1'b1;
-              bank_q       <= cmd.cmd_bank;
+              busy_q         <= 1'b1;
+              bank_q         <= cmd.cmd_bank;
+              copy_nominal_q <= bank_nominal[cmd.cmd_bank];
               lsect_q      <= cmd.cmd_lsect;
               mode_q       <= cmd.cmd_mode;
               patch_line_q <= cmd.cmd_line;
@@ -328,7 +332,6 @@ module cbr_repair
           if (pe_ready) begin
             pe_valid_q     <= 1'b0;
             run_q          <= mode_q != REPAIR_NO_COPY;
-            copy_nominal_q <= bank_nominal[bank_q];
             state_q        <= ST_ERASE_WAIT;
           end
         end
@@ -459,6 +462,7 @@ module cbr_repair
   // ---------------------------------------------------------------------------
   assign cmd.cmd_ready        = state_q == ST_IDLE;
   assign cmd.busy             = busy_q;
+  assign bank_hold            = port_on;
   assign cmd.done             = done_q;
   assign cmd.status           = status_q;
   assign cmd.spare            = spare_q;

@@ -129,6 +129,8 @@ module cbr_top
   cfg_t cfg_bank_0;
   cfg_t cfg_bank_1;
   ref_t [NUM_BANKS-1:0] bank_nominal;
+  logic [NUM_BANKS-1:0] repair_hold;
+  logic [NUM_BANKS-1:0] rec_hold;
 
   // ---------------------------------------------------------------------------
   // Host read port and remap CAM
@@ -194,6 +196,11 @@ module cbr_top
   // ---------------------------------------------------------------------------
   // Banks
   // ---------------------------------------------------------------------------
+  // Only writes after the boot keep the codes of their start. The boot pass
+  // takes its codes from boot_go, so its rewrites stay at the codes in force.
+  assign rec_hold[0] = rec_regs_0.busy & rec_regs_0.ready;
+  assign rec_hold[1] = rec_regs_1.busy & rec_regs_1.ready;
+
   cbr_bank #(
       .BANK_ID(0)
   ) u_bank_0 (
@@ -202,6 +209,8 @@ module cbr_top
       .cfg            (cfg_bank_0),
       .ready          (rec_regs_0.ready),
       .swap_invalidate(cam_upd_0.swapped),
+      .rec_hold       (rec_hold[0]),
+      .repair_hold    (repair_hold[0]),
       .macro          (macro_0),
       .host           (host_0),
       .rec_rd         (rec_rd_0),
@@ -221,6 +230,8 @@ module cbr_top
       .cfg            (cfg_bank_1),
       .ready          (rec_regs_1.ready),
       .swap_invalidate(cam_upd_1.swapped),
+      .rec_hold       (rec_hold[1]),
+      .repair_hold    (repair_hold[1]),
       .macro          (macro_1),
       .host           (host_1),
       .rec_rd         (rec_rd_1),
@@ -327,6 +338,7 @@ module cbr_top
       .rst_n       (rst_n),
       .cfg         (cfg),
       .bank_nominal(bank_nominal),
+      .bank_hold   (repair_hold),
       .cmd         (repair),
       .rd_0        (repair_rd_0),
       .rd_1        (repair_rd_1),

@@ -53,6 +53,8 @@ module cbr_bank_tb;
       .cfg            (cfg),
       .ready          (ready),
       .swap_invalidate(swap_invalidate),
+      .rec_hold       (1'b0),
+      .repair_hold    (1'b0),
       .macro          (macro),
       .host           (host),
       .rec_rd         (rec_rd),

@@ -75,11 +75,14 @@ module cbr_repair_tb;
 
   assign repair_nominal = nominal_override ? nominal_forced : {cfg.nominal_ref, cfg.nominal_ref};
 
+  logic [NUM_BANKS-1:0] repair_hold;
+
   cbr_repair u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg),
       .bank_nominal(repair_nominal),
+      .bank_hold(repair_hold),
       .cmd(cmd),
       .rd_0(repair_rd_0),
       .rd_1(repair_rd_1),
@@ -97,6 +100,8 @@ module cbr_repair_tb;
       .cfg            (cfg),
       .ready          (rec_regs.ready),
       .swap_invalidate(cam_upd_0.swapped),
+      .rec_hold       (rec_regs.busy & rec_regs.ready),
+      .repair_hold    (repair_hold[0]),
       .macro          (macro),
       .host           (host),
       .rec_rd         (rec_rd),

@@ -75,6 +75,8 @@ module cbr_scan_tb;
       .cfg            (cfg),
       .ready          (1'b1),
       .swap_invalidate(1'b0),
+      .rec_hold       (1'b0),
+      .repair_hold    (1'b0),
       .macro          (macro_0),
       .host           (host),
       .rec_rd         (rec_rd),
