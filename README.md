@@ -135,12 +135,8 @@ Failing tests:
 - ``trim_reads``: the trim is not yet in this RTL, so the trim registers are refused and reads stay at the untrimmed nominal code
 - ``trim_boot_extreme``: the boot loads the log at the untrimmed codes, and the trim registers are refused
 - ``trim_first_sample``: the trim registers are refused and host reads stay at the untrimmed nominal code
-- ``trim_clamp``: the trim table, flag and store registers are not yet in this RTL
 - ``trim_nominal_write``: the trim registers are refused and the nominal code does not follow the table
-- ``trim_toggle``: the trim registers are refused and the nominal code does not follow the band
 - ``trim_blank_part``: the trim table and the store are not yet in this RTL
-- ``trim_hysteresis``: the trim registers are not yet in this RTL
-- ``trim_during_ops``: the trim registers are refused and a full log is not compacted
 - ``rec_compact``: a full log is not compacted and the trim area is not written
 
 Open items:
