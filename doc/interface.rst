@@ -1345,6 +1345,7 @@ in TRIM_FLAGS, which stays set until software clears it, and its rise sets
 TRIM_CLAMP in IRQ_RAW. Saturation alone is no clamp. The codes are formed
 again in every cycle, so a clamp that still acts sets the flag again in the
 cycle after a clear, and a clear in the cycle of a clamp leaves the flag set.
+Such a clear counts as a new rise and sets TRIM_CLAMP in IRQ_RAW again.
 
 The effective codes are registered in the trim unit and load on the same
 clock edge as the change they follow: a write of NOMINAL_REF, PV_OFFSET,
@@ -1357,7 +1358,9 @@ exactly as a write of NOMINAL_REF does (section 6.2).
 
 Program and erase commands, record writes, compactions, the boot load of the
 log, relocation copies and margin scans take their codes at their start and
-keep them to their end. A band change during such an operation reaches the
+keep them to their end. A record write, compaction, store or relocation copy
+takes the codes after the clock edge of its start, so a band change on that
+edge is taken, and every program, erase and verify of the operation uses them. A band change during such an operation reaches the
 next one. Host reads always use the effective nominal code in force.
 
 The waits of section 4.2 hold with one band change in the data phase of a
