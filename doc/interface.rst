@@ -837,8 +837,9 @@ taken when the write starts and kept to its end.
 
 The erase is made only while the active sector holds a clean record of the
 current table, which is the chosen record when the boot found it clean, or any
-record committed since the boot. Otherwise the write ends at once with a record
-error, because a record with a torn copy may be accepted on one boot and
+record committed since the boot, or while every slot of the active sector is
+blank, as on a blank part, because no record can then be lost. Otherwise the
+write ends at once with a record error, because a record with a torn copy may be accepted on one boot and
 rejected on the next, and the erase would remove the older records that stand
 in for it. A write that gave up a slot of the old sector before it compacts
 takes the current sequence number plus two, since the abandoned slot can still
@@ -862,7 +863,8 @@ test mode) is a compaction of the current state. The trim area of the other
 sector receives the table in use, and slot 0 receives the current spare table
 with the next sequence number, whatever the command's table holds. It commits,
 ends and fails as a compacting record write does, including the record error
-when the active sector holds no clean record of the current table. The register
+when the active sector holds no clean record of the current table and has a
+slot that is not blank. The register
 block refuses a store when the bank has no table in use, when that table fails
 the table rules, when the store is busy and when the bank is not ready.
 

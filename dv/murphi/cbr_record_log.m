@@ -404,7 +404,7 @@ begin
     next_slot := 0;
   end;
   full      := next_slot = NSLOTS;
-  stable    := chosen = NSLOTS | scan_clean[pick] | STABLE_ERASE = 0;
+  stable    := top = NSLOTS | (chosen < NSLOTS & scan_clean[pick]) | STABLE_ERASE = 0;
   clear_due := CLEAR_AT_BOOT = 1 & scan_zero[other] & scan_chosen[other] = NSLOTS;
 
   for s: sect_t do

@@ -44,7 +44,9 @@ module cbr_test;
     // Trial trims
     cbr_tb.test_mode_on();
     table_value = uniform_table(30, 25, 0, 0, 0);
-    table_value[3] = '{105, -5, 3, -4};
+    // Keep the erase-verify code above the erased cap, so the store's erase
+    // of the blank sector 265 can pass.
+    table_value[3] = '{105, -5, 3, 2};
     cbr_tb.trim_write_table(BANK, table_value);
     cbr_tb.sensor_sample(STEADY);
     cbr_tb.wait_cycles(LATENCY + 2);

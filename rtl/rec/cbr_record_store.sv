@@ -504,7 +504,7 @@ module cbr_record_store
           write_committed_q <= 1'b0;
           shadow_index_q    <= '0;
           rewrite_q         <= rewrite_needed;
-          stable_q          <= !chosen_valid || best_clean_q[pick];
+          stable_q          <= !any_nonblank_q[pick] || (chosen_valid && best_clean_q[pick]);
           if (clear_needed) state_q <= ST_CLEAR_START;
           else if (rewrite_needed) state_q <= ST_WRITE_START;
           else state_q <= ST_SHADOW;

@@ -723,7 +723,7 @@ module tb_record_store;
     // needs a clean chosen record and skips one number
     expect_boot.clear = views[!pick].zero && views[!pick].chosen < 0;
     if (expect_boot.rewrite) begin
-      if (active_view.top + 1 >= LOG_SLOTS && active_view.chosen >= 0 && !active_view.clean) begin
+      if (active_view.top + 1 >= LOG_SLOTS && (active_view.chosen < 0 || !active_view.clean)) begin
         expect_boot.rec_error = 1'b1;
       end else if (active_view.top + 1 >= LOG_SLOTS) begin
         expect_boot.rewrite_record  = make_record(expect_boot.seq + 2'd2, expect_boot.table_);
@@ -1353,6 +1353,24 @@ module tb_record_store;
     bit                       committed;
     bit                       error_flag;
     logic         [SEQ_W-1:0] seq;
+
+    // blank log, nothing to lose
+    erase_log();
+    boot_and_check("store blank", chosen);
+    current      = rec_regs.table_;
+    in_use       = trim_vectors_good[2];
+    use_forced   = 1'b1;
+    forced_valid = 1'b1;
+    forced_table = in_use;
+    seq          = rec_regs.seq + 1'b1;
+    first_log    = pe_log.size();
+    write_command(1'b0, 1'b1, random_table(), committed, error_flag);
+    if (!committed || error_flag) fail("store blank: not committed");
+    check_after_compaction("store blank", first_log, seq, current, 1'b1, in_use);
+    use_forced = 1'b0;
+    boot_and_check("store blank reboot", chosen);
+    if (load_table_seen != in_use || rec_regs.active != 1'b1 || chosen != current)
+      fail("store blank reboot: stored table or active sector not found");
 
     erase_log();
     put_trim(0, make_trim_word(SEQ_W'(5), trim_vectors_good[1]));
