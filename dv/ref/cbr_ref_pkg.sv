@@ -76,6 +76,9 @@ package cbr_ref_pkg;
     int boot_slot[NUM_BANKS];
     int boot_seq[NUM_BANKS];
     bit boot_rewrite[NUM_BANKS];
+    bit boot_compact[NUM_BANKS];
+    bit boot_compact_refused[NUM_BANKS];
+    int boot_rewrite_seq[NUM_BANKS];
     int highest_nonblank[NUM_BANKS];
     int active_sector[NUM_BANKS];
 
@@ -110,6 +113,9 @@ package cbr_ref_pkg;
         boot_slot[bank]        = -1;
         boot_seq[bank]         = 0;
         boot_rewrite[bank]     = 1'b0;
+        boot_compact[bank]     = 1'b0;
+        boot_compact_refused[bank] = 1'b0;
+        boot_rewrite_seq[bank] = 0;
         highest_nonblank[bank] = -1;
         active_sector[bank]    = int'(PSECT_INFO_BASE);
         trimmed[bank]          = 1'b0;
@@ -381,13 +387,15 @@ package cbr_ref_pkg;
       return result;
     endfunction
 
-    // Log of one sector by the release 1.0 rules: chosen slot and seq_number,
-    // highest non-blank slot, rewrite need and table.
+    // Log of one sector: chosen slot and seq_number, highest non-blank slot,
+    // rewrite need, table, whether the chosen slot is clean and the number
+    // of the lowest accepted slot.
     function void sector_log(input int bank, input int psect, output int chosen, output int seq_number,
-                             output int highest, output bit rewrite, output logic [9:0] table_out[SPARES]);
+                             output int highest, output bit rewrite, output logic [9:0] table_out[SPARES],
+                             output bit chosen_clean, output int first_seq);
       slot_result_t result;
       bit           any_nonblank;
-      bit           chosen_clean;
+      first_seq    = -1;
       chosen       = -1;
       seq_number     = 0;
       highest      = -1;
@@ -400,6 +408,7 @@ package cbr_ref_pkg;
         any_nonblank = 1'b1;
         highest      = slot;
         if (result.accepted) begin
+          if (first_seq < 0) first_seq = int'(result.voted[123:112]);
           chosen       = slot;
           seq_number     = int'(result.voted[123:112]);
           chosen_clean = result.clean;
@@ -419,26 +428,38 @@ package cbr_ref_pkg;
     endfunction
 
     // Both information sectors are loaded. The sector whose chosen record is
-    // newer is active, and with no accepted record at all sector 264 is.
+    // newer is active, and with no accepted record at all sector 264 is. Equal
+    // numbers go to the sector whose lowest accepted record is newer.
+    //
+    // A rewrite with no blank slot left is a compaction with the chosen
+    // number plus two. It is refused with the record error unless the chosen
+    // record is clean or the active sector has no non-blank slot.
     function void boot_load(input int bank);
-      int         chosen   [2];
-      int         seq_number [2];
-      int         highest  [2];
-      bit         rewrite  [2];
-      logic [9:0] tables   [2][SPARES];
+      int         chosen    [2];
+      int         seq_number[2];
+      int         highest   [2];
+      bit         rewrite   [2];
+      logic [9:0] tables    [2][SPARES];
+      bit         clean     [2];
+      int         first_seq [2];
       int         winner;
       for (int index = 0; index < 2; index++) begin
         sector_log(bank, int'(PSECT_INFO_BASE) + index, chosen[index], seq_number[index],
-                   highest[index], rewrite[index], tables[index]);
+                   highest[index], rewrite[index], tables[index], clean[index], first_seq[index]);
       end
       winner = 0;
       if (chosen[0] < 0 && chosen[1] >= 0) winner = 1;
       if (chosen[0] >= 0 && chosen[1] >= 0 && sequence_newer(seq_number[1], seq_number[0])) winner = 1;
+      if (chosen[0] >= 0 && chosen[1] >= 0 && seq_number[1] == seq_number[0]
+          && sequence_newer(first_seq[1], first_seq[0])) winner = 1;
       active_sector[bank]    = int'(PSECT_INFO_BASE) + winner;
       boot_slot[bank]        = chosen[winner];
       boot_seq[bank]         = seq_number[winner];
       highest_nonblank[bank] = highest[winner];
       boot_rewrite[bank]     = rewrite[winner];
+      boot_compact[bank]     = rewrite[winner] && highest[winner] == LOG_SLOTS - 1;
+      boot_compact_refused[bank] = boot_compact[bank] && (chosen[winner] < 0 || !clean[winner]);
+      boot_rewrite_seq[bank] = (seq_number[winner] + (boot_compact[bank] ? 2 : 1)) & 12'hFFF;
       spare_table[bank]      = tables[winner];
       for (int sector = 0; sector < MAIN_SECTORS; sector++) phys_of[bank][sector] = sector;
       for (int spare = 0; spare < SPARES; spare++) begin

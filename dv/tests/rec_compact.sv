@@ -284,20 +284,48 @@ module cbr_test;
     cbr_tb.trim_power_on(STEADY);
     check_boot(INFO_SECTOR_1, entries, "boot after a compaction without a table");
 
-    // A boot rewrite with no blank slot left compacts
+    // A boot rewrite with no blank slot left compacts with the number plus two
+    erase_info();
+    spare_entries(9, entries);
+    cbr_tb.preload_trim_area(BANK, INFO_SECTOR_0, 1, table_of(0));
+    cbr_tb.preload_log(BANK, INFO_SECTOR_0, 0, LOG_SLOTS - 1, 1, entries);
+    flip_cell(INFO_SECTOR_0, LOG_SLOTS - 1, 17);
+    cbr_tb.trim_power_on(STEADY);
+    cbr_tb.check(cbr_tb.ref_model.boot_rewrite[BANK] && cbr_tb.ref_model.boot_compact[BANK]
+                 && !cbr_tb.ref_model.boot_compact_refused[BANK],
+                 "model: torn top slot of a full log needs a compacting rewrite");
+    cbr_tb.check_log_state(BANK, INFO_SECTOR_1, cbr_tb.ref_model.boot_rewrite_seq[BANK], 1, 1'b1,
+                           entries, "boot rewrite into a full log");
+    check_area(INFO_SECTOR_1, cbr_tb.ref_model.boot_rewrite_seq[BANK], table_of(0), "boot rewrite");
+    cbr_tb.trim_power_on(STEADY);
+    check_boot(INFO_SECTOR_1, entries, "boot after the rewrite");
+
+    // An unclean chosen record of a full log is not compacted at boot
     erase_info();
     spare_entries(9, entries);
     cbr_tb.preload_trim_area(BANK, INFO_SECTOR_0, 1, table_of(0));
     cbr_tb.preload_log(BANK, INFO_SECTOR_0, 0, LOG_SLOTS, 1, entries);
     flip_cell(INFO_SECTOR_0, LOG_SLOTS + LOG_SLOTS - 1, 17);
     cbr_tb.trim_power_on(STEADY);
-    cbr_tb.check(cbr_tb.ref_model.boot_rewrite[BANK] && cbr_tb.ref_model.boot_slot[BANK] == LOG_SLOTS - 1,
-                 "model: unclean top slot of a full log needs a rewrite");
-    cbr_tb.check_log_state(BANK, INFO_SECTOR_1, LOG_SLOTS + 1, 1, 1'b1, entries,
-                           "boot rewrite into a full log");
-    check_area(INFO_SECTOR_1, LOG_SLOTS + 1, table_of(0), "boot rewrite");
-    cbr_tb.trim_power_on(STEADY);
-    check_boot(INFO_SECTOR_1, entries, "boot after the rewrite");
+    cbr_tb.check(cbr_tb.ref_model.boot_rewrite[BANK] && cbr_tb.ref_model.boot_compact_refused[BANK]
+                 && cbr_tb.ref_model.boot_slot[BANK] == LOG_SLOTS - 1,
+                 "model: unclean top slot of a full log is refused a compaction");
+    cbr_tb.trim_read(cbr_tb.rec_register(cbr_regs_pkg::REC_STATE_OFFSET, BANK), status,
+                     "REC_STATE");
+    cbr_tb.check_eq(status, cbr_regs_pkg::REC_STATE_READY_MASK
+                    | cbr_regs_pkg::REC_STATE_BOOT_REWRITE_MASK
+                    | cbr_regs_pkg::REC_STATE_REC_ERROR_MASK
+                    | (32'(LOG_SLOTS) << cbr_regs_pkg::REC_STATE_NEXT_SLOT_LSB)
+                    | 32'(cbr_tb.ref_model.boot_seq[BANK]),
+                    "refused boot rewrite REC_STATE");
+    for (int line = AREA_LINE; line < AREA_LINE + 6; line++) begin
+      cbr_tb.check_eq(cbr_tb.ref_model.read_cells(BANK, INFO_SECTOR_1, line,
+                                                  cbr_tb.ref_model.blank_code(BANK)),
+                      {CODE_W{1'b1}}, $sformatf("refused rewrite: trim area line %0d blank", line));
+    end
+    cbr_tb.check_eq(cbr_tb.ref_model.read_slot(BANK, 0, INFO_SECTOR_1).blank, 1'b1,
+                    "refused rewrite: slot 0 of 265 blank");
+    check_log_whole(INFO_SECTOR_0, LOG_SLOTS, 1, entries, "refused rewrite");
 
     // A compaction whose erase fails raises the record error and keeps the
     // old sector

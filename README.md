@@ -140,7 +140,6 @@ Failing tests:
 - ``trim_toggle``: the trim registers are refused and the nominal code does not follow the band
 - ``trim_hysteresis``: the trim registers are not yet in this RTL
 - ``trim_during_ops``: the trim registers are refused and a full log is not compacted
-- ``rec_compact``: a full log is not compacted and the trim area is not written
 
 Open items:
 
