@@ -179,6 +179,18 @@ the reference model's data and response, and that the capture returns DONE
 with data 0. The sweep must cut at least one pulse, end at least one trial
 between pulses and leave at least one line partly programmed.
 
+A full log is compacted into the other information sector, so rec_lock,
+regs_irq and repair_log_error make their record error from a compaction that
+fails. Before the reset they stick one cell of line 300 of sector 265 of bank
+0 programmed at threshold 200. Slot 0 of that sector still reads blank, so the
+boot keeps the sector, and the erase of the compaction fails its verify. The
+tests check that the reference model reads the stuck cell as 0 at the
+erase-verify code. In rec_lock a write into a full log and a write whose copy
+2 fails in the last slot both end with DONE and ERROR, REC_ERROR set and sector
+264 still active. In repair_log_error the relocation ends RECORD_ERROR, and at
+every later boot the model must predict that the compacting rewrite of the
+unclean chosen record is refused, which REC_STATE.REC_ERROR confirms.
+
 The temperature trim tests check the following. Every test that makes host
 reads names a host-only sector of each bank to the testbench, which checks that
 every strobe of it comes at the effective nominal code in force and after the

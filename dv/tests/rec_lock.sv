@@ -8,6 +8,9 @@ module cbr_test;
 
   localparam int USER_SECTOR = 20;
   localparam int USER_LINE = 5;
+  localparam int OTHER_SECTOR = PSECT_INFO_BASE + 1;
+  localparam int STUCK_LINE = 300;
+  localparam int STUCK_BIT = 5;
 
   // ---------------------------------------------------------------------------
   // Register access
@@ -115,6 +118,20 @@ module cbr_test;
     end
   endfunction
 
+  // A cell of sector 265 outside its log and trim area stuck programmed. The
+  // boot leaves the sector alone because slot 0 reads blank, and the erase of
+  // a compaction fails its verify.
+  function automatic void stick_other_sector();
+    cbr_tb.u_flash.preload_sector_erased(0, OTHER_SECTOR);
+    cbr_tb.u_flash.stick_cell(0, OTHER_SECTOR, STUCK_LINE, STUCK_BIT, 200.0);
+  endfunction
+
+  function automatic void check_stuck(input string tag);
+    logic [CODE_W-1:0] cells;
+    cells = cbr_tb.ref_model.read_cells(0, OTHER_SECTOR, STUCK_LINE, cbr_tb.ref_model.ev_code(0));
+    cbr_tb.check_eq(cells[STUCK_BIT], 1'b0, {tag, " model: stuck cell fails the erase verify"});
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -136,10 +153,12 @@ module cbr_test;
     for (int word = 0; word < 4; word++) data[32*word+:32] = $urandom();
     cbr_tb.preload_sector_random(0, 21, 32'h2121);
 
-    // Record error from a full log
+    // Record error from the failed compaction of a full log
     fill_log(LOG_SLOTS);
+    stick_other_sector();
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
+    check_stuck("full log");
     reg_write(TEST_CTRL_OFFSET, TEST_KEY, "test key");
     reg_write(rec_reg(REC_CTRL_OFFSET, 0), REC_CTRL_START_MASK, "record write, full log");
     wait_record_done(0, value, "record write, full log");
@@ -170,12 +189,17 @@ module cbr_test;
                            3'd2, cycles);
     reg_write(rec_reg(REC_CTRL_OFFSET, 0), REC_CTRL_START_MASK, "a further record write");
     wait_record_done(0, value, "a further record write");
-    cbr_tb.check_eq(value, REC_STATUS_DONE_MASK | REC_STATUS_ERROR_MASK, "still no slot");
+    cbr_tb.check_eq(value, REC_STATUS_DONE_MASK | REC_STATUS_ERROR_MASK,
+                    "the compaction fails again");
+    reg_read(rec_reg(REC_STATE_OFFSET, 0), value, "REC_STATE");
+    cbr_tb.check_eq(value[REC_STATE_ACTIVE_LSB], 1'b0, "sector 264 still active");
 
     // A user start next to a record write that will fail. Slot 63 reads
     // blank, but one cell of its copy 2 that must be programmed is stuck
-    // erased, so that copy ends EXHAUSTED after copies 0 and 1 pulsed.
+    // erased, so that copy ends EXHAUSTED after copies 0 and 1 pulsed. The
+    // write then compacts, and the stuck cell of sector 265 fails the erase.
     fill_log(LOG_SLOTS - 1);
+    stick_other_sector();
     for (int spare = 0; spare < SPARES; spare++) table_entries[spare] = '0;
     table_entries[4] = {2'd1, 8'd77};
     codeword = cbr_tb.ref_model.record_codeword(LOG_SLOTS, table_entries);
@@ -187,6 +211,7 @@ module cbr_test;
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
     cbr_tb.check_eq(cbr_tb.ref_model.next_record_slot(0), LOG_SLOTS - 1, "model: slot 63 blank");
+    check_stuck("slot 63");
     reg_read(rec_reg(REC_STATE_OFFSET, 0), value, "REC_STATE");
     cbr_tb.check_eq(value & (REC_STATE_REC_ERROR_MASK | REC_STATE_NEXT_SLOT_MASK),
                     32'(LOG_SLOTS - 1) << REC_STATE_NEXT_SLOT_LSB, "slot 63 next, no error");
@@ -221,7 +246,7 @@ module cbr_test;
                 ));
     wait_record_done(0, value, "record write into slot 63");
     cbr_tb.check_eq(value, REC_STATUS_DONE_MASK | REC_STATUS_ERROR_MASK,
-                    "record write failed at copy 2");
+                    "record write failed at copy 2 and in the compaction");
     reg_read(rec_reg(REC_STATE_OFFSET, 0), value, "REC_STATE");
     cbr_tb.check_eq(value[REC_STATE_REC_ERROR_LSB], 1'b1, "REC_ERROR set by the failed write");
     cbr_tb.check_eq(value & REC_STATE_NEXT_SLOT_MASK, 32'(LOG_SLOTS) << REC_STATE_NEXT_SLOT_LSB,
@@ -258,6 +283,7 @@ module cbr_test;
 
     // A clean log after reset lifts the lock
     cbr_tb.u_flash.preload_sector_erased(0, PSECT_INFO_BASE);
+    cbr_tb.u_flash.preload_sector_erased(0, OTHER_SECTOR);
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
     reg_read(rec_reg(REC_STATE_OFFSET, 0), value, "REC_STATE");

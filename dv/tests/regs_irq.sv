@@ -9,6 +9,8 @@ module cbr_test;
   localparam logic [31:0] SOURCES = IRQ_RAW_ECC_CORR_MASK | IRQ_RAW_ECC_UNCORR_MASK
                                   | IRQ_RAW_PE_DONE_MASK | IRQ_RAW_PE_ERROR_MASK
                                   | IRQ_RAW_RECORD_DONE_MASK | IRQ_RAW_RECORD_ERROR_MASK;
+  localparam int STUCK_LINE = 300;
+  localparam int STUCK_BIT = 5;
 
   // ---------------------------------------------------------------------------
   // Register access
@@ -129,6 +131,7 @@ module cbr_test;
     logic [DATA_W-1:0] data;
     logic [CODE_W-1:0] codeword;
     logic [      31:0] status;
+    logic [CODE_W-1:0] cells;
     logic [      31:0] value;
     int                cycles;
 
@@ -141,13 +144,18 @@ module cbr_test;
     codeword[5] = ~codeword[5];
     cbr_tb.u_flash.preload_line(1, 3, 2, codeword);
 
-    // Bank 0 log full, so its next record write fails
+    // Bank 0 log full with a stuck cell in sector 265, so the compaction of
+    // its next record write fails the erase
     for (int spare = 0; spare < SPARES; spare++) entries[spare] = '0;
     for (int slot = 0; slot < LOG_SLOTS; slot++) cbr_tb.preload_record(0, slot, slot + 1, entries);
+    cbr_tb.u_flash.stick_cell(0, PSECT_INFO_BASE + 1, STUCK_LINE, STUCK_BIT, 200.0);
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
     cbr_tb.wait_banks_idle();
     check_irq(32'd0, 32'd0, "after reset");
+    cells = cbr_tb.ref_model.read_cells(0, PSECT_INFO_BASE + 1, STUCK_LINE,
+                                        cbr_tb.ref_model.ev_code(0));
+    cbr_tb.check_eq(cells[STUCK_BIT], 1'b0, "model: stuck cell fails the erase verify");
     reg_write(TEST_CTRL_OFFSET, TEST_KEY, "test key");
 
     // ECC corrected
@@ -183,7 +191,7 @@ module cbr_test;
     cbr_tb.check_eq(status, REC_STATUS_DONE_MASK | REC_STATUS_COMMITTED_MASK, "bank 1 committed");
     source_cycle(IRQ_RAW_RECORD_DONE_MASK, "record_done");
 
-    // Record error on bank 0, whose log is full
+    // Record error on bank 0, whose compaction fails
     reg_write(REC_CTRL_OFFSET, REC_CTRL_START_MASK, "record write bank 0");
     wait_record_done(0, status, "record write bank 0");
     cbr_tb.check_eq(status, REC_STATUS_DONE_MASK | REC_STATUS_ERROR_MASK, "bank 0 not committed");

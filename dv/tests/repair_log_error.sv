@@ -14,6 +14,8 @@ module cbr_test;
   localparam real NOISE = 0.5;
   localparam int REPAIR_TIMEOUT = 2_000_000;
   localparam int PE_TIMEOUT = 200_000;
+  localparam int STUCK_LINE = 300;
+  localparam int STUCK_BIT = 5;
 
   // ---------------------------------------------------------------------------
   // Register access
@@ -229,6 +231,7 @@ module cbr_test;
     int                          spare;
     int                          high_bit;
     bit                          record_written;
+    logic           [CODE_W-1:0] cells;
 
     cbr_tb.begin_test("repair_log_error");
     cbr_tb.u_flash.set_cells(88.0, 6.0, 168.0, 6.0, 0.0, 12.0);
@@ -237,7 +240,8 @@ module cbr_test;
     cbr_tb.preload_sector_random(BANK, spare_psect(0), 32'hC800);
     take_snapshot(BANK, SECTOR, source);
 
-    // Log full but for its last slot
+    // Log full but for its last slot, whose copy 2 fails. The write then
+    // compacts, and a stuck cell of sector 265 fails the erase.
     for (int index = 0; index < SPARES; index++) entries[index] = '0;
     entries[0] = {2'd1, 8'(MAPPED_SECTOR)};
     for (int slot = 0; slot < LOG_SLOTS - 1; slot++)
@@ -250,10 +254,14 @@ module cbr_test;
       if (!codeword[bit_index]) high_bit = bit_index;
     end
     cbr_tb.u_flash.stick_cell(BANK, PSECT_INFO_BASE, 2 * LOG_SLOTS + LOG_SLOTS - 1, high_bit, 90.0);
+    cbr_tb.u_flash.stick_cell(BANK, PSECT_INFO_BASE + 1, STUCK_LINE, STUCK_BIT, 200.0);
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
     cbr_tb.check_eq(cbr_tb.ref_model.next_record_slot(BANK), LOG_SLOTS - 1,
                     "model: last slot next");
+    cells = cbr_tb.ref_model.read_cells(BANK, PSECT_INFO_BASE + 1, STUCK_LINE,
+                                        cbr_tb.ref_model.ev_code(BANK));
+    cbr_tb.check_eq(cells[STUCK_BIT], 1'b0, "model: stuck cell fails the erase verify");
     predicted = cbr_tb.ref_model.repair_predict(BANK, SECTOR, REPAIR_COPY, '0, 1'b0, expected,
                                                 spare, record_written);
     cbr_tb.check_eq(spare, 1, "model: spare 1");
@@ -291,6 +299,8 @@ module cbr_test;
       cbr_tb.power_cycle();
       cbr_tb.wait_bank_ready();
       check_table(BANK, expected, $sformatf("boot %0d", boot));
+      cbr_tb.check(cbr_tb.ref_model.boot_compact_refused[BANK], $sformatf(
+                   "boot %0d model: compacting rewrite of an unclean record refused", boot));
       reg_read(rec_reg(REC_STATE_OFFSET, BANK), value, "REC_STATE");
       cbr_tb.check_eq(value[REC_STATE_REC_ERROR_LSB], 1'b1, $sformatf(
                       "boot %0d: rewrite into a full log fails", boot));
