@@ -191,6 +191,11 @@ erase-verify code. In rec_lock a write into a full log and a write whose copy
 every later boot the model must predict that the compacting rewrite of the
 unclean chosen record is refused, which REC_STATE.REC_ERROR confirms.
 
+Tests that compare IRQ_RAW, IRQ_STATUS or ``irq`` exactly start the
+testbench's sensor with a period of 2,000 cycles right after the first reset,
+as a system with a working sensor would. An absent sensor sets TRIM_STALE
+TRIM_STALE + 1 cycles after reset, which would add bit 12 to those reads.
+
 The temperature trim tests check the following. Every test that makes host
 reads names a host-only sector of each bank to the testbench, which checks that
 every strobe of it comes at the effective nominal code in force and after the

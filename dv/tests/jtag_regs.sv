@@ -7,6 +7,7 @@ module cbr_test;
   import cbr_regs_pkg::*;
   import cbr_ref_jtag_pkg::*;
 
+  localparam int SENSOR_PERIOD = 2000;
   localparam int unsigned ERROR_LINES = 4;
   localparam int unsigned ERROR_SECTOR = 5;
   localparam int unsigned PROGRAM_SECTOR = 7;
@@ -309,6 +310,7 @@ module cbr_test;
     logic [CODE_W-1:0] codeword;
 
     cbr_tb.begin_test("jtag_regs");
+    cbr_tb.sensor_start(SENSOR_PERIOD);
     for (int line = 0; line < ERROR_LINES; line++) begin
       for (int word = 0; word < 4; word++) data[32*word+:32] = $urandom();
       codeword = cbr_tb.ref_model.encode(data);

@@ -9,6 +9,7 @@ module cbr_test;
   localparam logic [31:0] SOURCES = IRQ_RAW_ECC_CORR_MASK | IRQ_RAW_ECC_UNCORR_MASK
                                   | IRQ_RAW_PE_DONE_MASK | IRQ_RAW_PE_ERROR_MASK
                                   | IRQ_RAW_RECORD_DONE_MASK | IRQ_RAW_RECORD_ERROR_MASK;
+  localparam int SENSOR_PERIOD = 2000;
   localparam int STUCK_LINE = 300;
   localparam int STUCK_BIT = 5;
 
@@ -136,6 +137,7 @@ module cbr_test;
     int                cycles;
 
     cbr_tb.begin_test("regs_irq");
+    cbr_tb.sensor_start(SENSOR_PERIOD);
     for (int word = 0; word < 4; word++) data[32*word+:32] = $urandom();
     codeword = cbr_tb.ref_model.encode(data);
     cbr_tb.u_flash.preload_line(1, 3, 0, codeword);
