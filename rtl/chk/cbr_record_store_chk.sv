@@ -43,7 +43,9 @@ module cbr_record_store_chk
     input logic            rec_error,
     input logic [SLOT_W:0] next_slot,
     input logic            active,
-    input logic            choosing
+    input logic            choosing,
+    input logic            boot_stable,
+    input logic            clearing
 );
 
   localparam int unsigned LOG_LINES = LOG_SLOTS * RECORD_COPIES;
@@ -75,6 +77,7 @@ module cbr_record_store_chk
   logic                     command_accept;
   logic [LINE_W-SLOT_W-1:0] done_copy;
   logic [       SLOT_W-1:0] done_slot;
+  logic                     erase_allowed;
 
   assign command_accept = (regs_cmd_valid && regs_cmd_ready) ||
                           (repair_cmd_valid && repair_cmd_ready);
@@ -93,6 +96,7 @@ module cbr_record_store_chk
       copies_slot       <= '0;
       copies_psect      <= '0;
       reads_outstanding <= '0;
+      erase_allowed     <= 1'b0;
     end else begin
       if (cam_swapped) swap_seen <= 1'b1;
       if (command_accept) swap_in_command <= 1'b0;
@@ -126,6 +130,10 @@ module cbr_record_store_chk
 
       reads_outstanding <= reads_outstanding + COUNT_W'(rd_req_valid && rd_req_ready) -
                            COUNT_W'(rd_rsp_valid);
+
+      // clean record of the table in the active sector, or nothing to lose
+      if (choosing) erase_allowed <= boot_stable;
+      else if (copies_ok == 2'd3) erase_allowed <= 1'b1;
     end
   end
 
@@ -194,6 +202,11 @@ module cbr_record_store_chk
       !active
   ))
   else $error("erase of the active information sector");
+
+  a_compaction_erase_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pe_cmd_valid && pe_cmd_op == PE_ERASE && !clearing |-> erase_allowed)
+  else $error("compaction erase without a clean record or a blank active sector");
 
   a_trim_write_inactive_only :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -328,5 +341,7 @@ bind cbr_record_store cbr_record_store_chk u_record_store_chk (
     .rec_error         (rec_regs.rec_error),
     .next_slot         (rec_regs.next_slot),
     .active            (rec_regs.active),
-    .choosing          (state_q == ST_CHOOSE)
+    .choosing          (state_q == ST_CHOOSE),
+    .boot_stable       (!any_nonblank_q[pick] || (best_valid_q[pick] && best_clean_q[pick])),
+    .clearing          (state_q == ST_CLEAR_START || state_q == ST_CLEAR_WAIT)
 );

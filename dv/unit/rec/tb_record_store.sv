@@ -1274,6 +1274,17 @@ module tb_record_store;
     if (!rec_regs.rec_error || rec_regs.active != 1'b0)
       fail("full log unclean top: compacted without a clean record");
 
+    // a full sector of rejected slots has something to lose, so no compaction
+    erase_log();
+    for (int slot = 0; slot < LOG_SLOTS; slot++) put_slot(slot, {$urandom, $urandom, $urandom, $urandom});
+    boot_and_check("full log rejected slots", chosen);
+    if (!rec_regs.rec_error || rec_regs.active != 1'b0)
+      fail("full log rejected slots: compacted without a clean record");
+    first_log = pe_log.size();
+    write_command(1'b0, 1'b1, '0, committed, error_flag);
+    if (committed || !error_flag || pe_log.size() != first_log)
+      fail("full log rejected slots: store not refused before the erase");
+
     // a torn slot above a clean top record of a full sector: compaction at boot
     erase_log();
     fill_slots(0, LOG_SLOTS - 1, 13);
