@@ -178,6 +178,12 @@ Open items:
 - A full record log is not compacted into the second information sector, so
   record writes end with a record error once all 64 slots are used. A torn
   record costs at most one extra slot.
+- A trim entry that lowers the erase-verify code below the highest erased
+  threshold of a sector makes every erase of that sector end EXHAUSTED. The
+  flash model of the testbench caps erased cells at 111.5, so an EV offset of
+  -4 (code 108) already fails. A store under such a table ends with the record
+  error, and the bank then refuses user program and erase commands until
+  reset. The table rules accept any EV offset from -16 to +15.
 - jtag_collide and corner_suspend_patrol decide which master wrote first from
   the cycles they see on the top's register bus or the JTAG master's update
   time, so their expected values rest on that observation together with the
