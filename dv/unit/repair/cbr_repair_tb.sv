@@ -13,6 +13,7 @@ module cbr_repair_tb;
   localparam realtime CLK_HALF = 1.1765ns;
   localparam int FAST_RD_WAIT = 3;
   localparam int ERASE_PULSE = 512;
+  localparam int OTHER_STUCK_LINE = 300;
   localparam int BOOT_LIMIT = 200_000;
   localparam int REPAIR_LIMIT = 2_000_000;
   localparam int READ_LIMIT = 2_000;
@@ -875,6 +876,7 @@ module cbr_repair_tb;
       start[0] = entry(SPARE_MAPPED, slot);
       write_log(slot, slot + 1, start);
     end
+    u_flash.stick_cell(0, PSECT_INFO_BASE + 1, OTHER_STUCK_LINE, 5, 200.0);
     reset_pulse(4);
 
     // while the bank boots
@@ -890,7 +892,8 @@ module cbr_repair_tb;
     wait_done("refused bank 1", 1, 70, finished);
     check(cmd.status == REPAIR_REFUSED, "refused bank 1: status");
 
-    // a full log ends the record write with an error
+    // The compaction of the full log fails its erase on the stuck cell of
+    // sector 265, which ends the record write with an error.
     issue(0, 70, REPAIR_NO_COPY, NONE, '0);
     wait_done("log full", 0, 70, finished);
     check(cmd.status == REPAIR_RECORD_ERROR, "log full: status");
