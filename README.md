@@ -164,8 +164,6 @@ Open items:
   register block was split into cbr_reg_port, cbr_reg_cfg and cbr_reg_irq
   and before the trim registers were merged into it, and have not been run
   again since.
-- The repair unit bench does not build, because its cbr_record_store
-  instance leaves the new trim port unconnected.
 - The pulse enables are gated by the HV ready pin itself, a combinational
   path from fm_hv_ready to fm_prog_en and fm_erase_en. It is timed with the
   40% input and 40% output budgets and needs one gate, but the macro side
@@ -175,9 +173,6 @@ Open items:
   capture before it returned DONE. It can only happen with a register side
   that stalls the bridge for longer than the register block ever does, and
   the specification states it (bench case tck_reset_stalled).
-- A full record log is not compacted into the second information sector, so
-  record writes end with a record error once all 64 slots are used. A torn
-  record costs at most one extra slot.
 - A trim entry that lowers the erase-verify code below the highest erased
   threshold of a sector makes every erase of that sector end EXHAUSTED. The
   flash model of the testbench caps erased cells at 111.5, so an EV offset of
