@@ -110,15 +110,15 @@ package cbr_ref_pkg;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         for (int sector = 0; sector < MAIN_SECTORS; sector++) phys_of[bank][sector] = sector;
         for (int spare = 0; spare < SPARES; spare++) spare_table[bank][spare] = '0;
-        boot_slot[bank]        = -1;
-        boot_seq[bank]         = 0;
-        boot_rewrite[bank]     = 1'b0;
-        boot_compact[bank]     = 1'b0;
+        boot_slot[bank]            = -1;
+        boot_seq[bank]             = 0;
+        boot_rewrite[bank]         = 1'b0;
+        boot_compact[bank]         = 1'b0;
         boot_compact_refused[bank] = 1'b0;
-        boot_rewrite_seq[bank] = 0;
-        highest_nonblank[bank] = -1;
-        active_sector[bank]    = int'(PSECT_INFO_BASE);
-        trimmed[bank]          = 1'b0;
+        boot_rewrite_seq[bank]     = 0;
+        highest_nonblank[bank]     = -1;
+        active_sector[bank]        = int'(PSECT_INFO_BASE);
+        trimmed[bank]              = 1'b0;
       end
       void'($value$plusargs("temp_ref=%f", temp_reference));
       void'($value$plusargs("temp_prog_coef=%f", temp_prog_coefficient));
@@ -390,14 +390,15 @@ package cbr_ref_pkg;
     // Log of one sector: chosen slot and seq_number, highest non-blank slot,
     // rewrite need, table, whether the chosen slot is clean and the number
     // of the lowest accepted slot.
-    function void sector_log(input int bank, input int psect, output int chosen, output int seq_number,
-                             output int highest, output bit rewrite, output logic [9:0] table_out[SPARES],
-                             output bit chosen_clean, output int first_seq);
+    function void sector_log(input int bank, input int psect, output int chosen,
+                             output int seq_number, output int highest, output bit rewrite,
+                             output logic [9:0] table_out[SPARES], output bit chosen_clean,
+                             output int first_seq);
       slot_result_t result;
       bit           any_nonblank;
       first_seq    = -1;
       chosen       = -1;
-      seq_number     = 0;
+      seq_number   = 0;
       highest      = -1;
       any_nonblank = 1'b0;
       chosen_clean = 1'b1;
@@ -410,7 +411,7 @@ package cbr_ref_pkg;
         if (result.accepted) begin
           if (first_seq < 0) first_seq = int'(result.voted[123:112]);
           chosen       = slot;
-          seq_number     = int'(result.voted[123:112]);
+          seq_number   = int'(result.voted[123:112]);
           chosen_clean = result.clean;
           for (int spare = 0; spare < SPARES; spare++) begin
             table_out[spare] = result.voted[32+10*spare+:10];
@@ -439,9 +440,10 @@ package cbr_ref_pkg;
       int         seq_number[2];
       int         highest   [2];
       bit         rewrite   [2];
-      logic [9:0] tables    [2][SPARES];
+      logic [9:0] tables    [2] [SPARES];
       bit         clean     [2];
       int         first_seq [2];
+      bit         same_seq;
       int         winner;
       for (int index = 0; index < 2; index++) begin
         sector_log(bank, int'(PSECT_INFO_BASE) + index, chosen[index], seq_number[index],
@@ -449,18 +451,19 @@ package cbr_ref_pkg;
       end
       winner = 0;
       if (chosen[0] < 0 && chosen[1] >= 0) winner = 1;
-      if (chosen[0] >= 0 && chosen[1] >= 0 && sequence_newer(seq_number[1], seq_number[0])) winner = 1;
-      if (chosen[0] >= 0 && chosen[1] >= 0 && seq_number[1] == seq_number[0]
-          && sequence_newer(first_seq[1], first_seq[0])) winner = 1;
-      active_sector[bank]    = int'(PSECT_INFO_BASE) + winner;
-      boot_slot[bank]        = chosen[winner];
-      boot_seq[bank]         = seq_number[winner];
-      highest_nonblank[bank] = highest[winner];
-      boot_rewrite[bank]     = rewrite[winner];
-      boot_compact[bank]     = rewrite[winner] && highest[winner] == LOG_SLOTS - 1;
+      if (chosen[0] >= 0 && chosen[1] >= 0 && sequence_newer(seq_number[1], seq_number[0]))
+        winner = 1;
+      same_seq = chosen[0] >= 0 && chosen[1] >= 0 && seq_number[1] == seq_number[0];
+      if (same_seq && sequence_newer(first_seq[1], first_seq[0])) winner = 1;
+      active_sector[bank]        = int'(PSECT_INFO_BASE) + winner;
+      boot_slot[bank]            = chosen[winner];
+      boot_seq[bank]             = seq_number[winner];
+      highest_nonblank[bank]     = highest[winner];
+      boot_rewrite[bank]         = rewrite[winner];
+      boot_compact[bank]         = rewrite[winner] && highest[winner] == LOG_SLOTS - 1;
       boot_compact_refused[bank] = boot_compact[bank] && (chosen[winner] < 0 || !clean[winner]);
-      boot_rewrite_seq[bank] = (seq_number[winner] + (boot_compact[bank] ? 2 : 1)) & 12'hFFF;
-      spare_table[bank]      = tables[winner];
+      boot_rewrite_seq[bank]     = (seq_number[winner] + (boot_compact[bank] ? 2 : 1)) & 12'hFFF;
+      spare_table[bank]          = tables[winner];
       for (int sector = 0; sector < MAIN_SECTORS; sector++) phys_of[bank][sector] = sector;
       for (int spare = 0; spare < SPARES; spare++) begin
         if (spare_table[bank][spare][9:8] == 2'd1) begin
