@@ -839,9 +839,9 @@ The erase is made only while the active sector holds a clean record of the
 current table, which is the chosen record when the boot found it clean, or any
 record committed since the boot, or while every slot of the active sector is
 blank, as on a blank part, because no record can then be lost. Otherwise the
-write ends at once with a record error, because a record with a torn copy may be accepted on one boot and
-rejected on the next, and the erase would remove the older records that stand
-in for it. A write that gave up a slot of the old sector before it compacts
+write ends at once with a record error, because a record with a torn copy may
+be accepted on one boot and rejected on the next, and the erase would remove
+the older records that stand in for it. A write that gave up a slot of the old sector before it compacts
 takes the current sequence number plus two, since the abandoned slot can still
 be read with the number plus one.
 

@@ -240,10 +240,12 @@ trim_during_ops     A band change during a program, an erase, a margin scan, a r
                     copy and a compaction. The strobes of each keep the codes of its start
                     (the golden pass of the scan at the nominal code of its start).
 rec_compact         Three compactions between sectors 264 and 265 with a boot after each,
-                    one with no table in use, power loss in the erase, in the trim area
-                    write and in each copy of the slot-0 record and after the commit, a
-                    trim area with one or two bad copies or torn, and power loss during a
-                    store.
+                    one with no table in use, a boot rewrite of a full log that compacts
+                    with the chosen number plus two, one that is refused with the record
+                    error because the chosen record is not clean, power loss in the erase,
+                    in the trim area write and in each copy of the slot-0 record and after
+                    the commit, a trim area with one or two bad copies or torn, and power
+                    loss during a store.
 ==================  ==========================================================================
 
 In rec_compact a cut in copy 1 or copy 2 of the new record may leave two whole
@@ -509,11 +511,13 @@ ran on the synthesized netlist, not on the routed one. The synthesis, layout,
 equivalence and gate-level targets are outside CI and were run once on the
 final RTL, with the figures given in the README.
 
-The temperature trim tests and rec_compact were run only on the RTL of this
-branch, which has the sensor ports and the untrimmed codes but not yet the
-trim, its registers or the compaction. There they fail as the README lists,
+The temperature trim tests other than trim_blank_part were run only on the RTL
+of this branch, which has the sensor ports and the untrimmed codes but not yet
+the trim, its registers or the compaction. There they fail as the README lists,
 on refused trim registers, reads at the untrimmed nominal and full logs that
-are not compacted. Their checks of the merged design have not been run. The
+are not compacted. Their checks of the merged design have not been run.
+rec_compact and trim_blank_part pass on the merged design at their listed
+seeds. The
 code-keeping checks of trim_during_ops pass on this RTL, because its codes
 never change, so they have not yet been seen to fail.
 
