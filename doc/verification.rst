@@ -179,6 +179,23 @@ the reference model's data and response, and that the capture returns DONE
 with data 0. The sweep must cut at least one pulse, end at least one trial
 between pulses and leave at least one line partly programmed.
 
+A full log is compacted into the other information sector, so rec_lock,
+regs_irq and repair_log_error make their record error from a compaction that
+fails. Before the reset they stick one cell of line 300 of sector 265 of bank
+0 programmed at threshold 200. Slot 0 of that sector still reads blank, so the
+boot keeps the sector, and the erase of the compaction fails its verify. The
+tests check that the reference model reads the stuck cell as 0 at the
+erase-verify code. In rec_lock a write into a full log and a write whose copy
+2 fails in the last slot both end with DONE and ERROR, REC_ERROR set and sector
+264 still active. In repair_log_error the relocation ends RECORD_ERROR, and at
+every later boot the model must predict that the compacting rewrite of the
+unclean chosen record is refused, which REC_STATE.REC_ERROR confirms.
+
+Tests that compare IRQ_RAW, IRQ_STATUS or ``irq`` exactly start the
+testbench's sensor with a period of 2,000 cycles right after the first reset,
+as a system with a working sensor would. An absent sensor sets TRIM_STALE
+TRIM_STALE + 1 cycles after reset, which would add bit 12 to those reads.
+
 The temperature trim tests check the following. Every test that makes host
 reads names a host-only sector of each bank to the testbench, which checks that
 every strobe of it comes at the effective nominal code in force and after the
@@ -223,10 +240,12 @@ trim_during_ops     A band change during a program, an erase, a margin scan, a r
                     copy and a compaction. The strobes of each keep the codes of its start
                     (the golden pass of the scan at the nominal code of its start).
 rec_compact         Three compactions between sectors 264 and 265 with a boot after each,
-                    one with no table in use, power loss in the erase, in the trim area
-                    write and in each copy of the slot-0 record and after the commit, a
-                    trim area with one or two bad copies or torn, and power loss during a
-                    store.
+                    one with no table in use, a boot rewrite of a full log that compacts
+                    with the chosen number plus two, one that is refused with the record
+                    error because the chosen record is not clean, power loss in the erase,
+                    in the trim area write and in each copy of the slot-0 record and after
+                    the commit, a trim area with one or two bad copies or torn, and power
+                    loss during a store.
 ==================  ==========================================================================
 
 In rec_compact a cut in copy 1 or copy 2 of the new record may leave two whole
@@ -492,11 +511,13 @@ ran on the synthesized netlist, not on the routed one. The synthesis, layout,
 equivalence and gate-level targets are outside CI and were run once on the
 final RTL, with the figures given in the README.
 
-The temperature trim tests and rec_compact were run only on the RTL of this
-branch, which has the sensor ports and the untrimmed codes but not yet the
-trim, its registers or the compaction. There they fail as the README lists,
+The temperature trim tests other than trim_blank_part were run only on the RTL
+of this branch, which has the sensor ports and the untrimmed codes but not yet
+the trim, its registers or the compaction. There they fail as the README lists,
 on refused trim registers, reads at the untrimmed nominal and full logs that
-are not compacted. Their checks of the merged design have not been run. The
+are not compacted. Their checks of the merged design have not been run.
+rec_compact and trim_blank_part pass on the merged design at their listed
+seeds. The
 code-keeping checks of trim_during_ops pass on this RTL, because its codes
 never change, so they have not yet been seen to fail.
 

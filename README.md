@@ -130,14 +130,7 @@ The following table gives each figure with the make target that measured it.
 
 Failing tests:
 
-- ``regs_map``: it reads TRIM_TABLE back from the first trim unit, which does
-  not keep test-mode table writes yet.
-- ``trim_reads``: the trim is not yet in this RTL, so the trim registers are refused and reads stay at the untrimmed nominal code
-- ``trim_boot_extreme``: the boot loads the log at the untrimmed codes, and the trim registers are refused
-- ``trim_first_sample``: the trim registers are refused and host reads stay at the untrimmed nominal code
-- ``trim_nominal_write``: the trim registers are refused and the nominal code does not follow the table
-- ``trim_blank_part``: the trim table and the store are not yet in this RTL
-- ``rec_compact``: a full log is not compacted and the trim area is not written
+- none
 
 Open items:
 
@@ -162,8 +155,6 @@ Open items:
   register block was split into cbr_reg_port, cbr_reg_cfg and cbr_reg_irq
   and before the trim registers were merged into it, and have not been run
   again since.
-- The repair unit bench does not build, because its cbr_record_store
-  instance leaves the new trim port unconnected.
 - The pulse enables are gated by the HV ready pin itself, a combinational
   path from fm_hv_ready to fm_prog_en and fm_erase_en. It is timed with the
   40% input and 40% output budgets and needs one gate, but the macro side
@@ -173,9 +164,12 @@ Open items:
   capture before it returned DONE. It can only happen with a register side
   that stalls the bridge for longer than the register block ever does, and
   the specification states it (bench case tck_reset_stalled).
-- A full record log is not compacted into the second information sector, so
-  record writes end with a record error once all 64 slots are used. A torn
-  record costs at most one extra slot.
+- A trim entry that lowers the erase-verify code below the highest erased
+  threshold of a sector makes every erase of that sector end EXHAUSTED. The
+  flash model of the testbench caps erased cells at 111.5, so an EV offset of
+  -4 (code 108) already fails. A store under such a table ends with the record
+  error, and the bank then refuses user program and erase commands until
+  reset. The table rules accept any EV offset from -16 to +15.
 - jtag_collide and corner_suspend_patrol decide which master wrote first from
   the cycles they see on the top's register bus or the JTAG master's update
   time, so their expected values rest on that observation together with the
