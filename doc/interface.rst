@@ -1362,8 +1362,13 @@ Program and erase commands, record writes, compactions, the boot load of the
 log, relocation copies and margin scans take their codes at their start and
 keep them to their end. A record write, compaction, store or relocation copy
 takes the codes after the clock edge of its start, so a band change on that
-edge is taken, and every program, erase and verify of the operation uses them. A band change during such an operation reaches the
-next one. Host reads always use the effective nominal code in force.
+edge is taken, and every program, erase and verify of the operation uses them.
+A program or erase command from the registers takes the codes in force in the
+cycle before the engine accepts it, so a band change on that edge reaches the
+next command. The boot takes its codes for the log passes after the wait of
+section 10.4, and a boot clear or rewrite takes the codes in force at each of
+its commands. A band change during such an operation reaches the next one.
+Host reads always use the effective nominal code in force.
 
 The waits of section 4.2 hold with one band change in the data phase of a
 host read. A band change moves the codes of its bank as a NOMINAL_REF write

@@ -170,6 +170,14 @@ Open items:
   -4 (code 108) already fails. A store under such a table ends with the record
   error, and the bank then refuses user program and erase commands until
   reset. The table rules accept any EV offset from -16 to +15.
+- A compaction erases the other information sector only while the active
+  sector is blank or holds a clean record of the current table. A full
+  active sector whose newest record reads with a corrected bit error can
+  therefore never compact, and every record write and boot rewrite of that
+  bank ends with the record error until the sector is rewritten in test mode.
+- Not built yet: the read-disturb counters with refresh, and the other later
+  work of the requirements (two bits per cell, page-granular remapping, the
+  BCH read ECC).
 - jtag_collide and corner_suspend_patrol decide which master wrote first from
   the cycles they see on the top's register bus or the JTAG master's update
   time, so their expected values rest on that observation together with the
