@@ -173,8 +173,9 @@ Open items:
 - A compaction erases the other information sector only while the active
   sector is blank or holds a clean record of the current table. A full
   active sector whose newest record reads with a corrected bit error can
-  therefore never compact, and every record write and boot rewrite of that
-  bank ends with the record error until the sector is rewritten in test mode.
+  therefore never compact, and every later record write and boot rewrite of
+  that bank ends with the record error. The protocol model found that a
+  looser rule lets a torn record decide the mapping differently on two boots.
 - Not built yet: the read-disturb counters with refresh, and the other later
   work of the requirements (two bits per cell, page-granular remapping, the
   BCH read ECC).
