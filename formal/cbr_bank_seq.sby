@@ -19,10 +19,10 @@ host: mode bmc
 host: depth 40
 
 [engines]
-safety: smtbmc yices
+safety: abc bmc3
 preempt: smtbmc yices
-accept: smtbmc yices
-host: smtbmc yices
+accept: abc bmc3
+host: abc bmc3
 
 [script]
 safety: read_slang --top cbr_bank_seq_fv cbr_pkg.sv cbr_bank_if.sv cbr_host_if.sv cbr_macro_if.sv cbr_bank_arb.sv cbr_sense_ref.sv cbr_macro_seq.sv cbr_bank_seq_fv.sv
