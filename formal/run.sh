@@ -5,7 +5,8 @@
 set -uo pipefail
 
 # build folder, then the proofs to run (file or file:task, all by default);
-# the longest proof comes first so that it starts at once
+# the list goes longest first by the run times of the formal target, so
+# that no long proof starts last
 here=$(cd "$(dirname "$0")" && pwd)
 out=$(mkdir -p "${1:-$here/../build/formal}" && cd "${1:-$here/../build/formal}" && pwd)
 shift $(($# > 0 ? 1 : 0))
@@ -14,16 +15,16 @@ shift $(($# > 0 ? 1 : 0))
 # Proof list
 # -----------------------------------------------------------------------------
 proofs=(
-  cbr_bank_seq:accept
-  cbr_remap_cam
-  cbr_line_buffer
-  cbr_sense_ref
-  cbr_bank_seq:safety
-  cbr_bank_seq:preempt
-  cbr_bank_seq:host
-  cbr_pe_engine
-  cbr_record_store
   cbr_jtag_bridge
+  cbr_remap_cam
+  cbr_pe_engine
+  cbr_bank_seq:host
+  cbr_bank_seq:preempt
+  cbr_bank_seq:accept
+  cbr_record_store
+  cbr_bank_seq:safety
+  cbr_sense_ref
+  cbr_line_buffer
 )
 if [ $# -gt 0 ]; then
   proofs=("$@")
