@@ -3,7 +3,7 @@
 # =============================================================================
 
 COV_BUILD      ?= $(BUILD)/cov
-COV_JOBS       ?= 4
+COV_JOBS       ?= 8
 COV_BUILD_JOBS ?= 2
 COV_LINE_MIN   ?= 90
 COV_BRANCH_MIN ?= 90

@@ -4,9 +4,9 @@
 # =============================================================================
 """Build and run every unit bench and top-level test with Verilator coverage.
 
-Each unit bench and each top-level test name gets its own Verilator build,
-because the top-level test module differs from test to test. Every run writes
-its own coverage file, and the files of passing runs are merged into one.
+All top-level tests share one Verilator build of the testbench, and each run
+chooses its test with +test=. Each unit bench has a build of its own. Every
+run writes its own coverage file, and the files of passing runs are merged.
 
 The sources are copied into the build folder first and every build and run
 works from that copy, so all coverage files refer to one version of the tree.
@@ -31,6 +31,10 @@ PLAN_COVERS = "dv/coverage/plan_cov.f"
 TOP_FILE_LISTS = ["rtl/cbr.f", "rtl/cbr_chk.f", PLAN_COVERS, "dv/tb.f"]
 MODEL_C = "dv/model/cbr_flash_model.c"
 TOP_MODULE = "cbr_tb"
+TOP_BUILD = "tests"
+TESTS_DIR = "dv/tests"
+ALL_TESTS = "dv/coverage/cbr_cov_tests.sv"
+SELECT_PACKAGE = "cbr_cov_select_pkg"
 UNIT_SEED = 1
 WAIVERS = "dv/coverage/waivers.vlt"
 SNAPSHOT_DIRS = ["rtl", "dv", "sw", "formal"]
@@ -113,11 +117,9 @@ def unit_jobs(bench_paths):
     return jobs
 
 
-def top_jobs(list_path, names):
+def top_jobs(tests, list_path):
     jobs = []
-    for test in read_list(list_path):
-        if names and test.name not in names:
-            continue
+    for test in tests:
         plusargs = []
         for option in test.options:
             if option == RANDOM_INIT_WORD:
@@ -128,22 +130,155 @@ def top_jobs(list_path, names):
                 sys.exit(f"{list_path}:{test.line_number}: option {option} has no "
                          "Verilator equivalent")
         plusargs += [f"+test={test.name}", f"+seed={test.seed}"]
-        sources = [f"dv/tests/{test.name}.sv", MODEL_C]
-        jobs.append(Job(test.label, f"test_{test.name}", sources, TOP_MODULE, plusargs, "top",
+        sources = [ALL_TESTS] + [f"{TESTS_DIR}/{name}.sv" for name in top_names(tests)]
+        sources.append(MODEL_C)
+        jobs.append(Job(test.label, TOP_BUILD, sources, TOP_MODULE, plusargs, "top",
                         TOP_FILE_LISTS, test.name))
     return jobs
+
+
+def top_names(tests):
+    return sorted({test.name for test in tests})
+
+
+# -----------------------------------------------------------------------------
+# One testbench for all tests
+# -----------------------------------------------------------------------------
+# Each test file of the snapshot is rewritten in place: its module cbr_test
+# becomes cbr_test_<name>, and every initial, final and always block of it
+# runs its body only when +test= names it. Edits stay on their lines, so
+# messages keep the line numbers of the tree.
+TOKEN = re.compile(r'//[^\n]*|/\*.*?\*/|"(?:\\.|[^"\\])*"|\b[A-Za-z_]\w*\b|.', re.S)
+GATED_ONCE = ("initial", "final", "always_comb")
+GATED_AFTER_EVENT = ("always", "always_ff", "always_latch")
+
+
+def skip_blank(text, index):
+    while index < len(text):
+        match = re.match(r"\s+|//[^\n]*|/\*.*?\*/", text[index:], re.S)
+        if not match:
+            break
+        index += match.end()
+    return index
+
+
+def event_control_end(text, index, where):
+    """Index just past the event control that starts at text[index] == '@'."""
+    index = skip_blank(text, index + 1)
+    if text.startswith("*", index):
+        return index + 1
+    if text.startswith("(", index):
+        depth = 0
+        for position in range(index, len(text)):
+            if text[position] == "(":
+                depth += 1
+            elif text[position] == ")":
+                depth -= 1
+                if depth == 0:
+                    return position + 1
+        sys.exit(f"{where}: unbalanced event control")
+    match = re.match(r"[A-Za-z_][\w.]*", text[index:])
+    if match:
+        return index + match.end()
+    sys.exit(f"{where}: event control not understood")
+
+
+def gate_blocks(text, condition, where):
+    """Insert 'if (condition)' in front of the body of every process."""
+    pieces, last, index = [], 0, 0
+    while True:
+        match = TOKEN.search(text, index)
+        if not match:
+            break
+        word = match.group(0)
+        index = match.end()
+        if word in GATED_ONCE:
+            insert = index
+        elif word in GATED_AFTER_EVENT:
+            start = skip_blank(text, index)
+            if not text.startswith("@", start):
+                # a gate on a process without an event would loop in zero time
+                line = text.count("\n", 0, match.start()) + 1
+                sys.exit(f"{where}:{line}: {word} without an event control cannot be gated")
+            insert = event_control_end(text, start, where)
+        else:
+            continue
+        pieces.append(text[last:insert])
+        pieces.append(f" if ({condition})")
+        last = index = insert
+    pieces.append(text[last:])
+    return "".join(pieces)
+
+
+def outside_module(text):
+    """Code of a test file outside its module, comments and blanks removed."""
+    code = re.sub(r"//[^\n]*|/\*.*?\*/", "", text, flags=re.S)
+    code = re.sub(r"\bmodule\b.*?\bendmodule\b", "", code, flags=re.S)
+    return code.strip()
+
+
+def rewrite_tests(tests):
+    """Rename and gate the test modules of the snapshot and write the wrapper."""
+    condition = f"{SELECT_PACKAGE}::chosen(COVERAGE_TEST)"
+    names = top_names(tests)
+    for name in names:
+        path = f"{TESTS_DIR}/{name}.sv"
+        if not os.path.exists(path):
+            sys.exit(f"no file {path}")
+        text = open(path, encoding="utf-8").read()
+        headers = re.findall(r"^module\s+cbr_test\s*;", text, re.M)
+        if len(headers) != 1 or len(re.findall(r"\bmodule\b", text)) != 1:
+            sys.exit(f"{path}: expected exactly one 'module cbr_test;'")
+        if outside_module(text):
+            sys.exit(f"{path}: declarations outside module cbr_test would be shared by all tests")
+        text = gate_blocks(text, condition, path)
+        text = re.sub(r"^module\s+cbr_test\s*;",
+                      f'module cbr_test_{name}; localparam string COVERAGE_TEST = "{name}";',
+                      text, count=1, flags=re.M)
+        with open(path, "w", encoding="utf-8") as handle:
+            handle.write(text)
+
+    # shared steps are included into the test modules, so they take the same gate
+    for path in sorted(glob.glob(f"{TESTS_DIR}/*.svh")):
+        text = open(path, encoding="utf-8").read()
+        with open(path, "w", encoding="utf-8") as handle:
+            handle.write(gate_blocks(text, condition, path))
+
+    # The chosen name is kept in a string, because a random start state
+    # (+verilator+rand+reset) can set any flag but leaves strings empty.
+    lines = [
+        "// " + "=" * 77,
+        f"// {os.path.basename(ALL_TESTS)} : every top-level test in one testbench",
+        "// " + "=" * 77,
+        "// Generated by dv/coverage/run.py in the coverage snapshot.",
+        "",
+        f"package {SELECT_PACKAGE};",
+        "  string selected;",
+        "",
+        "  function automatic bit chosen(input string name);",
+        '    if (selected == "") void\'($value$plusargs("test=%s", selected));',
+        "    return name == selected;",
+        "  endfunction",
+        "endpackage",
+        "",
+        "module cbr_test;",
+    ]
+    lines += [f"  cbr_test_{name} u_{name} ();" for name in names]
+    lines += ["endmodule", ""]
+    with open(ALL_TESTS, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines))
 
 
 # -----------------------------------------------------------------------------
 # Build and run
 # -----------------------------------------------------------------------------
-def build(build_name, job, args):
+def build(build_name, job, compile_jobs, args):
     build_dir = os.path.abspath(os.path.join(args.build, "obj", build_name))
     log_path = os.path.join(args.build, "log", f"{build_name}.build.log")
     command = ["verilator"] + VERILATOR_OPTIONS + [WAIVERS]
-    command += ["-Mdir", build_dir, "-o", "sim", "-j", str(args.build_jobs)]
+    command += ["-Mdir", build_dir, "-o", "sim", "-j", str(compile_jobs)]
     # tests include their shared steps by name, as the simulator of record finds them
-    command += ["-Idv/tests"]
+    command += [f"-I{TESTS_DIR}"]
     if job.top:
         command += ["--top-module", job.top]
     for file_list in job.file_lists:
@@ -189,6 +324,8 @@ def check_log(job, text, code):
         return False, f"exit code {code}" + (f": {error.group(0).strip()}" if error else "")
     if not re.search(rf"^TEST PASSED {re.escape(job.test_name)}$", text, re.M):
         return False, "no TEST PASSED line"
+    if len(re.findall(r"\bTEST START\b", text)) != 1:
+        return False, "not exactly one TEST START line"
     return True, ""
 
 
@@ -221,7 +358,8 @@ def run(job, args):
     return ok, reason if ok else f"{reason} (log {log_path})"
 
 
-def expected_seconds(jobs, build_dir):
+def last_seconds(build_dir):
+    """Build and run seconds of each label in the timing table of the last run."""
     last = {}
     path = os.path.join(build_dir, "times.txt")
     if os.path.exists(path):
@@ -229,19 +367,68 @@ def expected_seconds(jobs, build_dir):
             for line in handle.read().splitlines()[1:]:
                 words = line.split()
                 if len(words) >= 3:
-                    last[words[0]] = float(words[1]) + float(words[2])
-    return sum(last.get(job.label, 60.0) for job in jobs)
+                    last[words[0]] = (float(words[1]), float(words[2]))
+    return last
 
 
-def build_group(build_name, jobs, args):
-    ok, reason, seconds = build(build_name, jobs[0], args)
+def build_task(build_name, jobs, compile_jobs, args):
+    ok, reason, seconds = build(build_name, jobs[0], compile_jobs, args)
     for job in jobs:
         job.build_seconds = seconds
         if not ok:
             job.ok, job.reason = False, reason
-            continue
+    return ok
+
+
+def run_task(jobs, args):
+    for job in jobs:
         job.ok, job.reason = run(job, args)
     return jobs
+
+
+def report(jobs, known):
+    for job in jobs:
+        status = "PASS" if job.ok else "FAIL"
+        if not job.ok and job.test_name in known:
+            status = "KNOWN"
+        print(f"{status:5s} {job.label:28s} build {job.build_seconds:6.1f} s  "
+              f"run {job.run_seconds:7.1f} s  {job.reason}", flush=True)
+
+
+def schedule(units, tops, args, known):
+    """Run the unit benches and the top-level build side by side, then the runs.
+
+    The top-level build takes all compiler jobs, so that its runs can start as
+    early as possible. Units and runs go longest first by the last run's
+    times, so that no long run starts late.
+    """
+    last = last_seconds(args.build)
+    units = sorted(units, key=lambda job: -sum(last.get(job.label, (60.0, 60.0))))
+    tops = sorted(tops, key=lambda job: -last.get(job.label, (0.0, 60.0))[1])
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        pending = {}
+        if tops:
+            future = pool.submit(build_task, TOP_BUILD, tops, args.jobs, args)
+            pending[future] = "top build"
+        for job in units:
+            def unit(job=job):
+                if build_task(job.build_name, [job], args.build_jobs, args):
+                    run_task([job], args)
+                return [job]
+            pending[pool.submit(unit)] = "unit"
+        while pending:
+            done, _ = concurrent.futures.wait(pending,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind = pending.pop(future)
+                if kind != "top build":
+                    report(future.result(), known)
+                elif future.result():
+                    for job in tops:
+                        pending[pool.submit(run_task, [job], args)] = "run"
+                else:
+                    report(tops, known)
 
 
 # -----------------------------------------------------------------------------
@@ -253,8 +440,10 @@ def main():
     parser.add_argument("--list", default="dv/tests/list.txt")
     parser.add_argument("--known", default="README.md", help="README with the known issues")
     parser.add_argument("--units", default="dv/unit/*/bench.f", help="glob of unit bench lists")
-    parser.add_argument("-j", "--jobs", type=int, default=4, help="builds at a time")
-    parser.add_argument("--build-jobs", type=int, default=2, help="compiler jobs per build")
+    parser.add_argument("-j", "--jobs", type=int, default=8,
+                        help="builds and runs at a time, and compiler jobs of the top-level build")
+    parser.add_argument("--build-jobs", type=int, default=2,
+                        help="compiler jobs per unit bench build")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per build or run")
     parser.add_argument("--merged", default=None, help="merged coverage file")
     parser.add_argument("names", nargs="*", help="only these tests or unit_<bench> names")
@@ -290,26 +479,19 @@ def main():
     os.makedirs(os.path.join(args.source, "build", "tests"), exist_ok=True)
 
     units = unit_jobs(sorted(glob.glob(args.units)))
+    tests = read_list(args.list)
     if args.names:
         units = [job for job in units if job.label in args.names]
-    jobs = units + top_jobs(args.list, args.names)
-    if not jobs:
+        tests = [test for test in tests if test.name in args.names]
+    if not units and not tests:
         sys.exit("no benches or tests to run")
-    groups = {}
-    for job in jobs:
-        groups.setdefault(job.build_name, []).append(job)
+    tops = []
+    if tests:
+        rewrite_tests(tests)
+        tops = top_jobs(tests, args.list)
+    jobs = units + tops
 
-    # longest groups of the last run first, so that no long run starts late
-    order = sorted(groups, key=lambda name: -expected_seconds(groups[name], args.build))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(build_group, name, groups[name], args) for name in order]
-        for future in concurrent.futures.as_completed(futures):
-            for job in future.result():
-                status = "PASS" if job.ok else "FAIL"
-                if not job.ok and job.test_name in known:
-                    status = "KNOWN"
-                print(f"{status:5s} {job.label:28s} build {job.build_seconds:6.1f} s  "
-                      f"run {job.run_seconds:7.1f} s  {job.reason}", flush=True)
+    schedule(units, tops, args, known)
 
     # timing table for CI planning
     times_path = os.path.join(args.build, "times.txt")
