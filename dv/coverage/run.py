@@ -294,7 +294,7 @@ def build(build_name, job, compile_jobs, args):
         try:
             result = subprocess.run(command, cwd=args.source, stdout=log,
                                     stderr=subprocess.STDOUT, env=environment,
-                                    timeout=args.timeout, check=False)
+                                    timeout=args.build_timeout, check=False)
             code = result.returncode
         except subprocess.TimeoutExpired:
             code = None
@@ -303,7 +303,7 @@ def build(build_name, job, compile_jobs, args):
             code = -1
     seconds = time.monotonic() - start
     if code is None:
-        return False, f"build time-out after {args.timeout} s", seconds
+        return False, f"build time-out after {args.build_timeout} s", seconds
     if code != 0:
         return False, f"build failed, exit code {code} (log {log_path})", seconds
     return True, "", seconds
@@ -444,7 +444,8 @@ def main():
                         help="builds and runs at a time, and compiler jobs of the top-level build")
     parser.add_argument("--build-jobs", type=int, default=2,
                         help="compiler jobs per unit bench build")
-    parser.add_argument("--timeout", type=int, default=1800, help="seconds per build or run")
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds per run")
+    parser.add_argument("--build-timeout", type=int, default=3600, help="seconds per build")
     parser.add_argument("--merged", default=None, help="merged coverage file")
     parser.add_argument("names", nargs="*", help="only these tests or unit_<bench> names")
     args = parser.parse_args()
