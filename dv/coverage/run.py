@@ -37,6 +37,7 @@ ALL_TESTS = "dv/coverage/cbr_cov_tests.sv"
 SELECT_PACKAGE = "cbr_cov_select_pkg"
 UNIT_SEED = 1
 WAIVERS = "dv/coverage/waivers.vlt"
+RUN_TIMES = "dv/coverage/run_times.txt"
 SNAPSHOT_DIRS = ["rtl", "dv", "sw", "formal"]
 
 VERILATOR_OPTIONS = [
@@ -149,7 +150,8 @@ def top_names(tests):
 # runs its body only when +test= names it. Edits stay on their lines, so
 # messages keep the line numbers of the tree.
 TOKEN = re.compile(r'//[^\n]*|/\*.*?\*/|"(?:\\.|[^"\\])*"|\b[A-Za-z_]\w*\b|.', re.S)
-GATED_ONCE = ("initial", "final", "always_comb")
+WAITED = ("initial",)
+GATED_ONCE = ("final", "always_comb")
 GATED_AFTER_EVENT = ("always", "always_ff", "always_latch")
 
 
@@ -184,7 +186,12 @@ def event_control_end(text, index, where):
 
 
 def gate_blocks(text, condition, where):
-    """Insert 'if (condition)' in front of the body of every process."""
+    """Put the condition in front of the body of every process.
+
+    An initial block waits for the condition instead of testing it, because
+    Verilator 5.052 inlines every bus task into an initial block whose body
+    is an if, which made one test a C++ function of 25 MB.
+    """
     pieces, last, index = [], 0, 0
     while True:
         match = TOKEN.search(text, index)
@@ -192,6 +199,11 @@ def gate_blocks(text, condition, where):
             break
         word = match.group(0)
         index = match.end()
+        if word in WAITED:
+            pieces.append(text[last:index])
+            pieces.append(f" wait ({condition})")
+            last = index
+            continue
         if word in GATED_ONCE:
             insert = index
         elif word in GATED_AFTER_EVENT:
@@ -359,14 +371,20 @@ def run(job, args):
 
 
 def last_seconds(build_dir):
-    """Build and run seconds of each label in the timing table of the last run."""
+    """Build and run seconds of each label in the timing table of the last run.
+
+    A fresh clone has no table of its own and takes the committed one, so
+    that the longest runs still start first in CI.
+    """
     last = {}
     path = os.path.join(build_dir, "times.txt")
+    if not os.path.exists(path):
+        path = os.path.join(ROOT, RUN_TIMES)
     if os.path.exists(path):
         with open(path, encoding="utf-8") as handle:
-            for line in handle.read().splitlines()[1:]:
+            for line in handle:
                 words = line.split()
-                if len(words) >= 3:
+                if len(words) >= 3 and not line.startswith("#") and words[0] != "run":
                     last[words[0]] = (float(words[1]), float(words[2]))
     return last
 
