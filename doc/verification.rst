@@ -212,8 +212,8 @@ A new cover point is added as a row of this table. Its cover property goes into
 the checker module of its unit, or into a bound module under ``dv/coverage``
 that is listed in ``dv/coverage/plan_cov.f`` when the point needs signals that
 no checker has. The coverage flow compiles every file of ``rtl/cbr.f``,
-``rtl/cbr_chk.f`` and ``dv/coverage/plan_cov.f`` into each top-level test and
-runs every test of ``dv/tests/list.txt`` and every unit bench that has a
+``rtl/cbr_chk.f`` and ``dv/coverage/plan_cov.f`` into the top-level testbench
+and runs every test of ``dv/tests/list.txt`` and every unit bench that has a
 ``bench.f``, so new units, checkers and tests join without a change to the
 flow.
 
@@ -300,39 +300,65 @@ Each proved property also has a concurrent twin, listed in ``rtl/cbr_chk.f``,
 that runs in every top-level simulation of ``make test`` and
 ``make coverage``.
 
-``make coverage`` builds every unit bench and top-level test under Verilator
-with line, branch and user coverage and merges the runs that pass. It fails
-below 90% of the RTL lines or branches, on an exclusion of
-``dv/coverage/exclusions.txt`` that no longer matches its lines, and on a
-cover point of section 3 not reached. The last full run, in ``make ci``,
-merged 150 passing runs and measured 98.8% of the RTL lines and 98.7% of its
-branches, with seven exclusions, each with its reason, and reached all 46
-cover points of the test plan.
+``make coverage`` builds every unit bench and one top-level testbench that
+holds all tests under Verilator, with line, branch and user coverage, and
+merges the runs that pass. The coverage runner works on its own copy of the
+sources. In that copy the module ``cbr_test`` of each test is renamed after
+the test, a generated module ``cbr_test`` instantiates all of them, and every
+initial, final and always block of a test runs its body only when the
+``+test=`` plusarg names that test. A run of the shared build therefore carries
+out exactly one test, and it fails unless its log holds exactly one TEST START
+line and the TEST PASSED line of its test. The edits stay on their lines and
+the RTL is not touched, so line numbers, exclusions and the coverage file of
+each run (``build/cov/dat/<test>_<seed>.dat``) are as before. A test whose list
+line says random-init gets ``+verilator+rand+reset+2`` and its seed at run
+time, as the build of each test had it. The simulator runs of ``make test``
+still compile one test at a time.
+
+Eight builds and runs go at a time (``COV_JOBS``), and the top-level build
+gets all eight compiler jobs. The unit bench builds run beside it, and the
+top-level runs start when it ends, longest first by the times of the last run
+in ``build/cov/times.txt``. The target fails below 90% of the RTL lines or
+branches, on an exclusion of ``dv/coverage/exclusions.txt`` that no longer
+matches its lines, and on a cover point of section 3 not reached. The last
+full run, with one build per test in ``make ci``, merged 150 passing runs and
+measured 98.8% of the RTL lines and 98.7% of its branches, with seven
+exclusions, each with its reason, and reached all 46 cover points of the test
+plan. The flow with one top-level build has not yet completed a full run, so
+these figures are not yet repeated with it.
 
 7 Run time of the CI target
 ===========================
 
 ``make ci`` runs tools-check, lint, elab, test and mutants, then coverage and
-the proofs side by side. The following table gives the parts of one run of
-``.ci/run`` from a fresh clone on an 8-core machine that other jobs shared
-for part of the time.
+the proofs side by side. Its aim is half an hour from a fresh clone on an
+8-core machine. One run of ``.ci/run`` took 65 minutes, most of it in about 80
+coverage builds of 80 s to 250 s each and in the bounded acceptance proof of
+the bank, which took 1,077 s under the SMT engine. Coverage now builds the
+top-level testbench once, and the bounded safety, accept and host proofs of
+the bank run with ABC at the same depths, as given in the formal folder's
+README. The proofs run longest first, two at a time (``FORMAL_JOBS``).
 
-=====================================  ==========================================
-Part                                   Wall time
-=====================================  ==========================================
-install, lint, elab, unit benches,     about 13 minutes (138 top-level runs with
-top-level tests and mutants            8 jobs, 30 mutants)
-coverage builds and runs               about 52 minutes, including two runs of
-                                       repair_reset of about 600 s each
-formal, two proofs at a time           about 19 minutes, of which the bounded
-                                       acceptance proof of the bank took 1,077 s
-whole run                              65 minutes
-=====================================  ==========================================
+The following table gives the wall time of each part in that run and in the
+runs of ``make coverage`` and ``make formal`` that followed the change. Those
+runs were made on the same kind of machine while other jobs shared it, with
+the load average given in the last column.
 
-The run exceeds the aim of half an hour. The coverage builds (about 80
-Verilator builds of 80 s to 250 s each) take most of it. In that run the
-coverage target failed on two exclusions whose lines had moved. They were
-corrected, and the coverage report was run again on the same merged data.
+=====================================  ============  ======================  ==================
+Part                                   ``make ci``   After the change        Load average
+=====================================  ============  ======================  ==================
+install, lint, elab, unit benches,     about 13 min  not run again
+top-level tests and mutants
+coverage                               about 52 min  not finished            4 to 35
+formal                                 about 19 min  11.5 min                25 to 42
+whole run                              65 min        not estimated
+=====================================  ============  ======================  ==================
+
+In the run of ``make coverage`` after the change the top-level build took
+674 s, the unit benches were built and run beside it, and 148 of the 150 runs had
+passed 35 minutes after the start. Both runs of repair_reset were still going
+after 24 minutes, against about 600 s each in the earlier ``make ci``, so the
+coverage time and an estimate of ``make ci`` are still open.
 
 8 Not run
 =========

@@ -157,10 +157,17 @@ Open items:
   time, so their expected values rest on that observation together with the
   ordering rule of the specification.
 - `make ci` took 65 minutes from a fresh clone on a shared 8-core machine,
-  against the aim of half an hour, most of it in the coverage builds and the
-  bounded acceptance proof of the bank (1,077 s). Its first run also failed on
-  two coverage exclusions whose lines had moved, which were corrected and
-  checked on the same coverage data.
+  against the aim of half an hour, most of it in the coverage builds (about 52
+  minutes) and the bounded acceptance proof of the bank (1,077 s). Its first
+  run also failed on two coverage exclusions whose lines had moved, which were
+  corrected and checked on the same coverage data. Coverage now makes one
+  build of the top-level testbench for all tests, and the long bounded proofs
+  of the bank run with ABC at unchanged depths. In one run of `make coverage`
+  on the same machine, shared at a load average of 4 to 35, the top-level
+  build took 674 s and 148 of the 150 runs passed within 35 minutes, but both
+  runs of repair_reset were still going after 24 minutes, so the coverage time
+  and the total of `make ci` are not yet measured. `make formal` took 11.5
+  minutes beside the coverage run.
 - The bounded proof of the register bridge (depth 56) does not reach finding
   T-7 of the design review. The unit bench case tck_reset_stalled covers it.
 - Mutants M07 and M09 are waived as equivalent, on passing equivalence runs
