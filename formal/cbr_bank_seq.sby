@@ -22,10 +22,10 @@ host_change: mode bmc
 host_change: depth 48
 
 [engines]
-safety: smtbmc yices
+safety: abc bmc3
 preempt: smtbmc yices
-accept: smtbmc yices
-host: smtbmc yices
+accept: abc bmc3
+host: abc bmc3
 host_change: smtbmc yices
 
 [script]
