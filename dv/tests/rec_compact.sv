@@ -203,8 +203,8 @@ module cbr_test;
     cbr_tb.trim_power_on(STEADY);
     cbr_tb.check_eq(cbr_tb.ref_model.active_sector[BANK] == INFO_SECTOR_1, reached, {
                     tag, " same sector on the next boot"});
-    check_boot(reached ? INFO_SECTOR_1 : INFO_SECTOR_0, reached ? new_entries : old_entries, {
-               tag, " next boot"});
+    if (reached) check_boot(INFO_SECTOR_1, new_entries, {tag, " next boot"});
+    else check_boot(INFO_SECTOR_0, old_entries, {tag, " next boot"});
   endtask
 
   // ---------------------------------------------------------------------------
