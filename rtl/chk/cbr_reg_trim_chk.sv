@@ -4,7 +4,9 @@
 
 module cbr_reg_trim_chk
   import cbr_pkg::*;
-(
+#(
+    parameter int unsigned MASTERS = 2
+) (
     input logic clk,
     input logic rst_n,
 
@@ -15,11 +17,14 @@ module cbr_reg_trim_chk
     input logic test_mode,
 
     // settings
-    input logic               enable,
-    input logic               enable_next,
-    input logic [ TEMP_W-1:0] hyst,
-    input logic [DWELL_W-1:0] dwell,
-    input logic [STALE_W-1:0] stale_limit,
+    input logic                     enable,
+    input logic                     enable_next,
+    input logic [MASTERS-1:0]       enable_write,
+    input logic [MASTERS-1:0][31:0] wdata,
+    input logic [MASTERS-1:0][ 3:0] wstrb,
+    input logic [ TEMP_W-1:0]       hyst,
+    input logic [DWELL_W-1:0]       dwell,
+    input logic [STALE_W-1:0]       stale_limit,
 
     // writes towards the trim unit
     input logic                 wr_valid,
@@ -67,6 +72,23 @@ module cbr_reg_trim_chk
   assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |-> enable == $past(enable_next))
   else $error("trim enable differs from the next value published a cycle before");
 
+  // The trim unit merges the TRIM_CTRL write of each master itself and must
+  // see the value the register takes.
+  logic enable_seen;
+
+  always_comb begin
+    enable_seen = enable;
+    for (int master = 0; master < MASTERS; master++) begin
+      if (enable_write[master] && wstrb[master][0]) enable_seen = wdata[master][0];
+    end
+  end
+
+  a_enable_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      enable_write
+  ) && enable_next == enable_seen)
+  else $error("TRIM_CTRL write selects and data differ from the next trim enable");
+
   a_minimums :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |->
                    dwell >= TRIM_DWELL_MIN && stale_limit >= TRIM_STALE_MIN)
@@ -74,18 +96,23 @@ module cbr_reg_trim_chk
 
 endmodule
 
-bind cbr_reg_trim cbr_reg_trim_chk u_reg_trim_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .acc_valid  (acc_valid),
-    .acc_write  (acc_write),
-    .acc_error  (acc_error),
-    .test_mode  (test_mode),
-    .enable     (enable),
-    .enable_next(trim.enable_next),
-    .hyst       (hyst),
-    .dwell      (dwell),
-    .stale_limit(stale_limit),
-    .wr_valid   (trim.wr_valid),
-    .clamp_clear(trim.clamp_clear)
+bind cbr_reg_trim cbr_reg_trim_chk #(
+    .MASTERS(MASTERS)
+) u_reg_trim_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .acc_valid   (acc_valid),
+    .acc_write   (acc_write),
+    .acc_error   (acc_error),
+    .test_mode   (test_mode),
+    .enable      (enable),
+    .enable_next (enable_next),
+    .enable_write(trim.enable_write),
+    .wdata       (trim.wdata),
+    .wstrb       (trim.wstrb),
+    .hyst        (hyst),
+    .dwell       (dwell),
+    .stale_limit (stale_limit),
+    .wr_valid    (trim.wr_valid),
+    .clamp_clear (trim.clamp_clear)
 );

@@ -4,7 +4,9 @@
 
 module cbr_temp_trim_chk
   import cbr_pkg::*;
-(
+#(
+    parameter int unsigned MASTERS = 2
+) (
     input logic clk,
     input logic rst_n,
 
@@ -12,10 +14,15 @@ module cbr_temp_trim_chk
     input logic               take,
     input logic               stale,
     input logic [DWELL_W-1:0] dwell_limit,
-    input logic               enable_next,
-    input ref_t               nominal_next,
-    input ref_t               pv_offset_next,
-    input ref_t               ev_offset_next,
+    input logic               enable,
+    input ref_t               nominal_ref,
+    input ref_t               pv_offset,
+    input ref_t               ev_offset,
+    input logic [MASTERS-1:0] enable_write,
+    input logic [MASTERS-1:0] nominal_write,
+    input logic [MASTERS-1:0] pv_write,
+    input logic [MASTERS-1:0] ev_write,
+    input logic [MASTERS-1:0] table_write,
     input logic               load_valid,
     input logic               load_found,
     input logic               wr_valid,
@@ -42,7 +49,8 @@ module cbr_temp_trim_chk
   ref_t                     nominal_q;
   ref_t                     pv_offset_q;
   ref_t                     ev_offset_q;
-  logic                     input_event_q;
+  logic                     table_event_q;
+  logic                     input_event;
   logic       [ BAND_W-1:0] band_q;
   eff_codes_t               codes_q;
   ref_t                     nominal_after_q;
@@ -64,10 +72,10 @@ module cbr_temp_trim_chk
 
   always_ff @(posedge clk) begin
     rst_n_q         <= rst_n;
-    enable_q        <= enable_next;
-    nominal_q       <= nominal_next;
-    pv_offset_q     <= pv_offset_next;
-    ev_offset_q     <= ev_offset_next;
+    enable_q        <= enable;
+    nominal_q       <= nominal_ref;
+    pv_offset_q     <= pv_offset;
+    ev_offset_q     <= ev_offset;
     band_q          <= band;
     codes_q         <= codes;
     nominal_after_q <= nominal_after;
@@ -81,12 +89,13 @@ module cbr_temp_trim_chk
     load_blank_q    <= load_valid && !load_found;
   end
 
-  // any input that may move the codes at this edge
+  // any input that may have moved the codes at the last edge
   always_ff @(posedge clk) begin
-    input_event_q <= (enable_next != enable_q) || (nominal_next != nominal_q) ||
-        (pv_offset_next != pv_offset_q) || (ev_offset_next != ev_offset_q) || wr_valid ||
-        load_valid;
+    table_event_q <= wr_valid || load_valid;
   end
+
+  assign input_event = table_event_q || enable != enable_q || nominal_ref != nominal_q ||
+      pv_offset != pv_offset_q || ev_offset != ev_offset_q;
 
   assign band_moved = rst_n_q && band != band_q;
 
@@ -107,7 +116,7 @@ module cbr_temp_trim_chk
   end
 
   always_comb begin
-    expected = eff_codes(nominal_q, pv_offset_q, ev_offset_q, codes.trimmed, table_out[band],
+    expected = eff_codes(nominal_ref, pv_offset, ev_offset, codes.trimmed, table_out[band],
                          expected_clamp);
   end
 
@@ -125,7 +134,7 @@ module cbr_temp_trim_chk
 
   a_trimmed_needs :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_q && codes.trimmed |-> enable_q && table_valid && active)
+      rst_n_q && codes.trimmed |-> enable && table_valid && active)
   else $error("trims applied without TRIM_ENABLE or a table");
 
   a_order :
@@ -138,8 +147,20 @@ module cbr_temp_trim_chk
   a_codes_change_on_event :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n_q && codes != codes_q |->
-      input_event_q || band_moved || codes.trimmed != codes_q.trimmed)
+      input_event || band_moved || codes.trimmed != codes_q.trimmed)
   else $error("codes changed without a write, band change, enable or table event");
+
+  // The codes take one candidate per cycle, so at most one of the registers
+  // that feed them may be written.
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {enable_write, nominal_write, pv_write, ev_write, table_write}
+  ))
+  else $error("more than one trim code register written in a cycle");
+
+  a_table_write :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid == |table_write)
+  else $error("table write selects of the masters differ from the table write");
 
   a_table_ok :
   assert property (@(posedge clk) disable iff (!rst_n) table_ok == trim_table_ok(table_out))
@@ -213,28 +234,35 @@ module cbr_temp_trim_chk
 
 endmodule
 
-bind cbr_trim_bank cbr_temp_trim_chk u_temp_trim_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .take          (take),
-    .stale         (stale),
-    .dwell_limit   (dwell_limit),
-    .enable_next   (enable_next),
-    .nominal_next  (nominal_next),
-    .pv_offset_next(pv_offset_next),
-    .ev_offset_next(ev_offset_next),
-    .load_valid    (load_valid),
-    .load_found    (load_found),
-    .wr_valid      (wr_valid),
-    .clamp_clear   (clamp_clear),
-    .band          (band),
-    .table_valid   (table_valid),
-    .table_ok      (table_ok),
-    .active        (active),
-    .clamp         (clamp),
-    .clamp_event   (clamp_event),
-    .codes         (codes),
-    .nominal_after (nominal_after),
-    .table_out     (table_out),
-    .boot_go       (boot_go)
+bind cbr_trim_bank cbr_temp_trim_chk #(
+    .MASTERS(MASTERS)
+) u_temp_trim_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .take         (take),
+    .stale        (stale),
+    .dwell_limit  (dwell_limit),
+    .enable       (enable),
+    .nominal_ref  (nominal_ref),
+    .pv_offset    (pv_offset),
+    .ev_offset    (ev_offset),
+    .enable_write (enable_write),
+    .nominal_write(nominal_write),
+    .pv_write     (pv_write),
+    .ev_write     (ev_write),
+    .table_write  (table_write),
+    .load_valid   (load_valid),
+    .load_found   (load_found),
+    .wr_valid     (wr_valid),
+    .clamp_clear  (clamp_clear),
+    .band         (band),
+    .table_valid  (table_valid),
+    .table_ok     (table_ok),
+    .active       (active),
+    .clamp        (clamp),
+    .clamp_event  (clamp_event),
+    .codes        (codes),
+    .nominal_after(nominal_after),
+    .table_out    (table_out),
+    .boot_go      (boot_go)
 );

@@ -2,52 +2,76 @@
 // cbr_trim_reg_if.sv : trim registers and trim unit state
 // =============================================================================
 
-interface cbr_trim_reg_if;
+interface cbr_trim_reg_if #(
+    parameter int unsigned MASTERS = 2
+);
   import cbr_pkg::*;
 
-  // Values the registers hold after the current clock edge, so that the
-  // effective codes load on the same edge as the register write.
-  logic                                  enable_next;
-  ref_t                                  nominal_next;
-  ref_t                                  pv_offset_next;
-  ref_t                                  ev_offset_next;
+  // registered code settings
+  logic                                    enable;
+  ref_t                                    nominal_ref;
+  ref_t                                    pv_offset;
+  ref_t                                    ev_offset;
+
+  // Writes of this cycle, per master. The data and strobes arrive early and
+  // the register selects late, so the trim unit forms a candidate per
+  // register from the data and lets the selects pick one on the same edge as
+  // the write. The strobes count only with a select.
+  logic        [  MASTERS-1:0][      31:0] wdata;
+  logic        [  MASTERS-1:0][       3:0] wstrb;
+  logic        [  MASTERS-1:0]             enable_write;
+  logic        [  MASTERS-1:0]             nominal_write;
+  logic        [  MASTERS-1:0]             pv_offset_write;
+  logic        [  MASTERS-1:0]             ev_offset_write;
+  logic        [  MASTERS-1:0]             table_write;
+  logic        [  MASTERS-1:0][BANK_W-1:0] table_bank;
+  logic        [  MASTERS-1:0][BAND_W-1:0] table_band;
 
   // registered settings
-  logic        [   TEMP_W-1:0]           hyst;
-  logic        [  DWELL_W-1:0]           dwell;
-  logic        [  STALE_W-1:0]           stale_limit;
+  logic        [   TEMP_W-1:0]             hyst;
+  logic        [  DWELL_W-1:0]             dwell;
+  logic        [  STALE_W-1:0]             stale_limit;
 
   // table register write in test mode, entry already merged
-  logic                                  wr_valid;
-  logic        [   BANK_W-1:0]           wr_bank;
-  logic        [   BAND_W-1:0]           wr_band;
-  trim_entry_t                           wr_entry;
+  logic                                    wr_valid;
+  logic        [   BANK_W-1:0]             wr_bank;
+  logic        [   BAND_W-1:0]             wr_band;
+  trim_entry_t                             wr_entry;
 
   // write-one-to-clear of the sticky clamp flags
-  logic        [NUM_BANKS-1:0]           clamp_clear;
+  logic        [NUM_BANKS-1:0]             clamp_clear;
 
   // trim unit state
   logic        [NUM_BANKS-1:0][BAND_W-1:0] band;
-  logic        [NUM_BANKS-1:0]           table_valid;
-  logic        [NUM_BANKS-1:0]           table_test;
-  logic        [NUM_BANKS-1:0]           table_ok;
-  logic        [NUM_BANKS-1:0]           active;
-  logic        [NUM_BANKS-1:0]           clamp;
-  logic                                  stale;
-  logic                                  seen;
-  logic        [   TEMP_W-1:0]           sample;
-  eff_codes_t  [NUM_BANKS-1:0]           codes;
-  trim_table_t [NUM_BANKS-1:0]           table_;
+  logic        [NUM_BANKS-1:0]             table_valid;
+  logic        [NUM_BANKS-1:0]             table_test;
+  logic        [NUM_BANKS-1:0]             table_ok;
+  logic        [NUM_BANKS-1:0]             active;
+  logic        [NUM_BANKS-1:0]             clamp;
+  logic                                    stale;
+  logic                                    seen;
+  logic        [   TEMP_W-1:0]             sample;
+  eff_codes_t  [NUM_BANKS-1:0]             codes;
+  trim_table_t [NUM_BANKS-1:0]             table_;
 
   // interrupt events, one cycle
-  logic                                  stale_event;
-  logic                                  clamp_event;
+  logic                                    stale_event;
+  logic                                    clamp_event;
 
   modport regs(
-      output enable_next,
-      output nominal_next,
-      output pv_offset_next,
-      output ev_offset_next,
+      output enable,
+      output nominal_ref,
+      output pv_offset,
+      output ev_offset,
+      output wdata,
+      output wstrb,
+      output enable_write,
+      output nominal_write,
+      output pv_offset_write,
+      output ev_offset_write,
+      output table_write,
+      output table_bank,
+      output table_band,
       output hyst,
       output dwell,
       output stale_limit,
@@ -72,10 +96,19 @@ interface cbr_trim_reg_if;
   );
 
   modport trim(
-      input enable_next,
-      input nominal_next,
-      input pv_offset_next,
-      input ev_offset_next,
+      input enable,
+      input nominal_ref,
+      input pv_offset,
+      input ev_offset,
+      input wdata,
+      input wstrb,
+      input enable_write,
+      input nominal_write,
+      input pv_offset_write,
+      input ev_offset_write,
+      input table_write,
+      input table_bank,
+      input table_band,
       input hyst,
       input dwell,
       input stale_limit,

@@ -56,6 +56,8 @@ module cbr_apb_regs
 
   localparam int unsigned ADDR_W = 12;
   localparam int unsigned MASTERS = 2;
+  localparam int unsigned APB_MASTER = 0;
+  localparam int unsigned BRIDGE_MASTER = 1;
   localparam int unsigned STATUS_W = 12;
 
   // ---------------------------------------------------------------------------
@@ -183,9 +185,9 @@ module cbr_apb_regs
       .local_rdata        (cfg_rdata),
       .local_error        (cfg_error),
       .cfg                (cfg),
-      .nominal_next       (trim.nominal_next),
-      .pv_offset_next     (trim.pv_offset_next),
-      .ev_offset_next     (trim.ev_offset_next),
+      .nominal_write      (trim.nominal_write),
+      .pv_offset_write    (trim.pv_offset_write),
+      .ev_offset_write    (trim.ev_offset_write),
       .test_mode          (test_mode),
       .test_lock          (test_lock),
       .status_word        (status_word),
@@ -433,6 +435,16 @@ module cbr_apb_regs
       .local_error        (trim_error),
       .trim               (trim)
   );
+
+  assign trim.nominal_ref          = cfg.nominal_ref;
+  assign trim.pv_offset            = cfg.pv_offset;
+  assign trim.ev_offset            = cfg.ev_offset;
+
+  // The APB strobes go to the trim unit without PWRITE, which keeps that
+  // gate and its load off the entry merge. Every write select holds PWRITE.
+  assign trim.wdata                = master_wdata;
+  assign trim.wstrb[APB_MASTER]    = pstrb;
+  assign trim.wstrb[BRIDGE_MASTER] = master_strb[BRIDGE_MASTER];
 
   // ---------------------------------------------------------------------------
   // Interrupts and host logs

@@ -32,9 +32,9 @@ module cbr_reg_cfg
 
     // registers
     output cfg_t                                cfg,
-    output ref_t                                nominal_next,
-    output ref_t                                pv_offset_next,
-    output ref_t                                ev_offset_next,
+    output logic [    MASTERS-1:0]              nominal_write,
+    output logic [    MASTERS-1:0]              pv_offset_write,
+    output logic [    MASTERS-1:0]              ev_offset_write,
     output logic                                test_mode,
     output logic                                test_lock,
     input  logic [   STATUS_W-1:0]              status_word,
@@ -171,12 +171,12 @@ module cbr_reg_cfg
   end
 
   // ---------------------------------------------------------------------------
-  // Reference codes after this edge
+  // Reference code writes
   // ---------------------------------------------------------------------------
-  // The trim unit adds and clamps these values into its effective-code flops
-  // on the same edge. Each master decodes and merges its own request, and
-  // the APB select meets only the write terms. These pick the merged words,
-  // which keeps the load on the APB select small.
+  // Each master decodes and merges its own request, and the APB select meets
+  // only the write terms. The trim unit takes the write selects alone and
+  // merges each master's data itself, which keeps the late select off its
+  // adders.
   logic [MASTERS-1:0][2:0] code_store;
   ref_t [MASTERS-1:0][2:0] code_merged;
   ref_t [        2:0]      code_old;
@@ -207,11 +207,15 @@ module cbr_reg_cfg
 
   // Each master's next value is ready before the APB write term, which then
   // picks one of them in the last gate.
+  logic [2:0] apb_write;
+  logic [2:0] bridge_write;
   ref_t [2:0] apb_next;
   ref_t [2:0] bridge_next;
   ref_t [2:0] code_next;
 
   for (genvar code = 0; code < 3; code++) begin : g_next
+    assign apb_write[code] = apb_write_access && code_store[APB_MASTER][code];
+    assign bridge_write[code] = bridge_write_access && code_store[BRIDGE_MASTER][code];
     assign apb_next[code] = code_store[APB_MASTER][code] ? code_merged[APB_MASTER][code] :
         code_old[code];
     assign bridge_next[code] = (bridge_write_access && code_store[BRIDGE_MASTER][code]) ?
@@ -219,9 +223,13 @@ module cbr_reg_cfg
     assign code_next[code] = apb_write_access ? apb_next[code] : bridge_next[code];
   end
 
-  assign nominal_next   = code_next[0];
-  assign pv_offset_next = code_next[1];
-  assign ev_offset_next = code_next[2];
+  // A bridge write is taken only in a cycle without an APB access.
+  assign nominal_write[APB_MASTER]      = apb_write[0];
+  assign nominal_write[BRIDGE_MASTER]   = bridge_write[0];
+  assign pv_offset_write[APB_MASTER]    = apb_write[1];
+  assign pv_offset_write[BRIDGE_MASTER] = bridge_write[1];
+  assign ev_offset_write[APB_MASTER]    = apb_write[2];
+  assign ev_offset_write[BRIDGE_MASTER] = bridge_write[2];
 
   // ---------------------------------------------------------------------------
   // Configuration
@@ -232,9 +240,9 @@ module cbr_reg_cfg
     if (!rst_n) begin
       cfg <= CFG_RESET;
     end else begin
-      cfg.nominal_ref <= nominal_next;
-      cfg.pv_offset   <= pv_offset_next;
-      cfg.ev_offset   <= ev_offset_next;
+      cfg.nominal_ref <= code_next[0];
+      cfg.pv_offset   <= code_next[1];
+      cfg.ev_offset   <= code_next[2];
       if (cfg_write) begin
         if (cfg_selected[CFG_RD_WAIT_INDEX]) begin
           cfg.rd_wait <= RD_WAIT_W'(merge(32'(cfg.rd_wait), acc_wdata, acc_strb));

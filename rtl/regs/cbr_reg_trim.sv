@@ -134,11 +134,12 @@ module cbr_reg_trim
   // minimums, so the APB select meets only the last gate of every store
   // enable. The stored words come from the shared data bus, which keeps the
   // load on the APB select small. TRIM_CTRL and TRIM_HYST have no refusal,
-  // and enable_next stays a short path to the trim unit.
+  // and the TRIM_CTRL select stays a short path to the trim unit.
   logic [MASTERS-1:0] ctrl_store;
   logic [MASTERS-1:0] hyst_store;
   logic [MASTERS-1:0] dwell_store;
   logic [MASTERS-1:0] stale_store;
+  logic [MASTERS-1:0] table_store;
   logic [MASTERS-1:0] value_refuse;
 
   for (genvar master = 0; master < MASTERS; master++) begin : g_store
@@ -161,6 +162,11 @@ module cbr_reg_trim
                                  dwell_word[DWELL_W-1:0] >= TRIM_DWELL_MIN;
     assign stale_store[master] = write && address_index == STALE_INDEX &&
                                  stale_word[STALE_W-1:0] >= TRIM_STALE_MIN;
+    assign table_store[master] = write && address_index[TABLE_BIT] && test_mode &&
+                                 |master_strb[master];
+
+    assign trim.table_bank[master] = address_index[3];
+    assign trim.table_band[master] = address_index[2:0];
 
     // writes below the minimums, and table writes outside test mode
     assign value_refuse[master] =
@@ -183,7 +189,15 @@ module cbr_reg_trim
   assign stale_write = apb_write_access ? stale_store[APB_MASTER] :
                                           bridge_write_access && stale_store[BRIDGE_MASTER];
 
-  assign trim.enable_next = ctrl_write ? ctrl_merged[0] : enable;
+  // The trim unit merges each master's write data with enable itself.
+  logic enable_next;
+
+  assign enable_next                      = ctrl_write ? ctrl_merged[0] : enable;
+  assign trim.enable                      = enable;
+  assign trim.enable_write[APB_MASTER]    = apb_write_access && ctrl_store[APB_MASTER];
+  assign trim.enable_write[BRIDGE_MASTER] = bridge_write_access && ctrl_store[BRIDGE_MASTER];
+  assign trim.table_write[APB_MASTER]     = apb_write_access && table_store[APB_MASTER];
+  assign trim.table_write[BRIDGE_MASTER]  = bridge_write_access && table_store[BRIDGE_MASTER];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -192,7 +206,7 @@ module cbr_reg_trim
       dwell       <= TRIM_DWELL_RESET;
       stale_limit <= TRIM_STALE_RESET;
     end else begin
-      enable <= trim.enable_next;
+      enable <= enable_next;
       if (hyst_write) begin
         hyst <= hyst_merged[TEMP_W-1:0];
       end

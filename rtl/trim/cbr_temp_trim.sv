@@ -28,7 +28,6 @@ module cbr_temp_trim
   logic [STALE_W-1:0] age_q;
   logic               stale_q;
   logic               stale_event_q;
-  logic               enable_q;
   logic               stale_next;
 
   // The age counts cycles from the last temp_valid, or from reset, and the
@@ -42,7 +41,6 @@ module cbr_temp_trim
       age_q         <= '0;
       stale_q       <= 1'b0;
       stale_event_q <= 1'b0;
-      enable_q      <= 1'b1;
     end else begin
       if (temp_valid) begin
         sample_q <= temp_code;
@@ -53,7 +51,6 @@ module cbr_temp_trim
       end
       stale_q       <= stale_next;
       stale_event_q <= stale_next & ~stale_q;
-      enable_q      <= regs.enable_next;
     end
   end
 
@@ -70,39 +67,57 @@ module cbr_temp_trim
   assign load_found = {store_1.load_found, store_0.load_found};
   assign load_table = {store_1.load_table, store_0.load_table};
 
+  localparam int unsigned MASTERS = 2;
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    cbr_trim_bank u_bank (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .sample        (sample_q),
-        .take          (temp_valid),
-        .fresh         (seen_q & ~stale_q),
-        .stale         (stale_q),
-        .hyst          (regs.hyst),
-        .dwell_limit   (regs.dwell),
-        .enable_next   (regs.enable_next),
-        .enable        (enable_q),
-        .nominal_next  (regs.nominal_next),
-        .pv_offset_next(regs.pv_offset_next),
-        .ev_offset_next(regs.ev_offset_next),
-        .load_valid    (load_valid[b]),
-        .load_found    (load_found[b]),
-        .load_table    (load_table[b]),
-        .wr_valid      (regs.wr_valid && regs.wr_bank == BANK_W'(b)),
-        .wr_band       (regs.wr_band),
-        .wr_entry      (regs.wr_entry),
-        .clamp_clear   (regs.clamp_clear[b]),
-        .band          (regs.band[b]),
-        .table_valid   (regs.table_valid[b]),
-        .table_test    (regs.table_test[b]),
-        .table_ok      (regs.table_ok[b]),
-        .active        (regs.active[b]),
-        .clamp         (regs.clamp[b]),
-        .clamp_event   (clamp_event[b]),
-        .codes         (regs.codes[b]),
-        .nominal_after (nominal_next[b]),
-        .table_out     (regs.table_[b]),
-        .boot_go       (boot_go[b])
+    logic [MASTERS-1:0] table_write;
+
+    for (genvar master = 0; master < MASTERS; master++) begin : g_master
+      assign table_write[master] = regs.table_write[master] &&
+                                   regs.table_bank[master] == BANK_W'(b);
+    end
+
+    cbr_trim_bank #(
+        .MASTERS(MASTERS)
+    ) u_bank (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .sample       (sample_q),
+        .take         (temp_valid),
+        .fresh        (seen_q & ~stale_q),
+        .stale        (stale_q),
+        .hyst         (regs.hyst),
+        .dwell_limit  (regs.dwell),
+        .enable       (regs.enable),
+        .nominal_ref  (regs.nominal_ref),
+        .pv_offset    (regs.pv_offset),
+        .ev_offset    (regs.ev_offset),
+        .wdata        (regs.wdata),
+        .wstrb        (regs.wstrb),
+        .enable_write (regs.enable_write),
+        .nominal_write(regs.nominal_write),
+        .pv_write     (regs.pv_offset_write),
+        .ev_write     (regs.ev_offset_write),
+        .load_valid   (load_valid[b]),
+        .load_found   (load_found[b]),
+        .load_table   (load_table[b]),
+        .wr_valid     (regs.wr_valid && regs.wr_bank == BANK_W'(b)),
+        .table_write  (table_write),
+        .table_band   (regs.table_band),
+        .wr_band      (regs.wr_band),
+        .wr_entry     (regs.wr_entry),
+        .clamp_clear  (regs.clamp_clear[b]),
+        .band         (regs.band[b]),
+        .table_valid  (regs.table_valid[b]),
+        .table_test   (regs.table_test[b]),
+        .table_ok     (regs.table_ok[b]),
+        .active       (regs.active[b]),
+        .clamp        (regs.clamp[b]),
+        .clamp_event  (clamp_event[b]),
+        .codes        (regs.codes[b]),
+        .nominal_after(nominal_next[b]),
+        .table_out    (regs.table_[b]),
+        .boot_go      (boot_go[b])
     );
   end
 

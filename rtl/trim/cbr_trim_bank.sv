@@ -4,7 +4,9 @@
 
 module cbr_trim_bank
   import cbr_pkg::*;
-(
+#(
+    parameter int unsigned MASTERS = 2
+) (
     input logic clk,
     input logic rst_n,
 
@@ -16,21 +18,28 @@ module cbr_trim_bank
     input logic [ TEMP_W-1:0] hyst,
     input logic [DWELL_W-1:0] dwell_limit,
 
-    // code registers after this edge
-    input logic enable_next,
-    input logic enable,
-    input ref_t nominal_next,
-    input ref_t pv_offset_next,
-    input ref_t ev_offset_next,
+    // code registers and each master's write of this cycle
+    input logic                     enable,
+    input ref_t                     nominal_ref,
+    input ref_t                     pv_offset,
+    input ref_t                     ev_offset,
+    input logic [MASTERS-1:0][31:0] wdata,
+    input logic [MASTERS-1:0][ 3:0] wstrb,
+    input logic [MASTERS-1:0]       enable_write,
+    input logic [MASTERS-1:0]       nominal_write,
+    input logic [MASTERS-1:0]       pv_write,
+    input logic [MASTERS-1:0]       ev_write,
 
     // table sources
-    input logic                     load_valid,
-    input logic                     load_found,
-    input trim_table_t              load_table,
-    input logic                     wr_valid,
-    input logic        [BAND_W-1:0] wr_band,
-    input trim_entry_t              wr_entry,
-    input logic                     clamp_clear,
+    input logic                                  load_valid,
+    input logic                                  load_found,
+    input trim_table_t                           load_table,
+    input logic                                  wr_valid,
+    input logic        [ BAND_W-1:0]             wr_band,
+    input logic        [MASTERS-1:0]             table_write,
+    input logic        [MASTERS-1:0][BAND_W-1:0] table_band,
+    input trim_entry_t                           wr_entry,
+    input logic                                  clamp_clear,
 
     // state and codes
     output logic        [BAND_W-1:0] band,
@@ -62,12 +71,26 @@ module cbr_trim_bank
     return (a > b) ? a - b : '0;
   endfunction
 
-  // Trimmed codes equal to those of eff_codes. Each clamp is decided from
-  // sums formed side by side instead of from the clamped nominal code: with
-  // the nominal code inside its limits, pv is raised when PV_OFFSET + pv -
-  // read is below 1 and ev is lowered when ev - read - EV_OFFSET is above -2.
-  // This keeps a compare off the path behind each adder.
+  // Trimmed codes equal to those of eff_codes, from sums the caller forms.
+  // Each clamp is decided from sums formed side by side instead of from the
+  // clamped nominal code: with the nominal code inside its limits, pv is
+  // raised when PV_OFFSET + pv - read is below 1 and ev is lowered when
+  // ev - read - EV_OFFSET is above -2.
   typedef logic signed [REF_W+2:0] wide_t;
+
+  typedef struct packed {
+    wide_t read_sum;
+    ref_t  read_above;
+    ref_t  read_below;
+    wide_t pv_sum;
+    wide_t ev_sum;
+    wide_t pv_gap;
+    wide_t ev_gap;
+  } trim_sums_t;
+
+  function automatic wide_t widen(input ref_t value);
+    return wide_t'({1'b0, value});
+  endfunction
 
   function automatic ref_t wide_sat(input wide_t value);
     if (value < 0) return '0;
@@ -75,58 +98,71 @@ module cbr_trim_bank
     return value[REF_W-1:0];
   endfunction
 
-  function automatic eff_codes_t trim_codes(input ref_t nominal_ref, input ref_t pv_offset,
-                                            input ref_t ev_offset, input trim_t read,
-                                            input trim_t pv, input trim_t ev, output logic clamped);
+  function automatic eff_codes_t trim_codes(input trim_sums_t sums, output logic clamped);
     eff_codes_t result;
-    wide_t      nominal_base;
-    wide_t      read_sum;
-    ref_t       read_above;
-    ref_t       read_below;
-    wide_t      pv_sum;
-    wide_t      ev_sum;
-    wide_t      pv_gap;
-    wide_t      ev_gap;
     logic       low;
     logic       high;
     logic       raise;
     logic       lower;
 
-    nominal_base = wide_t'({1'b0, nominal_ref});
-    read_sum = nominal_base + wide_t'(read);
-    read_above = nominal_ref + REF_W'(read) + REF_W'(PV_GAP_MIN);
-    read_below = nominal_ref + REF_W'(read) - REF_W'(EV_GAP_MIN);
-    pv_sum = nominal_base + wide_t'({1'b0, pv_offset}) + wide_t'(pv);
-    ev_sum = nominal_base - wide_t'({1'b0, ev_offset}) + wide_t'(ev);
-    pv_gap = wide_t'({1'b0, pv_offset}) + wide_t'(pv) - wide_t'(read);
-    ev_gap = wide_t'(ev) - wide_t'(read) - wide_t'({1'b0, ev_offset});
-
-    low = read_sum < wide_t'(NOMINAL_MIN);
-    high = read_sum > wide_t'(NOMINAL_MAX);
-    raise = low ? (pv_sum < wide_t'(NOMINAL_MIN) + wide_t'(PV_GAP_MIN)) :
-        high ? (pv_sum < wide_t'(NOMINAL_MAX) + wide_t'(PV_GAP_MIN)) :
-        (pv_gap < wide_t'(PV_GAP_MIN));
-    lower = low ? (ev_sum > wide_t'(NOMINAL_MIN) - wide_t'(EV_GAP_MIN)) :
-        high ? (ev_sum > wide_t'(NOMINAL_MAX) - wide_t'(EV_GAP_MIN)) :
-        (ev_gap > -wide_t'(EV_GAP_MIN));
+    low = sums.read_sum < wide_t'(NOMINAL_MIN);
+    high = sums.read_sum > wide_t'(NOMINAL_MAX);
+    raise = low ? (sums.pv_sum < wide_t'(NOMINAL_MIN) + wide_t'(PV_GAP_MIN)) :
+        high ? (sums.pv_sum < wide_t'(NOMINAL_MAX) + wide_t'(PV_GAP_MIN)) :
+        (sums.pv_gap < wide_t'(PV_GAP_MIN));
+    lower = low ? (sums.ev_sum > wide_t'(NOMINAL_MIN) - wide_t'(EV_GAP_MIN)) :
+        high ? (sums.ev_sum > wide_t'(NOMINAL_MAX) - wide_t'(EV_GAP_MIN)) :
+        (sums.ev_gap > -wide_t'(EV_GAP_MIN));
 
     result.trimmed = 1'b1;
-    result.nominal = low ? NOMINAL_MIN : (high ? NOMINAL_MAX : read_sum[REF_W-1:0]);
+    result.nominal = low ? NOMINAL_MIN : (high ? NOMINAL_MAX : sums.read_sum[REF_W-1:0]);
     if (raise) begin
       result.pv = low ? NOMINAL_MIN + REF_W'(PV_GAP_MIN) :
-          (high ? NOMINAL_MAX + REF_W'(PV_GAP_MIN) : read_above);
+          (high ? NOMINAL_MAX + REF_W'(PV_GAP_MIN) : sums.read_above);
     end else begin
-      result.pv = wide_sat(pv_sum);
+      result.pv = wide_sat(sums.pv_sum);
     end
     if (lower) begin
       result.ev = low ? NOMINAL_MIN - REF_W'(EV_GAP_MIN) :
-          (high ? NOMINAL_MAX - REF_W'(EV_GAP_MIN) : read_below);
+          (high ? NOMINAL_MAX - REF_W'(EV_GAP_MIN) : sums.read_below);
     end else begin
-      result.ev = wide_sat(ev_sum);
+      result.ev = wide_sat(sums.ev_sum);
     end
     result.blank = '0;
     clamped      = low | high | raise | lower;
     return result;
+  endfunction
+
+  // sums of the codes in a cycle without a write, the bound is not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic trim_sums_t keep_sums(input ref_t nominal_value, input ref_t pv_value,
+                                           input ref_t ev_value, input trim_entry_t entry);
+    trim_sums_t sums;
+    sums.read_sum   = widen(nominal_value) + wide_t'(entry.read);
+    sums.read_above = nominal_value + (REF_W'(entry.read) + REF_W'(PV_GAP_MIN));
+    sums.read_below = nominal_value + (REF_W'(entry.read) - REF_W'(EV_GAP_MIN));
+    sums.pv_sum     = widen(nominal_value) + widen(pv_value) + wide_t'(entry.pv);
+    sums.ev_sum     = widen(nominal_value) - widen(ev_value) + wide_t'(entry.ev);
+    sums.pv_gap     = widen(pv_value) + wide_t'(entry.pv) - wide_t'(entry.read);
+    sums.ev_gap     = wide_t'(entry.ev) - wide_t'(entry.read) - widen(ev_value);
+    return sums;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // untrimmed codes, saturated at the code range
+  function automatic eff_codes_t plain_codes(input ref_t nominal, input wide_t pv_sum,
+                                             input wide_t ev_sum);
+    eff_codes_t result;
+    result.trimmed = 1'b0;
+    result.nominal = nominal;
+    result.pv      = wide_sat(pv_sum);
+    result.ev      = wide_sat(ev_sum);
+    result.blank   = '0;
+    return result;
+  endfunction
+
+  function automatic ref_t blank_plain(input ref_t nominal, input ref_t ev_offset_value);
+    return (nominal >= (ev_offset_value >> 1)) ? nominal - (ev_offset_value >> 1) : '0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -161,12 +197,20 @@ module cbr_trim_bank
   // The trims become active again on a found table at boot, on the first
   // test-mode table write and on TRIM_ENABLE rising. The next sample after
   // such an event sets the band directly.
+  logic                      enable_next;
   logic                      load_take;
   logic                      first_write;
   logic                      arm;
 
+  always_comb begin
+    enable_next = enable;
+    for (int master = 0; master < MASTERS; master++) begin
+      if (enable_write[master] && wstrb[master][0]) enable_next = wdata[master][0];
+    end
+  end
+
   assign load_take   = load_valid & load_found & ~table_test_q;
-  assign first_write = wr_valid & ~table_test_q;
+  assign first_write = |table_write & ~table_test_q;
   assign arm         = (enable_next & ~enable) | load_take | first_write;
 
   // A sample takes a pending direct set when it is registered. An event that
@@ -311,37 +355,236 @@ module cbr_trim_bank
   // ---------------------------------------------------------------------------
   // Effective codes
   // ---------------------------------------------------------------------------
-  // The entry is chosen from registered state, so only adders, compares
-  // against constants and muxes follow the late next values of the code
-  // registers.
-  logic        trimmed_next;
-  trim_entry_t entry_next;
-  eff_codes_t  plain_codes;
-  eff_codes_t  trim_result;
-  eff_codes_t  codes_next;
-  logic        plain_clamped;
-  logic        trim_clamped;
-  logic        clamp_now;
+  // Only one register is written in a cycle. A candidate is formed for each
+  // register and master from that master's own write data and the register
+  // and table flops, with one adder behind the data. The late write selects
+  // only pick one. The data is taken before the master multiplexer, because
+  // its select comes from the APB select with a large load.
+  localparam int unsigned ENTRY_READ_LSB = 8;
+  localparam int unsigned ENTRY_PV_LSB = 16;
+  localparam int unsigned ENTRY_EV_LSB = 24;
 
-  assign trimmed_next = enable_next & table_valid_q & band_set_next;
-  assign entry_next   = (wr_valid && wr_band == band_select) ? wr_entry : table_q[band_select];
+  logic                      trimmed_next;
+  trim_entry_t               entry_now;
+  logic        [MASTERS-1:0] lane_0;
+  logic        [MASTERS-1:0] nominal_take;
+  logic        [MASTERS-1:0] pv_take;
+  logic        [MASTERS-1:0] ev_take;
+  logic        [MASTERS-1:0] table_hit;
+  logic                      keep;
 
-  always_comb begin
-    plain_codes =
-        eff_codes(nominal_next, pv_offset_next, ev_offset_next, 1'b0, entry_next, plain_clamped);
-    trim_result = trim_codes(
-      nominal_next,
-      pv_offset_next,
-      ev_offset_next,
-      entry_next.read,
-      entry_next.pv,
-      entry_next.ev,
-      trim_clamped
-    );
-    codes_next = trimmed_next ? trim_result : plain_codes;
+  // A code register write without its byte strobe keeps the register, so
+  // its candidate takes the data unmerged and the strobe joins the select.
+  for (genvar master = 0; master < MASTERS; master++) begin : g_lane
+    assign lane_0[master] = wstrb[master][0];
   end
 
-  assign clamp_now = trim_clamped & trimmed_next;
+  assign trimmed_next = enable_next & table_valid_q & band_set_next;
+  assign entry_now    = table_q[band_select];
+  assign nominal_take = nominal_write & lane_0;
+  assign pv_take      = pv_write & lane_0;
+  assign ev_take      = ev_write & lane_0;
+  for (genvar master = 0; master < MASTERS; master++) begin : g_table_hit
+    assign table_hit[master] = table_write[master] && table_band[master] == band_select;
+  end
+
+  assign keep = ~|{nominal_take, pv_take, ev_take, table_hit};
+
+  // sums of flops
+  wide_t nominal_wide;
+  wide_t pv_wide;
+  wide_t ev_wide;
+  wide_t read_wide;
+  wide_t pv_trim_wide;
+  wide_t ev_trim_wide;
+  wide_t nominal_pv;
+  wide_t nominal_ev;
+  wide_t nominal_pv_trim;
+  wide_t nominal_ev_trim;
+  wide_t pv_total;
+  wide_t ev_total;
+  wide_t pv_gap_trim;
+  wide_t ev_gap_trim;
+  ref_t  above_offset;
+  ref_t  below_offset;
+
+  assign nominal_wide    = widen(nominal_ref);
+  assign pv_wide         = widen(pv_offset);
+  assign ev_wide         = widen(ev_offset);
+  assign read_wide       = wide_t'(entry_now.read);
+  assign pv_trim_wide    = wide_t'(entry_now.pv);
+  assign ev_trim_wide    = wide_t'(entry_now.ev);
+  assign nominal_pv      = nominal_wide + pv_wide;
+  assign nominal_ev      = nominal_wide - ev_wide;
+  assign nominal_pv_trim = nominal_wide + pv_trim_wide;
+  assign nominal_ev_trim = nominal_wide + ev_trim_wide;
+  assign pv_total        = pv_wide + pv_trim_wide;
+  assign ev_total        = ev_trim_wide - ev_wide;
+  assign pv_gap_trim     = pv_trim_wide - read_wide;
+  assign ev_gap_trim     = ev_trim_wide - read_wide;
+  assign above_offset    = REF_W'(entry_now.read) + REF_W'(PV_GAP_MIN);
+  assign below_offset    = REF_W'(entry_now.read) - REF_W'(EV_GAP_MIN);
+
+  // candidate without a write
+  trim_sums_t sums_keep;
+  eff_codes_t trim_keep;
+  logic       clamp_keep;
+  eff_codes_t plain_keep;
+  ref_t       blank_keep;
+
+  always_comb begin
+    sums_keep  = keep_sums(nominal_ref, pv_offset, ev_offset, entry_now);
+    trim_keep  = trim_codes(sums_keep, clamp_keep);
+    plain_keep = plain_codes(nominal_ref, nominal_pv, nominal_ev);
+    blank_keep = blank_plain(nominal_ref, ev_offset);
+  end
+
+  // candidates of each master's write
+  eff_codes_t [MASTERS-1:0] trim_nominal;
+  eff_codes_t [MASTERS-1:0] trim_pv;
+  eff_codes_t [MASTERS-1:0] trim_ev;
+  eff_codes_t [MASTERS-1:0] trim_table;
+  eff_codes_t [MASTERS-1:0] trim_table_read_kept;
+  logic       [MASTERS-1:0] clamp_table_read_kept;
+  logic       [MASTERS-1:0] clamp_nominal;
+  logic       [MASTERS-1:0] clamp_pv;
+  logic       [MASTERS-1:0] clamp_ev;
+  logic       [MASTERS-1:0] clamp_table;
+  eff_codes_t [MASTERS-1:0] plain_nominal;
+  eff_codes_t [MASTERS-1:0] plain_pv;
+  eff_codes_t [MASTERS-1:0] plain_ev;
+  ref_t       [MASTERS-1:0] blank_nominal;
+  ref_t       [MASTERS-1:0] blank_ev;
+
+  always_comb begin
+    for (int master = 0; master < MASTERS; master++) begin
+      ref_t       nominal_data;
+      ref_t       pv_data;
+      ref_t       ev_data;
+      trim_t      read_data;
+      trim_t      pv_trim_data;
+      trim_t      ev_trim_data;
+      trim_sums_t sums;
+
+      // written values, the pv and ev trims byte-merged
+      nominal_data = wdata[master][REF_W-1:0];
+      pv_data = wdata[master][REF_W-1:0];
+      ev_data = wdata[master][REF_W-1:0];
+      read_data = wdata[master][ENTRY_READ_LSB+:TRIM_W];
+      pv_trim_data = wstrb[master][2] ? wdata[master][ENTRY_PV_LSB+:TRIM_W] : entry_now.pv;
+      ev_trim_data = wstrb[master][3] ? wdata[master][ENTRY_EV_LSB+:TRIM_W] : entry_now.ev;
+
+      // NOMINAL_REF
+      sums.read_sum = widen(nominal_data) + read_wide;
+      sums.read_above = nominal_data + above_offset;
+      sums.read_below = nominal_data + below_offset;
+      sums.pv_sum = widen(nominal_data) + pv_total;
+      sums.ev_sum = widen(nominal_data) + ev_total;
+      sums.pv_gap = pv_total - read_wide;
+      sums.ev_gap = ev_total - read_wide;
+      trim_nominal[master] = trim_codes(sums, clamp_nominal[master]);
+      plain_nominal[master] =
+          plain_codes(nominal_data, widen(nominal_data) + pv_wide, widen(nominal_data) - ev_wide);
+      blank_nominal[master] = blank_plain(nominal_data, ev_offset);
+
+      // PV_OFFSET
+      sums = sums_keep;
+      sums.pv_sum = nominal_pv_trim + widen(pv_data);
+      sums.pv_gap = pv_gap_trim + widen(pv_data);
+      trim_pv[master] = trim_codes(sums, clamp_pv[master]);
+      plain_pv[master] = plain_codes(nominal_ref, nominal_wide + widen(pv_data), nominal_ev);
+
+      // EV_OFFSET
+      sums = sums_keep;
+      sums.ev_sum = nominal_ev_trim - widen(ev_data);
+      sums.ev_gap = ev_gap_trim - widen(ev_data);
+      trim_ev[master] = trim_codes(sums, clamp_ev[master]);
+      plain_ev[master] = plain_codes(nominal_ref, nominal_pv, nominal_wide - widen(ev_data));
+      blank_ev[master] = blank_plain(nominal_ref, ev_data);
+
+      // entry of the band in use, with the read trim written or kept
+      sums.read_sum = nominal_wide + wide_t'(read_data);
+      sums.read_above = nominal_ref + (REF_W'(read_data) + REF_W'(PV_GAP_MIN));
+      sums.read_below = nominal_ref + (REF_W'(read_data) - REF_W'(EV_GAP_MIN));
+      sums.pv_sum = nominal_pv + wide_t'(pv_trim_data);
+      sums.ev_sum = nominal_ev + wide_t'(ev_trim_data);
+      sums.pv_gap = (pv_wide - wide_t'(read_data)) + wide_t'(pv_trim_data);
+      sums.ev_gap = (wide_t'(ev_trim_data) - wide_t'(read_data)) - ev_wide;
+      trim_table[master] = trim_codes(sums, clamp_table[master]);
+
+      sums.read_sum = sums_keep.read_sum;
+      sums.read_above = sums_keep.read_above;
+      sums.read_below = sums_keep.read_below;
+      sums.pv_gap = (pv_wide - read_wide) + wide_t'(pv_trim_data);
+      sums.ev_gap = (wide_t'(ev_trim_data) - read_wide) - ev_wide;
+      trim_table_read_kept[master] = trim_codes(sums, clamp_table_read_kept[master]);
+    end
+  end
+
+  // Late selects. Only one register is written in a cycle, so the trims stay
+  // as they were on a code register write, and a table write only adds its
+  // first-write rule. Those selects then take an early term instead of the
+  // full trimmed flag, and each candidate passes a single AND-OR.
+  localparam int unsigned CODES_W = $bits(eff_codes_t);
+
+  logic                     trim_early;
+  logic                     table_trims;
+  logic                     keep_trim;
+  logic                     keep_plain;
+  logic       [MASTERS-1:0] nominal_trim;
+  logic       [MASTERS-1:0] nominal_plain;
+  logic       [MASTERS-1:0] pv_trim;
+  logic       [MASTERS-1:0] pv_plain;
+  logic       [MASTERS-1:0] ev_trim;
+  logic       [MASTERS-1:0] ev_plain;
+  logic       [MASTERS-1:0] lane_1;
+  logic       [MASTERS-1:0] table_trim;
+  logic       [MASTERS-1:0] table_trim_read_kept;
+  eff_codes_t               codes_next;
+  logic                     clamp_now;
+  ref_t                     blank_plain_next;
+
+  assign trim_early    = enable & table_valid_q & ~load_take & (direct_pick_q | band_set_q);
+  assign table_trims   = trim_early & table_test_q;
+  assign keep_trim     = keep & trimmed_next;
+  assign keep_plain    = (keep & ~trimmed_next) | (|table_hit & ~table_trims);
+  assign nominal_trim  = nominal_take & {MASTERS{trim_early}};
+  assign nominal_plain = nominal_take & {MASTERS{~trim_early}};
+  assign pv_trim       = pv_take & {MASTERS{trim_early}};
+  assign pv_plain      = pv_take & {MASTERS{~trim_early}};
+  assign ev_trim       = ev_take & {MASTERS{trim_early}};
+  assign ev_plain      = ev_take & {MASTERS{~trim_early}};
+  for (genvar master = 0; master < MASTERS; master++) begin : g_lane_1
+    assign lane_1[master] = wstrb[master][1];
+  end
+
+  // The read trim is the widest term behind the entry merge, so its strobe
+  // picks between two candidates instead.
+  assign table_trim           = table_hit & {MASTERS{table_trims}} & lane_1;
+  assign table_trim_read_kept = table_hit & {MASTERS{table_trims}} & ~lane_1;
+
+  always_comb begin
+    codes_next = ({CODES_W{keep_trim}} & trim_keep) | ({CODES_W{keep_plain}} & plain_keep);
+    clamp_now = keep_trim & clamp_keep;
+    blank_plain_next = {REF_W{~|{nominal_take, ev_take}}} & blank_keep;
+    for (int master = 0; master < MASTERS; master++) begin
+      codes_next = codes_next | ({CODES_W{nominal_trim[master]}} & trim_nominal[master]) |
+          ({CODES_W{nominal_plain[master]}} & plain_nominal[master]) |
+          ({CODES_W{pv_trim[master]}} & trim_pv[master]) |
+          ({CODES_W{pv_plain[master]}} & plain_pv[master]) |
+          ({CODES_W{ev_trim[master]}} & trim_ev[master]) |
+          ({CODES_W{ev_plain[master]}} & plain_ev[master]) |
+          ({CODES_W{table_trim[master]}} & trim_table[master]) |
+          ({CODES_W{table_trim_read_kept[master]}} & trim_table_read_kept[master]);
+      clamp_now = clamp_now | (nominal_trim[master] & clamp_nominal[master]) |
+          (pv_trim[master] & clamp_pv[master]) | (ev_trim[master] & clamp_ev[master]) |
+          (table_trim[master] & clamp_table[master]) |
+          (table_trim_read_kept[master] & clamp_table_read_kept[master]);
+      blank_plain_next = blank_plain_next |
+          ({REF_W{nominal_take[master]}} & blank_nominal[master]) |
+          ({REF_W{ev_take[master]}} & blank_ev[master]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -359,15 +602,14 @@ module cbr_trim_bank
       codes_q.pv <= codes_next.pv;
       codes_q.ev <= codes_next.ev;
       codes_q.blank <= '0;
-      blank_plain_q <= (nominal_next >= (ev_offset_next >> 1)) ?
-          nominal_next - (ev_offset_next >> 1) : '0;
+      blank_plain_q <= blank_plain_next;
     end
   end
 
-  // The blank code is formed below from the registered codes, and the plain
-  // codes never clamp.
+  // The blank code is formed below from the registered codes. Only the
+  // fields of the write data are used.
   logic unused_blank;
-  assign unused_blank = ^{codes_next.blank, plain_clamped};
+  assign unused_blank = ^{codes_next.blank, wdata};
 
   // Blank-check code from the registered codes, which keeps a third adder
   // off the path from the register write.

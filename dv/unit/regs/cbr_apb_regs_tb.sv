@@ -278,6 +278,60 @@ module cbr_apb_regs_tb;
   assign trim.stale_event = trim_stale_pulse;
   assign trim.clamp_event = trim_clamp_pulse;
 
+  // TRIM_ENABLE after this edge as the trim unit merges it
+  logic trim_enable_next;
+
+  always_comb begin
+    trim_enable_next = trim.enable;
+    for (int master = 0; master < 2; master++) begin
+      if (trim.enable_write[master] && trim.wstrb[master][0]) begin
+        trim_enable_next = trim.wdata[master][0];
+      end
+    end
+  end
+
+  // The trim unit merges each code register write itself. Its view of the
+  // selects and data must give the value the register takes at the edge,
+  // and at most one register may be written in a cycle.
+  ref_t [2:0] trim_code_seen;
+  logic       trim_code_armed;
+  int         trim_code_writes[2];
+
+  always @(negedge clk) begin
+    logic [2:0][1:0] selects;
+    if (!rst_n) begin
+      trim_code_armed = 1'b0;
+    end else begin
+      if (trim_code_armed) begin
+        check(
+            trim.nominal_ref === trim_code_seen[0] && trim.pv_offset === trim_code_seen[1] &&
+                  trim.ev_offset === trim_code_seen[2],
+            $sformatf(
+            "trim unit saw codes %0d %0d %0d, registers hold %0d %0d %0d",
+            trim_code_seen[0],
+            trim_code_seen[1],
+            trim_code_seen[2],
+            trim.nominal_ref,
+            trim.pv_offset,
+            trim.ev_offset
+            ));
+      end
+      selects = {trim.ev_offset_write, trim.pv_offset_write, trim.nominal_write};
+      check($onehot0({selects, trim.enable_write, trim.wr_valid}) === 1'b1,
+            "more than one trim register written in a cycle");
+      trim_code_seen = {trim.ev_offset, trim.pv_offset, trim.nominal_ref};
+      for (int code = 0; code < 3; code++) begin
+        for (int master = 0; master < 2; master++) begin
+          if (selects[code][master] && trim.wstrb[master][0]) begin
+            trim_code_seen[code] = trim.wdata[master][REF_W-1:0];
+          end
+          if (selects[code][master]) trim_code_writes[master]++;
+        end
+      end
+      trim_code_armed = 1'b1;
+    end
+  end
+
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_trim_ok
     assign trim.table_ok[bank] = trim_table_ok(trim_table_value[bank]);
   end
@@ -2450,29 +2504,29 @@ module cbr_apb_regs_tb;
     reset_dut(3);
     wait_cycles(1);
     check(
-        trim.enable_next === 1'b1 && trim.hyst === 8'd2 && trim.dwell === 16'd1024 &&
+        trim_enable_next === 1'b1 && trim.hyst === 8'd2 && trim.dwell === 16'd1024 &&
               trim.stale_limit === 20'd65536,
         "trim settings after reset differ from ENABLE 1, HYST 2, DWELL 1024, STALE 65536");
     check(trim.wr_valid === 1'b0 && trim.clamp_clear === '0, "trim writes out of reset");
 
-    // TRIM_CTRL reaches enable_next in the cycle of the write
+    // TRIM_CTRL reaches the trim unit in the cycle of the write
     for (int value = 0; value < 2; value++) begin
-      check(trim.enable_next === logic'(1 - value), "enable_next before the write");
+      check(trim_enable_next === logic'(1 - value), "next TRIM_ENABLE before the write");
       fork
         write_reg(TRIM_CTRL_OFFSET, 32'(value));
         begin
           @(posedge clk);
           #0.5;
-          check(trim.enable_next === logic'(value), $sformatf(
-                "enable_next not %0d in the cycle of the TRIM_CTRL write", value));
+          check(trim_enable_next === logic'(value), $sformatf(
+                "next TRIM_ENABLE not %0d in the cycle of the TRIM_CTRL write", value));
         end
       join
-      check(trim.enable_next === logic'(value), "enable_next after the write");
+      check(trim_enable_next === logic'(value), "next TRIM_ENABLE after the write");
       expect_reg(TRIM_CTRL_OFFSET, 32'(value));
     end
     write_reg(TRIM_CTRL_OFFSET, 32'h0, 1'b0, 4'b1110);
     expect_reg(TRIM_CTRL_OFFSET, 32'h1);
-    check(trim.enable_next === 1'b1, "TRIM_CTRL write without its byte strobe took effect");
+    check(trim_enable_next === 1'b1, "TRIM_CTRL write without its byte strobe took effect");
 
     // TRIM_HYST
     write_reg(TRIM_HYST_OFFSET, 32'hFFFF_FF07);
@@ -3038,6 +3092,7 @@ module cbr_apb_regs_tb;
     trim_clamp_pulse = 1'b0;
     trim_writes = 0;
     trim_clears = 0;
+    trim_code_writes = '{0, 0};
     scan_cycles_value = SCAN_CYCLES;
     scan_hold_ready = 1'b0;
     scan_commands = 0;
@@ -3095,6 +3150,11 @@ module cbr_apb_regs_tb;
     test_store();
     test_bridge_reset();
     if (patrol_built) test_scan_hold();
+    check(trim_code_writes[0] > 0 && trim_code_writes[1] > 0, $sformatf(
+          "code register writes seen by the trim unit: APB %0d, bridge %0d",
+          trim_code_writes[0],
+          trim_code_writes[1]
+          ));
     check(bridge_responses == bridge_takes, $sformatf(
           "%0d bridge takes, %0d responses", bridge_takes, bridge_responses));
 

@@ -53,22 +53,102 @@ module cbr_temp_trim_tb;
   // ---------------------------------------------------------------------------
   // Register block stand-in
   // ---------------------------------------------------------------------------
-  // The code registers are held here, and each cycle's write is shown on the
-  // next values as the register block shows it.
-  int reg_nominal;
-  int reg_pv_offset;
-  int reg_ev_offset;
-  bit reg_enable;
+  // The code registers are held here. A write shows its data, byte strobes
+  // and register select as the register block shows them, and the next
+  // values below are merged here from the same data.
+  localparam int unsigned ENTRY_READ_LSB = 8;
+  localparam int unsigned ENTRY_PV_LSB = 16;
+  localparam int unsigned ENTRY_EV_LSB = 24;
 
-  int write_nominal;
-  int write_pv_offset;
-  int write_ev_offset;
-  int write_enable;
+  int                       reg_nominal;
+  int                       reg_pv_offset;
+  int                       reg_ev_offset;
+  bit                       reg_enable;
 
-  assign regs.nominal_next   = ref_t'(write_nominal >= 0 ? write_nominal : reg_nominal);
-  assign regs.pv_offset_next = ref_t'(write_pv_offset >= 0 ? write_pv_offset : reg_pv_offset);
-  assign regs.ev_offset_next = ref_t'(write_ev_offset >= 0 ? write_ev_offset : reg_ev_offset);
-  assign regs.enable_next    = write_enable >= 0 ? write_enable[0] : reg_enable;
+  int                       write_nominal;
+  int                       write_pv_offset;
+  int                       write_ev_offset;
+  int                       write_enable;
+  bit                       write_table;
+  int                       write_entry_bank;
+  int                       write_entry_band;
+  trim_entry_t              write_entry;
+
+  int                       write_master;
+  logic        [      31:0] write_data;
+  logic        [       3:0] write_strb;
+  logic        [      31:0] other_data;
+  logic        [       3:0] other_strb;
+  logic        [       1:0] write_select;
+  logic        [BANK_W-1:0] other_bank;
+  logic        [BAND_W-1:0] other_band;
+  int                       reg_nominal_next;
+  int                       reg_pv_offset_next;
+  int                       reg_ev_offset_next;
+  bit                       reg_enable_next;
+  logic        [      31:0] entry_old;
+  logic        [      31:0] entry_merged;
+
+  function automatic logic [31:0] entry_word(input trim_entry_t entry);
+    logic [31:0] word;
+    word                         = '0;
+    word[TEMP_W-1:0]             = entry.bound;
+    word[ENTRY_READ_LSB+:TRIM_W] = entry.read;
+    word[ENTRY_PV_LSB+:TRIM_W]   = entry.pv;
+    word[ENTRY_EV_LSB+:TRIM_W]   = entry.ev;
+    return word;
+  endfunction
+
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
+                                        input logic [3:0] strb);
+    logic [31:0] result;
+    for (int lane = 0; lane < 4; lane++) begin
+      result[8*lane+:8] = strb[lane] ? data[8*lane+:8] : old[8*lane+:8];
+    end
+    return result;
+  endfunction
+
+  // the other master shows data without a write
+  assign write_select = 2'b01 << write_master;
+  assign regs.wdata = write_master == 0 ? {other_data, write_data} : {write_data, other_data};
+  assign regs.wstrb = write_master == 0 ? {other_strb, write_strb} : {write_strb, other_strb};
+
+  assign regs.nominal_ref = ref_t'(reg_nominal);
+  assign regs.pv_offset = ref_t'(reg_pv_offset);
+  assign regs.ev_offset = ref_t'(reg_ev_offset);
+  assign regs.enable = reg_enable;
+  assign regs.nominal_write = write_nominal >= 0 ? write_select : '0;
+  assign regs.pv_offset_write = write_pv_offset >= 0 ? write_select : '0;
+  assign regs.ev_offset_write = write_ev_offset >= 0 ? write_select : '0;
+  assign regs.enable_write = write_enable >= 0 ? write_select : '0;
+
+  assign reg_nominal_next = (write_nominal >= 0 && write_strb[0]) ? int'(write_data[REF_W-1:0]) :
+      reg_nominal;
+  assign reg_pv_offset_next = (write_pv_offset >= 0 && write_strb[0]) ?
+      int'(write_data[REF_W-1:0]) : reg_pv_offset;
+  assign reg_ev_offset_next = (write_ev_offset >= 0 && write_strb[0]) ?
+      int'(write_data[REF_W-1:0]) : reg_ev_offset;
+  assign reg_enable_next = (write_enable >= 0 && write_strb[0]) ? write_data[0] : reg_enable;
+
+  // table write merged with the entry in use, as the register block does
+  assign entry_old = entry_word(regs.table_[write_entry_bank][write_entry_band]);
+  assign entry_merged = merge(entry_old, write_data, write_strb);
+  assign regs.wr_valid = write_table && |write_strb;
+  assign regs.table_write = regs.wr_valid ? write_select : '0;
+  assign regs.wr_bank = BANK_W'(write_entry_bank);
+  assign regs.wr_band = BAND_W'(write_entry_band);
+
+  // The other master's address shows another bank and band.
+  assign regs.table_bank = write_master == 0 ? {other_bank, BANK_W'(write_entry_bank)} :
+      {BANK_W'(write_entry_bank), other_bank};
+  assign regs.table_band = write_master == 0 ? {other_band, BAND_W'(write_entry_band)} :
+      {BAND_W'(write_entry_band), other_band};
+  assign regs.wr_entry = '{
+          bound: entry_merged[TEMP_W-1:0],
+          read: entry_merged[ENTRY_READ_LSB+:TRIM_W],
+          pv: entry_merged[ENTRY_PV_LSB+:TRIM_W],
+          ev: entry_merged[ENTRY_EV_LSB+:TRIM_W]
+      };
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -77,10 +157,10 @@ module cbr_temp_trim_tb;
       reg_ev_offset <= int'(EV_OFFSET_RESET);
       reg_enable    <= 1'b1;
     end else begin
-      reg_nominal   <= int'(regs.nominal_next);
-      reg_pv_offset <= int'(regs.pv_offset_next);
-      reg_ev_offset <= int'(regs.ev_offset_next);
-      reg_enable    <= regs.enable_next;
+      reg_nominal   <= reg_nominal_next;
+      reg_pv_offset <= reg_pv_offset_next;
+      reg_ev_offset <= reg_ev_offset_next;
+      reg_enable    <= reg_enable_next;
     end
   end
 
@@ -232,10 +312,10 @@ module cbr_temp_trim_tb;
     in.hyst        = int'(regs.hyst);
     in.dwell       = int'(regs.dwell);
     in.stale_limit = int'(regs.stale_limit);
-    in.nominal     = int'(regs.nominal_next);
-    in.pv_offset   = int'(regs.pv_offset_next);
-    in.ev_offset   = int'(regs.ev_offset_next);
-    in.enable      = regs.enable_next;
+    in.nominal     = reg_nominal_next;
+    in.pv_offset   = reg_pv_offset_next;
+    in.ev_offset   = reg_ev_offset_next;
+    in.enable      = reg_enable_next;
     in.wr_valid    = regs.wr_valid;
     in.wr_bank     = int'(regs.wr_bank);
     in.wr_band     = int'(regs.wr_band);
@@ -601,10 +681,36 @@ module cbr_temp_trim_tb;
     write_pv_offset    = -1;
     write_ev_offset    = -1;
     write_enable       = -1;
-    regs.wr_valid      = 1'b0;
+    write_table        = 1'b0;
+    write_master       = $urandom_range(0, 1);
+    write_data         = $urandom();
+    write_strb         = $urandom();
+    other_data         = $urandom();
+    other_strb         = $urandom();
+    other_bank         = $urandom();
+    other_band         = $urandom();
     regs.clamp_clear   = '0;
     store_0.load_valid = 1'b0;
     store_1.load_valid = 1'b0;
+  endtask
+
+  // Data and strobes of both masters change every cycle, and must not reach
+  // the codes without a write. A write places its field in its own lane.
+  task automatic place_write(input bit partial);
+    if (write_nominal >= 0) write_data[REF_W-1:0] = ref_t'(write_nominal);
+    if (write_pv_offset >= 0) write_data[REF_W-1:0] = ref_t'(write_pv_offset);
+    if (write_ev_offset >= 0) write_data[REF_W-1:0] = ref_t'(write_ev_offset);
+    if (write_enable >= 0) write_data[0] = write_enable[0];
+    if (write_table) write_data = entry_word(write_entry) | ($urandom() & 32'hE0E0_E000);
+    if (!partial) write_strb = '1;
+  endtask
+
+  // TRIM_CTRL write in the next cycle
+  task automatic enable_cycle(input bit value);
+    @(negedge clk);
+    idle_inputs();
+    write_enable = int'(value);
+    place_write(1'b0);
   endtask
 
   // one cycle of random requests, changed after the falling edge
@@ -613,6 +719,7 @@ module cbr_temp_trim_tb;
     idle_inputs();
     temp_code = TEMP_W'(sat(code_center + int'($urandom_range(0, 2 * code_spread)) - code_spread));
     if ($urandom_range(0, 999) < sample_rate) temp_valid = 1'b1;
+    // one register written in a cycle
     if ($urandom_range(0, 999) < write_rate) begin
       unique case ($urandom_range(
           0, 2
@@ -622,14 +729,17 @@ module cbr_temp_trim_tb;
         default:
         write_ev_offset = $urandom_range(0, 3) == 0 ? random_code() : $urandom_range(0, 40);
       endcase
+    end else if ($urandom_range(0, 999) < enable_rate) begin
+      write_enable = $urandom_range(0, 1);
+    end else if ($urandom_range(0, 999) < table_rate) begin
+      write_table      = 1'b1;
+      write_entry_bank = $urandom_range(0, 1);
+      write_entry_band = $urandom_range(0, BANDS - 1);
+      write_entry      = random_entry(write_entry_band, $urandom_range(0, 2) == 0);
     end
-    if ($urandom_range(0, 999) < enable_rate) write_enable = $urandom_range(0, 1);
-    if ($urandom_range(0, 999) < table_rate) begin
-      regs.wr_valid = 1'b1;
-      regs.wr_bank  = BANK_W'($urandom_range(0, 1));
-      regs.wr_band  = BAND_W'($urandom_range(0, BANDS - 1));
-      regs.wr_entry = random_entry(int'(regs.wr_band), $urandom_range(0, 2) == 0);
-    end
+
+    // One write in eight leaves some lanes out.
+    place_write($urandom_range(0, 7) == 0);
     if ($urandom_range(0, 999) < clear_rate) regs.clamp_clear = NUM_BANKS'($urandom_range(1, 3));
     if ($urandom_range(0, 999) < 40) code_center = $urandom_range(0, 255);
   endtask
@@ -680,12 +790,12 @@ module cbr_temp_trim_tb;
                   expected_clamp
               );
               formed = u_dut.g_bank[0].u_bank.trim_codes(
-                  ref_t'(nominal),
-                  side == 0 ? ref_t'(offset) : 8'd255,
-                  side == 0 ? 8'd255 : ref_t'(offset),
-                  entry.read,
-                  entry.pv,
-                  entry.ev,
+                  u_dut.g_bank[0].u_bank.keep_sums(
+                      ref_t'(nominal),
+                      side == 0 ? ref_t'(offset) : 8'd255,
+                      side == 0 ? 8'd255 : ref_t'(offset),
+                      entry
+                  ),
                   formed_clamp
               );
               if (formed.nominal != expected.nominal || formed.pv != expected.pv ||
@@ -716,9 +826,9 @@ module cbr_temp_trim_tb;
     regs.hyst          = TRIM_HYST_RESET;
     regs.dwell         = DWELL_W'(24);
     regs.stale_limit   = STALE_W'(400);
-    regs.wr_bank       = '0;
-    regs.wr_band       = '0;
-    regs.wr_entry      = '0;
+    write_entry_bank   = 0;
+    write_entry_band   = 0;
+    write_entry        = '0;
     store_0.load_found = 1'b0;
     store_1.load_found = 1'b0;
     store_0.load_table = '0;
@@ -781,6 +891,22 @@ module cbr_temp_trim_tb;
         idle_inputs();
       end
       repeat (RANDOM_CYCLES / 16) random_cycle();
+    end
+
+    // An enable rise that meets the direct set of the sample after an
+    // earlier rise cancels it.
+    for (int gap = 0; gap < 6; gap++) begin
+      enable_cycle(1'b0);
+      enable_cycle(1'b1);
+      @(negedge clk);
+      idle_inputs();
+      temp_valid = 1'b1;
+      enable_cycle(1'b0);
+      repeat (gap) begin
+        @(negedge clk);
+        idle_inputs();
+      end
+      enable_cycle(1'b1);
     end
 
     @(negedge clk);
