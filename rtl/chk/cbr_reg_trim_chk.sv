@@ -27,8 +27,13 @@ module cbr_reg_trim_chk
     input logic [STALE_W-1:0]       stale_limit,
 
     // writes towards the trim unit
-    input logic                 wr_valid,
-    input logic [NUM_BANKS-1:0] clamp_clear
+    input logic                             wr_valid,
+    input logic [   BANK_W-1:0]             wr_bank,
+    input logic [   BAND_W-1:0]             wr_band,
+    input logic [  MASTERS-1:0]             table_write_master,
+    input logic [  MASTERS-1:0][BANK_W-1:0] table_bank_master,
+    input logic [  MASTERS-1:0][BAND_W-1:0] table_band_master,
+    input logic [NUM_BANKS-1:0]             clamp_clear
 );
 
   // every check starts one cycle after reset
@@ -47,6 +52,17 @@ module cbr_reg_trim_chk
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> acc_valid && acc_write &&
                    !acc_error)
   else $error("trim table write without an accepted register write");
+
+  // Each master's table write select and address must give the write of
+  // the port.
+  a_table_write_masters :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      table_write_master
+  ) && wr_valid == |table_write_master &&
+      (!wr_valid ||
+       (table_write_master[0] ? {table_bank_master[0], table_band_master[0]} :
+        {table_bank_master[MASTERS-1], table_band_master[MASTERS-1]}) == {wr_bank, wr_band}))
+  else $error("table write selects of the masters differ from the table write");
 
   // ---------------------------------------------------------------------------
   // Refused writes
@@ -99,20 +115,25 @@ endmodule
 bind cbr_reg_trim cbr_reg_trim_chk #(
     .MASTERS(MASTERS)
 ) u_reg_trim_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .acc_valid   (acc_valid),
-    .acc_write   (acc_write),
-    .acc_error   (acc_error),
-    .test_mode   (test_mode),
-    .enable      (enable),
-    .enable_next (enable_next),
-    .enable_write(trim.enable_write),
-    .wdata       (trim.wdata),
-    .wstrb       (trim.wstrb),
-    .hyst        (hyst),
-    .dwell       (dwell),
-    .stale_limit (stale_limit),
-    .wr_valid    (trim.wr_valid),
-    .clamp_clear (trim.clamp_clear)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .acc_valid         (acc_valid),
+    .acc_write         (acc_write),
+    .acc_error         (acc_error),
+    .test_mode         (test_mode),
+    .enable            (enable),
+    .enable_next       (enable_next),
+    .enable_write      (trim.enable_write),
+    .wdata             (trim.wdata),
+    .wstrb             (trim.wstrb),
+    .hyst              (hyst),
+    .dwell             (dwell),
+    .stale_limit       (stale_limit),
+    .wr_valid          (table_write),
+    .wr_bank           (table_bank),
+    .wr_band           (table_band),
+    .table_write_master(trim.table_write),
+    .table_bank_master (trim.table_bank),
+    .table_band_master (trim.table_band),
+    .clamp_clear       (trim.clamp_clear)
 );

@@ -11,22 +11,24 @@ module cbr_temp_trim_chk
     input logic rst_n,
 
     // inputs of one bank
-    input logic               take,
-    input logic               stale,
-    input logic [DWELL_W-1:0] dwell_limit,
-    input logic               enable,
-    input ref_t               nominal_ref,
-    input ref_t               pv_offset,
-    input ref_t               ev_offset,
-    input logic [MASTERS-1:0] enable_write,
-    input logic [MASTERS-1:0] nominal_write,
-    input logic [MASTERS-1:0] pv_write,
-    input logic [MASTERS-1:0] ev_write,
-    input logic [MASTERS-1:0] table_write,
-    input logic               load_valid,
-    input logic               load_found,
-    input logic               wr_valid,
-    input logic               clamp_clear,
+    input logic                      take,
+    input logic                      stale,
+    input logic        [DWELL_W-1:0] dwell_limit,
+    input logic                      enable,
+    input ref_t                      nominal_ref,
+    input ref_t                      pv_offset,
+    input ref_t                      ev_offset,
+    input logic        [MASTERS-1:0] enable_write,
+    input logic        [MASTERS-1:0] nominal_write,
+    input logic        [MASTERS-1:0] pv_write,
+    input logic        [MASTERS-1:0] ev_write,
+    input logic        [MASTERS-1:0] table_write,
+    input trim_entry_t               entry_now,
+    input logic        [ BAND_W-1:0] band_select,
+    input logic                      load_valid,
+    input logic                      load_found,
+    input logic                      wr_valid,
+    input logic                      clamp_clear,
 
     // outputs
     input logic        [BAND_W-1:0] band,
@@ -158,9 +160,9 @@ module cbr_temp_trim_chk
   ))
   else $error("more than one trim code register written in a cycle");
 
-  a_table_write :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid == |table_write)
-  else $error("table write selects of the masters differ from the table write");
+  a_entry_now :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_now == table_out[band_select])
+  else $error("registered entry differs from the entry of the band in use");
 
   a_table_ok :
   assert property (@(posedge clk) disable iff (!rst_n) table_ok == trim_table_ok(table_out))
@@ -251,9 +253,11 @@ bind cbr_trim_bank cbr_temp_trim_chk #(
     .pv_write     (pv_write),
     .ev_write     (ev_write),
     .table_write  (table_write),
+    .entry_now    (entry_now),
+    .band_select  (band_select),
     .load_valid   (load_valid),
     .load_found   (load_found),
-    .wr_valid     (wr_valid),
+    .wr_valid     (|table_write),
     .clamp_clear  (clamp_clear),
     .band         (band),
     .table_valid  (table_valid),

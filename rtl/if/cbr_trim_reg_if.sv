@@ -32,10 +32,7 @@ interface cbr_trim_reg_if #(
   logic        [  DWELL_W-1:0]             dwell;
   logic        [  STALE_W-1:0]             stale_limit;
 
-  // table register write in test mode, entry already merged
-  logic                                    wr_valid;
-  logic        [   BANK_W-1:0]             wr_bank;
-  logic        [   BAND_W-1:0]             wr_band;
+  // entry of a table register write, already merged
   trim_entry_t                             wr_entry;
 
   // write-one-to-clear of the sticky clamp flags
@@ -75,9 +72,6 @@ interface cbr_trim_reg_if #(
       output hyst,
       output dwell,
       output stale_limit,
-      output wr_valid,
-      output wr_bank,
-      output wr_band,
       output wr_entry,
       output clamp_clear,
       input band,
@@ -112,9 +106,6 @@ interface cbr_trim_reg_if #(
       input hyst,
       input dwell,
       input stale_limit,
-      input wr_valid,
-      input wr_bank,
-      input wr_band,
       input wr_entry,
       input clamp_clear,
       output band,

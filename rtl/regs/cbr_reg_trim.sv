@@ -228,7 +228,9 @@ module cbr_reg_trim
   // ---------------------------------------------------------------------------
   // The entry is merged with the table in use, so a partial write keeps the
   // other fields. The trim unit takes it on the edge of the write.
-  logic        table_write;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        table_write;  // for the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
   trim_entry_t entry_next;
 
   assign table_write = write_access && table_index && test_mode && |acc_strb;
@@ -239,9 +241,6 @@ module cbr_reg_trim
   assign entry_next.pv = entry_merged[ENTRY_PV_LSB+:TRIM_W];
   assign entry_next.ev = entry_merged[ENTRY_EV_LSB+:TRIM_W];
 
-  assign trim.wr_valid = table_write;
-  assign trim.wr_bank = table_bank;
-  assign trim.wr_band = table_band;
   assign trim.wr_entry = entry_next;
 
   assign clear_word = merge('0, acc_wdata, acc_strb);

@@ -34,8 +34,6 @@ module cbr_trim_bank
     input logic                                  load_valid,
     input logic                                  load_found,
     input trim_table_t                           load_table,
-    input logic                                  wr_valid,
-    input logic        [ BAND_W-1:0]             wr_band,
     input logic        [MASTERS-1:0]             table_write,
     input logic        [MASTERS-1:0][BAND_W-1:0] table_band,
     input trim_entry_t                           wr_entry,
@@ -333,18 +331,38 @@ module cbr_trim_bank
   // ---------------------------------------------------------------------------
   // Table in use
   // ---------------------------------------------------------------------------
+  // Each master's table write select takes its own band decode, which keeps
+  // the late address multiplexer off the write enables.
+  logic                    table_written;
+  logic        [BANDS-1:0] band_write;
+  trim_table_t             table_next;
+
+  always_comb begin
+    table_written = |table_write;
+    band_write    = '0;
+    for (int master = 0; master < MASTERS; master++) begin
+      band_write[table_band[master]] = band_write[table_band[master]] | table_write[master];
+    end
+    table_next = table_q;
+    for (int index = 0; index < BANDS; index++) begin
+      if (band_write[index]) table_next[index] = wr_entry;
+      else if (!table_written && load_take) table_next[index] = load_table[index];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       table_q       <= '0;
       table_valid_q <= 1'b0;
       table_test_q  <= 1'b0;
-    end else if (wr_valid) begin
-      table_q[wr_band] <= wr_entry;
-      table_valid_q    <= 1'b1;
-      table_test_q     <= 1'b1;
-    end else if (load_take) begin
-      table_q       <= load_table;
-      table_valid_q <= 1'b1;
+    end else begin
+      table_q <= table_next;
+      if (table_written) begin
+        table_valid_q <= 1'b1;
+        table_test_q  <= 1'b1;
+      end else if (load_take) begin
+        table_valid_q <= 1'b1;
+      end
     end
   end
 
@@ -355,6 +373,22 @@ module cbr_trim_bank
   // ---------------------------------------------------------------------------
   // Effective codes
   // ---------------------------------------------------------------------------
+  // The entry of the band in use is registered from the band and table
+  // after this edge, so the flop terms of the code sums skip the band
+  // multiplexer. It must follow the band select below.
+  band_t       band_select_next;
+  trim_entry_t entry_q;
+
+  assign band_select_next = (move | (direct_ready_q & ~arm)) ? pick : band_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_q <= '0;
+    end else begin
+      entry_q <= table_next[band_select_next];
+    end
+  end
+
   // Only one register is written in a cycle. A candidate is formed for each
   // register and master from that master's own write data and the register
   // and table flops, with one adder behind the data. The late write selects
@@ -380,7 +414,7 @@ module cbr_trim_bank
   end
 
   assign trimmed_next = enable_next & table_valid_q & band_set_next;
-  assign entry_now    = table_q[band_select];
+  assign entry_now    = entry_q;
   assign nominal_take = nominal_write & lane_0;
   assign pv_take      = pv_write & lane_0;
   assign ev_take      = ev_write & lane_0;

@@ -278,6 +278,15 @@ module cbr_apb_regs_tb;
   assign trim.stale_event = trim_stale_pulse;
   assign trim.clamp_event = trim_clamp_pulse;
 
+  // table write of the master that holds the port
+  logic              trim_wr_valid;
+  logic [BANK_W-1:0] trim_wr_bank;
+  logic [BAND_W-1:0] trim_wr_band;
+
+  assign trim_wr_valid = |trim.table_write;
+  assign trim_wr_bank  = trim.table_write[1] ? trim.table_bank[1] : trim.table_bank[0];
+  assign trim_wr_band  = trim.table_write[1] ? trim.table_band[1] : trim.table_band[0];
+
   // TRIM_ENABLE after this edge as the trim unit merges it
   logic trim_enable_next;
 
@@ -317,7 +326,7 @@ module cbr_apb_regs_tb;
             ));
       end
       selects = {trim.ev_offset_write, trim.pv_offset_write, trim.nominal_write};
-      check($onehot0({selects, trim.enable_write, trim.wr_valid}) === 1'b1,
+      check($onehot0({selects, trim.enable_write, trim.table_write}) === 1'b1,
             "more than one trim register written in a cycle");
       trim_code_seen = {trim.ev_offset, trim.pv_offset, trim.nominal_ref};
       for (int code = 0; code < 3; code++) begin
@@ -343,14 +352,14 @@ module cbr_apb_regs_tb;
       trim_test_value  <= '0;
       trim_clamp_value <= '0;
     end else begin
-      if (trim.wr_valid) begin
-        if (!trim_valid_value[trim.wr_bank]) trim_table_value[trim.wr_bank] <= '0;
-        trim_table_value[trim.wr_bank][trim.wr_band] <= trim.wr_entry;
-        trim_valid_value[trim.wr_bank]               <= 1'b1;
-        trim_test_value[trim.wr_bank]                <= 1'b1;
+      if (trim_wr_valid) begin
+        if (!trim_valid_value[trim_wr_bank]) trim_table_value[trim_wr_bank] <= '0;
+        trim_table_value[trim_wr_bank][trim_wr_band] <= trim.wr_entry;
+        trim_valid_value[trim_wr_bank]               <= 1'b1;
+        trim_test_value[trim_wr_bank]                <= 1'b1;
         trim_writes                                  <= trim_writes + 1;
-        seen_trim_bank                               <= trim.wr_bank;
-        seen_trim_band                               <= trim.wr_band;
+        seen_trim_bank                               <= trim_wr_bank;
+        seen_trim_band                               <= trim_wr_band;
         seen_trim_entry                              <= trim.wr_entry;
       end
       if (trim.clamp_clear != '0) begin
@@ -2507,7 +2516,7 @@ module cbr_apb_regs_tb;
         trim_enable_next === 1'b1 && trim.hyst === 8'd2 && trim.dwell === 16'd1024 &&
               trim.stale_limit === 20'd65536,
         "trim settings after reset differ from ENABLE 1, HYST 2, DWELL 1024, STALE 65536");
-    check(trim.wr_valid === 1'b0 && trim.clamp_clear === '0, "trim writes out of reset");
+    check(trim.table_write === '0 && trim.clamp_clear === '0, "trim writes out of reset");
 
     // TRIM_CTRL reaches the trim unit in the cycle of the write
     for (int value = 0; value < 2; value++) begin

@@ -81,6 +81,7 @@ module cbr_temp_trim_tb;
   logic        [       3:0] other_strb;
   logic        [       1:0] write_select;
   logic        [BANK_W-1:0] other_bank;
+  bit                       table_written;
   logic        [BAND_W-1:0] other_band;
   int                       reg_nominal_next;
   int                       reg_pv_offset_next;
@@ -133,10 +134,8 @@ module cbr_temp_trim_tb;
   // table write merged with the entry in use, as the register block does
   assign entry_old = entry_word(regs.table_[write_entry_bank][write_entry_band]);
   assign entry_merged = merge(entry_old, write_data, write_strb);
-  assign regs.wr_valid = write_table && |write_strb;
-  assign regs.table_write = regs.wr_valid ? write_select : '0;
-  assign regs.wr_bank = BANK_W'(write_entry_bank);
-  assign regs.wr_band = BAND_W'(write_entry_band);
+  assign table_written = write_table && |write_strb;
+  assign regs.table_write = table_written ? write_select : '0;
 
   // The other master's address shows another bank and band.
   assign regs.table_bank = write_master == 0 ? {other_bank, BANK_W'(write_entry_bank)} :
@@ -316,9 +315,9 @@ module cbr_temp_trim_tb;
     in.pv_offset   = reg_pv_offset_next;
     in.ev_offset   = reg_ev_offset_next;
     in.enable      = reg_enable_next;
-    in.wr_valid    = regs.wr_valid;
-    in.wr_bank     = int'(regs.wr_bank);
-    in.wr_band     = int'(regs.wr_band);
+    in.wr_valid    = table_written;
+    in.wr_bank     = write_entry_bank;
+    in.wr_band     = write_entry_band;
     in.wr_entry    = regs.wr_entry;
     in.load_valid  = '{store_0.load_valid, store_1.load_valid};
     in.load_found  = '{store_0.load_found, store_1.load_found};
