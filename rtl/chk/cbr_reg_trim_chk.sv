@@ -27,13 +27,15 @@ module cbr_reg_trim_chk
     input logic [STALE_W-1:0]       stale_limit,
 
     // writes towards the trim unit
-    input logic                             wr_valid,
-    input logic [   BANK_W-1:0]             wr_bank,
-    input logic [   BAND_W-1:0]             wr_band,
-    input logic [  MASTERS-1:0]             table_write_master,
-    input logic [  MASTERS-1:0][BANK_W-1:0] table_bank_master,
-    input logic [  MASTERS-1:0][BAND_W-1:0] table_band_master,
-    input logic [NUM_BANKS-1:0]             clamp_clear
+    input logic                                    wr_valid,
+    input logic        [   BANK_W-1:0]             wr_bank,
+    input logic        [   BAND_W-1:0]             wr_band,
+    input logic        [  MASTERS-1:0]             table_write_master,
+    input logic        [  MASTERS-1:0][BANK_W-1:0] table_bank_master,
+    input logic        [  MASTERS-1:0][BAND_W-1:0] table_band_master,
+    input trim_entry_t                             wr_entry,
+    input trim_entry_t [  MASTERS-1:0]             wr_entry_master,
+    input logic        [NUM_BANKS-1:0]             clamp_clear
 );
 
   // every check starts one cycle after reset
@@ -63,6 +65,11 @@ module cbr_reg_trim_chk
        (table_write_master[0] ? {table_bank_master[0], table_band_master[0]} :
         {table_bank_master[MASTERS-1], table_band_master[MASTERS-1]}) == {wr_bank, wr_band}))
   else $error("table write selects of the masters differ from the table write");
+
+  a_table_entry_masters :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid |-> wr_entry == wr_entry_master[table_write_master[0] ? 0 : MASTERS-1])
+  else $error("merged table entry of the writing master differs from the port's");
 
   // ---------------------------------------------------------------------------
   // Refused writes
@@ -135,5 +142,7 @@ bind cbr_reg_trim cbr_reg_trim_chk #(
     .table_write_master(trim.table_write),
     .table_bank_master (trim.table_bank),
     .table_band_master (trim.table_band),
+    .wr_entry          (entry_next),
+    .wr_entry_master   (trim.wr_entry),
     .clamp_clear       (trim.clamp_clear)
 );

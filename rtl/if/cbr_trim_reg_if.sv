@@ -32,8 +32,8 @@ interface cbr_trim_reg_if #(
   logic        [  DWELL_W-1:0]             dwell;
   logic        [  STALE_W-1:0]             stale_limit;
 
-  // entry of a table register write, already merged
-  trim_entry_t                             wr_entry;
+  // entry of each master's table write, already merged
+  trim_entry_t [  MASTERS-1:0]             wr_entry;
 
   // write-one-to-clear of the sticky clamp flags
   logic        [NUM_BANKS-1:0]             clamp_clear;

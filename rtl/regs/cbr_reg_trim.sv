@@ -148,6 +148,7 @@ module cbr_reg_trim
     /* verilator lint_off UNUSEDSIGNAL */
     logic [31:0] dwell_word;  // only the field bits are kept
     logic [31:0] stale_word;
+    logic [31:0] entry_word_merged;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign write = master_write[master] && master_addr[master][ADDR_W-1:7] == TRIM_WINDOW;
@@ -167,6 +168,19 @@ module cbr_reg_trim
 
     assign trim.table_bank[master] = address_index[3];
     assign trim.table_band[master] = address_index[2:0];
+
+    // table entry merged with the entry it replaces
+    assign entry_word_merged = merge(
+        entry_word(
+            trim.table_[address_index[3]][address_index[2:0]]
+        ),
+        master_wdata[master],
+        master_strb[master]
+    );
+    assign trim.wr_entry[master].bound = entry_word_merged[TEMP_W-1:0];
+    assign trim.wr_entry[master].read = entry_word_merged[ENTRY_READ_LSB+:TRIM_W];
+    assign trim.wr_entry[master].pv = entry_word_merged[ENTRY_PV_LSB+:TRIM_W];
+    assign trim.wr_entry[master].ev = entry_word_merged[ENTRY_EV_LSB+:TRIM_W];
 
     // writes below the minimums, and table writes outside test mode
     assign value_refuse[master] =
@@ -228,10 +242,12 @@ module cbr_reg_trim
   // ---------------------------------------------------------------------------
   // The entry is merged with the table in use, so a partial write keeps the
   // other fields. The trim unit takes it on the edge of the write.
+  // The port's table write and entry are kept for the bound checker, and the
+  // trim unit takes each master's own.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        table_write;  // for the bound checker
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic        table_write;
   trim_entry_t entry_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign table_write = write_access && table_index && test_mode && |acc_strb;
   assign entry_merged = merge(entry_word(trim.table_[table_bank][table_band]), acc_wdata, acc_strb);
@@ -240,8 +256,6 @@ module cbr_reg_trim
   assign entry_next.read = entry_merged[ENTRY_READ_LSB+:TRIM_W];
   assign entry_next.pv = entry_merged[ENTRY_PV_LSB+:TRIM_W];
   assign entry_next.ev = entry_merged[ENTRY_EV_LSB+:TRIM_W];
-
-  assign trim.wr_entry = entry_next;
 
   assign clear_word = merge('0, acc_wdata, acc_strb);
   assign trim.clamp_clear = (write_access && index == FLAGS_INDEX) ? clear_word[NUM_BANKS-1:0] : '0;

@@ -36,7 +36,7 @@ module cbr_trim_bank
     input trim_table_t                           load_table,
     input logic        [MASTERS-1:0]             table_write,
     input logic        [MASTERS-1:0][BAND_W-1:0] table_band,
-    input trim_entry_t                           wr_entry,
+    input trim_entry_t [MASTERS-1:0]             wr_entry,
     input logic                                  clamp_clear,
 
     // state and codes
@@ -336,6 +336,7 @@ module cbr_trim_bank
   logic                    table_written;
   logic        [BANDS-1:0] band_write;
   trim_table_t             table_next;
+  trim_entry_t             entry_written;
 
   always_comb begin
     table_written = |table_write;
@@ -343,9 +344,13 @@ module cbr_trim_bank
     for (int master = 0; master < MASTERS; master++) begin
       band_write[table_band[master]] = band_write[table_band[master]] | table_write[master];
     end
+    entry_written = wr_entry[0];
+    for (int master = 1; master < MASTERS; master++) begin
+      if (table_write[master]) entry_written = wr_entry[master];
+    end
     table_next = table_q;
     for (int index = 0; index < BANDS; index++) begin
-      if (band_write[index]) table_next[index] = wr_entry;
+      if (band_write[index]) table_next[index] = entry_written;
       else if (!table_written && load_take) table_next[index] = load_table[index];
     end
   end
@@ -597,12 +602,15 @@ module cbr_trim_bank
   assign table_trim           = table_hit & {MASTERS{table_trims}} & lane_1;
   assign table_trim_read_kept = table_hit & {MASTERS{table_trims}} & ~lane_1;
 
+  eff_codes_t [MASTERS-1:0] master_codes;
+  logic       [MASTERS-1:0] master_clamp;
+  eff_codes_t               other_codes;
+  logic                     other_clamp;
+
   always_comb begin
-    codes_next = ({CODES_W{keep_trim}} & trim_keep) | ({CODES_W{keep_plain}} & plain_keep);
-    clamp_now = keep_trim & clamp_keep;
     blank_plain_next = {REF_W{~|{nominal_take, ev_take}}} & blank_keep;
     for (int master = 0; master < MASTERS; master++) begin
-      codes_next = codes_next | ({CODES_W{nominal_trim[master]}} & trim_nominal[master]) |
+      master_codes[master] = ({CODES_W{nominal_trim[master]}} & trim_nominal[master]) |
           ({CODES_W{nominal_plain[master]}} & plain_nominal[master]) |
           ({CODES_W{pv_trim[master]}} & trim_pv[master]) |
           ({CODES_W{pv_plain[master]}} & plain_pv[master]) |
@@ -610,7 +618,7 @@ module cbr_trim_bank
           ({CODES_W{ev_plain[master]}} & plain_ev[master]) |
           ({CODES_W{table_trim[master]}} & trim_table[master]) |
           ({CODES_W{table_trim_read_kept[master]}} & trim_table_read_kept[master]);
-      clamp_now = clamp_now | (nominal_trim[master] & clamp_nominal[master]) |
+      master_clamp[master] = (nominal_trim[master] & clamp_nominal[master]) |
           (pv_trim[master] & clamp_pv[master]) | (ev_trim[master] & clamp_ev[master]) |
           (table_trim[master] & clamp_table[master]) |
           (table_trim_read_kept[master] & clamp_table_read_kept[master]);
@@ -618,6 +626,19 @@ module cbr_trim_bank
           ({REF_W{nominal_take[master]}} & blank_nominal[master]) |
           ({REF_W{ev_take[master]}} & blank_ev[master]);
     end
+  end
+
+  // Master 0 carries the APB data, which arrives last, so its candidates
+  // meet the rest in the final gate.
+  always_comb begin
+    other_codes = ({CODES_W{keep_trim}} & trim_keep) | ({CODES_W{keep_plain}} & plain_keep);
+    other_clamp = keep_trim & clamp_keep;
+    for (int master = 1; master < MASTERS; master++) begin
+      other_codes = other_codes | master_codes[master];
+      other_clamp = other_clamp | master_clamp[master];
+    end
+    codes_next = master_codes[0] | other_codes;
+    clamp_now  = master_clamp[0] | other_clamp;
   end
 
   always_ff @(posedge clk) begin

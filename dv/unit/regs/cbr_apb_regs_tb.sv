@@ -354,13 +354,13 @@ module cbr_apb_regs_tb;
     end else begin
       if (trim_wr_valid) begin
         if (!trim_valid_value[trim_wr_bank]) trim_table_value[trim_wr_bank] <= '0;
-        trim_table_value[trim_wr_bank][trim_wr_band] <= trim.wr_entry;
+        trim_table_value[trim_wr_bank][trim_wr_band] <= trim.wr_entry[trim.table_write[1]];
         trim_valid_value[trim_wr_bank]               <= 1'b1;
         trim_test_value[trim_wr_bank]                <= 1'b1;
         trim_writes                                  <= trim_writes + 1;
         seen_trim_bank                               <= trim_wr_bank;
         seen_trim_band                               <= trim_wr_band;
-        seen_trim_entry                              <= trim.wr_entry;
+        seen_trim_entry                              <= trim.wr_entry[trim.table_write[1]];
       end
       if (trim.clamp_clear != '0) begin
         trim_clears     <= trim_clears + 1;

@@ -82,6 +82,8 @@ module cbr_temp_trim_tb;
   logic        [       1:0] write_select;
   logic        [BANK_W-1:0] other_bank;
   bit                       table_written;
+  trim_entry_t              entry_written;
+  trim_entry_t              other_entry;
   logic        [BAND_W-1:0] other_band;
   int                       reg_nominal_next;
   int                       reg_pv_offset_next;
@@ -142,12 +144,14 @@ module cbr_temp_trim_tb;
       {BANK_W'(write_entry_bank), other_bank};
   assign regs.table_band = write_master == 0 ? {other_band, BAND_W'(write_entry_band)} :
       {BAND_W'(write_entry_band), other_band};
-  assign regs.wr_entry = '{
+  assign entry_written = '{
           bound: entry_merged[TEMP_W-1:0],
           read: entry_merged[ENTRY_READ_LSB+:TRIM_W],
           pv: entry_merged[ENTRY_PV_LSB+:TRIM_W],
           ev: entry_merged[ENTRY_EV_LSB+:TRIM_W]
       };
+  assign regs.wr_entry = write_master == 0 ? {other_entry, entry_written} :
+      {entry_written, other_entry};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -318,7 +322,7 @@ module cbr_temp_trim_tb;
     in.wr_valid    = table_written;
     in.wr_bank     = write_entry_bank;
     in.wr_band     = write_entry_band;
-    in.wr_entry    = regs.wr_entry;
+    in.wr_entry    = entry_written;
     in.load_valid  = '{store_0.load_valid, store_1.load_valid};
     in.load_found  = '{store_0.load_found, store_1.load_found};
     in.load_table  = '{store_0.load_table, store_1.load_table};
@@ -688,6 +692,7 @@ module cbr_temp_trim_tb;
     other_strb         = $urandom();
     other_bank         = $urandom();
     other_band         = $urandom();
+    other_entry        = $urandom();
     regs.clamp_clear   = '0;
     store_0.load_valid = 1'b0;
     store_1.load_valid = 1'b0;
@@ -890,6 +895,25 @@ module cbr_temp_trim_tb;
         idle_inputs();
       end
       repeat (RANDOM_CYCLES / 16) random_cycle();
+    end
+
+    // A move held by the dwell stays held once the sensor is stale.
+    regs.stale_limit = STALE_W'(30);
+    regs.dwell       = DWELL_W'(1);
+    @(negedge clk);
+    idle_inputs();
+    temp_code  = 8'd250;
+    temp_valid = 1'b1;
+    repeat (20) begin
+      @(negedge clk);
+      idle_inputs();
+    end
+    regs.dwell = DWELL_W'(1000);
+    temp_code  = 8'd5;
+    temp_valid = 1'b1;
+    repeat (80) begin
+      @(negedge clk);
+      idle_inputs();
     end
 
     // An enable rise that meets the direct set of the sample after an
