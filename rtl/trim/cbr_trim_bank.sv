@@ -96,39 +96,144 @@ module cbr_trim_bank
     return value[REF_W-1:0];
   endfunction
 
-  function automatic eff_codes_t trim_codes(input trim_sums_t sums, output logic clamped);
+  // compare results and code values that the trimmed codes are formed from
+  typedef struct packed {
+    logic low;
+    logic high;
+    logic raise_low;
+    logic raise_high;
+    logic raise_mid;
+    logic lower_low;
+    logic lower_high;
+    logic lower_mid;
+    logic pv_negative;
+    logic pv_over;
+    logic ev_negative;
+    logic ev_over;
+    ref_t read_value;
+    ref_t read_above;
+    ref_t read_below;
+    ref_t pv_value;
+    ref_t ev_value;
+  } trim_terms_t;
+
+  function automatic trim_terms_t terms_of(input trim_sums_t sums);
+    trim_terms_t terms;
+    terms.low         = sums.read_sum < wide_t'(NOMINAL_MIN);
+    terms.high        = sums.read_sum > wide_t'(NOMINAL_MAX);
+    terms.raise_low   = sums.pv_sum < wide_t'(NOMINAL_MIN) + wide_t'(PV_GAP_MIN);
+    terms.raise_high  = sums.pv_sum < wide_t'(NOMINAL_MAX) + wide_t'(PV_GAP_MIN);
+    terms.raise_mid   = sums.pv_gap < wide_t'(PV_GAP_MIN);
+    terms.lower_low   = sums.ev_sum > wide_t'(NOMINAL_MIN) - wide_t'(EV_GAP_MIN);
+    terms.lower_high  = sums.ev_sum > wide_t'(NOMINAL_MAX) - wide_t'(EV_GAP_MIN);
+    terms.lower_mid   = sums.ev_gap > -wide_t'(EV_GAP_MIN);
+    terms.pv_negative = sums.pv_sum < 0;
+    terms.pv_over     = sums.pv_sum > wide_t'(255);
+    terms.ev_negative = sums.ev_sum < 0;
+    terms.ev_over     = sums.ev_sum > wide_t'(255);
+    terms.read_value  = sums.read_sum[REF_W-1:0];
+    terms.read_above  = sums.read_above;
+    terms.read_below  = sums.read_below;
+    terms.pv_value    = sums.pv_sum[REF_W-1:0];
+    terms.ev_value    = sums.ev_sum[REF_W-1:0];
+    return terms;
+  endfunction
+
+  function automatic eff_codes_t codes_of_terms(input trim_terms_t terms, output logic clamped);
     eff_codes_t result;
-    logic       low;
-    logic       high;
     logic       raise;
     logic       lower;
 
-    low = sums.read_sum < wide_t'(NOMINAL_MIN);
-    high = sums.read_sum > wide_t'(NOMINAL_MAX);
-    raise = low ? (sums.pv_sum < wide_t'(NOMINAL_MIN) + wide_t'(PV_GAP_MIN)) :
-        high ? (sums.pv_sum < wide_t'(NOMINAL_MAX) + wide_t'(PV_GAP_MIN)) :
-        (sums.pv_gap < wide_t'(PV_GAP_MIN));
-    lower = low ? (sums.ev_sum > wide_t'(NOMINAL_MIN) - wide_t'(EV_GAP_MIN)) :
-        high ? (sums.ev_sum > wide_t'(NOMINAL_MAX) - wide_t'(EV_GAP_MIN)) :
-        (sums.ev_gap > -wide_t'(EV_GAP_MIN));
+    raise = terms.low ? terms.raise_low : (terms.high ? terms.raise_high : terms.raise_mid);
+    lower = terms.low ? terms.lower_low : (terms.high ? terms.lower_high : terms.lower_mid);
 
     result.trimmed = 1'b1;
-    result.nominal = low ? NOMINAL_MIN : (high ? NOMINAL_MAX : sums.read_sum[REF_W-1:0]);
+    result.nominal = terms.low ? NOMINAL_MIN : (terms.high ? NOMINAL_MAX : terms.read_value);
     if (raise) begin
-      result.pv = low ? NOMINAL_MIN + REF_W'(PV_GAP_MIN) :
-          (high ? NOMINAL_MAX + REF_W'(PV_GAP_MIN) : sums.read_above);
+      result.pv = terms.low ? NOMINAL_MIN + REF_W'(PV_GAP_MIN) :
+          (terms.high ? NOMINAL_MAX + REF_W'(PV_GAP_MIN) : terms.read_above);
     end else begin
-      result.pv = wide_sat(sums.pv_sum);
+      result.pv = terms.pv_negative ? '0 : (terms.pv_over ? '1 : terms.pv_value);
     end
     if (lower) begin
-      result.ev = low ? NOMINAL_MIN - REF_W'(EV_GAP_MIN) :
-          (high ? NOMINAL_MAX - REF_W'(EV_GAP_MIN) : sums.read_below);
+      result.ev = terms.low ? NOMINAL_MIN - REF_W'(EV_GAP_MIN) :
+          (terms.high ? NOMINAL_MAX - REF_W'(EV_GAP_MIN) : terms.read_below);
     end else begin
-      result.ev = wide_sat(sums.ev_sum);
+      result.ev = terms.ev_negative ? '0 : (terms.ev_over ? '1 : terms.ev_value);
     end
     result.blank = '0;
-    clamped      = low | high | raise | lower;
+    clamped      = terms.low | terms.high | raise | lower;
     return result;
+  endfunction
+
+  function automatic eff_codes_t trim_codes(input trim_sums_t sums, output logic clamped);
+    return codes_of_terms(terms_of(sums), clamped);
+  endfunction
+
+  // Compare of a narrow late value with a limit from flops. The limit is
+  // saturated to the range of the value first, which keeps the compare as
+  // narrow as the value.
+  typedef logic signed [TRIM_W+1:0] narrow_t;
+
+  function automatic logic narrow_below(input narrow_t value, input wide_t limit);
+    narrow_t bound;
+    if (limit > wide_t'(2 ** (TRIM_W + 1) - 1)) bound = narrow_t'(2 ** (TRIM_W + 1) - 1);
+    else if (limit < -wide_t'(2 ** (TRIM_W + 1))) bound = narrow_t'(-(2 ** (TRIM_W + 1)));
+    else bound = limit[TRIM_W+1:0];
+    return value < bound;
+  endfunction
+
+  function automatic logic narrow_above(input narrow_t value, input wide_t limit);
+    return !narrow_below(value, limit + wide_t'(1));
+  endfunction
+
+  // Terms of a table entry write. The written trims are late, so every
+  // compare is turned into one of a trim, or a difference of two, with a
+  // limit formed from the registers alone.
+  function automatic trim_terms_t table_terms(input ref_t nominal_value, input ref_t pv_value,
+                                              input ref_t ev_value, input trim_t read,
+                                              input trim_t pv, input trim_t ev);
+    trim_terms_t terms;
+    wide_t       nominal_wide_value;
+    wide_t       pv_wide_value;
+    wide_t       ev_wide_value;
+    wide_t       nominal_pv_value;
+    wide_t       nominal_ev_value;
+    narrow_t     read_narrow;
+    narrow_t     pv_narrow;
+    narrow_t     ev_narrow;
+
+    nominal_wide_value = widen(nominal_value);
+    pv_wide_value = widen(pv_value);
+    ev_wide_value = widen(ev_value);
+    nominal_pv_value = nominal_wide_value + pv_wide_value;
+    nominal_ev_value = nominal_wide_value - ev_wide_value;
+    read_narrow = narrow_t'(read);
+    pv_narrow = narrow_t'(pv);
+    ev_narrow = narrow_t'(ev);
+
+    terms.low = narrow_below(read_narrow, wide_t'(NOMINAL_MIN) - nominal_wide_value);
+    terms.high = narrow_above(read_narrow, wide_t'(NOMINAL_MAX) - nominal_wide_value);
+    terms.raise_low =
+        narrow_below(pv_narrow, wide_t'(NOMINAL_MIN) + wide_t'(PV_GAP_MIN) - nominal_pv_value);
+    terms.raise_high =
+        narrow_below(pv_narrow, wide_t'(NOMINAL_MAX) + wide_t'(PV_GAP_MIN) - nominal_pv_value);
+    terms.raise_mid = narrow_below(pv_narrow - read_narrow, wide_t'(PV_GAP_MIN) - pv_wide_value);
+    terms.lower_low =
+        narrow_above(ev_narrow, wide_t'(NOMINAL_MIN) - wide_t'(EV_GAP_MIN) - nominal_ev_value);
+    terms.lower_high =
+        narrow_above(ev_narrow, wide_t'(NOMINAL_MAX) - wide_t'(EV_GAP_MIN) - nominal_ev_value);
+    terms.lower_mid = narrow_above(ev_narrow - read_narrow, ev_wide_value - wide_t'(EV_GAP_MIN));
+    terms.pv_negative = narrow_below(pv_narrow, -nominal_pv_value);
+    terms.pv_over = narrow_above(pv_narrow, wide_t'(255) - nominal_pv_value);
+    terms.ev_negative = narrow_below(ev_narrow, -nominal_ev_value);
+    terms.ev_over = narrow_above(ev_narrow, wide_t'(255) - nominal_ev_value);
+    terms.read_value = nominal_value + REF_W'(read);
+    terms.read_above = nominal_value + (REF_W'(read) + REF_W'(PV_GAP_MIN));
+    terms.read_below = nominal_value + (REF_W'(read) - REF_W'(EV_GAP_MIN));
+    terms.pv_value = nominal_pv_value[REF_W-1:0] + REF_W'(pv);
+    terms.ev_value = nominal_ev_value[REF_W-1:0] + REF_W'(ev);
+    return terms;
   endfunction
 
   // sums of the codes in a cycle without a write, the bound is not used
@@ -542,21 +647,18 @@ module cbr_trim_bank
       blank_ev[master] = blank_plain(nominal_ref, ev_data);
 
       // entry of the band in use, with the read trim written or kept
-      sums.read_sum = nominal_wide + wide_t'(read_data);
-      sums.read_above = nominal_ref + (REF_W'(read_data) + REF_W'(PV_GAP_MIN));
-      sums.read_below = nominal_ref + (REF_W'(read_data) - REF_W'(EV_GAP_MIN));
-      sums.pv_sum = nominal_pv + wide_t'(pv_trim_data);
-      sums.ev_sum = nominal_ev + wide_t'(ev_trim_data);
-      sums.pv_gap = (pv_wide - wide_t'(read_data)) + wide_t'(pv_trim_data);
-      sums.ev_gap = (wide_t'(ev_trim_data) - wide_t'(read_data)) - ev_wide;
-      trim_table[master] = trim_codes(sums, clamp_table[master]);
-
-      sums.read_sum = sums_keep.read_sum;
-      sums.read_above = sums_keep.read_above;
-      sums.read_below = sums_keep.read_below;
-      sums.pv_gap = (pv_wide - read_wide) + wide_t'(pv_trim_data);
-      sums.ev_gap = (wide_t'(ev_trim_data) - read_wide) - ev_wide;
-      trim_table_read_kept[master] = trim_codes(sums, clamp_table_read_kept[master]);
+      trim_table[master] = codes_of_terms(
+        table_terms(
+          nominal_ref, pv_offset, ev_offset, read_data, pv_trim_data, ev_trim_data
+        ),
+        clamp_table[master]
+      );
+      trim_table_read_kept[master] = codes_of_terms(
+        table_terms(
+          nominal_ref, pv_offset, ev_offset, entry_now.read, pv_trim_data, ev_trim_data
+        ),
+        clamp_table_read_kept[master]
+      );
     end
   end
 

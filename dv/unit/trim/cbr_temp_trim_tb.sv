@@ -773,9 +773,13 @@ module cbr_temp_trim_tb;
     eff_codes_t  formed;
     logic        expected_clamp;
     logic        formed_clamp;
+    eff_codes_t  table_formed;
+    logic        table_clamp;
+    longint      table_differ;
     trim_entry_t entry;
     longint      differ;
     differ = 0;
+    table_differ = 0;
     for (int nominal = 0; nominal < 256; nominal++) begin
       for (int offset = 0; offset < 256; offset++) begin
         for (int read = -16; read < 16; read++) begin
@@ -802,6 +806,29 @@ module cbr_temp_trim_tb;
                   ),
                   formed_clamp
               );
+              // the form of a table entry write, with narrow compares
+              table_formed = u_dut.g_bank[0].u_bank.codes_of_terms(
+                  u_dut.g_bank[0].u_bank.table_terms(
+                      ref_t'(nominal),
+                      side == 0 ? ref_t'(offset) : 8'd255,
+                      side == 0 ? 8'd255 : ref_t'(offset),
+                      entry.read,
+                      entry.pv,
+                      entry.ev
+                  ),
+                  table_clamp
+              );
+              if (table_formed.nominal != expected.nominal || table_formed.pv != expected.pv ||
+                  table_formed.ev != expected.ev || table_clamp != expected_clamp) begin
+                table_differ++;
+                if (table_differ <= 5) begin
+                  $display(
+                      "ERROR table codes of %0d %0d %0d %0d side %0d: %0d %0d %0d %0b, eff_codes %0d %0d %0d %0b",
+                      nominal, offset, read, trim, side, table_formed.nominal, table_formed.pv,
+                      table_formed.ev, table_clamp, expected.nominal, expected.pv, expected.ev,
+                      expected_clamp);
+                end
+              end
               if (formed.nominal != expected.nominal || formed.pv != expected.pv ||
                   formed.ev != expected.ev || formed_clamp != expected_clamp) begin
                 differ++;
@@ -818,6 +845,8 @@ module cbr_temp_trim_tb;
       end
     end
     check(differ == 0, $sformatf("%0d trimmed code sets differ from eff_codes", differ));
+    check(table_differ == 0, $sformatf(
+          "%0d trimmed code sets of a table write differ from eff_codes", table_differ));
   endtask
 
   // ---------------------------------------------------------------------------
