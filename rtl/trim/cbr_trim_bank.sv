@@ -187,6 +187,20 @@ module cbr_trim_bank
     return !narrow_below(value, limit + wide_t'(1));
   endfunction
 
+  // Compare of a late code with a limit from flops, saturated to the code
+  // range so that no adder precedes the compare.
+  function automatic logic code_below(input ref_t value, input wide_t limit);
+    logic [REF_W:0] bound;
+    if (limit > wide_t'(2 ** REF_W)) bound = (REF_W + 1)'(2 ** REF_W);
+    else if (limit < 0) bound = '0;
+    else bound = limit[REF_W:0];
+    return {1'b0, value} < bound;
+  endfunction
+
+  function automatic logic code_above(input ref_t value, input wide_t limit);
+    return !code_below(value, limit + wide_t'(1));
+  endfunction
+
   // Terms of a table entry write. The written trims are late, so every
   // compare is turned into one of a trim, or a difference of two, with a
   // limit formed from the registers alone.
@@ -501,7 +515,8 @@ module cbr_trim_bank
 
   // Only one register is written in a cycle. A candidate is formed for each
   // register and master from that master's own write data and the register
-  // and table flops, with one adder behind the data. The late write selects
+  // and table flops. Every clamp decision compares the written value with a
+  // limit from flops, and adders behind the data only form code values. The late write selects
   // only pick one. The data is taken before the master multiplexer, because
   // its select comes from the APB select with a large load.
   localparam int unsigned ENTRY_READ_LSB = 8;
@@ -602,13 +617,13 @@ module cbr_trim_bank
 
   always_comb begin
     for (int master = 0; master < MASTERS; master++) begin
-      ref_t       nominal_data;
-      ref_t       pv_data;
-      ref_t       ev_data;
-      trim_t      read_data;
-      trim_t      pv_trim_data;
-      trim_t      ev_trim_data;
-      trim_sums_t sums;
+      ref_t        nominal_data;
+      ref_t        pv_data;
+      ref_t        ev_data;
+      trim_t       read_data;
+      trim_t       pv_trim_data;
+      trim_t       ev_trim_data;
+      trim_terms_t terms;
 
       // written values, the pv and ev trims byte-merged
       nominal_data = wdata[master][REF_W-1:0];
@@ -619,30 +634,55 @@ module cbr_trim_bank
       ev_trim_data = wstrb[master][3] ? wdata[master][ENTRY_EV_LSB+:TRIM_W] : entry_now.ev;
 
       // NOMINAL_REF
-      sums.read_sum = widen(nominal_data) + read_wide;
-      sums.read_above = nominal_data + above_offset;
-      sums.read_below = nominal_data + below_offset;
-      sums.pv_sum = widen(nominal_data) + pv_total;
-      sums.ev_sum = widen(nominal_data) + ev_total;
-      sums.pv_gap = pv_total - read_wide;
-      sums.ev_gap = ev_total - read_wide;
-      trim_nominal[master] = trim_codes(sums, clamp_nominal[master]);
+      terms = terms_of(sums_keep);
+      terms.low = code_below(nominal_data, wide_t'(NOMINAL_MIN) - read_wide);
+      terms.high = code_above(nominal_data, wide_t'(NOMINAL_MAX) - read_wide);
+      terms.raise_low =
+          code_below(nominal_data, wide_t'(NOMINAL_MIN) + wide_t'(PV_GAP_MIN) - pv_total);
+      terms.raise_high =
+          code_below(nominal_data, wide_t'(NOMINAL_MAX) + wide_t'(PV_GAP_MIN) - pv_total);
+      terms.lower_low =
+          code_above(nominal_data, wide_t'(NOMINAL_MIN) - wide_t'(EV_GAP_MIN) - ev_total);
+      terms.lower_high =
+          code_above(nominal_data, wide_t'(NOMINAL_MAX) - wide_t'(EV_GAP_MIN) - ev_total);
+      terms.pv_negative = code_below(nominal_data, -pv_total);
+      terms.pv_over = code_above(nominal_data, wide_t'(255) - pv_total);
+      terms.ev_negative = code_below(nominal_data, -ev_total);
+      terms.ev_over = code_above(nominal_data, wide_t'(255) - ev_total);
+      terms.read_value = nominal_data + REF_W'(entry_now.read);
+      terms.read_above = nominal_data + above_offset;
+      terms.read_below = nominal_data + below_offset;
+      terms.pv_value = nominal_data + pv_total[REF_W-1:0];
+      terms.ev_value = nominal_data + ev_total[REF_W-1:0];
+      trim_nominal[master] = codes_of_terms(terms, clamp_nominal[master]);
       plain_nominal[master] =
           plain_codes(nominal_data, widen(nominal_data) + pv_wide, widen(nominal_data) - ev_wide);
       blank_nominal[master] = blank_plain(nominal_data, ev_offset);
 
       // PV_OFFSET
-      sums = sums_keep;
-      sums.pv_sum = nominal_pv_trim + widen(pv_data);
-      sums.pv_gap = pv_gap_trim + widen(pv_data);
-      trim_pv[master] = trim_codes(sums, clamp_pv[master]);
+      terms = terms_of(sums_keep);
+      terms.raise_low =
+          code_below(pv_data, wide_t'(NOMINAL_MIN) + wide_t'(PV_GAP_MIN) - nominal_pv_trim);
+      terms.raise_high =
+          code_below(pv_data, wide_t'(NOMINAL_MAX) + wide_t'(PV_GAP_MIN) - nominal_pv_trim);
+      terms.raise_mid = code_below(pv_data, wide_t'(PV_GAP_MIN) - pv_gap_trim);
+      terms.pv_negative = code_below(pv_data, -nominal_pv_trim);
+      terms.pv_over = code_above(pv_data, wide_t'(255) - nominal_pv_trim);
+      terms.pv_value = pv_data + nominal_pv_trim[REF_W-1:0];
+      trim_pv[master] = codes_of_terms(terms, clamp_pv[master]);
       plain_pv[master] = plain_codes(nominal_ref, nominal_wide + widen(pv_data), nominal_ev);
 
       // EV_OFFSET
-      sums = sums_keep;
-      sums.ev_sum = nominal_ev_trim - widen(ev_data);
-      sums.ev_gap = ev_gap_trim - widen(ev_data);
-      trim_ev[master] = trim_codes(sums, clamp_ev[master]);
+      terms = terms_of(sums_keep);
+      terms.lower_low =
+          code_below(ev_data, nominal_ev_trim - wide_t'(NOMINAL_MIN) + wide_t'(EV_GAP_MIN));
+      terms.lower_high =
+          code_below(ev_data, nominal_ev_trim - wide_t'(NOMINAL_MAX) + wide_t'(EV_GAP_MIN));
+      terms.lower_mid = code_below(ev_data, ev_gap_trim + wide_t'(EV_GAP_MIN));
+      terms.ev_negative = code_above(ev_data, nominal_ev_trim);
+      terms.ev_over = code_below(ev_data, nominal_ev_trim - wide_t'(255));
+      terms.ev_value = nominal_ev_trim[REF_W-1:0] - ev_data;
+      trim_ev[master] = codes_of_terms(terms, clamp_ev[master]);
       plain_ev[master] = plain_codes(nominal_ref, nominal_pv, nominal_wide - widen(ev_data));
       blank_ev[master] = blank_plain(nominal_ref, ev_data);
 
