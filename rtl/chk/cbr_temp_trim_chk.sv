@@ -24,6 +24,9 @@ module cbr_temp_trim_chk
     input logic        [MASTERS-1:0] ev_write,
     input logic        [MASTERS-1:0] table_write,
     input trim_entry_t               entry_now,
+    input ref_t                      nominal_local,
+    input ref_t                      pv_local,
+    input ref_t                      ev_local,
     input logic        [ BAND_W-1:0] band_select,
     input logic                      load_valid,
     input logic                      load_found,
@@ -164,6 +167,11 @@ module cbr_temp_trim_chk
   assert property (@(posedge clk) disable iff (!rst_n) entry_now == table_out[band_select])
   else $error("registered entry differs from the entry of the band in use");
 
+  a_code_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {nominal_local, pv_local, ev_local} == {nominal_ref, pv_offset, ev_offset})
+  else $error("local code register copies differ from the code registers");
+
   a_table_ok :
   assert property (@(posedge clk) disable iff (!rst_n) table_ok == trim_table_ok(table_out))
   else $error("table check differs from trim_table_ok");
@@ -254,6 +262,9 @@ bind cbr_trim_bank cbr_temp_trim_chk #(
     .ev_write     (ev_write),
     .table_write  (table_write),
     .entry_now    (entry_now),
+    .nominal_local(nominal_local),
+    .pv_local     (pv_local),
+    .ev_local     (ev_local),
     .band_select  (band_select),
     .load_valid   (load_valid),
     .load_found   (load_found),

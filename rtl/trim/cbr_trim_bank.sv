@@ -20,9 +20,11 @@ module cbr_trim_bank
 
     // code registers and each master's write of this cycle
     input logic                     enable,
-    input ref_t                     nominal_ref,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ref_t                     nominal_ref,    // for the bound checker
     input ref_t                     pv_offset,
     input ref_t                     ev_offset,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [MASTERS-1:0][31:0] wdata,
     input logic [MASTERS-1:0][ 3:0] wstrb,
     input logic [MASTERS-1:0]       enable_write,
@@ -549,6 +551,27 @@ module cbr_trim_bank
 
   assign keep = ~|{nominal_take, pv_take, ev_take, table_hit};
 
+  // Local copies of the code registers load the same written values. Their
+  // low load takes the long wires of the register block off the flop side
+  // of the code sums.
+  ref_t nominal_local;
+  ref_t pv_local;
+  ref_t ev_local;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      nominal_local <= NOMINAL_REF_RESET;
+      pv_local      <= PV_OFFSET_RESET;
+      ev_local      <= EV_OFFSET_RESET;
+    end else begin
+      for (int master = 0; master < MASTERS; master++) begin
+        if (nominal_take[master]) nominal_local <= wdata[master][REF_W-1:0];
+        if (pv_take[master]) pv_local <= wdata[master][REF_W-1:0];
+        if (ev_take[master]) ev_local <= wdata[master][REF_W-1:0];
+      end
+    end
+  end
+
   // sums of flops
   wide_t nominal_wide;
   wide_t pv_wide;
@@ -567,9 +590,9 @@ module cbr_trim_bank
   ref_t  above_offset;
   ref_t  below_offset;
 
-  assign nominal_wide    = widen(nominal_ref);
-  assign pv_wide         = widen(pv_offset);
-  assign ev_wide         = widen(ev_offset);
+  assign nominal_wide    = widen(nominal_local);
+  assign pv_wide         = widen(pv_local);
+  assign ev_wide         = widen(ev_local);
   assign read_wide       = wide_t'(entry_now.read);
   assign pv_trim_wide    = wide_t'(entry_now.pv);
   assign ev_trim_wide    = wide_t'(entry_now.ev);
@@ -592,10 +615,10 @@ module cbr_trim_bank
   ref_t       blank_keep;
 
   always_comb begin
-    sums_keep  = keep_sums(nominal_ref, pv_offset, ev_offset, entry_now);
+    sums_keep  = keep_sums(nominal_local, pv_local, ev_local, entry_now);
     trim_keep  = trim_codes(sums_keep, clamp_keep);
-    plain_keep = plain_codes(nominal_ref, nominal_pv, nominal_ev);
-    blank_keep = blank_plain(nominal_ref, ev_offset);
+    plain_keep = plain_codes(nominal_local, nominal_pv, nominal_ev);
+    blank_keep = blank_plain(nominal_local, ev_local);
   end
 
   // candidates of each master's write
@@ -657,7 +680,7 @@ module cbr_trim_bank
       trim_nominal[master] = codes_of_terms(terms, clamp_nominal[master]);
       plain_nominal[master] =
           plain_codes(nominal_data, widen(nominal_data) + pv_wide, widen(nominal_data) - ev_wide);
-      blank_nominal[master] = blank_plain(nominal_data, ev_offset);
+      blank_nominal[master] = blank_plain(nominal_data, ev_local);
 
       // PV_OFFSET
       terms = terms_of(sums_keep);
@@ -670,7 +693,7 @@ module cbr_trim_bank
       terms.pv_over = code_above(pv_data, wide_t'(255) - nominal_pv_trim);
       terms.pv_value = pv_data + nominal_pv_trim[REF_W-1:0];
       trim_pv[master] = codes_of_terms(terms, clamp_pv[master]);
-      plain_pv[master] = plain_codes(nominal_ref, nominal_wide + widen(pv_data), nominal_ev);
+      plain_pv[master] = plain_codes(nominal_local, nominal_wide + widen(pv_data), nominal_ev);
 
       // EV_OFFSET
       terms = terms_of(sums_keep);
@@ -683,19 +706,19 @@ module cbr_trim_bank
       terms.ev_over = code_below(ev_data, nominal_ev_trim - wide_t'(255));
       terms.ev_value = nominal_ev_trim[REF_W-1:0] - ev_data;
       trim_ev[master] = codes_of_terms(terms, clamp_ev[master]);
-      plain_ev[master] = plain_codes(nominal_ref, nominal_pv, nominal_wide - widen(ev_data));
-      blank_ev[master] = blank_plain(nominal_ref, ev_data);
+      plain_ev[master] = plain_codes(nominal_local, nominal_pv, nominal_wide - widen(ev_data));
+      blank_ev[master] = blank_plain(nominal_local, ev_data);
 
       // entry of the band in use, with the read trim written or kept
       trim_table[master] = codes_of_terms(
         table_terms(
-          nominal_ref, pv_offset, ev_offset, read_data, pv_trim_data, ev_trim_data
+          nominal_local, pv_local, ev_local, read_data, pv_trim_data, ev_trim_data
         ),
         clamp_table[master]
       );
       trim_table_read_kept[master] = codes_of_terms(
         table_terms(
-          nominal_ref, pv_offset, ev_offset, entry_now.read, pv_trim_data, ev_trim_data
+          nominal_local, pv_local, ev_local, entry_now.read, pv_trim_data, ev_trim_data
         ),
         clamp_table_read_kept[master]
       );
