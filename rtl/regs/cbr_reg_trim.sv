@@ -134,11 +134,12 @@ module cbr_reg_trim
   // minimums, so the APB select meets only the last gate of every store
   // enable. The stored words come from the shared data bus, which keeps the
   // load on the APB select small. TRIM_CTRL and TRIM_HYST have no refusal,
-  // and enable_next stays a short path to the trim unit.
+  // and the TRIM_CTRL select stays a short path to the trim unit.
   logic [MASTERS-1:0] ctrl_store;
   logic [MASTERS-1:0] hyst_store;
   logic [MASTERS-1:0] dwell_store;
   logic [MASTERS-1:0] stale_store;
+  logic [MASTERS-1:0] table_store;
   logic [MASTERS-1:0] value_refuse;
 
   for (genvar master = 0; master < MASTERS; master++) begin : g_store
@@ -147,6 +148,7 @@ module cbr_reg_trim
     /* verilator lint_off UNUSEDSIGNAL */
     logic [31:0] dwell_word;  // only the field bits are kept
     logic [31:0] stale_word;
+    logic [31:0] entry_word_merged;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign write = master_write[master] && master_addr[master][ADDR_W-1:7] == TRIM_WINDOW;
@@ -161,6 +163,24 @@ module cbr_reg_trim
                                  dwell_word[DWELL_W-1:0] >= TRIM_DWELL_MIN;
     assign stale_store[master] = write && address_index == STALE_INDEX &&
                                  stale_word[STALE_W-1:0] >= TRIM_STALE_MIN;
+    assign table_store[master] = write && address_index[TABLE_BIT] && test_mode &&
+                                 |master_strb[master];
+
+    assign trim.table_bank[master] = address_index[3];
+    assign trim.table_band[master] = address_index[2:0];
+
+    // table entry merged with the entry it replaces
+    assign entry_word_merged = merge(
+        entry_word(
+            trim.table_[address_index[3]][address_index[2:0]]
+        ),
+        master_wdata[master],
+        master_strb[master]
+    );
+    assign trim.wr_entry[master].bound = entry_word_merged[TEMP_W-1:0];
+    assign trim.wr_entry[master].read = entry_word_merged[ENTRY_READ_LSB+:TRIM_W];
+    assign trim.wr_entry[master].pv = entry_word_merged[ENTRY_PV_LSB+:TRIM_W];
+    assign trim.wr_entry[master].ev = entry_word_merged[ENTRY_EV_LSB+:TRIM_W];
 
     // writes below the minimums, and table writes outside test mode
     assign value_refuse[master] =
@@ -183,7 +203,15 @@ module cbr_reg_trim
   assign stale_write = apb_write_access ? stale_store[APB_MASTER] :
                                           bridge_write_access && stale_store[BRIDGE_MASTER];
 
-  assign trim.enable_next = ctrl_write ? ctrl_merged[0] : enable;
+  // The trim unit merges each master's write data with enable itself.
+  logic enable_next;
+
+  assign enable_next                      = ctrl_write ? ctrl_merged[0] : enable;
+  assign trim.enable                      = enable;
+  assign trim.enable_write[APB_MASTER]    = apb_write_access && ctrl_store[APB_MASTER];
+  assign trim.enable_write[BRIDGE_MASTER] = bridge_write_access && ctrl_store[BRIDGE_MASTER];
+  assign trim.table_write[APB_MASTER]     = apb_write_access && table_store[APB_MASTER];
+  assign trim.table_write[BRIDGE_MASTER]  = bridge_write_access && table_store[BRIDGE_MASTER];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -192,7 +220,7 @@ module cbr_reg_trim
       dwell       <= TRIM_DWELL_RESET;
       stale_limit <= TRIM_STALE_RESET;
     end else begin
-      enable <= trim.enable_next;
+      enable <= enable_next;
       if (hyst_write) begin
         hyst <= hyst_merged[TEMP_W-1:0];
       end
@@ -214,8 +242,12 @@ module cbr_reg_trim
   // ---------------------------------------------------------------------------
   // The entry is merged with the table in use, so a partial write keeps the
   // other fields. The trim unit takes it on the edge of the write.
+  // The port's table write and entry are kept for the bound checker, and the
+  // trim unit takes each master's own.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic        table_write;
   trim_entry_t entry_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign table_write = write_access && table_index && test_mode && |acc_strb;
   assign entry_merged = merge(entry_word(trim.table_[table_bank][table_band]), acc_wdata, acc_strb);
@@ -224,11 +256,6 @@ module cbr_reg_trim
   assign entry_next.read = entry_merged[ENTRY_READ_LSB+:TRIM_W];
   assign entry_next.pv = entry_merged[ENTRY_PV_LSB+:TRIM_W];
   assign entry_next.ev = entry_merged[ENTRY_EV_LSB+:TRIM_W];
-
-  assign trim.wr_valid = table_write;
-  assign trim.wr_bank = table_bank;
-  assign trim.wr_band = table_band;
-  assign trim.wr_entry = entry_next;
 
   assign clear_word = merge('0, acc_wdata, acc_strb);
   assign trim.clamp_clear = (write_access && index == FLAGS_INDEX) ? clear_word[NUM_BANKS-1:0] : '0;

@@ -4,7 +4,9 @@
 
 module cbr_trim_bank
   import cbr_pkg::*;
-(
+#(
+    parameter int unsigned MASTERS = 2
+) (
     input logic clk,
     input logic rst_n,
 
@@ -16,21 +18,28 @@ module cbr_trim_bank
     input logic [ TEMP_W-1:0] hyst,
     input logic [DWELL_W-1:0] dwell_limit,
 
-    // code registers after this edge
-    input logic enable_next,
-    input logic enable,
-    input ref_t nominal_next,
-    input ref_t pv_offset_next,
-    input ref_t ev_offset_next,
+    // code registers and each master's write of this cycle
+    input logic                     enable,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ref_t                     nominal_ref,    // for the bound checker
+    input ref_t                     pv_offset,
+    input ref_t                     ev_offset,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [MASTERS-1:0][31:0] wdata,
+    input logic [MASTERS-1:0][ 3:0] wstrb,
+    input logic [MASTERS-1:0]       enable_write,
+    input logic [MASTERS-1:0]       nominal_write,
+    input logic [MASTERS-1:0]       pv_write,
+    input logic [MASTERS-1:0]       ev_write,
 
     // table sources
-    input logic                     load_valid,
-    input logic                     load_found,
-    input trim_table_t              load_table,
-    input logic                     wr_valid,
-    input logic        [BAND_W-1:0] wr_band,
-    input trim_entry_t              wr_entry,
-    input logic                     clamp_clear,
+    input logic                                  load_valid,
+    input logic                                  load_found,
+    input trim_table_t                           load_table,
+    input logic        [MASTERS-1:0]             table_write,
+    input logic        [MASTERS-1:0][BAND_W-1:0] table_band,
+    input trim_entry_t [MASTERS-1:0]             wr_entry,
+    input logic                                  clamp_clear,
 
     // state and codes
     output logic        [BAND_W-1:0] band,
@@ -62,12 +71,26 @@ module cbr_trim_bank
     return (a > b) ? a - b : '0;
   endfunction
 
-  // Trimmed codes equal to those of eff_codes. Each clamp is decided from
-  // sums formed side by side instead of from the clamped nominal code: with
-  // the nominal code inside its limits, pv is raised when PV_OFFSET + pv -
-  // read is below 1 and ev is lowered when ev - read - EV_OFFSET is above -2.
-  // This keeps a compare off the path behind each adder.
+  // Trimmed codes equal to those of eff_codes, from sums the caller forms.
+  // Each clamp is decided from sums formed side by side instead of from the
+  // clamped nominal code: with the nominal code inside its limits, pv is
+  // raised when PV_OFFSET + pv - read is below 1 and ev is lowered when
+  // ev - read - EV_OFFSET is above -2.
   typedef logic signed [REF_W+2:0] wide_t;
+
+  typedef struct packed {
+    wide_t read_sum;
+    ref_t  read_above;
+    ref_t  read_below;
+    wide_t pv_sum;
+    wide_t ev_sum;
+    wide_t pv_gap;
+    wide_t ev_gap;
+  } trim_sums_t;
+
+  function automatic wide_t widen(input ref_t value);
+    return wide_t'({1'b0, value});
+  endfunction
 
   function automatic ref_t wide_sat(input wide_t value);
     if (value < 0) return '0;
@@ -75,58 +98,190 @@ module cbr_trim_bank
     return value[REF_W-1:0];
   endfunction
 
-  function automatic eff_codes_t trim_codes(input ref_t nominal_ref, input ref_t pv_offset,
-                                            input ref_t ev_offset, input trim_t read,
-                                            input trim_t pv, input trim_t ev, output logic clamped);
+  // compare results and code values that the trimmed codes are formed from
+  typedef struct packed {
+    logic low;
+    logic high;
+    logic raise_low;
+    logic raise_high;
+    logic raise_mid;
+    logic lower_low;
+    logic lower_high;
+    logic lower_mid;
+    logic pv_negative;
+    logic pv_over;
+    logic ev_negative;
+    logic ev_over;
+    ref_t read_value;
+    ref_t read_above;
+    ref_t read_below;
+    ref_t pv_value;
+    ref_t ev_value;
+  } trim_terms_t;
+
+  function automatic trim_terms_t terms_of(input trim_sums_t sums);
+    trim_terms_t terms;
+    terms.low         = sums.read_sum < wide_t'(NOMINAL_MIN);
+    terms.high        = sums.read_sum > wide_t'(NOMINAL_MAX);
+    terms.raise_low   = sums.pv_sum < wide_t'(NOMINAL_MIN) + wide_t'(PV_GAP_MIN);
+    terms.raise_high  = sums.pv_sum < wide_t'(NOMINAL_MAX) + wide_t'(PV_GAP_MIN);
+    terms.raise_mid   = sums.pv_gap < wide_t'(PV_GAP_MIN);
+    terms.lower_low   = sums.ev_sum > wide_t'(NOMINAL_MIN) - wide_t'(EV_GAP_MIN);
+    terms.lower_high  = sums.ev_sum > wide_t'(NOMINAL_MAX) - wide_t'(EV_GAP_MIN);
+    terms.lower_mid   = sums.ev_gap > -wide_t'(EV_GAP_MIN);
+    terms.pv_negative = sums.pv_sum < 0;
+    terms.pv_over     = sums.pv_sum > wide_t'(255);
+    terms.ev_negative = sums.ev_sum < 0;
+    terms.ev_over     = sums.ev_sum > wide_t'(255);
+    terms.read_value  = sums.read_sum[REF_W-1:0];
+    terms.read_above  = sums.read_above;
+    terms.read_below  = sums.read_below;
+    terms.pv_value    = sums.pv_sum[REF_W-1:0];
+    terms.ev_value    = sums.ev_sum[REF_W-1:0];
+    return terms;
+  endfunction
+
+  function automatic eff_codes_t codes_of_terms(input trim_terms_t terms, output logic clamped);
     eff_codes_t result;
-    wide_t      nominal_base;
-    wide_t      read_sum;
-    ref_t       read_above;
-    ref_t       read_below;
-    wide_t      pv_sum;
-    wide_t      ev_sum;
-    wide_t      pv_gap;
-    wide_t      ev_gap;
-    logic       low;
-    logic       high;
     logic       raise;
     logic       lower;
 
-    nominal_base = wide_t'({1'b0, nominal_ref});
-    read_sum = nominal_base + wide_t'(read);
-    read_above = nominal_ref + REF_W'(read) + REF_W'(PV_GAP_MIN);
-    read_below = nominal_ref + REF_W'(read) - REF_W'(EV_GAP_MIN);
-    pv_sum = nominal_base + wide_t'({1'b0, pv_offset}) + wide_t'(pv);
-    ev_sum = nominal_base - wide_t'({1'b0, ev_offset}) + wide_t'(ev);
-    pv_gap = wide_t'({1'b0, pv_offset}) + wide_t'(pv) - wide_t'(read);
-    ev_gap = wide_t'(ev) - wide_t'(read) - wide_t'({1'b0, ev_offset});
-
-    low = read_sum < wide_t'(NOMINAL_MIN);
-    high = read_sum > wide_t'(NOMINAL_MAX);
-    raise = low ? (pv_sum < wide_t'(NOMINAL_MIN) + wide_t'(PV_GAP_MIN)) :
-        high ? (pv_sum < wide_t'(NOMINAL_MAX) + wide_t'(PV_GAP_MIN)) :
-        (pv_gap < wide_t'(PV_GAP_MIN));
-    lower = low ? (ev_sum > wide_t'(NOMINAL_MIN) - wide_t'(EV_GAP_MIN)) :
-        high ? (ev_sum > wide_t'(NOMINAL_MAX) - wide_t'(EV_GAP_MIN)) :
-        (ev_gap > -wide_t'(EV_GAP_MIN));
+    raise = terms.low ? terms.raise_low : (terms.high ? terms.raise_high : terms.raise_mid);
+    lower = terms.low ? terms.lower_low : (terms.high ? terms.lower_high : terms.lower_mid);
 
     result.trimmed = 1'b1;
-    result.nominal = low ? NOMINAL_MIN : (high ? NOMINAL_MAX : read_sum[REF_W-1:0]);
+    result.nominal = terms.low ? NOMINAL_MIN : (terms.high ? NOMINAL_MAX : terms.read_value);
     if (raise) begin
-      result.pv = low ? NOMINAL_MIN + REF_W'(PV_GAP_MIN) :
-          (high ? NOMINAL_MAX + REF_W'(PV_GAP_MIN) : read_above);
+      result.pv = terms.low ? NOMINAL_MIN + REF_W'(PV_GAP_MIN) :
+          (terms.high ? NOMINAL_MAX + REF_W'(PV_GAP_MIN) : terms.read_above);
     end else begin
-      result.pv = wide_sat(pv_sum);
+      result.pv = terms.pv_negative ? '0 : (terms.pv_over ? '1 : terms.pv_value);
     end
     if (lower) begin
-      result.ev = low ? NOMINAL_MIN - REF_W'(EV_GAP_MIN) :
-          (high ? NOMINAL_MAX - REF_W'(EV_GAP_MIN) : read_below);
+      result.ev = terms.low ? NOMINAL_MIN - REF_W'(EV_GAP_MIN) :
+          (terms.high ? NOMINAL_MAX - REF_W'(EV_GAP_MIN) : terms.read_below);
     end else begin
-      result.ev = wide_sat(ev_sum);
+      result.ev = terms.ev_negative ? '0 : (terms.ev_over ? '1 : terms.ev_value);
     end
     result.blank = '0;
-    clamped      = low | high | raise | lower;
+    clamped      = terms.low | terms.high | raise | lower;
     return result;
+  endfunction
+
+  function automatic eff_codes_t trim_codes(input trim_sums_t sums, output logic clamped);
+    return codes_of_terms(terms_of(sums), clamped);
+  endfunction
+
+  // Compare of a narrow late value with a limit from flops. The limit is
+  // saturated to the range of the value first, which keeps the compare as
+  // narrow as the value.
+  typedef logic signed [TRIM_W+1:0] narrow_t;
+
+  function automatic logic narrow_below(input narrow_t value, input wide_t limit);
+    narrow_t bound;
+    if (limit > wide_t'(2 ** (TRIM_W + 1) - 1)) bound = narrow_t'(2 ** (TRIM_W + 1) - 1);
+    else if (limit < -wide_t'(2 ** (TRIM_W + 1))) bound = narrow_t'(-(2 ** (TRIM_W + 1)));
+    else bound = limit[TRIM_W+1:0];
+    return value < bound;
+  endfunction
+
+  function automatic logic narrow_above(input narrow_t value, input wide_t limit);
+    return !narrow_below(value, limit + wide_t'(1));
+  endfunction
+
+  // Compare of a late code with a limit from flops, saturated to the code
+  // range so that no adder precedes the compare.
+  function automatic logic code_below(input ref_t value, input wide_t limit);
+    logic [REF_W:0] bound;
+    if (limit > wide_t'(2 ** REF_W)) bound = (REF_W + 1)'(2 ** REF_W);
+    else if (limit < 0) bound = '0;
+    else bound = limit[REF_W:0];
+    return {1'b0, value} < bound;
+  endfunction
+
+  function automatic logic code_above(input ref_t value, input wide_t limit);
+    return !code_below(value, limit + wide_t'(1));
+  endfunction
+
+  // Terms of a table entry write. The written trims are late, so every
+  // compare is turned into one of a trim, or a difference of two, with a
+  // limit formed from the registers alone.
+  function automatic trim_terms_t table_terms(input ref_t nominal_value, input ref_t pv_value,
+                                              input ref_t ev_value, input trim_t read,
+                                              input trim_t pv, input trim_t ev);
+    trim_terms_t terms;
+    wide_t       nominal_wide_value;
+    wide_t       pv_wide_value;
+    wide_t       ev_wide_value;
+    wide_t       nominal_pv_value;
+    wide_t       nominal_ev_value;
+    narrow_t     read_narrow;
+    narrow_t     pv_narrow;
+    narrow_t     ev_narrow;
+
+    nominal_wide_value = widen(nominal_value);
+    pv_wide_value = widen(pv_value);
+    ev_wide_value = widen(ev_value);
+    nominal_pv_value = nominal_wide_value + pv_wide_value;
+    nominal_ev_value = nominal_wide_value - ev_wide_value;
+    read_narrow = narrow_t'(read);
+    pv_narrow = narrow_t'(pv);
+    ev_narrow = narrow_t'(ev);
+
+    terms.low = narrow_below(read_narrow, wide_t'(NOMINAL_MIN) - nominal_wide_value);
+    terms.high = narrow_above(read_narrow, wide_t'(NOMINAL_MAX) - nominal_wide_value);
+    terms.raise_low =
+        narrow_below(pv_narrow, wide_t'(NOMINAL_MIN) + wide_t'(PV_GAP_MIN) - nominal_pv_value);
+    terms.raise_high =
+        narrow_below(pv_narrow, wide_t'(NOMINAL_MAX) + wide_t'(PV_GAP_MIN) - nominal_pv_value);
+    terms.raise_mid = narrow_below(pv_narrow - read_narrow, wide_t'(PV_GAP_MIN) - pv_wide_value);
+    terms.lower_low =
+        narrow_above(ev_narrow, wide_t'(NOMINAL_MIN) - wide_t'(EV_GAP_MIN) - nominal_ev_value);
+    terms.lower_high =
+        narrow_above(ev_narrow, wide_t'(NOMINAL_MAX) - wide_t'(EV_GAP_MIN) - nominal_ev_value);
+    terms.lower_mid = narrow_above(ev_narrow - read_narrow, ev_wide_value - wide_t'(EV_GAP_MIN));
+    terms.pv_negative = narrow_below(pv_narrow, -nominal_pv_value);
+    terms.pv_over = narrow_above(pv_narrow, wide_t'(255) - nominal_pv_value);
+    terms.ev_negative = narrow_below(ev_narrow, -nominal_ev_value);
+    terms.ev_over = narrow_above(ev_narrow, wide_t'(255) - nominal_ev_value);
+    terms.read_value = nominal_value + REF_W'(read);
+    terms.read_above = nominal_value + (REF_W'(read) + REF_W'(PV_GAP_MIN));
+    terms.read_below = nominal_value + (REF_W'(read) - REF_W'(EV_GAP_MIN));
+    terms.pv_value = nominal_pv_value[REF_W-1:0] + REF_W'(pv);
+    terms.ev_value = nominal_ev_value[REF_W-1:0] + REF_W'(ev);
+    return terms;
+  endfunction
+
+  // sums of the codes in a cycle without a write, the bound is not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic trim_sums_t keep_sums(input ref_t nominal_value, input ref_t pv_value,
+                                           input ref_t ev_value, input trim_entry_t entry);
+    trim_sums_t sums;
+    sums.read_sum   = widen(nominal_value) + wide_t'(entry.read);
+    sums.read_above = nominal_value + (REF_W'(entry.read) + REF_W'(PV_GAP_MIN));
+    sums.read_below = nominal_value + (REF_W'(entry.read) - REF_W'(EV_GAP_MIN));
+    sums.pv_sum     = widen(nominal_value) + widen(pv_value) + wide_t'(entry.pv);
+    sums.ev_sum     = widen(nominal_value) - widen(ev_value) + wide_t'(entry.ev);
+    sums.pv_gap     = widen(pv_value) + wide_t'(entry.pv) - wide_t'(entry.read);
+    sums.ev_gap     = wide_t'(entry.ev) - wide_t'(entry.read) - widen(ev_value);
+    return sums;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // untrimmed codes, saturated at the code range
+  function automatic eff_codes_t plain_codes(input ref_t nominal, input wide_t pv_sum,
+                                             input wide_t ev_sum);
+    eff_codes_t result;
+    result.trimmed = 1'b0;
+    result.nominal = nominal;
+    result.pv      = wide_sat(pv_sum);
+    result.ev      = wide_sat(ev_sum);
+    result.blank   = '0;
+    return result;
+  endfunction
+
+  function automatic ref_t blank_plain(input ref_t nominal, input ref_t ev_offset_value);
+    return (nominal >= (ev_offset_value >> 1)) ? nominal - (ev_offset_value >> 1) : '0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -161,12 +316,20 @@ module cbr_trim_bank
   // The trims become active again on a found table at boot, on the first
   // test-mode table write and on TRIM_ENABLE rising. The next sample after
   // such an event sets the band directly.
+  logic                      enable_next;
   logic                      load_take;
   logic                      first_write;
   logic                      arm;
 
+  always_comb begin
+    enable_next = enable;
+    for (int master = 0; master < MASTERS; master++) begin
+      if (enable_write[master] && wstrb[master][0]) enable_next = wdata[master][0];
+    end
+  end
+
   assign load_take   = load_valid & load_found & ~table_test_q;
-  assign first_write = wr_valid & ~table_test_q;
+  assign first_write = |table_write & ~table_test_q;
   assign arm         = (enable_next & ~enable) | load_take | first_write;
 
   // A sample takes a pending direct set when it is registered. An event that
@@ -289,18 +452,43 @@ module cbr_trim_bank
   // ---------------------------------------------------------------------------
   // Table in use
   // ---------------------------------------------------------------------------
+  // Each master's table write select takes its own band decode, which keeps
+  // the late address multiplexer off the write enables.
+  logic                    table_written;
+  logic        [BANDS-1:0] band_write;
+  trim_table_t             table_next;
+  trim_entry_t             entry_written;
+
+  always_comb begin
+    table_written = |table_write;
+    band_write    = '0;
+    for (int master = 0; master < MASTERS; master++) begin
+      band_write[table_band[master]] = band_write[table_band[master]] | table_write[master];
+    end
+    entry_written = wr_entry[0];
+    for (int master = 1; master < MASTERS; master++) begin
+      if (table_write[master]) entry_written = wr_entry[master];
+    end
+    table_next = table_q;
+    for (int index = 0; index < BANDS; index++) begin
+      if (band_write[index]) table_next[index] = entry_written;
+      else if (!table_written && load_take) table_next[index] = load_table[index];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       table_q       <= '0;
       table_valid_q <= 1'b0;
       table_test_q  <= 1'b0;
-    end else if (wr_valid) begin
-      table_q[wr_band] <= wr_entry;
-      table_valid_q    <= 1'b1;
-      table_test_q     <= 1'b1;
-    end else if (load_take) begin
-      table_q       <= load_table;
-      table_valid_q <= 1'b1;
+    end else begin
+      table_q <= table_next;
+      if (table_written) begin
+        table_valid_q <= 1'b1;
+        table_test_q  <= 1'b1;
+      end else if (load_take) begin
+        table_valid_q <= 1'b1;
+      end
     end
   end
 
@@ -311,37 +499,312 @@ module cbr_trim_bank
   // ---------------------------------------------------------------------------
   // Effective codes
   // ---------------------------------------------------------------------------
-  // The entry is chosen from registered state, so only adders, compares
-  // against constants and muxes follow the late next values of the code
-  // registers.
-  logic        trimmed_next;
-  trim_entry_t entry_next;
-  eff_codes_t  plain_codes;
-  eff_codes_t  trim_result;
-  eff_codes_t  codes_next;
-  logic        plain_clamped;
-  logic        trim_clamped;
-  logic        clamp_now;
+  // The entry of the band in use is registered from the band and table
+  // after this edge, so the flop terms of the code sums skip the band
+  // multiplexer. It must follow the band select below.
+  band_t       band_select_next;
+  trim_entry_t entry_q;
 
-  assign trimmed_next = enable_next & table_valid_q & band_set_next;
-  assign entry_next   = (wr_valid && wr_band == band_select) ? wr_entry : table_q[band_select];
+  assign band_select_next = (move | (direct_ready_q & ~arm)) ? pick : band_next;
 
-  always_comb begin
-    plain_codes =
-        eff_codes(nominal_next, pv_offset_next, ev_offset_next, 1'b0, entry_next, plain_clamped);
-    trim_result = trim_codes(
-      nominal_next,
-      pv_offset_next,
-      ev_offset_next,
-      entry_next.read,
-      entry_next.pv,
-      entry_next.ev,
-      trim_clamped
-    );
-    codes_next = trimmed_next ? trim_result : plain_codes;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_q <= '0;
+    end else begin
+      entry_q <= table_next[band_select_next];
+    end
   end
 
-  assign clamp_now = trim_clamped & trimmed_next;
+  // Only one register is written in a cycle. A candidate is formed for each
+  // register and master from that master's own write data and the register
+  // and table flops. Every clamp decision compares the written value with a
+  // limit from flops, and adders behind the data only form code values. The late write selects
+  // only pick one. The data is taken before the master multiplexer, because
+  // its select comes from the APB select with a large load.
+  localparam int unsigned ENTRY_READ_LSB = 8;
+  localparam int unsigned ENTRY_PV_LSB = 16;
+  localparam int unsigned ENTRY_EV_LSB = 24;
+
+  logic                      trimmed_next;
+  trim_entry_t               entry_now;
+  logic        [MASTERS-1:0] lane_0;
+  logic        [MASTERS-1:0] nominal_take;
+  logic        [MASTERS-1:0] pv_take;
+  logic        [MASTERS-1:0] ev_take;
+  logic        [MASTERS-1:0] table_hit;
+  logic                      keep;
+
+  // A code register write without its byte strobe keeps the register, so
+  // its candidate takes the data unmerged and the strobe joins the select.
+  for (genvar master = 0; master < MASTERS; master++) begin : g_lane
+    assign lane_0[master] = wstrb[master][0];
+  end
+
+  assign trimmed_next = enable_next & table_valid_q & band_set_next;
+  assign entry_now    = entry_q;
+  assign nominal_take = nominal_write & lane_0;
+  assign pv_take      = pv_write & lane_0;
+  assign ev_take      = ev_write & lane_0;
+  for (genvar master = 0; master < MASTERS; master++) begin : g_table_hit
+    assign table_hit[master] = table_write[master] && table_band[master] == band_select;
+  end
+
+  assign keep = ~|{nominal_take, pv_take, ev_take, table_hit};
+
+  // Local copies of the code registers load the same written values. Their
+  // low load takes the long wires of the register block off the flop side
+  // of the code sums.
+  ref_t nominal_local;
+  ref_t pv_local;
+  ref_t ev_local;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      nominal_local <= NOMINAL_REF_RESET;
+      pv_local      <= PV_OFFSET_RESET;
+      ev_local      <= EV_OFFSET_RESET;
+    end else begin
+      for (int master = 0; master < MASTERS; master++) begin
+        if (nominal_take[master]) nominal_local <= wdata[master][REF_W-1:0];
+        if (pv_take[master]) pv_local <= wdata[master][REF_W-1:0];
+        if (ev_take[master]) ev_local <= wdata[master][REF_W-1:0];
+      end
+    end
+  end
+
+  // sums of flops
+  wide_t nominal_wide;
+  wide_t pv_wide;
+  wide_t ev_wide;
+  wide_t read_wide;
+  wide_t pv_trim_wide;
+  wide_t ev_trim_wide;
+  wide_t nominal_pv;
+  wide_t nominal_ev;
+  wide_t nominal_pv_trim;
+  wide_t nominal_ev_trim;
+  wide_t pv_total;
+  wide_t ev_total;
+  wide_t pv_gap_trim;
+  wide_t ev_gap_trim;
+  ref_t  above_offset;
+  ref_t  below_offset;
+
+  assign nominal_wide    = widen(nominal_local);
+  assign pv_wide         = widen(pv_local);
+  assign ev_wide         = widen(ev_local);
+  assign read_wide       = wide_t'(entry_now.read);
+  assign pv_trim_wide    = wide_t'(entry_now.pv);
+  assign ev_trim_wide    = wide_t'(entry_now.ev);
+  assign nominal_pv      = nominal_wide + pv_wide;
+  assign nominal_ev      = nominal_wide - ev_wide;
+  assign nominal_pv_trim = nominal_wide + pv_trim_wide;
+  assign nominal_ev_trim = nominal_wide + ev_trim_wide;
+  assign pv_total        = pv_wide + pv_trim_wide;
+  assign ev_total        = ev_trim_wide - ev_wide;
+  assign pv_gap_trim     = pv_trim_wide - read_wide;
+  assign ev_gap_trim     = ev_trim_wide - read_wide;
+  assign above_offset    = REF_W'(entry_now.read) + REF_W'(PV_GAP_MIN);
+  assign below_offset    = REF_W'(entry_now.read) - REF_W'(EV_GAP_MIN);
+
+  // candidate without a write
+  trim_sums_t sums_keep;
+  eff_codes_t trim_keep;
+  logic       clamp_keep;
+  eff_codes_t plain_keep;
+  ref_t       blank_keep;
+
+  always_comb begin
+    sums_keep  = keep_sums(nominal_local, pv_local, ev_local, entry_now);
+    trim_keep  = trim_codes(sums_keep, clamp_keep);
+    plain_keep = plain_codes(nominal_local, nominal_pv, nominal_ev);
+    blank_keep = blank_plain(nominal_local, ev_local);
+  end
+
+  // candidates of each master's write
+  eff_codes_t [MASTERS-1:0] trim_nominal;
+  eff_codes_t [MASTERS-1:0] trim_pv;
+  eff_codes_t [MASTERS-1:0] trim_ev;
+  eff_codes_t [MASTERS-1:0] trim_table;
+  eff_codes_t [MASTERS-1:0] trim_table_read_kept;
+  logic       [MASTERS-1:0] clamp_table_read_kept;
+  logic       [MASTERS-1:0] clamp_nominal;
+  logic       [MASTERS-1:0] clamp_pv;
+  logic       [MASTERS-1:0] clamp_ev;
+  logic       [MASTERS-1:0] clamp_table;
+  eff_codes_t [MASTERS-1:0] plain_nominal;
+  eff_codes_t [MASTERS-1:0] plain_pv;
+  eff_codes_t [MASTERS-1:0] plain_ev;
+  ref_t       [MASTERS-1:0] blank_nominal;
+  ref_t       [MASTERS-1:0] blank_ev;
+
+  always_comb begin
+    for (int master = 0; master < MASTERS; master++) begin
+      ref_t        nominal_data;
+      ref_t        pv_data;
+      ref_t        ev_data;
+      trim_t       read_data;
+      trim_t       pv_trim_data;
+      trim_t       ev_trim_data;
+      trim_terms_t terms;
+
+      // written values, the pv and ev trims byte-merged
+      nominal_data = wdata[master][REF_W-1:0];
+      pv_data = wdata[master][REF_W-1:0];
+      ev_data = wdata[master][REF_W-1:0];
+      read_data = wdata[master][ENTRY_READ_LSB+:TRIM_W];
+      pv_trim_data = wstrb[master][2] ? wdata[master][ENTRY_PV_LSB+:TRIM_W] : entry_now.pv;
+      ev_trim_data = wstrb[master][3] ? wdata[master][ENTRY_EV_LSB+:TRIM_W] : entry_now.ev;
+
+      // NOMINAL_REF
+      terms = terms_of(sums_keep);
+      terms.low = code_below(nominal_data, wide_t'(NOMINAL_MIN) - read_wide);
+      terms.high = code_above(nominal_data, wide_t'(NOMINAL_MAX) - read_wide);
+      terms.raise_low =
+          code_below(nominal_data, wide_t'(NOMINAL_MIN) + wide_t'(PV_GAP_MIN) - pv_total);
+      terms.raise_high =
+          code_below(nominal_data, wide_t'(NOMINAL_MAX) + wide_t'(PV_GAP_MIN) - pv_total);
+      terms.lower_low =
+          code_above(nominal_data, wide_t'(NOMINAL_MIN) - wide_t'(EV_GAP_MIN) - ev_total);
+      terms.lower_high =
+          code_above(nominal_data, wide_t'(NOMINAL_MAX) - wide_t'(EV_GAP_MIN) - ev_total);
+      terms.pv_negative = code_below(nominal_data, -pv_total);
+      terms.pv_over = code_above(nominal_data, wide_t'(255) - pv_total);
+      terms.ev_negative = code_below(nominal_data, -ev_total);
+      terms.ev_over = code_above(nominal_data, wide_t'(255) - ev_total);
+      terms.read_value = nominal_data + REF_W'(entry_now.read);
+      terms.read_above = nominal_data + above_offset;
+      terms.read_below = nominal_data + below_offset;
+      terms.pv_value = nominal_data + pv_total[REF_W-1:0];
+      terms.ev_value = nominal_data + ev_total[REF_W-1:0];
+      trim_nominal[master] = codes_of_terms(terms, clamp_nominal[master]);
+      plain_nominal[master] =
+          plain_codes(nominal_data, widen(nominal_data) + pv_wide, widen(nominal_data) - ev_wide);
+      blank_nominal[master] = blank_plain(nominal_data, ev_local);
+
+      // PV_OFFSET
+      terms = terms_of(sums_keep);
+      terms.raise_low =
+          code_below(pv_data, wide_t'(NOMINAL_MIN) + wide_t'(PV_GAP_MIN) - nominal_pv_trim);
+      terms.raise_high =
+          code_below(pv_data, wide_t'(NOMINAL_MAX) + wide_t'(PV_GAP_MIN) - nominal_pv_trim);
+      terms.raise_mid = code_below(pv_data, wide_t'(PV_GAP_MIN) - pv_gap_trim);
+      terms.pv_negative = code_below(pv_data, -nominal_pv_trim);
+      terms.pv_over = code_above(pv_data, wide_t'(255) - nominal_pv_trim);
+      terms.pv_value = pv_data + nominal_pv_trim[REF_W-1:0];
+      trim_pv[master] = codes_of_terms(terms, clamp_pv[master]);
+      plain_pv[master] = plain_codes(nominal_local, nominal_wide + widen(pv_data), nominal_ev);
+
+      // EV_OFFSET
+      terms = terms_of(sums_keep);
+      terms.lower_low =
+          code_below(ev_data, nominal_ev_trim - wide_t'(NOMINAL_MIN) + wide_t'(EV_GAP_MIN));
+      terms.lower_high =
+          code_below(ev_data, nominal_ev_trim - wide_t'(NOMINAL_MAX) + wide_t'(EV_GAP_MIN));
+      terms.lower_mid = code_below(ev_data, ev_gap_trim + wide_t'(EV_GAP_MIN));
+      terms.ev_negative = code_above(ev_data, nominal_ev_trim);
+      terms.ev_over = code_below(ev_data, nominal_ev_trim - wide_t'(255));
+      terms.ev_value = nominal_ev_trim[REF_W-1:0] - ev_data;
+      trim_ev[master] = codes_of_terms(terms, clamp_ev[master]);
+      plain_ev[master] = plain_codes(nominal_local, nominal_pv, nominal_wide - widen(ev_data));
+      blank_ev[master] = blank_plain(nominal_local, ev_data);
+
+      // entry of the band in use, with the read trim written or kept
+      trim_table[master] = codes_of_terms(
+        table_terms(
+          nominal_local, pv_local, ev_local, read_data, pv_trim_data, ev_trim_data
+        ),
+        clamp_table[master]
+      );
+      trim_table_read_kept[master] = codes_of_terms(
+        table_terms(
+          nominal_local, pv_local, ev_local, entry_now.read, pv_trim_data, ev_trim_data
+        ),
+        clamp_table_read_kept[master]
+      );
+    end
+  end
+
+  // Late selects. Only one register is written in a cycle, so the trims stay
+  // as they were on a code register write, and a table write only adds its
+  // first-write rule. Those selects then take an early term instead of the
+  // full trimmed flag, and each candidate passes a single AND-OR.
+  localparam int unsigned CODES_W = $bits(eff_codes_t);
+
+  logic                     trim_early;
+  logic                     table_trims;
+  logic                     keep_trim;
+  logic                     keep_plain;
+  logic       [MASTERS-1:0] nominal_trim;
+  logic       [MASTERS-1:0] nominal_plain;
+  logic       [MASTERS-1:0] pv_trim;
+  logic       [MASTERS-1:0] pv_plain;
+  logic       [MASTERS-1:0] ev_trim;
+  logic       [MASTERS-1:0] ev_plain;
+  logic       [MASTERS-1:0] lane_1;
+  logic       [MASTERS-1:0] table_trim;
+  logic       [MASTERS-1:0] table_trim_read_kept;
+  eff_codes_t               codes_next;
+  logic                     clamp_now;
+  ref_t                     blank_plain_next;
+
+  assign trim_early    = enable & table_valid_q & ~load_take & (direct_pick_q | band_set_q);
+  assign table_trims   = trim_early & table_test_q;
+  assign keep_trim     = keep & trimmed_next;
+  assign keep_plain    = (keep & ~trimmed_next) | (|table_hit & ~table_trims);
+  assign nominal_trim  = nominal_take & {MASTERS{trim_early}};
+  assign nominal_plain = nominal_take & {MASTERS{~trim_early}};
+  assign pv_trim       = pv_take & {MASTERS{trim_early}};
+  assign pv_plain      = pv_take & {MASTERS{~trim_early}};
+  assign ev_trim       = ev_take & {MASTERS{trim_early}};
+  assign ev_plain      = ev_take & {MASTERS{~trim_early}};
+  for (genvar master = 0; master < MASTERS; master++) begin : g_lane_1
+    assign lane_1[master] = wstrb[master][1];
+  end
+
+  // The read trim is the widest term behind the entry merge, so its strobe
+  // picks between two candidates instead.
+  assign table_trim           = table_hit & {MASTERS{table_trims}} & lane_1;
+  assign table_trim_read_kept = table_hit & {MASTERS{table_trims}} & ~lane_1;
+
+  eff_codes_t [MASTERS-1:0] master_codes;
+  logic       [MASTERS-1:0] master_clamp;
+  eff_codes_t               other_codes;
+  logic                     other_clamp;
+
+  always_comb begin
+    blank_plain_next = {REF_W{~|{nominal_take, ev_take}}} & blank_keep;
+    for (int master = 0; master < MASTERS; master++) begin
+      master_codes[master] = ({CODES_W{nominal_trim[master]}} & trim_nominal[master]) |
+          ({CODES_W{nominal_plain[master]}} & plain_nominal[master]) |
+          ({CODES_W{pv_trim[master]}} & trim_pv[master]) |
+          ({CODES_W{pv_plain[master]}} & plain_pv[master]) |
+          ({CODES_W{ev_trim[master]}} & trim_ev[master]) |
+          ({CODES_W{ev_plain[master]}} & plain_ev[master]) |
+          ({CODES_W{table_trim[master]}} & trim_table[master]) |
+          ({CODES_W{table_trim_read_kept[master]}} & trim_table_read_kept[master]);
+      master_clamp[master] = (nominal_trim[master] & clamp_nominal[master]) |
+          (pv_trim[master] & clamp_pv[master]) | (ev_trim[master] & clamp_ev[master]) |
+          (table_trim[master] & clamp_table[master]) |
+          (table_trim_read_kept[master] & clamp_table_read_kept[master]);
+      blank_plain_next = blank_plain_next |
+          ({REF_W{nominal_take[master]}} & blank_nominal[master]) |
+          ({REF_W{ev_take[master]}} & blank_ev[master]);
+    end
+  end
+
+  // Master 0 carries the APB data, which arrives last, so its candidates
+  // meet the rest in the final gate.
+  always_comb begin
+    other_codes = ({CODES_W{keep_trim}} & trim_keep) | ({CODES_W{keep_plain}} & plain_keep);
+    other_clamp = keep_trim & clamp_keep;
+    for (int master = 1; master < MASTERS; master++) begin
+      other_codes = other_codes | master_codes[master];
+      other_clamp = other_clamp | master_clamp[master];
+    end
+    codes_next = master_codes[0] | other_codes;
+    clamp_now  = master_clamp[0] | other_clamp;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -359,15 +822,14 @@ module cbr_trim_bank
       codes_q.pv <= codes_next.pv;
       codes_q.ev <= codes_next.ev;
       codes_q.blank <= '0;
-      blank_plain_q <= (nominal_next >= (ev_offset_next >> 1)) ?
-          nominal_next - (ev_offset_next >> 1) : '0;
+      blank_plain_q <= blank_plain_next;
     end
   end
 
-  // The blank code is formed below from the registered codes, and the plain
-  // codes never clamp.
+  // The blank code is formed below from the registered codes. Only the
+  // fields of the write data are used.
   logic unused_blank;
-  assign unused_blank = ^{codes_next.blank, plain_clamped};
+  assign unused_blank = ^{codes_next.blank, wdata};
 
   // Blank-check code from the registered codes, which keeps a third adder
   // off the path from the register write.
