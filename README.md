@@ -5,13 +5,16 @@ macro, in SystemVerilog. It serves host reads over AHB5 through a zero-cycle
 sector remap and a (137,128) SECDED decoder, programs and erases with verify,
 measures the program and erase margins of a sector with a reference-sweeping
 BIST, moves weak sectors to spares, and keeps the spare mapping as
-triple-redundant records in the information block. An IEEE 1149.1 test access
-port reaches the registers through a clock-domain bridge, and a patrol
-scheduler scans the sectors in idle time. The flash macro itself is outside
-the block.
+triple-redundant records in the information block. A temperature trim
+table moves the reference codes of each bank with the on-die sensor. An IEEE
+1149.1 test access port reaches the registers through a clock-domain bridge,
+and a patrol scheduler scans the sectors in idle time. The flash macro itself
+is outside the block.
 
-This is release 1.0. Every unit of the specification is built and wired into
-`cbr_top`.
+Every unit of release 1.0 is built and wired into `cbr_top`, and so are the
+first items of the later work: the two-sector record log with compaction and
+the temperature-indexed reference trim table. The read-disturb counters with
+refresh are not built yet.
 
 ## Block diagram
 
@@ -22,7 +25,8 @@ This is release 1.0. Every unit of the specification is built and wired into
        cbr_remap_cam (16 entries, active + shadow, one-cycle swap)
             ^                         ^
             │ shadow write, swap      │ record load and write
-            │                   cbr_record_store (x2) ── cbr_crc32
+            │                   cbr_record_store (x2) ── cbr_rec_trim_scan, cbr_rec_log_scan,
+            │                                            cbr_rec_writer, cbr_crc32 (96 and 224 b)
  ┌──────────┴─────────── cbr_bank (x2) ──────────────────────────────────┐
  │ cbr_bank_arb ──> cbr_sense_ref ──> cbr_macro_seq ──> flash macro pins   │
  │   clients: host, P/E engine, record store, repair, BIST, test reads     │
@@ -54,7 +58,11 @@ This is release 1.0. Every unit of the specification is built and wired into
   inputs, HV handshake and erase suspend, and a program and erase engine with
   verify, retry and pulse limits.
 - Record store with boot load by vote and CRC-32, highest accepted slot, boot
-  rewrite of torn records, and record writes of three copies.
+  rewrite of torn records, and record writes of three copies. The log lives
+  in two information sectors, each with a trim area, and a full active sector
+  is compacted into the other one: it is erased, its trim area written and
+  the new record written into its first slot, which makes it active on
+  commit. A reset anywhere in a compaction leaves a whole log behind.
 - Margin BIST: golden pass, program and erase edge search for 1 and 16 fail
   bits, 64-entry step log and interpolation to 1/16 step.
 - Repair engine: allocates the lowest free spare, erases it, copies the sector
