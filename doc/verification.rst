@@ -351,6 +351,16 @@ CAM swap under a patrol scan, sector under relocation       patrol_relocate     
 erase suspend in a patrol scan, APB and bridge starts       corner_suspend_patrol                 test:corner_suspend_patrol
 record table with spare state 3 or a duplicate mapping      rec_table_check                       test:rec_table_check
 register scan results held against the patrol, each release scan_hold                             test:scan_hold
+reads at both temperature extremes, untrimmed and trimmed   trim_reads                            test:trim_reads
+boot at both extremes with a full and a near-full log       trim_boot_extreme                     test:trim_boot_extreme
+first sample inside the reset band                          trim_first_sample                     test:trim_first_sample
+clamp at each limit, refused store of each kind             trim_clamp                            test:trim_clamp
+host miss in the cycle of a nominal code write              trim_nominal_write                    test:trim_nominal_write
+band changes under host reads at the dwell limit            trim_toggle                           test:trim_toggle
+store on a blank part and boot with the stored table        trim_blank_part                       test:trim_blank_part
+hysteresis at every bound, stale sensor, absent sensor      trim_hysteresis                       test:trim_hysteresis
+band change during each kind of long operation              trim_during_ops                       test:trim_during_ops
+compaction, power loss at each of its phases                rec_compact                           test:rec_compact
 ==========================================================  ====================================  ==============================================
 
 A new cover point is added as a row of this table. Its cover property goes into
@@ -362,30 +372,7 @@ and runs every test of ``dv/tests/list.txt`` and every unit bench that has a
 ``bench.f``, so new units, checkers and tests join without a change to the
 flow.
 
-3.1 Cover points of the temperature trim
-----------------------------------------
-
-The cover points of the temperature trim are kept apart from the table above
-until their tests pass on the merged design, because the coverage target fails
-on a point whose test has no passing run. They then join that table. The
-following table gives them.
-
-==========================================================  ====================================
-Cover point                                                  Reached by
-==========================================================  ====================================
-reads at both temperature extremes, untrimmed and trimmed    test:trim_reads
-boot at both extremes with a full and a near-full log        test:trim_boot_extreme
-first sample inside the reset band                           test:trim_first_sample
-clamp at each limit, refused store of each kind              test:trim_clamp
-host miss in the cycle of a nominal code write               test:trim_nominal_write
-band changes under host reads at the dwell limit             test:trim_toggle
-store on a blank part and boot with the stored table         test:trim_blank_part
-hysteresis at every bound, stale sensor, absent sensor       test:trim_hysteresis
-band change during each kind of long operation               test:trim_during_ops
-compaction, power loss at each of its phases                 test:rec_compact
-==========================================================  ====================================
-
-3.2 Measurement of the JTAG cover points
+3.1 Measurement of the JTAG cover points
 ----------------------------------------
 
 The JTAG cover points are measured inside the tests, and a test fails when its
