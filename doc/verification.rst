@@ -418,6 +418,19 @@ the second sector, data values other than 0 and 1, line-buffer replacement
 copy per run. Six variants each turn one protocol rule off and must each find a
 counterexample, which they do.
 
+A second model checks the record log in two sectors of two slots each, the
+smallest log in which a compaction meets a reset. It holds the boot scan of
+both sectors with read noise, the choice of the active sector, the clear of a
+sector left by a cut compaction, the boot rewrite, record writes, stores and
+compactions whose erase a reset can split. It checks that every boot resolves
+to the latest committed mapping or to the one being written, that this
+mapping always keeps a slot with two good copies, and that the bank becomes
+ready. It found four rules that the record section of the specification now
+gives (the clear at boot, the erase only with a clean or empty active sector,
+the sequence number after a given-up slot and the tie-break), and six variants
+without one rule each find their counterexample. Its scope, cuts and state
+counts are given in the model folder's README.
+
 5 Mutants
 =========
 
@@ -518,21 +531,19 @@ coverage time and an estimate of ``make ci`` are still open.
 8 Not run
 =========
 
-The Murphi protocol model (``make model``) was not run again, because the
-repair and record protocol it models did not change. The gate-level host test
-ran on the synthesized netlist, not on the routed one. The synthesis, layout,
-equivalence and gate-level targets are outside CI and were run once on the
-final RTL, with the figures given in the README.
+The Murphi models (``make model``) are outside CI. They were run on the final
+record rules, with the results given in section 4 and in the model folder's
+README. The gate-level host test ran on the synthesized netlist, not on the
+routed one. The synthesis, layout, equivalence and gate-level targets are
+outside CI and were run once on the final RTL, with the figures given in the
+README.
 
-The temperature trim tests other than trim_blank_part were run only on the RTL
-of this branch, which has the sensor ports and the untrimmed codes but not yet
-the trim, its registers or the compaction. There they fail as the README lists,
-on refused trim registers, reads at the untrimmed nominal and full logs that
-are not compacted. Their checks of the merged design have not been run.
-rec_compact and trim_blank_part pass on the merged design at their listed
-seeds. The
-code-keeping checks of trim_during_ops pass on this RTL, because its codes
-never change, so they have not yet been seen to fail.
+The temperature trim and compaction tests were first run on an RTL with the
+sensor ports and the untrimmed codes only, where each failed on its first
+trimmed check. They all pass on the merged design at their listed seeds. The
+code-keeping checks of trim_during_ops found that the program and erase
+engine took the live codes at every command of a relocation or a compaction,
+which was fixed in the bank.
 
 The jtag unit bench with its stalled TCK reset case passes in the simulator of
 record at seeds 1 to 6. With the fix of T-7 taken out of a copy of the tree,
