@@ -15,6 +15,7 @@ module cbr_bist_search
     // scan control
     input logic    start,
     input logic    cancel,
+    input logic    nominal_load,
     input ref_t    nominal,
     input margin_t limit_program,
     input margin_t limit_erase,
@@ -222,8 +223,9 @@ module cbr_bist_search
       next_valid <= 1'b0;
       div_start  <= 1'b0;
 
+      if (nominal_load) nominal_s <= code_s_t'({1'b0, nominal});
+
       if (start) begin
-        nominal_s       <= code_s_t'({1'b0, nominal});
         limit_program_q <= limit_program;
         limit_erase_q   <= limit_erase;
         side            <= SIDE_PROGRAM;

@@ -9,7 +9,7 @@ module cbr_margin_bist
     input logic rst_n,
     input cfg_t cfg,
 
-    // nominal code of each bank after this edge, sampled at the scan start
+    // registered nominal code of each bank
     input ref_t [NUM_BANKS-1:0] bank_nominal,
 
     cbr_bist_if.engine cmd,
@@ -64,6 +64,7 @@ module cbr_margin_bist
   scan_status_e               stop_status;
 
   logic                       accept;
+  logic                       start_q;
   logic                       count_clear;
   logic                       log_clear;
   logic                       log_write;
@@ -274,6 +275,7 @@ module cbr_margin_bist
       .rst_n          (rst_n),
       .start          (accept),
       .cancel         (search_cancel),
+      .nominal_load   (start_q),
       .nominal        (start_nominal),
       .limit_program  (cmd.limit_program),
       .limit_erase    (cmd.limit_erase),
@@ -305,7 +307,7 @@ module cbr_margin_bist
   logic [PSECT_W-1:0] scan_psect;
 
   assign accept = (state == ST_IDLE) && cmd.cmd_valid;
-  assign start_nominal = bank_nominal[cmd.cmd_bank];
+  assign start_nominal = bank_nominal[bank];
   assign scan_psect = cmd.cmd_phys ? cmd.cmd_sect : lk.psect;
   assign pass_complete = (rsp_count == PASS_LINES) && !stage_valid && !expect_valid && !stats_busy;
   assign drained = !req_valid && (inflight == '0) && !stage_valid && !expect_valid && !stats_busy;
@@ -316,6 +318,7 @@ module cbr_margin_bist
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state       <= ST_IDLE;
+      start_q     <= 1'b0;
       busy        <= 1'b0;
       done        <= 1'b0;
       status      <= SCAN_OK;
@@ -339,6 +342,7 @@ module cbr_margin_bist
       log_clear   <= 1'b0;
     end else begin
       done        <= 1'b0;
+      start_q     <= accept;
       count_clear <= 1'b0;
       log_clear   <= 1'b0;
 
@@ -350,6 +354,10 @@ module cbr_margin_bist
         issue_end     <= issue_line == LAST_LINE;
       end
       if (ram_ce) rsp_count <= rsp_count + 1'b1;
+
+      // The nominal code after the start edge is the registered code of the
+      // next cycle. No read is requested before the code is taken here.
+      if (start_q) code <= start_nominal;
 
       // first cause of an early end wins
       if (state != ST_IDLE && !stop) begin
@@ -375,7 +383,6 @@ module cbr_margin_bist
             lsect       <= cmd.cmd_sect[LSECT_W-1:0];
             lsect_valid <= !cmd.cmd_phys;
             votes       <= cmd.cmd_votes;
-            code        <= start_nominal;
             golden      <= 1'b1;
             nominal_fp  <= '0;
             nominal_fe  <= '0;

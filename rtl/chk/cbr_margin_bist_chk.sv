@@ -50,6 +50,7 @@ module cbr_margin_bist_chk
   // Scan shadow
   // ---------------------------------------------------------------------------
   logic                                              accept;
+  logic                                              accept_q;
   logic        [      BANK_W-1:0]                    bank;
   ref_t                                              nominal;
   margin_t                                           limit_program_q;
@@ -63,17 +64,27 @@ module cbr_margin_bist_chk
   assign accept      = cmd_valid && cmd_ready;
   assign search_step = next_valid && next_pass;
 
+  // The nominal code after the start edge is the registered code of the
+  // following cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) accept_q <= 1'b0;
+    else accept_q <= accept;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) nominal <= '0;
+    else if (accept_q) nominal <= bank_nominal[bank];
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bank            <= '0;
-      nominal         <= '0;
       limit_program_q <= '0;
       limit_erase_q   <= '0;
       program_passes  <= '0;
       erase_passes    <= '0;
     end else if (accept) begin
       bank            <= cmd_bank;
-      nominal         <= bank_nominal[cmd_bank];
       limit_program_q <= limit_program;
       limit_erase_q   <= limit_erase;
       program_passes  <= '0;

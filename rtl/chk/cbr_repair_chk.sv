@@ -393,17 +393,20 @@ module cbr_repair_chk
   // Source reads
   // ---------------------------------------------------------------------------
   // The reads of a copy use the nominal code of the bank after the edge that
-  // accepted the repair command. A request still held from an earlier copy
-  // keeps its own code.
+  // accepted the repair command, which is the registered code of the next
+  // cycle. A request still held from an earlier copy keeps its own code.
   ref_t copy_nominal;
+  logic copy_start_q;
   logic rd_held_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       copy_nominal <= '0;
+      copy_start_q <= 1'b0;
       rd_held_q    <= 1'b0;
     end else begin
-      if (accept && !refuse) copy_nominal <= bank_nominal[cmd_bank];
+      copy_start_q <= accept && !refuse;
+      if (copy_start_q) copy_nominal <= bank_nominal[bank];
       rd_held_q <= active && sel_rd_valid && !sel_rd_ready;
     end
   end

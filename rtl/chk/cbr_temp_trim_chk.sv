@@ -41,7 +41,6 @@ module cbr_temp_trim_chk
     input logic                     clamp,
     input logic                     clamp_event,
     input eff_codes_t               codes,
-    input ref_t                     nominal_after,
     input trim_table_t              table_out,
     input logic                     boot_go
 );
@@ -58,7 +57,6 @@ module cbr_temp_trim_chk
   logic                     input_event;
   logic       [ BAND_W-1:0] band_q;
   eff_codes_t               codes_q;
-  ref_t                     nominal_after_q;
   logic       [DWELL_W-1:0] dwell_limit_q;
   logic       [DWELL_W-1:0] dwell_limit_qq;
   logic       [        2:0] stale_history;
@@ -76,22 +74,21 @@ module cbr_temp_trim_chk
   logic                     band_moved;
 
   always_ff @(posedge clk) begin
-    rst_n_q         <= rst_n;
-    enable_q        <= enable;
-    nominal_q       <= nominal_ref;
-    pv_offset_q     <= pv_offset;
-    ev_offset_q     <= ev_offset;
-    band_q          <= band;
-    codes_q         <= codes;
-    nominal_after_q <= nominal_after;
-    dwell_limit_q   <= dwell_limit;
-    dwell_limit_qq  <= dwell_limit_q;
-    stale_history   <= {stale_history[1:0], stale};
-    stale_q         <= stale;
-    clamp_q         <= clamp;
-    clamp_clear_q   <= clamp_clear;
-    boot_go_q       <= boot_go;
-    load_blank_q    <= load_valid && !load_found;
+    rst_n_q        <= rst_n;
+    enable_q       <= enable;
+    nominal_q      <= nominal_ref;
+    pv_offset_q    <= pv_offset;
+    ev_offset_q    <= ev_offset;
+    band_q         <= band;
+    codes_q        <= codes;
+    dwell_limit_q  <= dwell_limit;
+    dwell_limit_qq <= dwell_limit_q;
+    stale_history  <= {stale_history[1:0], stale};
+    stale_q        <= stale;
+    clamp_q        <= clamp;
+    clamp_clear_q  <= clamp_clear;
+    boot_go_q      <= boot_go;
+    load_blank_q   <= load_valid && !load_found;
   end
 
   // any input that may have moved the codes at the last edge
@@ -132,10 +129,6 @@ module cbr_temp_trim_chk
   assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |-> codes == expected)
   else
     $error("effective codes %h differ from eff_codes of the registered state %h", codes, expected);
-
-  a_codes_next :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |-> codes.nominal == nominal_after_q)
-  else $error("published next nominal code was not the code loaded");
 
   a_trimmed_needs :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -277,7 +270,6 @@ bind cbr_trim_bank cbr_temp_trim_chk #(
     .clamp        (clamp),
     .clamp_event  (clamp_event),
     .codes        (codes),
-    .nominal_after(nominal_after),
     .table_out    (table_out),
     .boot_go      (boot_go)
 );

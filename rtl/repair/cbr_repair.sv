@@ -9,7 +9,7 @@ module cbr_repair
     input logic rst_n,
     input cfg_t cfg,
 
-    // nominal code of each bank after this edge, sampled at the copy start
+    // registered nominal code of each bank
     input ref_t [NUM_BANKS-1:0] bank_nominal,
 
     // bank whose codes the running relocation keeps
@@ -64,6 +64,7 @@ module cbr_repair
   logic           [   LINE_W-1:0] fail_line_q;
   logic                           map_q;
   logic                           run_q;
+  logic                           copy_start_q;
   ref_t                           copy_nominal_q;
 
   logic                           pe_valid_q;
@@ -274,6 +275,7 @@ module cbr_repair
       fail_line_q    <= '0;
       map_q          <= 1'b0;
       run_q          <= 1'b0;
+      copy_start_q   <= 1'b0;
       copy_nominal_q <= NOMINAL_REF_RESET;
       pe_valid_q     <= 1'b0;
       pe_op_q        <= PE_ERASE;
@@ -281,7 +283,12 @@ module cbr_repair
       rec_valid_q    <= 1'b0;
       rec_table_q    <= '0;
     end else begin
-      done_q <= 1'b0;
+      done_q       <= 1'b0;
+      copy_start_q <= 1'b0;
+
+      // The nominal code after the start edge is the registered code of the
+      // next cycle, and source reads only begin after the erase.
+      if (copy_start_q) copy_nominal_q <= bank_nominal[bank_q];
 
       unique case (state_q)
 
@@ -295,9 +302,9 @@ module cbr_repair
               status_q <= REPAIR_REFUSED;
               done_q   <= 1'b1;
             end else begin
-              busy_q         <= 1'b1;
-              bank_q         <= cmd.cmd_bank;
-              copy_nominal_q <= bank_nominal[cmd.cmd_bank];
+              busy_q       <= 1'b1;
+              copy_start_q <= 1'b1;
+              bank_q       <= cmd.cmd_bank;
               lsect_q      <= cmd.cmd_lsect;
               mode_q       <= cmd.cmd_mode;
               patch_line_q <= cmd.cmd_line;

@@ -180,18 +180,20 @@ module cbr_top
   // Temperature trim
   // ---------------------------------------------------------------------------
   cbr_temp_trim u_temp_trim (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .temp_code   (temp_code),
-      .temp_valid  (temp_valid),
-      .regs        (trim_regs),
-      .store_0     (trim_0),
-      .store_1     (trim_1),
-      .nominal_next(bank_nominal)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .temp_code (temp_code),
+      .temp_valid(temp_valid),
+      .regs      (trim_regs),
+      .store_0   (trim_0),
+      .store_1   (trim_1)
   );
 
   assign cfg_bank_0 = bank_cfg(cfg, trim_regs.codes[0]);
   assign cfg_bank_1 = bank_cfg(cfg, trim_regs.codes[1]);
+
+  assign bank_nominal[0] = trim_regs.codes[0].nominal;
+  assign bank_nominal[1] = trim_regs.codes[1].nominal;
 
   // ---------------------------------------------------------------------------
   // Banks

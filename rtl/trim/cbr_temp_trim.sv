@@ -14,10 +14,7 @@ module cbr_temp_trim
 
     cbr_trim_reg_if.trim regs,
     cbr_trim_if.trim     store_0,
-    cbr_trim_if.trim     store_1,
-
-    // nominal code of each bank after this edge, for units that sample it
-    output ref_t [NUM_BANKS-1:0] nominal_next
+    cbr_trim_if.trim     store_1
 );
 
   // ---------------------------------------------------------------------------
@@ -113,7 +110,6 @@ module cbr_temp_trim
         .clamp        (regs.clamp[b]),
         .clamp_event  (clamp_event[b]),
         .codes        (regs.codes[b]),
-        .nominal_after(nominal_next[b]),
         .table_out    (regs.table_[b]),
         .boot_go      (boot_go[b])
     );

@@ -50,7 +50,6 @@ module cbr_trim_bank
     output logic                     clamp,
     output logic                     clamp_event,
     output eff_codes_t               codes,
-    output ref_t                     nominal_after,
     output trim_table_t              table_out,
     output logic                     boot_go
 );
@@ -875,14 +874,13 @@ module cbr_trim_bank
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign band          = band_q;
-  assign table_valid   = table_valid_q;
-  assign table_test    = table_test_q;
-  assign active        = codes_q.trimmed;
-  assign clamp         = clamp_q;
-  assign clamp_event   = clamp_event_q;
-  assign nominal_after = codes_next.nominal;
-  assign table_out     = table_q;
-  assign boot_go       = boot_go_q;
+  assign band        = band_q;
+  assign table_valid = table_valid_q;
+  assign table_test  = table_test_q;
+  assign active      = codes_q.trimmed;
+  assign clamp       = clamp_q;
+  assign clamp_event = clamp_event_q;
+  assign table_out   = table_q;
+  assign boot_go     = boot_go_q;
 
 endmodule

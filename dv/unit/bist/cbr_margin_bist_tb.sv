@@ -727,16 +727,18 @@ module cbr_margin_bist_tb;
     check(!scan.lsect_valid, "physical scan reports a logical sector");
     scan.limit_program = margin_t'(128);
 
-    // The nominal codes move while the scan runs, and bank 1 has another
-    // code. The scan keeps the code of its bank taken at the start.
+    // The registered nominal codes change on the start edge and again while
+    // the scan runs, and bank 1 has another code. The scan keeps the code of
+    // its bank after the start edge.
     nominal_override = 1'b1;
-    nominal_forced   = {ref_t'(nominal + 20), ref_t'(nominal)};
+    nominal_forced   = {ref_t'(nominal + 20), ref_t'(nominal + 11)};
     model_scan(nominal, 128, 128);
     fork
       run_scan(0, SECTOR_MAIN, 1'b1, VOTE_1);
       begin
         wait (scan.busy);
-        @(negedge clk);
+        nominal_forced = {ref_t'(nominal + 20), ref_t'(nominal)};
+        repeat (2) @(negedge clk);
         nominal_forced = {ref_t'(nominal - 5), ref_t'(nominal + 9)};
         repeat (3000) @(negedge clk);
         nominal_forced = {ref_t'(nominal + 3), ref_t'(nominal - 7)};

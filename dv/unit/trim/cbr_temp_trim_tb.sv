@@ -35,19 +35,17 @@ module cbr_temp_trim_tb;
   cbr_trim_if store_0 ();
   cbr_trim_if store_1 ();
 
-  logic [   TEMP_W-1:0] temp_code;
-  logic                 temp_valid;
-  ref_t [NUM_BANKS-1:0] nominal_next;
+  logic [TEMP_W-1:0] temp_code;
+  logic              temp_valid;
 
   cbr_temp_trim u_dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .temp_code   (temp_code),
-      .temp_valid  (temp_valid),
-      .regs        (regs),
-      .store_0     (store_0),
-      .store_1     (store_1),
-      .nominal_next(nominal_next)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .temp_code (temp_code),
+      .temp_valid(temp_valid),
+      .regs      (regs),
+      .store_0   (store_0),
+      .store_1   (store_1)
   );
 
   // ---------------------------------------------------------------------------
@@ -223,7 +221,6 @@ module cbr_temp_trim_tb;
   bit m_clamp_event[NUM_BANKS];
   bit m_boot_wait[NUM_BANKS];
   bit m_boot_go[NUM_BANKS];
-  int m_nominal_next[NUM_BANKS];
 
   function automatic int sat(input int value);
     return value < 0 ? 0 : (value > 255 ? 255 : value);
@@ -466,7 +463,6 @@ module cbr_temp_trim_tb;
       // codes of the new band with this cycle's register values
       entry = m_table[bank][band_new];
       codes = model_codes(in.nominal, in.pv_offset, in.ev_offset, trimmed, entry);
-      m_nominal_next[bank] = codes.nominal;
       if (codes.clamped) begin
         if (in.nominal + entry.read < 2) cover_clamp_low++;
         else if (in.nominal + entry.read > 254) cover_clamp_high++;
@@ -666,11 +662,6 @@ module cbr_temp_trim_tb;
     if (model_on) begin
       in = sample_inputs();
       model_step(in);
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        check(int'(nominal_next[bank]) == m_nominal_next[bank], $sformatf(
-              "bank %0d next nominal %0d, model %0d", bank, nominal_next[bank], m_nominal_next[bank]
-              ));
-      end
     end
   end
 
