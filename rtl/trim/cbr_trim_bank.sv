@@ -458,6 +458,12 @@ module cbr_trim_bank
   trim_table_t             table_next;
   trim_entry_t             entry_written;
 
+  // The boot load is chosen ahead of the write enables, which arrive late
+  // from the APB select.
+  trim_table_t             table_base;
+
+  assign table_base = load_take ? load_table : table_q;
+
   always_comb begin
     table_written = |table_write;
     band_write    = '0;
@@ -468,10 +474,10 @@ module cbr_trim_bank
     for (int master = 1; master < MASTERS; master++) begin
       if (table_write[master]) entry_written = wr_entry[master];
     end
-    table_next = table_q;
     for (int index = 0; index < BANDS; index++) begin
       if (band_write[index]) table_next[index] = entry_written;
-      else if (!table_written && load_take) table_next[index] = load_table[index];
+      else if (table_written) table_next[index] = table_q[index];
+      else table_next[index] = table_base[index];
     end
   end
 
