@@ -50,7 +50,6 @@ module cbr_trim_bank
     output logic                     clamp,
     output logic                     clamp_event,
     output eff_codes_t               codes,
-    output ref_t                     nominal_after,
     output trim_table_t              table_out,
     output logic                     boot_go
 );
@@ -459,6 +458,12 @@ module cbr_trim_bank
   trim_table_t             table_next;
   trim_entry_t             entry_written;
 
+  // The boot load is chosen ahead of the write enables, which arrive late
+  // from the APB select.
+  trim_table_t             table_base;
+
+  assign table_base = load_take ? load_table : table_q;
+
   always_comb begin
     table_written = |table_write;
     band_write    = '0;
@@ -469,10 +474,10 @@ module cbr_trim_bank
     for (int master = 1; master < MASTERS; master++) begin
       if (table_write[master]) entry_written = wr_entry[master];
     end
-    table_next = table_q;
     for (int index = 0; index < BANDS; index++) begin
       if (band_write[index]) table_next[index] = entry_written;
-      else if (!table_written && load_take) table_next[index] = load_table[index];
+      else if (table_written) table_next[index] = table_q[index];
+      else table_next[index] = table_base[index];
     end
   end
 
@@ -875,14 +880,13 @@ module cbr_trim_bank
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign band          = band_q;
-  assign table_valid   = table_valid_q;
-  assign table_test    = table_test_q;
-  assign active        = codes_q.trimmed;
-  assign clamp         = clamp_q;
-  assign clamp_event   = clamp_event_q;
-  assign nominal_after = codes_next.nominal;
-  assign table_out     = table_q;
-  assign boot_go       = boot_go_q;
+  assign band        = band_q;
+  assign table_valid = table_valid_q;
+  assign table_test  = table_test_q;
+  assign active      = codes_q.trimmed;
+  assign clamp       = clamp_q;
+  assign clamp_event = clamp_event_q;
+  assign table_out   = table_q;
+  assign boot_go     = boot_go_q;
 
 endmodule
