@@ -22,6 +22,9 @@ module cbr_test;
     cbr_tb.check_eq(slverr, 1'b0, {tag, " read accepted"});
   endtask
 
+  // CFG_RD_WAIT to CFG_ERASE_MAX_PULSES
+  localparam int CFG_WORDS = 14;
+
   task automatic reg_expect(input logic [11:0] addr, input logic [31:0] expected, input string tag);
     logic [31:0] value;
     reg_read(addr, value, tag);
@@ -69,6 +72,7 @@ module cbr_test;
     logic [      31:0] pattern;
     logic [      31:0] expected;
     logic [      31:0] patterns   [5];
+    logic [      31:0] cfg_before [CFG_WORDS];
     logic [      31:0] irq_events;
     logic              slverr;
     int                cycles;
@@ -107,6 +111,12 @@ module cbr_test;
                  "PE_STATUS bank %0d idle", bank));
     end
 
+    // configuration words before the pattern loop, to check that writes to
+    // the other windows leave them alone
+    for (int word = 0; word < CFG_WORDS; word++) begin
+      reg_read(CFG_RD_WAIT_OFFSET + 12'(4 * word), cfg_before[word], "CFG before the patterns");
+    end
+
     // Read and write fields with patterns, each register put back after
     for (int index = 0; index < REG_COUNT; index++) begin
       if (REG_RW_MASK[index] == 0) continue;
@@ -137,6 +147,11 @@ module cbr_test;
       end
       reg_write(REG_ADDR[index], previous, REG_NAME[index]);
       reg_expect(REG_ADDR[index], previous, {REG_NAME[index], " put back"});
+    end
+
+    for (int word = 0; word < CFG_WORDS; word++) begin
+      reg_expect(CFG_RD_WAIT_OFFSET + 12'(4 * word), cfg_before[word], $sformatf(
+                 "CFG word %0d after the patterns of every register", word));
     end
 
     // Byte strobes
