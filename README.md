@@ -124,13 +124,13 @@ The following table gives each figure with the make target that measured it.
 | RTL line and branch coverage under Verilator | 90% each | 98.8% of lines (2,707 of 2,739) and 98.7% of branches (928 of 940) over 150 passing runs, seven exclusions with reasons | `coverage` |
 | Test plan cover points | every one reached | 46 of 46 reached | `coverage` |
 | Formal proofs | every proof passes | 10 of 10 pass (5 unbounded by k-induction, 5 bounded at depth 24 to 72) | `formal` |
-| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | worst slack +70.0 ps, 0 endpoints negative, 53 within 150 ps (register read data and errors, raw read registers, effective codes of the trim unit, macro sequencer address); 66,154 cells, 12,053 um2 | `synth` |
-| TCK after synthesis | no negative slack at 20 ns | worst slack +2,130 ps, set by the bound of one clk period on the crossings | `synth` |
-| Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 73,291 of 73,291 signal nets routed, 0 violations, 0 antenna nets; 72,268 cells, 12,672 um2, die 158.6 um square | `pnr` (`pnr-check`) |
-| Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +29.2 ps, hold +42.5 ps; BC setup +211.9 ps, hold +7.2 ps | `pnr` (`pnr-check`) |
-| Layout, TCK setup and hold slack at WC and BC | no negative slack at 20 ns | WC setup +2,147.9 ps, hold +39.3 ps; BC setup +2,252.5 ps, hold +6.4 ps | `pnr` (`pnr-check`) |
-| Golden RAM and port delays after layout | two fakeram macros with halo, minimum and maximum delay on every port | 2 macros placed, no cell in the 2 um halo; 835 of 835 ports have both delays | `pnr` (`pnr-check`) |
-| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent (156 s and 152 s), with the fakeram macros compared at their pins, glitches and crossings not checked, and an x of the RTL (a constant and an index finding) taken as any value | `equiv` |
+| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | not met: worst slack -62.1 ps, 13 endpoints negative (trim entry and code flops of bank 1, one APB response bit), 276 within 150 ps; 94,309 cells, 15,984 um2 | `synth` |
+| TCK after synthesis | no negative slack at 20 ns | worst slack +2,082.7 ps, set by the bound of one clk period on the crossings | `synth` |
+| Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 107,214 of 107,214 signal nets routed, 0 violations, 0 antenna nets; 105,434 cells, 17,092 um2, die 183.1 um square | `pnr` (`pnr-check`) |
+| Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +2.7 ps, hold +41.9 ps; BC setup +210.2 ps, hold +7.5 ps | `pnr` (`pnr-check`) |
+| Layout, TCK setup and hold slack at WC and BC | no negative slack at 20 ns | WC setup +2,105.6 ps, hold +43.4 ps; BC setup +2,236.3 ps, hold +8.8 ps | `pnr` (`pnr-check`) |
+| Golden RAM and port delays after layout | two fakeram macros with halo, minimum and maximum delay on every port | 2 macros placed, no cell in the 2 um halo; 844 of 844 ports have both delays | `pnr` (`pnr-check`) |
+| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent (114 s and 100 s), with the fakeram macros compared at their pins, glitches and crossings not checked, and an x of the RTL (a constant and an index finding) taken as any value | `equiv` |
 | Gate-level host and remap test (host_remap, seed 1) on the synthesized netlist | passes | passes | `gate-host` |
 | Gate-level reset from X, control outputs, tdo and tdo_en | every control output known | known in all 63 checked cycles | `gate-reset` |
 
@@ -142,27 +142,24 @@ Failing tests:
 
 Open items:
 
-- Timing margin: the system clock meets 2.353 ns after synthesis by +70.0 ps
-  with the 100 ps uncertainty margin (`make synth`), short of the +100 ps
-  aimed at. The near paths start at penable and end in the read data and
-  error flops of cbr_reg_port, through an address copy and the read
-  multiplexers of the register units, and in the effective-code flops of
-  cbr_temp_trim, through the write select of the reference codes, the code
-  adder and the clamps. The stores of cbr_reg_cfg, cbr_reg_irq and
-  cbr_reg_trim, the scan and repair starts and the reference codes after the
-  edge are decoded on each master's request before the APB select, and the
-  trim registers answer reads per master. The reads of cbr_reg_cmd,
-  cbr_reg_scan, cbr_reg_repair and cbr_patrol and the other stores of
-  cbr_reg_cmd and cbr_patrol still decode the multiplexed address copies.
-  Changes of the select terms and of their load moved the figure between
-  -160 ps and +70 ps. Synthesis leaves the late APB select and its copies
-  with a high fan-out and slow slews and spends any slack on area, so the
-  figure of one run is not a stable margin.
-- The layout, equivalence and gate-level rows of the measured results, and
-  the coverage, mutant, formal and full test rows, were measured before the
-  register block was split into cbr_reg_port, cbr_reg_cfg and cbr_reg_irq
-  and before the trim registers were merged into it, and have not been run
-  again since.
+- Timing after synthesis: `make synth` misses the system clock at the slow
+  corner by 62.1 ps with the 100 ps uncertainty (13 endpoints negative), so
+  that target fails. The failing paths start at psel and end in the registered
+  trim entry and effective codes of a bank in cbr_temp_trim, which must load
+  on the edge of the register write they follow, and in one APB response bit.
+  Two attempts after the trim registers joined did not close it: candidate
+  codes formed from each master's write data and picked by the late write
+  selects took the worst slack from -224.6 ps to -52.7 ps, and sampling the
+  nominal code a cycle after a scan or copy start with a boot-load pick of the
+  table gave -47.7 ps or -62.1 ps (kept, with 13 instead of 70 failing
+  endpoints). Small edits move the figure by 30 to 50 ps. The routed design
+  meets the clock at both corners (`make pnr`, WC setup +2.7 ps), because the
+  layout buffers the high-fanout select nets. Before the trim registers
+  joined, the split register block with each master's address decoded before
+  the port multiplexer reached +70.0 ps after synthesis, short of the +100 ps
+  aimed at, in two attempts. The read multiplexers of cbr_reg_cmd,
+  cbr_reg_scan, cbr_reg_repair and cbr_patrol still decode the multiplexed
+  address.
 - The pulse enables are gated by the HV ready pin itself, a combinational
   path from fm_hv_ready to fm_prog_en and fm_erase_en. It is timed with the
   40% input and 40% output budgets and needs one gate, but the macro side
@@ -184,6 +181,18 @@ Open items:
   therefore never compact, and every later record write and boot rewrite of
   that bank ends with the record error. The protocol model found that a
   looser rule lets a torn record decide the mapping differently on two boots.
+- Gaps in the tests of the trim and the log: the host strobe check of the
+  testbench accepts the old nominal code for nine cycles after a sample; a
+  failed trim-area write, a store refused because the bank is not ready and
+  a band change on the edge that accepts a register program or erase are not
+  tested; the NOMINAL_REF, PV_OFFSET and EV_OFFSET candidates of the trim
+  unit are checked by random traffic, the checker and the reference model,
+  not exhaustively; a reset in copy 1 of a compaction's first record resolved
+  to the new mapping in every bench trial, so its other outcome (old mapping,
+  then the boot clear) is covered by the protocol model alone; the
+  compaction proof covers one run from reset.
+- Mutant M20 (record store shadow write) left the table, because the record
+  store split reformatted its line.
 - Not built yet: the read-disturb counters with refresh, and the other later
   work of the requirements (two bits per cell, page-granular remapping, the
   BCH read ECC).
