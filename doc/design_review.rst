@@ -171,12 +171,13 @@ The following table lists the cases of the second review.
        the failing line is written from the command data.
      - not built yet (repair engine is a later unit)
 
-4 Findings of the protocol model and the tests
-==============================================
+4 Findings of the protocol models and the tests
+===============================================
 
-The Murphi model of the repair protocol and the top-level tests found the
-following cases after the plan was fixed. The model's counterexamples M1 to
-M5 confirmed rules that were already in the plan.
+The Murphi models of the repair protocol and of the record log and the
+top-level and unit tests found the following cases after the plan was fixed.
+The repair model's counterexamples M1 to M5 confirmed rules that were already
+in the plan.
 
 .. list-table::
    :header-rows: 1
@@ -251,6 +252,48 @@ M5 confirmed rules that were already in the plan.
        side stalls a request across a TCK reset and the next update), which
        fails with the fix taken out; the proof at depth 56 does not reach the
        case
+   * - T-8
+     - A compaction cut by a reset after its first record reached slot 0 of
+       the new sector left a torn record there, which one boot accepted and
+       a later boot rejected (record log model).
+     - high
+     - At boot the inactive sector is erased when its slot 0 is written and
+       none of its slots holds an accepted record.
+     - record log model (its variant without the clear fails), record store
+       unit bench, rec_compact
+   * - T-9
+     - A compaction erased the other sector while the newest record of the
+       active sector was unclean, so a reset in the compaction could leave no
+       whole copy of the latest mapping (record log model).
+     - high
+     - A compaction erases only while the active sector is blank or holds a
+       clean record of the current table; otherwise the write ends with the
+       record error.
+     - record log model, checker a_compaction_erase_allowed, rec_compact,
+       trim_blank_part
+   * - T-10
+     - A compaction after a write that gave up a slot of the old sector used
+       the next sequence number, which the given-up slot could also hold
+       readably (record log model).
+     - medium
+     - Such a compaction and a compacting boot rewrite take the current
+       number plus two.
+     - record log model, rec_compact
+   * - T-11
+     - The program and erase engine took the live codes at every command of
+       a relocation or a compaction, so a band change in the middle of one
+       split its verify loops across two trims.
+     - high
+     - The bank holds the codes taken after the start of a record write or
+       relocation for every command of it.
+     - trim_during_ops
+   * - T-12
+     - The sum of NOMINAL_REF, PV_OFFSET and a trim above 511 wrapped in its
+       10-bit adder, so the program-verify code saturated to 0 and set a
+       false clamp.
+     - medium
+     - The sum saturates at 255.
+     - trim unit bench
 
 5 Findings of the review of the trim table and the log compaction
 =================================================================
