@@ -1,4 +1,5 @@
 rtl/pkg/cbr_pkg.sv
+rtl/pkg/cbr_trim_pkg.sv
 rtl/pkg/cbr_ecc_pkg.sv
 rtl/if/cbr_macro_if.sv
 rtl/if/cbr_bank_if.sv

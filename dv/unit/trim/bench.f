@@ -1,4 +1,5 @@
 rtl/pkg/cbr_pkg.sv
+rtl/pkg/cbr_trim_pkg.sv
 rtl/if/cbr_trim_if.sv
 rtl/if/cbr_trim_reg_if.sv
 rtl/trim/cbr_trim_bank.sv
