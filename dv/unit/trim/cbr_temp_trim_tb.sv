@@ -788,8 +788,8 @@ module cbr_temp_trim_tb;
                   entry,
                   expected_clamp
               );
-              formed = u_dut.g_bank[0].u_bank.trim_codes(
-                  u_dut.g_bank[0].u_bank.keep_sums(
+              formed = cbr_trim_pkg::trim_codes(
+                  cbr_trim_pkg::keep_sums(
                       ref_t'(nominal),
                       side == 0 ? ref_t'(offset) : 8'd255,
                       side == 0 ? 8'd255 : ref_t'(offset),
@@ -798,8 +798,8 @@ module cbr_temp_trim_tb;
                   formed_clamp
               );
               // the form of a table entry write, with narrow compares
-              table_formed = u_dut.g_bank[0].u_bank.codes_of_terms(
-                  u_dut.g_bank[0].u_bank.table_terms(
+              table_formed = cbr_trim_pkg::codes_of_terms(
+                  cbr_trim_pkg::table_terms(
                       ref_t'(nominal),
                       side == 0 ? ref_t'(offset) : 8'd255,
                       side == 0 ? 8'd255 : ref_t'(offset),
