@@ -130,7 +130,7 @@ The following table gives each figure with the make target that measured it.
 | Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +2.7 ps, hold +41.9 ps; BC setup +210.2 ps, hold +7.5 ps | `pnr` (`pnr-check`) |
 | Layout, TCK setup and hold slack at WC and BC | no negative slack at 20 ns | WC setup +2,105.6 ps, hold +43.4 ps; BC setup +2,236.3 ps, hold +8.8 ps | `pnr` (`pnr-check`) |
 | Golden RAM and port delays after layout | two fakeram macros with halo, minimum and maximum delay on every port | 2 macros placed, no cell in the 2 um halo; 844 of 844 ports have both delays | `pnr` (`pnr-check`) |
-| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent (114 s and 100 s), with the fakeram macros compared at their pins, glitches and crossings not checked, and an x of the RTL (a constant and an index finding) taken as any value | `equiv` |
+| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent (74 s and 56 s), with the fakeram macros compared at their pins, glitches and crossings not checked, and an x of the RTL (a constant and an index finding) taken as any value | `equiv` |
 | Gate-level host and remap test (host_remap, seed 1) on the synthesized netlist | passes | passes | `gate-host` |
 | Gate-level reset from X, control outputs, tdo and tdo_en | every control output known | known in all 63 checked cycles | `gate-reset` |
 
