@@ -489,11 +489,10 @@ top-level runs start when it ends, longest first by the times of the last run
 in ``build/cov/times.txt``. The target fails below 90% of the RTL lines or
 branches, on an exclusion of ``dv/coverage/exclusions.txt`` that no longer
 matches its lines, and on a cover point of section 3 not reached. The last
-full run, with one build per test in ``make ci``, merged 150 passing runs and
-measured 98.8% of the RTL lines and 98.7% of its branches, with seven
-exclusions, each with its reason, and reached all 46 cover points of the test
-plan. The flow with one top-level build has not yet completed a full run, so
-these figures are not yet repeated with it.
+full run, in ``.ci/run`` with one top-level build, merged 165 passing runs and
+measured 98.9% of the RTL lines and 98.4% of its branches, with ten
+exclusions, each with its reason, and reached all 58 cover points of the test
+plan.
 
 7 Run time of the CI target
 ===========================
@@ -508,25 +507,24 @@ the bank run with ABC at the same depths, as given in the formal folder's
 README. The proofs run longest first, two at a time (``FORMAL_JOBS``).
 
 The following table gives the wall time of each part in that run and in the
-runs of ``make coverage`` and ``make formal`` that followed the change. Those
-runs were made on the same kind of machine while other jobs shared it, with
-the load average given in the last column.
+last run of ``.ci/run``, from a fresh clone with an empty HOME. In the last
+run, synthesis, layout and equivalence ran on the same machine beside the
+coverage target.
 
-=====================================  ============  ======================  ==================
-Part                                   ``make ci``   After the change        Load average
-=====================================  ============  ======================  ==================
-install, lint, elab, unit benches,     about 13 min  not run again
+=====================================  ============  ======================
+Part                                   Earlier run   Last run
+=====================================  ============  ======================
+install, lint, elab, unit benches,     about 13 min  11 min
 top-level tests and mutants
-coverage                               about 52 min  not finished            4 to 35
-formal                                 about 19 min  11.5 min                25 to 42
-whole run                              65 min        not estimated
-=====================================  ============  ======================  ==================
+coverage                               about 52 min  49 min (29 min of it
+                                                     the top-level build)
+formal                                 about 19 min  3.3 min
+whole run                              65 min        60 min
+=====================================  ============  ======================
 
-In the run of ``make coverage`` after the change the top-level build took
-674 s, the unit benches were built and run beside it, and 148 of the 150 runs had
-passed 35 minutes after the start. Both runs of repair_reset were still going
-after 24 minutes, against about 600 s each in the earlier ``make ci``, so the
-coverage time and an estimate of ``make ci`` are still open.
+The aim of half an hour is not met. The top-level build of the coverage
+target and the two runs of repair_reset in it, about 14 minutes each, set
+its length.
 
 8 Not run
 =========

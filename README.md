@@ -119,11 +119,11 @@ The following table gives each figure with the make target that measured it.
 | Full two-state, two-criterion scan, single reads (target 3) | at most 230,000 cycles | 162,326 cycles | `test` (scan_cycles) |
 | Line-buffer hit, remapped and plain (target 4) | 1 cycle | 1 cycle | `test` (host_remap) |
 | Miss, good or uncorrectable, remapped and plain (target 4) | RD_WAIT + 3 | 14 cycles at RD_WAIT 11, equal for all four cases | `test` (host_remap) |
-| Unit benches and top-level tests | all pass | 12 unit benches and 138 top-level runs pass, none listed as failing | `test` |
-| Mutants (deliberate test bugs) | 30, at most two waived | 30 rows: 28 killed, 0 survived, 2 waived on passing equivalence runs (M07, M09), 0 not run | `mutants` |
-| RTL line and branch coverage under Verilator | 90% each | 98.8% of lines (2,707 of 2,739) and 98.7% of branches (928 of 940) over 150 passing runs, seven exclusions with reasons | `coverage` |
-| Test plan cover points | every one reached | 46 of 46 reached | `coverage` |
-| Formal proofs | every proof passes | 10 of 10 pass (5 unbounded by k-induction, 5 bounded at depth 24 to 72) | `formal` |
+| Unit benches and top-level tests | all pass | 13 unit benches and 152 top-level runs pass, none listed as failing | `test` |
+| Mutants (deliberate test bugs) | 30, at most two waived | 34 rows: 31 killed, 0 survived, 2 waived on passing equivalence runs (M07, M09), 0 not run, 1 line gone (M20) | `mutants` |
+| RTL line and branch coverage under Verilator | 90% each | 98.9% of lines (3,527 of 3,566) and 98.4% of branches (1,214 of 1,234) over 165 passing runs, ten exclusions with reasons | `coverage` |
+| Test plan cover points | every one reached | 58 of 58 reached | `coverage` |
+| Formal proofs | every proof passes | 12 of 12 pass (6 unbounded by k-induction, 6 bounded at depth 24 to 72) | `formal` |
 | System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | not met: worst slack -62.1 ps, 13 endpoints negative (trim entry and code flops of bank 1, one APB response bit), 276 within 150 ps; 94,309 cells, 15,984 um2 | `synth` |
 | TCK after synthesis | no negative slack at 20 ns | worst slack +2,082.7 ps, set by the bound of one clk period on the crossings | `synth` |
 | Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 107,214 of 107,214 signal nets routed, 0 violations, 0 antenna nets; 105,434 cells, 17,092 um2, die 183.1 um square | `pnr` (`pnr-check`) |
@@ -200,18 +200,18 @@ Open items:
   the cycles they see on the top's register bus or the JTAG master's update
   time, so their expected values rest on that observation together with the
   ordering rule of the specification.
-- `make ci` took 65 minutes from a fresh clone on a shared 8-core machine,
-  against the aim of half an hour, most of it in the coverage builds (about 52
-  minutes) and the bounded acceptance proof of the bank (1,077 s). Its first
-  run also failed on two coverage exclusions whose lines had moved, which were
-  corrected and checked on the same coverage data. Coverage now makes one
-  build of the top-level testbench for all tests, and the long bounded proofs
-  of the bank run with ABC at unchanged depths. In one run of `make coverage`
-  on the same machine, shared at a load average of 4 to 35, the top-level
-  build took 674 s and 148 of the 150 runs passed within 35 minutes, but both
-  runs of repair_reset were still going after 24 minutes, so the coverage time
-  and the total of `make ci` are not yet measured. `make formal` took 11.5
-  minutes beside the coverage run.
+- CI time: `make ci` took 60 minutes from a fresh clone with an empty HOME
+  on the 8-core machine, against the aim of half an hour (65 minutes before).
+  Lint, elaboration, the tests and the mutants took 11 minutes and the proofs
+  3.3 minutes. Coverage took 49 minutes, 29 of them in the one build of the
+  top-level testbench, while synthesis, layout and equivalence ran beside it
+  on the same machine. The two runs of repair_reset take about 14 minutes
+  each in the shared coverage build against about 10 in a build of their own.
+  An earlier run stopped at two surviving mutants (M14, which needed a new
+  check in regs_map, and M28, whose row pointed at another copy of its line),
+  and this run ended with exit 2 on two coverage exclusions whose lines had
+  moved, which were corrected and checked with the coverage report on the
+  same merged data.
 - The bounded proof of the register bridge (depth 56) does not reach finding
   T-7 of the design review. The unit bench case tck_reset_stalled covers it.
 - Mutants M07 and M09 are waived as equivalent, on passing equivalence runs
