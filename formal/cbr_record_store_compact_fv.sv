@@ -88,6 +88,9 @@ module cbr_record_store_compact_fv
   cbr_rec_if rec_regs ();
   cbr_rec_if rec_repair ();
   cbr_trim_if trim ();
+  cbr_disturb_if disturb ();
+
+  assign disturb.cleared = 1'b1;
 
   assign rd.req_ready         = rd_req_ready;
   assign rd.rsp_valid         = rd_rsp_valid;
@@ -127,7 +130,8 @@ module cbr_record_store_compact_fv
       .cam       (cam),
       .rec_regs  (rec_regs),
       .rec_repair(rec_repair),
-      .trim      (trim)
+      .trim      (trim),
+      .disturb   (disturb)
   );
 
   // ---------------------------------------------------------------------------

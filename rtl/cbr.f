@@ -16,6 +16,7 @@ rtl/if/cbr_patrol_if.sv
 rtl/if/cbr_tdr_if.sv
 rtl/if/cbr_trim_if.sv
 rtl/if/cbr_trim_reg_if.sv
+rtl/if/cbr_disturb_if.sv
 rtl/ecc/cbr_secded_enc.sv
 rtl/ecc/cbr_secded_dec.sv
 rtl/ecc/cbr_crc32.sv
@@ -30,6 +31,7 @@ rtl/bank/cbr_sense_ref.sv
 rtl/bank/cbr_bank_arb.sv
 rtl/bank/cbr_pe_engine.sv
 rtl/bank/cbr_bank.sv
+rtl/disturb/cbr_disturb.sv
 rtl/rec/cbr_rec_log_scan.sv
 rtl/rec/cbr_rec_trim_scan.sv
 rtl/rec/cbr_rec_writer.sv

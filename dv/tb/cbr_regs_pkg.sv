@@ -103,6 +103,12 @@ package cbr_regs_pkg;
   localparam int unsigned IRQ_RAW_TRIM_CLAMP_LSB = 13;
   localparam int unsigned IRQ_RAW_TRIM_CLAMP_WIDTH = 1;
   localparam logic [31:0] IRQ_RAW_TRIM_CLAMP_MASK = 32'h00002000;
+  localparam int unsigned IRQ_RAW_REFRESH_DONE_LSB = 14;
+  localparam int unsigned IRQ_RAW_REFRESH_DONE_WIDTH = 1;
+  localparam logic [31:0] IRQ_RAW_REFRESH_DONE_MASK = 32'h00004000;
+  localparam int unsigned IRQ_RAW_REFRESH_FAILED_LSB = 15;
+  localparam int unsigned IRQ_RAW_REFRESH_FAILED_WIDTH = 1;
+  localparam logic [31:0] IRQ_RAW_REFRESH_FAILED_MASK = 32'h00008000;
 
   localparam logic [REG_ADDR_W-1:0] IRQ_EN_OFFSET = 12'h014;
   localparam logic [31:0] IRQ_EN_RESET = 32'h00000000;
@@ -148,6 +154,12 @@ package cbr_regs_pkg;
   localparam int unsigned IRQ_EN_TRIM_CLAMP_LSB = 13;
   localparam int unsigned IRQ_EN_TRIM_CLAMP_WIDTH = 1;
   localparam logic [31:0] IRQ_EN_TRIM_CLAMP_MASK = 32'h00002000;
+  localparam int unsigned IRQ_EN_REFRESH_DONE_LSB = 14;
+  localparam int unsigned IRQ_EN_REFRESH_DONE_WIDTH = 1;
+  localparam logic [31:0] IRQ_EN_REFRESH_DONE_MASK = 32'h00004000;
+  localparam int unsigned IRQ_EN_REFRESH_FAILED_LSB = 15;
+  localparam int unsigned IRQ_EN_REFRESH_FAILED_WIDTH = 1;
+  localparam logic [31:0] IRQ_EN_REFRESH_FAILED_MASK = 32'h00008000;
 
   localparam logic [REG_ADDR_W-1:0] IRQ_STATUS_OFFSET = 12'h018;
   localparam logic [31:0] IRQ_STATUS_RESET = 32'h00000000;
@@ -193,6 +205,12 @@ package cbr_regs_pkg;
   localparam int unsigned IRQ_STATUS_TRIM_CLAMP_LSB = 13;
   localparam int unsigned IRQ_STATUS_TRIM_CLAMP_WIDTH = 1;
   localparam logic [31:0] IRQ_STATUS_TRIM_CLAMP_MASK = 32'h00002000;
+  localparam int unsigned IRQ_STATUS_REFRESH_DONE_LSB = 14;
+  localparam int unsigned IRQ_STATUS_REFRESH_DONE_WIDTH = 1;
+  localparam logic [31:0] IRQ_STATUS_REFRESH_DONE_MASK = 32'h00004000;
+  localparam int unsigned IRQ_STATUS_REFRESH_FAILED_LSB = 15;
+  localparam int unsigned IRQ_STATUS_REFRESH_FAILED_WIDTH = 1;
+  localparam logic [31:0] IRQ_STATUS_REFRESH_FAILED_MASK = 32'h00008000;
 
   // ---------------------------------------------------------------------------
   // Configuration
@@ -711,6 +729,7 @@ package cbr_regs_pkg;
   localparam int unsigned REPAIR_CTRL_MODE_COPY = 0;
   localparam int unsigned REPAIR_CTRL_MODE_NO_COPY = 1;
   localparam int unsigned REPAIR_CTRL_MODE_PATCH = 2;
+  localparam int unsigned REPAIR_CTRL_MODE_REFRESH = 3;
   localparam int unsigned REPAIR_CTRL_SECT_LSB = 16;
   localparam int unsigned REPAIR_CTRL_SECT_WIDTH = 9;
   localparam logic [31:0] REPAIR_CTRL_SECT_MASK = 32'h01FF0000;
@@ -752,6 +771,8 @@ package cbr_regs_pkg;
   localparam int unsigned REPAIR_STATUS_STATUS_RECORD_ERROR = 3;
   localparam int unsigned REPAIR_STATUS_STATUS_REFUSED = 4;
   localparam int unsigned REPAIR_STATUS_STATUS_FAILED_READ = 5;
+  localparam int unsigned REPAIR_STATUS_STATUS_KEPT_ON_SPARE = 6;
+  localparam int unsigned REPAIR_STATUS_STATUS_DROPPED = 7;
   localparam int unsigned REPAIR_STATUS_RETIRED_LSB = 8;
   localparam int unsigned REPAIR_STATUS_RETIRED_WIDTH = 4;
   localparam logic [31:0] REPAIR_STATUS_RETIRED_MASK = 32'h00000F00;
@@ -773,12 +794,16 @@ package cbr_regs_pkg;
   localparam int unsigned REPAIR_CMD_MODE_COPY = 0;
   localparam int unsigned REPAIR_CMD_MODE_NO_COPY = 1;
   localparam int unsigned REPAIR_CMD_MODE_PATCH = 2;
+  localparam int unsigned REPAIR_CMD_MODE_REFRESH = 3;
   localparam int unsigned REPAIR_CMD_SECT_LSB = 16;
-  localparam int unsigned REPAIR_CMD_SECT_WIDTH = 8;
-  localparam logic [31:0] REPAIR_CMD_SECT_MASK = 32'h00FF0000;
+  localparam int unsigned REPAIR_CMD_SECT_WIDTH = 9;
+  localparam logic [31:0] REPAIR_CMD_SECT_MASK = 32'h01FF0000;
   localparam int unsigned REPAIR_CMD_BANK_LSB = 28;
   localparam int unsigned REPAIR_CMD_BANK_WIDTH = 1;
   localparam logic [31:0] REPAIR_CMD_BANK_MASK = 32'h10000000;
+  localparam int unsigned REPAIR_CMD_QUEUED_LSB = 30;
+  localparam int unsigned REPAIR_CMD_QUEUED_WIDTH = 1;
+  localparam logic [31:0] REPAIR_CMD_QUEUED_MASK = 32'h40000000;
   localparam int unsigned REPAIR_CMD_AUTO_LSB = 31;
   localparam int unsigned REPAIR_CMD_AUTO_WIDTH = 1;
   localparam logic [31:0] REPAIR_CMD_AUTO_MASK = 32'h80000000;
@@ -991,9 +1016,116 @@ package cbr_regs_pkg;
   localparam logic [31:0] TRIM_TABLE_EV_MASK = 32'h1F000000;
 
   // ---------------------------------------------------------------------------
+  // Read-disturb counters and refresh
+  // ---------------------------------------------------------------------------
+
+  localparam logic [REG_ADDR_W-1:0] DISTURB_THRESHOLD_OFFSET = 12'hB00;
+  localparam logic [31:0] DISTURB_THRESHOLD_RESET = 32'h00100000;
+  localparam int unsigned DISTURB_THRESHOLD_VALUE_LSB = 0;
+  localparam int unsigned DISTURB_THRESHOLD_VALUE_WIDTH = 31;
+  localparam logic [31:0] DISTURB_THRESHOLD_VALUE_MASK = 32'h7FFFFFFF;
+
+  localparam logic [REG_ADDR_W-1:0] DISTURB_CTRL_OFFSET = 12'hB04;
+  localparam logic [31:0] DISTURB_CTRL_RESET = 32'h00000000;
+  localparam int unsigned DISTURB_CTRL_AUTO_REFRESH_LSB = 0;
+  localparam int unsigned DISTURB_CTRL_AUTO_REFRESH_WIDTH = 1;
+  localparam logic [31:0] DISTURB_CTRL_AUTO_REFRESH_MASK = 32'h00000001;
+
+  localparam logic [REG_ADDR_W-1:0] DISTURB_SEL_OFFSET = 12'hB08;
+  localparam logic [31:0] DISTURB_SEL_RESET = 32'h00000000;
+  localparam int unsigned DISTURB_SEL_SECT_LSB = 0;
+  localparam int unsigned DISTURB_SEL_SECT_WIDTH = 9;
+  localparam logic [31:0] DISTURB_SEL_SECT_MASK = 32'h000001FF;
+  localparam int unsigned DISTURB_SEL_BANK_LSB = 12;
+  localparam int unsigned DISTURB_SEL_BANK_WIDTH = 1;
+  localparam logic [31:0] DISTURB_SEL_BANK_MASK = 32'h00001000;
+  localparam int unsigned DISTURB_SEL_VALID_LSB = 31;
+  localparam int unsigned DISTURB_SEL_VALID_WIDTH = 1;
+  localparam logic [31:0] DISTURB_SEL_VALID_MASK = 32'h80000000;
+
+  localparam logic [REG_ADDR_W-1:0] DISTURB_COUNT_OFFSET = 12'hB0C;
+  localparam logic [31:0] DISTURB_COUNT_RESET = 32'h00000000;
+  localparam int unsigned DISTURB_COUNT_COUNT_LSB = 0;
+  localparam int unsigned DISTURB_COUNT_COUNT_WIDTH = 31;
+  localparam logic [31:0] DISTURB_COUNT_COUNT_MASK = 32'h7FFFFFFF;
+  localparam int unsigned DISTURB_COUNT_PENDING_LSB = 31;
+  localparam int unsigned DISTURB_COUNT_PENDING_WIDTH = 1;
+  localparam logic [31:0] DISTURB_COUNT_PENDING_MASK = 32'h80000000;
+
+  localparam logic [REG_ADDR_W-1:0] DISTURB_QUEUE_OFFSET = 12'hB10;
+  localparam logic [31:0] DISTURB_QUEUE_RESET = 32'h00000000;
+  localparam int unsigned DISTURB_QUEUE_COUNT0_LSB = 0;
+  localparam int unsigned DISTURB_QUEUE_COUNT0_WIDTH = 3;
+  localparam logic [31:0] DISTURB_QUEUE_COUNT0_MASK = 32'h00000007;
+  localparam int unsigned DISTURB_QUEUE_COUNT1_LSB = 4;
+  localparam int unsigned DISTURB_QUEUE_COUNT1_WIDTH = 3;
+  localparam logic [31:0] DISTURB_QUEUE_COUNT1_MASK = 32'h00000070;
+
+  localparam logic [REG_ADDR_W-1:0] REFRESH_STATUS_OFFSET = 12'hB14;
+  localparam logic [31:0] REFRESH_STATUS_RESET = 32'h00000000;
+  localparam int unsigned REFRESH_STATUS_BUSY_LSB = 0;
+  localparam int unsigned REFRESH_STATUS_BUSY_WIDTH = 1;
+  localparam logic [31:0] REFRESH_STATUS_BUSY_MASK = 32'h00000001;
+  localparam int unsigned REFRESH_STATUS_DONE_LSB = 1;
+  localparam int unsigned REFRESH_STATUS_DONE_WIDTH = 1;
+  localparam logic [31:0] REFRESH_STATUS_DONE_MASK = 32'h00000002;
+  localparam int unsigned REFRESH_STATUS_STATUS_LSB = 4;
+  localparam int unsigned REFRESH_STATUS_STATUS_WIDTH = 3;
+  localparam logic [31:0] REFRESH_STATUS_STATUS_MASK = 32'h00000070;
+  localparam int unsigned REFRESH_STATUS_STATUS_OK = 0;
+  localparam int unsigned REFRESH_STATUS_STATUS_NO_SPARE = 1;
+  localparam int unsigned REFRESH_STATUS_STATUS_UNCORRECTABLE = 2;
+  localparam int unsigned REFRESH_STATUS_STATUS_RECORD_ERROR = 3;
+  localparam int unsigned REFRESH_STATUS_STATUS_REFUSED = 4;
+  localparam int unsigned REFRESH_STATUS_STATUS_FAILED_READ = 5;
+  localparam int unsigned REFRESH_STATUS_STATUS_KEPT_ON_SPARE = 6;
+  localparam int unsigned REFRESH_STATUS_STATUS_DROPPED = 7;
+  localparam int unsigned REFRESH_STATUS_RETIRED_LSB = 8;
+  localparam int unsigned REFRESH_STATUS_RETIRED_WIDTH = 4;
+  localparam logic [31:0] REFRESH_STATUS_RETIRED_MASK = 32'h00000F00;
+  localparam int unsigned REFRESH_STATUS_SPARE_LSB = 12;
+  localparam int unsigned REFRESH_STATUS_SPARE_WIDTH = 3;
+  localparam logic [31:0] REFRESH_STATUS_SPARE_MASK = 32'h00007000;
+  localparam int unsigned REFRESH_STATUS_FAIL_LINE_LSB = 16;
+  localparam int unsigned REFRESH_STATUS_FAIL_LINE_WIDTH = 9;
+  localparam logic [31:0] REFRESH_STATUS_FAIL_LINE_MASK = 32'h01FF0000;
+
+  localparam logic [REG_ADDR_W-1:0] REFRESH_LAST_OFFSET = 12'hB18;
+  localparam logic [31:0] REFRESH_LAST_RESET = 32'h00000000;
+  localparam int unsigned REFRESH_LAST_SECT_LSB = 0;
+  localparam int unsigned REFRESH_LAST_SECT_WIDTH = 8;
+  localparam logic [31:0] REFRESH_LAST_SECT_MASK = 32'h000000FF;
+  localparam int unsigned REFRESH_LAST_SOURCE_LSB = 16;
+  localparam int unsigned REFRESH_LAST_SOURCE_WIDTH = 9;
+  localparam logic [31:0] REFRESH_LAST_SOURCE_MASK = 32'h01FF0000;
+  localparam int unsigned REFRESH_LAST_BANK_LSB = 28;
+  localparam int unsigned REFRESH_LAST_BANK_WIDTH = 1;
+  localparam logic [31:0] REFRESH_LAST_BANK_MASK = 32'h10000000;
+  localparam int unsigned REFRESH_LAST_AUTO_LSB = 31;
+  localparam int unsigned REFRESH_LAST_AUTO_WIDTH = 1;
+  localparam logic [31:0] REFRESH_LAST_AUTO_MASK = 32'h80000000;
+
+  localparam logic [REG_ADDR_W-1:0] REFRESH_COUNT_OFFSET = 12'hB1C;
+  localparam logic [31:0] REFRESH_COUNT_RESET = 32'h00000000;
+  localparam int unsigned REFRESH_COUNT_VALUE_LSB = 0;
+  localparam int unsigned REFRESH_COUNT_VALUE_WIDTH = 32;
+  localparam logic [31:0] REFRESH_COUNT_VALUE_MASK = 32'hFFFFFFFF;
+
+  localparam logic [REG_ADDR_W-1:0] DISTURB_QUEUE_ENTRY_OFFSET = 12'hB20;
+  localparam int unsigned DISTURB_QUEUE_ENTRY_COUNT = 8;
+  localparam int unsigned DISTURB_QUEUE_ENTRY_STEP = 4;
+  localparam logic [31:0] DISTURB_QUEUE_ENTRY_RESET = 32'h00000000;
+  localparam int unsigned DISTURB_QUEUE_ENTRY_SECT_LSB = 0;
+  localparam int unsigned DISTURB_QUEUE_ENTRY_SECT_WIDTH = 9;
+  localparam logic [31:0] DISTURB_QUEUE_ENTRY_SECT_MASK = 32'h000001FF;
+  localparam int unsigned DISTURB_QUEUE_ENTRY_VALID_LSB = 31;
+  localparam int unsigned DISTURB_QUEUE_ENTRY_VALID_WIDTH = 1;
+  localparam logic [31:0] DISTURB_QUEUE_ENTRY_VALID_MASK = 32'h80000000;
+
+  // ---------------------------------------------------------------------------
   // Every register, banks and words expanded
   // ---------------------------------------------------------------------------
-  localparam int unsigned REG_COUNT = 290;
+  localparam int unsigned REG_COUNT = 306;
 
   localparam string REG_NAME[REG_COUNT] = '{
       "ID",
@@ -1285,7 +1417,23 @@ package cbr_regs_pkg;
       "TRIM_TABLE12",
       "TRIM_TABLE13",
       "TRIM_TABLE14",
-      "TRIM_TABLE15"
+      "TRIM_TABLE15",
+      "DISTURB_THRESHOLD",
+      "DISTURB_CTRL",
+      "DISTURB_SEL",
+      "DISTURB_COUNT",
+      "DISTURB_QUEUE",
+      "REFRESH_STATUS",
+      "REFRESH_LAST",
+      "REFRESH_COUNT",
+      "DISTURB_QUEUE_ENTRY0",
+      "DISTURB_QUEUE_ENTRY1",
+      "DISTURB_QUEUE_ENTRY2",
+      "DISTURB_QUEUE_ENTRY3",
+      "DISTURB_QUEUE_ENTRY4",
+      "DISTURB_QUEUE_ENTRY5",
+      "DISTURB_QUEUE_ENTRY6",
+      "DISTURB_QUEUE_ENTRY7"
   };
 
   localparam logic [REG_ADDR_W-1:0] REG_ADDR[REG_COUNT] = '{
@@ -1578,7 +1726,23 @@ package cbr_regs_pkg;
       12'hA70,
       12'hA74,
       12'hA78,
-      12'hA7C
+      12'hA7C,
+      12'hB00,
+      12'hB04,
+      12'hB08,
+      12'hB0C,
+      12'hB10,
+      12'hB14,
+      12'hB18,
+      12'hB1C,
+      12'hB20,
+      12'hB24,
+      12'hB28,
+      12'hB2C,
+      12'hB30,
+      12'hB34,
+      12'hB38,
+      12'hB3C
   };
 
   localparam logic [31:0] REG_RESET[REG_COUNT] = '{
@@ -1871,6 +2035,22 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
+      32'h00100000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000
   };
 
@@ -1879,9 +2059,9 @@ package cbr_regs_pkg;
       32'h00000FC0,
       32'h00000001,
       32'h00000001,
-      32'h00003FFF,
-      32'h00003FFF,
-      32'h00003FFF,
+      32'h0000FFFF,
+      32'h0000FFFF,
+      32'h0000FFFF,
       32'h0000001F,
       32'h000000FF,
       32'h000000FF,
@@ -2129,7 +2309,7 @@ package cbr_regs_pkg;
       32'hFFFFFFFF,
       32'hFFFFFFFF,
       32'h01FF7F73,
-      32'h90FF31FF,
+      32'hD1FF31FF,
       32'h00000733,
       32'h000FFFFF,
       32'h00FF00FF,
@@ -2164,7 +2344,23 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h00000000
+      32'h00000000,
+      32'h7FFFFFFF,
+      32'h00000001,
+      32'h800011FF,
+      32'hFFFFFFFF,
+      32'h00000077,
+      32'h01FF7F73,
+      32'h91FF00FF,
+      32'hFFFFFFFF,
+      32'h800001FF,
+      32'h800001FF,
+      32'h800001FF,
+      32'h800001FF,
+      32'h800001FF,
+      32'h800001FF,
+      32'h800001FF,
+      32'h800001FF
   };
 
   localparam logic [31:0] REG_RW_MASK[REG_COUNT] = '{
@@ -2173,7 +2369,7 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h00003FFF,
+      32'h0000FFFF,
       32'h00000000,
       32'h0000001F,
       32'h000000FF,
@@ -2457,7 +2653,23 @@ package cbr_regs_pkg;
       32'h1F1F1FFF,
       32'h1F1F1FFF,
       32'h1F1F1FFF,
-      32'h1F1F1FFF
+      32'h1F1F1FFF,
+      32'h7FFFFFFF,
+      32'h00000001,
+      32'h000011FF,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000
   };
 
   localparam logic [31:0] REG_W1C_MASK[REG_COUNT] = '{
@@ -2465,7 +2677,7 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h00003FFF,
+      32'h0000FFFF,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -2750,6 +2962,22 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000
   };
 
@@ -3002,6 +3230,22 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h80000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -3336,7 +3580,23 @@ package cbr_regs_pkg;
       1'b0,
       1'b0,
       1'b0,
-      1'b0
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1
   };
 
   localparam bit REG_TEST_MODE[REG_COUNT] = '{
@@ -3434,6 +3694,22 @@ package cbr_regs_pkg;
       1'b1,
       1'b1,
       1'b1,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
       1'b0,
       1'b0,
       1'b0,
@@ -3922,7 +4198,23 @@ package cbr_regs_pkg;
       1'b1,
       1'b1,
       1'b1,
-      1'b1
+      1'b1,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0
   };
 
 endpackage

@@ -147,7 +147,7 @@ module cbr_record_store_props
 
   p_shadow_holds_table :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_q && cam_sh_we |-> cam_sh_valid == (table_q[cam_sh_spare].state == SPARE_MAPPED)
+      write_q && cam_sh_we |-> cam_sh_valid == spare_in_use(table_q[cam_sh_spare].state)
       && (!cam_sh_valid || cam_sh_lsect == table_q[cam_sh_spare].lsect))
   else $error("shadow entry differs from the committed table");
 

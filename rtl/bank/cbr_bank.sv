@@ -25,7 +25,11 @@ module cbr_bank
 
     cbr_pe_if.engine rec_pe,
     cbr_pe_if.engine repair_pe,
-    cbr_pe_if.engine user_pe
+    cbr_pe_if.engine user_pe,
+
+    // erase of a sector ended OK, for its read-disturb counter
+    output logic               erase_ok,
+    output logic [PSECT_W-1:0] erase_psect
 );
 
   localparam int unsigned TAG_W = 7;
@@ -165,12 +169,14 @@ module cbr_bank
   cbr_pe_engine #(
       .BANK_ID(BANK_ID)
   ) u_pe_engine (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .cfg    (pe_cfg),
-      .cmd    (pe_cmd),
-      .rd     (pe_rd),
-      .hv_hold(hv_hold)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (pe_cfg),
+      .cmd        (pe_cmd),
+      .rd         (pe_rd),
+      .hv_hold    (hv_hold),
+      .erase_ok   (erase_ok),
+      .erase_psect(erase_psect)
   );
 
   // ---------------------------------------------------------------------------

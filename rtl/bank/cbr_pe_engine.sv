@@ -16,7 +16,11 @@ module cbr_pe_engine
     input cfg_t cfg,
     cbr_pe_if.engine cmd,
     cbr_bank_if.client rd,
-    output logic hv_hold
+    output logic hv_hold,
+
+    // erase of a sector ended OK
+    output logic               erase_ok,
+    output logic [PSECT_W-1:0] erase_psect
 );
 
   // ---------------------------------------------------------------------------
@@ -348,6 +352,9 @@ module cbr_pe_engine
   assign cmd.done = done;
   assign cmd.status = status;
   assign cmd.pulses = pulses;
+
+  assign erase_ok = done && status == PE_OK && op == PE_ERASE;
+  assign erase_psect = psect;
 
   assign rd.req_valid = req_valid;
   assign rd.req_op = req_op;

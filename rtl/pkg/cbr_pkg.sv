@@ -141,7 +141,7 @@ package cbr_pkg;
     SPARE_FREE    = 2'd0,
     SPARE_MAPPED  = 2'd1,
     SPARE_RETIRED = 2'd2,
-    SPARE_BAD     = 2'd3
+    SPARE_HOME    = 2'd3
   } spare_state_e;
 
   typedef struct packed {
@@ -150,6 +150,25 @@ package cbr_pkg;
   } spare_entry_t;
 
   typedef spare_entry_t [SPARES-1:0] spare_table_t;
+
+  // mapped by a repair, or borrowed by a refresh with the home sector good
+  function automatic logic spare_in_use(input spare_state_e state);
+    return (state == SPARE_MAPPED) || (state == SPARE_HOME);
+  endfunction
+
+  // A table maps each logical sector to at most one spare.
+  function automatic logic spare_table_ok(input spare_table_t table_in);
+    logic ok;
+    ok = 1'b1;
+    for (int first = 0; first < SPARES; first++) begin
+      for (int second = first + 1; second < SPARES; second++) begin
+        if (spare_in_use(table_in[first].state) && spare_in_use(table_in[second].state) &&
+            table_in[first].lsect == table_in[second].lsect)
+          ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Repair record and log
@@ -208,7 +227,8 @@ package cbr_pkg;
   typedef enum logic [1:0] {
     REPAIR_COPY    = 2'd0,
     REPAIR_NO_COPY = 2'd1,
-    REPAIR_PATCH   = 2'd2
+    REPAIR_PATCH   = 2'd2,
+    REPAIR_REFRESH = 2'd3
   } repair_mode_e;
 
   typedef enum logic [2:0] {
@@ -217,8 +237,26 @@ package cbr_pkg;
     REPAIR_UNCORRECTABLE = 3'd2,
     REPAIR_RECORD_ERROR  = 3'd3,
     REPAIR_REFUSED       = 3'd4,
-    REPAIR_FAILED_READ   = 3'd5
+    REPAIR_FAILED_READ   = 3'd5,
+    REPAIR_KEPT_ON_SPARE = 3'd6,
+    REPAIR_DROPPED       = 3'd7
   } repair_status_e;
+
+  // ---------------------------------------------------------------------------
+  // Read-disturb counters and refresh queue
+  // ---------------------------------------------------------------------------
+  localparam int unsigned DISTURB_COUNT_W = 31;
+  localparam int unsigned DISTURB_SECTORS = PSECT_INFO_BASE;  // main and spare ids
+  localparam int unsigned REFRESH_QUEUE = 4;
+  localparam int unsigned REFRESH_QUEUE_W = 3;  // entry count, 0 to 4
+  localparam logic [DISTURB_COUNT_W-1:0] DISTURB_THRESHOLD_RESET = 31'd1048576;
+
+  typedef logic [DISTURB_COUNT_W-1:0] disturb_count_t;
+
+  typedef struct packed {
+    logic           pending;
+    disturb_count_t count;
+  } disturb_word_t;
 
   // ---------------------------------------------------------------------------
   // Configuration from the register block

@@ -74,19 +74,6 @@ module cbr_rec_log_scan
     return result;
   endfunction
 
-  function automatic logic table_sane(input spare_table_t table_in);
-    logic sane;
-    sane = 1'b1;
-    for (int first = 0; first < SPARES; first++) begin
-      if (table_in[first].state == SPARE_BAD) sane = 1'b0;
-      for (int second = first + 1; second < SPARES; second++) begin
-        if (table_in[first].state == SPARE_MAPPED && table_in[second].state == SPARE_MAPPED &&
-            table_in[first].lsect == table_in[second].lsect)
-          sane = 1'b0;
-      end
-    end
-    return sane;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // State
@@ -149,7 +136,7 @@ module cbr_rec_log_scan
                       (copy_data_q[0] == copy_data_q[2]);
 
   assign accept = check_valid_q && crc_out_valid && (check_record_q.rtype == RECORD_TYPE) &&
-                  (check_record_q.crc == crc_out) && table_sane(
+                  (check_record_q.crc == crc_out) && spare_table_ok(
       check_record_q.table_
   );
 

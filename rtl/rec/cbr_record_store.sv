@@ -24,7 +24,8 @@ module cbr_record_store
     cbr_cam_upd_if.writer cam,
     cbr_rec_if.store      rec_regs,
     cbr_rec_if.store      rec_repair,
-    cbr_trim_if.store     trim
+    cbr_trim_if.store     trim,
+    cbr_disturb_if.store  disturb
 );
 
   // ---------------------------------------------------------------------------
@@ -376,11 +377,14 @@ module cbr_record_store
   // ---------------------------------------------------------------------------
   // CAM shadow
   // ---------------------------------------------------------------------------
+  logic swap_go;
+
   assign cam.sh_we = (state_q == ST_SHADOW);
   assign cam.sh_spare = shadow_index_q;
-  assign cam.sh_valid = (write_table_q[shadow_index_q].state == SPARE_MAPPED);
+  assign cam.sh_valid = spare_in_use(write_table_q[shadow_index_q].state);
   assign cam.sh_lsect = write_table_q[shadow_index_q].lsect;
-  assign cam.swap = (state_q == ST_SWAP);
+  assign swap_go = !boot_q || disturb.cleared;
+  assign cam.swap = (state_q == ST_SWAP) && swap_go;
 
   // ---------------------------------------------------------------------------
   // Issuer arbitration, repair first
@@ -557,8 +561,9 @@ module cbr_record_store
           if (shadow_index_q == SPARE_LAST) state_q <= ST_SWAP;
         end
 
+        // the boot swaps once the disturb counters are cleared
         ST_SWAP: begin
-          state_q <= ST_SWAP_WAIT;
+          if (swap_go) state_q <= ST_SWAP_WAIT;
         end
 
         ST_SWAP_WAIT: begin

@@ -51,6 +51,12 @@ module cbr_apb_regs
     // temperature trim
     cbr_trim_reg_if.regs trim,
 
+    // read-disturb counters and refresh queues
+    cbr_disturb_if.regs   disturb_0,
+    cbr_disturb_if.regs   disturb_1,
+    cbr_disturb_if.issuer refresh_0,
+    cbr_disturb_if.issuer refresh_1,
+
     output logic irq
 );
 
@@ -369,6 +375,29 @@ module cbr_apb_regs
       .repair_done_event  (repair_done_event),
       .repair_failed_event(repair_failed_event)
   );
+
+  // ---------------------------------------------------------------------------
+  // Read-disturb counters and refresh
+  // ---------------------------------------------------------------------------
+  assign disturb_0.threshold  = DISTURB_THRESHOLD_RESET;
+  assign disturb_0.read_req   = 1'b0;
+  assign disturb_0.read_psect = '0;
+  assign disturb_1.threshold  = DISTURB_THRESHOLD_RESET;
+  assign disturb_1.read_req   = 1'b0;
+  assign disturb_1.read_psect = '0;
+  assign refresh_0.take       = 1'b0;
+  assign refresh_1.take       = 1'b0;
+  assign repair.cmd_queued    = 1'b0;
+  assign repair.cmd_psect     = '0;
+  assign repair.cand_valid    = cand_valid;
+  assign repair.cand_lsect    = cand_lsect;
+
+  logic unused_disturb;
+  assign unused_disturb = ^{disturb_0.read_valid, disturb_0.read_word, disturb_0.queue_valid,
+                            disturb_0.queue_psect, disturb_1.read_valid, disturb_1.read_word,
+                            disturb_1.queue_valid, disturb_1.queue_psect, refresh_0.queue_valid,
+                            refresh_0.queue_psect, refresh_1.queue_valid, refresh_1.queue_psect,
+                            repair.result_lsect, repair.result_source};
 
   // ---------------------------------------------------------------------------
   // Patrol

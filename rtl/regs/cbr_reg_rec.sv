@@ -60,20 +60,6 @@ module cbr_reg_rec
     return result;
   endfunction
 
-  // the acceptance rule of a table at boot
-  function automatic logic table_sane(input spare_table_t table_in);
-    logic sane;
-    sane = 1'b1;
-    for (int first = 0; first < SPARES; first++) begin
-      if (table_in[first].state == SPARE_BAD) sane = 1'b0;
-      for (int second = first + 1; second < SPARES; second++) begin
-        if (table_in[first].state == SPARE_MAPPED && table_in[second].state == SPARE_MAPPED &&
-            table_in[first].lsect == table_in[second].lsect)
-          sane = 1'b0;
-      end
-    end
-    return sane;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Interface bundles as bank arrays
@@ -233,7 +219,7 @@ module cbr_reg_rec
 
     // The table check works on the stored table, so it settles early in the
     // cycle and never waits for the decode of the access.
-    assign table_bad[bank] = !table_sane(rec_write_table[bank]);
+    assign table_bad[bank] = !spare_table_ok(rec_write_table[bank]);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin

@@ -22,7 +22,11 @@ module cbr_repair
     cbr_pe_if.issuer   pe_0,
     cbr_pe_if.issuer   pe_1,
     cbr_rec_if.issuer  rec_0,
-    cbr_rec_if.issuer  rec_1
+    cbr_rec_if.issuer  rec_1,
+
+    // sector events for the read-disturb counters
+    cbr_disturb_if.engine dist_0,
+    cbr_disturb_if.engine dist_1
 );
 
   // ---------------------------------------------------------------------------
@@ -158,7 +162,7 @@ module cbr_repair
   always_comb begin
     for (int spare = 0; spare < SPARES; spare++) begin
       free_spare[spare] = table_q[spare].state == SPARE_FREE;
-      old_spare[spare]  = (table_q[spare].state == SPARE_MAPPED) &&
+      old_spare[spare]  = spare_in_use(table_q[spare].state) &&
                           (table_q[spare].lsect == lsect_q);
     end
   end
@@ -477,6 +481,17 @@ module cbr_repair
   assign cmd.fail_line        = fail_line_q;
   assign cmd.hold             = port_on;
   assign cmd.hold_lsect       = lsect_q;
+  assign cmd.result_lsect     = lsect_q;
+  assign cmd.result_source    = source_psect;
+
+  assign dist_0.release_valid = 1'b0;
+  assign dist_0.release_psect = '0;
+  assign dist_0.clear_valid   = 1'b0;
+  assign dist_0.clear_psect   = '0;
+  assign dist_1.release_valid = 1'b0;
+  assign dist_1.release_psect = '0;
+  assign dist_1.clear_valid   = 1'b0;
+  assign dist_1.clear_psect   = '0;
 
   // ---------------------------------------------------------------------------
   // Bank ports, constant while not in use
@@ -521,6 +536,10 @@ module cbr_repair
   logic unused_inputs;
   assign unused_inputs = ^{
     cfg,
+    cmd.cmd_queued,
+    cmd.cmd_psect,
+    cmd.cand_valid,
+    cmd.cand_lsect,
     rd_0.rsp_raw,
     rd_0.rsp_voted,
     rd_0.rsp_single,

@@ -125,12 +125,16 @@ module cbr_top
   cbr_trim_reg_if trim_regs ();
   cbr_trim_if trim_0 ();
   cbr_trim_if trim_1 ();
+  cbr_disturb_if disturb_0 ();
+  cbr_disturb_if disturb_1 ();
 
   cfg_t cfg_bank_0;
   cfg_t cfg_bank_1;
   ref_t [NUM_BANKS-1:0] bank_nominal;
   logic [NUM_BANKS-1:0] repair_hold;
   logic [NUM_BANKS-1:0] rec_hold;
+  logic [NUM_BANKS-1:0] erase_ok;
+  logic [NUM_BANKS-1:0][PSECT_W-1:0] erase_psect;
 
   // ---------------------------------------------------------------------------
   // Host read port and remap CAM
@@ -221,7 +225,9 @@ module cbr_top
       .test_rd        (test_rd_0),
       .rec_pe         (rec_pe_0),
       .repair_pe      (repair_pe_0),
-      .user_pe        (user_pe_0)
+      .user_pe        (user_pe_0),
+      .erase_ok       (erase_ok[0]),
+      .erase_psect    (erase_psect[0])
   );
 
   cbr_bank #(
@@ -242,7 +248,9 @@ module cbr_top
       .test_rd        (test_rd_1),
       .rec_pe         (rec_pe_1),
       .repair_pe      (repair_pe_1),
-      .user_pe        (user_pe_1)
+      .user_pe        (user_pe_1),
+      .erase_ok       (erase_ok[1]),
+      .erase_psect    (erase_psect[1])
   );
 
   // ---------------------------------------------------------------------------
@@ -259,7 +267,8 @@ module cbr_top
       .cam       (cam_upd_0),
       .rec_regs  (rec_regs_0),
       .rec_repair(rec_repair_0),
-      .trim      (trim_0)
+      .trim      (trim_0),
+      .disturb   (disturb_0)
   );
 
   cbr_record_store #(
@@ -273,7 +282,33 @@ module cbr_top
       .cam       (cam_upd_1),
       .rec_regs  (rec_regs_1),
       .rec_repair(rec_repair_1),
-      .trim      (trim_1)
+      .trim      (trim_1),
+      .disturb   (disturb_1)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read-disturb counters
+  // ---------------------------------------------------------------------------
+  cbr_disturb #(
+      .BANK_ID(0)
+  ) u_disturb_0 (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .macro      (macro_0),
+      .erase_ok   (erase_ok[0]),
+      .erase_psect(erase_psect[0]),
+      .counters   (disturb_0)
+  );
+
+  cbr_disturb #(
+      .BANK_ID(1)
+  ) u_disturb_1 (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .macro      (macro_1),
+      .erase_ok   (erase_ok[1]),
+      .erase_psect(erase_psect[1]),
+      .counters   (disturb_1)
   );
 
   assign bank_ready[0] = rec_regs_0.ready;
@@ -311,6 +346,10 @@ module cbr_top
       .hostlog      (hostlog),
       .bridge       (regbus),
       .trim         (trim_regs),
+      .disturb_0    (disturb_0),
+      .disturb_1    (disturb_1),
+      .refresh_0    (disturb_0),
+      .refresh_1    (disturb_1),
       .irq          (irq)
   );
 
@@ -347,7 +386,9 @@ module cbr_top
       .pe_0        (repair_pe_0),
       .pe_1        (repair_pe_1),
       .rec_0       (rec_repair_0),
-      .rec_1       (rec_repair_1)
+      .rec_1       (rec_repair_1),
+      .dist_0      (disturb_0),
+      .dist_1      (disturb_1)
   );
 
   // ---------------------------------------------------------------------------

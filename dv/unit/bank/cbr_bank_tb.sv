@@ -63,7 +63,9 @@ module cbr_bank_tb;
       .test_rd        (test_rd),
       .rec_pe         (rec_pe),
       .repair_pe      (repair_pe),
-      .user_pe        (user_pe)
+      .user_pe        (user_pe),
+      .erase_ok       (),
+      .erase_psect    ()
   );
 
   cbr_bank_macro_stub u_stub (

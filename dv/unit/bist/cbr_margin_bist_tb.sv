@@ -110,7 +110,9 @@ module cbr_margin_bist_tb;
       .test_rd        (test_rd),
       .rec_pe         (rec_pe),
       .repair_pe      (repair_pe),
-      .user_pe        (user_pe)
+      .user_pe        (user_pe),
+      .erase_ok       (),
+      .erase_psect    ()
   );
 
   cbr_bank #(
@@ -131,7 +133,9 @@ module cbr_margin_bist_tb;
       .test_rd        (test_rd_1),
       .rec_pe         (rec_pe_1),
       .repair_pe      (repair_pe_1),
-      .user_pe        (user_pe_1)
+      .user_pe        (user_pe_1),
+      .erase_ok       (),
+      .erase_psect    ()
   );
 
   logic [NUM_BANKS-1:0]              fm_rd_strobe;

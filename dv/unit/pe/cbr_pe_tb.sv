@@ -22,12 +22,14 @@ module cbr_pe_tb;
   cbr_pe_engine #(
       .BANK_ID(0)
   ) u_dut (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .cfg    (cfg),
-      .cmd    (pe),
-      .rd     (bank),
-      .hv_hold(hv_hold)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg),
+      .cmd        (pe),
+      .rd         (bank),
+      .hv_hold    (hv_hold),
+      .erase_ok   (),
+      .erase_psect()
   );
 
   cbr_pe_bank_stub u_stub (

@@ -5,6 +5,7 @@ rtl/if/cbr_pe_if.sv
 rtl/if/cbr_cam_upd_if.sv
 rtl/if/cbr_rec_if.sv
 rtl/if/cbr_trim_if.sv
+rtl/if/cbr_disturb_if.sv
 rtl/ecc/cbr_crc32.sv
 rtl/rec/cbr_rec_log_scan.sv
 rtl/rec/cbr_rec_trim_scan.sv

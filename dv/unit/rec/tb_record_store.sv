@@ -90,6 +90,9 @@ module tb_record_store;
   cbr_rec_if rec_regs ();
   cbr_rec_if rec_repair ();
   cbr_trim_if trim ();
+  cbr_disturb_if disturb ();
+
+  assign disturb.cleared = 1'b1;
 
   cbr_record_store #(
       .BANK_ID(0)
@@ -102,7 +105,8 @@ module tb_record_store;
       .cam       (cam),
       .rec_regs  (rec_regs),
       .rec_repair(rec_repair),
-      .trim      (trim)
+      .trim      (trim),
+      .disturb   (disturb)
   );
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -578,10 +582,9 @@ module tb_record_store;
     if (fields.rtype != RECORD_TYPE) return 1'b0;
     if (crc32_body(record[DATA_W-1:32]) != fields.crc) return 1'b0;
     for (int first = 0; first < SPARES; first++) begin
-      if (fields.table_[first].state == SPARE_BAD) return 1'b0;
       for (int second = first + 1; second < SPARES; second++)
-      if (fields.table_[first].state == SPARE_MAPPED &&
-            fields.table_[second].state == SPARE_MAPPED &&
+      if (fields.table_[first].state inside {SPARE_MAPPED, SPARE_HOME} &&
+            fields.table_[second].state inside {SPARE_MAPPED, SPARE_HOME} &&
             fields.table_[first].lsect == fields.table_[second].lsect)
         return 1'b0;
     end
@@ -763,7 +766,7 @@ module tb_record_store;
         int lsect;
         do lsect = $urandom_range(255); while (used[lsect]);
         used[lsect] = 1'b1;
-        table_out[spare].state = SPARE_MAPPED;
+        table_out[spare].state = (pick < 75) ? SPARE_MAPPED : SPARE_HOME;
         table_out[spare].lsect = LSECT_W'(lsect);
       end else begin
         table_out[spare].state = SPARE_RETIRED;
@@ -799,7 +802,7 @@ module tb_record_store;
   function automatic void check_cam(input string name, input spare_table_t table_in);
     for (int spare = 0; spare < SPARES; spare++) begin
       bit mapped;
-      mapped = table_in[spare].state == SPARE_MAPPED;
+      mapped = table_in[spare].state inside {SPARE_MAPPED, SPARE_HOME};
       if (active_valid[spare] != mapped || (mapped && active_lsect[spare] != table_in[spare].lsect))
         fail($sformatf(
              "%s: CAM entry %0d is %0b/%0d, expected %0b/%0d",
@@ -1099,10 +1102,13 @@ module tb_record_store;
 
     erase_log();
     fill_slots(0, 2, 30);
-    fields = record_t'(make_record(SEQ_W'(32), random_table()));
-    fields.table_[3].state = SPARE_BAD;
+    fields = record_t'(make_record(SEQ_W'(32), '0));
+    fields.table_[3].state = SPARE_HOME;
+    fields.table_[3].lsect = 8'd40;
+    fields.table_[6].state = SPARE_MAPPED;
+    fields.table_[6].lsect = 8'd40;
     put_slot(2, make_record(fields.seq, fields.table_));
-    boot_and_check("invalid spare state", chosen);
+    boot_and_check("home and mapped spares of one sector", chosen);
   endtask
 
   task automatic case_bit_errors();

@@ -9,6 +9,7 @@ rtl/if/cbr_repair_if.sv
 rtl/if/cbr_regbus_if.sv
 rtl/if/cbr_patrol_if.sv
 rtl/if/cbr_trim_reg_if.sv
+rtl/if/cbr_disturb_if.sv
 rtl/regs/cbr_reg_pe.sv
 rtl/regs/cbr_reg_raw.sv
 rtl/regs/cbr_reg_rec.sv

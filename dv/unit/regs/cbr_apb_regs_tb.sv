@@ -46,6 +46,8 @@ module cbr_apb_regs_tb;
   cbr_repair_if repair ();
   cbr_regbus_if bridge ();
   cbr_trim_reg_if trim ();
+  cbr_disturb_if disturb_0 ();
+  cbr_disturb_if disturb_1 ();
 
   cbr_apb_regs u_dut (
       .clk          (clk),
@@ -76,6 +78,10 @@ module cbr_apb_regs_tb;
       .hostlog      (hostlog),
       .bridge       (bridge),
       .trim         (trim),
+      .disturb_0    (disturb_0),
+      .disturb_1    (disturb_1),
+      .refresh_0    (disturb_0),
+      .refresh_1    (disturb_1),
       .irq          (irq)
   );
 
@@ -2285,10 +2291,9 @@ module cbr_apb_regs_tb;
   // acceptance of a spare table, written from the record format
   function automatic logic table_acceptable(input spare_table_t table_value);
     for (int first = 0; first < SPARES; first++) begin
-      if (table_value[first].state == SPARE_BAD) return 1'b0;
       for (int second = 0; second < SPARES; second++) begin
-        if (first != second && table_value[first].state == SPARE_MAPPED &&
-            table_value[second].state == SPARE_MAPPED &&
+        if (first != second && table_value[first].state inside {SPARE_MAPPED, SPARE_HOME} &&
+            table_value[second].state inside {SPARE_MAPPED, SPARE_HOME} &&
             table_value[first].lsect == table_value[second].lsect)
           return 1'b0;
       end
@@ -2374,8 +2379,8 @@ module cbr_apb_regs_tb;
         table_value[spare] = '{state: SPARE_MAPPED, lsect: 8'(spare * 3 + 1)};
       end
       write_table(1, table_value);
-      table_value[5].state = trial[0] ? SPARE_BAD : SPARE_MAPPED;
-      table_value[5].lsect = trial[0] ? 8'd16 : 8'(trial[1] ? 1 : 16);
+      table_value[5].state = trial[0] ? SPARE_HOME : SPARE_MAPPED;
+      table_value[5].lsect = 8'(trial[1] ? 1 : 16);
       count_before = rec_commands[1];
       expect_ok = table_acceptable(table_value);
       apb_and_bridge(1'b1, rec_reg(REC_TABLE_OFFSET, 1) + 12'd20, {

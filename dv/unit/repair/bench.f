@@ -9,6 +9,7 @@ rtl/if/cbr_pe_if.sv
 rtl/if/cbr_rec_if.sv
 rtl/if/cbr_repair_if.sv
 rtl/if/cbr_trim_if.sv
+rtl/if/cbr_disturb_if.sv
 rtl/ecc/cbr_secded_enc.sv
 rtl/ecc/cbr_secded_dec.sv
 rtl/ecc/cbr_crc32.sv

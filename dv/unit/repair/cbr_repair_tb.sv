@@ -78,6 +78,12 @@ module cbr_repair_tb;
 
   logic [NUM_BANKS-1:0] repair_hold;
 
+  cbr_disturb_if disturb_0 ();
+  cbr_disturb_if disturb_1 ();
+
+  assign disturb_0.cleared = 1'b1;
+  assign disturb_1.cleared = 1'b1;
+
   cbr_repair u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -90,7 +96,9 @@ module cbr_repair_tb;
       .pe_0(repair_pe_0),
       .pe_1(repair_pe_1),
       .rec_0(rec_repair_0),
-      .rec_1(rec_repair_1)
+      .rec_1(rec_repair_1),
+      .dist_0(disturb_0),
+      .dist_1(disturb_1)
   );
 
   cbr_bank #(
@@ -111,7 +119,9 @@ module cbr_repair_tb;
       .test_rd        (test_rd),
       .rec_pe         (rec_pe),
       .repair_pe      (repair_pe_0),
-      .user_pe        (user_pe)
+      .user_pe        (user_pe),
+      .erase_ok       (),
+      .erase_psect    ()
   );
 
   // no trim table: the boot load goes ahead at once
@@ -131,6 +141,7 @@ module cbr_repair_tb;
       .pe        (rec_pe),
       .cam       (cam_upd_0),
       .rec_regs  (rec_regs),
+      .disturb   (disturb_0),
       .rec_repair(rec_repair_0),
       .trim      (trim_0)
   );

@@ -85,7 +85,9 @@ module cbr_scan_tb;
       .test_rd        (test_rd),
       .rec_pe         (rec_pe),
       .repair_pe      (repair_pe),
-      .user_pe        (user_pe)
+      .user_pe        (user_pe),
+      .erase_ok       (),
+      .erase_psect    ()
   );
 
   cbr_margin_bist u_bist (
