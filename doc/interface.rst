@@ -595,6 +595,7 @@ golden RAM stays valid.
 
 One repair engine serves both banks and relocates one logical sector at a
 time. A command names the bank, the logical sector and one of three modes.
+The fourth mode, REFRESH, is described in section 16.
 
 ==========  ==================================================================
 Mode        Use
@@ -690,11 +691,11 @@ Bits         Field
 ===========  ==========================================================
 
 Each spare field holds the state in its upper two bits (0 free, 1 mapped,
-2 retired) and the logical sector in its lower eight. The CRC is the CRC-32 of
+2 retired, 3 home, section 16.3) and the logical sector in its lower eight. The CRC is the CRC-32 of
 zlib (reflected polynomial 0xEDB88320, initial value and final XOR 0xFFFFFFFF)
 over twelve bytes, sent most significant first, so the first byte is bits
-127:120. A record is accepted when its type and CRC match, no spare has state 3
-and no two mapped spares name the same logical sector.
+127:120. A record is accepted when its type and CRC match and no two spares in
+state 1 or 3 name the same logical sector.
 
 10.2 Information block
 ----------------------
@@ -759,7 +760,8 @@ order. The bank becomes ready at the end.
    slots holds an accepted record.
 5. The chosen record is written again when the log of the active sector needs
    it (below).
-6. The table is written into the CAM shadow and swapped, and only then does
+6. The table is written into the CAM shadow and swapped once the read-disturb
+   counters of the bank are cleared (section 16.1), and only then does
    ``bank_ready`` rise.
 
 A slot is blank when every cell of its three copies reads 1 at the
@@ -985,6 +987,18 @@ TRIM_CTRL.ENABLE rise and sample, one cycle    the sample sets the band directly
 band change and scan start                     scan uses the codes in force at its start, the new ones when the change is on the same edge
 band change during a store                     store keeps the codes sampled at its start and writes the table in use at its start
 clamp and clear of its CLAMP flag, one cycle   flag kept
+read and clear of one counter, one cycle       count 1
+read and counter read, one sector, one cycle   either count returned (section 16.1)
+crossing with a full refresh queue             not queued, the next read of the sector tries again
+crossing and removal of its sector, one cycle  removal first, then the crossing may queue it again
+queue take and removal of the head, one cycle  order free, the refresh runs or the entry leaves
+manual start and refresh queue head            manual start first, the head waits
+issuable candidate and refresh queue head      candidate first
+refresh and candidate of the same sector       refresh DROPPED, candidate kept
+refresh double error and a valid candidate     candidate kept, no new candidate
+refresh and user command to that sector        command waits until the refresh ends
+refresh and scan start of that sector          scan start refused (PSLVERR), the patrol skips it
+refresh swap of the patrol-scanned sector      scan ABORTED (counted retry), as for a relocation
 =============================================  ===========================================================
 
 13 Test access port and register bridge
@@ -1177,8 +1191,8 @@ A patrol scan uses the votes of PATROL_CTRL at its request and the margin
 limits of BIST_LIMIT. Its results appear in the BIST registers with
 BIST_STATUS.PATROL set.
 
-A sector that is the repair candidate of its bank, or that a relocation holds,
-is skipped for this round. The check is made while the cursor rests on the
+A sector that is the repair candidate of its bank, or that a relocation or a
+refresh holds, is skipped for this round. The check is made while the cursor rests on the
 sector and no patrol scan of the bank is pending or running, so a sector that
 becomes a candidate or is held before its scan is requested is skipped too.
 A skip costs one cycle and needs neither the idle wait nor a ready bank.
@@ -1406,3 +1420,211 @@ the register bridge). TRIM_TABLE can be read at any time and shows the table
 in use, or 0 without one. A write to it is refused while test mode is off.
 TRIM_STATUS, TRIM_SAMPLE and TRIM_EFF are read only, and TRIM_FLAGS.CLAMP is
 cleared by writing 1, where a clamp in the cycle of the clear keeps the flag.
+
+16 Read-disturb counters and refresh
+====================================
+
+16.1 Counting
+-------------
+
+Each bank has one counter for each of its physical sectors 0 to 263, the main
+sectors and the spares. The information sectors 264 and 265 are not counted.
+Every cycle in which ``fm_rd_strobe`` of a bank is high counts one read of the
+physical sector in ``fm_addr[17:9]`` of that bank, whatever the client, so a
+vote of 5 counts five reads. A counter word holds a 31-bit count that
+saturates at 2^31 - 1 and a pending flag, which is set exactly while the
+sector has an entry in the refresh queue of its bank.
+
+A count is set to 0 by the following events:
+
+- an erase of the sector that ends with status OK, from any issuer, in the
+  cycle in which the erase ends,
+- the end of a refresh of the sector (section 16.4),
+- every system reset. The counters are cleared during the boot load, before
+  ``bank_ready`` rises, so counts do not survive a reset.
+
+Counts restart at every reset on purpose. Keeping them in the information
+block would wear it far more than it saves, so a sector that is read fewer
+than DISTURB_THRESHOLD times between two resets is never refreshed, and the
+margin scans of the patrol are the guard across resets.
+
+No read is lost when reads, counter reads and clears meet. Reads of a bank
+come at most every second cycle (the macro sequencer issues a read once the
+previous one is captured, and RD_WAIT 0 acts as 1), and a vote of 3 or 5
+reads one sector in back-to-back reads. A clear and a read of the same sector
+in one cycle leave a count of 1.
+
+Software reads a counter through DISTURB_SEL and DISTURB_COUNT. A write of
+DISTURB_SEL clears DISTURB_SEL.VALID and starts the read, and VALID rises at
+most 16 cycles later with the result in DISTURB_COUNT. The count returned is
+the count of some cycle between the write and the rise of VALID, so it is
+exact when no read or clear of that sector falls in that window.
+
+16.2 Refresh queue
+------------------
+
+Each bank has a refresh queue of four entries, each holding a physical sector.
+When a counted read leaves a count at DISTURB_THRESHOLD or above, and the
+sector has no entry, the sector is appended to the queue and its pending flag
+is set. When the queue is full nothing happens, and the next read of the
+sector tries again. A threshold of 0 queues no sector.
+
+An entry leaves the queue, and the pending flag of its sector is cleared, on
+the following events:
+
+- the repair engine takes it as a refresh (section 16.4),
+- an erase of its sector ends OK, or its counter is cleared at the end of a
+  refresh,
+- a record of the repair engine commits that moves a logical sector off the
+  sector, frees it or retires it (relocation, refresh, retirement, release),
+- it reaches the head while its count is below DISTURB_THRESHOLD, for example
+  after the threshold was raised. It is then dropped within 16 cycles without
+  a refresh.
+
+Each event is compared with the four entries at once, and the queue closes
+the gap, keeping the order of the other entries. Within one cycle the
+removals and clears take effect before the read of that cycle is counted.
+DISTURB_QUEUE gives the number of entries of each bank, and
+DISTURB_QUEUE_ENTRY gives each entry, entry 0 being the head.
+
+16.3 Spare states
+-----------------
+
+A refresh of a sector on its main sector borrows a spare and returns, so the
+spare table has a fourth state. The following table gives the states of a
+spare in a record.
+
+=====  ===============  ===========================================================
+State  Name             Meaning
+=====  ===============  ===========================================================
+0      FREE             not in use, erased before its next use
+1      MAPPED           the logical sector was repaired, its main sector is not used again
+2      RETIRED          never used again
+3      HOME             the logical sector is on the spare, and its main sector may be
+                        used again by a refresh
+=====  ===============  ===========================================================
+
+The CAM maps a logical sector to a spare in state 1 or 3. A record is
+accepted when no two spares in state 1 or 3 name the same logical sector
+(section 10.1). A relocation treats a spare in state 3 like one in state 1,
+so it copies from that spare and retires it.
+
+16.4 Refresh
+------------
+
+The repair engine runs refreshes as a second kind of command, one command at
+a time for both banks. A refresh comes from REPAIR_CTRL with MODE REFRESH and
+a logical sector, or from the head of a refresh queue while AUTO_REFRESH is
+set. The register block issues commands in this order. A manual start goes
+first. A repair candidate that can be issued (AUTO_REPAIR set and its bank
+open) goes next. Only then is a queue head taken, from a bank that is ready,
+whose record store is idle and has no record error, the two banks taking
+turns. A candidate that cannot be issued therefore never holds back a refresh
+of either bank, and a bank with its record error starts no refresh.
+
+The engine resolves the logical sector L from the spare table of the bank. A
+queued main sector p gives L = p, and a queued spare j gives the logical
+sector of spare j. The refresh is dropped, and ends at once with status
+DROPPED, when a queued main sector has its logical sector on a spare, when a
+queued spare is free or retired, and when the bank has a valid repair
+candidate for L. A dropped refresh changes no counter and raises no
+interrupt.
+
+The following table gives the sequence for each place of L.
+
+====================  ================================================================================
+L is on               Sequence
+====================  ================================================================================
+its main sector       erase a free spare k, copy L to k, read back, record k in state 3 and swap, then
+                      erase the main sector, copy k to it, read back, record k free and swap
+spare j in state 3    erase the main sector, copy j to it, read back, record j free and swap
+spare j in state 1    erase a free spare k, copy j to k, read back, record k in state 1 with L and j
+                      free, and swap
+====================  ================================================================================
+
+A refresh takes the free spares in turn. Each bank keeps the last spare that
+a refresh took, spare 7 after reset, and the next refresh takes the first
+free spare after it, counting upwards and wrapping from 7 to 0. A relocation
+still takes the lowest free spare.
+
+A copy reads each source line at the nominal code through ECC and programs
+it into the destination, except that a line of all ones is not programmed
+because the erase verify has proved it blank. Each copy is followed by a
+read-back. Every destination line is read at the nominal code through ECC and
+compared with the source line read again in the same way. The destination
+fails when a line reads with a double error or differs from the source.
+Records are written through the record store as for a relocation, and each
+commits before its swap, so host reads always find whole data. A spare
+retired on the way is recorded in the next record the refresh writes.
+
+At the end of a refresh that was not dropped or refused, the counter of the
+physical sector that held L at the start is cleared and its queue entry, if
+any, leaves the queue. Sectors that the refresh moved off, freed or retired
+leave the queue as well.
+
+The following table gives how a refresh ends.
+
+==========================================  ===============  ====================================================
+Case                                        Status           Outcome
+==========================================  ===============  ====================================================
+all records committed                       OK               REFRESH_DONE interrupt, REFRESH_COUNT counts
+no free spare where one is needed           NO_SPARE         REFRESH_FAILED, mapping unchanged except for spares
+                                                             retired on the way, which are recorded, counter
+                                                             of the source cleared
+erase, program or read-back of a spare      none yet         spare retired, the next free spare taken in turn
+fails                                                        as for an exhausted spare
+erase, program or read-back of the main     KEPT_ON_SPARE    L stays on the spare, recorded in state 1,
+sector fails                                                 REFRESH_FAILED
+double error in a source line, or in the    UNCORRECTABLE    mapping as before the failing copy, FAIL_LINE
+source line read again                                       set, REFRESH_FAILED, and L becomes the repair
+                                                             candidate of kind SCAN_UNCORRECTABLE unless the
+                                                             bank has a valid candidate
+record write fails                          RECORD_ERROR     as for a relocation, REFRESH_FAILED
+a read or a program or erase time-out       FAILED_READ      as for a relocation, REFRESH_FAILED
+start refused by the engine                 REFUSED          as for a relocation, REFRESH_FAILED
+dropped (above)                             DROPPED          nothing changes
+==========================================  ===============  ====================================================
+
+The fail line is the line number of the failing copy. A double error in the
+copy back from spare k of a main-sector refresh leaves L on k in state 3.
+
+REPAIR_STATUS and REPAIR_CMD show every command, relocation or refresh, and
+REFRESH_STATUS, REFRESH_LAST and REFRESH_COUNT show refreshes alone.
+REPAIR_DONE and REPAIR_FAILED are raised by relocations only.
+
+16.5 Coherence and resets
+-------------------------
+
+Host reads follow the CAM throughout a refresh. From the issue of a refresh
+until its end, user program and erase commands of L wait, a margin scan start
+of L is refused and the patrol skips L, as for a relocation (section 9.4).
+For a refresh taken from a queue, L is held from the cycle in which the
+engine takes the command.
+
+A reset during a refresh leaves L on a sector with whole data, on the sector
+named by the last committed record (section 10.7). A reset between the two
+records of a main-sector refresh leaves L on spare k in state 3, and the next
+refresh of L goes home from k without a free spare. A reset during the erase
+of the main sector or the copy back leaves that sector partly written, which
+is harmless because a later refresh erases it first.
+
+16.6 Wear
+---------
+
+The following table gives the erases and records of one refresh, from which
+the product's DISTURB_THRESHOLD is chosen against the endurance of the array.
+
+==================  ==============  ============  =======
+L is on             Sector erases   Spare erases  Records
+==================  ==============  ============  =======
+its main sector     1               1             2
+spare j, state 3    1               0             1
+spare j, state 1    0               1             1
+==================  ==============  ============  =======
+
+The free spares share the spare erases in turn, so with F free spares each is
+erased once in F main-sector refreshes. A log sector holds 64 records, and
+the two log sectors are erased in turn, so each information sector is erased
+once in 128 records, which is once in 64 main-sector refreshes. A sector that
+is read continuously at the shortest read spacing of 2 cycles reaches the
+reset threshold of 1,048,576 reads in about 4.9 ms at 425 MHz.
