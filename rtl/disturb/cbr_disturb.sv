@@ -34,6 +34,7 @@ module cbr_disturb
   assign counters.read_word   = '0;
   assign counters.queue_valid = '0;
   assign counters.queue_psect = '0;
+  assign counters.head_ok     = 1'b0;
 
   logic unused_inputs;
   assign unused_inputs = ^{macro.rd_strobe, macro.addr, macro.rdata, macro.ref_code,

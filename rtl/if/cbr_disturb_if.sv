@@ -17,6 +17,7 @@ interface cbr_disturb_if;
   // refresh queue, entry 0 is the head
   logic           [REFRESH_QUEUE-1:0]               queue_valid;
   logic           [REFRESH_QUEUE-1:0][PSECT_W-1:0]  queue_psect;
+  logic                                             head_ok;
   logic                                             take;
 
   // sector events of the repair engine
@@ -36,6 +37,7 @@ interface cbr_disturb_if;
       output read_word,
       output queue_valid,
       output queue_psect,
+      output head_ok,
       input take,
       input release_valid,
       input release_psect,
@@ -57,6 +59,7 @@ interface cbr_disturb_if;
   modport issuer(
       input queue_valid,
       input queue_psect,
+      input head_ok,
       output take
   );
 

@@ -396,7 +396,7 @@ module cbr_apb_regs
   assign unused_disturb = ^{disturb_0.read_valid, disturb_0.read_word, disturb_0.queue_valid,
                             disturb_0.queue_psect, disturb_1.read_valid, disturb_1.read_word,
                             disturb_1.queue_valid, disturb_1.queue_psect, refresh_0.queue_valid,
-                            refresh_0.queue_psect, refresh_1.queue_valid, refresh_1.queue_psect,
+                            refresh_0.queue_psect, refresh_0.head_ok, refresh_1.head_ok, refresh_1.queue_valid, refresh_1.queue_psect,
                             repair.result_lsect, repair.result_source};
 
   // ---------------------------------------------------------------------------
