@@ -10,8 +10,7 @@ set logs    $::env(LOG_DIR)
 set reports $::env(REPORTS_DIR)
 set clocks  {clk tck}
 set corners {WC BC}
-set macro_master   fakeram_256x128
-set macro_count    2
+set macro_counts {fakeram_256x128 2 fakeram7_256x32 2}
 set faults  {}
 
 proc fault {text} {
@@ -94,7 +93,7 @@ if {$unrouted != 0} {
 }
 
 # -----------------------------------------------------------------------------
-# Golden RAM macros
+# RAM macros
 # -----------------------------------------------------------------------------
 # The halo is a placement blockage of the flow and is not kept on the
 # instance, so it is checked as a clear ring around each macro.
@@ -104,14 +103,18 @@ set halo_x [expr {round([lindex $::env(MACRO_PLACE_HALO) 0] * $dbu)}]
 set halo_y [expr {round([lindex $::env(MACRO_PLACE_HALO) 1] * $dbu)}]
 
 set macros {}
-foreach inst [$block getInsts] {
-  if {[[$inst getMaster] getName] eq $macro_master} {
-    lappend macros $inst
+foreach {macro_master macro_count} $macro_counts {
+  set found 0
+  foreach inst [$block getInsts] {
+    if {[[$inst getMaster] getName] eq $macro_master} {
+      lappend macros $inst
+      incr found
+    }
   }
-}
-puts [format "%-44s %s" "$macro_master macros" [llength $macros]]
-if {[llength $macros] != $macro_count} {
-  fault "[llength $macros] $macro_master macros, expected $macro_count"
+  puts [format "%-44s %s" "$macro_master macros" $found]
+  if {$found != $macro_count} {
+    fault "$found $macro_master macros, expected $macro_count"
+  }
 }
 
 foreach macro $macros {
