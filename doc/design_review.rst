@@ -370,3 +370,79 @@ following table lists the findings and the tests that cover them.
        which makes it active on commit.
      - rec_compact, record store unit bench, record protocol model,
        compaction proof
+
+6 Findings of the review of the read-disturb refresh
+=================================================
+
+The section of the plan on the read-disturb counters and refresh was reviewed
+in the same way before its design work. The following table lists its
+findings and the tests that cover them. LR-1 appears above for its log part,
+and here for the refresh part.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LR-1
+     - A host loop that misses the line buffers on one sector crosses a
+       24-bit threshold within a second. Each main-sector refresh writes two
+       records, so a 64-slot log that is never erased is full within seconds.
+     - serious
+     - Two log sectors compacted in turn, 31-bit counters, refresh spares
+       taken in turn, and the wear per refresh given in the specification.
+     - refresh_compact (several compactions, resets during two of them),
+       refresh_main (spares in turn)
+   * - LR-2
+     - A user program of line n ends EXHAUSTED and leaves a PATCH candidate.
+       A refresh of the sector then reads line n as a double error and makes
+       a new candidate that replaces the PATCH and loses its data.
+     - serious
+     - A refresh of a sector with a candidate is dropped, and a refresh never
+       replaces a valid candidate.
+     - refresh_double, refresh_meets, repair unit bench
+   * - LR-3
+     - A spare loses two cells of a line after its program verify. The
+       refresh records the sector on it, erases the main sector, and the only
+       good copy is gone.
+     - serious
+     - Every copy is read back at nominal through ECC and compared with the
+       source read again before a record names the destination.
+     - refresh_weak_spare, repair unit bench, refresh protocol model
+   * - LR-4
+     - A reset between the two records of a main-sector refresh leaves the
+       sector on the spare for good, because no record can say that the main
+       sector is good again.
+     - moderate
+     - Spare state 3, mapped with the home sector good. The next refresh of
+       such a sector goes home without a free spare.
+     - refresh_reset (a reset at every phase), refresh_home, record store
+       unit bench, refresh protocol model
+   * - LR-5
+     - An erase clears a queued sector's counter but the entry stays, so a
+       second crossing queues it twice. A queued spare is freed and given to
+       another sector, whose fresh data is then refreshed.
+     - moderate
+     - Entries leave the queue on erase, relocation, refresh, retirement and
+       release of their sector, found by comparing the four entries, and a
+       head below the threshold is dropped.
+     - disturb_queue, disturb_threshold, disturb unit bench, disturb proof
+   * - LR-6
+     - Bank 0 has its record error and a candidate that can never issue, and
+       the rule that candidates go first stops every refresh of bank 1.
+     - moderate
+     - A candidate goes first only while it can be issued, and a bank with
+       its record error starts no refresh.
+     - refresh_rec_error, register unit bench
+   * - LR-7
+     - A sector read half the threshold in every drive cycle is never
+       refreshed, and the patrol then finds it weak and spends a spare on it.
+     - moderate, not fixed
+     - Keeping 264 counters per bank in the information block would wear it
+       far more than it saves. The specification states that counts restart
+       at reset and that the patrol's margin scans guard across resets.
+     - disturb_reset (a counter read after a reset returns 0)
