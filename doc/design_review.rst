@@ -372,7 +372,7 @@ following table lists the findings and the tests that cover them.
        compaction proof
 
 6 Findings of the review of the read-disturb refresh
-=================================================
+====================================================
 
 The section of the plan on the read-disturb counters and refresh was reviewed
 in the same way before its design work. The following table lists its
