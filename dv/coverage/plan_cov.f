@@ -1,3 +1,4 @@
 dv/coverage/cbr_host_plan_cov.sv
 dv/coverage/cbr_record_plan_cov.sv
 dv/coverage/cbr_top_plan_cov.sv
+dv/coverage/cbr_refresh_plan_cov.sv
