@@ -83,6 +83,27 @@ check_caught log_highest_slot "$(set_const ACTIVE_BY_SEQ 0)" "$latest"
 check_caught log_erase_active "$(set_const ERASE_OTHER 0)" "$kept"
 check_caught log_no_boot_rewrite "$(set_const BOOT_REWRITE 0)" "$kept"
 
+# Refresh sequences beside relocations, user programs and resets
+model=cbr_refresh
+deadlock=off
+check_pass refresh_three_spares ""
+check_pass refresh_two_relocations "$(set_const RELOCATIONS 2); $(set_const WEAK_SPARES 2)"
+check_pass refresh_two_spares_three_resets "$(set_const NSP 2); $(set_const POWER_LOSSES 3)"
+
+small="$(set_const NSP 2); $(set_const POWER_LOSSES 1); $(set_const REFRESHES 2); $(set_const PROGRAMS 1)"
+check_caught refresh_record_before_read_back "$small; $(set_const READ_BACK_FIRST 0)" \
+  "a record never names a destination before its read-back passed"
+check_caught refresh_swap_before_commit "$small; $(set_const SWAP_AFTER_COMMIT 0)" \
+  "the mapping in force is committed"
+check_caught refresh_copy_back_unerased "$small; $(set_const ERASE_HOME 0)" \
+  "a read-back fails only on a weak sector"
+check_caught refresh_unheld "$small; $(set_const HOLD_REFRESH 0)" \
+  "a read-back fails only on a weak sector"
+check_caught refresh_home_needs_spare "$small; $(set_const HOME_WITHOUT_SPARE 0)" \
+  "a refresh from state 3 goes home without a free spare"
+check_caught refresh_program_on_record_error "$small; $(set_const REFUSE_ON_ERROR 0)" \
+  "every committed mapping holds the latest version"
+
 if [[ $failures -ne 0 ]]; then
   echo "$failures model check(s) failed"
   exit 1
