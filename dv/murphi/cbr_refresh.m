@@ -47,7 +47,7 @@ type
   command_t:  enum {CMD_NONE, CMD_REFRESH, CMD_RELOCATE};
   sequence_t: enum {SEQ_MAIN, SEQ_HOME, SEQ_MAPPED};
   phase_t:    enum {PH_ALLOC, PH_ERASE, PH_COPY, PH_CHECK, PH_RECORD, PH_SWAP, PH_IDLE};
-  status_t:   enum {OK, NO_SPARE, KEPT_ON_SPARE, DROPPED, RECORD_ERROR};
+  ending_t:   enum {OK, NO_SPARE, KEPT_ON_SPARE};
 
 var
   -- ---------------------------------------------------------------------------
@@ -95,7 +95,7 @@ var
   dest_spare:  spare_t;
   went_weak:   boolean;
   retired_any: boolean;
-  ending:      status_t;
+  ending:      ending_t;
   work:        table_t;
 
 -- =============================================================================
