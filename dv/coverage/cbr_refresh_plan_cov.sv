@@ -4,11 +4,10 @@
 
 module cbr_refresh_plan_cov
   import cbr_pkg::*;
-#(
-    parameter int unsigned BANK_ID = 0
-) (
-    input logic clk,
-    input logic rst_n,
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic [BANK_W-1:0] bank,
 
     input logic               rd_strobe,
     input logic [PSECT_W-1:0] strobe_psect,
@@ -34,8 +33,6 @@ module cbr_refresh_plan_cov
     input logic           [SPARE_W-1:0] spare,
     input logic           [PSECT_W-1:0] result_source
 );
-
-  localparam logic [BANK_W-1:0] BANK = BANK_W'(BANK_ID);
 
   // ---------------------------------------------------------------------------
   // Head history
@@ -77,13 +74,13 @@ module cbr_refresh_plan_cov
   logic refresh_done;
   logic from_spare;
 
-  assign cmd_take = cmd_valid && cmd_ready && cmd_bank == BANK;
+  assign cmd_take = cmd_valid && cmd_ready && cmd_bank == bank;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       refresh_q <= 1'b0;
     end else if (cmd_valid && cmd_ready) begin
-      refresh_q <= cmd_bank == BANK && cmd_mode == REPAIR_REFRESH;
+      refresh_q <= cmd_bank == bank && cmd_mode == REPAIR_REFRESH;
     end
   end
 
@@ -155,11 +152,12 @@ module cbr_refresh_plan_cov
 
 endmodule
 
-bind cbr_top cbr_refresh_plan_cov #(
-    .BANK_ID(0)
-) u_refresh_plan_cov_0 (
+// The bank is a port, not a parameter, so both instances share one module
+// name in the coverage data.
+bind cbr_top cbr_refresh_plan_cov u_refresh_plan_cov_0 (
     .clk          (clk),
     .rst_n        (rst_n),
+    .bank         (1'b0),
     .rd_strobe    (macro_0.rd_strobe),
     .strobe_psect (macro_0.addr.psect),
     .erase_ok     (erase_ok[0]),
@@ -183,11 +181,10 @@ bind cbr_top cbr_refresh_plan_cov #(
     .result_source(repair.result_source)
 );
 
-bind cbr_top cbr_refresh_plan_cov #(
-    .BANK_ID(1)
-) u_refresh_plan_cov_1 (
+bind cbr_top cbr_refresh_plan_cov u_refresh_plan_cov_1 (
     .clk          (clk),
     .rst_n        (rst_n),
+    .bank         (1'b1),
     .rd_strobe    (macro_1.rd_strobe),
     .strobe_psect (macro_1.addr.psect),
     .erase_ok     (erase_ok[1]),
