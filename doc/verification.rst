@@ -361,7 +361,38 @@ store on a blank part and boot with the stored table        trim_blank_part     
 hysteresis at every bound, stale sensor, absent sensor      trim_hysteresis                       test:trim_hysteresis
 band change during each kind of long operation              trim_during_ops                       test:trim_during_ops
 compaction, power loss at each of its phases                rec_compact                           test:rec_compact
+counter read answered in a cycle with a strobe of its bank  disturb_counts                        cbr_refresh_plan_cov.c_count_read_strobe
+strobe with an engine clear of its bank and of its sector   refresh_main, refresh_random          cbr_refresh_plan_cov.c_strobe_engine_clear,
+                                                                                                  cbr_refresh_plan_cov.c_strobe_engine_clear_sector
+strobe in the cycle of an erase-OK clear of its bank        disturb_queue, refresh_random         cbr_refresh_plan_cov.c_strobe_erase_clear
+full refresh queue, take, head dropped below the threshold  disturb_queue, disturb_threshold,     cbr_refresh_plan_cov.c_queue_full,
+                                                            refresh_auto                          cbr_refresh_plan_cov.c_queue_take,
+                                                                                                  cbr_refresh_plan_cov.c_head_dropped
+release and clear of a sector by the repair engine          disturb_queue, refresh_main           cbr_refresh_plan_cov.c_release,
+                                                                                                  cbr_refresh_plan_cov.c_clear
+refresh taken from a queue and from REPAIR_CTRL             refresh_auto, refresh_main            cbr_refresh_plan_cov.c_refresh_queued,
+                                                                                                  cbr_refresh_plan_cov.c_refresh_manual
+refresh ending OK, NO_SPARE and UNCORRECTABLE               refresh_main, refresh_no_spare,       cbr_refresh_plan_cov.c_refresh_ok,
+                                                            refresh_double                        cbr_refresh_plan_cov.c_refresh_no_spare,
+                                                                                                  cbr_refresh_plan_cov.c_refresh_uncorrectable
+refresh ending KEPT_ON_SPARE, DROPPED and RECORD_ERROR      refresh_keep, refresh_meets,          cbr_refresh_plan_cov.c_refresh_kept_on_spare,
+                                                            refresh_rec_error                     cbr_refresh_plan_cov.c_refresh_dropped,
+                                                                                                  cbr_refresh_plan_cov.c_refresh_record_error
+refresh from the main sector, a spare in state 3 and 1      refresh_main, refresh_home,           cbr_refresh_plan_cov.c_sequence_main,
+                                                            refresh_spare                         cbr_refresh_plan_cov.c_sequence_home,
+                                                                                                  cbr_refresh_plan_cov.c_sequence_mapped
 ==========================================================  ====================================  ==============================================
+
+The refresh cover points are bound to ``cbr_top`` once per bank and observe
+only the top ports, the macro pins, the read-disturb and repair interfaces and
+the erase-OK pulse of each bank that feeds the counters. A refresh is known by
+the mode of the command the engine took, and its bank by the command's bank.
+The interface does not carry the spare states, so the sequence of a refresh
+from a spare is told from its result, and only for refreshes that end OK. The
+refresh from state 3 frees the spare it started on, and the refresh from
+state 1 writes another one. A head is counted as dropped when it leaves the
+queue view with no take, release, clear or erase-OK of its sector in the two
+cycles before.
 
 A new cover point is added as a row of this table. Its cover property goes into
 the checker module of its unit, or into a bound module under ``dv/coverage``
@@ -430,6 +461,24 @@ gives (the clear at boot, the erase only with a clean or empty active sector,
 the sequence number after a given-up slot and the tie-break), and six variants
 without one rule each find their counterexample. Its scope, cuts and state
 counts are given in the model folder's README.
+
+A third model checks the read-disturb refresh of one bank with two logical
+sectors and three spares, a spare table with the four spare states as the
+record snapshot, and the data of each physical sector as one version of one
+logical sector. It runs the three refresh sequences with their read-backs
+beside relocations, user programs and power losses at any step, with a spare
+that turns weak in its program, a main sector that fails in the copy back, no
+free spare, queue entries that went stale, and record writes that commit, fail
+or are cut. It checks that every logical sector maps to exactly one physical
+sector, that host reads through the CAM return the latest version, that a
+record names a destination only after its read-back passed, that no table has
+two spares in state 1 or 3 for one sector, that a refresh from state 3 goes
+home without a free spare, and that the bank becomes ready and idle. It leaves
+out the counters and the queue, lines and pulses, the record log, the
+UNCORRECTABLE, FAILED_READ and REFUSED endings and the second bank. With the
+rules of the specification it found no violation, and six variants without one
+rule each find theirs. Its budgets, state counts, run times and findings are
+given in the model folder's README.
 
 5 Mutants
 =========

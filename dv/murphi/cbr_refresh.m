@@ -297,6 +297,7 @@ rule "power loss"
 ==>
 begin
   losses_left := losses_left - 1;
+  cover "power loss in the copy back" phase = PH_COPY & dest < NLS;
   if phase = PH_ERASE | phase = PH_COPY then
     tear(dest);
   end;
@@ -316,6 +317,7 @@ rule "boot load"
 ==>
 begin
   if take_doubt then
+    cover "boot takes the failed record" true;
     durable := doubt;
   end;
   doubt_valid := false;
@@ -352,6 +354,7 @@ begin
   else
     source    := p;
     from_home := cam[p - NLS].state = HOME;
+    cover "refresh from state 3" from_home;
     if from_home & HOME_WITHOUT_SPARE = 1 then
       sequence := SEQ_HOME;
       dest     := l;
@@ -372,6 +375,7 @@ rule "refresh from the queue"
 begin
   if p < NLS then
     if lookup(cam, p) != p then
+      cover "queued main sector dropped" true;
       refreshes_left := refreshes_left - 1;
     else
       start_refresh(p);
@@ -379,6 +383,7 @@ begin
   elsif in_use(cam[p - NLS]) then
     start_refresh(cam[p - NLS].lsect);
   else
+    cover "queued spare dropped" true;
     refreshes_left := refreshes_left - 1;
   end;
 end;
@@ -398,6 +403,7 @@ rule "relocation"
   engine_free() & moves_left > 0
 ==>
 begin
+  cover "relocation from state 3" lookup(cam, l) >= NLS & cam[lookup(cam, l) - NLS].state = HOME;
   moves_left  := moves_left - 1;
   command     := CMD_RELOCATE;
   target      := l;
@@ -444,7 +450,9 @@ begin
     phase := PH_ERASE;
   else
     assert !from_home "a refresh from state 3 goes home without a free spare";
+    cover "NO_SPARE" true;
     if retired_any then
+      cover "NO_SPARE with a spare retired on the way" true;
       ending := NO_SPARE;
       start_record();
     else
@@ -512,6 +520,7 @@ begin
   else
     assert went_weak "a read-back fails only on a weak sector";
     if dest >= NLS then
+      cover "weak spare retired" true;
       set_retired(work[dest_spare]);
       retired_any := true;
       undefine dest;
@@ -519,6 +528,7 @@ begin
       phase := PH_ALLOC;
     else
       -- main sector failed: the data stays on the spare in state 1
+      cover "KEPT_ON_SPARE" true;
       work[source - NLS].state := MAPPED;
       ending := KEPT_ON_SPARE;
       start_record();
@@ -544,6 +554,7 @@ begin
   end;
 
   if fail then
+    cover "failed record write of a refresh" command = CMD_REFRESH;
     record_fails := record_fails - 1;
     rec_error    := true;
     doubt_valid  := true;
