@@ -393,6 +393,8 @@ refresh from state 3 frees the spare it started on, and the refresh from
 state 1 writes another one. A head is counted as dropped when it leaves the
 queue view with no take, release, clear or erase-OK of its sector in the two
 cycles before.
+The coverage target fails for the refresh points until the refresh tests
+named in the table exist and reach them.
 
 A new cover point is added as a row of this table. Its cover property goes into
 the checker module of its unit, or into a bound module under ``dv/coverage``
