@@ -350,7 +350,7 @@ ENABLE cleared during a patrol scan                         patrol_disable,     
 CAM swap under a patrol scan, sector under relocation       patrol_relocate                       test:patrol_relocate
 erase suspend in a patrol scan, APB and bridge starts       corner_suspend_patrol                 test:corner_suspend_patrol
 record table with spare state 3 or a duplicate mapping      rec_table_check                       test:rec_table_check
-register scan results held against the patrol, each release scan_hold                             test:scan_hold
+scan results held against the patrol, each release          scan_hold                             test:scan_hold
 reads at both temperature extremes, untrimmed and trimmed   trim_reads                            test:trim_reads
 boot at both extremes with a full and a near-full log       trim_boot_extreme                     test:trim_boot_extreme
 first sample inside the reset band                          trim_first_sample                     test:trim_first_sample
