@@ -48,6 +48,7 @@ rtl/regs/cbr_reg_cmd.sv
 rtl/regs/cbr_reg_scan.sv
 rtl/regs/cbr_reg_repair.sv
 rtl/regs/cbr_reg_trim.sv
+rtl/regs/cbr_reg_disturb.sv
 rtl/patrol/cbr_patrol.sv
 rtl/trim/cbr_trim_bank.sv
 rtl/trim/cbr_temp_trim.sv
