@@ -69,7 +69,7 @@ module cbr_apb_regs
   // ---------------------------------------------------------------------------
   // Interrupt sources
   // ---------------------------------------------------------------------------
-  localparam int unsigned IRQ_W = 14;
+  localparam int unsigned IRQ_W = 16;
   localparam int unsigned IRQ_ECC_CORR = 0;
   localparam int unsigned IRQ_ECC_UNCORR = 1;
   localparam int unsigned IRQ_PE_DONE = 2;
@@ -84,6 +84,8 @@ module cbr_apb_regs
   localparam int unsigned IRQ_HOST_SETTLE = 11;
   localparam int unsigned IRQ_TRIM_STALE = 12;
   localparam int unsigned IRQ_TRIM_CLAMP = 13;
+  localparam int unsigned IRQ_REFRESH_DONE = 14;
+  localparam int unsigned IRQ_REFRESH_FAILED = 15;
 
   // ---------------------------------------------------------------------------
   // Access port
@@ -334,70 +336,109 @@ module cbr_apb_regs
   logic [NUM_BANKS-1:0]              cand_valid;
   logic [NUM_BANKS-1:0][LSECT_W-1:0] cand_lsect;
 
+  logic                              auto_refresh;
+  logic                              refresh_busy;
+  logic                              refresh_clear;
+  logic                              refresh_end;
+  logic                              refresh_done_event;
+  logic                              refresh_failed_event;
+  logic [   BANK_W-1:0]              refresh_bank;
+  logic                              refresh_auto;
+
   cbr_reg_repair #(
       .ADDR_W (ADDR_W),
       .MASTERS(MASTERS)
   ) u_repair (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .apb_write_access    (apb_write_access),
+      .bridge_write_access (bridge_write_access),
+      .master_addr         (master_addr),
+      .master_write        (master_write),
+      .master_wdata        (master_wdata),
+      .master_strb         (master_strb),
+      .acc_valid           (acc_valid),
+      .acc_write           (acc_write),
+      .acc_addr            (repair_addr),
+      .acc_wdata           (acc_wdata),
+      .acc_strb            (acc_strb),
+      .acc_hit             (repair_hit),
+      .acc_rdata           (repair_rdata),
+      .acc_error           (repair_error),
+      .bank_ready          (bank_ready),
+      .rec_busy            (rec_busy),
+      .rec_flag_error      (rec_flag_error),
+      .pe_cand_event       (pe_cand_event),
+      .pe_cand_op          (pe_cand_op),
+      .pe_active           (pe_active),
+      .pe_lsect            (pe_lsect),
+      .pe_cand_line        (pe_cand_line),
+      .pe_cand_data        (pe_cand_data),
+      .scan_cand_event     (scan_cand_event),
+      .scan_cand_weak      (scan_cand_weak),
+      .scan_cand_lsect     (scan_cand_lsect),
+      .repair              (repair),
+      .auto_refresh        (auto_refresh),
+      .refresh_0           (refresh_0),
+      .refresh_1           (refresh_1),
+      .cand_valid          (cand_valid),
+      .cand_lsect          (cand_lsect),
+      .hold                (repair_hold),
+      .hold_lsect          (repair_hold_lsect),
+      .repair_busy         (repair_busy),
+      .repair_done_event   (repair_done_event),
+      .repair_failed_event (repair_failed_event),
+      .refresh_busy        (refresh_busy),
+      .refresh_clear       (refresh_clear),
+      .refresh_end         (refresh_end),
+      .refresh_done_event  (refresh_done_event),
+      .refresh_failed_event(refresh_failed_event),
+      .refresh_bank        (refresh_bank),
+      .refresh_auto        (refresh_auto)
+  );
+
+  assign repair.cand_valid = cand_valid;
+  assign repair.cand_lsect = cand_lsect;
+
+  // ---------------------------------------------------------------------------
+  // Read-disturb counters and refresh
+  // ---------------------------------------------------------------------------
+  logic [MASTERS-1:0]       disturb_hit;
+  logic [MASTERS-1:0][31:0] disturb_rdata;
+  logic [MASTERS-1:0]       disturb_error;
+
+  cbr_reg_disturb #(
+      .ADDR_W (ADDR_W),
+      .MASTERS(MASTERS)
+  ) u_disturb (
       .clk                (clk),
       .rst_n              (rst_n),
       .apb_write_access   (apb_write_access),
       .bridge_write_access(bridge_write_access),
       .master_addr        (master_addr),
       .master_write       (master_write),
-      .master_wdata       (master_wdata),
       .master_strb        (master_strb),
-      .acc_valid          (acc_valid),
-      .acc_write          (acc_write),
-      .acc_addr           (repair_addr),
       .acc_wdata          (acc_wdata),
       .acc_strb           (acc_strb),
-      .acc_hit            (repair_hit),
-      .acc_rdata          (repair_rdata),
-      .acc_error          (repair_error),
-      .bank_ready         (bank_ready),
-      .rec_busy           (rec_busy),
-      .rec_flag_error     (rec_flag_error),
-      .pe_cand_event      (pe_cand_event),
-      .pe_cand_op         (pe_cand_op),
-      .pe_active          (pe_active),
-      .pe_lsect           (pe_lsect),
-      .pe_cand_line       (pe_cand_line),
-      .pe_cand_data       (pe_cand_data),
-      .scan_cand_event    (scan_cand_event),
-      .scan_cand_weak     (scan_cand_weak),
-      .scan_cand_lsect    (scan_cand_lsect),
-      .repair             (repair),
-      .cand_valid         (cand_valid),
-      .cand_lsect         (cand_lsect),
-      .hold               (repair_hold),
-      .hold_lsect         (repair_hold_lsect),
-      .repair_busy        (repair_busy),
-      .repair_done_event  (repair_done_event),
-      .repair_failed_event(repair_failed_event)
+      .local_hit          (disturb_hit),
+      .local_rdata        (disturb_rdata),
+      .local_error        (disturb_error),
+      .disturb_0          (disturb_0),
+      .disturb_1          (disturb_1),
+      .auto_refresh       (auto_refresh),
+      .refresh_busy       (refresh_busy),
+      .refresh_clear      (refresh_clear),
+      .refresh_end        (refresh_end),
+      .refresh_ok         (refresh_done_event),
+      .refresh_bank       (refresh_bank),
+      .refresh_auto       (refresh_auto),
+      .result_status      (repair.status),
+      .result_spare       (repair.spare),
+      .result_retired     (repair.retired),
+      .result_fail_line   (repair.fail_line),
+      .result_lsect       (repair.result_lsect),
+      .result_source      (repair.result_source)
   );
-
-  // ---------------------------------------------------------------------------
-  // Read-disturb counters and refresh
-  // ---------------------------------------------------------------------------
-  assign disturb_0.threshold  = DISTURB_THRESHOLD_RESET;
-  assign disturb_0.read_req   = 1'b0;
-  assign disturb_0.read_psect = '0;
-  assign disturb_1.threshold  = DISTURB_THRESHOLD_RESET;
-  assign disturb_1.read_req   = 1'b0;
-  assign disturb_1.read_psect = '0;
-  assign refresh_0.take       = 1'b0;
-  assign refresh_1.take       = 1'b0;
-  assign repair.cmd_queued    = 1'b0;
-  assign repair.cmd_psect     = '0;
-  assign repair.cand_valid    = cand_valid;
-  assign repair.cand_lsect    = cand_lsect;
-
-  logic unused_disturb;
-  assign unused_disturb = ^{disturb_0.read_valid, disturb_0.read_word, disturb_0.queue_valid,
-                            disturb_0.queue_psect, disturb_1.read_valid, disturb_1.read_word,
-                            disturb_1.queue_valid, disturb_1.queue_psect, refresh_0.queue_valid,
-                            refresh_0.queue_psect, refresh_0.head_ok, refresh_1.head_ok, refresh_1.queue_valid, refresh_1.queue_psect,
-                            repair.result_lsect, repair.result_source};
 
   // ---------------------------------------------------------------------------
   // Patrol
@@ -485,21 +526,23 @@ module cbr_apb_regs
   logic [  IRQ_W-1:0]       irq_clear;
 
   always_comb begin
-    irq_event                    = '0;
-    irq_event[IRQ_ECC_CORR]      = hostlog.corr_event;
-    irq_event[IRQ_ECC_UNCORR]    = hostlog.uncorr_event;
-    irq_event[IRQ_PE_DONE]       = |pe_done_event;
-    irq_event[IRQ_PE_ERROR]      = |pe_error_event;
-    irq_event[IRQ_SCAN_DONE]     = scan_done_event;
-    irq_event[IRQ_WEAK_SECTOR]   = scan_weak_event;
-    irq_event[IRQ_REPAIR_DONE]   = repair_done_event;
-    irq_event[IRQ_REPAIR_FAILED] = repair_failed_event;
-    irq_event[IRQ_RECORD_DONE]   = |rec_done_event;
-    irq_event[IRQ_RECORD_ERROR]  = |rec_error_event;
-    irq_event[IRQ_PATROL_DONE]   = patrol_done_event;
-    irq_event[IRQ_HOST_SETTLE]   = hostlog.settle_event;
-    irq_event[IRQ_TRIM_STALE]    = trim.stale_event;
-    irq_event[IRQ_TRIM_CLAMP]    = trim.clamp_event;
+    irq_event                     = '0;
+    irq_event[IRQ_ECC_CORR]       = hostlog.corr_event;
+    irq_event[IRQ_ECC_UNCORR]     = hostlog.uncorr_event;
+    irq_event[IRQ_PE_DONE]        = |pe_done_event;
+    irq_event[IRQ_PE_ERROR]       = |pe_error_event;
+    irq_event[IRQ_SCAN_DONE]      = scan_done_event;
+    irq_event[IRQ_WEAK_SECTOR]    = scan_weak_event;
+    irq_event[IRQ_REPAIR_DONE]    = repair_done_event;
+    irq_event[IRQ_REPAIR_FAILED]  = repair_failed_event;
+    irq_event[IRQ_RECORD_DONE]    = |rec_done_event;
+    irq_event[IRQ_RECORD_ERROR]   = |rec_error_event;
+    irq_event[IRQ_PATROL_DONE]    = patrol_done_event;
+    irq_event[IRQ_HOST_SETTLE]    = hostlog.settle_event;
+    irq_event[IRQ_TRIM_STALE]     = trim.stale_event;
+    irq_event[IRQ_TRIM_CLAMP]     = trim.clamp_event;
+    irq_event[IRQ_REFRESH_DONE]   = refresh_done_event;
+    irq_event[IRQ_REFRESH_FAILED] = refresh_failed_event;
   end
 
   cbr_reg_irq #(
@@ -537,9 +580,9 @@ module cbr_apb_regs
   assign status_word[10]  = bist.busy;
   assign status_word[11]  = patrol_active;
 
-  assign local_hit   = cfg_hit | irq_hit | trim_hit;
-  assign local_rdata = cfg_rdata | irq_rdata | trim_rdata;
-  assign local_error = cfg_error | irq_error | trim_error;
+  assign local_hit   = cfg_hit | irq_hit | trim_hit | disturb_hit;
+  assign local_rdata = cfg_rdata | irq_rdata | trim_rdata | disturb_rdata;
+  assign local_error = cfg_error | irq_error | trim_error | disturb_error;
 
   assign unit_hit    = cmd_hit || scan_hit || repair_hit || patrol_hit;
   assign unit_rdata  = cmd_rdata | scan_rdata | repair_rdata | patrol_rdata;

@@ -6,7 +6,7 @@ module cbr_reg_irq
   import cbr_pkg::*;
 #(
     parameter int unsigned ADDR_W  = 12,
-    parameter int unsigned IRQ_W   = 14,
+    parameter int unsigned IRQ_W   = 16,
     parameter int unsigned MASTERS = 2
 ) (
     input logic clk,

@@ -50,6 +50,11 @@ module cbr_reg_repair
     // repair engine
     cbr_repair_if.issuer repair,
 
+    // refresh queues
+    input logic                 auto_refresh,
+          cbr_disturb_if.issuer refresh_0,
+          cbr_disturb_if.issuer refresh_1,
+
     // candidates, sector under relocation, and state and interrupt events
     output logic [NUM_BANKS-1:0]              cand_valid,
     output logic [NUM_BANKS-1:0][LSECT_W-1:0] cand_lsect,
@@ -57,7 +62,16 @@ module cbr_reg_repair
     output logic [  LSECT_W-1:0]              hold_lsect,
     output logic                              repair_busy,
     output logic                              repair_done_event,
-    output logic                              repair_failed_event
+    output logic                              repair_failed_event,
+
+    // refresh state and events
+    output logic              refresh_busy,
+    output logic              refresh_clear,
+    output logic              refresh_end,
+    output logic              refresh_done_event,
+    output logic              refresh_failed_event,
+    output logic [BANK_W-1:0] refresh_bank,
+    output logic              refresh_auto
 );
 
   // ---------------------------------------------------------------------------
@@ -86,12 +100,12 @@ module cbr_reg_repair
   localparam int unsigned CTRL_SECT_LSB = 16;
   localparam int unsigned CTRL_BANK_BIT = 28;
   localparam int unsigned CTRL_START_BIT = 31;
+  localparam int unsigned CMD_QUEUED_BIT = 30;
   localparam int unsigned CMD_AUTO_BIT = 31;
   localparam int unsigned STATUS_CODE_LSB = 4;
   localparam int unsigned STATUS_RETIRED_LSB = 8;
   localparam int unsigned STATUS_SPARE_LSB = 12;
   localparam int unsigned STATUS_FAIL_LINE_LSB = 16;
-  localparam logic [1:0] MODE_INVALID = 2'd3;
 
   typedef enum logic [1:0] {
     CAND_ERASE              = 2'd0,
@@ -226,14 +240,18 @@ module cbr_reg_repair
   // Command slot
   // ---------------------------------------------------------------------------
   logic                         slot_valid;
+  logic                         slot_named;
+  logic                         slot_offered;
   logic                         slot_outstanding;
   logic                         slot_auto;
+  logic                         slot_queued;
   logic         [   BANK_W-1:0] slot_bank;
+  logic         [  PSECT_W-1:0] slot_sect;
   logic         [  LSECT_W-1:0] slot_lsect;
   repair_mode_e                 slot_mode;
   logic         [   LINE_W-1:0] slot_line;
   logic         [   BANK_W-1:0] slot_bank_q;
-  logic         [  LSECT_W-1:0] slot_lsect_q;
+  logic         [  PSECT_W-1:0] slot_sect_q;
   repair_mode_e                 slot_mode_q;
   logic         [   LINE_W-1:0] slot_line_q;
 
@@ -243,6 +261,7 @@ module cbr_reg_repair
   // be seen.
   logic                         start_q;
   logic                         issue_q;
+  logic                         refresh_issue_q;
   logic         [   BANK_W-1:0] user_bank;
   logic         [  LSECT_W-1:0] user_lsect;
   repair_mode_e                 user_mode;
@@ -256,6 +275,7 @@ module cbr_reg_repair
   logic                         slot_taken;
   logic                         user_active;
   logic                         slot_ended;
+  logic                         slot_refresh;
 
   logic         [NUM_BANKS-1:0] bank_open;
   logic         [NUM_BANKS-1:0] auto_want;
@@ -269,8 +289,7 @@ module cbr_reg_repair
   assign start_request = apb_write_access ? master_start[APB_MASTER] :
                                        bridge_write_access && master_start[BRIDGE_MASTER];
   assign start_refuse = start_request &&
-                        (repair_busy || !bank_open[next_bank] || next_sect[PSECT_W-1] ||
-                         next_mode == MODE_INVALID);
+                        (repair_busy || !bank_open[next_bank] || next_sect[PSECT_W-1]);
   assign start = start_request && !acc_error;
   assign slot_taken = repair.cmd_valid && repair.cmd_ready;
   assign slot_ended = slot_outstanding && repair.done;
@@ -285,6 +304,40 @@ module cbr_reg_repair
   assign auto_bank = (auto_want[1] && (!auto_want[0] || auto_last == BANK_W'(0))) ? BANK_W'(1) :
       BANK_W'(0);
 
+  // ---------------------------------------------------------------------------
+  // Refresh queue heads
+  // ---------------------------------------------------------------------------
+  // A head is taken only while no candidate can be issued. The bank is picked
+  // from flops and the queue inputs, so a start request meets only the last
+  // gate of the take.
+  logic [NUM_BANKS-1:0]              queue_head;
+  logic [NUM_BANKS-1:0]              queue_ok;
+  logic [NUM_BANKS-1:0][PSECT_W-1:0] queue_psect;
+  logic [NUM_BANKS-1:0]              queue_want;
+  logic                              refresh_ready;
+  logic                              refresh_issue;
+  logic [   BANK_W-1:0]              refresh_pick;
+  logic [   BANK_W-1:0]              refresh_last;
+
+  assign queue_head[0] = refresh_0.queue_valid[0];
+  assign queue_head[1] = refresh_1.queue_valid[0];
+  assign queue_ok[0] = refresh_0.head_ok;
+  assign queue_ok[1] = refresh_1.head_ok;
+  assign queue_psect[0] = refresh_0.queue_psect[0];
+  assign queue_psect[1] = refresh_1.queue_psect[0];
+
+  assign queue_want = {NUM_BANKS{auto_refresh}} & queue_head & queue_ok & bank_open;
+  assign refresh_ready = |queue_want && !repair_busy && !(|auto_want);
+  assign refresh_issue = refresh_ready && !start_request;
+  assign refresh_pick = (queue_want[1] && (!queue_want[0] || refresh_last == BANK_W'(0))) ?
+      BANK_W'(1) : BANK_W'(0);
+
+  assign refresh_0.take = refresh_issue && refresh_pick == BANK_W'(0);
+  assign refresh_1.take = refresh_issue && refresh_pick == BANK_W'(1);
+
+  // ---------------------------------------------------------------------------
+  // Slot loads
+  // ---------------------------------------------------------------------------
   // candidate fields, indexed by bank
   cand_kind_e [NUM_BANKS-1:0]             cand_kind;
   logic       [NUM_BANKS-1:0][LINE_W-1:0] cand_line;
@@ -293,24 +346,30 @@ module cbr_reg_repair
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_valid       <= 1'b0;
+      slot_named       <= 1'b0;
+      slot_offered     <= 1'b0;
       slot_outstanding <= 1'b0;
       slot_auto        <= 1'b0;
+      slot_queued      <= 1'b0;
       slot_bank_q      <= '0;
-      slot_lsect_q     <= '0;
+      slot_sect_q      <= '0;
       slot_mode_q      <= REPAIR_COPY;
       slot_line_q      <= '0;
       slot_data        <= '0;
       data_load_q      <= 1'b0;
       auto_last        <= '0;
+      refresh_last     <= BANK_W'(1);
       start_q          <= 1'b0;
       issue_q          <= 1'b0;
+      refresh_issue_q  <= 1'b0;
       user_bank        <= '0;
       user_lsect       <= '0;
       user_mode        <= REPAIR_COPY;
       user_line        <= '0;
     end else begin
-      start_q <= start;
-      issue_q <= start || auto_issue;
+      start_q         <= start;
+      issue_q         <= start || auto_issue || refresh_issue;
+      refresh_issue_q <= refresh_issue;
       if (start_request && !repair_busy) begin
         user_bank  <= next_bank;
         user_lsect <= next_sect[LSECT_W-1:0];
@@ -319,24 +378,39 @@ module cbr_reg_repair
       end
 
       if (start) begin
-        slot_valid <= 1'b1;
-        slot_auto  <= 1'b0;
+        slot_valid  <= 1'b1;
+        slot_named  <= 1'b1;
+        slot_auto   <= 1'b0;
+        slot_queued <= 1'b0;
       end else if (auto_issue) begin
-        slot_valid <= 1'b1;
-        slot_auto  <= 1'b1;
-        auto_last  <= auto_bank;
+        slot_valid  <= 1'b1;
+        slot_named  <= 1'b1;
+        slot_auto   <= 1'b1;
+        slot_queued <= 1'b0;
+        auto_last   <= auto_bank;
+      end else if (refresh_issue) begin
+        slot_valid   <= 1'b1;
+        slot_named   <= 1'b0;
+        slot_auto    <= 1'b1;
+        slot_queued  <= 1'b1;
+        refresh_last <= refresh_pick;
       end
 
       if (start_q) begin
-        slot_bank_q  <= user_bank;
-        slot_lsect_q <= user_lsect;
-        slot_mode_q  <= user_mode;
-        slot_line_q  <= user_line;
+        slot_bank_q <= user_bank;
+        slot_sect_q <= PSECT_W'(user_lsect);
+        slot_mode_q <= user_mode;
+        slot_line_q <= user_line;
       end else if (auto_issue) begin
-        slot_bank_q  <= auto_bank;
-        slot_lsect_q <= cand_lsect[auto_bank];
-        slot_mode_q  <= cand_mode(cand_kind[auto_bank]);
-        slot_line_q  <= cand_line[auto_bank];
+        slot_bank_q <= auto_bank;
+        slot_sect_q <= PSECT_W'(cand_lsect[auto_bank]);
+        slot_mode_q <= cand_mode(cand_kind[auto_bank]);
+        slot_line_q <= cand_line[auto_bank];
+      end else if (refresh_issue) begin
+        slot_bank_q <= refresh_pick;
+        slot_sect_q <= queue_psect[refresh_pick];
+        slot_mode_q <= REPAIR_REFRESH;
+        slot_line_q <= '0;
       end
 
       // The data follows any start request of an idle slot, refused or not,
@@ -353,8 +427,14 @@ module cbr_reg_repair
         slot_data <= patch_data;
       end
 
+      if (repair.cmd_valid) begin
+        slot_offered <= 1'b1;
+      end
+
       if (slot_taken) begin
         slot_valid       <= 1'b0;
+        slot_named       <= 1'b0;
+        slot_offered     <= 1'b0;
         slot_outstanding <= 1'b1;
       end
 
@@ -365,27 +445,35 @@ module cbr_reg_repair
   end
 
   assign slot_bank  = start_q ? user_bank : slot_bank_q;
-  assign slot_lsect = start_q ? user_lsect : slot_lsect_q;
+  assign slot_sect  = start_q ? PSECT_W'(user_lsect) : slot_sect_q;
+  assign slot_lsect = slot_sect[LSECT_W-1:0];
   assign slot_mode  = start_q ? user_mode : slot_mode_q;
   assign slot_line  = start_q ? user_line : slot_line_q;
 
   // The sector is held from the issue, so a user command cannot slip into the
-  // engine in the cycle the repair is taken.
+  // engine in the cycle the repair is taken. A queue head names a physical
+  // sector, so its logical sector is held by the engine once it has taken it.
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_hold
-    assign hold[bank] = repair.hold[bank] || (slot_valid && slot_bank == BANK_W'(bank));
+    assign hold[bank] = repair.hold[bank] || (slot_named && slot_bank == BANK_W'(bank));
   end
-  assign hold_lsect = slot_valid ? slot_lsect : repair.hold_lsect;
+  assign hold_lsect = slot_named ? slot_lsect : repair.hold_lsect;
 
   // A user command of the sector taken in the cycle of the issue runs to its
-  // end before the engine sees the repair, so the copy reads its data.
-  assign user_active = pe_active[slot_bank] && pe_lsect[slot_bank] == slot_lsect;
+  // end before the engine sees the repair, so the copy reads its data. For a
+  // queued spare the logical sector is not known here, so any user command
+  // of the bank is waited for. Nothing holds the sector of a queued refresh
+  // before the engine takes it, so a command offered once stays offered.
+  assign user_active = pe_active[slot_bank] &&
+                       ((slot_queued && slot_sect[PSECT_W-1]) || pe_lsect[slot_bank] == slot_lsect);
 
-  assign repair.cmd_valid = slot_valid && !user_active;
+  assign repair.cmd_valid = slot_valid && (slot_offered || !user_active);
   assign repair.cmd_bank = slot_bank;
   assign repair.cmd_lsect = slot_lsect;
   assign repair.cmd_mode = slot_mode;
   assign repair.cmd_line = slot_line;
   assign repair.cmd_data = data_load_q ? line_t'(patch_data) : slot_data;
+  assign repair.cmd_queued = slot_queued;
+  assign repair.cmd_psect = slot_sect;
 
   // result
   logic                         result_done;
@@ -423,14 +511,28 @@ module cbr_reg_repair
 
   // The results are cleared in the cycle after an issue, off the path of the
   // start checks, and read as cleared in that cycle.
-  assign result_done         = issue_q ? 1'b0 : result_done_q;
-  assign result_status       = issue_q ? REPAIR_OK : result_status_q;
-  assign result_spare        = issue_q ? '0 : result_spare_q;
-  assign result_retired      = issue_q ? '0 : result_retired_q;
-  assign result_fail_line    = issue_q ? '0 : result_fail_line_q;
+  assign result_done = issue_q ? 1'b0 : result_done_q;
+  assign result_status = issue_q ? REPAIR_OK : result_status_q;
+  assign result_spare = issue_q ? '0 : result_spare_q;
+  assign result_retired = issue_q ? '0 : result_retired_q;
+  assign result_fail_line = issue_q ? '0 : result_fail_line_q;
 
-  assign repair_done_event   = slot_ended && repair.status == REPAIR_OK;
-  assign repair_failed_event = slot_ended && repair.status != REPAIR_OK;
+  // ---------------------------------------------------------------------------
+  // End events
+  // ---------------------------------------------------------------------------
+  assign slot_refresh = slot_mode == REPAIR_REFRESH;
+
+  assign repair_done_event = slot_ended && !slot_refresh && repair.status == REPAIR_OK;
+  assign repair_failed_event = slot_ended && !slot_refresh && repair.status != REPAIR_OK;
+
+  assign refresh_busy = (slot_valid || slot_outstanding) && slot_refresh;
+  assign refresh_clear = (start_q && user_mode == REPAIR_REFRESH) || refresh_issue_q;
+  assign refresh_end = slot_ended && slot_refresh;
+  assign refresh_done_event = refresh_end && repair.status == REPAIR_OK;
+  assign refresh_failed_event = refresh_end && repair.status != REPAIR_OK &&
+                                repair.status != REPAIR_DROPPED;
+  assign refresh_bank = slot_bank;
+  assign refresh_auto = slot_queued;
 
   // ---------------------------------------------------------------------------
   // Candidates
@@ -439,15 +541,22 @@ module cbr_reg_repair
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_cand
     logic scan_new;
+    logic refresh_new;
     logic clear_write;
     logic cand_taken;
 
     assign scan_new = scan_cand_event[bank] && (!scan_cand_weak || auto_repair);
+
+    // a refresh never replaces a valid candidate
+    assign refresh_new = refresh_end && repair.status == REPAIR_UNCORRECTABLE &&
+                         slot_bank == BANK_W'(bank) && !cand_valid[bank];
+
     assign clear_write = acc_store && cand_window_hit && cand_bank == BANK_W'(bank) &&
                          acc_strb[3] && acc_wdata[CAND_VALID_BIT];
 
     // A candidate replaced while its command waits for the engine stays valid.
-    assign cand_taken = slot_taken && slot_auto && slot_bank == BANK_W'(bank) && cand_issued[bank];
+    assign cand_taken = slot_taken && slot_auto && !slot_queued && slot_bank == BANK_W'(bank) &&
+                        cand_issued[bank];
 
     // a new candidate in the cycle of a clear wins
     always_ff @(posedge clk) begin
@@ -476,6 +585,12 @@ module cbr_reg_repair
           cand_issued[bank] <= 1'b0;
           cand_kind[bank]   <= scan_cand_weak ? CAND_SCAN_WEAK : CAND_SCAN_UNCORRECTABLE;
           cand_lsect[bank]  <= scan_cand_lsect;
+          cand_line[bank]   <= '0;
+        end else if (refresh_new) begin
+          cand_valid[bank]  <= 1'b1;
+          cand_issued[bank] <= 1'b0;
+          cand_kind[bank]   <= CAND_SCAN_UNCORRECTABLE;
+          cand_lsect[bank]  <= repair.result_lsect;
           cand_line[bank]   <= '0;
         end else if (clear_write || cand_taken) begin
           cand_valid[bank]  <= 1'b0;
@@ -526,8 +641,9 @@ module cbr_reg_repair
         REPAIR_CMD_INDEX: begin
           acc_rdata[LINE_W-1:0]             = slot_line;
           acc_rdata[CTRL_MODE_LSB+:2]       = slot_mode;
-          acc_rdata[CTRL_SECT_LSB+:LSECT_W] = slot_lsect;
+          acc_rdata[CTRL_SECT_LSB+:PSECT_W] = slot_sect;
           acc_rdata[CTRL_BANK_BIT]          = slot_bank;
+          acc_rdata[CMD_QUEUED_BIT]         = slot_queued;
           acc_rdata[CMD_AUTO_BIT]           = slot_auto;
           read_only                         = 1'b1;
         end
