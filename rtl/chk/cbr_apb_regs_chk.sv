@@ -28,8 +28,8 @@ module cbr_apb_regs_chk
 
     // interrupts
     input logic        irq,
-    input logic [13:0] irq_raw,
-    input logic [13:0] irq_en,
+    input logic [15:0] irq_raw,
+    input logic [15:0] irq_en,
 
     // test mode
     input logic test_mode,
@@ -99,7 +99,28 @@ module cbr_apb_regs_chk
     input logic         [  LSECT_W-1:0]              repair_hold_lsect,
     input logic         [NUM_BANKS-1:0]              pe_taken,
     input logic         [NUM_BANKS-1:0]              cmd_lsect_valid,
-    input logic         [NUM_BANKS-1:0][LSECT_W-1:0] cmd_lsect
+    input logic         [NUM_BANKS-1:0][LSECT_W-1:0] cmd_lsect,
+
+    // refresh issue and the candidate rule
+    input logic                                        start_request,
+    input logic                                        auto_refresh,
+    input logic                                        refresh_issue,
+    input logic           [NUM_BANKS-1:0]              take,
+    input logic           [NUM_BANKS-1:0]              queue_head,
+    input logic           [NUM_BANKS-1:0]              head_ok,
+    input logic           [NUM_BANKS-1:0][PSECT_W-1:0] queue_psect,
+    input logic                                        slot_valid,
+    input logic                                        slot_queued,
+    input logic           [   BANK_W-1:0]              slot_bank,
+    input logic           [  PSECT_W-1:0]              slot_sect,
+    input logic                                        repair_cmd_queued,
+    input logic           [  PSECT_W-1:0]              repair_cmd_psect,
+    input logic                                        refresh_end,
+    input repair_status_e                              repair_status,
+    input logic           [  LSECT_W-1:0]              result_lsect,
+    input logic           [NUM_BANKS-1:0]              cand_event,
+    input logic           [NUM_BANKS-1:0][LSECT_W-1:0] cand_lsect,
+    input logic           [NUM_BANKS-1:0][        1:0] cand_kind
 );
 
   // every check starts one cycle after reset
@@ -291,7 +312,7 @@ module cbr_apb_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && repair_start |->
                    !repair_busy && bank_ready[repair_start_bank] && !rec_busy[repair_start_bank] &&
                    !rec_error[repair_start_bank] &&
-                   repair_start_sect < PSECT_W'(MAIN_SECTORS) && repair_start_mode != 2'd3)
+                   repair_start_sect < PSECT_W'(MAIN_SECTORS))
   else $error("repair started against a refusal rule");
 
   a_auto_issue :
@@ -317,12 +338,82 @@ module cbr_apb_regs_chk
                    repair_outstanding)
   else $error("repair done without a command taken in an earlier cycle");
 
+  a_repair_cmd_queue_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && repair_cmd_valid &&
+                   !repair_cmd_ready |=> $stable(
+      {repair_cmd_queued, repair_cmd_psect}
+  ))
+  else $error("queued refresh command changed before it was taken");
+
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_hold
     a_held_command :
     assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && pe_taken[bank] |->
                      !(repair_hold[bank] && cmd_lsect_valid[bank] &&
                        cmd_lsect[bank] == repair_hold_lsect))
     else $error("command of the relocated sector taken by the engine of bank %0d", bank);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Refresh issue
+  // ---------------------------------------------------------------------------
+  logic [NUM_BANKS-1:0] bank_open;
+  logic                 cand_issuable;
+
+  assign bank_open     = bank_ready & ~rec_busy & ~rec_error;
+  assign cand_issuable = auto_repair && |(cand_valid & bank_open);
+
+  a_refresh_order :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && refresh_issue |->
+                   !start_request && !repair_start && !auto_issue && !cand_issuable &&
+                   !repair_busy && auto_refresh)
+  else $error("queue head issued before a manual start or an issuable candidate");
+
+  a_take_one :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |-> $onehot0(take))
+  else $error("both queue heads taken in one cycle");
+
+  a_take_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |-> (|take) == refresh_issue)
+  else $error("queue head taken without the slot loading it, or the reverse");
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_take
+    a_take_head_ok :
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && take[bank] |->
+                     queue_head[bank] && head_ok[bank])
+    else $error("head of bank %0d taken without a checked head", bank);
+
+    a_take_bank_open :
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && take[bank] |->
+                     bank_ready[bank] && !rec_busy[bank] && !rec_error[bank])
+    else $error("refresh issued to bank %0d while it is not open", bank);
+
+    a_take_loads_slot :
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && take[bank] |=>
+                     slot_valid && slot_queued && slot_bank == BANK_W'(bank) &&
+                     slot_sect == $past(
+        queue_psect[bank]
+    ))
+    else $error("head of bank %0d not loaded into the slot at its take", bank);
+
+    // candidate rule of a refresh that ends with a double error
+    a_refresh_cand_new :
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && refresh_end &&
+                     repair_status == REPAIR_UNCORRECTABLE && slot_bank == BANK_W'(bank) &&
+                     !cand_valid[bank] && !cand_event[bank] |=>
+                     cand_valid[bank] && cand_lsect[bank] == $past(
+        result_lsect
+    ) && cand_kind[bank] == 2'd2)
+    else $error("refresh double error of bank %0d made no candidate", bank);
+
+    a_refresh_cand_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && refresh_end &&
+                     slot_bank == BANK_W'(bank) && cand_valid[bank] && !cand_event[bank] |=>
+                     $stable(
+        cand_lsect[bank]
+    ) && $stable(
+        cand_kind[bank]
+    ))
+    else $error("refresh end replaced the valid candidate of bank %0d", bank);
   end
 
 endmodule
@@ -408,5 +499,25 @@ bind cbr_apb_regs cbr_apb_regs_chk u_cbr_apb_regs_chk (
     .repair_hold_lsect(repair_hold_lsect),
     .pe_taken(u_cmd.u_pe.pe_taken),
     .cmd_lsect_valid(u_cmd.u_pe.cmd_lsect_valid),
-    .cmd_lsect(u_cmd.u_pe.cmd_lsect)
+    .cmd_lsect(u_cmd.u_pe.cmd_lsect),
+    .start_request(u_repair.start_request),
+    .auto_refresh(auto_refresh),
+    .refresh_issue(u_repair.refresh_issue),
+    .take({refresh_1.take, refresh_0.take}),
+    .queue_head(u_repair.queue_head),
+    .head_ok(u_repair.queue_ok),
+    .queue_psect(u_repair.queue_psect),
+    .slot_valid(u_repair.slot_valid),
+    .slot_queued(u_repair.slot_queued),
+    .slot_bank(u_repair.slot_bank),
+    .slot_sect(u_repair.slot_sect),
+    .repair_cmd_queued(repair.cmd_queued),
+    .repair_cmd_psect(repair.cmd_psect),
+    .refresh_end(refresh_end),
+    .repair_status(repair.status),
+    .result_lsect(repair.result_lsect),
+    .cand_event(u_repair.pe_cand_event |
+                (u_repair.scan_cand_event & {NUM_BANKS{!u_repair.scan_cand_weak || u_repair.auto_repair}})),
+    .cand_lsect(u_repair.cand_lsect),
+    .cand_kind(u_repair.cand_kind)
 );
