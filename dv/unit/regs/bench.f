@@ -17,6 +17,7 @@ rtl/regs/cbr_reg_cmd.sv
 rtl/regs/cbr_reg_scan.sv
 rtl/regs/cbr_reg_repair.sv
 rtl/regs/cbr_reg_trim.sv
+rtl/regs/cbr_reg_disturb.sv
 rtl/patrol/cbr_patrol.sv
 rtl/regs/cbr_reg_port.sv
 rtl/regs/cbr_reg_cfg.sv

@@ -46,8 +46,7 @@ module cbr_apb_regs_tb;
   cbr_repair_if repair ();
   cbr_regbus_if bridge ();
   cbr_trim_reg_if trim ();
-  cbr_disturb_if disturb_0 ();
-  cbr_disturb_if disturb_1 ();
+  cbr_disturb_if disturb[NUM_BANKS] ();
 
   cbr_apb_regs u_dut (
       .clk          (clk),
@@ -78,10 +77,10 @@ module cbr_apb_regs_tb;
       .hostlog      (hostlog),
       .bridge       (bridge),
       .trim         (trim),
-      .disturb_0    (disturb_0),
-      .disturb_1    (disturb_1),
-      .refresh_0    (disturb_0),
-      .refresh_1    (disturb_1),
+      .disturb_0    (disturb[0]),
+      .disturb_1    (disturb[1]),
+      .refresh_0    (disturb[0]),
+      .refresh_1    (disturb[1]),
       .irq          (irq)
   );
 
@@ -492,22 +491,37 @@ module cbr_apb_regs_tb;
   logic           [ LINE_W-1:0] seen_repair_line;
   line_t                        seen_repair_data;
   logic                         seen_repair_pe_busy;
+  logic                         seen_repair_queued;
+  logic           [PSECT_W-1:0] seen_repair_psect;
   logic           [ BANK_W-1:0] repair_bank_order      [$];
+  logic           [PSECT_W-1:0] repair_source_value;
+  logic           [LSECT_W-1:0] repair_resolved;
+
+  // The engine resolves a queued main sector p to L = p and a queued spare j
+  // to 200 + j, and reports L, or 0 for a dropped queue entry, at the end.
+  function automatic logic [LSECT_W-1:0] resolve_lsect(input logic [PSECT_W-1:0] psect);
+    return psect < PSECT_W'(PSECT_SPARE_BASE) ? psect[LSECT_W-1:0] :
+        LSECT_W'(200 + int'(psect) - PSECT_SPARE_BASE);
+  endfunction
 
   assign repair.cmd_ready = !repair_running && !repair_hold_ready;
   assign repair.busy      = repair_running;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      repair_running    <= 1'b0;
-      repair_left       <= 0;
-      repair.done       <= 1'b0;
-      repair.status     <= REPAIR_OK;
-      repair.spare      <= '0;
-      repair.retired    <= '0;
-      repair.fail_line  <= '0;
-      repair.hold       <= '0;
-      repair.hold_lsect <= '0;
+      repair_running       <= 1'b0;
+      repair_left          <= 0;
+      repair.done          <= 1'b0;
+      repair.status        <= REPAIR_OK;
+      repair.spare         <= '0;
+      repair.retired       <= '0;
+      repair.fail_line     <= '0;
+      repair.hold          <= '0;
+      repair.hold_lsect    <= '0;
+      repair.result_lsect  <= '0;
+      repair.result_source <= '0;
+      repair_resolved      <= '0;
+      seen_repair_queued   <= 1'b0;
     end else begin
       repair.done <= 1'b0;
       if (repair.cmd_valid && repair.cmd_ready) begin
@@ -520,26 +534,92 @@ module cbr_apb_regs_tb;
         seen_repair_line    <= repair.cmd_line;
         seen_repair_data    <= repair.cmd_data;
         seen_repair_pe_busy <= pe[0].busy || pe[1].busy;
+        seen_repair_queued  <= repair.cmd_queued;
+        seen_repair_psect   <= repair.cmd_psect;
         repair_bank_order.push_back(repair.cmd_bank);
-        repair.hold                  <= '0;
+        repair.hold <= '0;
         repair.hold[repair.cmd_bank] <= 1'b1;
-        repair.hold_lsect            <= repair.cmd_lsect;
+        repair.hold_lsect <= repair.cmd_queued ? resolve_lsect(repair.cmd_psect) : repair.cmd_lsect;
+        repair_resolved <= repair.cmd_queued ? resolve_lsect(repair.cmd_psect) : repair.cmd_lsect;
         // the results of the last command stay until the next one ends
       end else if (repair_running) begin
         if (repair_left > 1) begin
           repair_left <= repair_left - 1;
         end else if (!repair_hold_busy) begin
-          repair_running   <= 1'b0;
-          repair.done      <= 1'b1;
-          repair.status    <= repair_status_value;
-          repair.spare     <= repair_spare_value;
-          repair.retired   <= repair_retired_value;
+          repair_running <= 1'b0;
+          repair.done <= 1'b1;
+          repair.status <= repair_status_value;
+          repair.spare <= repair_spare_value;
+          repair.retired <= repair_retired_value;
           repair.fail_line <= repair_fail_line_value;
-          repair.hold      <= '0;
+          repair.hold <= '0;
+          repair.result_lsect <= (seen_repair_queued && repair_status_value == REPAIR_DROPPED) ?
+              '0 : repair_resolved;
+          repair.result_source <= repair_source_value;
         end
       end
     end
   end
+
+  // Read-disturb counters: a counter read answers disturb_latency cycles
+  // after its request with counter_word, and a new request cancels the old
+  // one. The queue is set by the tests and a take pops its head.
+  int                                                   disturb_latency;
+  logic [NUM_BANKS-1:0][REFRESH_QUEUE-1:0]              queue_valid_value;
+  logic [NUM_BANKS-1:0][REFRESH_QUEUE-1:0][PSECT_W-1:0] queue_psect_value;
+  logic [NUM_BANKS-1:0]                                 head_ok_value;
+  int                                                   disturb_requests  [NUM_BANKS];
+  int                                                   disturb_takes     [NUM_BANKS];
+  logic [  PSECT_W-1:0]                                 seen_take_psect   [NUM_BANKS];
+
+  function automatic disturb_word_t counter_word(input int bank, input logic [PSECT_W-1:0] psect);
+    disturb_word_t word;
+    if (psect >= PSECT_W'(DISTURB_SECTORS)) return '0;
+    word.pending = psect[0] ^ 1'(bank);
+    word.count   = DISTURB_COUNT_W'(32'h2345_6789 * (int'(psect) + 1) + 32'(bank) * 977);
+    return word;
+  endfunction
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_disturb
+    int                 read_left;
+    logic [PSECT_W-1:0] read_sect;
+
+    assign disturb[bank].queue_valid = queue_valid_value[bank];
+    assign disturb[bank].queue_psect = queue_psect_value[bank];
+    assign disturb[bank].head_ok     = head_ok_value[bank];
+    assign disturb[bank].cleared     = 1'b1;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        read_left                <= 0;
+        read_sect                <= '0;
+        disturb[bank].read_valid <= 1'b0;
+        disturb[bank].read_word  <= '0;
+      end else begin
+        disturb[bank].read_valid <= 1'b0;
+        if (disturb[bank].read_req) begin
+          read_left              <= disturb_latency - 1;
+          read_sect              <= disturb[bank].read_psect;
+          disturb_requests[bank] <= disturb_requests[bank] + 1;
+        end else if (read_left > 1) begin
+          read_left <= read_left - 1;
+        end else if (read_left == 1) begin
+          read_left                <= 0;
+          disturb[bank].read_valid <= 1'b1;
+          disturb[bank].read_word  <= counter_word(bank, read_sect);
+        end
+        if (disturb[bank].take) begin
+          disturb_takes[bank]     <= disturb_takes[bank] + 1;
+          seen_take_psect[bank]   <= queue_psect_value[bank][0];
+          queue_valid_value[bank] <= queue_valid_value[bank] >> 1;
+          for (int entry = 0; entry < REFRESH_QUEUE - 1; entry++) begin
+            queue_psect_value[bank][entry] <= queue_psect_value[bank][entry+1];
+          end
+          queue_psect_value[bank][REFRESH_QUEUE-1] <= '0;
+        end
+      end
+    end
+  end : g_disturb
 
   // ---------------------------------------------------------------------------
   // APB driver
@@ -708,6 +788,8 @@ module cbr_apb_regs_tb;
     check(cfg.prog_pulse == 20'hABCDE, "cfg.prog_pulse not written");
     check(cfg.erase_max_pulses == 8'h21, "cfg.erase_max_pulses not written");
     write_reg(REPAIR_CFG_OFFSET, 32'h0);
+    write_reg(DISTURB_CTRL_OFFSET, 32'h0);
+    write_reg(DISTURB_THRESHOLD_OFFSET, cbr_regs_pkg::DISTURB_THRESHOLD_RESET);
     test_off();
   endtask
 
@@ -1569,10 +1651,11 @@ module cbr_apb_regs_tb;
     kept = repair_ctrl(0, 10, REPAIR_COPY, 3);
     write_reg(REPAIR_CTRL_OFFSET, kept);
 
-    // sector above 255, mode 3, bank not ready, record store busy or in error
+    // sector above 255 in any mode, bank not ready, record store busy or in error
     write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 256, REPAIR_COPY, 0) | REPAIR_CTRL_START_MASK,
               1'b1);
-    write_reg(REPAIR_CTRL_OFFSET, (32'd3 << REPAIR_CTRL_MODE_LSB) | REPAIR_CTRL_START_MASK, 1'b1);
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(1, 300, REPAIR_REFRESH, 0) | REPAIR_CTRL_START_MASK,
+              1'b1);
     rec_ready_value[1] = 1'b0;
     write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(1, 11, REPAIR_COPY, 0) | REPAIR_CTRL_START_MASK,
               1'b1);
@@ -1867,6 +1950,638 @@ module cbr_apb_regs_tb;
     check(!seen_repair_pe_busy, "repair taken while a command of the sector ran");
     read_reg(pe_reg(PE_STATUS_OFFSET, 0), data);
     check((data & PE_STATUS_DONE_MASK) != 0, "command of the sector not ended");
+    write_reg(IRQ_RAW_OFFSET, '1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Read-disturb counters and refresh
+  // ---------------------------------------------------------------------------
+  function automatic logic [31:0] sel_word(input int bank, input int sect);
+    return (32'(bank) << DISTURB_SEL_BANK_LSB) | (32'(sect) << DISTURB_SEL_SECT_LSB);
+  endfunction
+
+  function automatic logic [31:0] entry_reg(input int bank, input int entry);
+    return DISTURB_QUEUE_ENTRY_OFFSET + 12'(DISTURB_QUEUE_ENTRY_STEP * (4 * bank + entry));
+  endfunction
+
+  function automatic logic [31:0] refresh_status_word(
+      input logic busy, input logic done, input repair_status_e status, input int retired,
+      input int spare, input int fail_line);
+    return (32'(busy) << REFRESH_STATUS_BUSY_LSB) | (32'(done) << REFRESH_STATUS_DONE_LSB) |
+        (32'(status) << REFRESH_STATUS_STATUS_LSB) |
+        (32'(retired) << REFRESH_STATUS_RETIRED_LSB) | (32'(spare) << REFRESH_STATUS_SPARE_LSB) |
+        (32'(fail_line) << REFRESH_STATUS_FAIL_LINE_LSB);
+  endfunction
+
+  function automatic logic [31:0] refresh_last_word(input int sect, input int source,
+                                                    input int bank, input logic queued);
+    return (32'(sect) << REFRESH_LAST_SECT_LSB) | (32'(source) << REFRESH_LAST_SOURCE_LSB) |
+        (32'(bank) << REFRESH_LAST_BANK_LSB) | (32'(queued) << REFRESH_LAST_AUTO_LSB);
+  endfunction
+
+  function automatic logic [31:0] queued_cmd_word(input int bank, input int psect);
+    return (32'(bank) << REPAIR_CMD_BANK_LSB) | (32'(psect) << REPAIR_CMD_SECT_LSB) |
+        (32'(REPAIR_CMD_MODE_REFRESH) << REPAIR_CMD_MODE_LSB) | REPAIR_CMD_QUEUED_MASK |
+        REPAIR_CMD_AUTO_MASK;
+  endfunction
+
+  // entries from the head, the rest of the queue empty
+  task automatic set_queue(input int bank, input int psects[$]);
+    queue_valid_value[bank] = '0;
+    queue_psect_value[bank] = '0;
+    foreach (psects[entry]) begin
+      queue_valid_value[bank][entry] = 1'b1;
+      queue_psect_value[bank][entry] = PSECT_W'(psects[entry]);
+    end
+  endtask
+
+  task automatic wait_counter_valid();
+    logic [31:0] data;
+    for (int poll = 0; poll < 10; poll++) begin
+      read_reg(DISTURB_SEL_OFFSET, data);
+      if ((data & DISTURB_SEL_VALID_MASK) != 0) return;
+    end
+    check(1'b0, "counter read never became valid");
+  endtask
+
+  task automatic wait_refresh_done();
+    logic [31:0] data;
+    for (int poll = 0; poll < 200; poll++) begin
+      read_reg(REFRESH_STATUS_OFFSET, data);
+      if ((data & REFRESH_STATUS_DONE_MASK) != 0) return;
+    end
+    check(1'b0, "refresh never ended");
+  endtask
+
+  task automatic clear_candidates();
+    write_reg(pe_reg(PE_CAND_OFFSET, 0), PE_CAND_VALID_MASK);
+    write_reg(pe_reg(PE_CAND_OFFSET, 1), PE_CAND_VALID_MASK);
+  endtask
+
+  task automatic test_disturb_counter_read();
+    logic [31:0] data;
+    int          requests[NUM_BANKS];
+
+    // threshold goes to both banks
+    write_reg(DISTURB_THRESHOLD_OFFSET, 32'hFFF0_1234);
+    expect_reg(DISTURB_THRESHOLD_OFFSET, 32'h7FF0_1234);
+    check(disturb[0].threshold == 31'h7FF0_1234 && disturb[1].threshold == 31'h7FF0_1234,
+          "threshold not driven to the counters");
+    write_reg(DISTURB_THRESHOLD_OFFSET, cbr_regs_pkg::DISTURB_THRESHOLD_RESET);
+    check(disturb[0].threshold == cbr_pkg::DISTURB_THRESHOLD_RESET, "threshold not restored");
+
+    // slowest answer: VALID and COUNT clear until it, VALID 16 cycles after the write
+    disturb_latency = 14;
+    requests = disturb_requests;
+    write_reg(DISTURB_SEL_OFFSET, sel_word(1, 17) | DISTURB_SEL_VALID_MASK);
+    expect_reg(DISTURB_SEL_OFFSET, sel_word(1, 17));
+    expect_reg(DISTURB_COUNT_OFFSET, 32'h0);
+    wait_cycles(7);
+    expect_reg(DISTURB_SEL_OFFSET, sel_word(1, 17) | DISTURB_SEL_VALID_MASK);
+    expect_reg(DISTURB_COUNT_OFFSET, 32'(counter_word(1, 17)));
+    check(disturb_requests[1] == requests[1] + 1 && disturb_requests[0] == requests[0],
+          "counter read not requested once from its bank");
+
+    // a new write clears VALID and COUNT
+    write_reg(DISTURB_SEL_OFFSET, sel_word(0, 263));
+    expect_reg(DISTURB_SEL_OFFSET, sel_word(0, 263));
+    expect_reg(DISTURB_COUNT_OFFSET, 32'h0);
+    wait_counter_valid();
+    expect_reg(DISTURB_COUNT_OFFSET, 32'(counter_word(0, 263)));
+
+    // The first answer comes in the cycle of the second write, then in the
+    // cycle of its request. Only the second sector may be shown.
+    for (int latency = 2; latency <= 3; latency++) begin
+      disturb_latency = latency;
+      write_reg(DISTURB_SEL_OFFSET, sel_word(0, 100 + latency));
+      write_reg(DISTURB_SEL_OFFSET, sel_word(0, 200 + latency));
+      wait_counter_valid();
+      expect_reg(DISTURB_SEL_OFFSET, sel_word(0, 200 + latency) | DISTURB_SEL_VALID_MASK);
+      expect_reg(DISTURB_COUNT_OFFSET, 32'(counter_word(0, 200 + latency)));
+    end
+
+    // an answer of the other bank is not taken
+    disturb_latency = 14;
+    write_reg(DISTURB_SEL_OFFSET, sel_word(0, 5));
+    write_reg(DISTURB_SEL_OFFSET, sel_word(1, 6));
+    wait_cycles(12);
+    expect_reg(DISTURB_SEL_OFFSET, sel_word(1, 6));
+    wait_counter_valid();
+    expect_reg(DISTURB_COUNT_OFFSET, 32'(counter_word(1, 6)));
+
+    // sectors above 263 read 0
+    disturb_latency = 5;
+    write_reg(DISTURB_SEL_OFFSET, sel_word(1, 300));
+    wait_counter_valid();
+    expect_reg(DISTURB_COUNT_OFFSET, 32'h0);
+    write_reg(DISTURB_SEL_OFFSET, sel_word(1, 511));
+    wait_counter_valid();
+    expect_reg(DISTURB_SEL_OFFSET, sel_word(1, 511) | DISTURB_SEL_VALID_MASK);
+    expect_reg(DISTURB_COUNT_OFFSET, 32'h0);
+
+    // a write without strobes starts nothing
+    write_reg(DISTURB_SEL_OFFSET, sel_word(0, 7));
+    wait_counter_valid();
+    requests = disturb_requests;
+    write_reg(DISTURB_SEL_OFFSET, sel_word(1, 9), 1'b0, 4'b0000);
+    wait_cycles(8);
+    expect_reg(DISTURB_SEL_OFFSET, sel_word(0, 7) | DISTURB_SEL_VALID_MASK);
+    expect_reg(DISTURB_COUNT_OFFSET, 32'(counter_word(0, 7)));
+    check(disturb_requests == requests, "write without strobes started a counter read");
+
+    // the bridge starts a read as well
+    bridge_write(DISTURB_SEL_OFFSET, sel_word(1, 42));
+    wait_counter_valid();
+    bridge_expect(DISTURB_COUNT_OFFSET, 32'(counter_word(1, 42)));
+
+    // read-only registers of the block refuse writes and keep their value
+    write_reg(DISTURB_COUNT_OFFSET, 32'h0, 1'b1);
+    expect_reg(DISTURB_COUNT_OFFSET, 32'(counter_word(1, 42)));
+    write_reg(DISTURB_QUEUE_OFFSET, 32'h0, 1'b1);
+    write_reg(REFRESH_STATUS_OFFSET, 32'h0, 1'b1);
+    write_reg(REFRESH_LAST_OFFSET, 32'h0, 1'b1);
+    write_reg(REFRESH_COUNT_OFFSET, 32'h0, 1'b1);
+    write_reg(entry_reg(1, 3), 32'h0, 1'b1);
+    bridge_write(REFRESH_COUNT_OFFSET, 32'h0, 1'b1);
+    disturb_latency = 14;
+  endtask
+
+  task automatic test_disturb_queue_view();
+    int takes [NUM_BANKS];
+    int psects[NUM_BANKS] [$];
+
+    takes = disturb_takes;
+    write_reg(DISTURB_CTRL_OFFSET, 32'h0);
+    head_ok_value = '1;
+    psects[0] = '{12, 256, 263};
+    psects[1] = '{5, 6, 7, 260};
+    set_queue(0, psects[0]);
+    set_queue(1, psects[1]);
+    wait_cycles(2);
+    expect_reg(DISTURB_QUEUE_OFFSET,
+               (32'd4 << DISTURB_QUEUE_COUNT1_LSB) | (32'd3 << DISTURB_QUEUE_COUNT0_LSB));
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int entry = 0; entry < REFRESH_QUEUE; entry++) begin
+        if (entry < psects[bank].size()) begin
+          expect_reg(entry_reg(bank, entry),
+                     DISTURB_QUEUE_ENTRY_VALID_MASK | 32'(psects[bank][entry]));
+        end else begin
+          expect_reg(entry_reg(bank, entry), 32'h0, DISTURB_QUEUE_ENTRY_VALID_MASK);
+        end
+      end
+    end
+
+    // the view follows the queue
+    psects[0].delete();
+    psects[1] = '{99};
+    set_queue(0, psects[0]);
+    set_queue(1, psects[1]);
+    wait_cycles(2);
+    expect_reg(DISTURB_QUEUE_OFFSET, 32'd1 << DISTURB_QUEUE_COUNT1_LSB);
+    bridge_expect(entry_reg(1, 0), DISTURB_QUEUE_ENTRY_VALID_MASK | 32'd99);
+    expect_reg(entry_reg(1, 1), 32'h0, DISTURB_QUEUE_ENTRY_VALID_MASK);
+    expect_reg(entry_reg(0, 0), 32'h0, DISTURB_QUEUE_ENTRY_VALID_MASK);
+    check(disturb_takes == takes, "queue head taken without AUTO_REFRESH");
+    set_queue(1, psects[0]);
+    head_ok_value = '0;
+  endtask
+
+  task automatic test_refresh_manual();
+    int count_before;
+    int refreshes;
+    logic [31:0] data;
+
+    clear_candidates();
+    write_reg(IRQ_RAW_OFFSET, '1);
+    read_reg(REFRESH_COUNT_OFFSET, data);
+    refreshes            = int'(data);
+    repair_status_value  = REPAIR_OK;
+    repair_spare_value   = 3'd5;
+    repair_retired_value = 4'd1;
+    repair_source_value  = 9'd257;
+    repair_hold_ready    = 1'b1;
+    count_before         = repair_commands;
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(1, 77, REPAIR_REFRESH, 12) | REPAIR_CTRL_START_MASK);
+    expect_reg(REPAIR_CMD_OFFSET, repair_cmd_word(1, 77, REPAIR_REFRESH, 0, 0),
+               ~REPAIR_CMD_LINE_MASK);
+    expect_reg(REFRESH_STATUS_OFFSET, REFRESH_STATUS_BUSY_MASK);
+    expect_reg(REPAIR_STATUS_OFFSET, REPAIR_STATUS_BUSY_MASK,
+               REPAIR_STATUS_BUSY_MASK | REPAIR_STATUS_DONE_MASK);
+    repair_hold_ready = 1'b0;
+    wait_refresh_done();
+    check(
+        repair_commands == count_before + 1 && seen_repair_mode == REPAIR_REFRESH &&
+              !seen_repair_queued && seen_repair_bank == 1'b1 && seen_repair_lsect == 8'd77,
+        "manual refresh not passed to the engine");
+    expect_reg(REFRESH_STATUS_OFFSET, refresh_status_word(0, 1, REPAIR_OK, 1, 5, 0));
+    expect_reg(REPAIR_STATUS_OFFSET, repair_status_word(0, 1, REPAIR_OK, 1, 5, 0));
+    expect_reg(REFRESH_LAST_OFFSET, refresh_last_word(77, 257, 1, 0));
+    expect_reg(REFRESH_COUNT_OFFSET, 32'(refreshes + 1));
+    expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_REFRESH_DONE_MASK,
+               IRQ_RAW_REFRESH_DONE_MASK | IRQ_RAW_REFRESH_FAILED_MASK |
+               IRQ_RAW_REPAIR_DONE_MASK | IRQ_RAW_REPAIR_FAILED_MASK);
+    write_reg(IRQ_RAW_OFFSET, '1);
+    repair_spare_value   = '0;
+    repair_retired_value = '0;
+  endtask
+
+  task automatic test_refresh_issue();
+    int takes[NUM_BANKS];
+    int count_before;
+    int psects[$];
+
+    clear_candidates();
+    write_reg(REPAIR_CFG_OFFSET, 32'h0);
+    repair_status_value = REPAIR_OK;
+    count_before        = repair_commands;
+    takes               = disturb_takes;
+
+    // no take without a checked head or without AUTO_REFRESH
+    psects              = '{40, 41};
+    set_queue(0, psects);
+    head_ok_value = '0;
+    write_reg(DISTURB_CTRL_OFFSET, DISTURB_CTRL_AUTO_REFRESH_MASK);
+    wait_cycles(20);
+    check(disturb_takes == takes && repair_commands == count_before,
+          "queue head taken before it was checked");
+    write_reg(DISTURB_CTRL_OFFSET, 32'h0);
+    head_ok_value = '1;
+    wait_cycles(20);
+    check(disturb_takes == takes && repair_commands == count_before,
+          "queue head taken without AUTO_REFRESH");
+
+    // the head is taken into the slot and shown in REPAIR_CMD
+    repair_hold_ready = 1'b1;
+    write_reg(DISTURB_CTRL_OFFSET, DISTURB_CTRL_AUTO_REFRESH_MASK);
+    wait_cycles(2);
+    check(disturb_takes[0] == takes[0] + 1 && disturb_takes[1] == takes[1],
+          "queue head not taken once");
+    check(seen_take_psect[0] == 9'd40, "head taken was not entry 0");
+    expect_reg(REPAIR_CMD_OFFSET, queued_cmd_word(0, 40));
+    expect_reg(REFRESH_STATUS_OFFSET, REFRESH_STATUS_BUSY_MASK, REFRESH_STATUS_BUSY_MASK);
+    expect_reg(STATUS_OFFSET, STATUS_REPAIR_BUSY_MASK, STATUS_REPAIR_BUSY_MASK);
+    check(disturb_takes[0] == takes[0] + 1, "head taken again while the slot was busy");
+    repair_hold_ready = 1'b0;
+    wait_repair_commands(count_before + 1);
+    check(
+        seen_repair_queued && seen_repair_psect == 9'd40 && seen_repair_bank == 1'b0 &&
+              seen_repair_mode == REPAIR_REFRESH,
+        "queued refresh not passed to the engine");
+    wait_refresh_done();
+
+    // the next entry follows, and a spare id keeps its ninth bit
+    wait_repair_commands(count_before + 2);
+    check(seen_repair_queued && seen_repair_psect == 9'd41, "second entry not refreshed");
+    wait_refresh_done();
+    psects = '{258};
+    set_queue(1, psects);
+    wait_repair_commands(count_before + 3);
+    check(seen_repair_queued && seen_repair_psect == 9'd258 && seen_repair_bank == 1'b1,
+          "spare entry not refreshed");
+    expect_reg(REPAIR_CMD_OFFSET, queued_cmd_word(1, 258));
+    wait_refresh_done();
+
+    // a bank that is not ready, has its store busy or has its record error starts no refresh
+    takes = disturb_takes;
+    count_before = repair_commands;
+    for (int cause = 0; cause < 3; cause++) begin
+      rec_ready_value[0] = cause != 0;
+      rec_hold_busy[0] = cause == 1;
+      rec_error_flag[0] = cause == 2;
+      psects = '{50};
+      set_queue(0, psects);
+      wait_cycles(20);
+      check(disturb_takes == takes && repair_commands == count_before, $sformatf(
+            "refresh issued to a bank that is not open, cause %0d", cause));
+    end
+
+    // the other bank goes on meanwhile
+    psects = '{51};
+    set_queue(1, psects);
+    wait_repair_commands(count_before + 1);
+    check(seen_repair_bank == 1'b1 && seen_repair_psect == 9'd51 && disturb_takes[0] == takes[0],
+          "open bank held back by a bank with its record error");
+    wait_refresh_done();
+    rec_ready_value[0] = 1'b1;
+    rec_hold_busy[0]   = 1'b0;
+    rec_error_flag[0]  = 1'b0;
+    wait_repair_commands(count_before + 2);
+    check(seen_repair_bank == 1'b0 && seen_repair_psect == 9'd50,
+          "head kept back after the bank opened");
+    wait_refresh_done();
+    write_reg(DISTURB_CTRL_OFFSET, 32'h0);
+    head_ok_value = '0;
+    write_reg(IRQ_RAW_OFFSET, '1);
+  endtask
+
+  task automatic test_refresh_order();
+    int count_before;
+    int psects[$];
+
+    clear_candidates();
+    repair_status_value = REPAIR_OK;
+    head_ok_value       = '1;
+
+    // a candidate and a head that become issuable in one cycle: candidate first
+    write_reg(REPAIR_CFG_OFFSET, REPAIR_CFG_AUTO_REPAIR_MASK);
+    repair_hold_busy = 1'b1;
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 3, REPAIR_COPY, 0) | REPAIR_CTRL_START_MASK);
+    run_pe(1, 1'b1, 66, 0, PE_EXHAUSTED);
+    psects = '{70};
+    set_queue(0, psects);
+    write_reg(DISTURB_CTRL_OFFSET, DISTURB_CTRL_AUTO_REFRESH_MASK);
+    count_before = repair_commands;
+    repair_bank_order.delete();
+    repair_hold_busy = 1'b0;
+    wait_repair_commands(count_before + 2);
+    check(
+        repair_bank_order.size() == 2 && repair_bank_order[0] == 1'b1 &&
+              repair_bank_order[1] == 1'b0,
+        "queue head issued before the candidate");
+    check(seen_repair_queued && seen_repair_psect == 9'd70,
+          "queue head not issued after the candidate");
+    wait_refresh_done();
+
+    // a candidate that cannot be issued holds back no refresh of either bank
+    write_reg(REPAIR_CFG_OFFSET, 32'h0);
+    write_reg(DISTURB_CTRL_OFFSET, 32'h0);
+    run_pe(1, 1'b1, 67, 0, PE_EXHAUSTED);
+    psects = '{71};
+    set_queue(1, psects);
+    count_before = repair_commands;
+    write_reg(DISTURB_CTRL_OFFSET, DISTURB_CTRL_AUTO_REFRESH_MASK);
+    wait_repair_commands(count_before + 1);
+    check(seen_repair_queued && seen_repair_psect == 9'd71,
+          "head held back by a candidate without AUTO_REPAIR");
+    expect_reg(pe_reg(PE_CAND_OFFSET, 1), cand_word(PE_CAND_KIND_ERASE, 67, 0));
+    wait_refresh_done();
+    rec_hold_busy[1] = 1'b1;
+    write_reg(REPAIR_CFG_OFFSET, REPAIR_CFG_AUTO_REPAIR_MASK);
+    psects = '{72};
+    set_queue(0, psects);
+    wait_repair_commands(count_before + 2);
+    check(seen_repair_queued && seen_repair_psect == 9'd72 && seen_repair_bank == 1'b0,
+          "head held back by a candidate of a bank that is not open");
+    wait_refresh_done();
+    rec_hold_busy[1] = 1'b0;
+    wait_repair_commands(count_before + 3);
+    check(!seen_repair_queued && seen_repair_lsect == 8'd67 && seen_repair_bank == 1'b1,
+          "candidate not issued once its bank opened");
+    wait_repair_done();
+    write_reg(REPAIR_CFG_OFFSET, 32'h0);
+
+    // both banks with heads take turns, starting with the bank not refreshed last
+    psects = '{80, 81};
+    set_queue(0, psects);
+    psects = '{90, 91};
+    write_reg(DISTURB_CTRL_OFFSET, 32'h0);
+    set_queue(1, psects);
+    psects = '{80, 81};
+    set_queue(0, psects);
+    count_before = repair_commands;
+    repair_bank_order.delete();
+    write_reg(DISTURB_CTRL_OFFSET, DISTURB_CTRL_AUTO_REFRESH_MASK);
+    wait_repair_commands(count_before + 4);
+    wait_refresh_done();
+    check(
+        repair_bank_order.size() == 4 && repair_bank_order[0] == 1'b1 &&
+              repair_bank_order[1] == 1'b0 && repair_bank_order[2] == 1'b1 &&
+              repair_bank_order[3] == 1'b0,
+        "queue heads of both banks not taken in turn");
+
+    // a manual start in the cycle the head becomes issuable goes first
+    write_reg(DISTURB_CTRL_OFFSET, 32'h0);
+    psects = '{95};
+    set_queue(1, psects);
+    head_ok_value = '0;
+    write_reg(DISTURB_CTRL_OFFSET, DISTURB_CTRL_AUTO_REFRESH_MASK);
+    count_before = repair_commands;
+    repair_bank_order.delete();
+    fork
+      write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 99, REPAIR_COPY, 0) | REPAIR_CTRL_START_MASK);
+      begin
+        @(posedge clk);
+        #0.1;
+        head_ok_value = '1;
+      end
+    join
+    wait_repair_commands(count_before + 2);
+    wait_refresh_done();
+    check(
+        repair_bank_order.size() == 2 && repair_bank_order[0] == 1'b0 &&
+              repair_bank_order[1] == 1'b1,
+        "start did not go before the queue head");
+    check(seen_repair_queued && seen_repair_psect == 9'd95,
+          "queue head not issued after the start");
+    write_reg(DISTURB_CTRL_OFFSET, 32'h0);
+    head_ok_value = '0;
+    clear_candidates();
+    write_reg(IRQ_RAW_OFFSET, '1);
+  endtask
+
+  task automatic test_refresh_results();
+    logic [31:0] data;
+    int          refreshes;
+    int          psects    [$];
+
+    clear_candidates();
+    write_reg(IRQ_RAW_OFFSET, '1);
+    read_reg(REFRESH_COUNT_OFFSET, data);
+    refreshes     = int'(data);
+    head_ok_value = '1;
+    write_reg(IRQ_EN_OFFSET, IRQ_EN_REFRESH_FAILED_MASK);
+
+    // kept on its spare: REFRESH_FAILED, not counted
+    repair_status_value = REPAIR_KEPT_ON_SPARE;
+    repair_spare_value = 3'd2;
+    repair_retired_value = 4'd3;
+    repair_source_value = 9'd33;
+    psects = '{33};
+    set_queue(0, psects);
+    write_reg(DISTURB_CTRL_OFFSET, DISTURB_CTRL_AUTO_REFRESH_MASK);
+    wait_refresh_done();
+    expect_reg(REFRESH_STATUS_OFFSET, refresh_status_word(0, 1, REPAIR_KEPT_ON_SPARE, 3, 2, 0));
+    expect_reg(REPAIR_STATUS_OFFSET, repair_status_word(0, 1, REPAIR_KEPT_ON_SPARE, 3, 2, 0));
+    expect_reg(REFRESH_LAST_OFFSET, refresh_last_word(33, 33, 0, 1));
+    expect_reg(REFRESH_COUNT_OFFSET, 32'(refreshes));
+    expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_REFRESH_FAILED_MASK,
+               IRQ_RAW_REFRESH_DONE_MASK | IRQ_RAW_REFRESH_FAILED_MASK |
+               IRQ_RAW_REPAIR_DONE_MASK | IRQ_RAW_REPAIR_FAILED_MASK);
+    check(irq === 1'b1, "irq low after a failed refresh");
+    write_reg(IRQ_RAW_OFFSET, '1);
+    check(irq === 1'b0, "irq high after the clear");
+
+    // dropped: no interrupt, not counted, sector 0
+    repair_status_value = REPAIR_DROPPED;
+    repair_spare_value = '0;
+    repair_retired_value = '0;
+    repair_source_value = 9'd0;
+    psects = '{259};
+    set_queue(1, psects);
+    wait_refresh_done();
+    expect_reg(REFRESH_STATUS_OFFSET, refresh_status_word(0, 1, REPAIR_DROPPED, 0, 0, 0));
+    expect_reg(REFRESH_LAST_OFFSET, refresh_last_word(0, 0, 1, 1));
+    expect_reg(REFRESH_COUNT_OFFSET, 32'(refreshes));
+    expect_reg(IRQ_RAW_OFFSET, 32'h0,
+               IRQ_RAW_REFRESH_DONE_MASK | IRQ_RAW_REFRESH_FAILED_MASK |
+               IRQ_RAW_REPAIR_DONE_MASK | IRQ_RAW_REPAIR_FAILED_MASK);
+
+    // ended OK from a queued spare: counted, with the resolved sector
+    write_reg(IRQ_EN_OFFSET, IRQ_EN_REFRESH_DONE_MASK);
+    repair_status_value = REPAIR_OK;
+    repair_spare_value = 3'd4;
+    repair_source_value = 9'd261;
+    psects = '{261};
+    set_queue(1, psects);
+    wait_refresh_done();
+    expect_reg(REFRESH_STATUS_OFFSET, refresh_status_word(0, 1, REPAIR_OK, 0, 4, 0));
+    expect_reg(REFRESH_LAST_OFFSET, refresh_last_word(205, 261, 1, 1));
+    expect_reg(REFRESH_COUNT_OFFSET, 32'(refreshes + 1));
+    expect_reg(IRQ_STATUS_OFFSET, IRQ_STATUS_REFRESH_DONE_MASK);
+    check(irq === 1'b1, "irq low after a refresh ended OK");
+    write_reg(IRQ_RAW_OFFSET, '1);
+    write_reg(IRQ_EN_OFFSET, 32'h0);
+
+    // a relocation leaves the refresh registers and raises REPAIR_DONE only
+    write_reg(DISTURB_CTRL_OFFSET, 32'h0);
+    repair_spare_value = 3'd1;
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 8, REPAIR_COPY, 0) | REPAIR_CTRL_START_MASK);
+    wait_repair_done();
+    expect_reg(REFRESH_STATUS_OFFSET, refresh_status_word(0, 1, REPAIR_OK, 0, 4, 0));
+    expect_reg(REFRESH_LAST_OFFSET, refresh_last_word(205, 261, 1, 1));
+    expect_reg(REFRESH_COUNT_OFFSET, 32'(refreshes + 1));
+    expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_REPAIR_DONE_MASK,
+               IRQ_RAW_REFRESH_DONE_MASK | IRQ_RAW_REFRESH_FAILED_MASK |
+               IRQ_RAW_REPAIR_DONE_MASK | IRQ_RAW_REPAIR_FAILED_MASK);
+    write_reg(IRQ_RAW_OFFSET, '1);
+
+    // the issue of a refresh clears the results until its end
+    repair_hold_ready = 1'b1;
+    psects = '{44};
+    set_queue(0, psects);
+    write_reg(DISTURB_CTRL_OFFSET, DISTURB_CTRL_AUTO_REFRESH_MASK);
+    wait_cycles(2);
+    expect_reg(REFRESH_STATUS_OFFSET, refresh_status_word(1, 0, REPAIR_OK, 0, 0, 0));
+    expect_reg(REFRESH_LAST_OFFSET, refresh_last_word(205, 261, 1, 1));
+    repair_status_value = REPAIR_FAILED_READ;
+    repair_source_value = 9'd44;
+    repair_hold_ready   = 1'b0;
+    wait_refresh_done();
+    expect_reg(REFRESH_STATUS_OFFSET, refresh_status_word(0, 1, REPAIR_FAILED_READ, 0, 1, 0));
+    expect_reg(REFRESH_LAST_OFFSET, refresh_last_word(44, 44, 0, 1));
+    expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_REFRESH_FAILED_MASK,
+               IRQ_RAW_REFRESH_DONE_MASK | IRQ_RAW_REFRESH_FAILED_MASK |
+               IRQ_RAW_REPAIR_DONE_MASK | IRQ_RAW_REPAIR_FAILED_MASK);
+    write_reg(IRQ_RAW_OFFSET, '1);
+    write_reg(DISTURB_CTRL_OFFSET, 32'h0);
+    head_ok_value       = '0;
+    repair_status_value = REPAIR_OK;
+    repair_spare_value  = '0;
+    repair_source_value = '0;
+  endtask
+
+  task automatic test_refresh_candidate();
+    int psects[$];
+
+    clear_candidates();
+    write_reg(REPAIR_CFG_OFFSET, 32'h0);
+    head_ok_value = '1;
+
+    // a double error makes the resolved sector the candidate of its bank
+    repair_status_value    = REPAIR_UNCORRECTABLE;
+    repair_fail_line_value = 9'h133;
+    repair_source_value    = 9'd259;
+    psects = '{259};
+    set_queue(0, psects);
+    write_reg(DISTURB_CTRL_OFFSET, DISTURB_CTRL_AUTO_REFRESH_MASK);
+    wait_refresh_done();
+    expect_reg(REFRESH_STATUS_OFFSET, refresh_status_word(0, 1, REPAIR_UNCORRECTABLE, 0, 0, 'h133));
+    expect_reg(pe_reg(PE_CAND_OFFSET, 0), cand_word(PE_CAND_KIND_SCAN_UNCORRECTABLE, 203, 0));
+    expect_reg(pe_reg(PE_CAND_OFFSET, 1), 32'h0, PE_CAND_VALID_MASK);
+    expect_reg(IRQ_RAW_OFFSET, IRQ_RAW_REFRESH_FAILED_MASK,
+               IRQ_RAW_REFRESH_DONE_MASK | IRQ_RAW_REFRESH_FAILED_MASK |
+               IRQ_RAW_REPAIR_DONE_MASK | IRQ_RAW_REPAIR_FAILED_MASK);
+
+    // a valid candidate is never replaced
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 9, REPAIR_REFRESH, 0) | REPAIR_CTRL_START_MASK);
+    wait_refresh_done();
+    check(seen_repair_lsect == 8'd9 && !seen_repair_queued, "manual refresh not passed");
+    expect_reg(pe_reg(PE_CAND_OFFSET, 0), cand_word(PE_CAND_KIND_SCAN_UNCORRECTABLE, 203, 0));
+    run_pe(1, 1'b1, 61, 0, PE_EXHAUSTED);
+    psects = '{30};
+    set_queue(1, psects);
+    wait_refresh_done();
+    expect_reg(pe_reg(PE_CAND_OFFSET, 1), cand_word(PE_CAND_KIND_ERASE, 61, 0));
+
+    // a refresh candidate is repaired as COPY
+    write_reg(DISTURB_CTRL_OFFSET, 32'h0);
+    write_reg(pe_reg(PE_CAND_OFFSET, 1), PE_CAND_VALID_MASK);
+    repair_status_value    = REPAIR_OK;
+    repair_fail_line_value = '0;
+    write_reg(REPAIR_CFG_OFFSET, REPAIR_CFG_AUTO_REPAIR_MASK);
+    wait_repair_done();
+    check(
+        seen_repair_lsect == 8'd203 && seen_repair_bank == 1'b0 &&
+              seen_repair_mode == REPAIR_COPY && !seen_repair_queued,
+        "refresh candidate not repaired as COPY");
+    write_reg(REPAIR_CFG_OFFSET, 32'h0);
+    head_ok_value       = '0;
+    repair_source_value = '0;
+    write_reg(IRQ_RAW_OFFSET, '1);
+  endtask
+
+  task automatic test_refresh_hold();
+    int count_before;
+    int psects[$];
+
+    clear_candidates();
+    head_ok_value = '1;
+
+    // a queued refresh names no sector until the engine takes it
+    repair_hold_ready = 1'b1;
+    psects = '{260};
+    set_queue(0, psects);
+    write_reg(DISTURB_CTRL_OFFSET, DISTURB_CTRL_AUTO_REFRESH_MASK);
+    wait_cycles(2);
+    check(disturb_takes[0] > 0 && seen_take_psect[0] == 9'd260, "spare head not taken");
+    run_scan(0, 204, SCAN_OK, 1'b0);
+    check(seen_scan_sect == 9'd204, "scan of a sector refused before the engine took its refresh");
+    run_scan(0, 4, SCAN_OK, 1'b0);
+    check(seen_scan_sect == 9'd4, "scan of the low bits of a queued spare refused");
+    run_pe(0, 1'b1, 204, 0, PE_OK);
+    check(seen_lsect[0] == 8'd204, "command of a sector held before the engine took its refresh");
+
+    // once taken, the resolved sector is held
+    repair_hold_busy  = 1'b1;
+    repair_hold_ready = 1'b0;
+    wait_cycles(4);
+    check(repair_running === 1'b1 && seen_repair_psect == 9'd260, "queued refresh not running");
+    write_reg(BIST_CTRL_OFFSET, scan_ctrl(0, 204, 0, BIST_CTRL_VOTES_ONE) | BIST_CTRL_START_MASK,
+              1'b1);
+    run_scan(0, 205, SCAN_OK, 1'b0);
+    count_before = engine_commands[0];
+    write_reg(pe_reg(PE_ADDR_OFFSET, 0), pe_address(0, 204, 0));
+    write_reg(pe_reg(PE_CTRL_OFFSET, 0), PE_CTRL_START_MASK | PE_CTRL_OP_ERASE);
+    wait_cycles(30);
+    check(engine_commands[0] == count_before, "command of the refreshed sector taken");
+    repair_hold_busy = 1'b0;
+    wait_refresh_done();
+    wait_pe_done(0);
+    check(engine_commands[0] == count_before + 1 && seen_lsect[0] == 8'd204,
+          "held command not taken after the refresh");
+
+    // a refresh of a main sector waits for a running user command of that sector
+    write_reg(DISTURB_CTRL_OFFSET, 32'h0);
+    psects = '{45};
+    set_queue(1, psects);
+    write_reg(pe_reg(PE_ADDR_OFFSET, 1), pe_address(0, 45, 0));
+    write_reg(pe_reg(PE_CTRL_OFFSET, 1), PE_CTRL_START_MASK | PE_CTRL_OP_ERASE);
+    write_reg(DISTURB_CTRL_OFFSET, DISTURB_CTRL_AUTO_REFRESH_MASK);
+    wait_refresh_done();
+    check(seen_repair_psect == 9'd45 && !seen_repair_pe_busy,
+          "refresh taken while a command of the sector ran");
+    write_reg(DISTURB_CTRL_OFFSET, 32'h0);
+    head_ok_value = '0;
     write_reg(IRQ_RAW_OFFSET, '1);
   endtask
 
@@ -3081,6 +3796,11 @@ module cbr_apb_regs_tb;
     repair_spare_value = '0;
     repair_retired_value = '0;
     repair_fail_line_value = '0;
+    repair_source_value = '0;
+    disturb_latency = 14;
+    queue_valid_value = '0;
+    queue_psect_value = '0;
+    head_ok_value = '0;
     raw_voted_value = '0;
     raw_data_value = '0;
     raw_status_value = RSP_OK;
@@ -3120,6 +3840,8 @@ module cbr_apb_regs_tb;
       engine_commands[bank] = 0;
       raw_requests[bank] = 0;
       rec_commands[bank] = 0;
+      disturb_requests[bank] = 0;
+      disturb_takes[bank] = 0;
       rec_table_value[bank] = '0;
       rec_seq_value[bank] = '0;
       rec_slot_value[bank] = '0;
@@ -3151,6 +3873,14 @@ module cbr_apb_regs_tb;
     test_auto_repair();
     test_auto_repair_order();
     test_repair_hold();
+    test_disturb_counter_read();
+    test_disturb_queue_view();
+    test_refresh_manual();
+    test_refresh_issue();
+    test_refresh_order();
+    test_refresh_results();
+    test_refresh_candidate();
+    test_refresh_hold();
     test_bridge_alone();
     test_bridge_collide();
     test_bridge_stream();
