@@ -541,7 +541,7 @@ package cbr_regs_pkg;
   localparam int unsigned REC_SPARE_STATE_FREE = 0;
   localparam int unsigned REC_SPARE_STATE_MAPPED = 1;
   localparam int unsigned REC_SPARE_STATE_RETIRED = 2;
-  localparam int unsigned REC_SPARE_STATE_BAD = 3;
+  localparam int unsigned REC_SPARE_STATE_HOME = 3;
 
   localparam logic [REG_ADDR_W-1:0] REC_TABLE_OFFSET = 12'h340;
   localparam int unsigned REC_TABLE_COUNT = 8;
@@ -556,7 +556,7 @@ package cbr_regs_pkg;
   localparam int unsigned REC_TABLE_STATE_FREE = 0;
   localparam int unsigned REC_TABLE_STATE_MAPPED = 1;
   localparam int unsigned REC_TABLE_STATE_RETIRED = 2;
-  localparam int unsigned REC_TABLE_STATE_BAD = 3;
+  localparam int unsigned REC_TABLE_STATE_HOME = 3;
 
   localparam logic [REG_ADDR_W-1:0] REC_CTRL_OFFSET = 12'h360;
   localparam logic [31:0] REC_CTRL_RESET = 32'h00000000;
