@@ -164,7 +164,9 @@ module cbr_reg_disturb
   // ---------------------------------------------------------------------------
   // The request goes out in the cycle after the write, from flops. An answer
   // in that cycle belongs to an earlier request, so answers are taken only
-  // from the cycle after the request.
+  // from the cycle after the request. The result flops load every answer
+  // while a read waits, without the write select, and VALID masks a result
+  // that a later write made stale.
   logic          [PSECT_W-1:0] sel_sect;
   logic          [ BANK_W-1:0] sel_bank;
   logic                        sel_valid;
@@ -195,19 +197,21 @@ module cbr_reg_disturb
       read_result  <= '0;
     end else begin
       read_request <= sel_write;
+      sel_outside  <= sel_sect >= PSECT_W'(DISTURB_SECTORS);
       if (sel_write) begin
         sel_sect     <= next_sect;
         sel_bank     <= next_bank;
-        sel_outside  <= next_sect >= PSECT_W'(DISTURB_SECTORS);
         sel_valid    <= 1'b0;
         read_waiting <= 1'b0;
-        read_result  <= '0;
       end else if (read_request) begin
         read_waiting <= 1'b1;
       end else if (read_waiting && answer_valid) begin
         sel_valid    <= 1'b1;
         read_waiting <= 1'b0;
-        read_result  <= sel_outside ? '0 : answer_word;
+      end
+
+      if (read_waiting && answer_valid) begin
+        read_result <= sel_outside ? '0 : answer_word;
       end
     end
   end
@@ -356,7 +360,7 @@ module cbr_reg_disturb
               local_rdata[master][SEL_VALID_BIT] = sel_valid;
               read_only                          = 1'b0;
             end
-            COUNT_INDEX:  local_rdata[master] = read_result;
+            COUNT_INDEX:  local_rdata[master] = sel_valid ? read_result : '0;
             QUEUE_INDEX:  local_rdata[master] = queue_word;
             STATUS_INDEX: local_rdata[master] = status_word;
             LAST_INDEX:   local_rdata[master] = last_word;
