@@ -2556,6 +2556,7 @@ module cbr_apb_regs_tb;
     repair_hold_ready = 1'b0;
     wait_cycles(4);
     check(repair_running === 1'b1 && seen_repair_psect == 9'd260, "queued refresh not running");
+    expect_reg(REFRESH_STATUS_OFFSET, refresh_status_word(1, 0, REPAIR_OK, 0, 0, 0));
     write_reg(BIST_CTRL_OFFSET, scan_ctrl(0, 204, 0, BIST_CTRL_VOTES_ONE) | BIST_CTRL_START_MASK,
               1'b1);
     run_scan(0, 205, SCAN_OK, 1'b0);
