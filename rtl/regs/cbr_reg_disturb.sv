@@ -336,6 +336,7 @@ module cbr_reg_disturb
     assign address_index = master_addr[master][5:2];
     assign entry         = address_index[$clog2(ENTRIES)-1:0];
 
+    // every word of the window is mapped
     always_comb begin
       local_hit[master]   = hit_window;
       local_rdata[master] = '0;
@@ -345,27 +346,26 @@ module cbr_reg_disturb
           local_rdata[master][PSECT_W-1:0]    = entry_view[entry][PSECT_W-1:0];
           local_rdata[master][ENTRY_VALID_BIT] = entry_view[entry][PSECT_W];
         end else begin
-          case (address_index)
-            THRESHOLD_INDEX: begin
+          case (address_index[2:0])
+            THRESHOLD_INDEX[2:0]: begin
               local_rdata[master][DISTURB_COUNT_W-1:0] = threshold;
               read_only                                = 1'b0;
             end
-            CTRL_INDEX: begin
+            CTRL_INDEX[2:0]: begin
               local_rdata[master][0] = auto_refresh;
               read_only              = 1'b0;
             end
-            SEL_INDEX: begin
+            SEL_INDEX[2:0]: begin
               local_rdata[master][PSECT_W-1:0]   = sel_sect;
               local_rdata[master][SEL_BANK_BIT]  = sel_bank;
               local_rdata[master][SEL_VALID_BIT] = sel_valid;
               read_only                          = 1'b0;
             end
-            COUNT_INDEX:  local_rdata[master] = sel_valid ? read_result : '0;
-            QUEUE_INDEX:  local_rdata[master] = queue_word;
-            STATUS_INDEX: local_rdata[master] = status_word;
-            LAST_INDEX:   local_rdata[master] = last_word;
-            TOTAL_INDEX:  local_rdata[master] = refresh_total;
-            default:      local_hit[master] = 1'b0;
+            COUNT_INDEX[2:0]:  local_rdata[master] = sel_valid ? read_result : '0;
+            QUEUE_INDEX[2:0]:  local_rdata[master] = queue_word;
+            STATUS_INDEX[2:0]: local_rdata[master] = status_word;
+            LAST_INDEX[2:0]:   local_rdata[master] = last_word;
+            TOTAL_INDEX[2:0]:  local_rdata[master] = refresh_total;
           endcase
         end
       end
