@@ -12,7 +12,7 @@ module cbr_test;
   localparam logic [1:0] FREE = 2'd0;
   localparam logic [1:0] MAPPED = 2'd1;
   localparam logic [1:0] RETIRED = 2'd2;
-  localparam logic [1:0] BAD = 2'd3;
+  localparam logic [1:0] HOME = 2'd3;
 
   task automatic write_table(input int bank, input logic [9:0] entries[SPARES], input string tag);
     for (int spare = 0; spare < SPARES; spare++) begin
@@ -67,9 +67,9 @@ module cbr_test;
 
   initial begin
     logic [9:0] empty      [SPARES];
-    logic [9:0] state_three[SPARES];
+    logic [9:0] home_mapped[SPARES];
     logic [9:0] twice      [SPARES];
-    logic [9:0] late_bad   [SPARES];
+    logic [9:0] home_twice [SPARES];
     logic [9:0] good       [SPARES];
 
     patrol_bench_start("rec_table_check");
@@ -80,19 +80,20 @@ module cbr_test;
     reg_write(TEST_CTRL_OFFSET, TEST_KEY, "test mode");
 
     foreach (empty[spare]) empty[spare] = entry(FREE, 0);
-    state_three    = empty;
-    state_three[2] = entry(BAD, OTHER);
+    home_mapped    = empty;
+    home_mapped[2] = entry(HOME, OTHER);
+    home_mapped[5] = entry(MAPPED, OTHER);
     twice          = empty;
     twice[0]       = entry(MAPPED, SECTOR);
     twice[3]       = entry(MAPPED, SECTOR);
-    late_bad       = empty;
-    late_bad[0]    = entry(MAPPED, SECTOR);
-    late_bad[7]    = entry(BAD, 0);
+    home_twice     = empty;
+    home_twice[0]  = entry(HOME, SECTOR);
+    home_twice[7]  = entry(HOME, SECTOR);
 
     // Refused tables on a fresh log
-    refused_table(0, state_three, empty, "spare in state 3");
+    refused_table(0, home_mapped, empty, "one sector from spares in state 3 and 1");
     refused_table(0, twice, empty, "one sector from two spares");
-    refused_table(0, late_bad, empty, "state 3 beside a good mapping");
+    refused_table(0, home_twice, empty, "one sector from two spares in state 3");
     refused_table(1, twice, empty, "bank 1, one sector from two spares");
 
     // A retired spare may name the mapped sector

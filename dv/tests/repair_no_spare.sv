@@ -222,7 +222,6 @@ module cbr_test;
 
     // Start refusals
     reg_refused(REPAIR_CTRL_OFFSET, repair_word(BANK, 256, REPAIR_COPY, 0), "sector 256");
-    reg_refused(REPAIR_CTRL_OFFSET, repair_word(BANK, SECTOR, repair_mode_e'(2'd3), 0), "mode 3");
 
     // The last spare retires on the way, so a record is written first
     predicted = cbr_tb.ref_model.repair_predict(BANK, SECTOR, REPAIR_COPY, 8'b1000_0000, 1'b0,
