@@ -40,6 +40,8 @@ rtl/bist/cbr_failbit_stats.sv
 rtl/bist/cbr_bist_search.sv
 rtl/bist/cbr_margin_bist.sv
 rtl/repair/cbr_repair_copy.sv
+rtl/repair/cbr_repair_readback.sv
+rtl/repair/cbr_repair_events.sv
 rtl/repair/cbr_repair.sv
 rtl/regs/cbr_reg_pe.sv
 rtl/regs/cbr_reg_raw.sv
