@@ -102,6 +102,8 @@ module cbr_repair
   spare_state_e                                 rec_old_state_q;
 
   logic                                         release_add_q;
+  logic           [   SPARES-1:0]               release_spares_q;
+  logic                                         release_main_q;
   logic                                         clear_q;
 
   // ---------------------------------------------------------------------------
@@ -397,8 +399,8 @@ module cbr_repair
       .rst_n         (rst_n),
       .bank          (bank_q),
       .release_add   (release_add_q),
-      .release_spares(release_spares),
-      .release_main  (on_spare_after & ~on_spare_before),
+      .release_spares(release_spares_q),
+      .release_main  (release_main_q),
       .main_psect    ({1'b0, lsect_q}),
       .clear         (clear_q),
       .clear_psect   (start_source_q),
@@ -479,6 +481,8 @@ module cbr_repair
       rec_old_q       <= 1'b0;
       rec_old_state_q <= SPARE_RETIRED;
       release_add_q   <= 1'b0;
+      release_spares_q <= '0;
+      release_main_q  <= 1'b0;
       clear_q         <= 1'b0;
     end else begin
       done_q        <= 1'b0;
@@ -734,8 +738,10 @@ module cbr_repair
               final_q <= REPAIR_RECORD_ERROR;
               state_q <= ST_DRAIN;
             end else begin
-              release_add_q <= 1'b1;
-              committed_q   <= rec_table_q;
+              release_add_q    <= 1'b1;
+              release_spares_q <= release_spares;
+              release_main_q   <= on_spare_after & ~on_spare_before;
+              committed_q      <= rec_table_q;
               table_q       <= rec_table_q;
               if (more_q) begin
                 more_q       <= 1'b0;
