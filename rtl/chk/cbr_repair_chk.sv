@@ -203,6 +203,89 @@ module cbr_repair_chk
 
   assign pe_accept         = active && sel_pe_valid && sel_pe_ready;
 
+  // ---------------------------------------------------------------------------
+  // Read-back tracking
+  // ---------------------------------------------------------------------------
+  // A destination line counts as read back once its read without a double
+  // error is followed by an equal read of another sector at that line. The
+  // first pair that fails ends the read-back, and a spare whose own line
+  // failed with a clean source line is retired.
+  maddr_t     [TRACK_DEPTH-1:0] track_addr;
+  logic       [    TRACK_W-1:0] track_write;
+  logic       [    TRACK_W-1:0] track_read;
+  logic       [      LINES-1:0] verified;
+  logic                         dest_pending;
+  logic                         dest_line_ok;
+  logic                         dest_line_error;
+  logic       [     LINE_W-1:0] dest_line;
+  line_t                        dest_data;
+  logic                         readback_stopped;
+  logic                         readback_retire;
+  maddr_t                       rsp_addr;
+  logic                         pair_now;
+  logic                         source_clean;
+
+  assign rsp_addr        = track_addr[track_read];
+  assign pair_now        = active && sel_rsp_valid && !(dest_valid && rsp_addr.psect == dest) &&
+                           dest_pending && !readback_stopped && rsp_addr.line == dest_line;
+  assign source_clean    = rd_rsp_status[bank] == RSP_OK && !rd_rsp_double[bank];
+  assign readback_retire = pair_now && source_clean && !dest_line_error &&
+                           (!dest_line_ok || rd_rsp_data[bank] != dest_data) &&
+                           dest >= PSECT_W'(PSECT_SPARE_BASE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      track_addr       <= '0;
+      track_write      <= '0;
+      track_read       <= '0;
+      verified         <= '0;
+      dest_pending     <= 1'b0;
+      dest_line_ok     <= 1'b0;
+      dest_line_error  <= 1'b0;
+      dest_line        <= '0;
+      dest_data        <= '0;
+      readback_stopped <= 1'b0;
+    end else begin
+      if (active && sel_rd_valid && sel_rd_ready) begin
+        track_addr[track_write] <= rd_req_addr[bank];
+        track_write             <= track_write + TRACK_W'(1);
+      end
+      if (active && sel_rsp_valid) begin
+        track_read <= track_read + TRACK_W'(1);
+        if (dest_valid && rsp_addr.psect == dest) begin
+          dest_pending    <= 1'b1;
+          dest_line_ok    <= rd_rsp_status[bank] == RSP_OK && !rd_rsp_double[bank];
+          dest_line_error <= rd_rsp_status[bank] != RSP_OK;
+          dest_line       <= rsp_addr.line;
+          dest_data       <= rd_rsp_data[bank];
+        end else begin
+          dest_pending <= 1'b0;
+        end
+      end
+      if (pair_now) begin
+        if (source_clean && dest_line_ok && rd_rsp_data[bank] == dest_data) begin
+          verified[dest_line] <= 1'b1;
+        end else begin
+          readback_stopped <= 1'b1;
+        end
+      end
+      if (pe_accept) begin
+        if (sel_pe_op == PE_ERASE) begin
+          verified         <= '0;
+          readback_stopped <= 1'b0;
+        end else begin
+          verified[sel_pe_addr.line] <= 1'b0;
+        end
+      end
+      if (accept) begin
+        track_write      <= '0;
+        track_read       <= '0;
+        dest_pending     <= 1'b0;
+        readback_stopped <= 1'b0;
+      end
+    end
+  end
+
   // source sector from the table at the start
   always_comb begin
     source = {1'b0, lsect};
@@ -303,6 +386,7 @@ module cbr_repair_chk
           dest_valid                                   <= 1'b0;
         end
       end
+      if (readback_retire) retired_set[dest[SPARE_W-1:0]] <= 1'b1;
       if (active && skip_valid) lines_ok[skip_line] <= 1'b1;
 
       if (active && sel_rec_valid && sel_rec_ready) begin
@@ -322,61 +406,6 @@ module cbr_repair_chk
       if (active || accept) begin
         reads_outstanding <= reads_outstanding +
             OUTSTANDING_W'(sel_rd_valid && sel_rd_ready) - OUTSTANDING_W'(sel_rsp_valid);
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Read-back tracking
-  // ---------------------------------------------------------------------------
-  // A destination line counts as read back once its read without a double
-  // error is followed by an equal read of another sector at that line.
-  maddr_t     [TRACK_DEPTH-1:0] track_addr;
-  logic       [    TRACK_W-1:0] track_write;
-  logic       [    TRACK_W-1:0] track_read;
-  logic       [      LINES-1:0] verified;
-  logic                         dest_line_ok;
-  logic       [     LINE_W-1:0] dest_line;
-  line_t                        dest_data;
-  maddr_t                       rsp_addr;
-
-  assign rsp_addr = track_addr[track_read];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      track_addr   <= '0;
-      track_write  <= '0;
-      track_read   <= '0;
-      verified     <= '0;
-      dest_line_ok <= 1'b0;
-      dest_line    <= '0;
-      dest_data    <= '0;
-    end else begin
-      if (active && sel_rd_valid && sel_rd_ready) begin
-        track_addr[track_write] <= rd_req_addr[bank];
-        track_write             <= track_write + TRACK_W'(1);
-      end
-      if (active && sel_rsp_valid) begin
-        track_read <= track_read + TRACK_W'(1);
-        if (dest_valid && rsp_addr.psect == dest) begin
-          dest_line_ok <= rd_rsp_status[bank] == RSP_OK && !rd_rsp_double[bank];
-          dest_line    <= rsp_addr.line;
-          dest_data    <= rd_rsp_data[bank];
-        end else begin
-          dest_line_ok <= 1'b0;
-          if (dest_line_ok && rsp_addr.line == dest_line && rd_rsp_status[bank] == RSP_OK &&
-              !rd_rsp_double[bank] && rd_rsp_data[bank] == dest_data) begin
-            verified[dest_line] <= 1'b1;
-          end
-        end
-      end
-      if (pe_accept) begin
-        if (sel_pe_op == PE_ERASE) verified <= '0;
-        else verified[sel_pe_addr.line] <= 1'b0;
-      end
-      if (accept) begin
-        track_write <= '0;
-        track_read  <= '0;
       end
     end
   end

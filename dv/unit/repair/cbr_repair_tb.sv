@@ -1,5 +1,5 @@
 // =============================================================================
-// cbr_repair_tb.sv : relocation engine unit testbench on one real bank
+// cbr_repair_tb.sv : repair engine unit testbench on one real bank
 // =============================================================================
 
 module cbr_repair_tb;
@@ -291,6 +291,10 @@ module cbr_repair_tb;
     cmd.cmd_mode      = REPAIR_COPY;
     cmd.cmd_line      = '0;
     cmd.cmd_data      = '0;
+    cmd.cmd_queued    = 1'b0;
+    cmd.cmd_psect     = '0;
+    cmd.cand_valid    = '0;
+    cmd.cand_lsect    = '0;
     test_rd.req_valid = 1'b0;
     test_rd.req_op    = OP_READ;
     test_rd.req_addr  = '0;
@@ -317,6 +321,9 @@ module cbr_repair_tb;
   int prog_accepts = 0;
   int erase_accepts = 0;
   int record_line = NONE;
+
+  // last spare a refresh of bank 0 took, as the bench sees it
+  int model_last = SPARES - 1;
   bit watch_bank1 = 1'b1;
 
   always @(posedge clk) begin
@@ -542,6 +549,7 @@ module cbr_repair_tb;
     end
     check(rec_regs.ready, $sformatf("%s: bank ready after the boot", name));
     ref_model.boot_load(0);
+    model_last = SPARES - 1;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -599,11 +607,16 @@ module cbr_repair_tb;
   endtask
 
   // Waits for done, checking busy and the hold of the sector on the way.
-  task automatic wait_done(input string name, input int bank, input int lsect, output bit finished);
+  task automatic wait_done(input string name, input int bank, input int lsect, output bit finished,
+                           input bit ends_at_once = 1'b0);
     int waited;
     bit hold_bad;
     waited   = 0;
     hold_bad = 1'b0;
+    if (ends_at_once) begin
+      check(cmd.done && !cmd.busy && cmd.hold == '0, $sformatf(
+            "%s: done at once without busy or hold", name));
+    end
     while (!cmd.done && waited < REPAIR_LIMIT) begin
       if (!cmd.busy || !cmd.hold[bank] || cmd.hold[1-bank] || int'(cmd.hold_lsect) != lsect) begin
         hold_bad = 1'b1;
@@ -651,7 +664,8 @@ module cbr_repair_tb;
     int expected;
     expected = lsect;
     for (int spare = 0; spare < SPARES; spare++) begin
-      if (table_in[spare].state == SPARE_MAPPED && int'(table_in[spare].lsect) == lsect) begin
+      if ((table_in[spare].state == SPARE_MAPPED || table_in[spare].state == SPARE_HOME) &&
+          int'(table_in[spare].lsect) == lsect) begin
         expected = int'(spare_psect(SPARE_W'(spare)));
       end
     end
@@ -986,6 +1000,705 @@ module cbr_repair_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Refresh model
+  // ---------------------------------------------------------------------------
+  // Every spare of bank 0 that the engine may write, its faults, and the
+  // faults of the main sector and the source, as a refresh plan.
+  typedef struct {
+    spare_table_t start;
+    bit           queued;
+    int           psect;
+    int           lsect;
+    bit           cand_valid;
+    int           cand_lsect;
+    bit           weak_erase[SPARES];
+    int           weak_line[SPARES];
+    int           readback_line[SPARES];
+    bit           main_weak_erase;
+    int           main_readback_line;
+    int           double_line;
+    int           reread_line;
+    bit           record_fails;
+  } rplan_t;
+
+  typedef struct {
+    repair_status_e status;
+    int             lsect;
+    int             result_lsect;
+    int             result_source;
+    int             spare;
+    int             retired;
+    int             fail_line;
+    int             records;
+    spare_table_t   table_;
+    int             releases[$];
+    int             clear_psect;
+    int             data_psect;
+    int             last;
+  } rexpect_t;
+
+  function automatic rplan_t new_rplan(input spare_table_t start, input int lsect);
+    rplan_t plan;
+    plan.start              = start;
+    plan.queued             = 1'b0;
+    plan.psect              = lsect;
+    plan.lsect              = lsect;
+    plan.cand_valid         = 1'b0;
+    plan.cand_lsect         = 0;
+    plan.main_weak_erase    = 1'b0;
+    plan.main_readback_line = NONE;
+    plan.double_line        = NONE;
+    plan.reread_line        = NONE;
+    plan.record_fails       = 1'b0;
+    for (int spare = 0; spare < SPARES; spare++) begin
+      plan.weak_erase[spare]    = 1'b0;
+      plan.weak_line[spare]     = NONE;
+      plan.readback_line[spare] = NONE;
+    end
+    return plan;
+  endfunction
+
+  function automatic rplan_t queued_rplan(input spare_table_t start, input int psect);
+    rplan_t plan;
+    plan        = new_rplan(start, 0);
+    plan.queued = 1'b1;
+    plan.psect  = psect;
+    return plan;
+  endfunction
+
+  function automatic bit in_use(input spare_entry_t entry_in);
+    return entry_in.state == SPARE_MAPPED || entry_in.state == SPARE_HOME;
+  endfunction
+
+  // first line at which a copy or its read-back fails, NONE when it passes
+  function automatic int first_of(input int first, input int second);
+    if (first == NONE) return second;
+    if (second == NONE) return first;
+    return first < second ? first : second;
+  endfunction
+
+  // Outcome of a refresh, worked out from the plan alone
+  function automatic rexpect_t predict_refresh(input rplan_t plan, input int last_in);
+    rexpect_t     result;
+    spare_table_t work;
+    int           home;
+    int           spare;
+    int           fail_at;
+    bit           drop;
+    bit           spare_ok;
+    work                 = plan.start;
+    result.retired       = 0;
+    result.records       = 0;
+    result.fail_line     = 0;
+    result.spare         = NONE;
+    result.table_        = plan.start;
+    result.clear_psect   = NONE;
+    result.last          = last_in;
+    result.releases      = {};
+    result.status        = REPAIR_OK;
+
+    // resolution
+    drop = 1'b0;
+    home = NONE;
+    result.lsect = plan.lsect;
+    if (plan.queued && plan.psect >= int'(PSECT_SPARE_BASE)) begin
+      if (plan.psect >= int'(PSECT_INFO_BASE) ||
+          !in_use(work[plan.psect - int'(PSECT_SPARE_BASE)])) begin
+        drop = 1'b1;
+      end else begin
+        home         = plan.psect - int'(PSECT_SPARE_BASE);
+        result.lsect = int'(work[home].lsect);
+      end
+    end else begin
+      if (plan.queued) result.lsect = plan.psect;
+      for (int index = 0; index < SPARES; index++) begin
+        if (in_use(work[index]) && int'(work[index].lsect) == result.lsect) home = index;
+      end
+      if (plan.queued && home != NONE) drop = 1'b1;
+    end
+    if (plan.cand_valid && plan.cand_lsect == result.lsect) drop = 1'b1;
+    result.result_lsect  = (drop && plan.queued) ? 0 : result.lsect;
+    result.result_source = (home == NONE) ? result.lsect : int'(spare_psect(SPARE_W'(home)));
+    result.data_psect    = result.result_source;
+    if (drop) begin
+      result.status = REPAIR_DROPPED;
+      if (plan.queued) result.result_source = plan.psect;
+      return result;
+    end
+    result.clear_psect = result.result_source;
+
+    // L on spare j in state 3: straight home
+    if (home != NONE && work[home].state == SPARE_HOME) begin
+      result.spare = home;
+      fail_at = first_of(plan.double_line, plan.reread_line);
+      if (plan.main_weak_erase) begin
+        work[home].state = SPARE_MAPPED;
+        result.status = REPAIR_KEPT_ON_SPARE;
+      end else if (fail_at != NONE && (plan.main_readback_line == NONE ||
+                                       fail_at <= plan.main_readback_line)) begin
+        result.status    = REPAIR_UNCORRECTABLE;
+        result.fail_line = fail_at;
+        return result;
+      end else if (plan.main_readback_line != NONE) begin
+        work[home].state = SPARE_MAPPED;
+        result.status = REPAIR_KEPT_ON_SPARE;
+      end else begin
+        work[home].state = SPARE_FREE;
+        result.releases.push_back(int'(spare_psect(SPARE_W'(home))));
+        result.data_psect = result.lsect;
+      end
+      if (plan.record_fails) begin
+        result.status = REPAIR_RECORD_ERROR;
+        result.data_psect = result.result_source;
+        return result;
+      end
+      result.records = 1;
+      result.table_  = work;
+      return result;
+    end
+
+    // a free spare in turn, until one passes its copy and read-back
+    forever begin
+      spare = NONE;
+      for (int step = SPARES; step >= 1; step--) begin
+        if (work[(result.last + step) % SPARES].state == SPARE_FREE) begin
+          spare = (result.last + step) % SPARES;
+        end
+      end
+      if (spare == NONE) begin
+        result.status = REPAIR_NO_SPARE;
+        if (result.retired != 0) begin
+          for (int index = 0; index < SPARES; index++) begin
+            if (work[index].state == SPARE_RETIRED && plan.start[index].state == SPARE_FREE) begin
+              result.releases.push_back(int'(spare_psect(SPARE_W'(index))));
+            end
+          end
+          result.records = 1;
+          result.table_  = work;
+        end
+        return result;
+      end
+      result.last  = spare;
+      result.spare = spare;
+      spare_ok     = 1'b1;
+      if (plan.weak_erase[spare]) begin
+        spare_ok = 1'b0;
+      end else begin
+        if (plan.double_line != NONE && (plan.weak_line[spare] == NONE ||
+                                         plan.double_line <= plan.weak_line[spare])) begin
+          result.status    = REPAIR_UNCORRECTABLE;
+          result.fail_line = plan.double_line;
+          return result;
+        end
+        if (plan.weak_line[spare] != NONE) begin
+          spare_ok = 1'b0;
+        end else begin
+          if (plan.reread_line != NONE && (plan.readback_line[spare] == NONE ||
+                                           plan.reread_line <= plan.readback_line[spare])) begin
+            result.status    = REPAIR_UNCORRECTABLE;
+            result.fail_line = plan.reread_line;
+            return result;
+          end
+          if (plan.readback_line[spare] != NONE) spare_ok = 1'b0;
+        end
+      end
+      if (spare_ok) break;
+      work[spare].state = SPARE_RETIRED;
+      result.retired++;
+    end
+
+    for (int index = 0; index < SPARES; index++) begin
+      if (work[index].state == SPARE_RETIRED && plan.start[index].state == SPARE_FREE) begin
+        result.releases.push_back(int'(spare_psect(SPARE_W'(index))));
+      end
+    end
+
+    // L on spare j in state 1: moved to the new spare, j freed
+    if (home != NONE) begin
+      work[spare] = entry(SPARE_MAPPED, result.lsect);
+      work[home].state = SPARE_FREE;
+      result.releases.push_back(int'(spare_psect(SPARE_W'(home))));
+      if (plan.record_fails) begin
+        result.status = REPAIR_RECORD_ERROR;
+        result.releases = {};
+        return result;
+      end
+      result.records    = 1;
+      result.table_     = work;
+      result.data_psect = int'(spare_psect(SPARE_W'(spare)));
+      return result;
+    end
+
+    // L on its main sector: out to the spare in state 3, then home
+    work[spare] = entry(SPARE_HOME, result.lsect);
+    result.releases.push_back(result.lsect);
+    if (plan.record_fails) begin
+      result.status = REPAIR_RECORD_ERROR;
+      result.releases = {};
+      return result;
+    end
+    result.records    = 1;
+    result.table_     = work;
+    result.data_psect = int'(spare_psect(SPARE_W'(spare)));
+    if (plan.main_weak_erase || plan.main_readback_line != NONE) begin
+      work[spare].state = SPARE_MAPPED;
+      result.status  = REPAIR_KEPT_ON_SPARE;
+      result.records = 2;
+      result.table_  = work;
+      return result;
+    end
+    work[spare].state = SPARE_FREE;
+    result.releases.push_back(int'(spare_psect(SPARE_W'(spare))));
+    result.records    = 2;
+    result.table_     = work;
+    result.data_psect = result.lsect;
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Disturb event monitor
+  // ---------------------------------------------------------------------------
+  int release_seen[$];
+  int clear_seen[$];
+  bit bank1_event = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (disturb_0.release_valid) release_seen.push_back(int'(disturb_0.release_psect));
+      if (disturb_0.clear_valid) begin
+        clear_seen.push_back(int'(disturb_0.clear_psect));
+        if (!cmd.done) begin
+          errors++;
+          $display("[%0t] ERROR clear outside the done cycle", $time);
+        end
+      end
+      if (disturb_1.release_valid || disturb_1.clear_valid) bank1_event = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fault injection while a refresh runs
+  // ---------------------------------------------------------------------------
+  // The first read of a sector other than the copy source starts a read-back,
+  // which reads the destination before the source.
+  task automatic wait_read(input int psect, input bit other);
+    forever begin
+      @(posedge clk);
+      if (repair_rd_0.req_valid && repair_rd_0.req_ready &&
+          ((int'(repair_rd_0.req_addr.psect) == psect) != other)) begin
+        return;
+      end
+    end
+  endtask
+
+  function automatic codeword_t double_code(input line_t data);
+    codeword_t code;
+    int        first;
+    code  = ref_model.encode(data);
+    first = $urandom_range(0, CODE_W - 2);
+    code[first] ^= 1'b1;
+    code[first+1] ^= 1'b1;
+    return code;
+  endfunction
+
+  // another valid codeword, so the line decodes clean but differs
+  task automatic corrupt_line(input int psect, input int line, input bit make_double_error);
+    line_t other;
+    other = ~source_data[line];
+    if (make_double_error) u_flash.preload_line(0, psect, line, double_code(source_data[line]));
+    else u_flash.preload_line(0, psect, line, ref_model.encode(other));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // One refresh from issue to checks
+  // ---------------------------------------------------------------------------
+  task automatic issue_refresh(input rplan_t plan);
+    @(negedge clk);
+    cmd.cmd_valid     = 1'b1;
+    cmd.cmd_bank      = '0;
+    cmd.cmd_mode      = REPAIR_REFRESH;
+    cmd.cmd_lsect     = LSECT_W'(plan.queued ? 0 : plan.lsect);
+    cmd.cmd_queued    = plan.queued;
+    cmd.cmd_psect     = PSECT_W'(plan.queued ? plan.psect : 0);
+    cmd.cand_valid[0] = plan.cand_valid;
+    cmd.cand_lsect[0] = LSECT_W'(plan.cand_lsect);
+    #1ps;
+    while (!cmd.cmd_ready) begin
+      @(negedge clk);
+      #1ps;
+    end
+    @(negedge clk);
+    cmd.cmd_valid  = 1'b0;
+    cmd.cmd_queued = 1'b0;
+    cmd.cmd_psect  = '0;
+  endtask
+
+  task automatic run_refresh(input string name, input rplan_t plan, input bit check_lines,
+                             output rexpect_t expected);
+    spare_table_t table_before;
+    int           seq_before;
+    int           erases_before;
+    int           progs_before;
+    bit           finished;
+    int           releases[$];
+    int           wanted[$];
+    expected      = predict_refresh(plan, model_last);
+    table_before  = rec_regs.table_;
+    seq_before    = int'(rec_regs.seq);
+    erases_before = erase_accepts;
+    progs_before  = prog_accepts;
+    check(table_before == plan.start, $sformatf("%s: booted table equals the plan", name));
+    release_seen = {};
+    clear_seen   = {};
+
+    fork
+      begin
+        // faults that appear only after the copy
+        if (plan.reread_line != NONE) begin
+          wait_read(expected.result_source, 1'b1);
+          corrupt_line(expected.result_source, plan.reread_line, 1'b1);
+        end
+        for (int spare = 0; spare < SPARES; spare++) begin
+          if (plan.readback_line[spare] != NONE) begin
+            fork
+              automatic int target = spare;
+              begin
+                wait_read(int'(spare_psect(SPARE_W'(target))), 1'b0);
+                corrupt_line(int'(spare_psect(SPARE_W'(target))), plan.readback_line[target],
+                             target % 2 == 1);
+              end
+            join_none
+          end
+        end
+        if (plan.main_readback_line != NONE) begin
+          // a main source is read back as a destination after the first record
+          if (expected.result_source == expected.lsect) begin
+            while (int'(rec_regs.seq) == seq_before) @(negedge clk);
+          end
+          wait_read(expected.lsect, 1'b0);
+          corrupt_line(expected.lsect, plan.main_readback_line, 1'b0);
+        end
+      end
+    join_none
+    issue_refresh(plan);
+    wait_done(name, 0, expected.status == REPAIR_DROPPED ? 0 : expected.lsect, finished,
+              expected.status == REPAIR_DROPPED);
+    disable fork;
+    if (!finished) return;
+
+    check(cmd.status == expected.status, $sformatf(
+          "%s: status %s, expected %s", name, cmd.status.name(), expected.status.name()));
+    check(int'(cmd.retired) == expected.retired, $sformatf(
+          "%s: retired %0d, expected %0d", name, cmd.retired, expected.retired));
+    check(int'(cmd.result_lsect) == expected.result_lsect, $sformatf(
+          "%s: result sector %0d, expected %0d", name, cmd.result_lsect, expected.result_lsect));
+    if (expected.status != REPAIR_DROPPED || !plan.queued) begin
+      check(int'(cmd.result_source) == expected.result_source, $sformatf(
+            "%s: result source %0d, expected %0d", name, cmd.result_source,
+            expected.result_source));
+    end
+    if (expected.status inside {REPAIR_OK, REPAIR_KEPT_ON_SPARE}) begin
+      check(int'(cmd.spare) == expected.spare, $sformatf(
+            "%s: spare %0d, expected %0d", name, cmd.spare, expected.spare));
+    end
+    if (expected.status == REPAIR_UNCORRECTABLE) begin
+      check(int'(cmd.fail_line) == expected.fail_line, $sformatf(
+            "%s: fail line %0d, expected %0d", name, cmd.fail_line, expected.fail_line));
+    end
+    check(int'(rec_regs.seq) == seq_before + expected.records, $sformatf(
+          "%s: %0d records written, expected %0d", name, int'(rec_regs.seq) - seq_before,
+          expected.records));
+    check(rec_regs.table_ == expected.table_, $sformatf("%s: spare table", name));
+    if (expected.status == REPAIR_DROPPED) begin
+      check(erase_accepts == erases_before && prog_accepts == progs_before, $sformatf(
+            "%s: no program or erase", name));
+    end
+
+    // events of bank 0 against the model, in any order
+    repeat (2) @(negedge clk);
+    releases = release_seen;
+    wanted   = expected.releases;
+    releases.sort();
+    wanted.sort();
+    check(releases == wanted, $sformatf("%s: releases %p, expected %p", name, releases, wanted));
+    if (expected.clear_psect == NONE) begin
+      check(clear_seen.size() == 0, $sformatf("%s: no clear, saw %p", name, clear_seen));
+    end else begin
+      check(clear_seen.size() == 1 && clear_seen[0] == expected.clear_psect, $sformatf(
+            "%s: clears %p, expected %0d", name, clear_seen, expected.clear_psect));
+    end
+    check(!bank1_event, $sformatf("%s: no event on bank 1", name));
+
+    check_cam_at(name, expected.lsect, expected.data_psect);
+    if (check_lines && expected.status != REPAIR_DROPPED) check_data(name, expected.lsect, NONE, '0);
+    model_last = expected.last;
+    $display("%s: %s, spare %0d, retired %0d, records %0d", name, cmd.status.name(), cmd.spare,
+             cmd.retired, int'(rec_regs.seq) - seq_before);
+  endtask
+
+  task automatic check_cam_at(input string name, input int lsect, input int expected);
+    int psect;
+    lookup(lsect, psect);
+    check(psect == expected, $sformatf(
+          "%s: CAM maps sector %0d to %0d, expected %0d", name, lsect, psect, expected));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Refresh cases
+  // ---------------------------------------------------------------------------
+  expect_t      expect_relocation;
+  bit           relocation_finished;
+
+  // A main-sector refresh goes out to spare 0 and home, the next takes spare
+  // 1, and a relocation after them still takes the lowest free spare.
+  task automatic case_refresh_main();
+    rplan_t       plan;
+    rexpect_t     expected;
+    spare_table_t start;
+    plan_t        relocation;
+    fresh_array();
+    fill_sector(33, 60);
+    boot("refresh main");
+    plan = new_rplan('0, 33);
+    run_refresh("refresh main", plan, 1'b1, expected);
+
+    fill_sector(34, 60);
+    plan = new_rplan(expected.table_, 34);
+    run_refresh("refresh main second", plan, 1'b1, expected);
+    check(expected.spare == 1, "refresh main second: model takes spare 1");
+
+    fill_sector(35, 30);
+    relocation = new_plan(expected.table_, 35, REPAIR_COPY);
+    run_repair_live("relocation after refreshes", relocation, '0, 1'b1, expect_relocation,
+                    relocation_finished);
+    check(expect_relocation.spare == 0, "relocation after refreshes: model takes spare 0");
+
+    // the spare table survives a reboot, and the turn starts again at 7
+    start = expect_relocation.table_;
+    fill_sector(36, 30);
+    boot("refresh main reboot");
+    plan = new_rplan(start, 36);
+    run_refresh("refresh after a reboot", plan, 1'b1, expected);
+  endtask
+
+  // turn past mapped and retired spares, wrapping
+  task automatic case_refresh_rotation();
+    rplan_t       plan;
+    rexpect_t     expected;
+    spare_table_t start;
+    fresh_array();
+    start    = '0;
+    start[0] = entry(SPARE_MAPPED, 100);
+    start[1] = entry(SPARE_RETIRED, 0);
+    start[3] = entry(SPARE_MAPPED, 101);
+    write_log(0, 1, start);
+    boot("refresh rotation");
+    fill_sector(40, 30);
+    plan = new_rplan(start, 40);
+    run_refresh("refresh rotation first", plan, 1'b1, expected);
+    check(expected.spare == 2, "refresh rotation first: model takes spare 2");
+    fill_sector(41, 30);
+    plan = new_rplan(expected.table_, 41);
+    run_refresh("refresh rotation second", plan, 1'b1, expected);
+    check(expected.spare == 4, "refresh rotation second: model takes spare 4");
+  endtask
+
+  // L on a spare in state 3 goes home over a main sector left partly written
+  task automatic case_refresh_home();
+    rplan_t       plan;
+    rexpect_t     expected;
+    spare_table_t start;
+    fresh_array();
+    start    = '0;
+    start[4] = entry(SPARE_HOME, 50);
+    write_log(0, 1, start);
+    fill_sector(50, 20);
+    fill_sector(int'(spare_psect(4)), 50);
+    boot("refresh home");
+    plan = new_rplan(start, 50);
+    run_refresh("refresh home", plan, 1'b1, expected);
+  endtask
+
+  // L on a spare in state 1 moves to a new spare, from the queue by spare id
+  task automatic case_refresh_mapped();
+    rplan_t       plan;
+    rexpect_t     expected;
+    spare_table_t start;
+    fresh_array();
+    start    = '0;
+    start[2] = entry(SPARE_MAPPED, 60);
+    start[0] = entry(SPARE_MAPPED, 61);
+    write_log(0, 1, start);
+    fill_sector(int'(spare_psect(2)), 50);
+    boot("refresh mapped");
+    plan = queued_rplan(start, int'(spare_psect(2)));
+    run_refresh("refresh mapped queued", plan, 1'b1, expected);
+    check(expected.spare == 1, "refresh mapped queued: model takes spare 1");
+  endtask
+
+  // queue entries and candidates that end at once
+  task automatic case_refresh_drop();
+    rplan_t       plan;
+    rexpect_t     expected;
+    spare_table_t start;
+    fresh_array();
+    start    = '0;
+    start[0] = entry(SPARE_MAPPED, 70);
+    start[1] = entry(SPARE_RETIRED, 0);
+    start[2] = entry(SPARE_HOME, 72);
+    write_log(0, 1, start);
+    boot("refresh drop");
+    prog_accepts = 0;
+    plan = queued_rplan(start, 70);
+    run_refresh("drop queued main on a spare", plan, 1'b0, expected);
+    plan = queued_rplan(start, 72);
+    run_refresh("drop queued main on a state-3 spare", plan, 1'b0, expected);
+    plan = queued_rplan(start, int'(spare_psect(1)));
+    run_refresh("drop queued retired spare", plan, 1'b0, expected);
+    plan = queued_rplan(start, int'(spare_psect(5)));
+    run_refresh("drop queued free spare", plan, 1'b0, expected);
+    plan = queued_rplan(start, int'(PSECT_INFO_BASE));
+    run_refresh("drop queued information sector", plan, 1'b0, expected);
+    plan = new_rplan(start, 75);
+    plan.cand_valid = 1'b1;
+    plan.cand_lsect = 75;
+    run_refresh("drop manual candidate", plan, 1'b0, expected);
+    plan = queued_rplan(start, int'(spare_psect(0)));
+    plan.cand_valid = 1'b1;
+    plan.cand_lsect = 70;
+    run_refresh("drop queued spare candidate", plan, 1'b0, expected);
+    cmd.cand_valid = '0;
+    check(erase_accepts == 0 && prog_accepts == 0, "drops: no program or erase");
+  endtask
+
+  // spares that fail their erase, program or read-back retire in turn
+  task automatic case_refresh_weak_spares();
+    rplan_t       plan;
+    rexpect_t     expected;
+    spare_table_t start;
+    fresh_array();
+    fill_sector(80, 40);
+    force_line(80, 300);
+    force_line(80, 301);
+    weak_erase_spare(0);
+    weak_program_spare(1, 300);
+    boot("refresh weak spares");
+    plan = new_rplan('0, 80);
+    plan.weak_erase[0]    = 1'b1;
+    plan.weak_line[1]     = 300;
+    plan.readback_line[2] = 301;
+    plan.readback_line[3] = 300;
+    run_refresh("refresh weak spares", plan, 1'b1, expected);
+    check(expected.retired == 4 && expected.spare == 4, "refresh weak spares: model retires four");
+
+    // read-back mismatch on the new spare of a state-1 sector
+    fresh_array();
+    start    = '0;
+    start[4] = entry(SPARE_MAPPED, 81);
+    start[5] = entry(SPARE_RETIRED, 0);
+    write_log(0, 1, start);
+    fill_sector(int'(spare_psect(4)), 40);
+    force_line(int'(spare_psect(4)), 302);
+    boot("refresh weak read-back");
+    plan = new_rplan(start, 81);
+    plan.readback_line[0] = 302;
+    run_refresh("refresh mapped read-back mismatch", plan, 1'b1, expected);
+  endtask
+
+  // main sector failures keep L on its spare in state 1
+  task automatic case_refresh_kept();
+    rplan_t       plan;
+    rexpect_t     expected;
+    spare_table_t start;
+    fresh_array();
+    fill_sector(90, 40);
+    u_flash.stick_cell(0, 90, 5, 3, 150.0);
+    boot("refresh kept erase");
+    plan = new_rplan('0, 90);
+    plan.main_weak_erase = 1'b1;
+    run_refresh("refresh kept on erase", plan, 1'b1, expected);
+
+    fresh_array();
+    start    = '0;
+    start[5] = entry(SPARE_HOME, 91);
+    write_log(0, 1, start);
+    fill_sector(int'(spare_psect(5)), 40);
+    force_line(int'(spare_psect(5)), 310);
+    boot("refresh kept read-back");
+    plan = new_rplan(start, 91);
+    plan.main_readback_line = 310;
+    run_refresh("refresh home kept on read-back", plan, 1'b1, expected);
+
+    fresh_array();
+    fill_sector(92, 40);
+    force_line(92, 320);
+    boot("refresh main kept read-back");
+    plan = new_rplan('0, 92);
+    plan.main_readback_line = 320;
+    run_refresh("refresh main kept on read-back", plan, 1'b1, expected);
+  endtask
+
+  task automatic case_refresh_no_spare();
+    rplan_t       plan;
+    rexpect_t     expected;
+    spare_table_t start;
+    fresh_array();
+    for (int spare = 0; spare < SPARES; spare++) start[spare] = entry(SPARE_MAPPED, 200 + spare);
+    start[3] = entry(SPARE_RETIRED, 0);
+    start[6] = entry(SPARE_FREE, 0);
+    write_log(0, 2, start);
+    fill_sector(100, 20);
+    weak_erase_spare(6);
+    boot("refresh no spare");
+    plan = new_rplan(start, 100);
+    plan.weak_erase[6] = 1'b1;
+    run_refresh("refresh no spare after a retirement", plan, 1'b0, expected);
+    plan = new_rplan(expected.table_, 100);
+    run_refresh("refresh no spare", plan, 1'b0, expected);
+  endtask
+
+  task automatic case_refresh_double();
+    rplan_t   plan;
+    rexpect_t expected;
+    fresh_array();
+    fill_sector(110, 30);
+    make_double(110, 250);
+    boot("refresh double");
+    plan = new_rplan('0, 110);
+    plan.double_line = 250;
+    run_refresh("refresh double in copy", plan, 1'b0, expected);
+
+    fresh_array();
+    fill_sector(111, 30);
+    force_line(111, 260);
+    boot("refresh double in re-read");
+    plan = new_rplan('0, 111);
+    plan.reread_line = 260;
+    run_refresh("refresh double in re-read", plan, 1'b0, expected);
+  endtask
+
+  // The full log of case_refused fails the compaction of the first record.
+  task automatic case_refresh_record_error();
+    rplan_t       plan;
+    rexpect_t     expected;
+    spare_table_t start;
+    fresh_array();
+    start    = '0;
+    start[1] = entry(SPARE_MAPPED, 120);
+    for (int slot = 0; slot < LOG_SLOTS; slot++) begin
+      start[0] = entry(SPARE_MAPPED, slot);
+      write_log(slot, slot + 1, start);
+    end
+    u_flash.stick_cell(0, PSECT_INFO_BASE + 1, OTHER_STUCK_LINE, 5, 200.0);
+    fill_sector(int'(spare_psect(1)), 30);
+    boot("refresh record error");
+    plan = new_rplan(start, 120);
+    plan.record_fails = 1'b1;
+    run_refresh("refresh record error", plan, 1'b1, expected);
+    check(rec_regs.rec_error, "refresh record error: record error set");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -1017,6 +1730,16 @@ module cbr_repair_tb;
     case_plain_copy();
     case_nominal_moving();
     case_last_line_erased();
+    case_refresh_drop();
+    case_refresh_main();
+    case_refresh_rotation();
+    case_refresh_home();
+    case_refresh_mapped();
+    case_refresh_weak_spares();
+    case_refresh_kept();
+    case_refresh_no_spare();
+    case_refresh_double();
+    case_refresh_record_error();
 
     check(u_flash.protocol_errors == 0, "macro protocol errors");
     if (errors == 0) $display("PASS cbr_repair_tb: %0d checks", checks);
