@@ -42,6 +42,8 @@ rtl/bist/cbr_margin_bist.sv
 rtl/repair/cbr_repair_copy.sv
 rtl/repair/cbr_repair_readback.sv
 rtl/repair/cbr_repair_events.sv
+rtl/repair/cbr_repair_plan.sv
+rtl/repair/cbr_repair_ports.sv
 rtl/repair/cbr_repair.sv
 rtl/regs/cbr_reg_pe.sv
 rtl/regs/cbr_reg_raw.sv

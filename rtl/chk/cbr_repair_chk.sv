@@ -11,35 +11,35 @@ module cbr_repair_chk
     input logic [NUM_BANKS-1:0] bank_hold,
 
     // command port
-    input logic                           cmd_valid,
-    input logic                           cmd_ready,
-    input logic           [   BANK_W-1:0] cmd_bank,
-    input logic           [  LSECT_W-1:0] cmd_lsect,
-    input repair_mode_e                   cmd_mode,
-    input logic                           cmd_queued,
-    input logic           [  PSECT_W-1:0] cmd_psect,
-    input logic           [NUM_BANKS-1:0] cand_valid,
+    input logic                                        cmd_valid,
+    input logic                                        cmd_ready,
+    input logic           [   BANK_W-1:0]              cmd_bank,
+    input logic           [  LSECT_W-1:0]              cmd_lsect,
+    input repair_mode_e                                cmd_mode,
+    input logic                                        cmd_queued,
+    input logic           [  PSECT_W-1:0]              cmd_psect,
+    input logic           [NUM_BANKS-1:0]              cand_valid,
     input logic           [NUM_BANKS-1:0][LSECT_W-1:0] cand_lsect,
-    input logic                           busy,
-    input logic                           done,
-    input repair_status_e                 status,
-    input logic           [    SPARE_W:0] retired,
-    input logic           [  LSECT_W-1:0] result_lsect,
-    input logic           [  PSECT_W-1:0] result_source,
-    input logic           [NUM_BANKS-1:0] hold,
-    input logic           [  LSECT_W-1:0] hold_lsect,
+    input logic                                        busy,
+    input logic                                        done,
+    input repair_status_e                              status,
+    input logic           [    SPARE_W:0]              retired,
+    input logic           [  LSECT_W-1:0]              result_lsect,
+    input logic           [  PSECT_W-1:0]              result_source,
+    input logic           [NUM_BANKS-1:0]              hold,
+    input logic           [  LSECT_W-1:0]              hold_lsect,
 
     // bank ports, both banks
-    input logic     [NUM_BANKS-1:0] rd_req_valid,
-    input logic     [NUM_BANKS-1:0] rd_req_ready,
-    input bank_op_e [NUM_BANKS-1:0] rd_req_op,
-    input maddr_t   [NUM_BANKS-1:0] rd_req_addr,
-    input ref_t     [NUM_BANKS-1:0] rd_req_ref,
-    input vote_e    [NUM_BANKS-1:0] rd_req_votes,
-    input logic     [NUM_BANKS-1:0] rd_rsp_valid,
+    input logic      [NUM_BANKS-1:0] rd_req_valid,
+    input logic      [NUM_BANKS-1:0] rd_req_ready,
+    input bank_op_e  [NUM_BANKS-1:0] rd_req_op,
+    input maddr_t    [NUM_BANKS-1:0] rd_req_addr,
+    input ref_t      [NUM_BANKS-1:0] rd_req_ref,
+    input vote_e     [NUM_BANKS-1:0] rd_req_votes,
+    input logic      [NUM_BANKS-1:0] rd_rsp_valid,
     input bank_rsp_e [NUM_BANKS-1:0] rd_rsp_status,
-    input line_t    [NUM_BANKS-1:0] rd_rsp_data,
-    input logic     [NUM_BANKS-1:0] rd_rsp_double,
+    input line_t     [NUM_BANKS-1:0] rd_rsp_data,
+    input logic      [NUM_BANKS-1:0] rd_rsp_double,
 
     input logic       [NUM_BANKS-1:0] pe_cmd_valid,
     input logic       [NUM_BANKS-1:0] pe_cmd_ready,
@@ -85,13 +85,13 @@ module cbr_repair_chk
   // ---------------------------------------------------------------------------
   // Resolution of a new command, from the table of its bank
   // ---------------------------------------------------------------------------
-  logic                 new_refresh;
-  logic [LSECT_W-1:0]   new_lsect;
-  logic                 new_on_spare;
-  logic [SPARE_W-1:0]   new_spare;
-  logic                 new_queue_drop;
-  logic                 new_drop;
-  spare_table_t         new_table;
+  logic                       new_refresh;
+  logic         [LSECT_W-1:0] new_lsect;
+  logic                       new_on_spare;
+  logic         [SPARE_W-1:0] new_spare;
+  logic                       new_queue_drop;
+  logic                       new_drop;
+  spare_table_t               new_table;
 
   assign new_refresh = cmd_mode == REPAIR_REFRESH;
   assign new_table   = rec_table[cmd_bank];
@@ -210,25 +210,25 @@ module cbr_repair_chk
   // error is followed by an equal read of another sector at that line. The
   // first pair that fails ends the read-back, and a spare whose own line
   // failed with a clean source line is retired.
-  maddr_t     [TRACK_DEPTH-1:0] track_addr;
-  logic       [    TRACK_W-1:0] track_write;
-  logic       [    TRACK_W-1:0] track_read;
-  logic       [      LINES-1:0] verified;
-  logic                         dest_pending;
-  logic                         dest_line_ok;
-  logic                         dest_line_error;
-  logic       [     LINE_W-1:0] dest_line;
-  line_t                        dest_data;
-  logic                         readback_stopped;
-  logic                         readback_retire;
-  maddr_t                       rsp_addr;
-  logic                         pair_now;
-  logic                         source_clean;
+  maddr_t [TRACK_DEPTH-1:0] track_addr;
+  logic   [    TRACK_W-1:0] track_write;
+  logic   [    TRACK_W-1:0] track_read;
+  logic   [      LINES-1:0] verified;
+  logic                     dest_pending;
+  logic                     dest_line_ok;
+  logic                     dest_line_error;
+  logic   [     LINE_W-1:0] dest_line;
+  line_t                    dest_data;
+  logic                     readback_stopped;
+  logic                     readback_retire;
+  maddr_t                   rsp_addr;
+  logic                     pair_now;
+  logic                     source_clean;
 
-  assign rsp_addr        = track_addr[track_read];
+  assign rsp_addr = track_addr[track_read];
   assign pair_now        = active && sel_rsp_valid && !(dest_valid && rsp_addr.psect == dest) &&
                            dest_pending && !readback_stopped && rsp_addr.line == dest_line;
-  assign source_clean    = rd_rsp_status[bank] == RSP_OK && !rd_rsp_double[bank];
+  assign source_clean = rd_rsp_status[bank] == RSP_OK && !rd_rsp_double[bank];
   assign readback_retire = pair_now && source_clean && !dest_line_error &&
                            (!dest_line_ok || rd_rsp_data[bank] != dest_data) &&
                            dest >= PSECT_W'(PSECT_SPARE_BASE);
@@ -342,23 +342,23 @@ module cbr_repair_chk
       dropped_queued_q <= accept && !refuse && new_drop && cmd_queued;
 
       if (accept && !refuse && !new_drop) begin
-        active           <= 1'b1;
-        bank             <= cmd_bank;
-        lsect            <= new_lsect;
-        mode             <= cmd_mode;
-        refresh          <= new_refresh;
-        home             <= new_spare;
+        active <= 1'b1;
+        bank <= cmd_bank;
+        lsect <= new_lsect;
+        mode <= cmd_mode;
+        refresh <= new_refresh;
+        home <= new_spare;
         place            <= !new_on_spare ? PLACE_MAIN :
             new_table[new_spare].state == SPARE_HOME ? PLACE_HOME : PLACE_MAPPED;
-        start_table      <= new_table;
-        committed        <= new_table;
-        commits          <= 0;
-        dest_valid       <= 1'b0;
-        erased_ok        <= 1'b0;
-        lines_ok         <= '0;
-        retired_set      <= '0;
-        record_written   <= 1'b0;
-        record_pending   <= 1'b0;
+        start_table <= new_table;
+        committed <= new_table;
+        commits <= 0;
+        dest_valid <= 1'b0;
+        erased_ok <= 1'b0;
+        lines_ok <= '0;
+        retired_set <= '0;
+        record_written <= 1'b0;
+        record_pending <= 1'b0;
         record_committed <= 1'b0;
       end else if (done) begin
         active <= 1'b0;
@@ -443,8 +443,9 @@ module cbr_repair_chk
         if (sel_rec_table[index] != spare_entry_t'{state: SPARE_MAPPED, lsect: lsect}) begin
           record_ok = 1'b0;
         end
-      end else if (record_maps && spare_in_use(start_table[index].state) &&
-                   start_table[index].lsect == lsect) begin
+      end else if (record_maps && spare_in_use(
+              start_table[index].state
+          ) && start_table[index].lsect == lsect) begin
         if (sel_rec_table[index].state != SPARE_RETIRED) record_ok = 1'b0;
       end else if (retired_set[index]) begin
         if (sel_rec_table[index].state != SPARE_RETIRED) record_ok = 1'b0;
@@ -491,8 +492,9 @@ module cbr_repair_chk
           end
           if (later.state != (place == PLACE_MAIN ? SPARE_HOME : SPARE_MAPPED)) refresh_ok = 1'b0;
           if (commits != 0) refresh_ok = 1'b0;
-        end else if (spare_in_use(prior.state) && prior.lsect == lsect &&
-                     later.state == SPARE_FREE) begin
+        end else if (spare_in_use(
+                prior.state
+            ) && prior.lsect == lsect && later.state == SPARE_FREE) begin
           // the spare L was on is freed
           if (place == PLACE_MAPPED) begin
             if (commits != 0) refresh_ok = 1'b0;
@@ -500,8 +502,9 @@ module cbr_repair_chk
             refresh_goes_home = 1'b1;
             if (prior.state != SPARE_HOME) refresh_ok = 1'b0;
           end
-        end else if (prior.state == SPARE_HOME && prior.lsect == lsect &&
-                     later == spare_entry_t'{state: SPARE_MAPPED, lsect: lsect}) begin
+        end else if (prior.state == SPARE_HOME && prior.lsect == lsect && later == spare_entry_t
+'{state: SPARE_MAPPED, lsect: lsect}
+            ) begin
           // kept on its spare after a failure of the main sector
         end else begin
           refresh_ok = 1'b0;
@@ -529,7 +532,7 @@ module cbr_repair_chk
     main_after  = 1'b1;
     for (int index = 0; index < SPARES; index++) begin
       release_due[index] = taken_table[index] != committed[index] &&
-                           !spare_in_use(taken_table[index].state);
+          !spare_in_use(taken_table[index].state);
       if (spare_in_use(committed[index].state) && committed[index].lsect == lsect) begin
         main_before = 1'b0;
       end
@@ -900,8 +903,17 @@ module cbr_repair_chk
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {cmd_ready, busy, done, hold, rd_req_valid, pe_cmd_valid, rec_cmd_valid, release_valid,
-       clear_valid}
+      {
+        cmd_ready,
+        busy,
+        done,
+        hold,
+        rd_req_valid,
+        pe_cmd_valid,
+        rec_cmd_valid,
+        release_valid,
+        clear_valid
+      }
   ))
   else $error("repair control output unknown");
 

@@ -53,289 +53,191 @@ module cbr_repair
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
-  state_e                                       state_q;
-  state_e                                       after_check_q;
-  logic                                         busy_q;
-  logic                                         done_q;
-  repair_status_e                               status_q;
-  repair_status_e                               final_q;
-  logic           [   BANK_W-1:0]               bank_q;
-  logic           [  LSECT_W-1:0]               lsect_q;
-  logic           [  LSECT_W-1:0]               result_lsect_q;
-  repair_mode_e                                 mode_q;
-  logic                                         refresh_q;
-  logic                                         place_main_q;
-  logic                                         back_q;
-  logic                                         more_q;
-  logic           [   LINE_W-1:0]               patch_line_q;
-  line_t                                        patch_data_q;
-  logic                                         patch_ones_q;
-  spare_table_t                                 table_q;
-  spare_table_t                                 committed_q;
-  logic           [  SPARE_W-1:0]               spare_q;
-  logic                                         home_valid_q;
-  logic           [  SPARE_W-1:0]               home_q;
-  logic           [NUM_BANKS-1:0][SPARE_W-1:0]  last_q;
-  logic           [    SPARE_W:0]               retired_q;
-  logic           [   LINE_W-1:0]               line_q;
-  logic           [   LINE_W-1:0]               fail_line_q;
-  logic           [  PSECT_W-1:0]               source_q;
-  logic           [  PSECT_W-1:0]               start_source_q;
-  logic           [  PSECT_W-1:0]               dest_q;
-  logic                                         dest_main_q;
-  logic                                         run_q;
-  logic                                         check_run_q;
-  logic                                         check_port_q;
-  logic                                         copy_start_q;
-  ref_t                                         copy_nominal_q;
+  state_e                                      state_q;
+  state_e                                      after_check_q;
+  logic                                        busy_q;
+  logic                                        done_q;
+  repair_status_e                              status_q;
+  repair_status_e                              final_q;
+  logic           [   BANK_W-1:0]              bank_q;
+  logic           [  LSECT_W-1:0]              lsect_q;
+  logic           [  LSECT_W-1:0]              result_lsect_q;
+  repair_mode_e                                mode_q;
+  logic                                        refresh_q;
+  logic                                        place_main_q;
+  logic                                        back_q;
+  logic                                        more_q;
+  logic           [   LINE_W-1:0]              patch_line_q;
+  line_t                                       patch_data_q;
+  logic                                        patch_ones_q;
+  spare_table_t                                table_q;
+  spare_table_t                                committed_q;
+  logic           [  SPARE_W-1:0]              spare_q;
+  logic                                        home_valid_q;
+  logic           [  SPARE_W-1:0]              home_q;
+  logic           [NUM_BANKS-1:0][SPARE_W-1:0] last_q;
+  logic           [    SPARE_W:0]              retired_q;
+  logic           [   LINE_W-1:0]              line_q;
+  logic           [   LINE_W-1:0]              fail_line_q;
+  logic           [  PSECT_W-1:0]              source_q;
+  logic           [  PSECT_W-1:0]              start_source_q;
+  logic           [  PSECT_W-1:0]              dest_q;
+  logic                                        dest_main_q;
+  logic                                        run_q;
+  logic                                        check_run_q;
+  logic                                        check_port_q;
+  logic                                        copy_start_q;
+  ref_t                                        copy_nominal_q;
 
-  logic                                         pe_valid_q;
-  pe_op_e                                       pe_op_q;
-  maddr_t                                       pe_addr_q;
-  line_t                                        pe_data_q;
+  logic                                        pe_valid_q;
+  pe_op_e                                      pe_op_q;
+  maddr_t                                      pe_addr_q;
+  line_t                                       pe_data_q;
 
-  logic                                         rec_valid_q;
-  spare_table_t                                 rec_table_q;
-  logic                                         rec_new_q;
-  spare_state_e                                 rec_new_state_q;
-  logic                                         rec_old_q;
-  spare_state_e                                 rec_old_state_q;
+  logic                                        rec_valid_q;
+  spare_table_t                                rec_table_q;
+  logic                                        rec_new_q;
+  spare_state_e                                rec_new_state_q;
+  logic                                        rec_old_q;
+  spare_state_e                                rec_old_state_q;
 
-  logic                                         release_add_q;
-  logic           [   SPARES-1:0]               release_spares_q;
-  logic                                         release_main_q;
-  logic                                         clear_q;
-
-  // ---------------------------------------------------------------------------
-  // Selected bank
-  // ---------------------------------------------------------------------------
-  logic           [NUM_BANKS-1:0]               port_on;
-
-  logic                                         cmd_rec_ready;
-  logic                                         cmd_rec_busy;
-  logic                                         cmd_rec_error;
-  spare_table_t                                 cmd_rec_table;
-
-  logic                                         rd_req_ready;
-  logic                                         rd_rsp_valid;
-  bank_rsp_e                                    rd_rsp_status;
-  line_t                                        rd_rsp_data;
-  logic                                         rd_rsp_double;
-  logic                                         pe_ready;
-  logic                                         pe_done;
-  pe_status_e                                   pe_status;
-  logic                                         rec_ready;
-  logic                                         rec_done;
-  logic                                         rec_committed;
-
-  assign port_on[0] = busy_q & (bank_q == BANK_W'(0));
-  assign port_on[1] = busy_q & (bank_q == BANK_W'(1));
-
-  // bank of a new command, for the refusal check and the resolution
-  always_comb begin
-    if (cmd.cmd_bank == BANK_W'(1)) begin
-      cmd_rec_ready = rec_1.ready;
-      cmd_rec_busy  = rec_1.busy;
-      cmd_rec_error = rec_1.rec_error;
-      cmd_rec_table = rec_1.table_;
-    end else begin
-      cmd_rec_ready = rec_0.ready;
-      cmd_rec_busy  = rec_0.busy;
-      cmd_rec_error = rec_0.rec_error;
-      cmd_rec_table = rec_0.table_;
-    end
-  end
-
-  // bank of the command in progress
-  always_comb begin
-    if (bank_q == BANK_W'(1)) begin
-      rd_req_ready  = rd_1.req_ready;
-      rd_rsp_valid  = rd_1.rsp_valid;
-      rd_rsp_status = rd_1.rsp_status;
-      rd_rsp_data   = rd_1.rsp_data;
-      rd_rsp_double = rd_1.rsp_double;
-      pe_ready      = pe_1.cmd_ready;
-      pe_done       = pe_1.done;
-      pe_status     = pe_1.status;
-      rec_ready     = rec_1.cmd_ready;
-      rec_done      = rec_1.done;
-      rec_committed = rec_1.committed;
-    end else begin
-      rd_req_ready  = rd_0.req_ready;
-      rd_rsp_valid  = rd_0.rsp_valid;
-      rd_rsp_status = rd_0.rsp_status;
-      rd_rsp_data   = rd_0.rsp_data;
-      rd_rsp_double = rd_0.rsp_double;
-      pe_ready      = pe_0.cmd_ready;
-      pe_done       = pe_0.done;
-      pe_status     = pe_0.status;
-      rec_ready     = rec_0.cmd_ready;
-      rec_done      = rec_0.done;
-      rec_committed = rec_0.committed;
-    end
-  end
+  logic                                        release_add_q;
+  logic           [   SPARES-1:0]              release_spares_q;
+  logic                                        release_main_q;
+  logic                                        clear_q;
 
   // ---------------------------------------------------------------------------
-  // Command resolution
+  // Bank ports
   // ---------------------------------------------------------------------------
-  logic                                         cmd_refresh;
-  logic           [  LSECT_W-1:0]               cmd_key;
-  logic           [   SPARES-1:0]               cmd_match;
-  logic           [  SPARE_W-1:0]               cmd_match_index;
-  logic           [  SPARE_W-1:0]               cmd_queued_spare;
-  logic                                         cmd_queued_main;
-  logic                                         cmd_queued_in_spares;
-  logic           [  LSECT_W-1:0]               cmd_target;
-  logic                                         cmd_home_valid;
-  logic           [  SPARE_W-1:0]               cmd_home;
-  logic                                         cmd_queue_drop;
-  logic                                         cmd_cand_drop;
-  logic                                         cmd_drop;
-  logic           [  PSECT_W-1:0]               cmd_source;
+  logic           [NUM_BANKS-1:0]              port_on;
+  logic                                        cmd_rec_ready;
+  logic                                        cmd_rec_busy;
+  logic                                        cmd_rec_error;
+  spare_table_t                                cmd_rec_table;
+  logic                                        rd_req_ready;
+  logic                                        rd_rsp_valid;
+  bank_rsp_e                                   rd_rsp_status;
+  line_t                                       rd_rsp_data;
+  logic                                        rd_rsp_double;
+  logic                                        pe_ready;
+  logic                                        pe_done;
+  pe_status_e                                  pe_status;
+  logic                                        rec_ready;
+  logic                                        rec_done;
+  logic                                        rec_committed;
+  logic                                        port_req_valid;
+  maddr_t                                      port_req_addr;
+  ref_t                                        port_req_ref;
 
-  assign cmd_refresh          = cmd.cmd_mode == REPAIR_REFRESH;
-  assign cmd_queued_main      = ~cmd.cmd_psect[PSECT_W-1];
-  assign cmd_queued_in_spares = cmd.cmd_psect[PSECT_W-1] &&
-                                cmd.cmd_psect[PSECT_W-2:SPARE_W] == '0;
-  assign cmd_queued_spare     = cmd.cmd_psect[SPARE_W-1:0];
-  assign cmd_key              = (cmd_refresh && cmd.cmd_queued) ? cmd.cmd_psect[LSECT_W-1:0] :
-                                                                  cmd.cmd_lsect;
-
-  always_comb begin
-    for (int spare = 0; spare < SPARES; spare++) begin
-      cmd_match[spare] = spare_in_use(cmd_rec_table[spare].state) &&
-                         (cmd_rec_table[spare].lsect == cmd_key);
-    end
-  end
-
-  always_comb begin
-    cmd_match_index = '0;
-    for (int spare = SPARES - 1; spare >= 0; spare--) begin
-      if (cmd_match[spare]) cmd_match_index = SPARE_W'(spare);
-    end
-  end
-
-  // where the logical sector of the command lies, and whether a queue entry
-  // still stands
-  always_comb begin
-    cmd_target     = cmd_key;
-    cmd_home_valid = |cmd_match;
-    cmd_home       = cmd_match_index;
-    cmd_queue_drop = 1'b0;
-    if (cmd_refresh && cmd.cmd_queued) begin
-      if (cmd_queued_main) begin
-        cmd_queue_drop = |cmd_match;
-      end else if (cmd_queued_in_spares) begin
-        cmd_target     = cmd_rec_table[cmd_queued_spare].lsect;
-        cmd_home_valid = spare_in_use(cmd_rec_table[cmd_queued_spare].state);
-        cmd_home       = cmd_queued_spare;
-        cmd_queue_drop = ~cmd_home_valid;
-      end else begin
-        cmd_home_valid = 1'b0;
-        cmd_queue_drop = 1'b1;
-      end
-    end
-  end
-
-  assign cmd_cand_drop = cmd.cand_valid[cmd.cmd_bank] && cmd.cand_lsect[cmd.cmd_bank] == cmd_target;
-  assign cmd_drop      = cmd_refresh & (cmd_queue_drop | cmd_cand_drop);
-  assign cmd_source    = cmd_home_valid ? spare_psect(cmd_home) : {1'b0, cmd_target};
+  cbr_repair_ports u_ports (
+      .busy         (busy_q),
+      .bank         (bank_q),
+      .cmd_bank     (cmd.cmd_bank),
+      .port_on      (port_on),
+      .cmd_rec_ready(cmd_rec_ready),
+      .cmd_rec_busy (cmd_rec_busy),
+      .cmd_rec_error(cmd_rec_error),
+      .cmd_rec_table(cmd_rec_table),
+      .req_valid    (port_req_valid),
+      .req_addr     (port_req_addr),
+      .req_ref      (port_req_ref),
+      .req_ready    (rd_req_ready),
+      .rsp_valid    (rd_rsp_valid),
+      .rsp_status   (rd_rsp_status),
+      .rsp_data     (rd_rsp_data),
+      .rsp_double   (rd_rsp_double),
+      .pe_valid     (pe_valid_q),
+      .pe_op        (pe_op_q),
+      .pe_addr      (pe_addr_q),
+      .pe_data      (pe_data_q),
+      .pe_ready     (pe_ready),
+      .pe_done      (pe_done),
+      .pe_status    (pe_status),
+      .rec_valid    (rec_valid_q),
+      .rec_table    (rec_table_q),
+      .rec_ready    (rec_ready),
+      .rec_done     (rec_done),
+      .rec_committed(rec_committed),
+      .rd_0         (rd_0),
+      .rd_1         (rd_1),
+      .pe_0         (pe_0),
+      .pe_1         (pe_1),
+      .rec_0        (rec_0),
+      .rec_1        (rec_1)
+  );
 
   // ---------------------------------------------------------------------------
-  // Spare choice
+  // Resolution, spare choice and record snapshot
   // ---------------------------------------------------------------------------
-  logic           [   SPARES-1:0]               free_spare;
-  logic                                         free_any;
-  logic           [  SPARE_W-1:0]               free_first;
-  logic           [  SPARE_W-1:0]               free_next;
-  logic           [  SPARE_W-1:0]               free_choice;
-  logic           [  SPARE_W-1:0]               last_spare;
+  logic                       cmd_refresh;
+  logic         [LSECT_W-1:0] cmd_target;
+  logic                       cmd_home_valid;
+  logic         [SPARE_W-1:0] cmd_home;
+  logic                       cmd_drop;
+  logic         [PSECT_W-1:0] cmd_source;
+  logic                       free_any;
+  logic         [SPARE_W-1:0] free_choice;
+  spare_table_t               record_table;
+  logic         [ SPARES-1:0] release_spares;
+  logic                       release_main;
 
-  always_comb begin
-    for (int spare = 0; spare < SPARES; spare++) begin
-      free_spare[spare] = table_q[spare].state == SPARE_FREE;
-    end
-  end
-
-  // lowest free spare, for relocations
-  always_comb begin
-    free_first = '0;
-    for (int spare = SPARES - 1; spare >= 0; spare--) begin
-      if (free_spare[spare]) free_first = SPARE_W'(spare);
-    end
-  end
-
-  // first free spare after the last one a refresh of the bank took
-  assign last_spare = last_q[bank_q];
-
-  always_comb begin
-    logic [SPARE_W-1:0] candidate;
-    free_next = '0;
-    for (int step = SPARES; step >= 1; step--) begin
-      candidate = last_spare + SPARE_W'(step);
-      if (free_spare[candidate]) free_next = candidate;
-    end
-  end
-
-  assign free_any    = |free_spare;
-  assign free_choice = refresh_q ? free_next : free_first;
-
-  // ---------------------------------------------------------------------------
-  // Record snapshot and the sectors it releases
-  // ---------------------------------------------------------------------------
-  spare_table_t                                 record_table;
-  logic           [   SPARES-1:0]               release_spares;
-  logic                                         on_spare_before;
-  logic                                         on_spare_after;
-
-  always_comb begin
-    record_table = table_q;
-    if (rec_old_q) record_table[home_q].state = rec_old_state_q;
-    if (rec_new_q) record_table[spare_q] = '{state: rec_new_state_q, lsect: lsect_q};
-  end
-
-  always_comb begin
-    on_spare_before = 1'b0;
-    on_spare_after  = 1'b0;
-    for (int spare = 0; spare < SPARES; spare++) begin
-      release_spares[spare] = (rec_table_q[spare] != committed_q[spare]) &&
-                              !spare_in_use(rec_table_q[spare].state);
-      if (spare_in_use(committed_q[spare].state) && committed_q[spare].lsect == lsect_q) begin
-        on_spare_before = 1'b1;
-      end
-      if (spare_in_use(rec_table_q[spare].state) && rec_table_q[spare].lsect == lsect_q) begin
-        on_spare_after = 1'b1;
-      end
-    end
-  end
+  cbr_repair_plan u_plan (
+      .cmd_mode      (cmd.cmd_mode),
+      .cmd_queued    (cmd.cmd_queued),
+      .cmd_psect     (cmd.cmd_psect),
+      .cmd_lsect     (cmd.cmd_lsect),
+      .cand_valid    (cmd.cand_valid[cmd.cmd_bank]),
+      .cand_lsect    (cmd.cand_lsect[cmd.cmd_bank]),
+      .cmd_table     (cmd_rec_table),
+      .cmd_refresh   (cmd_refresh),
+      .cmd_target    (cmd_target),
+      .cmd_home_valid(cmd_home_valid),
+      .cmd_home      (cmd_home),
+      .cmd_drop      (cmd_drop),
+      .cmd_source    (cmd_source),
+      .table_in      (table_q),
+      .refresh       (refresh_q),
+      .last_spare    (last_q[bank_q]),
+      .free_any      (free_any),
+      .free_choice   (free_choice),
+      .lsect         (lsect_q),
+      .spare_index   (spare_q),
+      .home          (home_q),
+      .rec_new       (rec_new_q),
+      .rec_new_state (rec_new_state_q),
+      .rec_old       (rec_old_q),
+      .rec_old_state (rec_old_state_q),
+      .committed     (committed_q),
+      .recorded      (rec_table_q),
+      .record_table  (record_table),
+      .release_spares(release_spares),
+      .release_main  (release_main)
+  );
 
   // ---------------------------------------------------------------------------
   // Source line prefetch and read-back
   // ---------------------------------------------------------------------------
-  logic                                         copy_req_valid;
-  maddr_t                                       copy_req_addr;
-  ref_t                                         copy_req_ref;
-  logic                                         head_valid;
-  line_t                                        head_data;
-  logic                                         head_ones;
-  logic                                         head_double;
-  logic                                         head_error;
-  logic                                         head_pop;
-  logic                                         copy_quiet;
+  logic                copy_req_valid;
+  maddr_t              copy_req_addr;
+  ref_t                copy_req_ref;
+  logic                head_valid;
+  line_t               head_data;
+  logic                head_ones;
+  logic                head_double;
+  logic                head_error;
+  logic                head_pop;
+  logic                copy_quiet;
 
-  logic                                         check_req_valid;
-  maddr_t                                       check_req_addr;
-  ref_t                                         check_req_ref;
-  logic                                         check_done;
-  logic                                         check_dest_bad;
-  logic                                         check_source_double;
-  logic                                         check_error;
-  logic           [   LINE_W-1:0]               check_fail_line;
-  logic                                         check_quiet;
+  logic                check_req_valid;
+  maddr_t              check_req_addr;
+  ref_t                check_req_ref;
+  logic                check_done;
+  logic                check_dest_bad;
+  logic                check_source_double;
+  logic                check_error;
+  logic   [LINE_W-1:0] check_fail_line;
+  logic                check_quiet;
 
-  logic                                         port_req_valid;
-  maddr_t                                       port_req_addr;
-  ref_t                                         port_req_ref;
 
   cbr_repair_copy u_copy (
       .clk        (clk),
@@ -392,7 +294,7 @@ module cbr_repair
   // ---------------------------------------------------------------------------
   // Disturb events
   // ---------------------------------------------------------------------------
-  logic                                         events_idle;
+  logic events_idle;
 
   cbr_repair_events u_events (
       .clk           (clk),
@@ -412,11 +314,11 @@ module cbr_repair
   // ---------------------------------------------------------------------------
   // Line decision
   // ---------------------------------------------------------------------------
-  logic                                         patch_now;
-  logic                                         line_bad;
-  line_t                                        line_data;
-  logic                                         line_ones;
-  logic                                         pe_retire;
+  logic  patch_now;
+  logic  line_bad;
+  line_t line_data;
+  logic  line_ones;
+  logic  pe_retire;
 
   assign patch_now = (mode_q == REPAIR_PATCH) && (line_q == patch_line_q);
   assign line_bad  = ~patch_now & (head_error | head_double);
@@ -431,59 +333,59 @@ module cbr_repair
   // ---------------------------------------------------------------------------
   // Control
   // ---------------------------------------------------------------------------
-  logic                                         refuse;
+  logic refuse;
 
   assign refuse = ~cmd_rec_ready | cmd_rec_busy | cmd_rec_error;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q         <= ST_IDLE;
-      after_check_q   <= ST_IDLE;
-      busy_q          <= 1'b0;
-      done_q          <= 1'b0;
-      status_q        <= REPAIR_OK;
-      final_q         <= REPAIR_OK;
-      bank_q          <= '0;
-      lsect_q         <= '0;
-      result_lsect_q  <= '0;
-      mode_q          <= REPAIR_COPY;
-      refresh_q       <= 1'b0;
-      place_main_q    <= 1'b0;
-      back_q          <= 1'b0;
-      more_q          <= 1'b0;
-      patch_line_q    <= '0;
-      patch_ones_q    <= 1'b0;
-      table_q         <= '0;
-      committed_q     <= '0;
-      spare_q         <= '0;
-      home_valid_q    <= 1'b0;
-      home_q          <= '0;
-      last_q          <= {NUM_BANKS{LAST_SPARE}};
-      retired_q       <= '0;
-      line_q          <= '0;
-      fail_line_q     <= '0;
-      source_q        <= '0;
-      start_source_q  <= '0;
-      dest_q          <= '0;
-      dest_main_q     <= 1'b0;
-      run_q           <= 1'b0;
-      check_run_q     <= 1'b0;
-      check_port_q    <= 1'b0;
-      copy_start_q    <= 1'b0;
-      copy_nominal_q  <= NOMINAL_REF_RESET;
-      pe_valid_q      <= 1'b0;
-      pe_op_q         <= PE_ERASE;
-      pe_addr_q       <= '0;
-      rec_valid_q     <= 1'b0;
-      rec_table_q     <= '0;
-      rec_new_q       <= 1'b0;
-      rec_new_state_q <= SPARE_MAPPED;
-      rec_old_q       <= 1'b0;
-      rec_old_state_q <= SPARE_RETIRED;
-      release_add_q   <= 1'b0;
+      state_q          <= ST_IDLE;
+      after_check_q    <= ST_IDLE;
+      busy_q           <= 1'b0;
+      done_q           <= 1'b0;
+      status_q         <= REPAIR_OK;
+      final_q          <= REPAIR_OK;
+      bank_q           <= '0;
+      lsect_q          <= '0;
+      result_lsect_q   <= '0;
+      mode_q           <= REPAIR_COPY;
+      refresh_q        <= 1'b0;
+      place_main_q     <= 1'b0;
+      back_q           <= 1'b0;
+      more_q           <= 1'b0;
+      patch_line_q     <= '0;
+      patch_ones_q     <= 1'b0;
+      table_q          <= '0;
+      committed_q      <= '0;
+      spare_q          <= '0;
+      home_valid_q     <= 1'b0;
+      home_q           <= '0;
+      last_q           <= {NUM_BANKS{LAST_SPARE}};
+      retired_q        <= '0;
+      line_q           <= '0;
+      fail_line_q      <= '0;
+      source_q         <= '0;
+      start_source_q   <= '0;
+      dest_q           <= '0;
+      dest_main_q      <= 1'b0;
+      run_q            <= 1'b0;
+      check_run_q      <= 1'b0;
+      check_port_q     <= 1'b0;
+      copy_start_q     <= 1'b0;
+      copy_nominal_q   <= NOMINAL_REF_RESET;
+      pe_valid_q       <= 1'b0;
+      pe_op_q          <= PE_ERASE;
+      pe_addr_q        <= '0;
+      rec_valid_q      <= 1'b0;
+      rec_table_q      <= '0;
+      rec_new_q        <= 1'b0;
+      rec_new_state_q  <= SPARE_MAPPED;
+      rec_old_q        <= 1'b0;
+      rec_old_state_q  <= SPARE_RETIRED;
+      release_add_q    <= 1'b0;
       release_spares_q <= '0;
-      release_main_q  <= 1'b0;
-      clear_q         <= 1'b0;
+      release_main_q   <= 1'b0;
+      clear_q          <= 1'b0;
     end else begin
       done_q        <= 1'b0;
       copy_start_q  <= 1'b0;
@@ -499,10 +401,10 @@ module cbr_repair
         // accept, refuse or drop
         ST_IDLE: begin
           if (cmd.cmd_valid) begin
-            spare_q        <= '0;
-            retired_q      <= '0;
-            fail_line_q    <= '0;
-            lsect_q        <= cmd_target;
+            spare_q <= '0;
+            retired_q <= '0;
+            fail_line_q <= '0;
+            lsect_q <= cmd_target;
             result_lsect_q <= (cmd_refresh && cmd.cmd_queued && cmd_drop) ? '0 : cmd_target;
             start_source_q <= (cmd_refresh && cmd.cmd_queued && cmd_drop) ? cmd.cmd_psect :
                                                                             cmd_source;
@@ -513,22 +415,22 @@ module cbr_repair
               status_q <= REPAIR_DROPPED;
               done_q   <= 1'b1;
             end else begin
-              busy_q       <= 1'b1;
-              copy_start_q <= 1'b1;
-              bank_q       <= cmd.cmd_bank;
-              mode_q       <= cmd.cmd_mode;
-              refresh_q    <= cmd_refresh;
-              place_main_q <= ~cmd_home_valid;
-              back_q       <= 1'b0;
-              more_q       <= 1'b0;
-              patch_line_q <= cmd.cmd_line;
-              patch_ones_q <= &cmd.cmd_data;
-              table_q      <= cmd_rec_table;
-              committed_q  <= cmd_rec_table;
-              home_valid_q <= cmd_home_valid;
-              home_q       <= cmd_home;
-              source_q     <= cmd_source;
-              final_q      <= REPAIR_OK;
+              busy_q          <= 1'b1;
+              copy_start_q    <= 1'b1;
+              bank_q          <= cmd.cmd_bank;
+              mode_q          <= cmd.cmd_mode;
+              refresh_q       <= cmd_refresh;
+              place_main_q    <= ~cmd_home_valid;
+              back_q          <= 1'b0;
+              more_q          <= 1'b0;
+              patch_line_q    <= cmd.cmd_line;
+              patch_ones_q    <= &cmd.cmd_data;
+              table_q         <= cmd_rec_table;
+              committed_q     <= cmd_rec_table;
+              home_valid_q    <= cmd_home_valid;
+              home_q          <= cmd_home;
+              source_q        <= cmd_source;
+              final_q         <= REPAIR_OK;
 
               // relocation record: the new spare maps L and an old one retires
               rec_new_q       <= 1'b1;
@@ -589,7 +491,7 @@ module cbr_repair
         ST_ERASE_WAIT: begin
           if (pe_done) begin
             if (pe_status == PE_OK) begin
-              line_q <= '0;
+              line_q  <= '0;
               state_q <= (mode_q == REPAIR_NO_COPY) ? ST_RECORD : ST_COPY;
             end else if (pe_retire && dest_main_q) begin
               rec_new_q       <= 1'b0;
@@ -740,9 +642,9 @@ module cbr_repair
             end else begin
               release_add_q    <= 1'b1;
               release_spares_q <= release_spares;
-              release_main_q   <= on_spare_after & ~on_spare_before;
+              release_main_q   <= release_main;
               committed_q      <= rec_table_q;
-              table_q       <= rec_table_q;
+              table_q          <= rec_table_q;
               if (more_q) begin
                 more_q       <= 1'b0;
                 back_q       <= 1'b1;
@@ -787,82 +689,21 @@ module cbr_repair
   // ---------------------------------------------------------------------------
   // Command port
   // ---------------------------------------------------------------------------
-  assign cmd.cmd_ready        = state_q == ST_IDLE;
-  assign cmd.busy             = busy_q;
-  assign bank_hold            = port_on;
-  assign cmd.done             = done_q;
-  assign cmd.status           = status_q;
-  assign cmd.spare            = spare_q;
-  assign cmd.retired          = retired_q;
-  assign cmd.fail_line        = fail_line_q;
-  assign cmd.hold             = port_on;
-  assign cmd.hold_lsect       = lsect_q;
-  assign cmd.result_lsect     = result_lsect_q;
-  assign cmd.result_source    = start_source_q;
+  assign cmd.cmd_ready     = state_q == ST_IDLE;
+  assign cmd.busy          = busy_q;
+  assign bank_hold         = port_on;
+  assign cmd.done          = done_q;
+  assign cmd.status        = status_q;
+  assign cmd.spare         = spare_q;
+  assign cmd.retired       = retired_q;
+  assign cmd.fail_line     = fail_line_q;
+  assign cmd.hold          = port_on;
+  assign cmd.hold_lsect    = lsect_q;
+  assign cmd.result_lsect  = result_lsect_q;
+  assign cmd.result_source = start_source_q;
 
-  // ---------------------------------------------------------------------------
-  // Bank ports, constant while not in use
-  // ---------------------------------------------------------------------------
-  assign rd_0.req_valid       = port_on[0] & port_req_valid;
-  assign rd_0.req_op          = OP_READ;
-  assign rd_0.req_addr        = port_on[0] ? port_req_addr : '0;
-  assign rd_0.req_ref         = port_on[0] ? port_req_ref : '0;
-  assign rd_0.req_votes       = VOTE_1;
-  assign rd_0.req_mask        = '0;
-
-  assign rd_1.req_valid       = port_on[1] & port_req_valid;
-  assign rd_1.req_op          = OP_READ;
-  assign rd_1.req_addr        = port_on[1] ? port_req_addr : '0;
-  assign rd_1.req_ref         = port_on[1] ? port_req_ref : '0;
-  assign rd_1.req_votes       = VOTE_1;
-  assign rd_1.req_mask        = '0;
-
-  assign pe_0.cmd_valid       = port_on[0] & pe_valid_q;
-  assign pe_0.cmd_op          = port_on[0] ? pe_op_q : PE_PROG;
-  assign pe_0.cmd_addr        = port_on[0] ? pe_addr_q : '0;
-  assign pe_0.cmd_data        = port_on[0] ? pe_data_q : '0;
-  assign pe_0.cmd_lsect_valid = 1'b0;
-  assign pe_0.cmd_lsect       = '0;
-
-  assign pe_1.cmd_valid       = port_on[1] & pe_valid_q;
-  assign pe_1.cmd_op          = port_on[1] ? pe_op_q : PE_PROG;
-  assign pe_1.cmd_addr        = port_on[1] ? pe_addr_q : '0;
-  assign pe_1.cmd_data        = port_on[1] ? pe_data_q : '0;
-  assign pe_1.cmd_lsect_valid = 1'b0;
-  assign pe_1.cmd_lsect       = '0;
-
-  assign rec_0.cmd_valid      = port_on[0] & rec_valid_q;
-  assign rec_0.cmd_table      = port_on[0] ? rec_table_q : '0;
-  assign rec_0.cmd_store      = 1'b0;
-
-  assign rec_1.cmd_valid      = port_on[1] & rec_valid_q;
-  assign rec_1.cmd_table      = port_on[1] ? rec_table_q : '0;
-  assign rec_1.cmd_store      = 1'b0;
-
-  // responses and state this engine has no use for
-  logic unused_inputs;
-  assign unused_inputs = ^{
-    cfg,
-    rd_0.rsp_raw,
-    rd_0.rsp_voted,
-    rd_0.rsp_single,
-    rd_0.rsp_syndrome,
-    rd_1.rsp_raw,
-    rd_1.rsp_voted,
-    rd_1.rsp_single,
-    rd_1.rsp_syndrome,
-    pe_0.busy,
-    pe_0.pulses,
-    pe_1.busy,
-    pe_1.pulses,
-    rec_0.error,
-    rec_0.seq,
-    rec_0.next_slot,
-    rec_0.boot_rewrite,
-    rec_1.error,
-    rec_1.seq,
-    rec_1.next_slot,
-    rec_1.boot_rewrite
-  };
+  // configuration this engine has no use for
+  logic unused_cfg;
+  assign unused_cfg = ^cfg;
 
 endmodule

@@ -12,10 +12,10 @@ module cbr_repair_events
     input logic [BANK_W-1:0] bank,
 
     // sectors a committed record moved off, freed or retired
-    input logic                 release_add,
-    input logic [ SPARES-1:0]   release_spares,
-    input logic                 release_main,
-    input logic [PSECT_W-1:0]   main_psect,
+    input logic               release_add,
+    input logic [ SPARES-1:0] release_spares,
+    input logic               release_main,
+    input logic [PSECT_W-1:0] main_psect,
 
     // counter clear of the refreshed source, registered by the engine
     input logic               clear,
@@ -33,7 +33,7 @@ module cbr_repair_events
   logic [ SPARES-1:0] pending_spares_q;
   logic               pending_main_q;
   logic [PSECT_W-1:0] main_psect_q;
-  logic [ SPARE_W-1:0] next_spare;
+  logic [SPARE_W-1:0] next_spare;
   logic [ SPARES-1:0] next_mask;
 
   always_comb begin
@@ -86,11 +86,11 @@ module cbr_repair_events
   // done cycle, which carries the clear.
   assign dist_0.release_valid = release_valid_q & (bank == BANK_W'(0));
   assign dist_0.release_psect = (bank == BANK_W'(0)) ? release_psect_q : '0;
-  assign dist_0.clear_valid   = clear & (bank == BANK_W'(0));
-  assign dist_0.clear_psect   = (bank == BANK_W'(0)) ? clear_psect : '0;
+  assign dist_0.clear_valid = clear & (bank == BANK_W'(0));
+  assign dist_0.clear_psect = (bank == BANK_W'(0)) ? clear_psect : '0;
   assign dist_1.release_valid = release_valid_q & (bank == BANK_W'(1));
   assign dist_1.release_psect = (bank == BANK_W'(1)) ? release_psect_q : '0;
-  assign dist_1.clear_valid   = clear & (bank == BANK_W'(1));
-  assign dist_1.clear_psect   = (bank == BANK_W'(1)) ? clear_psect : '0;
+  assign dist_1.clear_valid = clear & (bank == BANK_W'(1));
+  assign dist_1.clear_psect = (bank == BANK_W'(1)) ? clear_psect : '0;
 
 endmodule

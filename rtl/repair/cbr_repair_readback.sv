@@ -48,20 +48,20 @@ module cbr_repair_readback
   // ---------------------------------------------------------------------------
   logic                 active_q;
   logic                 stop_q;
-  logic [ LINE_W-1:0]   issue_line_q;
+  logic   [ LINE_W-1:0] issue_line_q;
   logic                 issue_source_q;
   logic                 issue_end_q;
   logic                 req_valid_q;
   maddr_t               req_addr_q;
   ref_t                 req_ref_q;
-  logic [COUNT_W-1:0]   inflight_q;
+  logic   [COUNT_W-1:0] inflight_q;
 
   logic                 req_accept;
   logic                 issue;
-  logic [  COUNT_W:0]   used;
+  logic   [  COUNT_W:0] used;
 
   assign req_accept = req_valid_q & req_ready;
-  assign used       = (COUNT_W + 1)'(inflight_q) + (COUNT_W + 1)'(req_valid_q);
+  assign used = (COUNT_W + 1)'(inflight_q) + (COUNT_W + 1)'(req_valid_q);
   assign issue      = active_q & run & ~stop_q & ~issue_end_q & (~req_valid_q | req_ready) &
                       (used < (COUNT_W + 1)'(DEPTH));
 
@@ -111,18 +111,18 @@ module cbr_repair_readback
   // ---------------------------------------------------------------------------
   // Answers in pairs
   // ---------------------------------------------------------------------------
-  logic                take;
-  logic                rsp_source_q;
-  line_t               dest_data_q;
-  logic                dest_double_q;
-  logic                dest_error_q;
+  logic               take;
+  logic               rsp_source_q;
+  line_t              dest_data_q;
+  logic               dest_double_q;
+  logic               dest_error_q;
 
-  logic                pair_valid_q;
-  logic                pair_error_q;
-  logic                pair_source_double_q;
-  logic                pair_dest_bad_q;
-  logic [LINE_W-1:0]   pair_line_q;
-  logic [LINE_W-1:0]   rsp_line_q;
+  logic               pair_valid_q;
+  logic               pair_error_q;
+  logic               pair_source_double_q;
+  logic               pair_dest_bad_q;
+  logic  [LINE_W-1:0] pair_line_q;
+  logic  [LINE_W-1:0] rsp_line_q;
 
   assign take = rsp_valid & active_q & ~stop_q;
 
@@ -168,12 +168,12 @@ module cbr_repair_readback
   // ---------------------------------------------------------------------------
   // Result
   // ---------------------------------------------------------------------------
-  logic                done_q;
-  logic                dest_bad_q;
-  logic                source_double_q;
-  logic                error_q;
-  logic [LINE_W-1:0]   fail_line_q;
-  logic                pair_fails;
+  logic              done_q;
+  logic              dest_bad_q;
+  logic              source_double_q;
+  logic              error_q;
+  logic [LINE_W-1:0] fail_line_q;
+  logic              pair_fails;
 
   assign pair_fails = pair_error_q | pair_source_double_q | pair_dest_bad_q;
 

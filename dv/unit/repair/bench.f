@@ -26,6 +26,8 @@ rtl/rec/cbr_record_store.sv
 rtl/repair/cbr_repair_copy.sv
 rtl/repair/cbr_repair_readback.sv
 rtl/repair/cbr_repair_events.sv
+rtl/repair/cbr_repair_plan.sv
+rtl/repair/cbr_repair_ports.sv
 rtl/repair/cbr_repair.sv
 rtl/chk/cbr_sense_ref_chk.sv
 rtl/chk/cbr_macro_seq_chk.sv

@@ -1086,24 +1086,25 @@ module cbr_repair_tb;
     int           fail_at;
     bit           drop;
     bit           spare_ok;
-    work                 = plan.start;
-    result.retired       = 0;
-    result.records       = 0;
-    result.fail_line     = 0;
-    result.spare         = NONE;
-    result.table_        = plan.start;
-    result.clear_psect   = NONE;
-    result.last          = last_in;
-    result.releases      = {};
-    result.status        = REPAIR_OK;
+    work               = plan.start;
+    result.retired     = 0;
+    result.records     = 0;
+    result.fail_line   = 0;
+    result.spare       = NONE;
+    result.table_      = plan.start;
+    result.clear_psect = NONE;
+    result.last        = last_in;
+    result.releases    = {};
+    result.status      = REPAIR_OK;
 
     // resolution
-    drop = 1'b0;
-    home = NONE;
-    result.lsect = plan.lsect;
+    drop               = 1'b0;
+    home               = NONE;
+    result.lsect       = plan.lsect;
     if (plan.queued && plan.psect >= int'(PSECT_SPARE_BASE)) begin
-      if (plan.psect >= int'(PSECT_INFO_BASE) ||
-          !in_use(work[plan.psect - int'(PSECT_SPARE_BASE)])) begin
+      if (plan.psect >= int'(PSECT_INFO_BASE) || !in_use(
+              work[plan.psect-int'(PSECT_SPARE_BASE)]
+          )) begin
         drop = 1'b1;
       end else begin
         home         = plan.psect - int'(PSECT_SPARE_BASE);
@@ -1161,7 +1162,7 @@ module cbr_repair_tb;
     forever begin
       spare = NONE;
       for (int step = SPARES; step >= 1; step--) begin
-        if (work[(result.last + step) % SPARES].state == SPARE_FREE) begin
+        if (work[(result.last+step)%SPARES].state == SPARE_FREE) begin
           spare = (result.last + step) % SPARES;
         end
       end
@@ -1219,7 +1220,7 @@ module cbr_repair_tb;
       work[home].state = SPARE_FREE;
       result.releases.push_back(int'(spare_psect(SPARE_W'(home))));
       if (plan.record_fails) begin
-        result.status = REPAIR_RECORD_ERROR;
+        result.status   = REPAIR_RECORD_ERROR;
         result.releases = {};
         return result;
       end
@@ -1233,7 +1234,7 @@ module cbr_repair_tb;
     work[spare] = entry(SPARE_HOME, result.lsect);
     result.releases.push_back(result.lsect);
     if (plan.record_fails) begin
-      result.status = REPAIR_RECORD_ERROR;
+      result.status   = REPAIR_RECORD_ERROR;
       result.releases = {};
       return result;
     end
@@ -1242,9 +1243,9 @@ module cbr_repair_tb;
     result.data_psect = int'(spare_psect(SPARE_W'(spare)));
     if (plan.main_weak_erase || plan.main_readback_line != NONE) begin
       work[spare].state = SPARE_MAPPED;
-      result.status  = REPAIR_KEPT_ON_SPARE;
+      result.status = REPAIR_KEPT_ON_SPARE;
       result.records = 2;
-      result.table_  = work;
+      result.table_ = work;
       return result;
     end
     work[spare].state = SPARE_FREE;
@@ -1340,8 +1341,8 @@ module cbr_repair_tb;
     int           erases_before;
     int           progs_before;
     bit           finished;
-    int           releases[$];
-    int           wanted[$];
+    int           releases      [$];
+    int           wanted        [$];
     expected      = predict_refresh(plan, model_last);
     table_before  = rec_regs.table_;
     seq_before    = int'(rec_regs.seq);
@@ -1394,8 +1395,8 @@ module cbr_repair_tb;
           "%s: result sector %0d, expected %0d", name, cmd.result_lsect, expected.result_lsect));
     if (expected.status != REPAIR_DROPPED || !plan.queued) begin
       check(int'(cmd.result_source) == expected.result_source, $sformatf(
-            "%s: result source %0d, expected %0d", name, cmd.result_source,
-            expected.result_source));
+            "%s: result source %0d, expected %0d", name, cmd.result_source, expected.result_source
+            ));
     end
     if (expected.status inside {REPAIR_OK, REPAIR_KEPT_ON_SPARE}) begin
       check(int'(cmd.spare) == expected.spare, $sformatf(
@@ -1406,8 +1407,11 @@ module cbr_repair_tb;
             "%s: fail line %0d, expected %0d", name, cmd.fail_line, expected.fail_line));
     end
     check(int'(rec_regs.seq) == seq_before + expected.records, $sformatf(
-          "%s: %0d records written, expected %0d", name, int'(rec_regs.seq) - seq_before,
-          expected.records));
+          "%s: %0d records written, expected %0d",
+          name,
+          int'(rec_regs.seq) - seq_before,
+          expected.records
+          ));
     check(rec_regs.table_ == expected.table_, $sformatf("%s: spare table", name));
     if (expected.status == REPAIR_DROPPED) begin
       check(erase_accepts == erases_before && prog_accepts == progs_before, $sformatf(
@@ -1430,7 +1434,8 @@ module cbr_repair_tb;
     check(!bank1_event, $sformatf("%s: no event on bank 1", name));
 
     check_cam_at(name, expected.lsect, expected.data_psect);
-    if (check_lines && expected.status != REPAIR_DROPPED) check_data(name, expected.lsect, NONE, '0);
+    if (check_lines && expected.status != REPAIR_DROPPED)
+      check_data(name, expected.lsect, NONE, '0);
     model_last = expected.last;
     $display("%s: %s, spare %0d, retired %0d, records %0d", name, cmd.status.name(), cmd.spare,
              cmd.retired, int'(rec_regs.seq) - seq_before);
@@ -1446,8 +1451,8 @@ module cbr_repair_tb;
   // ---------------------------------------------------------------------------
   // Refresh cases
   // ---------------------------------------------------------------------------
-  expect_t      expect_relocation;
-  bit           relocation_finished;
+  expect_t expect_relocation;
+  bit      relocation_finished;
 
   // A main-sector refresh goes out to spare 0 and home, the next takes spare
   // 1, and a relocation after them still takes the lowest free spare.
@@ -1583,7 +1588,7 @@ module cbr_repair_tb;
     weak_erase_spare(0);
     weak_program_spare(1, 300);
     boot("refresh weak spares");
-    plan = new_rplan('0, 80);
+    plan                  = new_rplan('0, 80);
     plan.weak_erase[0]    = 1'b1;
     plan.weak_line[1]     = 300;
     plan.readback_line[2] = 301;
