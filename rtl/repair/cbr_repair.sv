@@ -101,7 +101,7 @@ module cbr_repair
   logic                                        rec_old_q;
   spare_state_e                                rec_old_state_q;
 
-  logic                                        release_add_q;
+  logic                                        commit_q;
   logic           [   SPARES-1:0]              release_spares_q;
   logic                                        release_main_q;
   logic                                        clear_q;
@@ -300,7 +300,7 @@ module cbr_repair
       .clk           (clk),
       .rst_n         (rst_n),
       .bank          (bank_q),
-      .release_add   (release_add_q),
+      .release_add   (commit_q),
       .release_spares(release_spares_q),
       .release_main  (release_main_q),
       .main_psect    ({1'b0, lsect_q}),
@@ -382,15 +382,15 @@ module cbr_repair
       rec_new_state_q  <= SPARE_MAPPED;
       rec_old_q        <= 1'b0;
       rec_old_state_q  <= SPARE_RETIRED;
-      release_add_q    <= 1'b0;
+      commit_q         <= 1'b0;
       release_spares_q <= '0;
       release_main_q   <= 1'b0;
       clear_q          <= 1'b0;
     end else begin
-      done_q        <= 1'b0;
-      copy_start_q  <= 1'b0;
-      release_add_q <= 1'b0;
-      clear_q       <= 1'b0;
+      done_q       <= 1'b0;
+      copy_start_q <= 1'b0;
+      commit_q     <= 1'b0;
+      clear_q      <= 1'b0;
 
       // The nominal code after the start edge is the registered code of the
       // next cycle, and source reads only begin after the erase.
@@ -640,7 +640,7 @@ module cbr_repair
               final_q <= REPAIR_RECORD_ERROR;
               state_q <= ST_DRAIN;
             end else begin
-              release_add_q    <= 1'b1;
+              commit_q         <= 1'b1;
               release_spares_q <= release_spares;
               release_main_q   <= release_main;
               committed_q      <= rec_table_q;
@@ -667,7 +667,7 @@ module cbr_repair
         // answers of stopped reads are dropped and releases sent before the
         // command ends
         ST_DRAIN: begin
-          if (copy_quiet && check_quiet && events_idle && !release_add_q) begin
+          if (copy_quiet && check_quiet && events_idle && !commit_q) begin
             status_q <= final_q;
             done_q   <= 1'b1;
             busy_q   <= 1'b0;

@@ -513,6 +513,16 @@ module cbr_repair_tb;
     u_flash.stick_cell(0, int'(spare_psect(SPARE_W'(spare))), line, cell_index, 80.0);
   endtask
 
+  // the same for any sector, where a main sector must take a copy
+  task automatic weak_program_psect(input int psect, input int line);
+    codeword_t code;
+    int        cell_index;
+    code = ref_model.encode(source_data[line]);
+    cell_index = NONE;
+    for (int index = CODE_W - 1; index >= 0; index--) if (!code[index]) cell_index = index;
+    u_flash.stick_cell(0, psect, line, cell_index, 80.0);
+  endtask
+
   task automatic write_log(input int slot, input int sequence_number, input spare_table_t table_in);
     logic [9:0] entries[SPARES];
     table_to_entries(table_in, entries);
@@ -1016,6 +1026,8 @@ module cbr_repair_tb;
     int           readback_line[SPARES];
     bit           main_weak_erase;
     int           main_readback_line;
+    int           main_weak_line;
+    int           back_double_line;
     int           double_line;
     int           reread_line;
     bit           record_fails;
@@ -1047,6 +1059,8 @@ module cbr_repair_tb;
     plan.cand_lsect         = 0;
     plan.main_weak_erase    = 1'b0;
     plan.main_readback_line = NONE;
+    plan.main_weak_line     = NONE;
+    plan.back_double_line   = NONE;
     plan.double_line        = NONE;
     plan.reread_line        = NONE;
     plan.record_fails       = 1'b0;
@@ -1241,7 +1255,14 @@ module cbr_repair_tb;
     result.records    = 1;
     result.table_     = work;
     result.data_psect = int'(spare_psect(SPARE_W'(spare)));
-    if (plan.main_weak_erase || plan.main_readback_line != NONE) begin
+    fail_at           = first_of(plan.main_weak_line, plan.main_readback_line);
+    if (!plan.main_weak_erase && plan.back_double_line != NONE &&
+        (fail_at == NONE || plan.back_double_line <= fail_at)) begin
+      result.status    = REPAIR_UNCORRECTABLE;
+      result.fail_line = plan.back_double_line;
+      return result;
+    end
+    if (plan.main_weak_erase || fail_at != NONE) begin
       work[spare].state = SPARE_MAPPED;
       result.status = REPAIR_KEPT_ON_SPARE;
       result.records = 2;
@@ -1370,6 +1391,10 @@ module cbr_repair_tb;
               end
             join_none
           end
+        end
+        if (plan.back_double_line != NONE) begin
+          while (int'(rec_regs.seq) == seq_before) @(negedge clk);
+          corrupt_line(int'(spare_psect(SPARE_W'(expected.spare))), plan.back_double_line, 1'b1);
         end
         if (plan.main_readback_line != NONE) begin
           // a main source is read back as a destination after the first record
@@ -1643,6 +1668,34 @@ module cbr_repair_tb;
     run_refresh("refresh main kept on read-back", plan, 1'b1, expected);
   endtask
 
+  // a double error in the spare read by the copy back leaves L on it in
+  // state 3, and a main sector that exhausts a program keeps L on the spare
+  task automatic case_refresh_copy_back();
+    rplan_t   plan;
+    rexpect_t expected;
+    fresh_array();
+    fill_sector(130, 40);
+    force_line(130, 200);
+    boot("refresh copy back double");
+    plan = new_rplan('0, 130);
+    plan.back_double_line = 200;
+    run_refresh("refresh copy back double", plan, 1'b0, expected);
+
+    plan = new_rplan(expected.table_, 130);
+    plan.double_line = 200;
+    run_refresh("refresh home after a cut copy back", plan, 1'b0, expected);
+    check(expected.status == REPAIR_UNCORRECTABLE, "copy back double: model keeps the double");
+
+    fresh_array();
+    fill_sector(131, 40);
+    force_line(131, 210);
+    weak_program_psect(131, 210);
+    boot("refresh main program");
+    plan = new_rplan('0, 131);
+    plan.main_weak_line = 210;
+    run_refresh("refresh kept on program", plan, 1'b1, expected);
+  endtask
+
   task automatic case_refresh_no_spare();
     rplan_t       plan;
     rexpect_t     expected;
@@ -1742,6 +1795,7 @@ module cbr_repair_tb;
     case_refresh_mapped();
     case_refresh_weak_spares();
     case_refresh_kept();
+    case_refresh_copy_back();
     case_refresh_no_spare();
     case_refresh_double();
     case_refresh_record_error();
