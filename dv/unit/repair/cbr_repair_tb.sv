@@ -1028,6 +1028,7 @@ module cbr_repair_tb;
     int           main_readback_line;
     int           main_weak_line;
     int           back_double_line;
+    bit           back_timeout;
     int           double_line;
     int           reread_line;
     bit           record_fails;
@@ -1061,6 +1062,7 @@ module cbr_repair_tb;
     plan.main_readback_line = NONE;
     plan.main_weak_line     = NONE;
     plan.back_double_line   = NONE;
+    plan.back_timeout       = 1'b0;
     plan.double_line        = NONE;
     plan.reread_line        = NONE;
     plan.record_fails       = 1'b0;
@@ -1255,7 +1257,11 @@ module cbr_repair_tb;
     result.records    = 1;
     result.table_     = work;
     result.data_psect = int'(spare_psect(SPARE_W'(spare)));
-    fail_at           = first_of(plan.main_weak_line, plan.main_readback_line);
+    if (plan.back_timeout) begin
+      result.status = REPAIR_FAILED_READ;
+      return result;
+    end
+    fail_at = first_of(plan.main_weak_line, plan.main_readback_line);
     if (!plan.main_weak_erase && plan.back_double_line != NONE &&
         (fail_at == NONE || plan.back_double_line <= fail_at)) begin
       result.status    = REPAIR_UNCORRECTABLE;
@@ -1392,6 +1398,10 @@ module cbr_repair_tb;
             join_none
           end
         end
+        if (plan.back_timeout) begin
+          while (int'(rec_regs.seq) == seq_before) @(negedge clk);
+          u_flash.set_settle_stuck(0, 1'b1);
+        end
         if (plan.back_double_line != NONE) begin
           while (int'(rec_regs.seq) == seq_before) @(negedge clk);
           corrupt_line(int'(spare_psect(SPARE_W'(expected.spare))), plan.back_double_line, 1'b1);
@@ -1410,6 +1420,7 @@ module cbr_repair_tb;
     wait_done(name, 0, expected.status == REPAIR_DROPPED ? 0 : expected.lsect, finished,
               expected.status == REPAIR_DROPPED);
     disable fork;
+    u_flash.set_settle_stuck(0, 1'b0);
     if (!finished) return;
 
     check(cmd.status == expected.status, $sformatf(
@@ -1668,8 +1679,9 @@ module cbr_repair_tb;
     run_refresh("refresh main kept on read-back", plan, 1'b1, expected);
   endtask
 
-  // a double error in the spare read by the copy back leaves L on it in
-  // state 3, and a main sector that exhausts a program keeps L on the spare
+  // A double error in the spare read by the copy back leaves L on it in
+  // state 3, as does a time-out. A main sector that exhausts a program keeps
+  // L on the spare.
   task automatic case_refresh_copy_back();
     rplan_t   plan;
     rexpect_t expected;
@@ -1685,6 +1697,14 @@ module cbr_repair_tb;
     plan.double_line = 200;
     run_refresh("refresh home after a cut copy back", plan, 1'b0, expected);
     check(expected.status == REPAIR_UNCORRECTABLE, "copy back double: model keeps the double");
+
+    // no settle once L is on the spare: the erase of the main sector times out
+    fresh_array();
+    fill_sector(132, 40);
+    boot("refresh copy back time-out");
+    plan = new_rplan('0, 132);
+    plan.back_timeout = 1'b1;
+    run_refresh("refresh copy back time-out", plan, 1'b1, expected);
 
     fresh_array();
     fill_sector(131, 40);
