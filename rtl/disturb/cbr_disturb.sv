@@ -113,6 +113,9 @@ module cbr_disturb
 
   count_t [ SPARE_COUNT-1:0] spare_count_q;
 
+  logic                      look_valid_q;
+  logic                      look_strobe_q;
+
   logic                      sweep_active_q;
   main_t                     sweep_sector_q;
   logic                      cleared_q;
@@ -161,17 +164,21 @@ module cbr_disturb
   // ---------------------------------------------------------------------------
   // Probe and RAM port schedule
   // ---------------------------------------------------------------------------
-  // The strobe in the tap owns the RAM that cycle. A pending write-back goes
-  // next, then a probe (counter read or head check), then the reset sweep.
-  // Strobes come at most every second cycle, so the write-back of the victim
-  // of one strobe always finds a free cycle before the next victim.
+  // The strobe in the tap owns the RAM that cycle. A write-back is forced out
+  // in the cycle in which a strobe in the lookup stage may evict the next
+  // victim, and otherwise yields to a probe (counter read or head check). The
+  // reset sweep takes what is left. Strobes come at most every second cycle,
+  // so the lookup-stage strobe never meets a strobe in the tap.
   logic   check_want;
   logic   check_busy;
   logic   probe_is_read;
   psect_t probe_psect;
   logic   probe_main;
+  logic   probe_held;
+  logic   probe_needs_ram;
   logic   probe_go;
   logic   read_take;
+  logic   writeback_due;
 
   logic   ram_ce;
   logic   ram_we;
@@ -186,8 +193,21 @@ module cbr_disturb
   assign probe_is_read = read_take;
   assign probe_psect   = probe_is_read ? read_pending_psect_q : queue_psect_q[0];
   assign probe_main    = is_main(probe_psect);
-  assign probe_go      = !tap_strobe_q && (read_take || check_want)
-                       && (!writeback_valid_q || !probe_main);
+
+  // A probe of a sector held in a cache way, or flagged zero and not in the
+  // write-back, finds its count in flops at lookup whatever moves meanwhile.
+  always_comb begin
+    probe_held = zero_q[probe_psect[MAIN_W-1:0]]
+              && !(writeback_valid_q && writeback_sector_q == probe_psect[MAIN_W-1:0]);
+    for (int way = 0; way < CACHE_WAYS; way++) begin
+      if (way_valid_q[way] && way_sector_q[way] == probe_psect[MAIN_W-1:0]) probe_held = 1'b1;
+    end
+  end
+
+  assign probe_needs_ram = probe_main && !probe_held;
+  assign writeback_due   = writeback_valid_q && look_valid_q && look_strobe_q;
+  assign probe_go        = !tap_strobe_q && (read_take || check_want)
+                         && !(probe_needs_ram && writeback_due);
 
   always_comb begin
     ram_ce          = 1'b0;
@@ -200,15 +220,15 @@ module cbr_disturb
     if (tap_strobe_q && is_main(tap_strobe_psect_q)) begin
       ram_ce   = 1'b1;
       ram_addr = tap_strobe_psect_q[MAIN_W-1:0];
+    end else if (probe_go && probe_needs_ram) begin
+      ram_ce   = 1'b1;
+      ram_addr = probe_psect[MAIN_W-1:0];
     end else if (writeback_valid_q) begin
       ram_ce          = 1'b1;
       ram_we          = 1'b1;
       ram_addr        = writeback_sector_q;
       ram_wdata       = RAM_W'(writeback_count_q);
       writeback_write = 1'b1;
-    end else if (probe_go && probe_main) begin
-      ram_ce   = 1'b1;
-      ram_addr = probe_psect[MAIN_W-1:0];
     end else if (sweep_active_q && !probe_go) begin
       sweep_step = 1'b1;
       if (zero_q[sweep_sector_q]) begin
@@ -235,8 +255,6 @@ module cbr_disturb
   // ---------------------------------------------------------------------------
   // Lookup stage
   // ---------------------------------------------------------------------------
-  logic   look_valid_q;
-  logic   look_strobe_q;
   logic   look_read_q;
   logic   look_read_gen_q;
   psect_t look_psect_q;
