@@ -24,3 +24,4 @@ rtl/chk/cbr_sense_ref_chk.sv
 rtl/chk/cbr_tap_chk.sv
 rtl/chk/cbr_jtag_bridge_chk.sv
 rtl/chk/cbr_temp_trim_chk.sv
+rtl/chk/cbr_disturb_chk.sv

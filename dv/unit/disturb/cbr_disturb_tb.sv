@@ -245,6 +245,7 @@ module cbr_disturb_tb;
   // Checks of the queue, head flag and reads
   // ---------------------------------------------------------------------------
   int      head_same;
+  int      late_waived = 0;
   int      last_head;
   longint  last_threshold;
   bit      last_head_valid;
@@ -322,7 +323,6 @@ module cbr_disturb_tb;
   // Main-sector strobes of the last cycles, for the bandwidth waiver
   localparam int HISTORY = 64;
   int strobe_history[HISTORY];
-  int late_waived = 0;
 
   // A probe finds no RAM cycle while strobes every second cycle all miss
   // the unit's cache, so a late answer is waived, counted and printed when
