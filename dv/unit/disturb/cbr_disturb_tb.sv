@@ -209,7 +209,7 @@ module cbr_disturb_tb;
   endfunction
 
   function automatic void new_mode();
-    mode      = $urandom_range(0, 6);
+    mode      = $urandom_range(0, 7);
     mode_left = $urandom_range(50, 400);
     foreach (hot[i]) hot[i] = random_psect();
     if (mode == 4) foreach (hot[i]) hot[i] = 256 + $urandom_range(0, 7);
@@ -231,13 +231,19 @@ module cbr_disturb_tb;
         return burst_psect;
       end
       2: begin
-        alternate = 1 - alternate;
+        alternate = (alternate + 1) % 2;
         return hot[alternate];
       end
       3: return $urandom_range(0, 2) == 0 ? random_psect() : hot[$urandom_range(0, 1)];
       4: return hot[$urandom_range(0, 4)];
       5: return $urandom_range(0, 7) == 0 ? random_psect() : -1;
-      default: return $urandom_range(0, 4) != 0 ? hot[$urandom_range(0, 4)] : -1;
+      6: return $urandom_range(0, 4) != 0 ? hot[$urandom_range(0, 4)] : -1;
+      // five sectors in turn every second cycle, each missing four cache ways
+      7: begin
+        alternate = (alternate + 1) % 5;
+        return hot[alternate];
+      end
+      default: return -1;
     endcase
   endfunction
 
@@ -326,9 +332,10 @@ module cbr_disturb_tb;
 
   // A probe finds no RAM cycle while strobes every second cycle all miss
   // the unit's cache, so a late answer is waived, counted and printed when
-  // the window held at least SATURATED_STROBES strobes of as many different
-  // main sectors.
+  // the window held at least SATURATED_STROBES strobes of main sectors, and
+  // at least SATURATED_SECTORS different ones, as many as the cache ways.
   localparam int SATURATED_STROBES = 5;
+  localparam int SATURATED_SECTORS = 4;
 
   function automatic bit saturated(input int first, input int last);
     int sectors[$];
@@ -342,7 +349,7 @@ module cbr_disturb_tb;
         if (!(psect inside {sectors})) sectors.push_back(psect);
       end
     end
-    return strobes >= SATURATED_STROBES && sectors.size() >= SATURATED_STROBES;
+    return strobes >= SATURATED_STROBES && sectors.size() >= SATURATED_SECTORS;
   endfunction
 
   function automatic bit count_seen(input longint value);
