@@ -15,6 +15,7 @@ shift $(($# > 0 ? 1 : 0))
 # Proof list
 # -----------------------------------------------------------------------------
 proofs=(
+  cbr_disturb:bmc
   cbr_jtag_bridge
   cbr_bank_seq:host_change
   cbr_record_store_compact
