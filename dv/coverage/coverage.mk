@@ -3,10 +3,11 @@
 # =============================================================================
 
 COV_BUILD      ?= $(BUILD)/cov
-COV_JOBS       ?= 8
+COV_JOBS       ?= $(JOBS)
 COV_BUILD_JOBS ?= 2
 COV_LINE_MIN   ?= 90
 COV_BRANCH_MIN ?= 90
+COV_SAVE_TIMES ?=
 
 COV_REPORT = $(PYTHON) dv/coverage/report.py $(COV_BUILD)/merged.dat \
   --line $(COV_LINE_MIN) --branch $(COV_BRANCH_MIN) --uncovered $(COV_BUILD)/uncovered.txt
@@ -17,7 +18,8 @@ COV_REPORT = $(PYTHON) dv/coverage/report.py $(COV_BUILD)/merged.dat \
 coverage:
 	status=0; \
 	$(PYTHON) dv/coverage/run.py --build $(COV_BUILD) -j $(COV_JOBS) \
-	  --build-jobs $(COV_BUILD_JOBS) || status=1; \
+	  --build-jobs $(COV_BUILD_JOBS) $(if $(COV_SAVE_TIMES),--save-times $(COV_SAVE_TIMES)) \
+	  || status=1; \
 	$(COV_REPORT) || status=1; \
 	exit $$status
 

@@ -45,6 +45,16 @@ VERILATOR_OPTIONS = [
     "--coverage-line", "--coverage-user", "-Wno-fatal",
 ]
 
+# The top-level testbench is C++ of about 120 MB, mostly coroutines of the
+# test processes. At -O1 it compiles in a fraction of the time of the default
+# -Os, and its longest runs take about as long. It is cut into more groups
+# than compiler jobs, so that no single group is left compiling at the end.
+TOP_OPTIONS = ["-MAKEFLAGS", "OPT_FAST=-O1"]
+TOP_GROUPS_PER_JOB = 3
+
+# unit benches and runs yield to the top-level build and its long runs
+UNIT_NICE = ["nice", "-n", "5"]
+
 
 class Job:
     def __init__(self, label, build_name, sources, top, plusargs, kind, file_lists=(),
@@ -289,6 +299,10 @@ def build(build_name, job, compile_jobs, args):
     log_path = os.path.join(args.build, "log", f"{build_name}.build.log")
     command = ["verilator"] + VERILATOR_OPTIONS + [WAIVERS]
     command += ["-Mdir", build_dir, "-o", "sim", "-j", str(compile_jobs)]
+    if job.kind == "top":
+        command += TOP_OPTIONS + ["--output-groups", str(TOP_GROUPS_PER_JOB * compile_jobs)]
+    else:
+        command = UNIT_NICE + command
     # tests include their shared steps by name, as the simulator of record finds them
     command += [f"-I{TESTS_DIR}"]
     if job.top:
@@ -348,6 +362,8 @@ def run(job, args):
     if os.path.exists(data_path):
         os.remove(data_path)
     command = [binary] + job.plusargs + [f"+verilator+coverage+file+{data_path}"]
+    if job.kind == "unit":
+        command = UNIT_NICE + command
     start = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
         log.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
@@ -418,23 +434,27 @@ def schedule(units, tops, args, known):
 
     The top-level build takes all compiler jobs, so that its runs can start as
     early as possible. Units and runs go longest first by the last run's
-    times, so that no long run starts late.
+    times, so that no long run starts late. The top-level build and runs have
+    a pool of their own, because a unit bench still queued when the build
+    ends would otherwise hold back the long runs.
     """
     last = last_seconds(args.build)
     units = sorted(units, key=lambda job: -sum(last.get(job.label, (60.0, 60.0))))
     tops = sorted(tops, key=lambda job: -last.get(job.label, (0.0, 60.0))[1])
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+    workers = max(1, args.jobs)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as top_pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=workers) as unit_pool:
         pending = {}
         if tops:
-            future = pool.submit(build_task, TOP_BUILD, tops, args.jobs, args)
+            future = top_pool.submit(build_task, TOP_BUILD, tops, args.jobs, args)
             pending[future] = "top build"
         for job in units:
             def unit(job=job):
                 if build_task(job.build_name, [job], args.build_jobs, args):
                     run_task([job], args)
                 return [job]
-            pending[pool.submit(unit)] = "unit"
+            pending[unit_pool.submit(unit)] = "unit"
         while pending:
             done, _ = concurrent.futures.wait(pending,
                                               return_when=concurrent.futures.FIRST_COMPLETED)
@@ -444,7 +464,7 @@ def schedule(units, tops, args, known):
                     report(future.result(), known)
                 elif future.result():
                     for job in tops:
-                        pending[pool.submit(run_task, [job], args)] = "run"
+                        pending[top_pool.submit(run_task, [job], args)] = "run"
                 else:
                     report(tops, known)
 
@@ -465,11 +485,15 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per run")
     parser.add_argument("--build-timeout", type=int, default=3600, help="seconds per build")
     parser.add_argument("--merged", default=None, help="merged coverage file")
+    parser.add_argument("--save-times", default=None,
+                        help="also write the timing table here, such as " + RUN_TIMES)
     parser.add_argument("names", nargs="*", help="only these tests or unit_<bench> names")
     args = parser.parse_args()
 
     os.chdir(ROOT)
     args.build = os.path.abspath(args.build)
+    if args.save_times:
+        args.save_times = os.path.abspath(args.save_times)
     known = read_known(os.path.abspath(args.known))
     for path in TOP_FILE_LISTS + [MODEL_C, WAIVERS, args.list]:
         if not os.path.exists(path):
@@ -513,13 +537,19 @@ def main():
     schedule(units, tops, args, known)
 
     # timing table for CI planning
-    times_path = os.path.join(args.build, "times.txt")
-    with open(times_path, "w", encoding="utf-8") as handle:
-        handle.write(f"{'run':28s} {'build_s':>8s} {'run_s':>8s} result\n")
-        for job in jobs:
-            result = "pass" if job.ok else "fail"
-            handle.write(f"{job.label:28s} {job.build_seconds:8.1f} {job.run_seconds:8.1f} "
-                         f"{result}\n")
+    lines = [
+        f"# Generated by dv/coverage/run.py (make coverage) from one run on "
+        f"{os.cpu_count()} cores.\n",
+        f"{'run':28s} {'build_s':>8s} {'run_s':>8s} result\n",
+    ]
+    for job in jobs:
+        result = "pass" if job.ok else "fail"
+        lines.append(f"{job.label:28s} {job.build_seconds:8.1f} {job.run_seconds:8.1f} "
+                     f"{result}\n")
+    for path in [os.path.join(args.build, "times.txt")] + ([args.save_times]
+                                                            if args.save_times else []):
+        with open(path, "w", encoding="utf-8") as handle:
+            handle.writelines(lines)
 
     passed = [job for job in jobs if job.ok]
     failed = [job for job in jobs if not job.ok]
