@@ -18,14 +18,22 @@ include dv/coverage/coverage.mk
 
 
 
-.PHONY: all ci tools-check lint lint-verilator lint-slang test test-unit test-top test-regmap test-scan-check elab mutants mutants-equivalence formal model clean
+.PHONY: all ci ci-checks tools-check lint lint-verilator lint-slang test test-unit test-top test-regmap test-scan-check elab mutants mutants-equivalence formal model clean
 
 all: lint test elab
 
-# Coverage and the proofs run side by side, because the longest proof is
-# single-threaded and would otherwise add its own run time to the total.
-ci: tools-check lint elab test mutants
-	$(MAKE) --no-print-directory -j2 coverage formal
+# Coverage starts at once, beside the other checks, because its testbench
+# build and its longest runs set the length of CI. The other checks run at a
+# lower priority, so that they take the cores the coverage jobs leave idle.
+# Every part runs even when another fails (-k), and each part's output is
+# printed in one piece when it ends.
+CI_NICE ?= 5
+
+ci: tools-check
+	$(MAKE) --no-print-directory -k -j3 -Otarget coverage ci-checks
+
+ci-checks:
+	nice -n $(CI_NICE) $(MAKE) --no-print-directory formal lint elab test mutants
 
 tools-check:
 	$(TOOL_VERSIONS)
