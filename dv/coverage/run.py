@@ -310,7 +310,11 @@ def build(build_name, job, compile_jobs, args):
     for file_list in job.file_lists:
         command += ["-f", file_list]
     command += job.sources
-    environment = dict(os.environ)
+    # Verilator leaves -j out of its make call when MAKEFLAGS names a make
+    # jobserver, so a build under make -j3 (make ci) would compile in the
+    # outer make's few slots. The variables are dropped for every build.
+    environment = {key: value for key, value in os.environ.items()
+                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     if shutil.which("ccache"):
         environment["OBJCACHE"] = "ccache"
     start = time.monotonic()
