@@ -46,9 +46,10 @@ VERILATOR_OPTIONS = [
 ]
 
 # The top-level testbench is C++ of about 120 MB, mostly coroutines of the
-# test processes. At -O1 it compiles in a fraction of the time of the default
-# -Os, and its longest runs take about as long. It is cut into more groups
-# than compiler jobs, so that no single group is left compiling at the end.
+# test processes. At -O1 it compiled in about half the time of the default
+# -Os, and the runs compared on both builds took less CPU time, not more. It
+# is cut into more groups than compiler jobs, so that no single group is left
+# compiling at the end.
 TOP_OPTIONS = ["-MAKEFLAGS", "OPT_FAST=-O1"]
 TOP_GROUPS_PER_JOB = 3
 
