@@ -18,22 +18,26 @@ include dv/coverage/coverage.mk
 
 
 
-.PHONY: all ci ci-checks tools-check lint lint-verilator lint-slang test test-unit test-top test-regmap test-scan-check elab mutants mutants-equivalence formal model clean
+.PHONY: all ci ci-formal ci-checks tools-check lint lint-verilator lint-slang test test-unit test-top test-regmap test-scan-check elab mutants mutants-equivalence formal model clean
 
 all: lint test elab
 
-# Coverage starts at once, beside the other checks, because its testbench
-# build and its longest runs set the length of CI. The other checks run at a
-# lower priority, so that they take the cores the coverage jobs leave idle.
+# Coverage starts at once, beside the proofs and the other checks, because its
+# testbench build and its longest runs set the length of CI. The proofs and
+# the other checks run at a lower priority, so that they take the cores the
+# coverage jobs leave idle.
 # Every part runs even when another fails (-k), and each part's output is
 # printed in one piece when it ends.
 CI_NICE ?= 5
 
 ci: tools-check
-	$(MAKE) --no-print-directory -k -j3 -Otarget coverage ci-checks
+	$(MAKE) --no-print-directory -k -j4 -Otarget coverage ci-formal ci-checks
+
+ci-formal:
+	nice -n $(CI_NICE) $(MAKE) --no-print-directory formal
 
 ci-checks:
-	nice -n $(CI_NICE) $(MAKE) --no-print-directory formal lint elab test mutants
+	nice -n $(CI_NICE) $(MAKE) --no-print-directory lint elab test mutants
 
 tools-check:
 	$(TOOL_VERSIONS)

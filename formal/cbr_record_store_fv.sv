@@ -250,7 +250,7 @@ module cbr_record_store_fv
       assert (!pe.cmd_valid || !pe_record || pe.cmd_data[CRC_W+:TABLE_W] == table_q);
       a_shadow_holds_table :
       assert (!cam.sh_we
-              || (cam.sh_valid == (table_q[cam.sh_spare].state == SPARE_MAPPED)
+              || (cam.sh_valid == spare_in_use(table_q[cam.sh_spare].state)
                   && (!cam.sh_valid || cam.sh_lsect == table_q[cam.sh_spare].lsect)));
     end
   end
