@@ -957,6 +957,289 @@ module cbr_tb;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Read-disturb counters and refresh queue
+  // ---------------------------------------------------------------------------
+  // The model counts every strobe of the macro pins and finds erase ends from
+  // the verify reads, whose cells it reads noise-free, so tests that use it
+  // keep the macro noise at 0. Tests report refresh ends, engine takes and
+  // released sectors through the tasks below.
+  cbr_ref_disturb_pkg::cbr_ref_disturb disturb_model = new();
+
+  bit                                  disturb_watch;
+  int                                  disturb_watch_bank;
+  int                                  disturb_watch_sect;
+  logic [31:0]                         disturb_window[$];
+  longint unsigned                     disturb_valid_cycles;
+
+  always @(negedge clk) begin
+    maddr_t address;
+    int     code;
+    bit     all_ones;
+    if (rst_n !== 1'b1) begin
+      disturb_model.reset();
+    end else if (bench_ready) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        address = maddr_t'(fm_addr[bank]);
+        if (u_flash.pulse_start[bank] === 1'b1) begin
+          disturb_model.pulse(bank, fm_erase_en[bank] === 1'b1, int'(address.psect));
+        end
+        if (fm_rd_strobe[bank] === 1'b1 && !$isunknown(address)) begin
+          code = int'(fm_ref_code[bank]);
+          disturb_model.read(bank, int'(address.psect));
+          if (code < ref_model.nominal_code(bank)) begin
+            all_ones = u_flash.read_ideal(bank, int'(address.psect), int'(address.line), code)
+                       === {CODE_W{1'b1}};
+            if (disturb_model.verify_read(bank, int'(address.psect), int'(address.line), all_ones)
+                && verbose) begin
+              note($sformatf("erase of bank %0d sector %0d ended OK", bank, address.psect));
+            end
+          end
+        end
+      end
+    end
+    if (disturb_watch) begin
+      disturb_window.push_back(disturb_model.count_word(disturb_watch_bank, disturb_watch_sect));
+    end
+  end
+
+  function automatic logic [31:0] disturb_sel_word(input int bank, input int psect);
+    return (32'(bank) << cbr_regs_pkg::DISTURB_SEL_BANK_LSB)
+         | (32'(psect) & cbr_regs_pkg::DISTURB_SEL_SECT_MASK);
+  endfunction
+
+  function automatic logic [11:0] disturb_entry_addr(input int bank, input int index);
+    return cbr_regs_pkg::DISTURB_QUEUE_ENTRY_OFFSET
+         + 12'(cbr_regs_pkg::DISTURB_QUEUE_ENTRY_STEP * (4 * bank + index));
+  endfunction
+
+  // The count and the pending flag of the result must each be a value that
+  // the model held at some cycle of the window.
+  function automatic void disturb_check_window(input logic [31:0] word, input string tag);
+    bit count_found;
+    bit pending_found;
+    count_found   = 1'b0;
+    pending_found = 1'b0;
+    foreach (disturb_window[index]) begin
+      if (disturb_window[index][30:0] === word[30:0]) count_found = 1'b1;
+      if (disturb_window[index][31] === word[31]) pending_found = 1'b1;
+    end
+    if (!count_found || !pending_found) begin
+      errors++;
+      $display("[%0t] ERROR %s: DISTURB_COUNT %0h (pending %0b count %0d) outside the model's window %p",
+               $time, tag, word, word[31], word[30:0], disturb_window);
+    end else if (verbose) begin
+      note($sformatf("ok: %s DISTURB_COUNT %0h", tag, word));
+    end
+  endfunction
+
+  // Counter read over APB. The write of DISTURB_SEL takes effect at its setup
+  // edge, and a read samples the state before its own setup edge, so VALID
+  // must be seen by a read whose setup edge is 17 edges after that of the
+  // write. One idle cycle after the write puts the polls on odd offsets, so
+  // one of them lands exactly on 17.
+  task automatic disturb_read_count(input int bank, input int psect, output logic [31:0] word,
+                                    input string tag, input bit idle_first = 1'b1);
+    logic            [31:0] sel;
+    logic                   slverr;
+    longint unsigned        write_edge;
+    longint unsigned        offset;
+    bit                     valid;
+    to_low_phase();
+    disturb_window.delete();
+    disturb_watch_bank = bank;
+    disturb_watch_sect = psect;
+    disturb_window.push_back(disturb_model.count_word(bank, psect));
+    disturb_watch = 1'b1;
+    write_edge    = cycle + 1;
+    u_apb.write(cbr_regs_pkg::DISTURB_SEL_OFFSET, disturb_sel_word(bank, psect), 4'hF, slverr);
+    check_eq(slverr, 1'b0, {tag, " DISTURB_SEL write accepted"});
+    if (idle_first) @(negedge clk);
+    valid = 1'b0;
+    do begin
+      offset = cycle + 1 - write_edge;
+      u_apb.read(cbr_regs_pkg::DISTURB_SEL_OFFSET, sel, slverr);
+      check_eq(slverr, 1'b0, {tag, " DISTURB_SEL read accepted"});
+      valid = sel[cbr_regs_pkg::DISTURB_SEL_VALID_LSB] === 1'b1;
+      if (!valid && offset >= cbr_ref_disturb_pkg::VALID_BOUND + 1) begin
+        errors++;
+        $display("[%0t] ERROR %s: DISTURB_SEL.VALID clear %0d cycles after the write", $time, tag,
+                 offset - 1);
+      end
+    end while (!valid && offset < 4 * cbr_ref_disturb_pkg::VALID_BOUND);
+    disturb_watch = 1'b0;
+    disturb_valid_cycles = offset;
+    check_eq(sel & ~cbr_regs_pkg::DISTURB_SEL_VALID_MASK, disturb_sel_word(bank, psect), {
+             tag, " DISTURB_SEL fields"});
+    u_apb.read(cbr_regs_pkg::DISTURB_COUNT_OFFSET, word, slverr);
+    check_eq(slverr, 1'b0, {tag, " DISTURB_COUNT read accepted"});
+    if (valid) disturb_check_window(word, tag);
+  endtask
+
+  task automatic disturb_check_count(input int bank, input int psect, input string tag);
+    logic [31:0] word;
+    disturb_read_count(bank, psect, word, $sformatf("%s bank %0d sector %0d", tag, bank, psect));
+  endtask
+
+  // Every counter of a range, for a quiet bank the model's exact values
+  task automatic disturb_check_range(input int bank, input int first, input int last,
+                                     input string tag);
+    for (int psect = first; psect <= last; psect++) disturb_check_count(bank, psect, tag);
+  endtask
+
+  // Counter read through the register bridge. The bridge round trip is far
+  // longer than the VALID bound, so the first capture of DISTURB_SEL must
+  // show VALID.
+  task automatic disturb_read_count_jtag(input int bank, input int psect, output logic [31:0] word,
+                                         input string tag);
+    bridge_status_e        status;
+    logic           [31:0] sel;
+    to_low_phase();
+    disturb_window.delete();
+    disturb_watch_bank = bank;
+    disturb_watch_sect = psect;
+    disturb_window.push_back(disturb_model.count_word(bank, psect));
+    disturb_watch = 1'b1;
+    u_jtag.reg_write(cbr_regs_pkg::DISTURB_SEL_OFFSET, disturb_sel_word(bank, psect), status);
+    check_eq(status, BRIDGE_DONE, {tag, " bridge DISTURB_SEL write"});
+    u_jtag.reg_read(cbr_regs_pkg::DISTURB_SEL_OFFSET, sel, status);
+    check_eq(status, BRIDGE_DONE, {tag, " bridge DISTURB_SEL read"});
+    check_eq(sel, cbr_regs_pkg::DISTURB_SEL_VALID_MASK | disturb_sel_word(bank, psect), {
+             tag, " bridge DISTURB_SEL"});
+    u_jtag.reg_read(cbr_regs_pkg::DISTURB_COUNT_OFFSET, word, status);
+    check_eq(status, BRIDGE_DONE, {tag, " bridge DISTURB_COUNT read"});
+    disturb_watch = 1'b0;
+    disturb_check_window(word, {tag, " bridge"});
+  endtask
+
+  // DISTURB_QUEUE and the eight entries against the model
+  task automatic disturb_check_queue(input string tag);
+    logic [31:0] value;
+    logic        slverr;
+    u_apb.read(cbr_regs_pkg::DISTURB_QUEUE_OFFSET, value, slverr);
+    check_eq(slverr, 1'b0, {tag, " DISTURB_QUEUE read accepted"});
+    check_eq(value, disturb_model.queue_word(), {tag, " DISTURB_QUEUE"});
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int index = 0; index < cbr_ref_disturb_pkg::QUEUE_DEPTH; index++) begin
+        u_apb.read(disturb_entry_addr(bank, index), value, slverr);
+        check_eq(slverr, 1'b0, {tag, " DISTURB_QUEUE_ENTRY read accepted"});
+        check_eq(value, disturb_model.entry_word(bank, index), $sformatf(
+                 "%s DISTURB_QUEUE_ENTRY bank %0d entry %0d (model %s)", tag, bank, index,
+                 disturb_model.describe(bank)));
+      end
+    end
+  endtask
+
+  task automatic disturb_set_threshold(input int unsigned value);
+    logic slverr;
+    u_apb.write(cbr_regs_pkg::DISTURB_THRESHOLD_OFFSET, 32'(value), 4'hF, slverr);
+    check_eq(slverr, 1'b0, "DISTURB_THRESHOLD write accepted");
+    disturb_model.set_threshold(value);
+  endtask
+
+  task automatic disturb_set_auto(input bit value);
+    logic slverr;
+    u_apb.write(cbr_regs_pkg::DISTURB_CTRL_OFFSET, 32'(value), 4'hF, slverr);
+    check_eq(slverr, 1'b0, "DISTURB_CTRL write accepted");
+    disturb_model.auto_refresh = value;
+  endtask
+
+  // Events that only the test sees
+  function automatic void disturb_refresh_end(input int bank, input int psect);
+    disturb_model.clear(bank, psect);
+  endfunction
+
+  function automatic void disturb_release(input int bank, input int psect);
+    disturb_model.release_sector(bank, psect);
+  endfunction
+
+  function automatic int disturb_take(input int bank);
+    return disturb_model.take(bank);
+  endfunction
+
+  // Short macro timing for the counter tests: RD_WAIT 1 with an access time
+  // that fits inside it
+  task automatic disturb_fast_reads();
+    logic slverr;
+    u_flash.set_access_time(1ns);
+    u_apb.write(cbr_regs_pkg::CFG_RD_WAIT_OFFSET, 32'd1, 4'hF, slverr);
+    check_eq(slverr, 1'b0, "RD_WAIT write accepted");
+    ref_model.rd_wait = 1;
+  endtask
+
+  // User erase of a logical sector
+  task automatic disturb_erase_start(input int bank, input int lsect, input string tag);
+    logic slverr;
+    u_apb.write(cbr_regs_pkg::PE_ADDR_OFFSET + 12'(bank) * cbr_regs_pkg::PE_STRIDE,
+                32'(lsect) << cbr_regs_pkg::PE_ADDR_SECT_LSB, 4'hF, slverr);
+    check_eq(slverr, 1'b0, {tag, " PE_ADDR"});
+    u_apb.write(cbr_regs_pkg::PE_CTRL_OFFSET + 12'(bank) * cbr_regs_pkg::PE_STRIDE,
+                cbr_regs_pkg::PE_CTRL_START_MASK | cbr_regs_pkg::PE_CTRL_OP_MASK, 4'hF, slverr);
+    check_eq(slverr, 1'b0, {tag, " erase start"});
+  endtask
+
+  // Returns PE_STATUS once DONE is set
+  task automatic disturb_pe_wait(input int bank, output logic [31:0] status, input string tag,
+                                 input int timeout = 400_000);
+    logic slverr;
+    int   waited;
+    waited = 0;
+    do begin
+      u_apb.read(cbr_regs_pkg::PE_STATUS_OFFSET + 12'(bank) * cbr_regs_pkg::PE_STRIDE, status,
+                 slverr);
+      if (status[cbr_regs_pkg::PE_STATUS_DONE_LSB] !== 1'b1) wait_cycles(32);
+      waited += 34;
+    end while (status[cbr_regs_pkg::PE_STATUS_DONE_LSB] !== 1'b1 && waited < timeout);
+    check(status[cbr_regs_pkg::PE_STATUS_DONE_LSB] === 1'b1, {tag, " erase ended"});
+  endtask
+
+  task automatic disturb_erase(input int bank, input int lsect, output logic [31:0] status,
+                               input string tag);
+    disturb_erase_start(bank, lsect, tag);
+    disturb_pe_wait(bank, status, tag);
+  endtask
+
+  // Manual repair command
+  task automatic disturb_repair_start(input int bank, input int lsect, input int mode,
+                                      input string tag, input bit expect_refused = 1'b0);
+    logic slverr;
+    u_apb.write(cbr_regs_pkg::REPAIR_CTRL_OFFSET, cbr_regs_pkg::REPAIR_CTRL_START_MASK
+                | (32'(bank) << cbr_regs_pkg::REPAIR_CTRL_BANK_LSB)
+                | (32'(lsect) << cbr_regs_pkg::REPAIR_CTRL_SECT_LSB)
+                | (32'(mode) << cbr_regs_pkg::REPAIR_CTRL_MODE_LSB), 4'hF, slverr);
+    check_eq(slverr, expect_refused, {tag, expect_refused ? " start refused" : " start"});
+  endtask
+
+  // Returns REPAIR_STATUS once DONE is set
+  task automatic disturb_repair_wait(output logic [31:0] status, input string tag,
+                                     input int timeout = 2_000_000);
+    logic slverr;
+    int   waited;
+    waited = 0;
+    do begin
+      u_apb.read(cbr_regs_pkg::REPAIR_STATUS_OFFSET, status, slverr);
+      if (status[cbr_regs_pkg::REPAIR_STATUS_DONE_LSB] !== 1'b1) wait_cycles(64);
+      waited += 66;
+    end while (status[cbr_regs_pkg::REPAIR_STATUS_DONE_LSB] !== 1'b1 && waited < timeout);
+    check(status[cbr_regs_pkg::REPAIR_STATUS_DONE_LSB] === 1'b1, {tag, " repair ended"});
+  endtask
+
+  task automatic disturb_repair(input int bank, input int lsect, input int mode,
+                                output logic [31:0] status, input string tag);
+    disturb_repair_start(bank, lsect, mode, tag);
+    disturb_repair_wait(status, tag);
+  endtask
+
+  // Host reads of word 0 of lines first to first + count - 1 against the
+  // reference model, latency not checked
+  task automatic disturb_host_lines(input int bank, input int lsect, input int first,
+                                    input int count, input string tag);
+    int cycles;
+    for (int line = first; line < first + count; line++) begin
+      host_read_check({10'd0, 1'(bank), 8'(lsect), 9'(line), 4'd0}, tag, 1'b0, 3'd2, cycles);
+    end
+  endtask
+
   function automatic void check(input bit condition, input string message);
     if (!condition) begin
       errors++;
