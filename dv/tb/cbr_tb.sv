@@ -971,6 +971,9 @@ module cbr_tb;
   int                                  disturb_watch_sect;
   logic [31:0]                         disturb_window[$];
   longint unsigned                     disturb_valid_cycles;
+  int                                  disturb_resets;
+
+  always @(negedge rst_n) disturb_resets++;
 
   always @(negedge clk) begin
     maddr_t address;
@@ -1041,38 +1044,49 @@ module cbr_tb;
   task automatic disturb_read_count(input int bank, input int psect, output logic [31:0] word,
                                     input string tag, input bit idle_first = 1'b1);
     logic            [31:0] sel;
-    logic                   slverr;
+    logic                   write_error;
+    logic                   sel_error;
+    logic                   count_error;
     longint unsigned        write_edge;
     longint unsigned        offset;
+    longint unsigned        late;
+    int                     resets;
     bit                     valid;
     to_low_phase();
+    resets = disturb_resets;
     disturb_window.delete();
     disturb_watch_bank = bank;
     disturb_watch_sect = psect;
     disturb_window.push_back(disturb_model.count_word(bank, psect));
     disturb_watch = 1'b1;
     write_edge    = cycle + 1;
-    u_apb.write(cbr_regs_pkg::DISTURB_SEL_OFFSET, disturb_sel_word(bank, psect), 4'hF, slverr);
-    check_eq(slverr, 1'b0, {tag, " DISTURB_SEL write accepted"});
+    u_apb.write(cbr_regs_pkg::DISTURB_SEL_OFFSET, disturb_sel_word(bank, psect), 4'hF, write_error);
     if (idle_first) @(negedge clk);
     valid = 1'b0;
+    late  = 0;
     do begin
       offset = cycle + 1 - write_edge;
-      u_apb.read(cbr_regs_pkg::DISTURB_SEL_OFFSET, sel, slverr);
-      check_eq(slverr, 1'b0, {tag, " DISTURB_SEL read accepted"});
+      u_apb.read(cbr_regs_pkg::DISTURB_SEL_OFFSET, sel, sel_error);
       valid = sel[cbr_regs_pkg::DISTURB_SEL_VALID_LSB] === 1'b1;
-      if (!valid && offset >= cbr_ref_disturb_pkg::VALID_BOUND + 1) begin
-        errors++;
-        $display("[%0t] ERROR %s: DISTURB_SEL.VALID clear %0d cycles after the write", $time, tag,
-                 offset - 1);
-      end
-    end while (!valid && offset < 4 * cbr_ref_disturb_pkg::VALID_BOUND);
+      if (!valid && offset >= cbr_ref_disturb_pkg::VALID_BOUND + 1 && late == 0) late = offset;
+    end while (!valid && offset < 4 * cbr_ref_disturb_pkg::VALID_BOUND && resets == disturb_resets);
     disturb_watch = 1'b0;
     disturb_valid_cycles = offset;
+    u_apb.read(cbr_regs_pkg::DISTURB_COUNT_OFFSET, word, count_error);
+
+    // A read that a system reset cut proves nothing
+    if (resets != disturb_resets) return;
+    check_eq(write_error, 1'b0, {tag, " DISTURB_SEL write accepted"});
+    check_eq(sel_error, 1'b0, {tag, " DISTURB_SEL read accepted"});
+    check_eq(count_error, 1'b0, {tag, " DISTURB_COUNT read accepted"});
+    if (late != 0) begin
+      errors++;
+      $display("[%0t] ERROR %s: DISTURB_SEL.VALID still clear %0d cycles after the write", $time,
+               tag, late - 1);
+    end
+    check(valid, {tag, " DISTURB_SEL.VALID rose"});
     check_eq(sel & ~cbr_regs_pkg::DISTURB_SEL_VALID_MASK, disturb_sel_word(bank, psect), {
              tag, " DISTURB_SEL fields"});
-    u_apb.read(cbr_regs_pkg::DISTURB_COUNT_OFFSET, word, slverr);
-    check_eq(slverr, 1'b0, {tag, " DISTURB_COUNT read accepted"});
     if (valid) disturb_check_window(word, tag);
   endtask
 
@@ -1201,8 +1215,8 @@ module cbr_tb;
 
   // Manual repair command
   task automatic disturb_repair_start(input int bank, input int lsect, input int mode,
-                                      input string tag, input bit expect_refused = 1'b0);
-    logic slverr;
+                                      input string tag, input bit expect_refused = 1'b0,
+                                      output logic slverr);
     u_apb.write(cbr_regs_pkg::REPAIR_CTRL_OFFSET, cbr_regs_pkg::REPAIR_CTRL_START_MASK
                 | (32'(bank) << cbr_regs_pkg::REPAIR_CTRL_BANK_LSB)
                 | (32'(lsect) << cbr_regs_pkg::REPAIR_CTRL_SECT_LSB)
@@ -1224,10 +1238,17 @@ module cbr_tb;
     check(status[cbr_regs_pkg::REPAIR_STATUS_DONE_LSB] === 1'b1, {tag, " repair ended"});
   endtask
 
+  // A refused start leaves DONE of the previous command, so it is not
+  // waited for and its status reads REFUSED
   task automatic disturb_repair(input int bank, input int lsect, input int mode,
                                 output logic [31:0] status, input string tag);
-    disturb_repair_start(bank, lsect, mode, tag);
-    disturb_repair_wait(status, tag);
+    logic slverr;
+    disturb_repair_start(bank, lsect, mode, tag, 1'b0, slverr);
+    if (slverr === 1'b0) begin
+      disturb_repair_wait(status, tag);
+    end else begin
+      status = 32'(cbr_regs_pkg::REPAIR_STATUS_STATUS_REFUSED) << cbr_regs_pkg::REPAIR_STATUS_STATUS_LSB;
+    end
   endtask
 
   // Host reads of word 0 of lines first to first + count - 1 against the

@@ -128,6 +128,7 @@ module cbr_test;
     logic [ 9:0] entries[SPARES];
     logic [31:0] status;
     logic [31:0] word;
+    logic        slverr;
     int          start_count;
     int          spare;
     int          watched[$];
@@ -252,7 +253,8 @@ module cbr_test;
     // clears the spare and its programs count
     spare = 0;
     watched = '{RELOCATED_SECTOR, spare_psect(spare)};
-    cbr_tb.disturb_repair_start(0, RELOCATED_SECTOR, REPAIR_CTRL_MODE_COPY, "relocation");
+    cbr_tb.disturb_repair_start(0, RELOCATED_SECTOR, REPAIR_CTRL_MODE_COPY, "relocation", 1'b0,
+                                slverr);
     counter_reads(0, watched, 10, "during the relocation");
     cbr_tb.disturb_repair_wait(status, "relocation");
     cbr_tb.check_eq((status & REPAIR_STATUS_STATUS_MASK) >> REPAIR_STATUS_STATUS_LSB,
