@@ -265,6 +265,62 @@ the listed seeds the APB start won at offsets 0 to 4 and the bridge start
 from offset 5 on, so the arrival cycle lies at that boundary. Whether a start
 in the very same cycle goes to APB is therefore not observed directly.
 
+The read-disturb tests compare every counter and queue register with a
+reference model of sections 16.1 and 16.2 of the interface specification,
+kept per bank in the testbench. The model counts each cycle in which
+``fm_rd_strobe`` of a bank is high for the physical sector in
+``fm_addr[17:9]``, sectors 0 to 263 only. It takes the end of an erase from
+the macro pins, because a spare erase inside a relocation or a refresh shows
+no result in the registers: after an erase pulse of a sector, the erase ends
+OK at the verify read of line 511 when every verify read since the last pulse
+read all 137 cells as 1 in the noise-free macro model. The tests therefore
+run with the macro noise at 0. The system reset clears the model. Refresh
+ends, takes of a queue head and the sectors that a committed record moved
+off, freed or retired are reported to the model by the test once it has read
+the result. Each counter read writes DISTURB_SEL, polls VALID and fails when a
+read whose setup edge lies 17 edges after that of the write still finds VALID
+clear, which is the bound of 16 cycles. The count and the pending flag
+returned must each equal a value that the model held between the write and
+the read that saw VALID, so counter reads can run beside traffic. On a quiet
+bank that window holds one value and the check is exact.
+
+The following table gives the read-disturb tests. They run at RD_WAIT 1 with
+a macro access time of 1 ns unless stated otherwise.
+
+==================  ==========================================================================
+Test                Checks
+==================  ==========================================================================
+disturb_counts      Counts of host misses over six sectors of bank 0 and four of bank 1,
+                    a mapped spare among them, with counter reads in the same cycles, and
+                    of INCR4, INCR8 and WRAP4 bursts. A margin scan with one and with five
+                    votes, raw test reads with five votes of a main sector, a spare and an
+                    information sector, an erase that ends OK under traffic on both banks
+                    and a relocation copy. One step runs at the reset RD_WAIT. Every
+                    counter of both banks is compared at the end.
+disturb_queue       With a threshold of 8, four crossings fill the queue of bank 0 in
+                    order, and a fifth crossing and its retry are not queued. The fifth
+                    sector is queued at its next read after an erase removed an entry. A
+                    relocation removes the entry of its source, the spare is queued at
+                    its next host read, and a manual refresh removes its sector and the
+                    borrowed spare. DISTURB_QUEUE, every entry and the touched counters
+                    with their pending flags are compared after each step.
+disturb_threshold   Threshold 0 queues nothing and keeps existing entries. A lowered
+                    threshold queues only at the next read. A raised threshold drops a
+                    head below it within 16 cycles and two heads within 32, with
+                    AUTO_REFRESH clear and again with it set while a relocation of the
+                    other bank holds the engine, and no refresh follows. A threshold one
+                    above the count of a scanned sector queues it at its next read.
+disturb_reset       Counts, queues, the threshold and AUTO_REFRESH after a quiet reset
+                    and after a reset in random host traffic with counter reads beside
+                    it. A counter read and a host read in the first cycle after a reset:
+                    the count reads 0, the host read strobes only with ``bank_ready``
+                    high and counts 1.
+disturb_regs        Reset values, refused writes of the read-only registers, unmapped
+                    words next to the block, field widths and byte strobes, a DISTURB_SEL
+                    write cancelled by a second one before VALID, ids 264 to 511 reading
+                    0, and one counter read and one refused write over the bridge.
+==================  ==========================================================================
+
 3 Cover points
 ==============
 
