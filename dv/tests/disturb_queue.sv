@@ -46,6 +46,7 @@ module cbr_test;
     logic [31:0] value;
     int          main_sectors[$];
     int          refresh_spare;
+    int          polls;
 
     cbr_tb.begin_test("disturb_queue");
     cbr_tb.u_flash.set_noise(0.0);
@@ -149,9 +150,56 @@ module cbr_test;
     hammer(BANK, SECTOR_A, 3, "refreshed sector");
     check_all(BANK, '{SECTOR_A, spare_psect(refresh_spare)}, "refreshed sector read");
 
+    // Erases empty the queue of bank 0, C through its spare
+    for (int index = 0; index < 3; index++) begin
+      int lsect;
+      lsect = index == 0 ? SECTOR_C : (index == 1 ? SECTOR_D : SECTOR_E);
+      cbr_tb.disturb_erase(BANK, lsect, status, $sformatf("erase of logical %0d", lsect));
+      cbr_tb.check_eq((status & PE_STATUS_STATUS_MASK) >> PE_STATUS_STATUS_LSB,
+                      PE_STATUS_STATUS_OK, "erase status");
+    end
+    cbr_tb.ref_model.buffer_invalidate(BANK);
+    cbr_tb.wait_banks_idle();
+    cbr_tb.check_eq(cbr_tb.disturb_model.queue[BANK].size(), 0, "model: bank 0 queue empty");
+    check_all(BANK, '{SECTOR_C, SECTOR_D, SECTOR_E, spare_psect(FIRST_SPARE)}, "after the erases");
+
+    // AUTO_REFRESH hands the head of bank 1 to the engine, which refreshes
+    // it through spare 0 of bank 1, the first free spare after spare 7
+    cbr_tb.disturb_set_auto(1'b1);
+    polls = 0;
+    do begin
+      reg_read(REFRESH_STATUS_OFFSET, value, "REFRESH_STATUS");
+      if (value[REFRESH_STATUS_DONE_LSB] !== 1'b1) cbr_tb.wait_cycles(256);
+      polls++;
+    end while (value[REFRESH_STATUS_DONE_LSB] !== 1'b1 && polls < 3000);
+    cbr_tb.check_eq(value[REFRESH_STATUS_DONE_LSB], 1'b1, "queued refresh ended");
+    cbr_tb.check_eq((value & REFRESH_STATUS_STATUS_MASK) >> REFRESH_STATUS_STATUS_LSB,
+                    REFRESH_STATUS_STATUS_OK, "queued refresh status");
+    cbr_tb.check_eq((value & REFRESH_STATUS_SPARE_MASK) >> REFRESH_STATUS_SPARE_LSB, 0,
+                    "queued refresh spare");
+    cbr_tb.disturb_set_auto(1'b0);
+    reg_read(REFRESH_LAST_OFFSET, value, "REFRESH_LAST");
+    cbr_tb.check_eq(value, 32'h8000_0000 | (32'(OTHER_BANK) << 28) | (32'(OTHER_SECTOR) << 16)
+                    | 32'(OTHER_SECTOR), "REFRESH_LAST of a queued refresh");
+    reg_read(REPAIR_CMD_OFFSET, value, "REPAIR_CMD");
+    cbr_tb.check_eq(value & 32'hD1FF_3000, 32'hC000_0000 | (32'(OTHER_BANK) << 28)
+                    | (32'(OTHER_SECTOR) << 16) | (32'(REPAIR_CTRL_MODE_REFRESH) << 12),
+                    "REPAIR_CMD of a queued refresh");
+    reg_read(REFRESH_COUNT_OFFSET, value, "REFRESH_COUNT");
+    cbr_tb.check_eq(value, 32'd2, "REFRESH_COUNT after the queued refresh");
+    cbr_tb.check_eq(cbr_tb.disturb_take(OTHER_BANK), OTHER_SECTOR, "model: head taken");
+    cbr_tb.disturb_refresh_end(OTHER_BANK, OTHER_SECTOR);
+    cbr_tb.disturb_release(OTHER_BANK, spare_psect(0));
+    cbr_tb.ref_model.boot_load(OTHER_BANK);
+    cbr_tb.ref_model.buffer_invalidate(OTHER_BANK);
+    cbr_tb.wait_banks_idle();
+    check_all(OTHER_BANK, '{OTHER_SECTOR, spare_psect(0)}, "after the queued refresh");
+    hammer(OTHER_BANK, OTHER_SECTOR, 2, "queued refresh sector read");
+    check_all(OTHER_BANK, '{OTHER_SECTOR}, "queued refresh sector read");
+
     // Final view of both banks
     cbr_tb.disturb_check_range(BANK, 0, cbr_ref_disturb_pkg::SECTORS - 1, "final");
-    cbr_tb.disturb_check_range(OTHER_BANK, OTHER_SECTOR, OTHER_SECTOR, "final");
+    cbr_tb.disturb_check_range(OTHER_BANK, 0, cbr_ref_disturb_pkg::SECTORS - 1, "final");
     cbr_tb.disturb_check_queue("final");
     cbr_tb.finish();
   end
