@@ -175,6 +175,20 @@ module cbr_test;
     cbr_tb.check_eq(cbr_tb.disturb_model.count[1][MAPPED_SECTOR], 0,
                     "model: the main sector of a mapped spare is never read");
 
+    // A counter read whose write lands zero to five cycles after the address
+    // phase of a miss of the same sector, so its strobe meets the write or
+    // the read of the counter
+    for (int offset = 0; offset <= 5; offset++) begin
+      cbr_tb.wait_banks_idle();
+      fork
+        begin
+          cbr_tb.wait_cycles(offset);
+          cbr_tb.disturb_read_count(0, 4, word, $sformatf("strobe at offset %0d", offset));
+        end
+        cbr_tb.disturb_host_lines(0, 4, 300 + offset, 1, "miss beside a counter read");
+      join
+    end
+
     // Bursts, with counter reads of the burst sector running beside them
     watched = '{8};
     fork
