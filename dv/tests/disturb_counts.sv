@@ -280,6 +280,8 @@ module cbr_test;
     cbr_tb.disturb_release(0, RELOCATED_SECTOR);
     cbr_tb.wait_banks_idle();
     cbr_tb.check_eq(cbr_tb.disturb_model.erases_ok[0], 2, "model saw the spare erase end OK");
+    cbr_tb.measure("disturb_counts_relocation_spare_reads",
+                   cbr_tb.disturb_model.count[0][spare_psect(spare)]);
     cbr_tb.disturb_check_count(0, RELOCATED_SECTOR, "relocated source");
     cbr_tb.disturb_check_count(0, spare_psect(spare), "relocation spare");
     cbr_tb.disturb_host_lines(0, RELOCATED_SECTOR, 100, 4, "relocated sector");
