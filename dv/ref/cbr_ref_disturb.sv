@@ -79,6 +79,7 @@ package cbr_ref_disturb_pkg;
       int index;
       index = find(bank, psect);
       if (index >= 0) queue[bank].delete(index);
+      drop_heads();
     endfunction
 
     // Heads whose count lies below the threshold leave without a refresh.
@@ -126,8 +127,11 @@ package cbr_ref_disturb_pkg;
 
     // The repair engine took the head as a refresh
     function int take(input int bank);
+      int psect;
       if (queue[bank].size() == 0) return -1;
-      return queue[bank].pop_front();
+      psect = queue[bank].pop_front();
+      drop_heads();
+      return psect;
     endfunction
 
     function void set_threshold(input int unsigned value);
