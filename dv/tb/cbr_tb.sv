@@ -1414,18 +1414,22 @@ module cbr_tb;
   // The count and the pending flag of the result must each be a value that
   // the model held at some cycle of the window.
   function automatic void disturb_check_window(input logic [31:0] word, input string tag);
-    bit count_found;
-    bit pending_found;
+    bit          count_found;
+    bit          pending_found;
+    logic [31:0] values[$];
     count_found   = 1'b0;
     pending_found = 1'b0;
     foreach (disturb_window[index]) begin
       if (disturb_window[index][30:0] === word[30:0]) count_found = 1'b1;
       if (disturb_window[index][31] === word[31]) pending_found = 1'b1;
+      if (values.size() == 0 || values[$] !== disturb_window[index]) begin
+        values.push_back(disturb_window[index]);
+      end
     end
     if (!count_found || !pending_found) begin
       errors++;
       $display("[%0t] ERROR %s: DISTURB_COUNT %0h (pending %0b count %0d) outside the model's window %p",
-               $time, tag, word, word[31], word[30:0], disturb_window);
+               $time, tag, word, word[31], word[30:0], values);
     end else if (verbose) begin
       note($sformatf("ok: %s DISTURB_COUNT %0h", tag, word));
     end
