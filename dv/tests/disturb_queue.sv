@@ -47,6 +47,7 @@ module cbr_test;
     int          main_sectors[$];
     int          refresh_spare;
     int          polls;
+    bit          seen_busy;
 
     cbr_tb.begin_test("disturb_queue");
     cbr_tb.u_flash.set_noise(0.0);
@@ -165,13 +166,18 @@ module cbr_test;
 
     // AUTO_REFRESH hands the head of bank 1 to the engine, which refreshes
     // it through spare 0 of bank 1, the first free spare after spare 7
+    // DONE of the manual refresh stays until the next issue, so the wait
+    // needs BUSY first
     cbr_tb.disturb_set_auto(1'b1);
-    polls = 0;
+    polls     = 0;
+    seen_busy = 1'b0;
     do begin
       reg_read(REFRESH_STATUS_OFFSET, value, "REFRESH_STATUS");
-      if (value[REFRESH_STATUS_DONE_LSB] !== 1'b1) cbr_tb.wait_cycles(256);
+      seen_busy |= value[REFRESH_STATUS_BUSY_LSB] === 1'b1;
+      if (!seen_busy || value[REFRESH_STATUS_DONE_LSB] !== 1'b1) cbr_tb.wait_cycles(256);
       polls++;
-    end while (value[REFRESH_STATUS_DONE_LSB] !== 1'b1 && polls < 3000);
+    end while (!(seen_busy && value[REFRESH_STATUS_DONE_LSB] === 1'b1) && polls < 3000);
+    cbr_tb.check(seen_busy, "queued refresh issued");
     cbr_tb.check_eq(value[REFRESH_STATUS_DONE_LSB], 1'b1, "queued refresh ended");
     cbr_tb.check_eq((value & REFRESH_STATUS_STATUS_MASK) >> REFRESH_STATUS_STATUS_LSB,
                     REFRESH_STATUS_STATUS_OK, "queued refresh status");
