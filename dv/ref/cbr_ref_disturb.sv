@@ -125,15 +125,6 @@ package cbr_ref_disturb_pkg;
       remove(bank, psect);
     endfunction
 
-    // The repair engine took the head as a refresh
-    function int take(input int bank);
-      int psect;
-      if (queue[bank].size() == 0) return -1;
-      psect = queue[bank].pop_front();
-      drop_heads();
-      return psect;
-    endfunction
-
     function void set_threshold(input int unsigned value);
       threshold = value & COUNT_MAX;
       drop_heads();

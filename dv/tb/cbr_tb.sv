@@ -1357,8 +1357,8 @@ module cbr_tb;
   // ---------------------------------------------------------------------------
   // The model counts every strobe of the macro pins and finds erase ends from
   // the verify reads, whose cells it reads noise-free, so tests that use it
-  // keep the macro noise at 0. Tests report refresh ends, engine takes and
-  // released sectors through the tasks below.
+  // keep the macro noise at 0. Tests report refresh ends and the sectors that
+  // a committed record released through the tasks below.
   cbr_ref_disturb_pkg::cbr_ref_disturb disturb_model = new();
 
   bit                                  disturb_watch;
@@ -1557,17 +1557,15 @@ module cbr_tb;
     disturb_model.auto_refresh = value;
   endtask
 
-  // Events that only the test sees
+  // Events that only the test sees. A take of a queue head needs no report
+  // of its own, because the refresh that follows erases or releases the
+  // sector before it ends.
   function automatic void disturb_refresh_end(input int bank, input int psect);
     disturb_model.clear(bank, psect);
   endfunction
 
   function automatic void disturb_release(input int bank, input int psect);
     disturb_model.release_sector(bank, psect);
-  endfunction
-
-  function automatic int disturb_take(input int bank);
-    return disturb_model.take(bank);
   endfunction
 
   // Short macro timing for the counter tests: RD_WAIT 1 with an access time

@@ -47,7 +47,8 @@ module cbr_test;
     int          main_sectors[$];
     int          refresh_spare;
     int          polls;
-    bit          seen_busy;
+    logic [31:0] last_queue;
+    string       text;
 
     cbr_tb.begin_test("disturb_queue");
     cbr_tb.u_flash.set_noise(0.0);
@@ -166,23 +167,38 @@ module cbr_test;
 
     // AUTO_REFRESH hands the head of bank 1 to the engine, which refreshes
     // it through spare 0 of bank 1, the first free spare after spare 7
-    // DONE of the manual refresh stays until the next issue, so the wait
-    // needs BUSY first
+    // The wait ends when REFRESH_COUNT counts the queued refresh. Changes of
+    // the queue view are noted on the way, as the record of the run.
     cbr_tb.disturb_set_auto(1'b1);
-    polls     = 0;
-    seen_busy = 1'b0;
+    polls      = 0;
+    last_queue = '1;
     do begin
-      reg_read(REFRESH_STATUS_OFFSET, value, "REFRESH_STATUS");
-      seen_busy |= value[REFRESH_STATUS_BUSY_LSB] === 1'b1;
-      if (!seen_busy || value[REFRESH_STATUS_DONE_LSB] !== 1'b1) cbr_tb.wait_cycles(256);
+      reg_read(DISTURB_QUEUE_OFFSET, value, "DISTURB_QUEUE");
+      if (value != last_queue) begin
+        last_queue = value;
+        text = "";
+        for (int index = 0; index < 4; index++) begin
+          reg_read(cbr_tb.disturb_entry_addr(OTHER_BANK, index), value, "DISTURB_QUEUE_ENTRY");
+          if (value[31]) text = {text, $sformatf(" %0d", value[8:0])};
+        end
+        reg_read(REFRESH_STATUS_OFFSET, value, "REFRESH_STATUS");
+        cbr_tb.note($sformatf("bank 1 queue [%s ], REFRESH_STATUS %h", text, value));
+      end
+      reg_read(REFRESH_COUNT_OFFSET, value, "REFRESH_COUNT");
+      if (value < 2) cbr_tb.wait_cycles(64);
       polls++;
-    end while (!(seen_busy && value[REFRESH_STATUS_DONE_LSB] === 1'b1) && polls < 3000);
-    cbr_tb.check(seen_busy, "queued refresh issued");
-    cbr_tb.check_eq(value[REFRESH_STATUS_DONE_LSB], 1'b1, "queued refresh ended");
-    cbr_tb.check_eq((value & REFRESH_STATUS_STATUS_MASK) >> REFRESH_STATUS_STATUS_LSB,
-                    REFRESH_STATUS_STATUS_OK, "queued refresh status");
+    end while (value < 2 && polls < 40_000);
+    cbr_tb.check_eq(value, 32'd2, "queued refresh counted in REFRESH_COUNT");
+    reg_read(REFRESH_STATUS_OFFSET, value, "REFRESH_STATUS");
     cbr_tb.check_eq((value & REFRESH_STATUS_SPARE_MASK) >> REFRESH_STATUS_SPARE_LSB, 0,
                     "queued refresh spare");
+
+    // Nothing is left to refresh: the sector was cleared and the spare freed
+    cbr_tb.wait_cycles(2000);
+    reg_read(REFRESH_STATUS_OFFSET, value, "REFRESH_STATUS");
+    cbr_tb.check_eq(value & (REFRESH_STATUS_STATUS_MASK | REFRESH_STATUS_DONE_MASK
+                    | REFRESH_STATUS_BUSY_MASK), REFRESH_STATUS_DONE_MASK,
+                    "no refresh after the queued one, REFRESH_STATUS");
     cbr_tb.disturb_set_auto(1'b0);
     reg_read(REFRESH_LAST_OFFSET, value, "REFRESH_LAST");
     cbr_tb.check_eq(value, 32'h8000_0000 | (32'(OTHER_BANK) << 28) | (32'(OTHER_SECTOR) << 16)
@@ -193,7 +209,9 @@ module cbr_test;
                     "REPAIR_CMD of a queued refresh");
     reg_read(REFRESH_COUNT_OFFSET, value, "REFRESH_COUNT");
     cbr_tb.check_eq(value, 32'd2, "REFRESH_COUNT after the queued refresh");
-    cbr_tb.check_eq(cbr_tb.disturb_take(OTHER_BANK), OTHER_SECTOR, "model: head taken");
+    // The take itself is not reported: the erase of the main sector and the
+    // end of the refresh remove the entry of the sector in the model, which
+    // leaves the same queue as the take followed by its re-queue.
     cbr_tb.disturb_refresh_end(OTHER_BANK, OTHER_SECTOR);
     cbr_tb.disturb_release(OTHER_BANK, spare_psect(0));
     cbr_tb.ref_model.boot_load(OTHER_BANK);

@@ -15,6 +15,11 @@ module cbr_test;
   localparam int SCAN_SECTOR = 63;
   localparam int LOW_THRESHOLD = 6;
 
+  // Above the reads that a relocation copy leaves on its spare (about 4,400
+  // here), so the spare of the relocation does not cross it. A lower value
+  // would queue the spare and AUTO_REFRESH would refresh it.
+  localparam int AUTO_THRESHOLD = 100_000;
+
   int line_cursor[NUM_BANKS][256];
 
   task automatic reg_write(input logic [11:0] addr, input logic [31:0] data, input string tag);
@@ -135,7 +140,7 @@ module cbr_test;
     reg_read(REPAIR_STATUS_OFFSET, value, "REPAIR_STATUS");
     cbr_tb.check_eq(value[REPAIR_STATUS_BUSY_LSB], 1'b1, "relocation still running");
     check_sectors('{SECTOR_X, SECTOR_Y}, "queued behind the relocation");
-    threshold_and_watch(1000, 2 * cbr_ref_disturb_pkg::DROP_BOUND,
+    threshold_and_watch(AUTO_THRESHOLD, 2 * cbr_ref_disturb_pkg::DROP_BOUND,
                         "heads below with AUTO_REFRESH");
     cbr_tb.disturb_repair_wait(status, "relocation in bank 1");
     cbr_tb.check_eq((status & REPAIR_STATUS_STATUS_MASK) >> REPAIR_STATUS_STATUS_LSB,
