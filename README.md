@@ -138,7 +138,12 @@ The following table gives each figure with the make target that measured it.
 
 Failing tests:
 
-- none
+- ``disturb_queue``: after a refresh taken from the queue of bank 1 ends OK,
+  the spare it borrowed and freed is still queued, so the engine takes it and
+  ends a second refresh DROPPED, which overwrites REFRESH_STATUS and
+  REFRESH_LAST. The spare's entry must leave when the record that frees it
+  commits (interface specification, sections 16.2 and 16.4). The pins show no
+  read of the spare after that record.
 
 Open items:
 
