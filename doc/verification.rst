@@ -302,13 +302,18 @@ disturb_queue       With a threshold of 8, four crossings fill the queue of bank
                     sector is queued at its next read after an erase removed an entry. A
                     relocation removes the entry of its source, the spare is queued at
                     its next host read, and a manual refresh removes its sector and the
-                    borrowed spare. DISTURB_QUEUE, every entry and the touched counters
-                    with their pending flags are compared after each step.
+                    borrowed spare. Erases then empty the queue of bank 0, and with
+                    AUTO_REFRESH set the head of bank 1 is refreshed, after which no
+                    further refresh may be issued. DISTURB_QUEUE, every entry and the
+                    touched counters with their pending flags are compared after each
+                    step.
 disturb_threshold   Threshold 0 queues nothing and keeps existing entries. A lowered
                     threshold queues only at the next read. A raised threshold drops a
                     head below it within 16 cycles and two heads within 32, with
                     AUTO_REFRESH clear and again with it set while a relocation of the
-                    other bank holds the engine, and no refresh follows. A threshold one
+                    other bank holds the engine, and no refresh follows. The second
+                    threshold is 100,000, above the reads that the relocation copy
+                    leaves on its spare. A threshold one
                     above the count of a scanned sector queues it at its next read.
 disturb_reset       Counts, queues, the threshold and AUTO_REFRESH after a quiet reset
                     and after a reset in random host traffic with counter reads beside
