@@ -35,6 +35,53 @@ package cbr_ref_pkg;
     logic [127:0] voted;
   } slot_result_t;
 
+  // ---------------------------------------------------------------------------
+  // Spare states and refresh outcomes
+  // ---------------------------------------------------------------------------
+  localparam logic [1:0] SPARE_FREE = 2'd0;
+  localparam logic [1:0] SPARE_MAPPED = 2'd1;
+  localparam logic [1:0] SPARE_RETIRED = 2'd2;
+  localparam logic [1:0] SPARE_HOME = 2'd3;
+
+  typedef enum int {
+    REFRESH_OK            = 0,
+    REFRESH_NO_SPARE      = 1,
+    REFRESH_UNCORRECTABLE = 2,
+    REFRESH_RECORD_ERROR  = 3,
+    REFRESH_REFUSED       = 4,
+    REFRESH_FAILED_READ   = 5,
+    REFRESH_KEPT_ON_SPARE = 6,
+    REFRESH_DROPPED       = 7
+  } refresh_status_e;
+
+  // Faults a test has set up for one refresh. A failing spare fails its
+  // erase, its program or its read-back, which all end the same way.
+  typedef struct {
+    bit [7:0] failing_spares;
+    bit       main_fails;
+    int       source_double;
+    int       back_double;
+    int       record_fail;
+    int       candidate_sector;
+  } refresh_faults_t;
+
+  // record_table[n] is the table of the n-th committed record, final_table
+  // the table in force at the end. spare and fail_line are -1 when unset.
+  typedef struct {
+    refresh_status_e status;
+    int              lsect;
+    int              source;
+    int              spare;
+    int              retired;
+    int              fail_line;
+    int              records;
+    logic [9:0]      record_table[2][8];
+    logic [9:0]      final_table[8];
+    int              last_spare;
+    bit              candidate;
+    int              cleared_sector;
+  } refresh_predict_t;
+
   class cbr_ref_model;
 
     // -------------------------------------------------------------------------
@@ -81,6 +128,7 @@ package cbr_ref_pkg;
     int boot_rewrite_seq[NUM_BANKS];
     int highest_nonblank[NUM_BANKS];
     int active_sector[NUM_BANKS];
+    int refresh_last_spare[NUM_BANKS];
 
     // -------------------------------------------------------------------------
     // Line buffers, two per bank with logical tags
@@ -118,6 +166,7 @@ package cbr_ref_pkg;
         boot_rewrite_seq[bank]     = 0;
         highest_nonblank[bank]     = -1;
         active_sector[bank]        = int'(PSECT_INFO_BASE);
+        refresh_last_spare[bank]   = SPARES - 1;
         trimmed[bank]              = 1'b0;
       end
       void'($value$plusargs("temp_ref=%f", temp_reference));
@@ -321,10 +370,9 @@ package cbr_ref_pkg;
       if (record[31:0] != crc32(record[127:32])) return 1'b0;
       for (int spare = 0; spare < SPARES; spare++) begin
         state_a = record[32+10*spare+8+:2];
-        if (state_a == 2'd3) return 1'b0;
         for (int other = spare + 1; other < SPARES; other++) begin
           state_b = record[32+10*other+8+:2];
-          if (state_a == 2'd1 && state_b == 2'd1 &&
+          if (state_in_use(state_a) && state_in_use(state_b) &&
               record[32+10*spare+:8] == record[32+10*other+:8]) begin
             return 1'b0;
           end
@@ -466,7 +514,7 @@ package cbr_ref_pkg;
       spare_table[bank]          = tables[winner];
       for (int sector = 0; sector < MAIN_SECTORS; sector++) phys_of[bank][sector] = sector;
       for (int spare = 0; spare < SPARES; spare++) begin
-        if (spare_table[bank][spare][9:8] == 2'd1) begin
+        if (state_in_use(spare_table[bank][spare][9:8])) begin
           phys_of[bank][spare_table[bank][spare][7:0]] = int'(PSECT_SPARE_BASE) + spare;
         end
       end
@@ -478,6 +526,7 @@ package cbr_ref_pkg;
       clear_log();
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         trimmed[bank] = 1'b0;
+        refresh_last_spare[bank] = SPARES - 1;
         boot_load(bank);
       end
     endfunction
@@ -668,8 +717,8 @@ package cbr_ref_pkg;
           return REPAIR_UNCORRECTABLE;
         end
         for (int index = 0; index < SPARES; index++) begin
-          if (entries[index][9:8] == 2'd1 && int'(entries[index][7:0]) == lsect) begin
-            entries[index][9:8] = 2'd2;
+          if (state_in_use(entries[index][9:8]) && int'(entries[index][7:0]) == lsect) begin
+            entries[index][9:8] = SPARE_RETIRED;
           end
         end
         entries[chosen] = {2'd1, 8'(lsect)};
@@ -677,6 +726,188 @@ package cbr_ref_pkg;
         record_written  = 1'b1;
         return REPAIR_OK;
       end
+    endfunction
+
+    // =========================================================================
+    // Refresh outcome
+    // =========================================================================
+    function bit state_in_use(input logic [1:0] state);
+      return state == SPARE_MAPPED || state == SPARE_HOME;
+    endfunction
+
+    // Spare that maps a logical sector, -1 when it is on its main sector
+    function int spare_holding(input logic [9:0] entries[SPARES], input int lsect);
+      for (int spare = 0; spare < SPARES; spare++) begin
+        if (state_in_use(entries[spare][9:8]) && int'(entries[spare][7:0]) == lsect) return spare;
+      end
+      return -1;
+    endfunction
+
+    function refresh_faults_t no_faults();
+      refresh_faults_t faults;
+      faults.failing_spares   = '0;
+      faults.main_fails       = 1'b0;
+      faults.source_double    = -1;
+      faults.back_double      = -1;
+      faults.record_fail      = -1;
+      faults.candidate_sector = -1;
+      return faults;
+    endfunction
+
+    // First free spare after the last one a refresh took, wrapping from 7
+    // to 0. A failing spare is retired and the search goes on after it.
+    function int take_refresh_spare(inout logic [9:0] entries[SPARES], inout int last,
+                                    input bit [SPARES-1:0] failing, inout int retired);
+      int spare;
+      forever begin
+        spare = -1;
+        for (int step = 1; step <= SPARES && spare < 0; step++) begin
+          if (entries[(last+step)%SPARES][9:8] == SPARE_FREE) spare = (last + step) % SPARES;
+        end
+        if (spare < 0) return -1;
+        last = spare;
+        if (!failing[spare]) return spare;
+        entries[spare][9:8] = SPARE_RETIRED;
+        retired++;
+      end
+    endfunction
+
+    // Appends a record, or ends the prediction with RECORD_ERROR when the
+    // faults make this record fail. Returns 0 when the refresh ends here.
+    function bit refresh_record(inout refresh_predict_t result, input logic [9:0] entries[SPARES],
+                                input refresh_faults_t faults);
+      if (faults.record_fail == result.records) begin
+        result.status = REFRESH_RECORD_ERROR;
+        return 1'b0;
+      end
+      result.record_table[result.records] = entries;
+      result.final_table = entries;
+      result.records++;
+      return 1'b1;
+    endfunction
+
+    // One refresh of a bank from the table of the last boot_load and the
+    // refresh turn. id is a logical sector for a manual start, and a queued
+    // physical sector when queued is set.
+    function refresh_predict_t refresh_predict(input int bank, input int id, input bit queued,
+                                               input refresh_faults_t faults);
+      refresh_predict_t result;
+      logic       [9:0] entries[SPARES];
+      int               holder;
+      int               spare;
+
+      entries               = spare_table[bank];
+      result.status         = REFRESH_OK;
+      result.lsect          = id;
+      result.source         = id;
+      result.spare          = -1;
+      result.retired        = 0;
+      result.fail_line      = -1;
+      result.records        = 0;
+      result.final_table    = entries;
+      result.last_spare     = refresh_last_spare[bank];
+      result.candidate      = 1'b0;
+      result.cleared_sector = -1;
+
+      // resolve L and the drop rules
+      if (queued && id >= int'(PSECT_SPARE_BASE)) begin
+        holder = id - int'(PSECT_SPARE_BASE);
+        if (!state_in_use(entries[holder][9:8])) begin
+          result.lsect  = -1;
+          result.status = REFRESH_DROPPED;
+          return result;
+        end
+        result.lsect = int'(entries[holder][7:0]);
+      end else begin
+        holder = spare_holding(entries, id);
+        if (queued && holder >= 0) begin
+          result.lsect  = -1;
+          result.status = REFRESH_DROPPED;
+          return result;
+        end
+      end
+      result.source = holder < 0 ? result.lsect : int'(PSECT_SPARE_BASE) + holder;
+      if (faults.candidate_sector == result.lsect) begin
+        result.status = REFRESH_DROPPED;
+        return result;
+      end
+      result.cleared_sector = result.source;
+
+      // L on its main sector: out to spare k and home again
+      if (holder < 0) begin
+        spare = take_refresh_spare(entries, result.last_spare, faults.failing_spares,
+                                   result.retired);
+        if (spare < 0) begin
+          result.status = REFRESH_NO_SPARE;
+          if (result.retired > 0) void'(refresh_record(result, entries, faults));
+          return result;
+        end
+        if (faults.source_double >= 0) begin
+          result.status    = REFRESH_UNCORRECTABLE;
+          result.fail_line = faults.source_double;
+          result.candidate = 1'b1;
+          return result;
+        end
+        entries[spare] = {SPARE_HOME, 8'(result.lsect)};
+        if (!refresh_record(result, entries, faults)) return result;
+        if (faults.back_double >= 0) begin
+          result.status    = REFRESH_UNCORRECTABLE;
+          result.fail_line = faults.back_double;
+          result.candidate = 1'b1;
+          return result;
+        end
+        if (faults.main_fails) begin
+          entries[spare][9:8] = SPARE_MAPPED;
+          if (refresh_record(result, entries, faults)) result.status = REFRESH_KEPT_ON_SPARE;
+          return result;
+        end
+        entries[spare][9:8] = SPARE_FREE;
+        if (refresh_record(result, entries, faults)) result.spare = spare;
+        return result;
+      end
+
+      // L on spare j in state 3: home without a spare
+      if (entries[holder][9:8] == SPARE_HOME) begin
+        if (faults.source_double >= 0) begin
+          result.status    = REFRESH_UNCORRECTABLE;
+          result.fail_line = faults.source_double;
+          result.candidate = 1'b1;
+          return result;
+        end
+        if (faults.main_fails) begin
+          entries[holder][9:8] = SPARE_MAPPED;
+          if (refresh_record(result, entries, faults)) result.status = REFRESH_KEPT_ON_SPARE;
+          return result;
+        end
+        entries[holder][9:8] = SPARE_FREE;
+        if (refresh_record(result, entries, faults)) result.spare = holder;
+        return result;
+      end
+
+      // L on spare j in state 1: over to the next spare in turn
+      spare = take_refresh_spare(entries, result.last_spare, faults.failing_spares,
+                                 result.retired);
+      if (spare < 0) begin
+        result.status = REFRESH_NO_SPARE;
+        if (result.retired > 0) void'(refresh_record(result, entries, faults));
+        return result;
+      end
+      if (faults.source_double >= 0) begin
+        result.status    = REFRESH_UNCORRECTABLE;
+        result.fail_line = faults.source_double;
+        result.candidate = 1'b1;
+        return result;
+      end
+      entries[spare]       = {SPARE_MAPPED, 8'(result.lsect)};
+      entries[holder][9:8] = SPARE_FREE;
+      if (refresh_record(result, entries, faults)) result.spare = spare;
+      return result;
+    endfunction
+
+    // The refresh turn moves on once the refresh has ended. The table
+    // itself is reloaded from the cells by boot_load.
+    function void refresh_commit(input int bank, input refresh_predict_t result);
+      if (result.status != REFRESH_DROPPED) refresh_last_spare[bank] = result.last_spare;
     endfunction
 
   endclass
