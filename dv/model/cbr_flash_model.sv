@@ -140,6 +140,17 @@ module cbr_flash_model
 
   logic            [NUM_BANKS-1:0] pulse_start;
 
+  // drift after program, keyed by line_key
+  typedef struct {
+    logic [CODE_W-1:0] cells;
+    real               value;
+    int                code;
+    bit                programmed;
+  } drift_t;
+
+  drift_t                          drift                    [int];
+  int                              drift_fired              [NUM_BANKS];
+
   logic                            strobe_prev              [NUM_BANKS];
 
   // optional trace of every strobe, for tests that check the read order
@@ -221,6 +232,7 @@ module cbr_flash_model
       pulse_addr[bank]      = '0;
       pulse_mask[bank]      = '0;
       strobe_prev[bank]     = 1'b0;
+      drift_fired[bank]     = 0;
     end
   end
 
@@ -280,6 +292,29 @@ module cbr_flash_model
   function automatic void stick_cell(input int bank, input int psect, input int line,
                                      input int bit_index, input real value);
     fm_force_threshold(bank, psect, line, bit_index, value, 1);
+  endfunction
+
+  function automatic int line_key(input int bank, input int psect, input int line);
+    return (bank << 20) | (psect << 10) | line;
+  endfunction
+
+  // Charge loss after a program. Once a program pulse has reached the line,
+  // the first strobe of it at a code at or below trigger_code moves the given
+  // cells to value before the read, so the program verify passes and a later
+  // read at the nominal code sees the drift. It fires once.
+  function automatic void set_drift(input int bank, input int psect, input int line,
+                                    input logic [CODE_W-1:0] cells, input real value,
+                                    input int trigger_code);
+    drift_t entry;
+    entry.cells      = cells;
+    entry.value      = value;
+    entry.code       = trigger_code;
+    entry.programmed = 1'b0;
+    drift[line_key(bank, psect, line)] = entry;
+  endfunction
+
+  function automatic void clear_drift();
+    drift.delete();
   endfunction
 
   function automatic logic [CODE_W-1:0] read_ideal(input int bank, input int psect, input int line,
@@ -351,6 +386,9 @@ module cbr_flash_model
     if (prog_prev[bank]) begin
       fm_program(bank, int'(address.psect), int'(address.line), pulse_mask[bank],
                  real'(pulse_cycles[bank]) / real'(prog_full_cycles));
+      if (drift.exists(line_key(bank, int'(address.psect), int'(address.line)))) begin
+        drift[line_key(bank, int'(address.psect), int'(address.line))].programmed = 1'b1;
+      end
     end
     if (erase_prev[bank]) begin
       fm_erase(bank, int'(address.psect), real'(pulse_cycles[bank]) / real'(erase_full_cycles));
@@ -567,6 +605,7 @@ module cbr_flash_model
       return;
     end
     address = maddr_t'(fm_addr[bank]);
+    apply_drift(bank, int'(address.psect), int'(address.line), int'(fm_ref_code[bank]));
     fm_read_line(bank, int'(address.psect), int'(address.line), int'(fm_ref_code[bank]),
                  noise_sigma, data);
     reads[bank]++;
@@ -591,6 +630,19 @@ module cbr_flash_model
       deliver(bank, read_gen[bank], delay, data);
     join_none
   endtask
+
+  function automatic void apply_drift(input int bank, input int psect, input int line,
+                                      input int code);
+    int key;
+    key = line_key(bank, psect, line);
+    if (!drift.exists(key) || !drift[key].programmed || code > drift[key].code) return;
+    for (int index = 0; index < CODE_W; index++) begin
+      if (drift[key].cells[index]) fm_force_threshold(bank, psect, line, index, drift[key].value, 0);
+    end
+    drift.delete(key);
+    drift_fired[bank]++;
+    $display("[%0t] MACRO drift of bank %0d sector %0d line %0d", $time, bank, psect, line);
+  endfunction
 
   task automatic deliver(input int bank, input int gen, input realtime delay,
                          input bit [CODE_W-1:0] data);
