@@ -522,6 +522,401 @@ module cbr_tb;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Refresh
+  // ---------------------------------------------------------------------------
+  // Macro activity by physical sector, from the pins
+  int  refresh_erase_starts[NUM_BANKS][PSECT_LAST+1];
+  int  refresh_prog_starts [NUM_BANKS][PSECT_LAST+1];
+  int  refresh_strobes     [NUM_BANKS][PSECT_LAST+1];
+  bit  refresh_prog_on     [NUM_BANKS];
+  bit  refresh_erase_on    [NUM_BANKS];
+  int  refresh_mark_before [NUM_BANKS][PSECT_LAST+1];
+  int  refresh_mark_after  [NUM_BANKS][PSECT_LAST+1];
+  int  refresh_ok_count = 0;
+  bit  refresh_traffic_stop;
+  int  refresh_traffic_reads;
+  int  refresh_traffic_wrong;
+
+  always @(posedge clk) begin
+    maddr_t address;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      address = maddr_t'(fm_addr[bank]);
+      if (rst_n === 1'b1 && !$isunknown(address) && int'(address.psect) <= PSECT_LAST) begin
+        if (fm_prog_en[bank] === 1'b1 && !refresh_prog_on[bank]) begin
+          refresh_prog_starts[bank][address.psect]++;
+        end
+        if (fm_erase_en[bank] === 1'b1 && !refresh_erase_on[bank]) begin
+          refresh_erase_starts[bank][address.psect]++;
+        end
+        if (fm_rd_strobe[bank] === 1'b1) refresh_strobes[bank][address.psect]++;
+      end
+      refresh_prog_on[bank]  = fm_prog_en[bank] === 1'b1;
+      refresh_erase_on[bank] = fm_erase_en[bank] === 1'b1;
+    end
+  end
+
+  always @(posedge rst_n) refresh_ok_count = 0;
+
+  task automatic refresh_reg_write(input logic [11:0] addr, input logic [31:0] data,
+                                   input bit expect_refused, input string tag);
+    logic slverr;
+    u_apb.write(addr, data, 4'hF, slverr);
+    check_eq(slverr, expect_refused, {tag, expect_refused ? " refused" : " accepted"});
+  endtask
+
+  task automatic refresh_reg_poll(input logic [11:0] addr, output logic [31:0] data,
+                                  input string tag, output logic slverr);
+    u_apb.read(addr, data, slverr);
+    check_eq(slverr, 1'b0, $sformatf("%s read of %h accepted", tag, addr));
+  endtask
+
+  task automatic refresh_reg_read(input logic [11:0] addr, output logic [31:0] data,
+                                  input string tag);
+    logic slverr;
+    refresh_reg_poll(addr, data, tag, slverr);
+  endtask
+
+  // Threshold, AUTO_REFRESH, and cleared interrupt bits
+  task automatic refresh_setup(input int threshold, input bit auto_refresh);
+    refresh_reg_write(cbr_regs_pkg::DISTURB_THRESHOLD_OFFSET, 32'(threshold), 1'b0,
+                      "DISTURB_THRESHOLD");
+    refresh_reg_write(cbr_regs_pkg::DISTURB_CTRL_OFFSET, 32'(auto_refresh), 1'b0, "DISTURB_CTRL");
+    refresh_reg_write(cbr_regs_pkg::IRQ_RAW_OFFSET, '1, 1'b0, "IRQ_RAW clear");
+  endtask
+
+  // Manual refresh through REPAIR_CTRL with MODE REFRESH
+  task automatic refresh_start(input int bank, input int lsect, input bit expect_refused = 1'b0);
+    logic [31:0] value;
+    value = cbr_regs_pkg::REPAIR_CTRL_START_MASK
+          | (32'(bank) << cbr_regs_pkg::REPAIR_CTRL_BANK_LSB)
+          | (32'(lsect) << cbr_regs_pkg::REPAIR_CTRL_SECT_LSB)
+          | (32'(cbr_regs_pkg::REPAIR_CTRL_MODE_REFRESH) << cbr_regs_pkg::REPAIR_CTRL_MODE_LSB);
+    refresh_reg_write(cbr_regs_pkg::REPAIR_CTRL_OFFSET, value, expect_refused, $sformatf(
+                      "refresh start bank %0d sector %0d", bank, lsect));
+  endtask
+
+  // Polls REFRESH_STATUS until DONE with BUSY low. The strobe counts taken
+  // before the last poll that saw no end and after the one that saw it
+  // bracket the counts at the end, for disturb_check_cleared.
+  task automatic refresh_wait(output logic [31:0] status, input string tag,
+                              input int timeout = 3_000_000);
+    longint unsigned start;
+    logic            slverr;
+    int              prior[NUM_BANKS][PSECT_LAST+1];
+    start = cycle;
+    refresh_mark_before = refresh_strobes;
+    do begin
+      prior = refresh_strobes;
+      refresh_reg_poll(cbr_regs_pkg::REFRESH_STATUS_OFFSET, status, tag, slverr);
+      if (slverr !== 1'b0) break;
+      if (status[cbr_regs_pkg::REFRESH_STATUS_DONE_LSB] !== 1'b1) begin
+        refresh_mark_before = prior;
+        wait_cycles(64);
+      end
+    end while (status[cbr_regs_pkg::REFRESH_STATUS_DONE_LSB] !== 1'b1 && cycle - start < timeout);
+    refresh_mark_after = refresh_strobes;
+    check(status[cbr_regs_pkg::REFRESH_STATUS_DONE_LSB] === 1'b1
+          && status[cbr_regs_pkg::REFRESH_STATUS_BUSY_LSB] === 1'b0, $sformatf(
+          "%s refresh ended within %0d cycles", tag, timeout));
+  endtask
+
+  // Waits until REFRESH_STATUS shows a refresh pending or running
+  task automatic refresh_wait_busy(input string tag, input int timeout = 200_000);
+    logic [31:0]     status;
+    logic            slverr;
+    longint unsigned start;
+    start = cycle;
+    do begin
+      refresh_reg_poll(cbr_regs_pkg::REFRESH_STATUS_OFFSET, status, tag, slverr);
+      if (slverr !== 1'b0) break;
+      if (status[cbr_regs_pkg::REFRESH_STATUS_BUSY_LSB] !== 1'b1) wait_cycles(16);
+    end while (status[cbr_regs_pkg::REFRESH_STATUS_BUSY_LSB] !== 1'b1 && cycle - start < timeout);
+    check(status[cbr_regs_pkg::REFRESH_STATUS_BUSY_LSB] === 1'b1, $sformatf(
+          "%s refresh busy within %0d cycles", tag, timeout));
+  endtask
+
+  // REFRESH_STATUS and REPAIR_STATUS against a prediction. SPARE is compared
+  // after OK and FAIL_LINE after UNCORRECTABLE only.
+  task automatic refresh_check_status(input cbr_ref_pkg::refresh_predict_t expected,
+                                      input string tag);
+    logic [31:0] value;
+    int          status_seen;
+    refresh_reg_read(cbr_regs_pkg::REFRESH_STATUS_OFFSET, value, tag);
+    check_eq(value[cbr_regs_pkg::REFRESH_STATUS_DONE_LSB], 1'b1, {tag, " REFRESH_STATUS.DONE"});
+    check_eq(value[cbr_regs_pkg::REFRESH_STATUS_BUSY_LSB], 1'b0, {tag, " REFRESH_STATUS.BUSY"});
+    status_seen = int'((value & cbr_regs_pkg::REFRESH_STATUS_STATUS_MASK)
+                       >> cbr_regs_pkg::REFRESH_STATUS_STATUS_LSB);
+    check_eq(status_seen, int'(expected.status), $sformatf(
+             "%s REFRESH_STATUS.STATUS (expected %s)", tag, expected.status.name()));
+    check_eq((value & cbr_regs_pkg::REFRESH_STATUS_RETIRED_MASK)
+             >> cbr_regs_pkg::REFRESH_STATUS_RETIRED_LSB, expected.retired, {
+             tag, " REFRESH_STATUS.RETIRED"});
+    if (expected.status == cbr_ref_pkg::REFRESH_OK) begin
+      check_eq((value & cbr_regs_pkg::REFRESH_STATUS_SPARE_MASK)
+               >> cbr_regs_pkg::REFRESH_STATUS_SPARE_LSB, expected.spare, {
+               tag, " REFRESH_STATUS.SPARE"});
+    end
+    if (expected.status == cbr_ref_pkg::REFRESH_UNCORRECTABLE) begin
+      check_eq((value & cbr_regs_pkg::REFRESH_STATUS_FAIL_LINE_MASK)
+               >> cbr_regs_pkg::REFRESH_STATUS_FAIL_LINE_LSB, expected.fail_line, {
+               tag, " REFRESH_STATUS.FAIL_LINE"});
+    end
+    refresh_reg_read(cbr_regs_pkg::REPAIR_STATUS_OFFSET, value, tag);
+    check_eq(value[cbr_regs_pkg::REPAIR_STATUS_DONE_LSB], 1'b1, {tag, " REPAIR_STATUS.DONE"});
+    check_eq((value & cbr_regs_pkg::REPAIR_STATUS_STATUS_MASK)
+             >> cbr_regs_pkg::REPAIR_STATUS_STATUS_LSB, int'(expected.status), {
+             tag, " REPAIR_STATUS.STATUS"});
+  endtask
+
+  // REFRESH_LAST, REFRESH_COUNT and REPAIR_CMD of the refresh that ended
+  task automatic refresh_check_last(input int bank, input int id, input bit queued,
+                                    input cbr_ref_pkg::refresh_predict_t expected,
+                                    input string tag);
+    logic [31:0] value;
+    logic [31:0] word;
+    word = (32'(queued) << cbr_regs_pkg::REFRESH_LAST_AUTO_LSB)
+         | (32'(bank) << cbr_regs_pkg::REFRESH_LAST_BANK_LSB)
+         | (32'(expected.source) << cbr_regs_pkg::REFRESH_LAST_SOURCE_LSB)
+         | 32'(expected.lsect < 0 ? 0 : expected.lsect);
+    refresh_reg_read(cbr_regs_pkg::REFRESH_LAST_OFFSET, value, tag);
+    check_eq(value, word, {tag, " REFRESH_LAST"});
+    refresh_reg_read(cbr_regs_pkg::REFRESH_COUNT_OFFSET, value, tag);
+    check_eq(value, 32'(refresh_ok_count), {tag, " REFRESH_COUNT"});
+    word = (32'(queued) << cbr_regs_pkg::REPAIR_CMD_AUTO_LSB)
+         | (32'(queued) << cbr_regs_pkg::REPAIR_CMD_QUEUED_LSB)
+         | (32'(bank) << cbr_regs_pkg::REPAIR_CMD_BANK_LSB)
+         | (32'(id) << cbr_regs_pkg::REPAIR_CMD_SECT_LSB)
+         | (32'(cbr_regs_pkg::REPAIR_CMD_MODE_REFRESH) << cbr_regs_pkg::REPAIR_CMD_MODE_LSB);
+    refresh_reg_read(cbr_regs_pkg::REPAIR_CMD_OFFSET, value, tag);
+    check_eq(value & ~cbr_regs_pkg::REPAIR_CMD_LINE_MASK, word, {tag, " REPAIR_CMD"});
+  endtask
+
+  // Refresh interrupt bits, which relocation bits must not join, then cleared
+  task automatic refresh_check_irq(input bit expect_done, input bit expect_failed,
+                                   input string tag);
+    logic [31:0] value;
+    refresh_reg_read(cbr_regs_pkg::IRQ_RAW_OFFSET, value, tag);
+    check_eq(value[cbr_regs_pkg::IRQ_RAW_REFRESH_DONE_LSB], expect_done, {
+             tag, " IRQ_RAW.REFRESH_DONE"});
+    check_eq(value[cbr_regs_pkg::IRQ_RAW_REFRESH_FAILED_LSB], expect_failed, {
+             tag, " IRQ_RAW.REFRESH_FAILED"});
+    check_eq(value[cbr_regs_pkg::IRQ_RAW_REPAIR_DONE_LSB], 1'b0, {tag, " IRQ_RAW.REPAIR_DONE"});
+    check_eq(value[cbr_regs_pkg::IRQ_RAW_REPAIR_FAILED_LSB], 1'b0, {
+             tag, " IRQ_RAW.REPAIR_FAILED"});
+    refresh_reg_write(cbr_regs_pkg::IRQ_RAW_OFFSET, cbr_regs_pkg::IRQ_RAW_REFRESH_DONE_MASK
+                      | cbr_regs_pkg::IRQ_RAW_REFRESH_FAILED_MASK, 1'b0, {tag, " IRQ_RAW clear"});
+  endtask
+
+  // Spare table through REC_SPARE
+  task automatic refresh_read_table(input int bank, output logic [9:0] entries[SPARES],
+                                    input string tag);
+    logic [31:0] value;
+    for (int spare = 0; spare < SPARES; spare++) begin
+      refresh_reg_read(rec_register(cbr_regs_pkg::REC_SPARE_OFFSET, bank)
+                       + 12'(cbr_regs_pkg::REC_SPARE_STEP * spare), value, tag);
+      entries[spare] = value[9:0];
+    end
+  endtask
+
+  // REC_SPARE and the CAM against a table. The sector of a free or retired
+  // spare carries no meaning, and the CAM maps states 1 and 3.
+  task automatic refresh_check_table(input int bank, input logic [9:0] expected[SPARES],
+                                     input string tag);
+    logic [ 9:0] seen  [SPARES];
+    logic [31:0] value;
+    bit          in_use;
+    refresh_read_table(bank, seen, tag);
+    for (int spare = 0; spare < SPARES; spare++) begin
+      in_use = ref_model.state_in_use(expected[spare][9:8]);
+      check_eq(seen[spare][9:8], expected[spare][9:8], $sformatf("%s REC_SPARE%0d state", tag,
+                                                                 spare));
+      if (in_use) begin
+        check_eq(seen[spare][7:0], expected[spare][7:0], $sformatf("%s REC_SPARE%0d sector", tag,
+                                                                   spare));
+      end
+      refresh_reg_read(cbr_regs_pkg::CAM_ENTRY_OFFSET
+                       + 12'(cbr_regs_pkg::CAM_ENTRY_STEP * (SPARES * bank + spare)), value, tag);
+      check_eq(value[cbr_regs_pkg::CAM_ENTRY_VALID_LSB], in_use, $sformatf(
+               "%s CAM entry %0d valid", tag, SPARES * bank + spare));
+      if (in_use) begin
+        check_eq(value[7:0], expected[spare][7:0], $sformatf("%s CAM entry %0d sector", tag,
+                                                             SPARES * bank + spare));
+      end
+    end
+  endtask
+
+  // Counter read through DISTURB_SEL. VALID must rise within 16 cycles.
+  task automatic disturb_read(input int bank, input int psect, output int count, output bit pending,
+                              input string tag);
+    logic [31:0]     value;
+    logic            slverr;
+    longint unsigned start;
+    refresh_reg_write(cbr_regs_pkg::DISTURB_SEL_OFFSET, (32'(bank) << cbr_regs_pkg::DISTURB_SEL_BANK_LSB)
+                      | 32'(psect), 1'b0, {tag, " DISTURB_SEL"});
+    start = cycle;
+    do begin
+      refresh_reg_poll(cbr_regs_pkg::DISTURB_SEL_OFFSET, value, tag, slverr);
+      if (slverr !== 1'b0) break;
+    end while (value[cbr_regs_pkg::DISTURB_SEL_VALID_LSB] !== 1'b1 && cycle - start < 64);
+    check(value[cbr_regs_pkg::DISTURB_SEL_VALID_LSB] === 1'b1 && cycle - start <= 20, $sformatf(
+          "%s DISTURB_SEL.VALID of bank %0d sector %0d within 16 cycles", tag, bank, psect));
+    refresh_reg_read(cbr_regs_pkg::DISTURB_COUNT_OFFSET, value, tag);
+    count   = int'(value & cbr_regs_pkg::DISTURB_COUNT_COUNT_MASK);
+    pending = value[cbr_regs_pkg::DISTURB_COUNT_PENDING_LSB];
+  endtask
+
+  task automatic disturb_check(input int bank, input int psect, input int count,
+                               input bit pending, input string tag);
+    int count_seen;
+    bit pending_seen;
+    disturb_read(bank, psect, count_seen, pending_seen, tag);
+    check_eq(count_seen, count, $sformatf("%s count of bank %0d sector %0d", tag, bank, psect));
+    check_eq(pending_seen, pending, $sformatf("%s pending of bank %0d sector %0d", tag, bank,
+                                              psect));
+  endtask
+
+  // Count of a sector cleared at the end of the last refresh and counting
+  // again since. The reads after the end lie between the two marks.
+  task automatic disturb_check_cleared(input int bank, input int psect, input string tag);
+    int count_seen;
+    bit pending_seen;
+    int lowest;
+    int highest;
+    disturb_read(bank, psect, count_seen, pending_seen, tag);
+    lowest  = refresh_strobes[bank][psect] - refresh_mark_after[bank][psect];
+    highest = refresh_strobes[bank][psect] - refresh_mark_before[bank][psect];
+    check(count_seen >= lowest && count_seen <= highest, $sformatf(
+          "%s count of bank %0d sector %0d cleared at the end: %0d, expected %0d to %0d", tag,
+          bank, psect, count_seen, lowest, highest));
+    check_eq(pending_seen, 1'b0, $sformatf("%s pending of bank %0d sector %0d", tag, bank, psect));
+  endtask
+
+  // The records a refresh committed, read from the log by the model. first
+  // is the slot the first of them must take.
+  function automatic void refresh_check_records(input int bank, input int first,
+                                                input cbr_ref_pkg::refresh_predict_t expected,
+                                                input string tag);
+    cbr_ref_pkg::slot_result_t slot;
+    logic [9:0]                entry;
+    for (int index = 0; index < expected.records; index++) begin
+      slot = ref_model.read_slot(bank, first + index, ref_model.active_sector[bank]);
+      check(slot.accepted, $sformatf("%s record %0d in slot %0d", tag, index, first + index));
+      if (!slot.accepted) continue;
+      for (int spare = 0; spare < SPARES; spare++) begin
+        entry = slot.voted[32+10*spare+:10];
+        check_eq(entry[9:8], expected.record_table[index][spare][9:8], $sformatf(
+                 "%s record %0d spare %0d state", tag, index, spare));
+        if (ref_model.state_in_use(entry[9:8])) begin
+          check_eq(entry[7:0], expected.record_table[index][spare][7:0], $sformatf(
+                   "%s record %0d spare %0d sector", tag, index, spare));
+        end
+      end
+    end
+    check_eq(ref_model.next_record_slot(bank), first + expected.records, {
+             tag, " next record slot"});
+  endfunction
+
+  // Corrected data of every line of a logical sector, read by the model
+  // from the physical sector it maps now
+  function automatic void refresh_snapshot(input int bank, input int lsect,
+                                           output line_t lines[LINES]);
+    cbr_ref_pkg::decode_t result;
+    int                   psect;
+    psect = ref_model.phys_sector(bank, lsect);
+    for (int line = 0; line < LINES; line++) begin
+      result = ref_model.decode(ref_model.read_cells(bank, psect, line,
+                                                     ref_model.nominal_code(bank)));
+      lines[line] = result.data;
+    end
+  endfunction
+
+  // One host read of every line, rotating through the words, against the
+  // snapshot and, when the model's mapping is current, its own prediction
+  task automatic refresh_check_sector(input int bank, input int lsect, input line_t lines[LINES],
+                                      input bit use_model, input string tag);
+    cbr_ref_pkg::host_result_t        predicted;
+    logic                      [31:0] addr;
+    logic                      [31:0] data;
+    logic                             resp;
+    int                               cycles;
+    int                               wrong;
+    wrong = 0;
+    for (int line = 0; line < LINES; line++) begin
+      addr = {10'd0, 1'(bank), 8'(lsect), 9'(line), 2'(line % 4), 2'b00};
+      if (use_model) predicted = ref_model.host_read(addr);
+      u_ahb.read(addr, 3'd2, data, resp, cycles);
+      if (resp !== 1'b0 || data !== lines[line][32*(line%4)+:32]
+          || (use_model && (predicted.resp !== 1'b0 || predicted.data !== data))) begin
+        wrong++;
+        if (wrong <= 4) begin
+          note($sformatf("%s @%h: resp %b data %h, expected %h", tag, addr, resp, data,
+                         lines[line][32*(line%4)+:32]));
+        end
+      end
+    end
+    check_eq(wrong, 0, {tag, ": lines that differ"});
+  endtask
+
+  // Host reads of a sector until refresh_traffic_stop, each word against the
+  // snapshot. The mapping moves under these reads, so the model's own
+  // buffers are not used.
+  task automatic refresh_traffic(input int bank, input int lsect, input line_t lines[LINES],
+                                 input int unsigned pattern_seed);
+    logic [31:0] addr;
+    logic [31:0] data;
+    logic        resp;
+    int          cycles;
+    int          line;
+    int unsigned state;
+    state = pattern_seed | 1;
+    refresh_traffic_reads = 0;
+    refresh_traffic_wrong = 0;
+    while (!refresh_traffic_stop) begin
+      state = state * 32'd1664525 + 32'd1013904223;
+      line  = int'(state >> 8) % LINES;
+      addr  = {10'd0, 1'(bank), 8'(lsect), 9'(line), 2'(state >> 20), 2'b00};
+      u_ahb.read(addr, 3'd2, data, resp, cycles);
+      refresh_traffic_reads++;
+      if (resp !== 1'b0 || data !== lines[line][32*addr[3:2]+:32]) begin
+        refresh_traffic_wrong++;
+        if (refresh_traffic_wrong <= 4) begin
+          note($sformatf("host read during the refresh @%h: resp %b data %h, expected %h", addr,
+                         resp, data, lines[line][32*addr[3:2]+:32]));
+        end
+      end
+      if (state[3:0] == 4'd0) wait_cycles(int'(state[11:4]));
+    end
+  endtask
+
+  // Runs a refresh to its end with host reads of the sector alongside
+  task automatic refresh_run_with_reads(input int bank, input int lsect, input line_t lines[LINES],
+                                        output logic [31:0] status, input string tag,
+                                        input int unsigned pattern_seed = 1);
+    refresh_traffic_stop = 1'b0;
+    fork
+      refresh_traffic(bank, lsect, lines, pattern_seed);
+      begin
+        refresh_wait(status, tag);
+        refresh_traffic_stop = 1'b1;
+      end
+    join
+    check(refresh_traffic_reads > 0, {tag, ": host reads ran during the refresh"});
+    check_eq(refresh_traffic_wrong, 0, {tag, ": host reads during the refresh that differ"});
+    if (verbose) note($sformatf("%s: %0d host reads during the refresh", tag,
+                                refresh_traffic_reads));
+  endtask
+
+  // The model learns of the commits from the cells, and of the refresh turn
+  // and REFRESH_COUNT from the prediction.
+  function automatic void refresh_model_commit(input int bank,
+                                               input cbr_ref_pkg::refresh_predict_t expected);
+    ref_model.boot_load(bank);
+    ref_model.buffer_invalidate(bank);
+    ref_model.refresh_commit(bank, expected);
+    if (expected.status == cbr_ref_pkg::REFRESH_OK) refresh_ok_count++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Temperature trim
   // ---------------------------------------------------------------------------
   // The trim model follows the sensor from the pins and the registers from
