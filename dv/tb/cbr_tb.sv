@@ -775,6 +775,48 @@ module cbr_tb;
                                               psect));
   endtask
 
+  // DISTURB_QUEUE and the entries of one bank, head first
+  task automatic disturb_check_queue(input int bank, input int entries[$], input string tag);
+    logic [31:0] value;
+    refresh_reg_read(cbr_regs_pkg::DISTURB_QUEUE_OFFSET, value, tag);
+    check_eq((value >> (4 * bank)) & 32'h7, entries.size(), $sformatf(
+             "%s DISTURB_QUEUE count of bank %0d", tag, bank));
+    for (int entry = 0; entry < 4; entry++) begin
+      refresh_reg_read(cbr_regs_pkg::DISTURB_QUEUE_ENTRY_OFFSET
+                       + 12'(cbr_regs_pkg::DISTURB_QUEUE_ENTRY_STEP * (4 * bank + entry)), value,
+                       tag);
+      check_eq(value[31], entry < entries.size(), $sformatf(
+               "%s DISTURB_QUEUE_ENTRY bank %0d entry %0d valid", tag, bank, entry));
+      if (entry < entries.size()) begin
+        check_eq(value[8:0], entries[entry], $sformatf(
+                 "%s DISTURB_QUEUE_ENTRY bank %0d entry %0d sector", tag, bank, entry));
+      end
+    end
+  endtask
+
+  task automatic refresh_set_auto(input bit auto_refresh);
+    refresh_reg_write(cbr_regs_pkg::DISTURB_CTRL_OFFSET, 32'(auto_refresh), 1'b0, "DISTURB_CTRL");
+  endtask
+
+  // Host reads of count lines of a sector from first, each a miss
+  task automatic refresh_host_lines(input int bank, input int lsect, input int first,
+                                    input int count, input line_t lines[LINES], input string tag);
+    logic [31:0] addr;
+    logic [31:0] data;
+    logic        resp;
+    int          cycles;
+    int          wrong;
+    int          line;
+    wrong = 0;
+    for (int index = 0; index < count; index++) begin
+      line = (first + index) % LINES;
+      addr = {10'd0, 1'(bank), 8'(lsect), 9'(line), 2'(line % 4), 2'b00};
+      u_ahb.read(addr, 3'd2, data, resp, cycles);
+      if (refresh_word_wrong(lines[line], addr, data, resp)) wrong++;
+    end
+    check_eq(wrong, 0, {tag, ": host reads that differ"});
+  endtask
+
   // Count of a sector cleared at the end of the last refresh and counting
   // again since. The reads after the end lie between the two marks.
   task automatic disturb_check_cleared(input int bank, input int psect, input string tag);
@@ -817,7 +859,8 @@ module cbr_tb;
   endfunction
 
   // Corrected data of every line of a logical sector, read by the model
-  // from the physical sector it maps now
+  // from the physical sector it maps now. A line with a double error is
+  // left unknown, and a host read of it must end with ERROR.
   function automatic void refresh_snapshot(input int bank, input int lsect,
                                            output line_t lines[LINES]);
     cbr_ref_pkg::decode_t result;
@@ -826,9 +869,31 @@ module cbr_tb;
     for (int line = 0; line < LINES; line++) begin
       result = ref_model.decode(ref_model.read_cells(bank, psect, line,
                                                      ref_model.nominal_code(bank)));
-      lines[line] = result.data;
+      lines[line] = result.double_error ? 'x : result.data;
     end
   endfunction
+
+  function automatic bit refresh_word_wrong(input line_t expected, input logic [31:0] addr,
+                                            input logic [31:0] data, input logic resp);
+    if ($isunknown(expected)) return resp !== 1'b1;
+    return resp !== 1'b0 || data !== expected[32*addr[3:2]+:32];
+  endfunction
+
+  task automatic refresh_check_candidate(input int bank, input bit valid, input int lsect,
+                                         input int kind, input int line, input string tag);
+    logic [31:0] value;
+    refresh_reg_read(cbr_regs_pkg::PE_CAND_OFFSET + 12'(bank) * cbr_regs_pkg::PE_STRIDE, value,
+                     tag);
+    check_eq(value[cbr_regs_pkg::PE_CAND_VALID_LSB], valid, {tag, " PE_CAND.VALID"});
+    if (valid) begin
+      check_eq((value & cbr_regs_pkg::PE_CAND_LSECT_MASK) >> cbr_regs_pkg::PE_CAND_LSECT_LSB,
+               lsect, {tag, " PE_CAND.LSECT"});
+      check_eq((value & cbr_regs_pkg::PE_CAND_KIND_MASK) >> cbr_regs_pkg::PE_CAND_KIND_LSB, kind,
+               {tag, " PE_CAND.KIND"});
+      check_eq((value & cbr_regs_pkg::PE_CAND_LINE_MASK) >> cbr_regs_pkg::PE_CAND_LINE_LSB, line,
+               {tag, " PE_CAND.LINE"});
+    end
+  endtask
 
   // One host read of every line, rotating through the words, against the
   // snapshot and, when the model's mapping is current, its own prediction
@@ -845,8 +910,9 @@ module cbr_tb;
       addr = {10'd0, 1'(bank), 8'(lsect), 9'(line), 2'(line % 4), 2'b00};
       if (use_model) predicted = ref_model.host_read(addr);
       u_ahb.read(addr, 3'd2, data, resp, cycles);
-      if (resp !== 1'b0 || data !== lines[line][32*(line%4)+:32]
-          || (use_model && (predicted.resp !== 1'b0 || predicted.data !== data))) begin
+      if (refresh_word_wrong(lines[line], addr, data, resp)
+          || (use_model && (predicted.resp !== resp
+                            || (resp === 1'b0 && predicted.data !== data)))) begin
         wrong++;
         if (wrong <= 4) begin
           note($sformatf("%s @%h: resp %b data %h, expected %h", tag, addr, resp, data,
@@ -877,7 +943,7 @@ module cbr_tb;
       addr  = {10'd0, 1'(bank), 8'(lsect), 9'(line), 2'(state >> 20), 2'b00};
       u_ahb.read(addr, 3'd2, data, resp, cycles);
       refresh_traffic_reads++;
-      if (resp !== 1'b0 || data !== lines[line][32*addr[3:2]+:32]) begin
+      if (refresh_word_wrong(lines[line], addr, data, resp)) begin
         refresh_traffic_wrong++;
         if (refresh_traffic_wrong <= 4) begin
           note($sformatf("host read during the refresh @%h: resp %b data %h, expected %h", addr,
