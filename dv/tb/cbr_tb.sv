@@ -817,6 +817,28 @@ module cbr_tb;
     check_eq(wrong, 0, {tag, ": host reads that differ"});
   endtask
 
+  // Two reads of another sector, so the next reads of a sector all miss
+  task automatic refresh_flush_buffers(input int bank, input int other_lsect = 255);
+    int cycles;
+    for (int line = 0; line < 2; line++) begin
+      host_read_check({10'd0, 1'(bank), 8'(other_lsect), 9'(line), 4'd0}, "buffer flush", 1'b0,
+                      3'd2, cycles);
+    end
+  endtask
+
+  // Waits until REPAIR_CMD shows a refresh taken from a queue
+  task automatic refresh_wait_queued_issue(input string tag, input int timeout = 200_000);
+    logic [31:0]     value;
+    longint unsigned start;
+    start = cycle;
+    do begin
+      refresh_reg_read(cbr_regs_pkg::REPAIR_CMD_OFFSET, value, tag);
+      if (value[cbr_regs_pkg::REPAIR_CMD_QUEUED_LSB] !== 1'b1) wait_cycles(16);
+    end while (value[cbr_regs_pkg::REPAIR_CMD_QUEUED_LSB] !== 1'b1 && cycle - start < timeout);
+    check(value[cbr_regs_pkg::REPAIR_CMD_QUEUED_LSB] === 1'b1, $sformatf(
+          "%s queue head taken within %0d cycles", tag, timeout));
+  endtask
+
   // Count of a sector cleared at the end of the last refresh and counting
   // again since. The reads after the end lie between the two marks.
   task automatic disturb_check_cleared(input int bank, input int psect, input string tag);
