@@ -255,6 +255,64 @@ requires the same outcome on the next boot. A cut in the erase, in the trim
 area write or in copy 0 must leave the old sector active with every slot of its
 log intact.
 
+The refresh tests predict each refresh with the reference model, which resolves
+the logical sector from a manual start or a queued physical sector, applies the
+drop rules, takes the refresh spares in turn and gives the records, the final
+spare table and the status for the faults the test has set up. Host reads of
+the sector run during every refresh and are compared with a snapshot of its
+data taken through the model before the start. After the end each test checks
+REFRESH_STATUS, REPAIR_STATUS, REFRESH_LAST, REFRESH_COUNT, REPAIR_CMD, the
+refresh and repair interrupt bits, REC_SPARE, the CAM, the records in the log
+and the erase pulses seen at the macro pins by physical sector. A counter
+cleared at the end is read through DISTURB_SEL and compared with the strobes
+seen at the pins after the end. A spare that loses charge after its program is
+made by the drift hook of the macro model, which moves chosen cells of a line
+to a set threshold at the first read at or below the nominal code that follows
+a program pulse of that line.
+
+==================  ==========================================================================
+Test                Checks
+==================  ==========================================================================
+refresh_main        Two manual refreshes of sectors on their main sectors in a bank with a
+                    retired and a mapped spare. The first takes spare 0 after the reset
+                    turn of 7 and the second spare 2, past the retired spare 1. Both records
+                    of each refresh (the spare in state 3, then free), the main sector
+                    erased, its counter cleared at the end and counting again, and the data
+                    after a reboot.
+refresh_home        A sector on a spare in state 3, preloaded, with every other spare
+                    mapped or retired. It goes home in one record with no spare erased, the
+                    spare is freed and its counter is 0 after the end.
+refresh_spare       A sector on a spare in state 1 moves to spare 2, past a mapped and a
+                    retired spare, then to spare 3. The old spare is freed, the main sector
+                    is not erased and the old spare's counter is 0 after the end.
+refresh_auto        With AUTO_REFRESH and a threshold of 40, host reads of a main sector
+                    and then of a sector on a spare in state 1 cross it. The count and
+                    pending flag below, at and above the threshold, one queue entry only,
+                    the head taken with REPAIR_CMD showing QUEUED and the physical sector,
+                    and an empty queue after the end.
+refresh_weak_spare  Spare 0 drifts after its program and the read-back finds a double
+                    error, so it is retired and spare 1 is used. A sector on a spare in
+                    state 1 then meets spare 2, which cannot be erased, and moves to spare
+                    3. The records show the retirements, also after a reboot.
+refresh_keep        Main sectors that fail the copy back in the erase, in the program and
+                    in the read-back (drift). Each ends KEPT_ON_SPARE with the sector on its
+                    spare in state 1, REFRESH_FAILED and the main sector's counter cleared.
+refresh_no_spare    A main-sector refresh with no free spare ends NO_SPARE with no record
+                    and no erase, REFRESH_FAILED and the counter cleared. From the queue it
+                    ends the same way, and the sector is queued again only at the next
+                    crossing of the threshold.
+refresh_double      A double error in a source line gives UNCORRECTABLE with FAIL_LINE, the
+                    mapping unchanged and the sector as the SCAN_UNCORRECTABLE candidate. A
+                    program that ends EXHAUSTED leaves a PATCH candidate, a refresh of that
+                    sector is DROPPED with no interrupt, no erase and its counter unchanged,
+                    and a double error of another sector of that bank keeps the candidate.
+==================  ==========================================================================
+
+Two outcomes are not given by the interface specification and the model
+assumes them. A refresh that ends UNCORRECTABLE after it took a spare still
+moves the refresh turn to that spare, and REFRESH_STATUS.SPARE is compared
+after status OK only. No test depends on the first of them.
+
 In corner_suspend_patrol an APB write and a bridge request start a scan
 together while a patrol scan runs and an erase of another sector of the bank
 is suspended by host reads. The ports do not show the cycle in which a bridge
