@@ -128,7 +128,7 @@ module cbr_test;
                                    PE_CAND_KIND_SCAN_UNCORRECTABLE, 0, "double error");
     cbr_tb.check_eq(cbr_tb.ref_model.phys_sector(DOUBLE_BANK, DOUBLE_SECTOR), DOUBLE_SECTOR,
                     "model: mapping unchanged");
-    cbr_tb.disturb_check(DOUBLE_BANK, DOUBLE_SECTOR, 0, 1'b0, "double error source cleared");
+    cbr_tb.disturb_check_cleared(DOUBLE_BANK, DOUBLE_SECTOR, "double error source");
     cbr_tb.refresh_check_sector(DOUBLE_BANK, DOUBLE_SECTOR, double_lines, 1'b1,
                                 "double error after");
 
