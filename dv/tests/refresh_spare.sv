@@ -90,6 +90,9 @@ module cbr_test;
     cbr_tb.check_eq(cbr_tb.ref_model.phys_sector(BANK, SECTOR), spare_psect(3),
                     "model: on spare 3 after the reboot");
     cbr_tb.refresh_check_sector(BANK, SECTOR, lines, 1'b1, "after the reboot");
+
+    // the turn starts again at 7, so spare 0 and not spare 4 comes next
+    run_refresh(0, 3, lines, 32'h63, "refresh after the reboot");
     cbr_tb.finish();
   end
 
