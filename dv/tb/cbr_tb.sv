@@ -528,6 +528,7 @@ module cbr_tb;
   int  refresh_erase_starts[NUM_BANKS][PSECT_LAST+1];
   int  refresh_prog_starts [NUM_BANKS][PSECT_LAST+1];
   int  refresh_strobes     [NUM_BANKS][PSECT_LAST+1];
+  int  refresh_erase_cycles[NUM_BANKS][PSECT_LAST+1];
   bit  refresh_prog_on     [NUM_BANKS];
   bit  refresh_erase_on    [NUM_BANKS];
   int  refresh_mark_before [NUM_BANKS][PSECT_LAST+1];
@@ -549,6 +550,7 @@ module cbr_tb;
           refresh_erase_starts[bank][address.psect]++;
         end
         if (fm_rd_strobe[bank] === 1'b1) refresh_strobes[bank][address.psect]++;
+        if (fm_erase_en[bank] === 1'b1) refresh_erase_cycles[bank][address.psect]++;
       end
       refresh_prog_on[bank]  = fm_prog_en[bank] === 1'b1;
       refresh_erase_on[bank] = fm_erase_en[bank] === 1'b1;
@@ -576,8 +578,15 @@ module cbr_tb;
     refresh_reg_poll(addr, data, tag, slverr);
   endtask
 
-  // Threshold, AUTO_REFRESH, and cleared interrupt bits
+  // Threshold, AUTO_REFRESH, erase limit and cleared interrupt bits. A whole
+  // sector of random data can take 15 erase pulses in the macro model, one
+  // below the reset limit, so the limit is raised and only the stuck cells
+  // that a test plants exhaust an erase.
+  localparam int REFRESH_ERASE_LIMIT = 32;
+
   task automatic refresh_setup(input int threshold, input bit auto_refresh);
+    refresh_reg_write(cbr_regs_pkg::CFG_ERASE_MAX_PULSES_OFFSET, REFRESH_ERASE_LIMIT, 1'b0,
+                      "CFG_ERASE_MAX_PULSES");
     refresh_reg_write(cbr_regs_pkg::DISTURB_THRESHOLD_OFFSET, 32'(threshold), 1'b0,
                       "DISTURB_THRESHOLD");
     refresh_reg_write(cbr_regs_pkg::DISTURB_CTRL_OFFSET, 32'(auto_refresh), 1'b0, "DISTURB_CTRL");
@@ -599,7 +608,7 @@ module cbr_tb;
   // before the last poll that saw no end and after the one that saw it
   // bracket the counts at the end, for disturb_check_cleared.
   task automatic refresh_wait(output logic [31:0] status, input string tag,
-                              input int timeout = 3_000_000);
+                              input int timeout = 5_000_000);
     longint unsigned start;
     logic            slverr;
     int              prior[NUM_BANKS][PSECT_LAST+1];
@@ -972,7 +981,9 @@ module cbr_tb;
                          resp, data, lines[line][32*addr[3:2]+:32]));
         end
       end
-      if (state[3:0] == 4'd0) wait_cycles(int'(state[11:4]));
+      // A read every 14 cycles or so starves the verify code changes of the
+      // engine for a long time, so the reads are spread out.
+      wait_cycles(64 + int'(state[9:2]));
     end
   endtask
 

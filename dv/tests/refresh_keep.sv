@@ -10,7 +10,6 @@ module cbr_test;
   localparam int PROGRAM_SECTOR = 111;
   localparam int DRIFT_SECTOR = 112;
   localparam int WEAK_LINE = 40;
-  localparam int ERASE_LIMIT = 4;
 
   // First cell of a line that the given codeword holds at the given value
   function automatic int cell_at(input logic [CODE_W-1:0] codeword, input bit value,
@@ -90,8 +89,6 @@ module cbr_test;
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
     cbr_tb.refresh_setup(0, 1'b0);
-    cbr_tb.refresh_reg_write(cbr_regs_pkg::CFG_ERASE_MAX_PULSES_OFFSET, ERASE_LIMIT, 1'b0,
-                             "CFG_ERASE_MAX_PULSES");
     cbr_tb.refresh_snapshot(BANK, ERASE_SECTOR, erase_lines);
     cbr_tb.refresh_snapshot(BANK, PROGRAM_SECTOR, program_lines);
     cbr_tb.refresh_snapshot(BANK, DRIFT_SECTOR, drift_lines);

@@ -12,7 +12,6 @@ module cbr_test;
   localparam int MAPPED_SPARE = 5;
   localparam int UNERASABLE_SPARE = 2;
   localparam int DRIFT_LINE = 17;
-  localparam int ERASE_LIMIT = 4;
 
   task automatic run_refresh(input int sector, input cbr_ref_pkg::refresh_faults_t faults,
                              input line_t lines[LINES], input int unsigned seed,
@@ -56,8 +55,6 @@ module cbr_test;
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
     cbr_tb.refresh_setup(0, 1'b0);
-    cbr_tb.refresh_reg_write(cbr_regs_pkg::CFG_ERASE_MAX_PULSES_OFFSET, ERASE_LIMIT, 1'b0,
-                             "CFG_ERASE_MAX_PULSES");
     cbr_tb.refresh_snapshot(BANK, SECTOR, lines);
     cbr_tb.refresh_snapshot(BANK, SPARE_SECTOR, spare_lines);
 
@@ -91,11 +88,12 @@ module cbr_test;
     // A sector on spare 5 moves on; spare 2, next in turn, cannot be erased
     faults                = cbr_tb.ref_model.no_faults();
     faults.failing_spares = 8'(1 << UNERASABLE_SPARE);
-    erases_before         = cbr_tb.refresh_erase_starts[BANK][spare_psect(UNERASABLE_SPARE)];
+    erases_before         = cbr_tb.refresh_erase_cycles[BANK][spare_psect(UNERASABLE_SPARE)];
     run_refresh(SPARE_SECTOR, faults, spare_lines, 32'h92, expected, "unerasable spare");
     cbr_tb.check_eq(expected.spare, 3, "model: spare after the unerasable one");
-    cbr_tb.check_eq(cbr_tb.refresh_erase_starts[BANK][spare_psect(UNERASABLE_SPARE)]
-                    - erases_before, ERASE_LIMIT, "unerasable spare got the erase limit");
+    cbr_tb.check_eq(cbr_tb.refresh_erase_cycles[BANK][spare_psect(UNERASABLE_SPARE)]
+                    - erases_before, cbr_tb.REFRESH_ERASE_LIMIT * int'(cbr_regs_pkg::CFG_ERASE_PULSE_RESET),
+                    "unerasable spare got the erase limit in whole pulses");
 
     // retirements stay after a reboot
     cbr_tb.reset_dut();
