@@ -268,7 +268,11 @@ cleared at the end is read through DISTURB_SEL and compared with the strobes
 seen at the pins after the end. A spare that loses charge after its program is
 made by the drift hook of the macro model, which moves chosen cells of a line
 to a set threshold at the first read at or below the nominal code that follows
-a program pulse of that line.
+a program pulse of that line. The refresh tests set ERASE_MAX_PULSES to 32,
+because a whole sector of random data can take up to 15 erase pulses in the
+macro model, and only the stuck cells a test plants may exhaust an erase. The
+host reads during a refresh come every 80 to 340 cycles, because back-to-back
+reads hold off the verify code changes of the engine for millions of cycles.
 
 ==================  ==========================================================================
 Test                Checks
