@@ -271,8 +271,8 @@ to a set threshold at the first read at or below the nominal code that follows
 a program pulse of that line. The refresh tests set ERASE_MAX_PULSES to 32,
 because a whole sector of random data can take up to 15 erase pulses in the
 macro model, and only the stuck cells a test plants may exhaust an erase. The
-host reads during a refresh come every 80 to 340 cycles, because back-to-back
-reads hold off the verify code changes of the engine for millions of cycles.
+host reads during a refresh come every 80 to 340 cycles, because with a read
+every 20 cycles or so a main-sector refresh took more than 3 million cycles.
 
 ==================  ==========================================================================
 Test                Checks
