@@ -145,6 +145,7 @@ module cbr_flash_model
     logic [CODE_W-1:0] cells;
     real               value;
     int                code;
+    int                skip;
     bit                programmed;
   } drift_t;
 
@@ -299,16 +300,18 @@ module cbr_flash_model
   endfunction
 
   // Charge loss after a program. Once a program pulse has reached the line,
-  // the first strobe of it at a code at or below trigger_code moves the given
-  // cells to value before the read, so the program verify passes and a later
-  // read at the nominal code sees the drift. It fires once.
+  // the first strobe of it at a code at or below trigger_code after skip such
+  // strobes moves the given cells to value before the read, so the program
+  // verify passes and a later read at the nominal code sees the drift. It
+  // fires once.
   function automatic void set_drift(input int bank, input int psect, input int line,
                                     input logic [CODE_W-1:0] cells, input real value,
-                                    input int trigger_code);
+                                    input int trigger_code, input int skip = 0);
     drift_t entry;
     entry.cells      = cells;
     entry.value      = value;
     entry.code       = trigger_code;
+    entry.skip       = skip;
     entry.programmed = 1'b0;
     drift[line_key(bank, psect, line)] = entry;
   endfunction
@@ -636,6 +639,10 @@ module cbr_flash_model
     int key;
     key = line_key(bank, psect, line);
     if (!drift.exists(key) || !drift[key].programmed || code > drift[key].code) return;
+    if (drift[key].skip > 0) begin
+      drift[key].skip--;
+      return;
+    end
     for (int index = 0; index < CODE_W; index++) begin
       if (drift[key].cells[index]) fm_force_threshold(bank, psect, line, index, drift[key].value, 0);
     end
