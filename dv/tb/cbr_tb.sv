@@ -535,6 +535,7 @@ module cbr_tb;
   int  refresh_mark_after  [NUM_BANKS][PSECT_LAST+1];
   int  refresh_ok_count = 0;
   bit  refresh_traffic_stop;
+  int  refresh_traffic_skip_line = -1;
   int  refresh_traffic_reads;
   int  refresh_traffic_wrong;
 
@@ -971,6 +972,7 @@ module cbr_tb;
     while (!refresh_traffic_stop) begin
       state = state * 32'd1664525 + 32'd1013904223;
       line  = int'(state >> 8) % LINES;
+      if (line == refresh_traffic_skip_line) line = (line + 1) % LINES;
       addr  = {10'd0, 1'(bank), 8'(lsect), 9'(line), 2'(state >> 20), 2'b00};
       u_ahb.read(addr, 3'd2, data, resp, cycles);
       refresh_traffic_reads++;
