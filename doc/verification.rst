@@ -268,7 +268,8 @@ cleared at the end is read through DISTURB_SEL and compared with the strobes
 seen at the pins after the end. A spare that loses charge after its program is
 made by the drift hook of the macro model, which moves chosen cells of a line
 to a set threshold at the first read at or below the nominal code that follows
-a program pulse of that line. The refresh tests set ERASE_MAX_PULSES to 32,
+a program pulse of that line, or at a later such read when the test asks for
+it. The refresh tests set ERASE_MAX_PULSES to 32,
 because a whole sector of random data can take up to 15 erase pulses in the
 macro model, and only the stuck cells a test plants may exhaust an erase. The
 host reads during a refresh come every 80 to 340 cycles, because with a read
@@ -293,7 +294,9 @@ refresh_auto        With AUTO_REFRESH and a threshold of 40, host reads of a mai
                     and then of a sector on a spare in state 1 cross it. The count and
                     pending flag below, at and above the threshold, one queue entry only,
                     the head taken with REPAIR_CMD showing QUEUED and the physical sector,
-                    and an empty queue after the end.
+                    and the source out of the queue after the end. A spare freed by the
+                    refresh leaves the queue, and a spare that keeps the sector stays
+                    queued, because its own copy and read-back cross the threshold.
 refresh_weak_spare  Spare 0 drifts after its program and the read-back finds a double
                     error, so it is retired and spare 1 is used. A sector on a spare in
                     state 1 then meets spare 2, which cannot be erased, and moves to spare
@@ -305,8 +308,10 @@ refresh_no_spare    A main-sector refresh with no free spare ends NO_SPARE with 
                     and no erase, REFRESH_FAILED and the counter cleared. From the queue it
                     ends the same way, and the sector is queued again only at the next
                     crossing of the threshold.
-refresh_double      A double error in a source line gives UNCORRECTABLE with FAIL_LINE, the
-                    mapping unchanged and the sector as the SCAN_UNCORRECTABLE candidate. A
+refresh_double      A spare that passes its read-back and drifts before the copy back gives
+                    UNCORRECTABLE with the sector left on it in state 3. A double error in
+                    a source line gives UNCORRECTABLE with FAIL_LINE, the mapping
+                    unchanged and the sector as the SCAN_UNCORRECTABLE candidate. A
                     program that ends EXHAUSTED leaves a PATCH candidate, a refresh of that
                     sector is DROPPED with no interrupt, no erase and its counter unchanged,
                     and a double error of another sector of that bank keeps the candidate.

@@ -38,6 +38,7 @@ module cbr_test;
     int                                   queue     [$];
     int                                   count;
     bit                                   pending;
+    bit                                   in_use;
     expected = cbr_tb.ref_model.refresh_predict(BANK, psect, 1'b1, cbr_tb.ref_model.no_faults());
     cbr_tb.check_eq(expected.status, cbr_ref_pkg::REFRESH_OK, {tag, " model status"});
     cbr_tb.check_eq(expected.lsect, lsect, {tag, " model: resolved sector"});
@@ -55,12 +56,25 @@ module cbr_test;
     cbr_tb.refresh_check_last(BANK, psect, 1'b1, expected, tag);
     cbr_tb.refresh_check_table(BANK, expected.final_table, tag);
     cbr_tb.refresh_check_records(BANK, first_slot, expected, tag);
+    // The copy and its read-back alone read the new spare more than THRESHOLD
+    // times after its erase, so a spare that keeps the sector stays queued.
+    // One that the second record frees leaves the queue.
+    in_use = cbr_tb.ref_model.state_in_use(expected.final_table[expected_spare][9:8]);
+    if (in_use) queue.push_back(spare_psect(expected_spare));
     cbr_tb.wait_bank_idle(BANK);
-    cbr_tb.disturb_check_queue(BANK, queue, {tag, " queue empty"});
+    cbr_tb.disturb_check_queue(BANK, queue, {tag, " queue after"});
     cbr_tb.disturb_check_cleared(BANK, psect, tag);
     cbr_tb.disturb_read(BANK, spare_psect(expected_spare), count, pending, tag);
-    cbr_tb.check_eq(pending, 1'b0, {tag, " spare written by the refresh not pending"});
+    cbr_tb.check_eq(pending, in_use, {tag, " spare written by the refresh pending"});
+    cbr_tb.check(!in_use || count >= LINES, {tag, " spare counts the read-back"});
+
+    // a whole-sector check crosses the threshold again, so it queues nothing
+    cbr_tb.refresh_reg_write(cbr_regs_pkg::DISTURB_THRESHOLD_OFFSET, 0, 1'b0, "DISTURB_THRESHOLD");
     cbr_tb.refresh_check_sector(BANK, lsect, lines, 1'b1, {tag, " after"});
+    cbr_tb.wait_bank_idle(BANK);
+    cbr_tb.disturb_check_queue(BANK, queue, {tag, " threshold 0 queues nothing new"});
+    cbr_tb.refresh_reg_write(cbr_regs_pkg::DISTURB_THRESHOLD_OFFSET, THRESHOLD, 1'b0,
+                             "DISTURB_THRESHOLD");
   endtask
 
   initial begin

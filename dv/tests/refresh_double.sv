@@ -8,6 +8,8 @@ module cbr_test;
 
   localparam int DOUBLE_BANK = 1;
   localparam int DOUBLE_SECTOR = 122;
+  localparam int BACK_SECTOR = 123;
+  localparam int BACK_LINE = 300;
   localparam int PATCH_BANK = 0;
   localparam int PATCH_SECTOR = 120;
   localparam int OTHER_SECTOR = 121;
@@ -83,6 +85,9 @@ module cbr_test;
     line_t                                double_lines [ LINES];
     line_t                                patch_lines  [ LINES];
     line_t                                other_lines  [ LINES];
+    line_t                                back_lines   [ LINES];
+    logic                          [CODE_W-1:0] cells;
+    int                                   found;
     line_t                                patch_data;
     logic                          [CODE_W-1:0] target;
     int                                   stuck_bit;
@@ -92,6 +97,7 @@ module cbr_test;
     cbr_tb.u_flash.set_cells(88.0, 6.0, 168.0, 6.0, 0.0, 12.0);
     for (int word = 0; word < 4; word++) patch_data[32*word+:32] = $urandom();
     cbr_tb.preload_sector_random(DOUBLE_BANK, DOUBLE_SECTOR, 32'hC000);
+    cbr_tb.preload_sector_random(DOUBLE_BANK, BACK_SECTOR, 32'hC300);
     cbr_tb.preload_sector_random(PATCH_BANK, PATCH_SECTOR, 32'hC100);
     cbr_tb.preload_sector_random(PATCH_BANK, OTHER_SECTOR, 32'hC200);
     preload_double(DOUBLE_BANK, DOUBLE_SECTOR, DOUBLE_LINE);
@@ -116,8 +122,46 @@ module cbr_test;
     cbr_tb.check($isunknown(double_lines[DOUBLE_LINE]), "model: double error in the source line");
     cbr_tb.wait_banks_idle();
 
-    // A double error in a source line, with no candidate in the bank
+    // A double error in the copy back from spare 0, which passed its own
+    // read-back: the drift lets that read pass and fires at the next one.
+    // Host reads keep off the line, because they would be that next read.
+    cbr_tb.refresh_snapshot(DOUBLE_BANK, BACK_SECTOR, back_lines);
+    target = cbr_tb.ref_model.encode(back_lines[BACK_LINE]);
+    cells  = '0;
+    found  = 0;
+    for (int index = 0; index < CODE_W && found < 2; index++) begin
+      if (!target[index]) begin
+        cells[index] = 1'b1;
+        found++;
+      end
+    end
+    cbr_tb.u_flash.set_drift(DOUBLE_BANK, spare_psect(0), BACK_LINE, cells, 100.0,
+                             cbr_tb.ref_model.nominal_code(DOUBLE_BANK), 1);
     cbr_tb.refresh_check_candidate(DOUBLE_BANK, 1'b0, 0, 0, 0, "no candidate yet");
+    faults             = cbr_tb.ref_model.no_faults();
+    faults.back_double = BACK_LINE;
+    cbr_tb.refresh_traffic_skip_line = BACK_LINE;
+    run_refresh(DOUBLE_BANK, BACK_SECTOR, faults, back_lines, 32'hC4, expected,
+                "double error in the copy back");
+    cbr_tb.refresh_traffic_skip_line = -1;
+    cbr_tb.check_eq(cbr_tb.u_flash.drift_fired[DOUBLE_BANK], 1, "drift seen by the copy back");
+    cbr_tb.check_eq(expected.status, cbr_ref_pkg::REFRESH_UNCORRECTABLE,
+                    "model: double error in the copy back");
+    cbr_tb.check_eq(expected.final_table[0], {cbr_ref_pkg::SPARE_HOME, 8'(BACK_SECTOR)},
+                    "model: left on spare 0 in state 3");
+    cbr_tb.check_eq(cbr_tb.ref_model.phys_sector(DOUBLE_BANK, BACK_SECTOR), spare_psect(0),
+                    "model: sector on spare 0");
+    cbr_tb.refresh_check_candidate(DOUBLE_BANK, 1'b1, BACK_SECTOR,
+                                   PE_CAND_KIND_SCAN_UNCORRECTABLE, 0, "copy back");
+    cbr_tb.disturb_check(DOUBLE_BANK, BACK_SECTOR, 0, 1'b0, "copy back main sector cleared");
+    cbr_tb.refresh_snapshot(DOUBLE_BANK, BACK_SECTOR, back_lines);
+    cbr_tb.check($isunknown(back_lines[BACK_LINE]), "model: drifted line is a double error");
+    cbr_tb.refresh_check_sector(DOUBLE_BANK, BACK_SECTOR, back_lines, 1'b1, "copy back after");
+    cbr_tb.refresh_reg_write(PE_CAND_OFFSET + 12'(DOUBLE_BANK) * PE_STRIDE, PE_CAND_VALID_MASK,
+                             1'b0, "PE_CAND clear");
+
+    // A double error in a source line, with no candidate in the bank
+    cbr_tb.refresh_check_candidate(DOUBLE_BANK, 1'b0, 0, 0, 0, "candidate cleared");
     faults               = cbr_tb.ref_model.no_faults();
     faults.source_double = DOUBLE_LINE;
     run_refresh(DOUBLE_BANK, DOUBLE_SECTOR, faults, double_lines, 32'hC1, expected,
