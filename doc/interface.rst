@@ -1559,8 +1559,12 @@ retired on the way is recorded in the next record the refresh writes.
 
 At the end of a refresh that was not dropped or refused, the counter of the
 physical sector that held L at the start is cleared and its queue entry, if
-any, leaves the queue. Sectors that the refresh moved off, freed or retired
-leave the queue as well.
+any, leaves the queue. When L ends on another sector that the refresh has
+written, the counter of that sector is cleared in the same way. The verify
+reads and read-back of the refresh's own copy would otherwise count against
+the sector it has just written, and at a threshold below a few thousand reads
+a refreshed sector would queue itself again. Sectors that the refresh moved
+off, freed or retired leave the queue as well.
 
 The following table gives how a refresh ends.
 

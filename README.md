@@ -6,15 +6,17 @@ sector remap and a (137,128) SECDED decoder, programs and erases with verify,
 measures the program and erase margins of a sector with a reference-sweeping
 BIST, moves weak sectors to spares, and keeps the spare mapping as
 triple-redundant records in the information block. A temperature trim
-table moves the reference codes of each bank with the on-die sensor. An IEEE
+table moves the reference codes of each bank with the on-die sensor, and
+read-disturb counters queue sectors that are read very often for a refresh,
+which rewrites them in place through a spare. An IEEE
 1149.1 test access port reaches the registers through a clock-domain bridge,
 and a patrol scheduler scans the sectors in idle time. The flash macro itself
 is outside the block.
 
-Every unit of release 1.0 is built and wired into `cbr_top`, and so are the
-first items of the later work: the two-sector record log with compaction and
-the temperature-indexed reference trim table. The read-disturb counters with
-refresh are not built yet.
+Every unit of release 1.0 is built and wired into `cbr_top`, and so are
+three items of the later work: the two-sector record log with compaction,
+the temperature-indexed reference trim table and the per-sector read-disturb
+counters with refresh.
 
 ## Block diagram
 
@@ -34,10 +36,13 @@ refresh are not built yet.
  └───────────────────────────────────────────────────────────────────────┘
             ^
  cbr_margin_bist ── cbr_bist_search, cbr_failbit_stats, golden RAM (cbr_ram_sp)
- cbr_repair ── cbr_repair_copy (spare allocation, copy through ECC, record request)
+ cbr_repair ── cbr_repair_copy, cbr_repair_readback, cbr_repair_plan, cbr_repair_events,
+               cbr_repair_ports (relocation and refresh: spare choice, copy through ECC,
+               read-back, records, disturb events)
+ cbr_disturb (x2) ── counter RAM (cbr_ram_sp, 256 x 32), spare counters, refresh queue
  cbr_apb_regs ── cbr_reg_port (APB4 and register bridge), cbr_reg_cfg, cbr_reg_irq,
                  cbr_reg_cmd (cbr_reg_pe, cbr_reg_raw, cbr_reg_rec), cbr_reg_scan,
-                 cbr_reg_repair, cbr_patrol, cbr_reg_trim
+                 cbr_reg_repair, cbr_patrol, cbr_reg_trim, cbr_reg_disturb
  cbr_temp_trim (sensor bands, effective codes per bank) ──> cbr_bank, cbr_record_store
             ^ second register master
  cbr_jtag_bridge (toggle handshake, clk half and tck half) <── cbr_tap (IEEE 1149.1, tck)
@@ -69,6 +74,19 @@ refresh are not built yet.
   through ECC, retires spares that fail, and commits the new mapping through
   the record store before the CAM swap. User commands to the sector wait for
   the relocation, and AUTO_REPAIR relocates repair candidates on its own.
+- Read-disturb counters: every macro read of a main or spare sector counts
+  in a 31-bit saturating counter per physical sector (a 256 x 32 RAM and
+  eight flops per bank), cleared by an erase that ends OK and at every boot.
+  A count that reaches DISTURB_THRESHOLD puts the sector into a four-entry
+  refresh queue of its bank. Counters are read through DISTURB_SEL and
+  DISTURB_COUNT.
+- Refresh: the repair engine rewrites a sector through a spare, with every
+  copy read back through ECC and compared with the source before a record
+  names it. A sector on its main sector borrows a spare in turn (spare state
+  3, mapped with the home sector good) and comes home, a sector on a spare in
+  state 3 goes home, and a sector on a repaired spare moves to another spare.
+  AUTO_REFRESH takes the queue heads when no repair candidate can be issued,
+  and REPAIR_CTRL starts a refresh of any logical sector.
 - Patrol scheduler: margin scans of the sectors of both banks in idle time,
   a cursor and an idle counter per bank, skips of repair candidates and
   sectors under relocation, retries, and preemption by register scans.
@@ -98,8 +116,9 @@ The specification is `doc/interface.rst` with the register map in
 ## Building and testing
 
 The test command is `make ci`, which `.ci/run` calls after installing what it
-needs. It runs `tools-check`, `lint`, `elab`, `test` and `mutants`, then
-`coverage` and `formal` side by side. The release targets outside CI are
+needs. After `tools-check` it starts `coverage` at once, with `formal` and
+the sequence `lint`, `elab`, `test` and `mutants` beside it at a lower
+priority, and every part runs to its end even when another fails. The release targets outside CI are
 `synth`, `pnr` (with `pnr-check`), `equiv`, `gate-host` and `gate-reset`.
 Other targets are `mutants-equivalence`, `model` (the Murphi protocol model)
 and `clean`. The tools behind each step, with their versions, are listed in
