@@ -18,7 +18,9 @@ rtl/chk/cbr_reg_scan_chk.sv
 rtl/chk/cbr_pe_engine_chk.sv
 rtl/chk/cbr_record_store_chk.sv
 rtl/chk/cbr_remap_cam_chk.sv
+rtl/chk/cbr_repair_shadow.sv
 rtl/chk/cbr_repair_chk.sv
+rtl/chk/cbr_repair_record_chk.sv
 rtl/chk/cbr_secded_dec_chk.sv
 rtl/chk/cbr_sense_ref_chk.sv
 rtl/chk/cbr_tap_chk.sv

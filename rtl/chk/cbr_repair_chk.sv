@@ -1,5 +1,5 @@
 // =============================================================================
-// cbr_repair_chk.sv : relocation and refresh engine assertions and bind
+// cbr_repair_chk.sv : repair handshake, read and event assertions and bind
 // =============================================================================
 
 module cbr_repair_chk
@@ -72,116 +72,122 @@ module cbr_repair_chk
     input line_t              skip_data
 );
 
-  localparam int unsigned OUTSTANDING_W = 4;
-  localparam int unsigned TRACK_DEPTH = 16;
-  localparam int unsigned TRACK_W = $clog2(TRACK_DEPTH);
-
-  typedef enum logic [1:0] {
-    PLACE_MAIN   = 2'd0,
-    PLACE_HOME   = 2'd1,
-    PLACE_MAPPED = 2'd2
-  } place_e;
-
   // ---------------------------------------------------------------------------
-  // Resolution of a new command, from the table of its bank
+  // Running command
   // ---------------------------------------------------------------------------
-  logic                       new_refresh;
-  logic         [LSECT_W-1:0] new_lsect;
-  logic                       new_on_spare;
-  logic         [SPARE_W-1:0] new_spare;
-  logic                       new_queue_drop;
+  logic                       accept;
+  logic                       refuse;
   logic                       new_drop;
-  spare_table_t               new_table;
+  logic                       active;
+  logic         [ BANK_W-1:0] bank;
+  logic         [LSECT_W-1:0] lsect;
+  repair_mode_e               mode;
+  logic                       refresh;
+  logic                       place_main;
+  logic                       place_mapped;
+  spare_table_t               start_table;
+  spare_table_t               committed;
+  spare_table_t               taken_table;
+  logic         [PSECT_W-1:0] source;
+  logic         [PSECT_W-1:0] copy_source;
+  logic                       refused_q;
+  logic                       dropped_q;
+  logic                       dropped_queued_q;
+  int unsigned                commits;
+  logic                       pe_outstanding;
+  logic                       dest_valid;
+  logic         [PSECT_W-1:0] dest;
+  logic                       erased_ok;
+  logic         [  LINES-1:0] lines_ok;
+  logic         [ SPARES-1:0] retired_set;
+  logic                       record_written;
+  logic                       record_pending;
+  logic                       record_committed;
+  logic                       reads_none;
+  logic         [  LINES-1:0] verified;
 
-  assign new_refresh = cmd_mode == REPAIR_REFRESH;
-  assign new_table   = rec_table[cmd_bank];
+  cbr_repair_shadow u_shadow (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cmd_valid       (cmd_valid),
+      .cmd_ready       (cmd_ready),
+      .cmd_bank        (cmd_bank),
+      .cmd_lsect       (cmd_lsect),
+      .cmd_mode        (cmd_mode),
+      .cmd_queued      (cmd_queued),
+      .cmd_psect       (cmd_psect),
+      .cand_valid      (cand_valid),
+      .cand_lsect      (cand_lsect),
+      .done            (done),
+      .rd_req_valid    (rd_req_valid),
+      .rd_req_ready    (rd_req_ready),
+      .rd_req_addr     (rd_req_addr),
+      .rd_rsp_valid    (rd_rsp_valid),
+      .rd_rsp_status   (rd_rsp_status),
+      .rd_rsp_data     (rd_rsp_data),
+      .rd_rsp_double   (rd_rsp_double),
+      .pe_cmd_valid    (pe_cmd_valid),
+      .pe_cmd_ready    (pe_cmd_ready),
+      .pe_cmd_op       (pe_cmd_op),
+      .pe_cmd_addr     (pe_cmd_addr),
+      .pe_done         (pe_done),
+      .pe_status       (pe_status),
+      .rec_cmd_valid   (rec_cmd_valid),
+      .rec_cmd_ready   (rec_cmd_ready),
+      .rec_cmd_table   (rec_cmd_table),
+      .rec_done        (rec_done),
+      .rec_committed   (rec_committed),
+      .rec_ready       (rec_ready),
+      .rec_busy        (rec_busy),
+      .rec_error       (rec_error),
+      .rec_table       (rec_table),
+      .skip_valid      (skip_valid),
+      .skip_line       (skip_line),
+      .accept          (accept),
+      .refuse          (refuse),
+      .new_drop        (new_drop),
+      .active          (active),
+      .bank            (bank),
+      .lsect           (lsect),
+      .mode            (mode),
+      .refresh         (refresh),
+      .place_main      (place_main),
+      .place_mapped    (place_mapped),
+      .start_table     (start_table),
+      .committed       (committed),
+      .taken_table     (taken_table),
+      .source          (source),
+      .copy_source     (copy_source),
+      .refused_q       (refused_q),
+      .dropped_q       (dropped_q),
+      .dropped_queued_q(dropped_queued_q),
+      .commits         (commits),
+      .pe_outstanding  (pe_outstanding),
+      .dest_valid      (dest_valid),
+      .dest            (dest),
+      .erased_ok       (erased_ok),
+      .lines_ok        (lines_ok),
+      .retired_set     (retired_set),
+      .record_written  (record_written),
+      .record_pending  (record_pending),
+      .record_committed(record_committed),
+      .reads_none      (reads_none),
+      .verified        (verified)
+  );
 
-  always_comb begin
-    new_lsect      = cmd_lsect;
-    new_on_spare   = 1'b0;
-    new_spare      = '0;
-    new_queue_drop = 1'b0;
-    if (new_refresh && cmd_queued) begin
-      if (cmd_psect < PSECT_W'(PSECT_SPARE_BASE)) begin
-        new_lsect = cmd_psect[LSECT_W-1:0];
-      end else if (cmd_psect < PSECT_W'(PSECT_INFO_BASE)) begin
-        new_spare      = cmd_psect[SPARE_W-1:0];
-        new_on_spare   = spare_in_use(new_table[new_spare].state);
-        new_lsect      = new_table[new_spare].lsect;
-        new_queue_drop = !new_on_spare;
-      end else begin
-        new_queue_drop = 1'b1;
-      end
-    end
-    if (!(new_refresh && cmd_queued && cmd_psect >= PSECT_W'(PSECT_SPARE_BASE))) begin
-      for (int index = SPARES - 1; index >= 0; index--) begin
-        if (spare_in_use(new_table[index].state) && new_table[index].lsect == new_lsect) begin
-          new_on_spare = 1'b1;
-          new_spare    = SPARE_W'(index);
-        end
-      end
-      if (new_refresh && cmd_queued && new_on_spare) new_queue_drop = 1'b1;
-    end
-    new_drop = new_refresh &&
-        (new_queue_drop || (cand_valid[cmd_bank] && cand_lsect[cmd_bank] == new_lsect));
-  end
-
-  // ---------------------------------------------------------------------------
-  // Command shadow
-  // ---------------------------------------------------------------------------
-  logic                             accept;
-  logic                             refuse;
-  logic                             active;
-  logic         [       BANK_W-1:0] bank;
-  logic         [      LSECT_W-1:0] lsect;
-  repair_mode_e                     mode;
-  logic                             refresh;
-  place_e                           place;
-  logic         [      SPARE_W-1:0] home;
-  spare_table_t                     start_table;
-  spare_table_t                     committed;
-  spare_table_t                     taken_table;
-  logic         [      PSECT_W-1:0] source;
-  logic         [      PSECT_W-1:0] copy_source;
-  logic                             refused_q;
-  logic                             dropped_q;
-  logic                             dropped_queued_q;
-  int unsigned                      commits;
-
-  logic                             pe_accept;
-  logic                             pe_outstanding;
-  pe_op_e                           pe_op_last;
-  maddr_t                           pe_addr_last;
-  logic                             dest_valid;
-  logic         [      PSECT_W-1:0] dest;
-  logic                             erased_ok;
-  logic         [        LINES-1:0] lines_ok;
-  logic         [       SPARES-1:0] retired_set;
-  logic                             record_written;
-  logic                             record_pending;
-  logic                             record_committed;
-  logic         [OUTSTANDING_W-1:0] reads_outstanding;
-
-  logic                             sel_rd_valid;
-  logic                             sel_rd_ready;
-  logic         [      PSECT_W-1:0] sel_rd_psect;
-  ref_t                             sel_rd_ref;
-  vote_e                            sel_rd_votes;
-  logic                             sel_rsp_valid;
-  logic                             sel_pe_valid;
-  logic                             sel_pe_ready;
-  pe_op_e                           sel_pe_op;
-  maddr_t                           sel_pe_addr;
-  logic                             sel_pe_done;
-  pe_status_e                       sel_pe_status;
-  logic                             sel_rec_valid;
-  logic                             sel_rec_ready;
-  spare_table_t                     sel_rec_table;
-  logic                             sel_rec_done;
-  logic                             sel_rec_committed;
-
-  assign accept            = cmd_valid && cmd_ready;
-  assign refuse            = !rec_ready[cmd_bank] || rec_busy[cmd_bank] || rec_error[cmd_bank];
+  // ports of the bank of the running command
+  logic                 sel_rd_valid;
+  logic                 sel_rd_ready;
+  logic   [PSECT_W-1:0] sel_rd_psect;
+  ref_t                 sel_rd_ref;
+  vote_e                sel_rd_votes;
+  logic                 sel_rsp_valid;
+  logic                 sel_pe_valid;
+  pe_op_e               sel_pe_op;
+  maddr_t               sel_pe_addr;
+  logic                 sel_rec_valid;
+  logic                 sel_rec_done;
+  logic                 sel_rec_committed;
 
   assign sel_rd_valid      = rd_req_valid[bank];
   assign sel_rd_ready      = rd_req_ready[bank];
@@ -190,332 +196,11 @@ module cbr_repair_chk
   assign sel_rd_votes      = rd_req_votes[bank];
   assign sel_rsp_valid     = rd_rsp_valid[bank];
   assign sel_pe_valid      = pe_cmd_valid[bank];
-  assign sel_pe_ready      = pe_cmd_ready[bank];
   assign sel_pe_op         = pe_cmd_op[bank];
   assign sel_pe_addr       = pe_cmd_addr[bank];
-  assign sel_pe_done       = pe_done[bank];
-  assign sel_pe_status     = pe_status[bank];
   assign sel_rec_valid     = rec_cmd_valid[bank];
-  assign sel_rec_ready     = rec_cmd_ready[bank];
-  assign sel_rec_table     = rec_cmd_table[bank];
   assign sel_rec_done      = rec_done[bank];
   assign sel_rec_committed = rec_committed[bank];
-
-  assign pe_accept         = active && sel_pe_valid && sel_pe_ready;
-
-  // ---------------------------------------------------------------------------
-  // Read-back tracking
-  // ---------------------------------------------------------------------------
-  // A destination line counts as read back once its read without a double
-  // error is followed by an equal read of another sector at that line. The
-  // first pair that fails ends the read-back, and a spare whose own line
-  // failed with a clean source line is retired.
-  maddr_t [TRACK_DEPTH-1:0] track_addr;
-  logic   [    TRACK_W-1:0] track_write;
-  logic   [    TRACK_W-1:0] track_read;
-  logic   [      LINES-1:0] verified;
-  logic                     dest_pending;
-  logic                     dest_line_ok;
-  logic                     dest_line_error;
-  logic   [     LINE_W-1:0] dest_line;
-  line_t                    dest_data;
-  logic                     readback_stopped;
-  logic                     readback_retire;
-  maddr_t                   rsp_addr;
-  logic                     pair_now;
-  logic                     source_clean;
-
-  assign rsp_addr = track_addr[track_read];
-  assign pair_now        = active && sel_rsp_valid && !(dest_valid && rsp_addr.psect == dest) &&
-                           dest_pending && !readback_stopped && rsp_addr.line == dest_line;
-  assign source_clean = rd_rsp_status[bank] == RSP_OK && !rd_rsp_double[bank];
-  assign readback_retire = pair_now && source_clean && !dest_line_error &&
-                           (!dest_line_ok || rd_rsp_data[bank] != dest_data) &&
-                           dest >= PSECT_W'(PSECT_SPARE_BASE);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      track_addr       <= '0;
-      track_write      <= '0;
-      track_read       <= '0;
-      verified         <= '0;
-      dest_pending     <= 1'b0;
-      dest_line_ok     <= 1'b0;
-      dest_line_error  <= 1'b0;
-      dest_line        <= '0;
-      dest_data        <= '0;
-      readback_stopped <= 1'b0;
-    end else begin
-      if (active && sel_rd_valid && sel_rd_ready) begin
-        track_addr[track_write] <= rd_req_addr[bank];
-        track_write             <= track_write + TRACK_W'(1);
-      end
-      if (active && sel_rsp_valid) begin
-        track_read <= track_read + TRACK_W'(1);
-        if (dest_valid && rsp_addr.psect == dest) begin
-          dest_pending    <= 1'b1;
-          dest_line_ok    <= rd_rsp_status[bank] == RSP_OK && !rd_rsp_double[bank];
-          dest_line_error <= rd_rsp_status[bank] != RSP_OK;
-          dest_line       <= rsp_addr.line;
-          dest_data       <= rd_rsp_data[bank];
-        end else begin
-          dest_pending <= 1'b0;
-        end
-      end
-      if (pair_now) begin
-        if (source_clean && dest_line_ok && rd_rsp_data[bank] == dest_data) begin
-          verified[dest_line] <= 1'b1;
-        end else begin
-          readback_stopped <= 1'b1;
-        end
-      end
-      if (pe_accept) begin
-        if (sel_pe_op == PE_ERASE) begin
-          verified         <= '0;
-          readback_stopped <= 1'b0;
-        end else begin
-          verified[sel_pe_addr.line] <= 1'b0;
-        end
-      end
-      if (accept) begin
-        track_write      <= '0;
-        track_read       <= '0;
-        dest_pending     <= 1'b0;
-        readback_stopped <= 1'b0;
-      end
-    end
-  end
-
-  // source sector from the table at the start
-  always_comb begin
-    source = {1'b0, lsect};
-    for (int index = SPARES - 1; index >= 0; index--) begin
-      if (spare_in_use(start_table[index].state) && start_table[index].lsect == lsect) begin
-        source = spare_psect(SPARE_W'(index));
-      end
-    end
-  end
-
-  // The copy back of a main-sector refresh reads the spare of its first record.
-  always_comb begin
-    copy_source = source;
-    if (refresh && place == PLACE_MAIN && commits == 1) begin
-      for (int index = 0; index < SPARES; index++) begin
-        if (committed[index].state == SPARE_HOME && committed[index].lsect == lsect) begin
-          copy_source = spare_psect(SPARE_W'(index));
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      active            <= 1'b0;
-      refused_q         <= 1'b0;
-      dropped_q         <= 1'b0;
-      dropped_queued_q  <= 1'b0;
-      bank              <= '0;
-      lsect             <= '0;
-      mode              <= REPAIR_COPY;
-      refresh           <= 1'b0;
-      place             <= PLACE_MAIN;
-      home              <= '0;
-      start_table       <= '0;
-      committed         <= '0;
-      taken_table       <= '0;
-      commits           <= 0;
-      pe_outstanding    <= 1'b0;
-      pe_op_last        <= PE_PROG;
-      pe_addr_last      <= '0;
-      dest_valid        <= 1'b0;
-      dest              <= '0;
-      erased_ok         <= 1'b0;
-      lines_ok          <= '0;
-      retired_set       <= '0;
-      record_written    <= 1'b0;
-      record_pending    <= 1'b0;
-      record_committed  <= 1'b0;
-      reads_outstanding <= '0;
-    end else begin
-      refused_q        <= accept && refuse;
-      dropped_q        <= accept && !refuse && new_drop;
-      dropped_queued_q <= accept && !refuse && new_drop && cmd_queued;
-
-      if (accept && !refuse && !new_drop) begin
-        active <= 1'b1;
-        bank <= cmd_bank;
-        lsect <= new_lsect;
-        mode <= cmd_mode;
-        refresh <= new_refresh;
-        home <= new_spare;
-        place            <= !new_on_spare ? PLACE_MAIN :
-            new_table[new_spare].state == SPARE_HOME ? PLACE_HOME : PLACE_MAPPED;
-        start_table <= new_table;
-        committed <= new_table;
-        commits <= 0;
-        dest_valid <= 1'b0;
-        erased_ok <= 1'b0;
-        lines_ok <= '0;
-        retired_set <= '0;
-        record_written <= 1'b0;
-        record_pending <= 1'b0;
-        record_committed <= 1'b0;
-      end else if (done) begin
-        active <= 1'b0;
-      end
-
-      // program and erase results on the destination
-      if (pe_accept) begin
-        pe_outstanding <= 1'b1;
-        pe_op_last     <= sel_pe_op;
-        pe_addr_last   <= sel_pe_addr;
-        if (sel_pe_op == PE_ERASE) begin
-          dest_valid <= 1'b1;
-          dest       <= sel_pe_addr.psect;
-          erased_ok  <= 1'b0;
-          lines_ok   <= '0;
-        end
-      end else if (active && sel_pe_done) begin
-        pe_outstanding <= 1'b0;
-        if (sel_pe_status == PE_OK) begin
-          if (pe_op_last == PE_ERASE) erased_ok <= 1'b1;
-          else lines_ok[pe_addr_last.line] <= 1'b1;
-        end else if ((sel_pe_status == PE_EXHAUSTED || sel_pe_status == PE_NOT_BLANK) &&
-                     pe_addr_last.psect >= PSECT_W'(PSECT_SPARE_BASE)) begin
-          retired_set[pe_addr_last.psect[SPARE_W-1:0]] <= 1'b1;
-          dest_valid                                   <= 1'b0;
-        end
-      end
-      if (readback_retire) retired_set[dest[SPARE_W-1:0]] <= 1'b1;
-      if (active && skip_valid) lines_ok[skip_line] <= 1'b1;
-
-      if (active && sel_rec_valid && sel_rec_ready) begin
-        record_written <= 1'b1;
-        record_pending <= 1'b1;
-        taken_table    <= sel_rec_table;
-      end
-      if (active && sel_rec_done) begin
-        record_pending <= 1'b0;
-        if (sel_rec_committed) begin
-          record_committed <= 1'b1;
-          committed        <= taken_table;
-          commits          <= commits + 1;
-        end
-      end
-
-      if (active || accept) begin
-        reads_outstanding <= reads_outstanding +
-            OUTSTANDING_W'(sel_rd_valid && sel_rd_ready) - OUTSTANDING_W'(sel_rsp_valid);
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Expected record
-  // ---------------------------------------------------------------------------
-  logic                    record_maps;
-  logic                    record_ok;
-  int unsigned             mapped_count;
-  int unsigned             start_count;
-  logic        [SPARE_W:0] retired_count;
-
-  always_comb begin
-    record_maps   = 1'b0;
-    record_ok     = 1'b1;
-    mapped_count  = 0;
-    start_count   = 0;
-    retired_count = '0;
-    for (int index = 0; index < SPARES; index++) begin
-      if (spare_in_use(sel_rec_table[index].state) && sel_rec_table[index].lsect == lsect) begin
-        mapped_count++;
-        if (!(spare_in_use(start_table[index].state) && start_table[index].lsect == lsect)) begin
-          record_maps = 1'b1;
-        end
-      end
-      if (spare_in_use(start_table[index].state) && start_table[index].lsect == lsect) begin
-        start_count++;
-      end
-      if (retired_set[index]) retired_count = retired_count + 1'b1;
-    end
-
-    for (int index = 0; index < SPARES; index++) begin
-      if (record_maps && dest_valid && spare_psect(SPARE_W'(index)) == dest) begin
-        if (sel_rec_table[index] != spare_entry_t'{state: SPARE_MAPPED, lsect: lsect}) begin
-          record_ok = 1'b0;
-        end
-      end else if (record_maps && spare_in_use(
-              start_table[index].state
-          ) && start_table[index].lsect == lsect) begin
-        if (sel_rec_table[index].state != SPARE_RETIRED) record_ok = 1'b0;
-      end else if (retired_set[index]) begin
-        if (sel_rec_table[index].state != SPARE_RETIRED) record_ok = 1'b0;
-      end else if (sel_rec_table[index] != start_table[index]) begin
-        record_ok = 1'b0;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Expected refresh record, from the sequence table
-  // ---------------------------------------------------------------------------
-  // Against the last committed table, a refresh record retires the spares
-  // that failed and makes one of the steps of its sequence. A spare that
-  // takes L must hold a full read-back, and so must the main sector when L
-  // goes home.
-  logic refresh_ok;
-  logic refresh_new_home;
-  logic refresh_names_dest;
-  logic refresh_goes_home;
-  int   changed;
-
-  always_comb begin
-    refresh_ok         = 1'b1;
-    refresh_new_home   = 1'b0;
-    refresh_names_dest = 1'b0;
-    refresh_goes_home  = 1'b0;
-    changed            = 0;
-    for (int index = 0; index < SPARES; index++) begin
-      spare_entry_t prior;
-      spare_entry_t later;
-      prior = committed[index];
-      later = sel_rec_table[index];
-      if (later.state == SPARE_HOME && prior.state != SPARE_HOME) refresh_new_home = 1'b1;
-      if (retired_set[index] && prior.state == SPARE_FREE) begin
-        if (later.state != SPARE_RETIRED) refresh_ok = 1'b0;
-      end else if (later != prior) begin
-        changed++;
-        if (prior.state == SPARE_FREE && spare_in_use(later.state)) begin
-          // a free spare takes L, in state 3 only for a main sector
-          refresh_names_dest = 1'b1;
-          if (later.lsect != lsect || !dest_valid || dest != spare_psect(SPARE_W'(index))) begin
-            refresh_ok = 1'b0;
-          end
-          if (later.state != (place == PLACE_MAIN ? SPARE_HOME : SPARE_MAPPED)) refresh_ok = 1'b0;
-          if (commits != 0) refresh_ok = 1'b0;
-        end else if (spare_in_use(
-                prior.state
-            ) && prior.lsect == lsect && later.state == SPARE_FREE) begin
-          // the spare L was on is freed
-          if (place == PLACE_MAPPED) begin
-            if (commits != 0) refresh_ok = 1'b0;
-          end else begin
-            refresh_goes_home = 1'b1;
-            if (prior.state != SPARE_HOME) refresh_ok = 1'b0;
-          end
-        end else if (prior.state == SPARE_HOME && prior.lsect == lsect && later == spare_entry_t
-'{state: SPARE_MAPPED, lsect: lsect}
-            ) begin
-          // kept on its spare after a failure of the main sector
-        end else begin
-          refresh_ok = 1'b0;
-        end
-      end
-    end
-    if (place == PLACE_MAPPED && changed != 0 && changed != 2) refresh_ok = 1'b0;
-    if (place != PLACE_MAPPED && changed > 1) refresh_ok = 1'b0;
-    if (changed == 0 && retired_set == '0) refresh_ok = 1'b0;
-    if (commits >= (place == PLACE_MAIN ? 2 : 1)) refresh_ok = 1'b0;
-  end
 
   // ---------------------------------------------------------------------------
   // Expected disturb releases
@@ -642,12 +327,6 @@ module cbr_repair_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n_q && done |-> (active || refused_q || dropped_q) && !busy)
   else $error("repair done without a command");
-
-  a_retired_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_q && done && active |-> retired == retired_count)
-  else $error("retired count differs from the spares that failed");
-
   // ---------------------------------------------------------------------------
   // Program and erase commands
   // ---------------------------------------------------------------------------
@@ -658,7 +337,7 @@ module cbr_repair_chk
         ((pe_cmd_addr[b].psect >= PSECT_W'(PSECT_SPARE_BASE) &&
           pe_cmd_addr[b].psect < PSECT_W'(PSECT_INFO_BASE) &&
           start_table[pe_cmd_addr[b].psect[SPARE_W-1:0]].state == SPARE_FREE) ||
-         (refresh && place != PLACE_MAPPED && pe_cmd_addr[b].psect == {1'b0, lsect})))
+         (refresh && !place_mapped && pe_cmd_addr[b].psect == {1'b0, lsect})))
     else $error("program or erase outside the free spares and the refreshed main sector");
 
     a_pe_held :
@@ -778,99 +457,17 @@ module cbr_repair_chk
 
   a_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_q && active && sel_rsp_valid |-> reads_outstanding != '0)
+      rst_n_q && active && sel_rsp_valid |-> !reads_none)
   else $error("read answer without a request");
 
   a_reads_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_q && done && active |-> reads_outstanding == '0 && !pe_outstanding)
+      rst_n_q && done && active |-> reads_none && !pe_outstanding)
   else $error("repair done with reads or a command still outstanding");
 
   // ---------------------------------------------------------------------------
-  // Relocation record
+  // Disturb events
   // ---------------------------------------------------------------------------
-  a_record_after_copy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_q && active && !refresh && sel_rec_valid && record_maps |->
-      dest_valid && erased_ok && (mode == REPAIR_NO_COPY || &lines_ok))
-  else $error("record write before every line ended OK on the current spare");
-
-  a_record_table :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_q && active && !refresh && sel_rec_valid |-> record_ok &&
-      (record_maps ? mapped_count == 1 : mapped_count == start_count))
-  else $error("record table does not match the repair");
-
-  a_record_reason :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_q && active && !refresh && sel_rec_valid && !record_maps |-> |retired_set)
-  else $error("record written without a new mapping or a retired spare");
-
-  a_status_no_record :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_q && done && active && !refresh &&
-      (status == REPAIR_UNCORRECTABLE || status == REPAIR_FAILED_READ) |-> !record_written)
-  else $error("record written by a failed relocation");
-
-  // ---------------------------------------------------------------------------
-  // Refresh records
-  // ---------------------------------------------------------------------------
-  a_refresh_record :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_q && active && refresh && sel_rec_valid |-> refresh_ok)
-  else $error("refresh record does not follow the sequence table");
-
-  a_refresh_home_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_q && active && sel_rec_valid && refresh_new_home |->
-      refresh && place == PLACE_MAIN && commits == 0)
-  else $error("state 3 outside the first record of a main-sector refresh");
-
-  a_refresh_read_back :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_q && active && refresh && sel_rec_valid && (refresh_names_dest || refresh_goes_home)
-      |-> dest_valid && erased_ok && &verified &&
-      (refresh_goes_home ? dest == {1'b0, lsect} : dest != {1'b0, lsect}))
-  else $error("refresh record names a destination without a full read-back");
-
-  a_refresh_ok :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_q && done && active && refresh && status == REPAIR_OK |->
-      commits == (place == PLACE_MAIN ? 2 : 1) && main_before == (place != PLACE_MAPPED))
-  else $error("refresh OK without its records");
-
-  a_refresh_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_q && done && active && status == REPAIR_KEPT_ON_SPARE |->
-      refresh && place != PLACE_MAPPED && record_committed && !main_before)
-  else $error("kept on spare without L recorded on a spare");
-
-  a_refresh_failed_records :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_q && done && active && refresh &&
-      (status == REPAIR_UNCORRECTABLE || status == REPAIR_FAILED_READ) |->
-      commits == 0 || (place == PLACE_MAIN && commits == 1))
-  else $error("record written before a failed copy other than the first of a main sector");
-
-  // ---------------------------------------------------------------------------
-  // Endings
-  // ---------------------------------------------------------------------------
-  a_status_ok :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_q && done && active && status == REPAIR_OK |-> record_committed)
-  else $error("repair OK without a committed record");
-
-  a_status_no_spare :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_q && done && active && status == REPAIR_NO_SPARE |-> record_written == |retired_set)
-  else $error("no-spare ending with the wrong record");
-
-  a_status_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_q && done && active |-> status != REPAIR_DROPPED && status != REPAIR_REFUSED &&
-      (refresh || status != REPAIR_KEPT_ON_SPARE))
-  else $error("ending that a started command cannot have");
-
   a_release_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n_q && active && release_valid[bank] |-> release_seen_ok)

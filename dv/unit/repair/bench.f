@@ -36,7 +36,9 @@ rtl/chk/cbr_pe_engine_chk.sv
 rtl/chk/cbr_secded_dec_chk.sv
 rtl/chk/cbr_remap_cam_chk.sv
 rtl/chk/cbr_record_store_chk.sv
+rtl/chk/cbr_repair_shadow.sv
 rtl/chk/cbr_repair_chk.sv
+rtl/chk/cbr_repair_record_chk.sv
 dv/model/cbr_flash_model.sv
 dv/model/cbr_flash_model.c
 dv/ref/cbr_ref_pkg.sv
