@@ -253,6 +253,41 @@ module cbr_repair_chk
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Expected disturb clears
+  // ---------------------------------------------------------------------------
+  logic source_cleared;
+  logic clear_seen_ok;
+
+  assign clear_seen_ok = clear_psect[bank] == source && !source_cleared;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      source_cleared <= 1'b0;
+    end else if (accept) begin
+      source_cleared <= 1'b0;
+    end else if (active && clear_valid[bank]) begin
+      source_cleared <= 1'b1;
+    end
+  end
+
+  // The counters show an event in their queue view four cycles after it is
+  // on the port, and the register block may take a queue head from the cycle
+  // after done. A command ends only once its last event is in that view.
+  localparam int unsigned QUEUE_DELAY = 4;
+
+  logic [2:0] event_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_age <= '1;
+    end else if (release_valid != '0 || clear_valid != '0) begin
+      event_age <= '0;
+    end else if (event_age != '1) begin
+      event_age <= event_age + 3'd1;
+    end
+  end
+
   // Every check also needs rst_n high in the previous cycle, because $past,
   // $stable and |=> would otherwise look at values from before a reset edge.
   logic rst_n_q;
@@ -389,11 +424,10 @@ module cbr_repair_chk
         rst_n_q && release_valid[b] |-> active && bank == BANK_W'(b))
     else $error("release outside a command or on the other bank");
 
-    a_clear_at_end :
+    a_clear_in_refresh :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rst_n_q && clear_valid[b] |-> active && done && refresh && bank == BANK_W'(b) &&
-        clear_psect[b] == source)
-    else $error("clear other than of the refreshed source at the end of a refresh");
+        rst_n_q && clear_valid[b] |-> active && !done && refresh && bank == BANK_W'(b))
+    else $error("clear outside a running refresh or on the other bank");
   end
 
   a_pe_one_at_a_time :
@@ -483,10 +517,21 @@ module cbr_repair_chk
       rst_n_q && active && sel_rec_valid |-> release_pending == '0)
   else $error("record write started before the releases of the last one");
 
+  a_clear_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_q && active && clear_valid[bank] |->
+      clear_seen_ok && release_pending == '0 && !record_pending && !sel_rec_valid)
+  else $error("clear of a sector other than the source, or twice");
+
   a_clear_refresh :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_q && done && active && refresh |-> clear_valid[bank])
+      rst_n_q && done && active && refresh |-> source_cleared)
   else $error("refresh ended without the clear of its source");
+
+  a_events_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_q && done && active |-> 32'(event_age) >= QUEUE_DELAY)
+  else $error("command ended before its last disturb event reached the queue view");
 
   a_no_event_idle :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -105,6 +105,7 @@ module cbr_repair
   logic           [   SPARES-1:0]              release_spares_q;
   logic                                        release_main_q;
   logic                                        clear_q;
+  logic                                        clears_sent_q;
 
   // ---------------------------------------------------------------------------
   // Bank ports
@@ -304,8 +305,8 @@ module cbr_repair
       .release_spares(release_spares_q),
       .release_main  (release_main_q),
       .main_psect    ({1'b0, lsect_q}),
-      .clear         (clear_q),
-      .clear_psect   (start_source_q),
+      .clear_add     (clear_q),
+      .clear_source  (start_source_q),
       .idle          (events_idle),
       .dist_0        (dist_0),
       .dist_1        (dist_1)
@@ -386,6 +387,7 @@ module cbr_repair
       release_spares_q <= '0;
       release_main_q   <= 1'b0;
       clear_q          <= 1'b0;
+      clears_sent_q    <= 1'b0;
     end else begin
       done_q       <= 1'b0;
       copy_start_q <= 1'b0;
@@ -431,6 +433,7 @@ module cbr_repair
               home_q          <= cmd_home;
               source_q        <= cmd_source;
               final_q         <= REPAIR_OK;
+              clears_sent_q   <= 1'b0;
 
               // relocation record: the new spare maps L and an old one retires
               rec_new_q       <= 1'b1;
@@ -664,15 +667,19 @@ module cbr_repair
           end
         end
 
-        // answers of stopped reads are dropped and releases sent before the
-        // command ends
+        // Answers of stopped reads are dropped, and the releases and then the
+        // clear of a refresh reach the counters before the command ends.
         ST_DRAIN: begin
-          if (copy_quiet && check_quiet && events_idle && !commit_q) begin
-            status_q <= final_q;
-            done_q   <= 1'b1;
-            busy_q   <= 1'b0;
-            clear_q  <= refresh_q;
-            state_q  <= ST_IDLE;
+          if (copy_quiet && check_quiet && events_idle && !commit_q && !clear_q) begin
+            if (refresh_q && !clears_sent_q) begin
+              clear_q       <= 1'b1;
+              clears_sent_q <= 1'b1;
+            end else begin
+              status_q <= final_q;
+              done_q   <= 1'b1;
+              busy_q   <= 1'b0;
+              state_q  <= ST_IDLE;
+            end
           end
         end
 

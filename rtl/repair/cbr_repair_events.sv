@@ -17,15 +17,23 @@ module cbr_repair_events
     input logic               release_main,
     input logic [PSECT_W-1:0] main_psect,
 
-    // counter clear of the refreshed source, registered by the engine
-    input logic               clear,
-    input logic [PSECT_W-1:0] clear_psect,
+    // counter clear of the refreshed source at the end of a refresh
+    input logic               clear_add,
+    input logic [PSECT_W-1:0] clear_source,
 
     output logic idle,
 
     cbr_disturb_if.engine dist_0,
     cbr_disturb_if.engine dist_1
 );
+
+  // The counters apply an event to their queue view four cycles after it
+  // leaves here (tap, middle and queue stages, then the queue flops). The
+  // unit stays busy that long after its last event, so the engine ends a
+  // command only once the issuer can no longer see a sector it released or
+  // cleared as a queue head.
+  localparam int unsigned QUEUE_DELAY = 4;
+  localparam int unsigned DELAY_W = $clog2(QUEUE_DELAY + 1);
 
   // ---------------------------------------------------------------------------
   // Pending releases, one sent per cycle
@@ -77,20 +85,52 @@ module cbr_repair_events
     end
   end
 
-  assign idle = ~pending_main_q & (pending_spares_q == '0) & ~release_valid_q;
+  // ---------------------------------------------------------------------------
+  // Source clear
+  // ---------------------------------------------------------------------------
+  logic               clear_valid_q;
+  logic [PSECT_W-1:0] clear_psect_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_valid_q <= 1'b0;
+      clear_psect_q <= '0;
+    end else begin
+      clear_valid_q <= clear_add;
+      if (clear_add) clear_psect_q <= clear_source;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Queue delay
+  // ---------------------------------------------------------------------------
+  logic [DELAY_W-1:0] delay_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      delay_q <= '0;
+    end else if (release_valid_q || clear_valid_q) begin
+      delay_q <= DELAY_W'(QUEUE_DELAY);
+    end else if (delay_q != '0) begin
+      delay_q <= delay_q - DELAY_W'(1);
+    end
+  end
+
+  assign idle = ~pending_main_q & (pending_spares_q == '0) & ~release_valid_q & ~clear_valid_q &
+      (delay_q == '0);
 
   // ---------------------------------------------------------------------------
   // Ports of both banks
   // ---------------------------------------------------------------------------
   // The bank stays in place from the accept of a command until after its
-  // done cycle, which carries the clear.
+  // done cycle.
   assign dist_0.release_valid = release_valid_q & (bank == BANK_W'(0));
   assign dist_0.release_psect = (bank == BANK_W'(0)) ? release_psect_q : '0;
-  assign dist_0.clear_valid = clear & (bank == BANK_W'(0));
-  assign dist_0.clear_psect = (bank == BANK_W'(0)) ? clear_psect : '0;
+  assign dist_0.clear_valid = clear_valid_q & (bank == BANK_W'(0));
+  assign dist_0.clear_psect = (bank == BANK_W'(0)) ? clear_psect_q : '0;
   assign dist_1.release_valid = release_valid_q & (bank == BANK_W'(1));
   assign dist_1.release_psect = (bank == BANK_W'(1)) ? release_psect_q : '0;
-  assign dist_1.clear_valid = clear & (bank == BANK_W'(1));
-  assign dist_1.clear_psect = (bank == BANK_W'(1)) ? clear_psect : '0;
+  assign dist_1.clear_valid = clear_valid_q & (bank == BANK_W'(1));
+  assign dist_1.clear_psect = (bank == BANK_W'(1)) ? clear_psect_q : '0;
 
 endmodule

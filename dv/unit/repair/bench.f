@@ -23,6 +23,8 @@ rtl/rec/cbr_rec_log_scan.sv
 rtl/rec/cbr_rec_trim_scan.sv
 rtl/rec/cbr_rec_writer.sv
 rtl/rec/cbr_record_store.sv
+rtl/lib/cbr_ram_sp.sv
+rtl/disturb/cbr_disturb.sv
 rtl/repair/cbr_repair_copy.sv
 rtl/repair/cbr_repair_readback.sv
 rtl/repair/cbr_repair_events.sv
@@ -39,6 +41,7 @@ rtl/chk/cbr_record_store_chk.sv
 rtl/chk/cbr_repair_shadow.sv
 rtl/chk/cbr_repair_chk.sv
 rtl/chk/cbr_repair_record_chk.sv
+rtl/chk/cbr_disturb_chk.sv
 dv/model/cbr_flash_model.sv
 dv/model/cbr_flash_model.c
 dv/ref/cbr_ref_pkg.sv

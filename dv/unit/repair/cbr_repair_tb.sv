@@ -81,8 +81,10 @@ module cbr_repair_tb;
   cbr_disturb_if disturb_0 ();
   cbr_disturb_if disturb_1 ();
 
-  assign disturb_0.cleared = 1'b1;
   assign disturb_1.cleared = 1'b1;
+
+  logic               erase_ok;
+  logic [PSECT_W-1:0] erase_psect;
 
   cbr_repair u_dut (
       .clk(clk),
@@ -120,8 +122,20 @@ module cbr_repair_tb;
       .rec_pe         (rec_pe),
       .repair_pe      (repair_pe_0),
       .user_pe        (user_pe),
-      .erase_ok       (),
-      .erase_psect    ()
+      .erase_ok       (erase_ok),
+      .erase_psect    (erase_psect)
+  );
+
+  // counters and refresh queue of bank 0, as the issuer sees them
+  cbr_disturb #(
+      .BANK_ID(0)
+  ) u_disturb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .macro      (macro),
+      .erase_ok   (erase_ok),
+      .erase_psect(erase_psect),
+      .counters   (disturb_0)
   );
 
   // no trim table: the boot load goes ahead at once
@@ -305,6 +319,10 @@ module cbr_repair_tb;
     host.req_addr     = '0;
     lk_regs_0.bank    = '0;
     lk_regs_0.lsect   = '0;
+    disturb_0.threshold  = '0;
+    disturb_0.read_req   = 1'b0;
+    disturb_0.read_psect = '0;
+    disturb_0.take       = 1'b0;
   end
 
   // ---------------------------------------------------------------------------
@@ -1045,7 +1063,6 @@ module cbr_repair_tb;
     int             records;
     spare_table_t   table_;
     int             releases[$];
-    int             clear_psect;
     int             data_psect;
     int             last;
   } rexpect_t;
@@ -1108,7 +1125,6 @@ module cbr_repair_tb;
     result.fail_line   = 0;
     result.spare       = NONE;
     result.table_      = plan.start;
-    result.clear_psect = NONE;
     result.last        = last_in;
     result.releases    = {};
     result.status      = REPAIR_OK;
@@ -1142,7 +1158,6 @@ module cbr_repair_tb;
       if (plan.queued) result.result_source = plan.psect;
       return result;
     end
-    result.clear_psect = result.result_source;
 
     // L on spare j in state 3: straight home
     if (home != NONE && work[home].state == SPARE_HOME) begin
@@ -1290,19 +1305,64 @@ module cbr_repair_tb;
   int clear_seen[$];
   bit bank1_event = 1'b0;
 
+  // The register block may take a queue head from the cycle after done, so
+  // no sector that the command released or cleared may still be queued in
+  // that cycle.
+  int command_events[$];
+  int still_queued[$];
+  bit view_due = 1'b0;
+
   always @(posedge clk) begin
-    if (rst_n) begin
-      if (disturb_0.release_valid) release_seen.push_back(int'(disturb_0.release_psect));
+    if (!rst_n) begin
+      command_events = {};
+      view_due       = 1'b0;
+    end else begin
+      if (view_due) begin
+        for (int index = 0; index < REFRESH_QUEUE; index++) begin
+          if (disturb_0.queue_valid[index] &&
+              int'(disturb_0.queue_psect[index]) inside {command_events}) begin
+            still_queued.push_back(int'(disturb_0.queue_psect[index]));
+          end
+        end
+        command_events = {};
+        view_due       = 1'b0;
+      end
+      if (disturb_0.release_valid) begin
+        release_seen.push_back(int'(disturb_0.release_psect));
+        command_events.push_back(int'(disturb_0.release_psect));
+      end
       if (disturb_0.clear_valid) begin
         clear_seen.push_back(int'(disturb_0.clear_psect));
-        if (!cmd.done) begin
-          errors++;
-          $display("[%0t] ERROR clear outside the done cycle", $time);
-        end
+        command_events.push_back(int'(disturb_0.clear_psect));
       end
       if (disturb_1.release_valid || disturb_1.clear_valid) bank1_event = 1'b1;
+      if (cmd.done) view_due = 1'b1;
     end
   end
+
+  // counter word of a sector of bank 0
+  task automatic read_count(input int psect, output disturb_word_t word);
+    int waited;
+    @(negedge clk);
+    disturb_0.read_req   = 1'b1;
+    disturb_0.read_psect = PSECT_W'(psect);
+    @(negedge clk);
+    disturb_0.read_req = 1'b0;
+    waited = 0;
+    while (!disturb_0.read_valid && waited < 32) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(disturb_0.read_valid, $sformatf("counter of %0d read within 32 cycles", psect));
+    word = disturb_0.read_word;
+  endtask
+
+  // A refresh that starts clears the counter of its source.
+  function automatic void expected_clears(input rexpect_t expected, output int clears[$]);
+    clears = {};
+    if (expected.status == REPAIR_DROPPED) return;
+    clears.push_back(expected.result_source);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Fault injection while a refresh runs
@@ -1370,6 +1430,8 @@ module cbr_repair_tb;
     bit           finished;
     int           releases      [$];
     int           wanted        [$];
+    int           clears        [$];
+    disturb_word_t word;
     expected      = predict_refresh(plan, model_last);
     table_before  = rec_regs.table_;
     seq_before    = int'(rec_regs.seq);
@@ -1378,6 +1440,7 @@ module cbr_repair_tb;
     check(table_before == plan.start, $sformatf("%s: booted table equals the plan", name));
     release_seen = {};
     clear_seen   = {};
+    still_queued = {};
 
     fork
       begin
@@ -1461,13 +1524,24 @@ module cbr_repair_tb;
     releases.sort();
     wanted.sort();
     check(releases == wanted, $sformatf("%s: releases %p, expected %p", name, releases, wanted));
-    if (expected.clear_psect == NONE) begin
-      check(clear_seen.size() == 0, $sformatf("%s: no clear, saw %p", name, clear_seen));
-    end else begin
-      check(clear_seen.size() == 1 && clear_seen[0] == expected.clear_psect, $sformatf(
-            "%s: clears %p, expected %0d", name, clear_seen, expected.clear_psect));
-    end
+    expected_clears(expected, wanted);
+    clears = clear_seen;
+    clears.sort();
+    wanted.sort();
+    check(clears == wanted, $sformatf("%s: clears %p, expected %p", name, clears, wanted));
+    check(still_queued.size() == 0, $sformatf(
+          "%s: released or cleared sectors %p still queued after done", name, still_queued));
     check(!bank1_event, $sformatf("%s: no event on bank 1", name));
+
+    // no read of a cleared sector follows its clear
+    if (disturb_0.threshold != '0) begin
+      foreach (wanted[index]) begin
+        read_count(wanted[index], word);
+        check(word == '0, $sformatf(
+              "%s: counter of cleared sector %0d is %0d, pending %0b, expected 0 and not queued",
+              name, wanted[index], word.count, word.pending));
+      end
+    end
 
     check_cam_at(name, expected.lsect, expected.data_psect);
     if (check_lines && expected.status != REPAIR_DROPPED)
@@ -1776,6 +1850,48 @@ module cbr_repair_tb;
     check(rec_regs.rec_error, "refresh record error: record error set");
   endtask
 
+  // With a threshold below the reads of one copy, the refresh's own reads
+  // queue its source and every sector it writes. Each sector it released or
+  // cleared must have left the queue by the cycle after done.
+  task automatic case_refresh_queue_view();
+    rplan_t       plan;
+    rexpect_t     expected;
+    spare_table_t start;
+    fresh_array();
+    fill_sector(140, 40);
+    boot("refresh queue view main");
+    disturb_0.threshold = DISTURB_COUNT_W'(8);
+    plan = new_rplan('0, 140);
+    run_refresh("queue view of a main-sector refresh", plan, 1'b1, expected);
+
+    fresh_array();
+    start    = '0;
+    start[2] = entry(SPARE_MAPPED, 141);
+    write_log(0, 1, start);
+    fill_sector(int'(spare_psect(2)), 40);
+    boot("refresh queue view mapped");
+    plan = new_rplan(start, 141);
+    run_refresh("queue view of a state-1 move", plan, 1'b1, expected);
+
+    fresh_array();
+    start    = '0;
+    start[4] = entry(SPARE_HOME, 142);
+    write_log(0, 1, start);
+    fill_sector(int'(spare_psect(4)), 40);
+    boot("refresh queue view home");
+    plan = new_rplan(start, 142);
+    run_refresh("queue view of a state-3 home", plan, 1'b1, expected);
+
+    fresh_array();
+    fill_sector(143, 40);
+    force_line(143, 330);
+    boot("refresh queue view kept");
+    plan = new_rplan('0, 143);
+    plan.main_readback_line = 330;
+    run_refresh("queue view of a main sector kept on its spare", plan, 1'b1, expected);
+    disturb_0.threshold = '0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1819,6 +1935,7 @@ module cbr_repair_tb;
     case_refresh_no_spare();
     case_refresh_double();
     case_refresh_record_error();
+    case_refresh_queue_view();
 
     check(u_flash.protocol_errors == 0, "macro protocol errors");
     if (errors == 0) $display("PASS cbr_repair_tb: %0d checks", checks);
