@@ -256,18 +256,35 @@ module cbr_repair_chk
   // ---------------------------------------------------------------------------
   // Expected disturb clears
   // ---------------------------------------------------------------------------
-  logic source_cleared;
-  logic clear_seen_ok;
+  // A refresh clears its source and, when a record of its own moved L, the
+  // sector that L ends on in the committed table.
+  logic [PSECT_W-1:0] placed;
+  logic               source_cleared;
+  logic               placed_cleared;
+  logic               clear_seen_ok;
 
-  assign clear_seen_ok = clear_psect[bank] == source && !source_cleared;
+  always_comb begin
+    placed = {1'b0, lsect};
+    for (int index = SPARES - 1; index >= 0; index--) begin
+      if (spare_in_use(committed[index].state) && committed[index].lsect == lsect) begin
+        placed = spare_psect(SPARE_W'(index));
+      end
+    end
+  end
+
+  assign clear_seen_ok = (clear_psect[bank] == source && !source_cleared) ||
+      (clear_psect[bank] == placed && placed != source && !placed_cleared);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       source_cleared <= 1'b0;
+      placed_cleared <= 1'b0;
     end else if (accept) begin
       source_cleared <= 1'b0;
+      placed_cleared <= 1'b0;
     end else if (active && clear_valid[bank]) begin
-      source_cleared <= 1'b1;
+      if (clear_psect[bank] == source) source_cleared <= 1'b1;
+      else if (clear_psect[bank] == placed) placed_cleared <= 1'b1;
     end
   end
 
@@ -521,12 +538,13 @@ module cbr_repair_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n_q && active && clear_valid[bank] |->
       clear_seen_ok && release_pending == '0 && !record_pending && !sel_rec_valid)
-  else $error("clear of a sector other than the source, or twice");
+  else $error("clear of a sector other than the source or the written end sector, or twice");
 
   a_clear_refresh :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_q && done && active && refresh |-> source_cleared)
-  else $error("refresh ended without the clear of its source");
+      rst_n_q && done && active && refresh |-> source_cleared &&
+      (placed == source || placed_cleared))
+  else $error("refresh ended without the clears of its source and its written end sector");
 
   a_events_settled :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -106,6 +106,8 @@ module cbr_repair
   logic                                        release_main_q;
   logic                                        clear_q;
   logic                                        clears_sent_q;
+  logic                                        end_clear_q;
+  logic           [  PSECT_W-1:0]              end_psect_q;
 
   // ---------------------------------------------------------------------------
   // Bank ports
@@ -181,6 +183,7 @@ module cbr_repair
   spare_table_t               record_table;
   logic         [ SPARES-1:0] release_spares;
   logic                       release_main;
+  logic         [PSECT_W-1:0] placed_psect;
 
   cbr_repair_plan u_plan (
       .cmd_mode      (cmd.cmd_mode),
@@ -212,7 +215,8 @@ module cbr_repair
       .recorded      (rec_table_q),
       .record_table  (record_table),
       .release_spares(release_spares),
-      .release_main  (release_main)
+      .release_main  (release_main),
+      .placed_psect  (placed_psect)
   );
 
   // ---------------------------------------------------------------------------
@@ -298,18 +302,20 @@ module cbr_repair
   logic events_idle;
 
   cbr_repair_events u_events (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .bank          (bank_q),
-      .release_add   (commit_q),
-      .release_spares(release_spares_q),
-      .release_main  (release_main_q),
-      .main_psect    ({1'b0, lsect_q}),
-      .clear_add     (clear_q),
-      .clear_source  (start_source_q),
-      .idle          (events_idle),
-      .dist_0        (dist_0),
-      .dist_1        (dist_1)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .bank           (bank_q),
+      .release_add    (commit_q),
+      .release_spares (release_spares_q),
+      .release_main   (release_main_q),
+      .main_psect     ({1'b0, lsect_q}),
+      .clear_add      (clear_q),
+      .clear_source   (start_source_q),
+      .clear_end      (end_clear_q),
+      .clear_end_psect(end_psect_q),
+      .idle           (events_idle),
+      .dist_0         (dist_0),
+      .dist_1         (dist_1)
   );
 
   // ---------------------------------------------------------------------------
@@ -388,6 +394,8 @@ module cbr_repair
       release_main_q   <= 1'b0;
       clear_q          <= 1'b0;
       clears_sent_q    <= 1'b0;
+      end_clear_q      <= 1'b0;
+      end_psect_q      <= '0;
     end else begin
       done_q       <= 1'b0;
       copy_start_q <= 1'b0;
@@ -668,12 +676,17 @@ module cbr_repair
         end
 
         // Answers of stopped reads are dropped, and the releases and then the
-        // clear of a refresh reach the counters before the command ends.
+        // clears of a refresh reach the counters before the command ends. A
+        // refresh also clears the sector that L ends on when one of its own
+        // records moved L there, because a record names only a sector that
+        // was written and read back.
         ST_DRAIN: begin
           if (copy_quiet && check_quiet && events_idle && !commit_q && !clear_q) begin
             if (refresh_q && !clears_sent_q) begin
               clear_q       <= 1'b1;
               clears_sent_q <= 1'b1;
+              end_clear_q   <= placed_psect != start_source_q;
+              end_psect_q   <= placed_psect;
             end else begin
               status_q <= final_q;
               done_q   <= 1'b1;

@@ -17,9 +17,12 @@ module cbr_repair_events
     input logic               release_main,
     input logic [PSECT_W-1:0] main_psect,
 
-    // counter clear of the refreshed source at the end of a refresh
+    // counter clears at the end of a refresh, the source and the sector L
+    // ends on when the refresh wrote it
     input logic               clear_add,
     input logic [PSECT_W-1:0] clear_source,
+    input logic               clear_end,
+    input logic [PSECT_W-1:0] clear_end_psect,
 
     output logic idle,
 
@@ -86,18 +89,43 @@ module cbr_repair_events
   end
 
   // ---------------------------------------------------------------------------
-  // Source clear
+  // Pending clears, the source first
   // ---------------------------------------------------------------------------
+  // The counters take one clear per cycle and bank.
+  logic               pending_source_q;
+  logic               pending_end_q;
+  logic [PSECT_W-1:0] source_psect_q;
+  logic [PSECT_W-1:0] end_psect_q;
   logic               clear_valid_q;
   logic [PSECT_W-1:0] clear_psect_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      clear_valid_q <= 1'b0;
-      clear_psect_q <= '0;
+      pending_source_q <= 1'b0;
+      pending_end_q    <= 1'b0;
+      source_psect_q   <= '0;
+      end_psect_q      <= '0;
+      clear_valid_q    <= 1'b0;
+      clear_psect_q    <= '0;
     end else begin
-      clear_valid_q <= clear_add;
-      if (clear_add) clear_psect_q <= clear_source;
+      clear_valid_q <= 1'b0;
+
+      if (pending_source_q) begin
+        clear_valid_q    <= 1'b1;
+        clear_psect_q    <= source_psect_q;
+        pending_source_q <= 1'b0;
+      end else if (pending_end_q) begin
+        clear_valid_q <= 1'b1;
+        clear_psect_q <= end_psect_q;
+        pending_end_q <= 1'b0;
+      end
+
+      if (clear_add) begin
+        pending_source_q <= 1'b1;
+        pending_end_q    <= clear_end;
+        source_psect_q   <= clear_source;
+        end_psect_q      <= clear_end_psect;
+      end
     end
   end
 
@@ -116,8 +144,8 @@ module cbr_repair_events
     end
   end
 
-  assign idle = ~pending_main_q & (pending_spares_q == '0) & ~release_valid_q & ~clear_valid_q &
-      (delay_q == '0);
+  assign idle = ~pending_main_q & (pending_spares_q == '0) & ~release_valid_q &
+      ~pending_source_q & ~pending_end_q & ~clear_valid_q & (delay_q == '0);
 
   // ---------------------------------------------------------------------------
   // Ports of both banks

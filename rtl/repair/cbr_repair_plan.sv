@@ -39,7 +39,10 @@ module cbr_repair_plan
     input  spare_table_t               recorded,
     output spare_table_t               record_table,
     output logic         [ SPARES-1:0] release_spares,
-    output logic                       release_main
+    output logic                       release_main,
+
+    // sector that holds L in the committed table
+    output logic [PSECT_W-1:0] placed_psect
 );
 
   // ---------------------------------------------------------------------------
@@ -164,5 +167,14 @@ module cbr_repair_plan
   end
 
   assign release_main = on_spare_after & ~on_spare_before;
+
+  always_comb begin
+    placed_psect = {1'b0, lsect};
+    for (int spare = SPARES - 1; spare >= 0; spare--) begin
+      if (spare_in_use(committed[spare].state) && committed[spare].lsect == lsect) begin
+        placed_psect = spare_psect(SPARE_W'(spare));
+      end
+    end
+  end
 
 endmodule

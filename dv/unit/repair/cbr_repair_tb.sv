@@ -1357,11 +1357,13 @@ module cbr_repair_tb;
     word = disturb_0.read_word;
   endtask
 
-  // A refresh that starts clears the counter of its source.
+  // A refresh that starts clears the counter of its source and that of the
+  // sector L ends on when that differs, which the refresh has written.
   function automatic void expected_clears(input rexpect_t expected, output int clears[$]);
     clears = {};
     if (expected.status == REPAIR_DROPPED) return;
     clears.push_back(expected.result_source);
+    if (expected.data_psect != expected.result_source) clears.push_back(expected.data_psect);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1851,8 +1853,8 @@ module cbr_repair_tb;
   endtask
 
   // With a threshold below the reads of one copy, the refresh's own reads
-  // queue its source and every sector it writes. Each sector it released or
-  // cleared must have left the queue by the cycle after done.
+  // queue its source and every sector it writes. Each must have left the
+  // queue by the cycle after done, and the end sector's counter must be 0.
   task automatic case_refresh_queue_view();
     rplan_t       plan;
     rexpect_t     expected;
