@@ -786,7 +786,7 @@ module cbr_tb;
   endtask
 
   // DISTURB_QUEUE and the entries of one bank, head first
-  task automatic disturb_check_queue(input int bank, input int entries[$], input string tag);
+  task automatic refresh_check_queue(input int bank, input int entries[$], input string tag);
     logic [31:0] value;
     refresh_reg_read(cbr_regs_pkg::DISTURB_QUEUE_OFFSET, value, tag);
     check_eq((value >> (4 * bank)) & 32'h7, entries.size(), $sformatf(

@@ -18,16 +18,16 @@ module cbr_test;
     cbr_tb.refresh_host_lines(BANK, lsect, 0, THRESHOLD - 1, lines, tag);
     cbr_tb.wait_bank_idle(BANK);
     cbr_tb.disturb_check(BANK, psect, THRESHOLD - 1, 1'b0, {tag, " below"});
-    cbr_tb.disturb_check_queue(BANK, queue, {tag, " below"});
+    cbr_tb.refresh_check_queue(BANK, queue, {tag, " below"});
     cbr_tb.refresh_host_lines(BANK, lsect, THRESHOLD - 1, 1, lines, tag);
     cbr_tb.wait_bank_idle(BANK);
     cbr_tb.disturb_check(BANK, psect, THRESHOLD, 1'b1, {tag, " at the threshold"});
     queue.push_back(psect);
-    cbr_tb.disturb_check_queue(BANK, queue, {tag, " at the threshold"});
+    cbr_tb.refresh_check_queue(BANK, queue, {tag, " at the threshold"});
     cbr_tb.refresh_host_lines(BANK, lsect, THRESHOLD, 1, lines, tag);
     cbr_tb.wait_bank_idle(BANK);
     cbr_tb.disturb_check(BANK, psect, THRESHOLD + 1, 1'b1, {tag, " above"});
-    cbr_tb.disturb_check_queue(BANK, queue, {tag, " above, no second entry"});
+    cbr_tb.refresh_check_queue(BANK, queue, {tag, " above, no second entry"});
   endtask
 
   task automatic run_queued(input int lsect, input int psect, input line_t lines[LINES],
@@ -56,23 +56,24 @@ module cbr_test;
     cbr_tb.refresh_check_last(BANK, psect, 1'b1, expected, tag);
     cbr_tb.refresh_check_table(BANK, expected.final_table, tag);
     cbr_tb.refresh_check_records(BANK, first_slot, expected, tag);
-    // The copy and its read-back alone read the new spare more than THRESHOLD
-    // times after its erase, so a spare that keeps the sector stays queued.
-    // One that the second record frees leaves the queue.
+    // The copy and its read-back read the new spare more than THRESHOLD times,
+    // but a spare that keeps the sector is cleared at the end of the refresh
+    // and one that the second record frees leaves the queue, so the queue is
+    // empty. Only host reads after the end count on a kept spare.
     in_use = cbr_tb.ref_model.state_in_use(expected.final_table[expected_spare][9:8]);
-    if (in_use) queue.push_back(spare_psect(expected_spare));
     cbr_tb.wait_bank_idle(BANK);
-    cbr_tb.disturb_check_queue(BANK, queue, {tag, " queue after"});
+    cbr_tb.refresh_check_queue(BANK, queue, {tag, " queue after"});
     cbr_tb.disturb_check_cleared(BANK, psect, tag);
     cbr_tb.disturb_read(BANK, spare_psect(expected_spare), count, pending, tag);
-    cbr_tb.check_eq(pending, in_use, {tag, " spare written by the refresh pending"});
-    cbr_tb.check(!in_use || count >= LINES, {tag, " spare counts the read-back"});
+    cbr_tb.check_eq(pending, 1'b0, {tag, " spare written by the refresh not pending"});
+    cbr_tb.check(!in_use || count < THRESHOLD, $sformatf(
+                 "%s kept spare cleared at the end, count %0d", tag, count));
 
     // a whole-sector check crosses the threshold again, so it queues nothing
     cbr_tb.refresh_reg_write(cbr_regs_pkg::DISTURB_THRESHOLD_OFFSET, 0, 1'b0, "DISTURB_THRESHOLD");
     cbr_tb.refresh_check_sector(BANK, lsect, lines, 1'b1, {tag, " after"});
     cbr_tb.wait_bank_idle(BANK);
-    cbr_tb.disturb_check_queue(BANK, queue, {tag, " threshold 0 queues nothing new"});
+    cbr_tb.refresh_check_queue(BANK, queue, {tag, " threshold 0 queues nothing new"});
     cbr_tb.refresh_reg_write(cbr_regs_pkg::DISTURB_THRESHOLD_OFFSET, THRESHOLD, 1'b0,
                              "DISTURB_THRESHOLD");
   endtask
