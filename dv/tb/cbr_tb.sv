@@ -957,6 +957,474 @@ module cbr_tb;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Refresh under resets, errors and meetings
+  // ---------------------------------------------------------------------------
+  // Macro activity by physical sector, sampled at the falling edge
+  int     rf_erase_rises [NUM_BANKS][PSECT_LAST+1];
+  int     rf_prog_starts [NUM_BANKS][PSECT_LAST+1];
+  int     rf_strobes     [NUM_BANKS][PSECT_LAST+1];
+  int     rf_since_prog  [NUM_BANKS][PSECT_LAST+1];
+  int     rf_info_pulses [NUM_BANKS];
+  int     rf_info_line   [NUM_BANKS];
+  int     rf_info_psect  [NUM_BANKS];
+  int     rf_copy2_pulses[NUM_BANKS];
+  longint rf_copy2_cycle [NUM_BANKS];
+  int     rf_hv_erase    [NUM_BANKS];
+  bit     rf_prog_on     [NUM_BANKS];
+  bit     rf_erase_on    [NUM_BANKS];
+  bit     rf_hv_on       [NUM_BANKS];
+
+  always @(negedge clk) begin
+    maddr_t address;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      address = maddr_t'(fm_addr[bank]);
+      if (!$isunknown(address) && int'(address.psect) <= PSECT_LAST) begin
+        if (fm_prog_en[bank] === 1'b1 && !rf_prog_on[bank]) begin
+          rf_prog_starts[bank][address.psect]++;
+          rf_since_prog[bank][address.psect] = 0;
+          if (int'(address.psect) >= PSECT_INFO_BASE) begin
+            rf_info_pulses[bank]++;
+            rf_info_line[bank]  = int'(address.line);
+            rf_info_psect[bank] = int'(address.psect);
+            if (int'(address.line) >= 2 * LOG_SLOTS && int'(address.line) < 3 * LOG_SLOTS) begin
+              rf_copy2_pulses[bank]++;
+              rf_copy2_cycle[bank] = longint'(cycle);
+            end
+          end
+        end
+        if (fm_erase_en[bank] === 1'b1 && !rf_erase_on[bank]) rf_erase_rises[bank][address.psect]++;
+        if (fm_rd_strobe[bank] === 1'b1) begin
+          rf_strobes[bank][address.psect]++;
+          rf_since_prog[bank][address.psect]++;
+        end
+      end
+      if (fm_hv_req[bank] === 1'b1 && fm_hv_mode[bank] === 1'b1 && !rf_hv_on[bank]) begin
+        rf_hv_erase[bank]++;
+      end
+      rf_prog_on[bank]  = fm_prog_en[bank] === 1'b1;
+      rf_erase_on[bank] = fm_erase_en[bank] === 1'b1;
+      rf_hv_on[bank]    = fm_hv_req[bank] === 1'b1;
+    end
+  end
+
+  function automatic int rf_spare_erases(input int bank);
+    int total;
+    total = 0;
+    for (int spare = 0; spare < SPARES; spare++) total += rf_erase_rises[bank][spare_psect(spare)];
+    return total;
+  endfunction
+
+  // Record log read from the cells, with spare state 3 accepted
+  typedef struct {
+    bit           blank;
+    bit           accepted;
+    bit           clean;
+    logic [127:0] voted;
+  } rf_slot_t;
+
+  function automatic bit rf_accepted(input logic [127:0] record);
+    logic [1:0] state_a;
+    logic [1:0] state_b;
+    if ($isunknown(record)) return 1'b0;
+    if (record[127:124] != RECORD_TYPE) return 1'b0;
+    if (record[31:0] != ref_model.crc32(record[127:32])) return 1'b0;
+    for (int spare = 0; spare < SPARES; spare++) begin
+      state_a = record[32+10*spare+8+:2];
+      for (int other = spare + 1; other < SPARES; other++) begin
+        state_b = record[32+10*other+8+:2];
+        if ((state_a == 2'd1 || state_a == 2'd3) && (state_b == 2'd1 || state_b == 2'd3)
+            && record[32+10*spare+:8] == record[32+10*other+:8]) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic rf_slot_t rf_read_slot(input int bank, input int psect, input int slot);
+    rf_slot_t             result;
+    cbr_ref_pkg::decode_t copies[RECORD_COPIES];
+    result.blank    = 1'b1;
+    result.accepted = 1'b0;
+    result.clean    = 1'b0;
+    result.voted    = '1;
+    for (int copy = 0; copy < RECORD_COPIES; copy++) begin
+      if (ref_model.read_cells(bank, psect, LOG_SLOTS * copy + slot, ref_model.blank_code(bank))
+          != {CODE_W{1'b1}}) begin
+        result.blank = 1'b0;
+      end
+    end
+    if (result.blank) return result;
+    for (int copy = 0; copy < RECORD_COPIES; copy++) begin
+      copies[copy] = ref_model.decode(ref_model.read_cells(bank, psect, LOG_SLOTS * copy + slot,
+                                                           ref_model.nominal_code(bank)));
+    end
+    result.voted = (copies[0].data & copies[1].data) | (copies[0].data & copies[2].data)
+                 | (copies[1].data & copies[2].data);
+    result.accepted = rf_accepted(result.voted);
+    result.clean = 1'b1;
+    for (int copy = 0; copy < RECORD_COPIES; copy++) begin
+      if (copies[copy].single || copies[copy].double_error || copies[copy].data != result.voted) begin
+        result.clean = 1'b0;
+      end
+    end
+    return result;
+  endfunction
+
+  // Both logs by the rules of the boot load. Read after a boot has ended,
+  // the cells hold any rewrite it made, so this is the state it must show.
+  function automatic void rf_read_log(input int bank, output int active, output int seq,
+                                      output int next_slot, output logic [9:0] table_out[SPARES]);
+    rf_slot_t   slot_result;
+    int         chosen   [2];
+    int         seq_number[2];
+    int         highest  [2];
+    int         first_seq[2];
+    logic [9:0] entries  [2][SPARES];
+    int         winner;
+    for (int index = 0; index < 2; index++) begin
+      chosen[index]    = -1;
+      seq_number[index] = 0;
+      highest[index]   = -1;
+      first_seq[index] = -1;
+      for (int spare = 0; spare < SPARES; spare++) entries[index][spare] = '0;
+      for (int slot = 0; slot < LOG_SLOTS; slot++) begin
+        slot_result = rf_read_slot(bank, PSECT_INFO_BASE + index, slot);
+        if (slot_result.blank) continue;
+        highest[index] = slot;
+        if (slot_result.accepted) begin
+          if (first_seq[index] < 0) first_seq[index] = int'(slot_result.voted[123:112]);
+          chosen[index] = slot;
+          seq_number[index] = int'(slot_result.voted[123:112]);
+          for (int spare = 0; spare < SPARES; spare++) begin
+            entries[index][spare] = slot_result.voted[32+10*spare+:10];
+          end
+        end
+      end
+    end
+    winner = 0;
+    if (chosen[0] < 0 && chosen[1] >= 0) winner = 1;
+    if (chosen[0] >= 0 && chosen[1] >= 0) begin
+      if (ref_model.sequence_newer(seq_number[1], seq_number[0])) winner = 1;
+      if (seq_number[1] == seq_number[0] && ref_model.sequence_newer(first_seq[1], first_seq[0]))
+        winner = 1;
+    end
+    active    = PSECT_INFO_BASE + winner;
+    seq       = seq_number[winner];
+    next_slot = highest[winner] + 1;
+    table_out = entries[winner];
+  endfunction
+
+  function automatic bit rf_same_table(input logic [9:0] seen[SPARES],
+                                       input logic [9:0] expected[SPARES]);
+    for (int spare = 0; spare < SPARES; spare++) begin
+      if (seen[spare][9:8] != expected[spare][9:8]) return 1'b0;
+      if (expected[spare][9:8] == 2'd1 || expected[spare][9:8] == 2'd3) begin
+        if (seen[spare][7:0] != expected[spare][7:0]) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic string rf_table_text(input logic [9:0] entries[SPARES]);
+    string text;
+    text = "";
+    for (int spare = 0; spare < SPARES; spare++) begin
+      text = {text, $sformatf(" %0d:%0d/%0d", spare, entries[spare][9:8], entries[spare][7:0])};
+    end
+    return text;
+  endfunction
+
+  // Physical sector of a logical sector under a spare table
+  function automatic int rf_psect_of(input logic [9:0] entries[SPARES], input int lsect);
+    for (int spare = 0; spare < SPARES; spare++) begin
+      if ((entries[spare][9:8] == 2'd1 || entries[spare][9:8] == 2'd3)
+          && int'(entries[spare][7:0]) == lsect) begin
+        return spare_psect(spare);
+      end
+    end
+    return lsect;
+  endfunction
+
+  // REC_SPARE and the CAM against a table; only mapped and home spares carry a sector
+  task automatic rf_check_table(input int bank, input logic [9:0] entries[SPARES],
+                                input string tag);
+    logic [31:0] value;
+    bit          mapped;
+    for (int spare = 0; spare < SPARES; spare++) begin
+      mapped = entries[spare][9:8] == 2'd1 || entries[spare][9:8] == 2'd3;
+      trim_read(rec_register(cbr_regs_pkg::REC_SPARE_OFFSET, bank) + 12'(4 * spare), value, tag);
+      check_eq(value[9:8], entries[spare][9:8], $sformatf("%s REC_SPARE bank %0d spare %0d state",
+                                                          tag, bank, spare));
+      if (mapped) begin
+        check_eq(value[7:0], entries[spare][7:0], $sformatf(
+                 "%s REC_SPARE bank %0d spare %0d sector", tag, bank, spare));
+      end
+      trim_read(cbr_regs_pkg::CAM_ENTRY_OFFSET + 12'(4 * (SPARES * bank + spare)), value, tag);
+      check_eq(value[cbr_regs_pkg::CAM_ENTRY_VALID_LSB], mapped, $sformatf(
+               "%s CAM bank %0d spare %0d valid", tag, bank, spare));
+      if (mapped) begin
+        check_eq(value[7:0], entries[spare][7:0], $sformatf("%s CAM bank %0d spare %0d sector",
+                                                            tag, bank, spare));
+      end
+    end
+  endtask
+
+  // REC_STATE against the log in the cells
+  task automatic rf_check_state(input int bank, input int active, input int seq,
+                                input int next_slot, input string tag);
+    logic [31:0] value;
+    trim_read(rec_register(cbr_regs_pkg::REC_STATE_OFFSET, bank), value, tag);
+    check_eq(value[cbr_regs_pkg::REC_STATE_ACTIVE_LSB], 1'(active - PSECT_INFO_BASE),
+             $sformatf("%s REC_STATE bank %0d ACTIVE", tag, bank));
+    check_eq((value & cbr_regs_pkg::REC_STATE_NEXT_SLOT_MASK) >> cbr_regs_pkg::REC_STATE_NEXT_SLOT_LSB,
+             32'(next_slot), $sformatf("%s REC_STATE bank %0d NEXT_SLOT", tag, bank));
+    check_eq(value & cbr_regs_pkg::REC_STATE_SEQ_MASK, 32'(seq & 12'hFFF), $sformatf(
+             "%s REC_STATE bank %0d SEQ", tag, bank));
+    check_eq(value[cbr_regs_pkg::REC_STATE_READY_LSB], 1'b1, $sformatf("%s bank %0d ready", tag,
+                                                                      bank));
+  endtask
+
+  // Corrected data of every line of a physical sector, from the cells
+  function automatic void rf_snapshot(input int bank, input int psect, output line_t lines[LINES]);
+    cbr_ref_pkg::decode_t result;
+    for (int line = 0; line < LINES; line++) begin
+      result = ref_model.decode(ref_model.read_cells(bank, psect, line,
+                                                     ref_model.nominal_code(bank)));
+      lines[line] = result.data;
+    end
+  endfunction
+
+  // One host read of every line, the word rotating with the line. Every word
+  // must be whole and equal the expected data.
+  task automatic rf_check_sector(input int bank, input int lsect, input line_t expected[LINES],
+                                 input string tag);
+    logic [31:0] addr;
+    logic [31:0] data;
+    logic        resp;
+    int          cycles;
+    int          wrong;
+    wrong = 0;
+    for (int line = 0; line < LINES; line++) begin
+      addr = {10'd0, 1'(bank), 8'(lsect), 9'(line), 2'(line % 4), 2'b00};
+      u_ahb.read(addr, 3'd2, data, resp, cycles);
+      if (resp !== 1'b0 || data !== expected[line][32*(line%4)+:32]) begin
+        wrong++;
+        if (wrong <= 4) begin
+          note($sformatf("%s @%h: resp %b data %h, expected %h", tag, addr, resp, data,
+                         expected[line][32*(line%4)+:32]));
+        end
+      end
+    end
+    check_eq(wrong, 0, {tag, ": lines that differ"});
+  endtask
+
+  // Refresh commands and results
+  function automatic int rf_field(input logic [31:0] value, input logic [31:0] mask,
+                                  input int lsb);
+    return int'((value & mask) >> lsb);
+  endfunction
+
+  function automatic int rf_status(input logic [31:0] value);
+    return rf_field(value, cbr_regs_pkg::REFRESH_STATUS_STATUS_MASK,
+                    cbr_regs_pkg::REFRESH_STATUS_STATUS_LSB);
+  endfunction
+
+  function automatic logic [31:0] rf_refresh_word(input int bank, input int lsect);
+    return cbr_regs_pkg::REPAIR_CTRL_START_MASK | (32'(bank) << cbr_regs_pkg::REPAIR_CTRL_BANK_LSB)
+         | (32'(lsect) << cbr_regs_pkg::REPAIR_CTRL_SECT_LSB)
+         | (32'(cbr_regs_pkg::REPAIR_CTRL_MODE_REFRESH) << cbr_regs_pkg::REPAIR_CTRL_MODE_LSB);
+  endfunction
+
+  task automatic rf_start_refresh(input int bank, input int lsect, input bit expect_refused,
+                                  input string tag);
+    trim_write(cbr_regs_pkg::REPAIR_CTRL_OFFSET, rf_refresh_word(bank, lsect), expect_refused,
+               {tag, " refresh start"});
+  endtask
+
+  task automatic rf_wait_refresh(input int timeout, output logic [31:0] value,
+                                 input string tag);
+    longint unsigned start;
+    start = cycle;
+    do begin
+      trim_read(cbr_regs_pkg::REFRESH_STATUS_OFFSET, value, tag);
+      if (!value[cbr_regs_pkg::REFRESH_STATUS_DONE_LSB]) wait_cycles(64);
+    end while (!value[cbr_regs_pkg::REFRESH_STATUS_DONE_LSB] && cycle - start < longint'(timeout));
+    check(value[cbr_regs_pkg::REFRESH_STATUS_DONE_LSB] && !value[cbr_regs_pkg::REFRESH_STATUS_BUSY_LSB],
+          $sformatf("%s: refresh ended within %0d cycles", tag, timeout));
+  endtask
+
+  // Plan of one refresh by the sequences of the specification. last is the
+  // spare the previous refresh took (7 after reset), failing the spares whose
+  // erase or copy fails. middle is the table of the first record of a
+  // main-sector refresh.
+  localparam int RF_MAIN = 0;
+  localparam int RF_HOME = 1;
+  localparam int RF_MAPPED = 2;
+
+  typedef struct {
+    int         status;
+    int         place;
+    int         source;
+    int         spare;
+    int         retired;
+    int         records;
+    int         last;
+    logic [9:0] middle [SPARES];
+    logic [9:0] entries[SPARES];
+  } rf_plan_t;
+
+  function automatic void rf_plan(input logic [9:0] entries[SPARES], input int lsect,
+                                  input int last, input bit [SPARES-1:0] failing, output int status,
+                                  output int place, output int source, output int spare,
+                                  output int retired, output int records, output int last_after,
+                                  output logic [9:0] middle[SPARES],
+                                  output logic [9:0] final_entries[SPARES]);
+    rf_plan_t plan;
+    void'(rf_plan_of(entries, lsect, last, failing, plan));
+    status        = plan.status;
+    place         = plan.place;
+    source        = plan.source;
+    spare         = plan.spare;
+    retired       = plan.retired;
+    records       = plan.records;
+    last_after    = plan.last;
+    middle        = plan.middle;
+    final_entries = plan.entries;
+  endfunction
+
+  function automatic bit rf_plan_of(input logic [9:0] entries[SPARES], input int lsect,
+                                    input int last, input bit [SPARES-1:0] failing,
+                                    output rf_plan_t plan);
+    int holder;
+    int chosen;
+    int candidate;
+    plan.status  = cbr_regs_pkg::REFRESH_STATUS_STATUS_OK;
+    plan.entries = entries;
+    plan.middle  = entries;
+    plan.retired = 0;
+    plan.records = 1;
+    plan.last    = last;
+    plan.spare   = 0;
+    holder = -1;
+    for (int spare = 0; spare < SPARES; spare++) begin
+      if ((entries[spare][9:8] == 2'd1 || entries[spare][9:8] == 2'd3)
+          && int'(entries[spare][7:0]) == lsect) begin
+        holder = spare;
+      end
+    end
+    plan.place  = holder < 0 ? RF_MAIN : (entries[holder][9:8] == 2'd3 ? RF_HOME : RF_MAPPED);
+    plan.source = holder < 0 ? lsect : spare_psect(holder);
+    if (plan.place == RF_HOME) begin
+      plan.spare                = holder;
+      plan.entries[holder][9:8] = 2'd0;
+      plan.middle               = plan.entries;
+      return 1'b1;
+    end
+
+    // free spares in turn after the last one taken
+    chosen = -1;
+    for (int step = 1; step <= SPARES && chosen < 0; step++) begin
+      candidate = (last + step) % SPARES;
+      if (plan.entries[candidate][9:8] != 2'd0) continue;
+      if (failing[candidate]) begin
+        plan.entries[candidate][9:8] = 2'd2;
+        plan.retired++;
+        plan.last = candidate;
+        continue;
+      end
+      chosen = candidate;
+    end
+    if (chosen < 0) begin
+      plan.status  = cbr_regs_pkg::REFRESH_STATUS_STATUS_NO_SPARE;
+      plan.records = plan.retired > 0 ? 1 : 0;
+      plan.middle  = plan.entries;
+      return 1'b0;
+    end
+    plan.spare = chosen;
+    plan.last  = chosen;
+    if (plan.place == RF_MAIN) begin
+      plan.middle               = plan.entries;
+      plan.middle[chosen]       = {2'd3, 8'(lsect)};
+      plan.entries[chosen][9:8] = 2'd0;
+      plan.records              = 2;
+    end else begin
+      plan.entries[chosen]      = {2'd1, 8'(lsect)};
+      plan.entries[holder][9:8] = 2'd0;
+      plan.middle               = plan.entries;
+    end
+    return 1'b1;
+  endfunction
+
+  // REFRESH_STATUS, REFRESH_LAST and REFRESH_COUNT after a refresh
+  task automatic rf_check_result(input logic [31:0] result, input int status, input int spare,
+                                 input int retired, input int source, input int bank,
+                                 input int lsect, input bit queued, input int count,
+                                 input string tag);
+    logic [31:0] value;
+    check_eq(rf_status(result), status, {tag, " REFRESH_STATUS.STATUS"});
+    check_eq(rf_field(result, cbr_regs_pkg::REFRESH_STATUS_RETIRED_MASK,
+                      cbr_regs_pkg::REFRESH_STATUS_RETIRED_LSB), retired, {
+             tag, " REFRESH_STATUS.RETIRED"});
+    if (status == cbr_regs_pkg::REFRESH_STATUS_STATUS_OK) begin
+      check_eq(rf_field(result, cbr_regs_pkg::REFRESH_STATUS_SPARE_MASK,
+                        cbr_regs_pkg::REFRESH_STATUS_SPARE_LSB), spare, {
+               tag, " REFRESH_STATUS.SPARE"});
+    end
+    trim_read(cbr_regs_pkg::REFRESH_LAST_OFFSET, value, tag);
+    check_eq(value[cbr_regs_pkg::REFRESH_LAST_AUTO_LSB], queued, {tag, " REFRESH_LAST.AUTO"});
+    check_eq(value[cbr_regs_pkg::REFRESH_LAST_BANK_LSB], 1'(bank), {tag, " REFRESH_LAST.BANK"});
+    check_eq(rf_field(value, cbr_regs_pkg::REFRESH_LAST_SOURCE_MASK,
+                      cbr_regs_pkg::REFRESH_LAST_SOURCE_LSB), source, {tag, " REFRESH_LAST.SOURCE"});
+    check_eq(value & cbr_regs_pkg::REFRESH_LAST_SECT_MASK, 32'(lsect), {tag, " REFRESH_LAST.SECT"});
+    if (count >= 0) begin
+      trim_read(cbr_regs_pkg::REFRESH_COUNT_OFFSET, value, tag);
+      check_eq(value, 32'(count), {tag, " REFRESH_COUNT"});
+    end
+  endtask
+
+  // Counter read through DISTURB_SEL and DISTURB_COUNT
+  task automatic rf_read_counter(input int bank, input int psect, output logic [31:0] value,
+                                 input string tag);
+    logic [31:0] select;
+    int          waited;
+    trim_write(cbr_regs_pkg::DISTURB_SEL_OFFSET, (32'(bank) << cbr_regs_pkg::DISTURB_SEL_BANK_LSB)
+               | 32'(psect), 1'b0, {tag, " DISTURB_SEL"});
+    waited = 0;
+    do begin
+      trim_read(cbr_regs_pkg::DISTURB_SEL_OFFSET, select, tag);
+      waited += 2;
+    end while (!select[cbr_regs_pkg::DISTURB_SEL_VALID_LSB] && waited < 40);
+    check(select[cbr_regs_pkg::DISTURB_SEL_VALID_LSB], {tag, " DISTURB_SEL.VALID within 16 cycles"});
+    trim_read(cbr_regs_pkg::DISTURB_COUNT_OFFSET, value, tag);
+  endtask
+
+  // Entries of the refresh queue of a bank, head first
+  task automatic rf_read_queue(input int bank, output int entries[$], input string tag);
+    logic [31:0] value;
+    entries.delete();
+    for (int index = 0; index < 4; index++) begin
+      trim_read(cbr_regs_pkg::DISTURB_QUEUE_ENTRY_OFFSET + 12'(4 * (4 * bank + index)), value, tag);
+      if (value[cbr_regs_pkg::DISTURB_QUEUE_ENTRY_VALID_LSB]) begin
+        entries.push_back(int'(value & cbr_regs_pkg::DISTURB_QUEUE_ENTRY_SECT_MASK));
+      end
+    end
+  endtask
+
+  // Backdoor log: a committed record in each slot from first to last
+  function automatic void rf_preload_log(input int bank, input int psect, input int first,
+                                         input int last, input int sequence_number,
+                                         input logic [9:0] entries[SPARES]);
+    logic [CODE_W-1:0] codeword;
+    for (int slot = first; slot <= last; slot++) begin
+      codeword = ref_model.encode(ref_model.make_record(sequence_number + slot - first, entries));
+      for (int copy = 0; copy < RECORD_COPIES; copy++) begin
+        u_flash.preload_line(bank, psect, LOG_SLOTS * copy + slot, codeword);
+      end
+    end
+  endfunction
+
   function automatic void check(input bit condition, input string message);
     if (!condition) begin
       errors++;
