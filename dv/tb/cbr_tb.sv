@@ -1176,7 +1176,7 @@ module cbr_tb;
                                 input int next_slot, input string tag);
     logic [31:0] value;
     trim_read(rec_register(cbr_regs_pkg::REC_STATE_OFFSET, bank), value, tag);
-    check_eq(value[cbr_regs_pkg::REC_STATE_ACTIVE_LSB], 1'(active - PSECT_INFO_BASE),
+    check_eq(value[cbr_regs_pkg::REC_STATE_ACTIVE_LSB], active != PSECT_INFO_BASE,
              $sformatf("%s REC_STATE bank %0d ACTIVE", tag, bank));
     check_eq((value & cbr_regs_pkg::REC_STATE_NEXT_SLOT_MASK) >> cbr_regs_pkg::REC_STATE_NEXT_SLOT_LSB,
              32'(next_slot), $sformatf("%s REC_STATE bank %0d NEXT_SLOT", tag, bank));
@@ -1374,7 +1374,7 @@ module cbr_tb;
     end
     trim_read(cbr_regs_pkg::REFRESH_LAST_OFFSET, value, tag);
     check_eq(value[cbr_regs_pkg::REFRESH_LAST_AUTO_LSB], queued, {tag, " REFRESH_LAST.AUTO"});
-    check_eq(value[cbr_regs_pkg::REFRESH_LAST_BANK_LSB], 1'(bank), {tag, " REFRESH_LAST.BANK"});
+    check_eq(value[cbr_regs_pkg::REFRESH_LAST_BANK_LSB], bank != 0, {tag, " REFRESH_LAST.BANK"});
     check_eq(rf_field(value, cbr_regs_pkg::REFRESH_LAST_SOURCE_MASK,
                       cbr_regs_pkg::REFRESH_LAST_SOURCE_LSB), source, {tag, " REFRESH_LAST.SOURCE"});
     check_eq(value & cbr_regs_pkg::REFRESH_LAST_SECT_MASK, 32'(lsect), {tag, " REFRESH_LAST.SECT"});
@@ -1424,6 +1424,52 @@ module cbr_tb;
       end
     end
   endfunction
+
+  // Host reads of word 0 of lines first to first + count - 1, each compared
+  // with the cells of the physical sector that holds the logical sector
+  task automatic rf_read_lines(input int bank, input int lsect, input int psect, input int first,
+                               input int count, input string tag);
+    cbr_ref_pkg::decode_t line;
+    logic          [31:0] addr;
+    logic          [31:0] data;
+    logic                 resp;
+    int                   cycles;
+    int                   wrong;
+    wrong = 0;
+    for (int index = first; index < first + count; index++) begin
+      addr = {10'd0, 1'(bank), 8'(lsect), 9'(index % LINES), 4'd0};
+      line = ref_model.decode(ref_model.read_cells(bank, psect, index % LINES,
+                                                   ref_model.nominal_code(bank)));
+      u_ahb.read(addr, 3'd2, data, resp, cycles);
+      if (resp !== line.double_error || (!line.double_error && data !== line.data[31:0])) begin
+        wrong++;
+        if (wrong <= 4) begin
+          note($sformatf("%s @%h: resp %b data %h, expected resp %b data %h", tag, addr, resp,
+                         data, line.double_error, line.data[31:0]));
+        end
+      end
+    end
+    check_eq(wrong, 0, {tag, ": reads that differ"});
+  endtask
+
+  // Register scan of a logical sector with single votes
+  task automatic rf_start_scan(input int bank, input int lsect, input bit expect_refused,
+                               input string tag);
+    trim_write(cbr_regs_pkg::BIST_CTRL_OFFSET, cbr_regs_pkg::BIST_CTRL_START_MASK
+               | (32'(bank) << cbr_regs_pkg::BIST_CTRL_BANK_LSB) | 32'(lsect), expect_refused,
+               {tag, " scan start"});
+  endtask
+
+  task automatic rf_wait_scan(input int timeout, output logic [31:0] value, input string tag);
+    longint unsigned start;
+    start = cycle;
+    do begin
+      trim_read(cbr_regs_pkg::BIST_STATUS_OFFSET, value, tag);
+      if (!value[cbr_regs_pkg::BIST_STATUS_DONE_LSB]) wait_cycles(64);
+    end while (!value[cbr_regs_pkg::BIST_STATUS_DONE_LSB] && cycle - start < longint'(timeout));
+    check(value[cbr_regs_pkg::BIST_STATUS_DONE_LSB] === 1'b1, $sformatf(
+          "%s: scan ended within %0d cycles", tag, timeout));
+  endtask
 
   function automatic void check(input bit condition, input string message);
     if (!condition) begin
