@@ -1410,105 +1410,17 @@ module cbr_tb;
     return total;
   endfunction
 
-  // Record log read from the cells, with spare state 3 accepted
-  typedef struct {
-    bit           blank;
-    bit           accepted;
-    bit           clean;
-    logic [127:0] voted;
-  } rf_slot_t;
-
-  function automatic bit rf_accepted(input logic [127:0] record);
-    logic [1:0] state_a;
-    logic [1:0] state_b;
-    if ($isunknown(record)) return 1'b0;
-    if (record[127:124] != RECORD_TYPE) return 1'b0;
-    if (record[31:0] != ref_model.crc32(record[127:32])) return 1'b0;
-    for (int spare = 0; spare < SPARES; spare++) begin
-      state_a = record[32+10*spare+8+:2];
-      for (int other = spare + 1; other < SPARES; other++) begin
-        state_b = record[32+10*other+8+:2];
-        if ((state_a == 2'd1 || state_a == 2'd3) && (state_b == 2'd1 || state_b == 2'd3)
-            && record[32+10*spare+:8] == record[32+10*other+:8]) begin
-          return 1'b0;
-        end
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  function automatic rf_slot_t rf_read_slot(input int bank, input int psect, input int slot);
-    rf_slot_t             result;
-    cbr_ref_pkg::decode_t copies[RECORD_COPIES];
-    result.blank    = 1'b1;
-    result.accepted = 1'b0;
-    result.clean    = 1'b0;
-    result.voted    = '1;
-    for (int copy = 0; copy < RECORD_COPIES; copy++) begin
-      if (ref_model.read_cells(bank, psect, LOG_SLOTS * copy + slot, ref_model.blank_code(bank))
-          != {CODE_W{1'b1}}) begin
-        result.blank = 1'b0;
-      end
-    end
-    if (result.blank) return result;
-    for (int copy = 0; copy < RECORD_COPIES; copy++) begin
-      copies[copy] = ref_model.decode(ref_model.read_cells(bank, psect, LOG_SLOTS * copy + slot,
-                                                           ref_model.nominal_code(bank)));
-    end
-    result.voted = (copies[0].data & copies[1].data) | (copies[0].data & copies[2].data)
-                 | (copies[1].data & copies[2].data);
-    result.accepted = rf_accepted(result.voted);
-    result.clean = 1'b1;
-    for (int copy = 0; copy < RECORD_COPIES; copy++) begin
-      if (copies[copy].single || copies[copy].double_error || copies[copy].data != result.voted) begin
-        result.clean = 1'b0;
-      end
-    end
-    return result;
-  endfunction
-
-  // Both logs by the rules of the boot load. Read after a boot has ended,
-  // the cells hold any rewrite it made, so this is the state it must show.
+  // Both logs by the rules of the boot load, through the reference model.
+  // Read after a boot has ended, the cells hold any rewrite it made, so this
+  // is the state the design must show.
   function automatic void rf_read_log(input int bank, output int active, output int seq,
                                       output int next_slot, output logic [9:0] table_out[SPARES]);
-    rf_slot_t   slot_result;
-    int         chosen   [2];
-    int         seq_number[2];
-    int         highest  [2];
-    int         first_seq[2];
-    logic [9:0] entries  [2][SPARES];
-    int         winner;
-    for (int index = 0; index < 2; index++) begin
-      chosen[index]    = -1;
-      seq_number[index] = 0;
-      highest[index]   = -1;
-      first_seq[index] = -1;
-      for (int spare = 0; spare < SPARES; spare++) entries[index][spare] = '0;
-      for (int slot = 0; slot < LOG_SLOTS; slot++) begin
-        slot_result = rf_read_slot(bank, PSECT_INFO_BASE + index, slot);
-        if (slot_result.blank) continue;
-        highest[index] = slot;
-        if (slot_result.accepted) begin
-          if (first_seq[index] < 0) first_seq[index] = int'(slot_result.voted[123:112]);
-          chosen[index] = slot;
-          seq_number[index] = int'(slot_result.voted[123:112]);
-          for (int spare = 0; spare < SPARES; spare++) begin
-            entries[index][spare] = slot_result.voted[32+10*spare+:10];
-          end
-        end
-      end
-    end
-    winner = 0;
-    if (chosen[0] < 0 && chosen[1] >= 0) winner = 1;
-    if (chosen[0] >= 0 && chosen[1] >= 0) begin
-      if (ref_model.sequence_newer(seq_number[1], seq_number[0])) winner = 1;
-      if (seq_number[1] == seq_number[0] && ref_model.sequence_newer(first_seq[1], first_seq[0]))
-        winner = 1;
-    end
-    active    = PSECT_INFO_BASE + winner;
-    seq       = seq_number[winner];
-    next_slot = highest[winner] + 1;
-    table_out = entries[winner];
+    ref_model.boot_load(bank);
+    ref_model.buffer_invalidate(bank);
+    active    = ref_model.active_sector[bank];
+    seq       = ref_model.boot_seq[bank];
+    next_slot = ref_model.highest_nonblank[bank] + 1;
+    table_out = ref_model.spare_table[bank];
   endfunction
 
   function automatic bit rf_same_table(input logic [9:0] seen[SPARES],
@@ -1650,25 +1562,13 @@ module cbr_tb;
           $sformatf("%s: refresh ended within %0d cycles", tag, timeout));
   endtask
 
-  // Plan of one refresh by the sequences of the specification. last is the
-  // spare the previous refresh took (7 after reset), failing the spares whose
-  // erase or copy fails. middle is the table of the first record of a
-  // main-sector refresh.
+  // Plan of one manual refresh from the reference model's prediction, for
+  // a table and refresh turn that the test keeps. last is the spare the
+  // previous refresh took (7 after reset), failing the spares whose erase or
+  // copy fails. middle is the table of the first record.
   localparam int RF_MAIN = 0;
   localparam int RF_HOME = 1;
   localparam int RF_MAPPED = 2;
-
-  typedef struct {
-    int         status;
-    int         place;
-    int         source;
-    int         spare;
-    int         retired;
-    int         records;
-    int         last;
-    logic [9:0] middle [SPARES];
-    logic [9:0] entries[SPARES];
-  } rf_plan_t;
 
   function automatic void rf_plan(input logic [9:0] entries[SPARES], input int lsect,
                                   input int last, input bit [SPARES-1:0] failing, output int status,
@@ -1676,80 +1576,30 @@ module cbr_tb;
                                   output int retired, output int records, output int last_after,
                                   output logic [9:0] middle[SPARES],
                                   output logic [9:0] final_entries[SPARES]);
-    rf_plan_t plan;
-    void'(rf_plan_of(entries, lsect, last, failing, plan));
-    status        = plan.status;
-    place         = plan.place;
-    source        = plan.source;
-    spare         = plan.spare;
-    retired       = plan.retired;
-    records       = plan.records;
-    last_after    = plan.last;
-    middle        = plan.middle;
-    final_entries = plan.entries;
-  endfunction
-
-  function automatic bit rf_plan_of(input logic [9:0] entries[SPARES], input int lsect,
-                                    input int last, input bit [SPARES-1:0] failing,
-                                    output rf_plan_t plan);
-    int holder;
-    int chosen;
-    int candidate;
-    plan.status  = cbr_regs_pkg::REFRESH_STATUS_STATUS_OK;
-    plan.entries = entries;
-    plan.middle  = entries;
-    plan.retired = 0;
-    plan.records = 1;
-    plan.last    = last;
-    plan.spare   = 0;
-    holder = -1;
-    for (int spare = 0; spare < SPARES; spare++) begin
-      if ((entries[spare][9:8] == 2'd1 || entries[spare][9:8] == 2'd3)
-          && int'(entries[spare][7:0]) == lsect) begin
-        holder = spare;
-      end
-    end
-    plan.place  = holder < 0 ? RF_MAIN : (entries[holder][9:8] == 2'd3 ? RF_HOME : RF_MAPPED);
-    plan.source = holder < 0 ? lsect : spare_psect(holder);
-    if (plan.place == RF_HOME) begin
-      plan.spare                = holder;
-      plan.entries[holder][9:8] = 2'd0;
-      plan.middle               = plan.entries;
-      return 1'b1;
-    end
-
-    // free spares in turn after the last one taken
-    chosen = -1;
-    for (int step = 1; step <= SPARES && chosen < 0; step++) begin
-      candidate = (last + step) % SPARES;
-      if (plan.entries[candidate][9:8] != 2'd0) continue;
-      if (failing[candidate]) begin
-        plan.entries[candidate][9:8] = 2'd2;
-        plan.retired++;
-        plan.last = candidate;
-        continue;
-      end
-      chosen = candidate;
-    end
-    if (chosen < 0) begin
-      plan.status  = cbr_regs_pkg::REFRESH_STATUS_STATUS_NO_SPARE;
-      plan.records = plan.retired > 0 ? 1 : 0;
-      plan.middle  = plan.entries;
-      return 1'b0;
-    end
-    plan.spare = chosen;
-    plan.last  = chosen;
-    if (plan.place == RF_MAIN) begin
-      plan.middle               = plan.entries;
-      plan.middle[chosen]       = {2'd3, 8'(lsect)};
-      plan.entries[chosen][9:8] = 2'd0;
-      plan.records              = 2;
-    end else begin
-      plan.entries[chosen]      = {2'd1, 8'(lsect)};
-      plan.entries[holder][9:8] = 2'd0;
-      plan.middle               = plan.entries;
-    end
-    return 1'b1;
+    cbr_ref_pkg::refresh_faults_t  faults;
+    cbr_ref_pkg::refresh_predict_t result;
+    logic                    [9:0] saved_table[SPARES];
+    int                            saved_last;
+    int                            holder;
+    saved_table = ref_model.spare_table[0];
+    saved_last  = ref_model.refresh_last_spare[0];
+    ref_model.spare_table[0]        = entries;
+    ref_model.refresh_last_spare[0] = last;
+    faults                          = ref_model.no_faults();
+    faults.failing_spares           = failing;
+    result                          = ref_model.refresh_predict(0, lsect, 1'b0, faults);
+    ref_model.spare_table[0]        = saved_table;
+    ref_model.refresh_last_spare[0] = saved_last;
+    holder        = ref_model.spare_holding(entries, lsect);
+    place         = holder < 0 ? RF_MAIN : (entries[holder][9:8] == 2'd3 ? RF_HOME : RF_MAPPED);
+    status        = int'(result.status);
+    source        = result.source;
+    spare         = result.spare;
+    retired       = result.retired;
+    records       = result.records;
+    last_after    = result.last_spare;
+    middle        = result.records > 0 ? result.record_table[0] : entries;
+    final_entries = result.final_table;
   endfunction
 
   // REFRESH_STATUS, REFRESH_LAST and REFRESH_COUNT after a refresh
