@@ -265,6 +265,58 @@ the listed seeds the APB start won at offsets 0 to 4 and the bridge start
 from offset 5 on, so the arrival cycle lies at that boundary. Whether a start
 in the very same cycle goes to APB is therefore not observed directly.
 
+The refresh tests under resets, errors and meetings read the record log from
+the cells through the boot load of the reference model, which accepts spare
+state 3, and predict each refresh with the model's refresh prediction from the
+spare table and refresh turn that the test keeps. After every refresh and every
+boot they compare REC_STATE (ACTIVE, NEXT_SLOT and SEQ), REC_SPARE and the CAM
+with that log, and REFRESH_STATUS, REFRESH_LAST and REFRESH_COUNT with the
+prediction. Host reads of every line of a refreshed sector must return the
+data taken from the cells before the refresh. Cut points are found at the
+macro pins by counting erase pulse starts, program pulse starts and strobes
+of each physical sector and the record pulses of sectors 264 and 265.
+
+==================  ==========================================================================
+Test                Checks
+==================  ==========================================================================
+refresh_reset       A whole main-sector refresh with one free spare, then a system reset in
+                    each of its nine phases: the spare erase, the copy to the spare, its
+                    read-back, copy 1 of the first record, between the records (at the HV
+                    request of the main erase), the main erase, the copy back, the second
+                    read-back and copy 1 of the second record. After each boot the mapping
+                    must be one that the last committed record can name (the start table,
+                    the spare in state 3 or the final table), the counters read 0 and the
+                    data is whole. A sector left in state 3 is refreshed again and must go
+                    home without any spare erase.
+refresh_rec_error   Bank 0 boots with its record error (a full log whose compacting rewrite
+                    fails on a stuck cell of sector 265) and a scan candidate that cannot
+                    issue, with AUTO_REPAIR set. Two queued sectors of bank 1 are refreshed
+                    in queue order with AUTO_REFRESH, while bank 0 keeps its queue entry,
+                    candidate and log, makes no pulse and refuses a manual refresh.
+refresh_meets       A refresh of the candidate's sector ends DROPPED with the candidate, the
+                    counter and the interrupts unchanged. With a refresh of bank 1 holding
+                    the engine, a candidate and a queue head of bank 0 become ready, and
+                    REPAIR_CMD must show the candidate before the head. The patrol passes
+                    over a sector under refresh, and a patrol scan of a mapped sector
+                    aborted by the swap of its refresh counts one retry and scans the new
+                    spare. A register scan start of the sector is refused during the
+                    refresh. A user program and a user erase issued during a refresh end
+                    after it and pulse the final place of the sector.
+refresh_compact     The log of bank 0 is filled from the backdoor between compactions, so
+                    that the records of main-sector, state 3 and state 1 refreshes compact
+                    it three times. A system reset in the compaction erase must leave the
+                    old sector active with its full log, and one in copy 1 of the compaction
+                    record either log. REC_STATE.ACTIVE, NEXT_SLOT and SEQ, the table and
+                    the data of four sectors are checked after every refresh and boot.
+refresh_random      Host reads and streams, user programs and erases, patrol toggles with
+                    START_NOW, register scans and releases, manual refreshes, AUTO_REFRESH
+                    with a threshold of 4,096 and AUTO_REPAIR for 4,000,000 cycles, with
+                    three system resets. After every step no two CAM entries of a bank may
+                    name one sector and a changed CAM must follow a copy 2 record pulse of
+                    that bank. Every read must return the latest programmed data, and
+                    strobes of a host-only sector must come at the nominal code.
+==================  ==========================================================================
+
 3 Cover points
 ==============
 
