@@ -1355,7 +1355,8 @@ module cbr_tb;
   // ---------------------------------------------------------------------------
   // Refresh under resets, errors and meetings
   // ---------------------------------------------------------------------------
-  // Macro activity by physical sector, sampled at the falling edge
+  // Macro activity by physical sector, sampled at the falling edge. A copy 2
+  // write counts once however many pulses it takes.
   int     rf_erase_rises [NUM_BANKS][PSECT_LAST+1];
   int     rf_prog_starts [NUM_BANKS][PSECT_LAST+1];
   int     rf_strobes     [NUM_BANKS][PSECT_LAST+1];
@@ -1363,8 +1364,8 @@ module cbr_tb;
   int     rf_info_pulses [NUM_BANKS];
   int     rf_info_line   [NUM_BANKS];
   int     rf_info_psect  [NUM_BANKS];
-  int     rf_copy2_pulses[NUM_BANKS];
-  longint rf_copy2_cycle [NUM_BANKS];
+  int     rf_copy2_writes[NUM_BANKS];
+  int     rf_copy2_line  [NUM_BANKS] = '{-1, -1};
   int     rf_hv_erase    [NUM_BANKS];
   bit     rf_prog_on     [NUM_BANKS];
   bit     rf_erase_on    [NUM_BANKS];
@@ -1382,9 +1383,10 @@ module cbr_tb;
             rf_info_pulses[bank]++;
             rf_info_line[bank]  = int'(address.line);
             rf_info_psect[bank] = int'(address.psect);
-            if (int'(address.line) >= 2 * LOG_SLOTS && int'(address.line) < 3 * LOG_SLOTS) begin
-              rf_copy2_pulses[bank]++;
-              rf_copy2_cycle[bank] = longint'(cycle);
+            if (int'(address.line) >= 2 * LOG_SLOTS && int'(address.line) < 3 * LOG_SLOTS
+                && int'(address) != rf_copy2_line[bank]) begin
+              rf_copy2_writes[bank]++;
+              rf_copy2_line[bank] = int'(address);
             end
           end
         end

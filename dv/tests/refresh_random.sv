@@ -118,17 +118,17 @@ module cbr_test;
       end
       if (changed) begin
         cam_changes++;
-        cbr_tb.check(cbr_tb.rf_copy2_pulses[bank] > commits[bank], $sformatf(
+        cbr_tb.check(cbr_tb.rf_copy2_writes[bank] > commits[bank], $sformatf(
                      "%s: CAM change of bank %0d follows a record commit", tag, bank));
       end
-      commits[bank]  = cbr_tb.rf_copy2_pulses[bank];
+      commits[bank]  = cbr_tb.rf_copy2_writes[bank];
       cam_seen[bank] = cam[bank];
     end
   endtask
 
   task automatic take_cam();
     read_cam(cam_seen);
-    for (int bank = 0; bank < NUM_BANKS; bank++) commits[bank] = cbr_tb.rf_copy2_pulses[bank];
+    for (int bank = 0; bank < NUM_BANKS; bank++) commits[bank] = cbr_tb.rf_copy2_writes[bank];
   endtask
 
   // ---------------------------------------------------------------------------

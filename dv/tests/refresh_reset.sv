@@ -158,7 +158,7 @@ module cbr_test;
     prog_spare    = cbr_tb.rf_prog_starts[BANK][spare_psect_k];
     erase_main    = cbr_tb.rf_erase_rises[BANK][SECTOR];
     prog_main     = cbr_tb.rf_prog_starts[BANK][SECTOR];
-    copy2         = cbr_tb.rf_copy2_pulses[BANK];
+    copy2         = cbr_tb.rf_copy2_writes[BANK];
     hv_erase      = cbr_tb.rf_hv_erase[BANK];
     info          = cbr_tb.rf_info_pulses[BANK];
     start         = cbr_tb.cycle;
@@ -174,7 +174,7 @@ module cbr_test;
                  && cbr_tb.rf_since_prog[BANK][spare_psect_k] >= LINES_IN;
         end
         PHASE_BETWEEN: begin
-          reached = cbr_tb.rf_copy2_pulses[BANK] > copy2 && cbr_tb.rf_hv_erase[BANK] - hv_erase >= 2;
+          reached = cbr_tb.rf_copy2_writes[BANK] > copy2 && cbr_tb.rf_hv_erase[BANK] - hv_erase >= 2;
         end
         PHASE_MAIN_ERASE: reached = cbr_tb.rf_erase_rises[BANK][SECTOR] > erase_main;
         PHASE_COPY_BACK: reached = cbr_tb.rf_prog_starts[BANK][SECTOR] - prog_main >= LINES_IN;
@@ -185,7 +185,7 @@ module cbr_test;
         PHASE_FIRST_RECORD, PHASE_SECOND_RECORD: begin
           reached = cbr_tb.rf_info_pulses[BANK] > info
                  && cbr_tb.rf_info_line[BANK] / LOG_SLOTS == 1
-                 && cbr_tb.rf_copy2_pulses[BANK] - copy2 == (phase == PHASE_SECOND_RECORD ? 1 : 0)
+                 && cbr_tb.rf_copy2_writes[BANK] - copy2 == (phase == PHASE_SECOND_RECORD ? 1 : 0)
                  && (phase == PHASE_FIRST_RECORD || cbr_tb.rf_erase_rises[BANK][SECTOR] > erase_main);
         end
         default: reached = 1'b0;
