@@ -7,13 +7,15 @@ module cbr_test;
   import cbr_regs_pkg::*;
 
   localparam int BANK = 0;
+  localparam int FILLER_SECTOR = 130;
+  localparam int FILLER_LINES = 8;
   localparam int FIRST_SECTOR = 140;
   localparam int SECOND_SECTOR = 141;
   localparam int MAPPED_SECTOR = 150;
   localparam int MAPPED_SPARE = 6;
   localparam int OTHER_SECTOR = 151;
   localparam int OTHER_SPARE = 7;
-  localparam int FILL_TOP = LOG_SLOTS - 2;
+  localparam int MAX_REFRESHES = 40;
   localparam int INTO_PULSE = 200;
   localparam int CUT_TIMEOUT = 3_000_000;
   localparam int REFRESH_TIMEOUT = 3_000_000;
@@ -69,15 +71,15 @@ module cbr_test;
   // ---------------------------------------------------------------------------
   // State of bank 0
   // ---------------------------------------------------------------------------
-  int         sectors [4] = '{FIRST_SECTOR, SECOND_SECTOR, MAPPED_SECTOR, OTHER_SECTOR};
-  line_t      source  [4][LINES];
+  int         sectors [5] = '{FILLER_SECTOR, FIRST_SECTOR, SECOND_SECTOR, MAPPED_SECTOR, OTHER_SECTOR};
+  line_t      source  [5][LINES];
   logic [9:0] entries [SPARES];
   int         last = SPARES - 1;
   int         count = 0;
   int         compactions = 0;
 
   task automatic check_data(input string tag);
-    for (int index = 0; index < 4; index++) begin
+    for (int index = 0; index < 5; index++) begin
       cbr_tb.rf_check_sector(BANK, sectors[index], source[index], $sformatf("%s sector %0d", tag,
                                                                             sectors[index]));
     end
@@ -129,18 +131,31 @@ module cbr_test;
       cbr_tb.check_eq(log.next_slot, before_log.next_slot + plan.records, {tag, ": next slot"});
     end
     check_log(BANK, log, tag);
-    check_data(tag);
+    for (int index = 0; index < 5; index++) begin
+      if (sectors[index] == lsect) cbr_tb.rf_check_sector(BANK, lsect, source[index], {tag, " data"});
+    end
   endtask
 
-  // Backdoor: the active log filled with the current table up to slot 62,
-  // then a reset, so the next records reach the end of the log
-  task automatic fill_log(input string tag);
-    log_t log;
-    log = read_log(BANK);
-    cbr_tb.rf_preload_log(BANK, log.active, log.next_slot, FILL_TOP, log.seq + 1, log.entries);
-    cbr_tb.reset_dut();
-    boot(entries, entries, log, tag);
-    cbr_tb.check_eq(log.next_slot, FILL_TOP + 1, {tag, ": log filled"});
+  // Refreshes of the filler sector, two records each, until the active log
+  // has exactly one blank slot left or a compaction was made
+  task automatic fill_by_refreshes(input bit until_compaction, input string tag);
+    int made;
+    int compactions_before;
+    int errors;
+    made               = 0;
+    compactions_before = compactions;
+    while (made < MAX_REFRESHES && (until_compaction ? compactions == compactions_before
+                                                     : read_log(BANK).next_slot < LOG_SLOTS - 2)) begin
+      errors = cbr_tb.errors;
+      refresh(FILLER_SECTOR, $sformatf("%s %0d", tag, made + 1));
+      made++;
+      if (cbr_tb.errors != errors) break;
+    end
+    if (!until_compaction) begin
+      if (read_log(BANK).next_slot == LOG_SLOTS - 2) refresh(OTHER_SECTOR, {tag, " one record"});
+      cbr_tb.check_eq(read_log(BANK).next_slot, LOG_SLOTS - 1, {tag, ": one blank slot left"});
+    end
+    cbr_tb.note($sformatf("%s: %0d refreshes", tag, made));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -160,28 +175,33 @@ module cbr_test;
     for (int spare = 0; spare < SPARES; spare++) entries[spare] = '0;
     entries[MAPPED_SPARE] = {2'd1, 8'(MAPPED_SECTOR)};
     entries[OTHER_SPARE]  = {2'd1, 8'(OTHER_SECTOR)};
-    cbr_tb.rf_preload_log(BANK, PSECT_INFO_BASE, 0, FILL_TOP - 2, 1, entries);
+    cbr_tb.rf_preload_log(BANK, PSECT_INFO_BASE, 0, 0, 1, entries);
     cbr_tb.preload_sector_random(BANK, FIRST_SECTOR, 32'hC140);
     cbr_tb.preload_sector_random(BANK, SECOND_SECTOR, 32'hC141);
     cbr_tb.preload_sector_random(BANK, spare_psect(MAPPED_SPARE), 32'hC150);
     cbr_tb.preload_sector_random(BANK, spare_psect(OTHER_SPARE), 32'hC151);
-    for (int index = 0; index < 4; index++) begin
+
+    // A filler sector of few written lines makes a refresh short
+    cbr_tb.preload_sector_random(BANK, FILLER_SECTOR, 32'hC130);
+    for (int line = FILLER_LINES; line < LINES; line++) begin
+      cbr_tb.u_flash.preload_line(BANK, FILLER_SECTOR, line, {CODE_W{1'b1}});
+    end
+    for (int index = 0; index < 5; index++) begin
       cbr_tb.rf_snapshot(BANK, cbr_tb.rf_psect_of(entries, sectors[index]), source[index]);
     end
     cbr_tb.reset_dut();
     boot(entries, entries, log, "first boot");
-    cbr_tb.check_eq(log.next_slot, FILL_TOP - 1, "first boot: next slot");
+    cbr_tb.check_eq(log.next_slot, 1, "first boot: next slot");
 
-    // Compaction by the second record of a main-sector refresh
-    refresh(FIRST_SECTOR, "first");
-    refresh(SECOND_SECTOR, "second");
+    // First compaction by refreshes alone
+    fill_by_refreshes(1'b1, "first log");
     cbr_tb.check_eq(compactions, 1, "one compaction into sector 265");
 
     // Reset in the compaction erase: the old sector stays active
-    fill_log("second fill");
-    refresh(MAPPED_SECTOR, "mapped");
-    plan = plan_refresh(entries, FIRST_SECTOR, last);
-    compact_psect = PSECT_INFO_BASE + (read_log(BANK).active == PSECT_INFO_BASE ? 1 : 0);
+    fill_by_refreshes(1'b0, "second log");
+    refresh(MAPPED_SECTOR, "last slot");
+    compact_psect = read_log(BANK).active == PSECT_INFO_BASE ? PSECT_INFO_BASE + 1
+                                                              : PSECT_INFO_BASE;
     pulses = cbr_tb.rf_erase_rises[BANK][compact_psect];
     cbr_tb.rf_start_refresh(BANK, FIRST_SECTOR, 1'b0, "cut in the erase");
     start = cbr_tb.cycle;
@@ -202,11 +222,12 @@ module cbr_test;
     cbr_tb.check_eq(compactions, 2, "second compaction");
 
     // Reset in copy 1 of the compaction record: either table
-    fill_log("third fill");
-    refresh(OTHER_SECTOR, "other");
+    fill_by_refreshes(1'b0, "third log");
+    refresh(OTHER_SECTOR, "last slot");
     old_table     = entries;
     plan          = plan_refresh(entries, MAPPED_SECTOR, last);
-    compact_psect = PSECT_INFO_BASE + (read_log(BANK).active == PSECT_INFO_BASE ? 1 : 0);
+    compact_psect = read_log(BANK).active == PSECT_INFO_BASE ? PSECT_INFO_BASE + 1
+                                                              : PSECT_INFO_BASE;
     pulses        = cbr_tb.rf_info_pulses[BANK];
     cbr_tb.rf_start_refresh(BANK, MAPPED_SECTOR, 1'b0, "cut in the compaction record");
     start = cbr_tb.cycle;
@@ -226,7 +247,7 @@ module cbr_test;
     refresh(SECOND_SECTOR, "after the cut");
     cbr_tb.reset_dut();
     boot(entries, entries, log, "last boot");
-    cbr_tb.check(compactions >= 2, "compactions made");
+    cbr_tb.check(compactions >= 3, "three compactions made");
     cbr_tb.measure("refresh_compact_compactions", compactions);
 
     cbr_tb.finish();
