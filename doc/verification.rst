@@ -302,12 +302,14 @@ refresh_meets       A refresh of the candidate's sector ends DROPPED with the ca
                     spare. A register scan start of the sector is refused during the
                     refresh. A user program and a user erase issued during a refresh end
                     after it and pulse the final place of the sector.
-refresh_compact     The log of bank 0 is filled from the backdoor between compactions, so
-                    that the records of main-sector, state 3 and state 1 refreshes compact
-                    it three times. A system reset in the compaction erase must leave the
-                    old sector active with its full log, and one in copy 1 of the compaction
-                    record either log. REC_STATE.ACTIVE, NEXT_SLOT and SEQ, the table and
-                    the data of four sectors are checked after every refresh and boot.
+refresh_compact     Refreshes of a sector with eight written lines, which keep a refresh
+                    short, and of two sectors on mapped spares fill the log of bank 0 from
+                    one record until it compacts, three times in all. A system reset in the
+                    compaction erase must leave the old sector active with its full log, and
+                    one in copy 1 of the compaction record either log. REC_STATE.ACTIVE,
+                    NEXT_SLOT and SEQ and the table are checked after every refresh, the data
+                    of the refreshed sector after each refresh and of five sectors after
+                    every boot.
 refresh_random      Host reads and streams, user programs and erases, patrol toggles with
                     START_NOW, register scans and releases, manual refreshes, AUTO_REFRESH
                     with a threshold of 4,096 and AUTO_REPAIR for 4,000,000 cycles, with
