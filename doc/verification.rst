@@ -313,9 +313,10 @@ refresh_compact     Refreshes of a sector with eight written lines, which keep a
 refresh_random      Host reads and streams, user programs and erases, patrol toggles with
                     START_NOW, register scans and releases, manual refreshes, AUTO_REFRESH
                     with a threshold of 4,096 and AUTO_REPAIR for 4,000,000 cycles, with
-                    three system resets. After every step no two CAM entries of a bank may
-                    name one sector and a changed CAM must follow a copy 2 record write of
-                    that bank. Every read must return the latest programmed data, and
+                    three system resets. After every step the CAM is read until two looks
+                    agree. No two entries of a bank may name one sector, and the changes
+                    seen in a bank since boot may not outnumber its copy 2 record writes at
+                    the pins. Every read must return the latest programmed data, and
                     strobes of a host-only sector must come at the nominal code.
 ==================  ==========================================================================
 

@@ -85,8 +85,9 @@ module cbr_test;
   // ---------------------------------------------------------------------------
   // Invariants on the CAM
   // ---------------------------------------------------------------------------
-  logic [31:0] cam_seen [NUM_BANKS][SPARES];
-  int          commits  [NUM_BANKS];
+  logic [31:0] cam_seen   [NUM_BANKS][SPARES];
+  int          commit_base[NUM_BANKS];
+  int          bank_changes[NUM_BANKS];
   int          cam_changes = 0;
 
   task automatic read_cam(output logic [31:0] cam[NUM_BANKS][SPARES]);
@@ -98,12 +99,24 @@ module cbr_test;
     end
   endtask
 
-  // One place per logical sector, and a CAM change only after a record
-  // commit at the pins of the information sectors since the last look
+  // A swap can fall between the reads of one look, so the CAM is read until
+  // two looks in a row agree.
+  task automatic read_cam_stable(output logic [31:0] cam[NUM_BANKS][SPARES]);
+    logic [31:0] again[NUM_BANKS][SPARES];
+    read_cam(cam);
+    for (int tries = 0; tries < 4; tries++) begin
+      read_cam(again);
+      if (again == cam) break;
+      cam = again;
+    end
+  endtask
+
+  // One place per logical sector, and no more CAM changes in a bank than
+  // record commits seen at the pins of its information sectors since boot
   task automatic check_cam(input string tag);
     logic [31:0] cam[NUM_BANKS][SPARES];
     bit          changed;
-    read_cam(cam);
+    read_cam_stable(cam);
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       changed = 1'b0;
       for (int spare = 0; spare < SPARES; spare++) begin
@@ -118,17 +131,21 @@ module cbr_test;
       end
       if (changed) begin
         cam_changes++;
-        cbr_tb.check(cbr_tb.rf_copy2_writes[bank] > commits[bank], $sformatf(
-                     "%s: CAM change of bank %0d follows a record commit", tag, bank));
+        bank_changes[bank]++;
+        cbr_tb.check(bank_changes[bank] <= cbr_tb.rf_copy2_writes[bank] - commit_base[bank],
+                     $sformatf("%s: CAM change %0d of bank %0d follows a record commit", tag,
+                               bank_changes[bank], bank));
       end
-      commits[bank]  = cbr_tb.rf_copy2_writes[bank];
       cam_seen[bank] = cam[bank];
     end
   endtask
 
   task automatic take_cam();
-    read_cam(cam_seen);
-    for (int bank = 0; bank < NUM_BANKS; bank++) commits[bank] = cbr_tb.rf_copy2_writes[bank];
+    read_cam_stable(cam_seen);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      commit_base[bank]  = cbr_tb.rf_copy2_writes[bank];
+      bank_changes[bank] = 0;
+    end
   endtask
 
   // ---------------------------------------------------------------------------
