@@ -252,7 +252,7 @@ module cbr_test;
       fresh_start($sformatf("cut in the %s", phase_name[phase]));
       cbr_tb.rf_start_refresh(BANK, SECTOR, 1'b0, phase_name[phase]);
       wait_phase(phase, reached);
-      if (!reached) break;
+      if (!reached) continue;
       cbr_tb.note($sformatf("system reset in the %s", phase_name[phase]));
       cbr_tb.reset_dut();
       cbr_tb.wait_bank_ready();
