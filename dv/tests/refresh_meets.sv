@@ -169,6 +169,7 @@ module cbr_test;
     logic  [      31:0] value;
     logic  [      31:0] result;
     logic  [      31:0] count_before;
+    logic  [      31:0] previous;
     logic  [      31:0] commands[$];
     logic  [       9:0] empty    [SPARES];
     int                 queue    [$];
@@ -194,7 +195,7 @@ module cbr_test;
     end
     cbr_tb.preload_sector_random(BANK, spare_psect(RETRY_SPARE), 32'h3E6E);
     cbr_tb.preload_sector_random(BANK, spare_psect(ERASE_SPARE), 32'h3E83);
-    cbr_tb.preload_sector_random(BANK, SCAN_SECTOR + 1, 32'h3E79);
+    cbr_tb.preload_sector_random(OTHER_BANK, SCAN_SECTOR + 1, 32'h3E79);
     cbr_tb.preload_sector_random(OTHER_BANK, HOLD_SECTOR, 32'h3E5A);
     preload_double(BANK, DROP_SECTOR, 32'h3E52);
     preload_double(BANK, CANDIDATE_SECTOR, 32'h3E51);
@@ -306,10 +307,13 @@ module cbr_test;
     cbr_tb.trim_write(PATROL_CTRL_OFFSET, PATROL_CTRL_ENABLE_MASK | PATROL_CTRL_START_NOW_MASK,
                       1'b0, "patrol votes back to one");
     retry_seen = 1'b0;
-    start = cbr_tb.cycle;
+    previous   = '0;
+    start      = cbr_tb.cycle;
     do begin
       cbr_tb.wait_cycles(128);
       read_patrol(value, "retry");
+      if (value != previous) cbr_tb.note($sformatf("PATROL_STATUS %h", value));
+      previous = value;
       if (cbr_tb.rf_field(value, PATROL_STATUS_RETRY_MASK, PATROL_STATUS_RETRY_LSB) == 1
           && patrol_sector(value) == RETRY_SECTOR) begin
         retry_seen = 1'b1;
@@ -324,13 +328,15 @@ module cbr_test;
                     "retry scan ends OK on the new spare");
     patrol_off();
 
-    // A register scan start of the sector under refresh is refused
+    // A register scan start of the sector under refresh is refused. A scan of
+    // the same bank would end ABORTED at the swap, so the scan that runs
+    // meanwhile is of the other bank.
     start_planned(BANK, SCAN_SECTOR, entries, plan, "scan refused");
     cbr_tb.wait_cycles(PATROL_START);
     cbr_tb.rf_start_scan(BANK, SCAN_SECTOR, 1'b1, "sector under refresh");
-    scan_sector(BANK, SCAN_SECTOR + 1, value, "other sector");
+    scan_sector(OTHER_BANK, SCAN_SECTOR + 1, value, "other bank");
     cbr_tb.check_eq(cbr_tb.rf_field(value, BIST_STATUS_STATUS_MASK, BIST_STATUS_STATUS_LSB), 0,
-                    "scan of another sector runs");
+                    "scan of a sector of the other bank runs");
     finish_planned(BANK, SCAN_SECTOR, plan, "scan refused");
     scan_sector(BANK, SCAN_SECTOR, value, "after the refresh");
     cbr_tb.check_eq(cbr_tb.rf_field(value, BIST_STATUS_PSECT_MASK, BIST_STATUS_PSECT_LSB),

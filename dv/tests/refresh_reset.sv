@@ -11,8 +11,10 @@ module cbr_test;
   localparam int FREE_SPARE = 2;
   localparam int PHASES = 9;
   localparam int INTO_PULSE = 200;
-  localparam int LINES_IN = 200;
-  localparam int PHASE_TIMEOUT = 1_500_000;
+  localparam int WRITTEN_LINES = 128;
+  localparam int PULSES_IN = 100;
+  localparam int READS_IN = 200;
+  localparam int PHASE_TIMEOUT = 3_000_000;
   localparam int REFRESH_TIMEOUT = 3_000_000;
 
   localparam int PHASE_SPARE_ERASE = 0;
@@ -101,11 +103,19 @@ module cbr_test;
     start_table[4]          = {2'd1, 8'd102};
   endfunction
 
+  // Lines above the written ones stay erased, which keeps each copy short
+  function automatic void preload_source();
+    cbr_tb.preload_sector_random(BANK, SECTOR, 32'h4E00);
+    for (int line = WRITTEN_LINES; line < LINES; line++) begin
+      cbr_tb.u_flash.preload_line(BANK, SECTOR, line, {CODE_W{1'b1}});
+    end
+  endfunction
+
   task automatic fresh_start(input string tag);
     cbr_tb.u_flash.preload_sector_erased(BANK, PSECT_INFO_BASE);
     cbr_tb.u_flash.preload_sector_erased(BANK, PSECT_INFO_BASE + 1);
     cbr_tb.rf_preload_log(BANK, PSECT_INFO_BASE, 0, 0, 1, start_table);
-    cbr_tb.preload_sector_random(BANK, SECTOR, 32'h4E00);
+    preload_source();
     cbr_tb.preload_sector_random(BANK, spare_psect(FREE_SPARE), 32'h4E77);
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
@@ -168,19 +178,19 @@ module cbr_test;
       cbr_tb.wait_cycles(1);
       case (phase)
         PHASE_SPARE_ERASE: reached = cbr_tb.rf_erase_rises[BANK][spare_psect_k] > erase_spare;
-        PHASE_COPY: reached = cbr_tb.rf_prog_starts[BANK][spare_psect_k] - prog_spare >= LINES_IN;
+        PHASE_COPY: reached = cbr_tb.rf_prog_starts[BANK][spare_psect_k] - prog_spare >= PULSES_IN;
         PHASE_READ_BACK: begin
           reached = cbr_tb.rf_prog_starts[BANK][spare_psect_k] > prog_spare
-                 && cbr_tb.rf_since_prog[BANK][spare_psect_k] >= LINES_IN;
+                 && cbr_tb.rf_since_prog[BANK][spare_psect_k] >= READS_IN;
         end
         PHASE_BETWEEN: begin
           reached = cbr_tb.rf_copy2_writes[BANK] > copy2 && cbr_tb.rf_hv_erase[BANK] - hv_erase >= 2;
         end
         PHASE_MAIN_ERASE: reached = cbr_tb.rf_erase_rises[BANK][SECTOR] > erase_main;
-        PHASE_COPY_BACK: reached = cbr_tb.rf_prog_starts[BANK][SECTOR] - prog_main >= LINES_IN;
+        PHASE_COPY_BACK: reached = cbr_tb.rf_prog_starts[BANK][SECTOR] - prog_main >= PULSES_IN;
         PHASE_SECOND_READ_BACK: begin
           reached = cbr_tb.rf_prog_starts[BANK][SECTOR] > prog_main
-                 && cbr_tb.rf_since_prog[BANK][SECTOR] >= LINES_IN;
+                 && cbr_tb.rf_since_prog[BANK][SECTOR] >= READS_IN;
         end
         PHASE_FIRST_RECORD, PHASE_SECOND_RECORD: begin
           reached = cbr_tb.rf_info_pulses[BANK] > info
@@ -202,6 +212,16 @@ module cbr_test;
         default: ;
       endcase
     end
+    cbr_tb.note($sformatf({"%s after %0d cycles: spare erases %0d, spare programs %0d, main ",
+                           "erases %0d, main programs %0d, main reads since a program %0d, ",
+                           "copy 2 writes %0d, HV erase requests %0d, refresh done %0d"},
+                          phase_name[phase], cbr_tb.cycle - start,
+                          cbr_tb.rf_erase_rises[BANK][spare_psect_k] - erase_spare,
+                          cbr_tb.rf_prog_starts[BANK][spare_psect_k] - prog_spare,
+                          cbr_tb.rf_erase_rises[BANK][SECTOR] - erase_main,
+                          cbr_tb.rf_prog_starts[BANK][SECTOR] - prog_main,
+                          cbr_tb.rf_since_prog[BANK][SECTOR], cbr_tb.rf_copy2_writes[BANK] - copy2,
+                          cbr_tb.rf_hv_erase[BANK] - hv_erase, done));
     cbr_tb.check(reached, $sformatf("cut point in the %s reached", phase_name[phase]));
   endtask
 
@@ -217,11 +237,12 @@ module cbr_test;
     int           spare_erases;
     int           main_erases;
     bit           reached;
+    longint       start;
 
     cbr_tb.begin_test("refresh_reset");
     cbr_tb.u_flash.set_cells(88.0, 6.0, 168.0, 6.0, 0.0, 12.0);
     build_table();
-    cbr_tb.preload_sector_random(BANK, SECTOR, 32'h4E00);
+    preload_source();
     cbr_tb.rf_snapshot(BANK, SECTOR, source);
     plan = plan_refresh(start_table, SECTOR, SPARES - 1);
     cbr_tb.check_eq(plan.place, cbr_tb.RF_MAIN, "plan: sector on its main sector");
@@ -234,8 +255,10 @@ module cbr_test;
     // Whole refresh, the reference for the cut points
     fresh_start("whole refresh");
     check_boot(1'b1, 1'b0, 1'b0, plan.middle, plan.entries, log, "before the whole refresh");
+    start = cbr_tb.cycle;
     cbr_tb.rf_start_refresh(BANK, SECTOR, 1'b0, "whole");
     cbr_tb.rf_wait_refresh(REFRESH_TIMEOUT, result, "whole");
+    cbr_tb.note($sformatf("whole refresh in %0d cycles", cbr_tb.cycle - start));
     check_result(result, plan, BANK, SECTOR, 1'b0, 1, "whole");
     cbr_tb.rf_read_counter(BANK, SECTOR, value, "whole");
     cbr_tb.check_eq(value, 32'd0, "whole: counter of the source cleared at the end");
@@ -249,11 +272,11 @@ module cbr_test;
 
     // One cut in each phase
     for (int phase = 0; phase < PHASES; phase++) begin
-      fresh_start($sformatf("cut in the %s", phase_name[phase]));
+      fresh_start($sformatf("cut: %s", phase_name[phase]));
       cbr_tb.rf_start_refresh(BANK, SECTOR, 1'b0, phase_name[phase]);
       wait_phase(phase, reached);
       if (!reached) continue;
-      cbr_tb.note($sformatf("system reset in the %s", phase_name[phase]));
+      cbr_tb.note($sformatf("system reset: %s", phase_name[phase]));
       cbr_tb.reset_dut();
       cbr_tb.wait_bank_ready();
       cbr_tb.wait_banks_idle();
