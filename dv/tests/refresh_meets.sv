@@ -170,6 +170,7 @@ module cbr_test;
     logic  [      31:0] result;
     logic  [      31:0] count_before;
     logic  [      31:0] previous;
+    logic  [      31:0] scan_seen;
     logic  [      31:0] commands[$];
     logic  [       9:0] empty    [SPARES];
     int                 queue    [$];
@@ -254,6 +255,7 @@ module cbr_test;
       cbr_tb.trim_read(REPAIR_CMD_OFFSET, value, "REPAIR_CMD");
       if (value != commands[$]) commands.push_back(value);
     end
+    cbr_tb.trim_write(DISTURB_CTRL_OFFSET, 32'd0, 1'b0, "AUTO_REFRESH off");
     cbr_tb.check_eq(commands.size(), 3, "two automatic commands after the holding refresh");
     if (commands.size() == 3) begin
       cbr_tb.check_eq(commands[1], REPAIR_CMD_AUTO_MASK | (32'(BANK) << REPAIR_CMD_BANK_LSB)
@@ -271,8 +273,11 @@ module cbr_test;
     check_result(result, plan, BANK, QUEUED_SECTOR, 1'b1, refreshes, "queued refresh");
     last[OTHER_BANK] = other_plan.last;
     last[BANK]       = plan.last;
+    cbr_tb.rf_read_queue(BANK, queue, "queue after the refresh");
+    cbr_tb.check(!(spare_psect(plan.spare) inside {queue}) && !(QUEUED_SECTOR inside {queue}),
+                 $sformatf("spare %0d freed by the refresh and its source left the queue (%p)",
+                           plan.spare, queue));
     cbr_tb.trim_write(REPAIR_CFG_OFFSET, 32'd0, 1'b0, "AUTO_REPAIR off");
-    cbr_tb.trim_write(DISTURB_CTRL_OFFSET, 32'd0, 1'b0, "AUTO_REFRESH off");
     log = read_log(BANK);
     cbr_tb.check(cbr_tb.rf_same_table(log.entries, plan.entries), {
                  "table after the candidate and the refresh:", cbr_tb.rf_table_text(log.entries)});
@@ -308,12 +313,17 @@ module cbr_test;
                       1'b0, "patrol votes back to one");
     retry_seen = 1'b0;
     previous   = '0;
+    scan_seen  = '0;
     start      = cbr_tb.cycle;
     do begin
       cbr_tb.wait_cycles(128);
       read_patrol(value, "retry");
       if (value != previous) cbr_tb.note($sformatf("PATROL_STATUS %h", value));
       previous = value;
+      cbr_tb.trim_read(BIST_STATUS_OFFSET, value, "BIST_STATUS");
+      if (value != scan_seen) cbr_tb.note($sformatf("BIST_STATUS %h", value));
+      scan_seen = value;
+      read_patrol(value, "retry");
       if (cbr_tb.rf_field(value, PATROL_STATUS_RETRY_MASK, PATROL_STATUS_RETRY_LSB) == 1
           && patrol_sector(value) == RETRY_SECTOR) begin
         retry_seen = 1'b1;

@@ -95,6 +95,8 @@ module cbr_test;
     int                 error_queue   [$];
     int                 queue         [$];
     int                 error_pulses;
+    int                 ended;
+    int                 freed;
     longint unsigned    start;
 
     cbr_tb.begin_test("refresh_rec_error");
@@ -181,9 +183,18 @@ module cbr_test;
     error_pulses = pulses(ERROR_BANK);
     cbr_tb.trim_write(DISTURB_CTRL_OFFSET, DISTURB_CTRL_AUTO_REFRESH_MASK, 1'b0, "AUTO_REFRESH on");
     start = cbr_tb.cycle;
+    ended = 0;
     do begin
-      cbr_tb.wait_cycles(2000);
+      cbr_tb.wait_cycles(256);
       cbr_tb.trim_read(REFRESH_COUNT_OFFSET, value, "REFRESH_COUNT");
+      if (value > ended) begin
+        ended = int'(value);
+        cbr_tb.rf_read_queue(OPEN_BANK, queue, "bank 1 queue after a refresh");
+        freed = ended == 1 ? first_plan.spare : second_plan.spare;
+        cbr_tb.check(!(spare_psect(freed) inside {queue}), $sformatf(
+                     "refresh %0d: spare %0d that it freed left the queue (%p)", ended, freed,
+                     queue));
+      end
     end while (value < 2 && cbr_tb.cycle - start < REFRESH_TIMEOUT);
     cbr_tb.check_eq(value, 32'd2, "two refreshes of bank 1 ended OK");
     cbr_tb.rf_wait_refresh(REFRESH_TIMEOUT, result, "second refresh");
