@@ -291,17 +291,20 @@ refresh_reset       A whole main-sector refresh with one free spare, then a syst
 refresh_rec_error   Bank 0 boots with its record error (a full log whose compacting rewrite
                     fails on a stuck cell of sector 265) and a scan candidate that cannot
                     issue, with AUTO_REPAIR set. Two queued sectors of bank 1 are refreshed
-                    in queue order with AUTO_REFRESH, while bank 0 keeps its queue entry,
-                    candidate and log, makes no pulse and refuses a manual refresh.
+                    in queue order with AUTO_REFRESH, and the spare each refresh borrowed and
+                    freed must have left the queue when it ends. Bank 0 keeps its queue
+                    entry, candidate and log, makes no pulse and refuses a manual refresh.
 refresh_meets       A refresh of the candidate's sector ends DROPPED with the candidate, the
                     counter and the interrupts unchanged. With a refresh of bank 1 holding
                     the engine, a candidate and a queue head of bank 0 become ready, and
-                    REPAIR_CMD must show the candidate before the head. The patrol passes
+                    REPAIR_CMD must show the candidate before the head, whose refresh must
+                    leave neither its source nor its freed spare queued. The patrol passes
                     over a sector under refresh, and a patrol scan of a mapped sector
                     aborted by the swap of its refresh counts one retry and scans the new
                     spare. A register scan start of the sector is refused during the
-                    refresh. A user program and a user erase issued during a refresh end
-                    after it and pulse the final place of the sector.
+                    refresh, while a scan of the other bank runs. A user program and a user
+                    erase issued during a refresh end after it and pulse the final place of
+                    the sector.
 refresh_compact     Refreshes of a sector with eight written lines, which keep a refresh
                     short, and of two sectors on mapped spares fill the log of bank 0 from
                     one record until it compacts, three times in all. A system reset in the
