@@ -97,6 +97,7 @@ module cbr_test;
     int                 error_pulses;
     int                 ended;
     int                 freed;
+    int                 spare_reads   [2];
     longint unsigned    start;
 
     cbr_tb.begin_test("refresh_rec_error");
@@ -194,6 +195,7 @@ module cbr_test;
         cbr_tb.check(!(spare_psect(freed) inside {queue}), $sformatf(
                      "refresh %0d: spare %0d that it freed left the queue (%p)", ended, freed,
                      queue));
+        spare_reads[ended-1] = cbr_tb.rf_strobes[OPEN_BANK][spare_psect(freed)];
       end
     end while (value < 2 && cbr_tb.cycle - start < REFRESH_TIMEOUT);
     cbr_tb.check_eq(value, 32'd2, "two refreshes of bank 1 ended OK");
@@ -205,6 +207,11 @@ module cbr_test;
                     | (32'(OPEN_BANK) << REPAIR_CMD_BANK_LSB)
                     | (32'(SECOND_SECTOR) << REPAIR_CMD_SECT_LSB)
                     | (32'(REPAIR_CMD_MODE_REFRESH) << REPAIR_CMD_MODE_LSB), "REPAIR_CMD");
+    for (int index = 0; index < 2; index++) begin
+      freed = index == 0 ? first_plan.spare : second_plan.spare;
+      cbr_tb.check_eq(cbr_tb.rf_strobes[OPEN_BANK][spare_psect(freed)], spare_reads[index],
+                      $sformatf("no read of freed spare %0d after its refresh", freed));
+    end
     cbr_tb.trim_read(DISTURB_QUEUE_OFFSET, value, "DISTURB_QUEUE");
     cbr_tb.check_eq(queue_count(value, OPEN_BANK), 0, "bank 1 queue empty");
 
