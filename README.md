@@ -138,7 +138,16 @@ The following table gives each figure with the make target that measured it.
 
 Failing tests:
 
-- none
+- ``refresh_rec_error``: after the second queued refresh of bank 1 ends OK,
+  the engine takes the spare that this refresh borrowed and freed (physical
+  sector 257) from the refresh queue and ends it DROPPED, so REFRESH_STATUS,
+  REFRESH_LAST and REPAIR_CMD name that spare. No read of the spare follows
+  the refresh. Section 16.2 of the interface specification removes a freed
+  spare from the queue when the record that frees it commits.
+- ``refresh_meets``: a patrol scan of a sector on a mapped spare, aborted by
+  the swap of a refresh of that sector, is not counted as a retry.
+  PATROL_STATUS.RETRY stays 0 while the new spare is scanned. Section 12 of
+  the interface specification gives a counted retry, as for a relocation.
 
 Open items:
 
