@@ -310,9 +310,10 @@ refresh_compact     Refreshes of a sector with eight written lines, which keep a
                     one record until it compacts, three times in all. A system reset in the
                     compaction erase must leave the old sector active with its full log, and
                     one in copy 1 of the compaction record either log. REC_STATE.ACTIVE,
-                    NEXT_SLOT and SEQ and the table are checked after every refresh, the data
-                    of the refreshed sector after each refresh and of five sectors after
-                    every boot.
+                    NEXT_SLOT and SEQ, the table and the cleared counters of the source and
+                    of the sector written are checked after every refresh, the data of the
+                    refreshed sector after each refresh and of five sectors after every
+                    boot.
 refresh_random      Host reads and streams, user programs and erases, patrol toggles with
                     START_NOW, register scans and releases, manual refreshes, AUTO_REFRESH
                     with a threshold of 4,096 and AUTO_REPAIR for 4,000,000 cycles, with
