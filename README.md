@@ -167,6 +167,10 @@ Failing tests:
   the swap of a refresh of that sector, is not counted as a retry.
   PATROL_STATUS.RETRY stays 0 while the new spare is scanned. Section 12 of
   the interface specification gives a counted retry, as for a relocation.
+- ``refresh_compact``: a refresh of a sector on a mapped spare leaves the
+  counter of the spare it wrote at the count of its own verify reads and
+  read-back (about 3,900) instead of clearing it at the end, as section 16.4
+  of the interface specification now requires. Every other check passes.
 - ``disturb_queue``: after a refresh taken from the queue of bank 1 ends OK,
   the spare it borrowed and freed is still queued, so the engine takes it and
   ends a second refresh DROPPED, which overwrites REFRESH_STATUS and
