@@ -372,6 +372,11 @@ module cbr_apb_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |-> $onehot0(take))
   else $error("both queue heads taken in one cycle");
 
+  // the counter unit pops a taken head one cycle late
+  a_take_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && (|take) |=> !(|take))
+  else $error("queue heads taken in two cycles in a row");
+
   a_take_issue :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |-> (|take) == refresh_issue)
   else $error("queue head taken without the slot loading it, or the reverse");

@@ -44,6 +44,12 @@ module cbr_disturb_chk
     input logic                 ram_we,
     input logic [PSECT_W-1:0]   ram_sector,
 
+    // delayed take
+    input logic                 take,
+    input logic                 take_pending,
+    input logic                 defer_push,
+    input logic                 queue_strobe,
+
     // outputs
     input logic                                    cleared,
     input logic                                    read_valid,
@@ -280,6 +286,16 @@ module cbr_disturb_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       head_ok |-> queue_valid[0] && DISTURB_COUNT_W'(head_count) >= threshold);
 
+  a_take_of_checked_head :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> head_ok && queue_valid[0]);
+
+  a_taken_head_in_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_pending |-> queue_valid[0] && queue_psect[0] == $past(queue_psect[0]));
+
+  a_deferred_push_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) defer_push |-> !queue_strobe);
+
   a_head_ok_drops_on_threshold :
   assert property (@(posedge clk) disable iff (!rst_n) threshold != $past(
       threshold
@@ -296,6 +312,8 @@ module cbr_disturb_chk
   cover property (@(posedge clk) disable iff (!rst_n) &queue_valid);
   c_probe_blocked :
   cover property (@(posedge clk) disable iff (!rst_n) read_take && !probe_go);
+  c_deferred_push :
+  cover property (@(posedge clk) disable iff (!rst_n) defer_push);
 
 endmodule
 
@@ -334,6 +352,10 @@ bind cbr_disturb cbr_disturb_chk #(
     .ram_ce           (ram_ce),
     .ram_we           (ram_we),
     .ram_sector       (PSECT_W'(ram_addr)),
+    .take             (counters.take),
+    .take_pending     (take_q),
+    .defer_push       (defer_q),
+    .queue_strobe     (queue_strobe_q),
     .cleared          (counters.cleared),
     .read_valid       (counters.read_valid),
     .read_word        (counters.read_word),

@@ -477,7 +477,8 @@ module cbr_disturb
   // Queue stage
   // ---------------------------------------------------------------------------
   // Removals and the crossing of one pin cycle meet here three cycles later,
-  // removals first. The take and the head drop act on the queue as shown.
+  // removals first. The head drop acts on the queue as shown, the take one
+  // cycle later (below).
   logic   queue_strobe_q;
   psect_t queue_strobe_psect_q;
   count_t queue_strobe_count_q;
@@ -571,6 +572,40 @@ module cbr_disturb
   logic                       queue_member;
   logic                       crossing;
   logic                       push;
+  psect_t                     push_psect;
+  logic                       member_behind_head;
+  logic                       defer_removed;
+
+  // ---------------------------------------------------------------------------
+  // Delayed take
+  // ---------------------------------------------------------------------------
+  // The take comes late in the cycle from the register decode, so it is
+  // registered and its entry leaves in the next cycle. That entry is still
+  // entry 0 then, because it was kept and kept entries keep their order. A
+  // crossing that the take would have made room for (the taken sector itself
+  // or any sector into a full queue) is held and pushed in that next cycle,
+  // which never has a crossing of its own because reads are two cycles apart.
+  logic                       take_q;
+  logic                       defer_q;
+  psect_t                     defer_psect_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take_q  <= 1'b0;
+      defer_q <= 1'b0;
+    end else begin
+      take_q  <= counters.take && queue_keep[0];
+      defer_q <= counters.take && queue_keep[0] && crossing && !push && !member_behind_head;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    defer_psect_q <= queue_strobe_psect_q;
+  end
+
+  assign defer_removed = (queue_erase_q && queue_erase_psect_q == defer_psect_q)
+                      || (queue_clear_q && queue_clear_psect_q == defer_psect_q)
+                      || (queue_release_q && queue_release_psect_q == defer_psect_q);
 
   always_comb begin
     for (int entry = 0; entry < REFRESH_QUEUE; entry++) begin
@@ -579,7 +614,7 @@ module cbr_disturb
           && !(queue_clear_q && queue_clear_psect_q == queue_psect_q[entry])
           && !(queue_release_q && queue_release_psect_q == queue_psect_q[entry]);
     end
-    if (counters.take || drop_head) queue_keep[0] = 1'b0;
+    if (take_q || drop_head) queue_keep[0] = 1'b0;
   end
 
   always_comb begin
@@ -598,11 +633,20 @@ module cbr_disturb
     crossing = queue_strobe_q && counters.threshold != '0
              && widen(queue_strobe_count_q) >= counters.threshold;
     push = crossing && !queue_member && queue_kept < QUEUE_W'(REFRESH_QUEUE);
+    push_psect = queue_strobe_psect_q;
+    if (defer_q && !defer_removed) begin
+      push       = 1'b1;
+      push_psect = defer_psect_q;
+    end
     if (push) begin
       queue_valid_next[queue_kept[QUEUE_INDEX_W-1:0]] = 1'b1;
-      queue_psect_next[queue_kept[QUEUE_INDEX_W-1:0]] = queue_strobe_psect_q;
+      queue_psect_next[queue_kept[QUEUE_INDEX_W-1:0]] = push_psect;
     end
   end
+
+  // membership of the crossing sector apart from a kept head
+  assign member_behind_head = queue_member
+                           && !(queue_keep[0] && queue_psect_q[0] == queue_strobe_psect_q);
 
   assign head_change = (queue_valid_q[0] && !queue_keep[0]) || (!queue_valid_q[0] && push);
 
@@ -639,7 +683,7 @@ module cbr_disturb
   assign counters.read_word   = read_word_q;
   assign counters.queue_valid = queue_valid_q;
   assign counters.queue_psect = queue_psect_q;
-  assign counters.head_ok     = head_ok_q && !threshold_moved;
+  assign counters.head_ok     = head_ok_q && !threshold_moved && !take_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{macro.addr.line, macro.rdata, macro.ref_code, macro.settle_done,

@@ -17,7 +17,8 @@ module cbr_disturb_tb;
   localparam longint COUNT_MAX = (longint'(1) << DISTURB_COUNT_W) - 1;
 
   // Pin events reach the queue of the unit this many cycles later, so the
-  // model runs this far behind the pins. The take acts on the queue as shown.
+  // model runs this far behind the pins. The model pops a taken head at once,
+  // and the unit shows it for one more cycle (see model_step).
   localparam int LAG = 3;
 
   logic clk;
@@ -141,6 +142,8 @@ module cbr_disturb_tb;
     bit  had_head;
     bit  head_left;
     bit  push;
+    bit  took;
+    bit  pushed;
     int  entries[$];
 
     had_head = queue.size() > 0;
@@ -152,7 +155,8 @@ module cbr_disturb_tb;
     if (ev.erase) remove_psect(queue, ev.erase_psect);
     if (ev.clear) remove_psect(queue, ev.clear_psect);
     if (ev.release_) remove_psect(queue, ev.release_psect);
-    if (take && had_head && queue.size() > 0 && queue[0] == head) queue.delete(0);
+    took = take && had_head && queue.size() > 0 && queue[0] == head;
+    if (took) queue.delete(0);
     note_read(1'b0);
 
     if (ev.strobe && counted(ev.strobe_psect) && count[ev.strobe_psect] < COUNT_MAX) begin
@@ -167,14 +171,24 @@ module cbr_disturb_tb;
 
     push = ev.strobe && counted(ev.strobe_psect) && threshold != 0
          && count[ev.strobe_psect] >= threshold;
-    if (push && !in_queue(ev.strobe_psect, queue) && queue.size() < REFRESH_QUEUE) begin
-      queue.push_back(ev.strobe_psect);
-    end
+    pushed = push && !in_queue(ev.strobe_psect, queue) && queue.size() < REFRESH_QUEUE;
+    if (pushed) queue.push_back(ev.strobe_psect);
     if (push && !in_queue(ev.strobe_psect, entries) && entries.size() < REFRESH_QUEUE) begin
       entries.push_back(ev.strobe_psect);
     end
     expect_plain = queue;
     expect_drop  = entries;
+
+    // The unit still shows a taken head in the next cycle. A push that only
+    // the pop made room for (the head itself, or any sector into a full
+    // queue) shows one cycle later too. The model state stays as above.
+    if (took) begin
+      if (pushed && (ev.strobe_psect == head || queue.size() == REFRESH_QUEUE)) begin
+        void'(expect_plain.pop_back());
+      end
+      expect_plain.push_front(head);
+      drop_legal = 1'b0;
+    end
     note_read(1'b1);
   endfunction
 
@@ -397,6 +411,11 @@ module cbr_disturb_tb;
   int      directed_psect;
   bit      directed_req;
 
+  // The issuer takes only a checked head, in the cycle it is offered.
+  logic    take_want;
+
+  assign counters.take = take_want && counters.head_ok && counters.queue_valid[0];
+
   always @(posedge clk) begin
     events_t ev;
     events_t out;
@@ -446,7 +465,7 @@ module cbr_disturb_tb;
     erase_ok <= 1'b0;
     counters.clear_valid <= 1'b0;
     counters.release_valid <= 1'b0;
-    counters.take <= 1'b0;
+    take_want <= 1'b0;
     counters.read_req <= 1'b0;
 
     if (reset_left > 0) begin
@@ -489,8 +508,8 @@ module cbr_disturb_tb;
           counters.threshold <= $urandom_range(0, 9) == 0 ? '0 : DISTURB_COUNT_W'($urandom_range(1, 12));
         end
       end
-      if (!hold_takes && counters.queue_valid[0] && counters.head_ok && $urandom_range(0, 3) == 0) begin
-        counters.take <= 1'b1;
+      if (!hold_takes && $urandom_range(0, 2) == 0) begin
+        take_want <= 1'b1;
       end
     end else if (directed_req) begin
       counters.read_req <= 1'b1;
@@ -542,7 +561,7 @@ module cbr_disturb_tb;
     counters.threshold     = DISTURB_THRESHOLD_RESET;
     counters.read_req      = 1'b0;
     counters.read_psect    = '0;
-    counters.take          = 1'b0;
+    take_want              = 1'b0;
     counters.release_valid = 1'b0;
     counters.release_psect = '0;
     counters.clear_valid   = 1'b0;
