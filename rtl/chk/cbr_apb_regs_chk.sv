@@ -4,7 +4,9 @@
 
 module cbr_apb_regs_chk
   import cbr_pkg::*;
-(
+#(
+    parameter int unsigned RESPONSE_W = 8
+) (
     input logic clk,
     input logic rst_n,
 
@@ -120,7 +122,13 @@ module cbr_apb_regs_chk
     input logic           [  LSECT_W-1:0]              result_lsect,
     input logic           [NUM_BANKS-1:0]              cand_event,
     input logic           [NUM_BANKS-1:0][LSECT_W-1:0] cand_lsect,
-    input logic           [NUM_BANKS-1:0][        1:0] cand_kind
+    input logic           [NUM_BANKS-1:0][        1:0] cand_kind,
+
+    // response decode, multiplexed and per master
+    input logic                                  apb_access,
+    input logic                                  bridge_port,
+    input logic [RESPONSE_W-1:0]                 muxed_response,
+    input logic [           1:0][RESPONSE_W-1:0] master_response
 );
 
   // every check starts one cycle after reset
@@ -421,6 +429,21 @@ module cbr_apb_regs_chk
     else $error("refresh end replaced the valid candidate of bank %0d", bank);
   end
 
+  // ---------------------------------------------------------------------------
+  // Response decode
+  // ---------------------------------------------------------------------------
+  // The hit, error and refusal terms that each unit forms from a master's own
+  // request must match the multiplexed decode of the same access.
+  a_response_apb :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_access |->
+                   master_response[0] == muxed_response)
+  else $error("APB response decode %b, multiplexed %b", master_response[0], muxed_response);
+
+  a_response_bridge :
+  assert property (@(posedge clk) disable iff (!rst_n) bridge_port |->
+                   master_response[1] == muxed_response)
+  else $error("bridge response decode %b, multiplexed %b", master_response[1], muxed_response);
+
 endmodule
 
 bind cbr_apb_regs cbr_apb_regs_chk u_cbr_apb_regs_chk (
@@ -524,5 +547,39 @@ bind cbr_apb_regs cbr_apb_regs_chk u_cbr_apb_regs_chk (
     .cand_event(u_repair.pe_cand_event |
                 (u_repair.scan_cand_event & {NUM_BANKS{!u_repair.scan_cand_weak || u_repair.auto_repair}})),
     .cand_lsect(u_repair.cand_lsect),
-    .cand_kind(u_repair.cand_kind)
+    .cand_kind(u_repair.cand_kind),
+    .apb_access(apb_access),
+    .bridge_port(u_port.bridge_take),
+    .muxed_response({
+      u_cmd.u_raw.acc_hit,
+      u_cmd.u_raw.acc_error,
+      u_cmd.u_rec.acc_hit,
+      u_cmd.u_rec.acc_error,
+      u_repair.acc_hit,
+      u_repair.acc_error,
+      u_cmd.u_pe.pe_refuse,
+      u_scan.start_refuse
+    }),
+    .master_response({
+      {
+        u_cmd.u_raw.master_hit[1],
+        u_cmd.u_raw.master_error[1],
+        u_cmd.u_rec.master_hit[1],
+        u_cmd.u_rec.master_error[1],
+        u_repair.master_hit[1],
+        u_repair.master_error[1],
+        u_cmd.u_pe.g_response[1].refuse,
+        u_scan.master_refuse[1]
+      },
+      {
+        u_cmd.u_raw.master_hit[0],
+        u_cmd.u_raw.master_error[0],
+        u_cmd.u_rec.master_hit[0],
+        u_cmd.u_rec.master_error[0],
+        u_repair.master_hit[0],
+        u_repair.master_error[0],
+        u_cmd.u_pe.g_response[0].refuse,
+        u_scan.master_refuse[0]
+      }
+    })
 );

@@ -111,9 +111,9 @@ module cbr_apb_regs
   logic [ MASTERS-1:0]             local_hit;
   logic [ MASTERS-1:0][      31:0] local_rdata;
   logic [ MASTERS-1:0]             local_error;
-  logic                            unit_hit;
+  logic [ MASTERS-1:0]             unit_hit;
   logic [        31:0]             unit_rdata;
-  logic                            unit_error;
+  logic [ MASTERS-1:0]             unit_error;
   logic [        31:0]             log_rdata;
   logic [STATUS_W-1:0]             status_word;
 
@@ -206,9 +206,9 @@ module cbr_apb_regs
   // ---------------------------------------------------------------------------
   // Command registers
   // ---------------------------------------------------------------------------
-  logic                                cmd_hit;
+  logic   [  MASTERS-1:0]              cmd_hit;
   logic   [         31:0]              cmd_rdata;
-  logic                                cmd_error;
+  logic   [  MASTERS-1:0]              cmd_error;
   logic   [NUM_BANKS-1:0]              bank_ready;
   logic   [NUM_BANKS-1:0]              engine_busy;
   logic   [NUM_BANKS-1:0]              rec_busy;
@@ -232,7 +232,8 @@ module cbr_apb_regs
   assign rec_flag_error[1] = rec_1.rec_error;
 
   cbr_reg_cmd #(
-      .ADDR_W(ADDR_W)
+      .ADDR_W (ADDR_W),
+      .MASTERS(MASTERS)
   ) u_cmd (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -242,9 +243,13 @@ module cbr_apb_regs
       .acc_wdata        (acc_wdata),
       .acc_strb         (acc_strb),
       .test_mode        (test_mode),
-      .acc_hit          (cmd_hit),
       .acc_rdata        (cmd_rdata),
-      .acc_error        (cmd_error),
+      .master_addr      (master_addr),
+      .master_write     (master_write),
+      .master_wdata     (master_wdata),
+      .master_strb      (master_strb),
+      .master_hit       (cmd_hit),
+      .master_error     (cmd_error),
       .lk_0             (lk_0),
       .lk_1             (lk_1),
       .pe_0             (pe_0),
@@ -276,9 +281,9 @@ module cbr_apb_regs
   // ---------------------------------------------------------------------------
   // Margin scan registers
   // ---------------------------------------------------------------------------
-  logic                 scan_hit;
+  logic [  MASTERS-1:0] scan_hit;
   logic [         31:0] scan_rdata;
-  logic                 scan_error;
+  logic [  MASTERS-1:0] scan_error;
   logic                 scan_done_event;
   logic                 scan_weak_event;
   logic [NUM_BANKS-1:0] scan_cand_event;
@@ -309,9 +314,9 @@ module cbr_apb_regs
       .bank_ready         (bank_ready),
       .repair_hold        (repair_hold),
       .repair_hold_lsect  (repair_hold_lsect),
-      .acc_hit            (scan_hit),
       .acc_rdata          (scan_rdata),
-      .acc_error          (scan_error),
+      .master_hit         (scan_hit),
+      .master_error       (scan_error),
       .log_rdata          (log_rdata),
       .bist               (bist),
       .patrol             (patrol_scan),
@@ -326,9 +331,9 @@ module cbr_apb_regs
   // ---------------------------------------------------------------------------
   // Repair registers and candidates
   // ---------------------------------------------------------------------------
-  logic                              repair_hit;
+  logic [  MASTERS-1:0]              repair_hit;
   logic [         31:0]              repair_rdata;
-  logic                              repair_error;
+  logic [  MASTERS-1:0]              repair_error;
   logic                              repair_busy;
   logic                              repair_done_event;
   logic                              repair_failed_event;
@@ -362,9 +367,9 @@ module cbr_apb_regs
       .acc_addr            (repair_addr),
       .acc_wdata           (acc_wdata),
       .acc_strb            (acc_strb),
-      .acc_hit             (repair_hit),
       .acc_rdata           (repair_rdata),
-      .acc_error           (repair_error),
+      .master_hit          (repair_hit),
+      .master_error        (repair_error),
       .bank_ready          (bank_ready),
       .rec_busy            (rec_busy),
       .rec_flag_error      (rec_flag_error),
@@ -584,9 +589,9 @@ module cbr_apb_regs
   assign local_rdata = cfg_rdata | irq_rdata | trim_rdata | disturb_rdata;
   assign local_error = cfg_error | irq_error | trim_error | disturb_error;
 
-  assign unit_hit    = cmd_hit || scan_hit || repair_hit || patrol_hit;
+  assign unit_hit    = cmd_hit | scan_hit | repair_hit | {MASTERS{patrol_hit}};
   assign unit_rdata  = cmd_rdata | scan_rdata | repair_rdata | patrol_rdata;
-  assign unit_error  = cmd_error || scan_error || repair_error || patrol_error;
+  assign unit_error  = cmd_error | scan_error | repair_error | {MASTERS{patrol_error}};
 
   // a write of 1 to IRQ_RAW.SCAN_DONE releases held scan results
   assign scan_done_clear = irq_clear[IRQ_SCAN_DONE];

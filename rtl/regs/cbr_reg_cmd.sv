@@ -5,7 +5,8 @@
 module cbr_reg_cmd
   import cbr_pkg::*;
 #(
-    parameter int unsigned ADDR_W = 12
+    parameter int unsigned ADDR_W  = 12,
+    parameter int unsigned MASTERS = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,9 +18,15 @@ module cbr_reg_cmd
     input  logic [      31:0] acc_wdata,
     input  logic [       3:0] acc_strb,
     input  logic              test_mode,
-    output logic              acc_hit,
     output logic [      31:0] acc_rdata,
-    output logic              acc_error,
+
+    // response, from each master's own address and data
+    input  logic [MASTERS-1:0][ADDR_W-1:2] master_addr,
+    input  logic [MASTERS-1:0]             master_write,
+    input  logic [MASTERS-1:0][      31:0] master_wdata,
+    input  logic [MASTERS-1:0][       3:0] master_strb,
+    output logic [MASTERS-1:0]             master_hit,
+    output logic [MASTERS-1:0]             master_error,
 
     // units
     cbr_cam_if.user    lk_0,
@@ -73,12 +80,13 @@ module cbr_reg_cmd
   // ---------------------------------------------------------------------------
   // Program and erase slots
   // ---------------------------------------------------------------------------
-  logic        pe_hit;
-  logic [31:0] pe_rdata;
-  logic        pe_error;
+  logic [MASTERS-1:0] pe_hit;
+  logic [       31:0] pe_rdata;
+  logic [MASTERS-1:0] pe_error;
 
   cbr_reg_pe #(
-      .ADDR_W(ADDR_W)
+      .ADDR_W (ADDR_W),
+      .MASTERS(MASTERS)
   ) u_pe (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -88,9 +96,13 @@ module cbr_reg_cmd
       .acc_wdata        (acc_wdata),
       .acc_strb         (acc_strb),
       .test_mode        (test_mode),
-      .acc_hit          (pe_hit),
       .acc_rdata        (pe_rdata),
-      .acc_error        (pe_error),
+      .master_addr      (master_addr),
+      .master_write     (master_write),
+      .master_wdata     (master_wdata),
+      .master_strb      (master_strb),
+      .master_hit       (pe_hit),
+      .master_error     (pe_error),
       .lk_0             (lk_0),
       .lk_1             (lk_1),
       .pe_0             (pe_0),
@@ -114,39 +126,45 @@ module cbr_reg_cmd
   // ---------------------------------------------------------------------------
   // Raw read
   // ---------------------------------------------------------------------------
-  logic        raw_hit;
-  logic [31:0] raw_rdata;
-  logic        raw_error;
+  logic [MASTERS-1:0] raw_hit;
+  logic [       31:0] raw_rdata;
+  logic [MASTERS-1:0] raw_error;
 
   cbr_reg_raw #(
-      .ADDR_W(ADDR_W)
+      .ADDR_W (ADDR_W),
+      .MASTERS(MASTERS)
   ) u_raw (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .acc_valid (acc_valid),
-      .acc_write (acc_write),
-      .acc_addr  (acc_addr),
-      .acc_wdata (acc_wdata),
-      .acc_strb  (acc_strb),
-      .test_mode (test_mode),
-      .acc_hit   (raw_hit),
-      .acc_rdata (raw_rdata),
-      .acc_error (raw_error),
-      .raw_0     (raw_0),
-      .raw_1     (raw_1),
-      .bank_ready(bank_ready),
-      .raw_busy  (raw_busy)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .acc_valid   (acc_valid),
+      .acc_write   (acc_write),
+      .acc_addr    (acc_addr),
+      .acc_wdata   (acc_wdata),
+      .acc_strb    (acc_strb),
+      .test_mode   (test_mode),
+      .acc_rdata   (raw_rdata),
+      .master_addr (master_addr),
+      .master_write(master_write),
+      .master_wdata(master_wdata),
+      .master_strb (master_strb),
+      .master_hit  (raw_hit),
+      .master_error(raw_error),
+      .raw_0       (raw_0),
+      .raw_1       (raw_1),
+      .bank_ready  (bank_ready),
+      .raw_busy    (raw_busy)
   );
 
   // ---------------------------------------------------------------------------
   // Record write
   // ---------------------------------------------------------------------------
-  logic        rec_hit;
-  logic [31:0] rec_rdata;
-  logic        rec_error;
+  logic [MASTERS-1:0] rec_hit;
+  logic [       31:0] rec_rdata;
+  logic [MASTERS-1:0] rec_error;
 
   cbr_reg_rec #(
-      .ADDR_W(ADDR_W)
+      .ADDR_W (ADDR_W),
+      .MASTERS(MASTERS)
   ) u_rec (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -156,9 +174,13 @@ module cbr_reg_cmd
       .acc_wdata       (acc_wdata),
       .acc_strb        (acc_strb),
       .test_mode       (test_mode),
-      .acc_hit         (rec_hit),
       .acc_rdata       (rec_rdata),
-      .acc_error       (rec_error),
+      .master_addr     (master_addr),
+      .master_write    (master_write),
+      .master_wdata    (master_wdata),
+      .master_strb     (master_strb),
+      .master_hit      (rec_hit),
+      .master_error    (rec_error),
       .rec_0           (rec_0),
       .rec_1           (rec_1),
       .bank_ready      (bank_ready),
@@ -174,8 +196,8 @@ module cbr_reg_cmd
   // ---------------------------------------------------------------------------
   // Response
   // ---------------------------------------------------------------------------
-  assign acc_hit   = pe_hit || raw_hit || rec_hit;
-  assign acc_rdata = pe_rdata | raw_rdata | rec_rdata;
-  assign acc_error = pe_error || raw_error || rec_error;
+  assign acc_rdata    = pe_rdata | raw_rdata | rec_rdata;
+  assign master_hit   = pe_hit | raw_hit | rec_hit;
+  assign master_error = pe_error | raw_error | rec_error;
 
 endmodule

@@ -5,7 +5,8 @@
 module cbr_reg_pe
   import cbr_pkg::*;
 #(
-    parameter int unsigned ADDR_W = 12
+    parameter int unsigned ADDR_W  = 12,
+    parameter int unsigned MASTERS = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,9 +18,15 @@ module cbr_reg_pe
     input  logic [      31:0] acc_wdata,
     input  logic [       3:0] acc_strb,
     input  logic              test_mode,
-    output logic              acc_hit,
     output logic [      31:0] acc_rdata,
-    output logic              acc_error,
+
+    // response, from each master's own address and data
+    input  logic [MASTERS-1:0][ADDR_W-1:2] master_addr,
+    input  logic [MASTERS-1:0]             master_write,
+    input  logic [MASTERS-1:0][      31:0] master_wdata,
+    input  logic [MASTERS-1:0][       3:0] master_strb,
+    output logic [MASTERS-1:0]             master_hit,
+    output logic [MASTERS-1:0]             master_error,
 
     // units
     cbr_cam_if.user  lk_0,
@@ -147,9 +154,7 @@ module cbr_reg_pe
   pe_status_e [NUM_BANKS-1:0]                        pe_last_status;
   logic       [NUM_BANKS-1:0][PULSE_CNT_W-1:0]       pe_last_pulses;
 
-  logic                                              pe_hit;
   logic       [         31:0]                        pe_rdata;
-  logic                                              pe_read_only;
   logic                                              pe_start_request;
   logic       [NUM_BANKS-1:0]                        pe_start;
   logic       [NUM_BANKS-1:0]                        pe_ended;
@@ -158,11 +163,8 @@ module cbr_reg_pe
 
   // accessed slot
   always_comb begin
-    pe_hit       = 1'b0;
-    pe_rdata     = '0;
-    pe_read_only = 1'b0;
+    pe_rdata = '0;
     if (pe_window_hit) begin
-      pe_hit = 1'b1;
       case (pe_index)
         PE_ADDR_INDEX: begin
           pe_rdata[LINE_W-1:0]             = pe_line[pe_bank];
@@ -179,9 +181,8 @@ module cbr_reg_pe
           pe_rdata[2]     = engine_busy[pe_bank];
           pe_rdata[6:4]   = pe_last_status[pe_bank];
           pe_rdata[23:16] = pe_last_pulses[pe_bank];
-          pe_read_only    = 1'b1;
         end
-        default:       pe_hit = 1'b0;
+        default:       ;
       endcase
     end
   end
@@ -353,12 +354,43 @@ module cbr_reg_pe
   assign live_psect[1] = cmd_lsect_valid[1] ? lk_1.psect : cmd_addr[1].psect;
 
   // ---------------------------------------------------------------------------
-  // Response
+  // Response per master
   // ---------------------------------------------------------------------------
-  assign acc_hit = pe_hit;
+  // Each master's hit and refusal are decoded from its own address and data,
+  // so the APB select meets only the response flops of the port. The slot
+  // stores use the multiplexed decode above.
   assign acc_rdata = pe_rdata;
 
-  // errors are decided before any store, so a refused access changes nothing
-  assign acc_error = acc_valid && acc_hit && ((acc_write && pe_read_only) || pe_refuse);
+  for (genvar master = 0; master < MASTERS; master++) begin : g_response
+    logic [ADDR_W-1:2] addr;
+    logic              window_hit;
+    logic [BANK_W-1:0] bank;
+    logic [       3:0] index;
+    logic              hit;
+    logic              read_only;
+    logic              start_request;
+    logic              refuse;
+
+    assign addr = master_addr[master];
+    assign window_hit = addr[11:7] == PE_WINDOW;
+    assign bank = addr[6];
+    assign index = addr[5:2];
+    assign hit        = window_hit &&
+                        (index == PE_ADDR_INDEX || index == PE_CTRL_INDEX || index == PE_STATUS_INDEX ||
+                         (index >= PE_DATA_INDEX && index <= PE_DATA_INDEX + 4'd3));
+    assign read_only = index == PE_STATUS_INDEX;
+
+    assign start_request = master_write[master] && window_hit && index == PE_CTRL_INDEX &&
+                           master_strb[master][1] && master_wdata[master][PE_START_BIT];
+    assign refuse        = start_request &&
+                           (pe_slot_busy[bank] || engine_busy[bank] ||
+                            !bank_ready[bank] || rec_flag_error[bank] ||
+                            (pe_phys[bank] && (!test_mode || pe_sect[bank] > PSECT_W'(PSECT_LAST))) ||
+                            (!pe_phys[bank] && pe_sect[bank][PSECT_W-1]));
+
+    // errors are decided before any store, so a refused access changes nothing
+    assign master_hit[master] = hit;
+    assign master_error[master] = hit && ((master_write[master] && read_only) || refuse);
+  end
 
 endmodule

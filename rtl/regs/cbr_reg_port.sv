@@ -54,11 +54,11 @@ module cbr_reg_port
     input logic [MASTERS-1:0][31:0] local_rdata,
     input logic [MASTERS-1:0]       local_error,
 
-    // register units, for the master that holds the port
-    input logic        unit_hit,
-    input logic [31:0] unit_rdata,
-    input logic        unit_error,
-    input logic [31:0] log_rdata
+    // register units, hit and error per master, read data of the port holder
+    input logic [MASTERS-1:0] unit_hit,
+    input logic [       31:0] unit_rdata,
+    input logic [MASTERS-1:0] unit_error,
+    input logic [       31:0] log_rdata
 );
 
   localparam int unsigned APB_MASTER = 0;
@@ -163,16 +163,17 @@ module cbr_reg_port
   // ---------------------------------------------------------------------------
   // Response per master
   // ---------------------------------------------------------------------------
-  // The units decode the address copy of the master that holds the port, so
-  // their response is added to both masters' local responses.
+  // The units give a hit and an error for each master's own request, so the
+  // APB select meets only the response flops. The patrol decodes the address
+  // copy of the master that holds the port, and its terms are part of both.
   logic [MASTERS-1:0]       master_hit;
   logic [MASTERS-1:0][31:0] master_rdata;
   logic [MASTERS-1:0]       master_error;
 
   for (genvar master = 0; master < MASTERS; master++) begin : g_master
-    assign master_hit[master]   = local_hit[master] || unit_hit;
+    assign master_hit[master]   = local_hit[master] || unit_hit[master];
     assign master_rdata[master] = local_rdata[master] | unit_rdata;
-    assign master_error[master] = !master_hit[master] || local_error[master] || unit_error;
+    assign master_error[master] = !master_hit[master] || local_error[master] || unit_error[master];
   end
 
   // ---------------------------------------------------------------------------

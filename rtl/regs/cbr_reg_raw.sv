@@ -5,7 +5,8 @@
 module cbr_reg_raw
   import cbr_pkg::*;
 #(
-    parameter int unsigned ADDR_W = 12
+    parameter int unsigned ADDR_W  = 12,
+    parameter int unsigned MASTERS = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,9 +18,15 @@ module cbr_reg_raw
     input  logic [      31:0] acc_wdata,
     input  logic [       3:0] acc_strb,
     input  logic              test_mode,
-    output logic              acc_hit,
     output logic [      31:0] acc_rdata,
-    output logic              acc_error,
+
+    // response, from each master's own address and data
+    input  logic [MASTERS-1:0][ADDR_W-1:2] master_addr,
+    input  logic [MASTERS-1:0]             master_write,
+    input  logic [MASTERS-1:0][      31:0] master_wdata,
+    input  logic [MASTERS-1:0][       3:0] master_strb,
+    output logic [MASTERS-1:0]             master_hit,
+    output logic [MASTERS-1:0]             master_error,
 
     // bank read clients
     cbr_bank_if.client raw_0,
@@ -109,6 +116,8 @@ module cbr_reg_raw
   // ---------------------------------------------------------------------------
   // Decode
   // ---------------------------------------------------------------------------
+  logic       acc_hit;
+  logic       acc_error;
   logic       acc_store;
   logic       raw_window_hit;
   logic [3:0] raw_index;
@@ -287,5 +296,43 @@ module cbr_reg_raw
   // errors are decided before any store, so a refused access changes nothing
   assign acc_error = acc_valid && acc_hit &&
                      (!test_mode || (acc_write && raw_read_only) || raw_refuse);
+
+  // Each master's hit and error are decoded again from its own address and
+  // data, so the APB select meets only the response flops of the port.
+  for (genvar master = 0; master < MASTERS; master++) begin : g_response
+    logic [ADDR_W-1:2] addr;
+    logic              window_hit;
+    logic [       3:0] index;
+    logic              hit;
+    logic              read_only;
+    logic              start_request;
+    logic              refuse;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [      31:0] ctrl_word;  // only the votes are checked
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign addr = master_addr[master];
+    assign window_hit = addr[11:6] == RAW_WINDOW;
+    assign index = addr[5:2];
+    assign hit        = window_hit &&
+                        (index == RAW_ADDR_INDEX || index == RAW_CTRL_INDEX ||
+                         index == RAW_STATUS_INDEX ||
+                         (index >= RAW_DATA_INDEX && index < RAW_DATA_INDEX + 4'(CODE_WORDS)) ||
+                         (index >= RAW_CORR_INDEX && index < RAW_CORR_INDEX + 4'(DATA_WORDS)));
+    assign read_only = !(index == RAW_ADDR_INDEX || index == RAW_CTRL_INDEX);
+
+    assign ctrl_word = merge(
+        {22'd0, raw_votes, raw_ref}, master_wdata[master], master_strb[master]
+    );
+    assign start_request = master_write[master] && window_hit && index == RAW_CTRL_INDEX &&
+                           master_strb[master][2] && master_wdata[master][RAW_START_BIT];
+    assign refuse        = start_request &&
+                           (raw_busy || !bank_ready[raw_bank] ||
+                            ctrl_word[RAW_VOTES_LSB+:2] == VOTES_INVALID ||
+                            raw_sect > PSECT_W'(PSECT_LAST));
+
+    assign master_hit[master] = hit;
+    assign master_error[master] = hit && (!test_mode || (master_write[master] && read_only) || refuse);
+  end
 
 endmodule

@@ -5,7 +5,8 @@
 module cbr_reg_rec
   import cbr_pkg::*;
 #(
-    parameter int unsigned ADDR_W = 12
+    parameter int unsigned ADDR_W  = 12,
+    parameter int unsigned MASTERS = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,9 +18,15 @@ module cbr_reg_rec
     input  logic [      31:0] acc_wdata,
     input  logic [       3:0] acc_strb,
     input  logic              test_mode,
-    output logic              acc_hit,
     output logic [      31:0] acc_rdata,
-    output logic              acc_error,
+
+    // response, from each master's own address and data
+    input  logic [MASTERS-1:0][ADDR_W-1:2] master_addr,
+    input  logic [MASTERS-1:0]             master_write,
+    input  logic [MASTERS-1:0][      31:0] master_wdata,
+    input  logic [MASTERS-1:0][       3:0] master_strb,
+    output logic [MASTERS-1:0]             master_hit,
+    output logic [MASTERS-1:0]             master_error,
 
     // record stores
     cbr_rec_if.issuer rec_0,
@@ -107,6 +114,8 @@ module cbr_reg_rec
   // ---------------------------------------------------------------------------
   // Decode
   // ---------------------------------------------------------------------------
+  logic              acc_hit;
+  logic              acc_error;
   logic              rec_window_hit;
   logic [BANK_W-1:0] rec_bank;
   logic [       4:0] rec_index;
@@ -279,5 +288,50 @@ module cbr_reg_rec
   // errors are decided before any store, so a refused access changes nothing
   assign acc_error = acc_valid && acc_hit &&
                      ((rec_test_only && !test_mode) || (acc_write && rec_read_only) || rec_refuse);
+
+  // Each master's hit and error are decoded again from its own address and
+  // data, so the APB select meets only the response flops of the port.
+  for (genvar master = 0; master < MASTERS; master++) begin : g_response
+    logic [ADDR_W-1:2] addr;
+    logic              window_hit;
+    logic [BANK_W-1:0] bank;
+    logic [       4:0] index;
+    logic              table_index;
+    logic              hit;
+    logic              read_only;
+    logic              test_only;
+    logic              write;
+    logic              start_request;
+    logic              store_bit;
+    logic              refuse;
+
+    assign addr = master_addr[master];
+    assign write = master_write[master];
+    assign window_hit = addr[11:8] == REC_WINDOW;
+    assign bank = addr[7];
+    assign index = addr[6:2];
+    assign table_index = index >= REC_TABLE_INDEX && index < REC_TABLE_INDEX + 5'(SPARES);
+    assign hit         = window_hit &&
+                         (index == REC_STATE_INDEX || index == REC_CTRL_INDEX ||
+                          index == REC_STATUS_INDEX || table_index ||
+                          (index >= REC_SPARE_INDEX && index < REC_SPARE_INDEX + 5'(SPARES)));
+    assign read_only = !(table_index || index == REC_CTRL_INDEX);
+    assign test_only = table_index || index == REC_CTRL_INDEX || index == REC_STATUS_INDEX;
+
+    assign start_request = write && window_hit && index == REC_CTRL_INDEX &&
+                           master_strb[master][0] && master_wdata[master][0];
+    assign store_bit     = write && window_hit && index == REC_CTRL_INDEX &&
+                           master_strb[master][0] && master_wdata[master][CTRL_STORE_BIT];
+    assign refuse        = write && window_hit &&
+                           (((start_request || store_bit) &&
+                             (rec_slot_busy[bank] || rec_busy[bank] || !bank_ready[bank] ||
+                              repair_hold[bank])) ||
+                            (start_request && (table_bad[bank] || store_bit)) ||
+                            (store_bit && (!trim_table_valid[bank] || !trim_rules_ok[bank])) ||
+                            (table_index && rec_slot_busy[bank]));
+
+    assign master_hit[master] = hit;
+    assign master_error[master] = hit && ((test_only && !test_mode) || (write && read_only) || refuse);
+  end
 
 endmodule

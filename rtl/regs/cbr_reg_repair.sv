@@ -25,9 +25,11 @@ module cbr_reg_repair
     input  logic [ADDR_W-1:2] acc_addr,
     input  logic [      31:0] acc_wdata,
     input  logic [       3:0] acc_strb,
-    output logic              acc_hit,
     output logic [      31:0] acc_rdata,
-    output logic              acc_error,
+
+    // response of each master's own access
+    output logic [MASTERS-1:0] master_hit,
+    output logic [MASTERS-1:0] master_error,
 
     // bank state
     input logic [NUM_BANKS-1:0] bank_ready,
@@ -139,6 +141,8 @@ module cbr_reg_repair
   logic [BANK_W-1:0] cand_bank;
   logic              repair_window_hit;
   logic [       3:0] repair_index;
+  logic              acc_hit;
+  logic              acc_error;
 
   assign acc_store         = acc_valid && acc_write && !acc_error;
   assign cand_window_hit   = acc_addr[11:7] == PE_WINDOW && acc_addr[5:2] == PE_CAND_INDEX;
@@ -654,5 +658,36 @@ module cbr_reg_repair
 
   // errors are decided before any store, so a refused access changes nothing
   assign acc_error = acc_valid && acc_hit && ((acc_write && read_only) || start_refuse);
+
+  // Each master's hit and error are decoded again from its own address and
+  // data, so the APB select meets only the response flops of the port.
+  for (genvar master = 0; master < MASTERS; master++) begin : g_response
+    logic [ ADDR_W-1:2] addr;
+    logic [        3:0] index;
+    logic               cand_hit;
+    logic               window_hit;
+    logic               read_only_index;
+    logic               refuse;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [       31:0] merged;  // only the bank and the sector are checked
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [ BANK_W-1:0] bank;
+    logic [PSECT_W-1:0] sect;
+
+    assign addr = master_addr[master];
+    assign index = addr[5:2];
+    assign cand_hit = addr[11:7] == PE_WINDOW && index == PE_CAND_INDEX;
+    assign window_hit = addr[11:6] == REPAIR_WINDOW;
+    assign read_only_index = window_hit && (index == REPAIR_STATUS_INDEX || index == REPAIR_CMD_INDEX);
+
+    assign merged = merge(ctrl_word, master_wdata[master], master_strb[master]);
+    assign bank = merged[CTRL_BANK_BIT];
+    assign sect = merged[CTRL_SECT_LSB+:PSECT_W];
+    assign refuse = master_start[master] && (repair_busy || !bank_open[bank] || sect[PSECT_W-1]);
+
+    assign master_hit[master] = cand_hit || (window_hit && (index <= REPAIR_CMD_INDEX));
+    assign master_error[master] = master_hit[master] &&
+                                  ((master_write[master] && read_only_index) || refuse);
+  end
 
 endmodule

@@ -29,9 +29,11 @@ module cbr_reg_scan
     input  logic [NUM_BANKS-1:0] bank_ready,
     input  logic [NUM_BANKS-1:0] repair_hold,
     input  logic [  LSECT_W-1:0] repair_hold_lsect,
-    output logic                 acc_hit,
     output logic [         31:0] acc_rdata,
-    output logic                 acc_error,
+
+    // response of each master's own access
+    output logic [MASTERS-1:0] master_hit,
+    output logic [MASTERS-1:0] master_error,
 
     // step log word, for the cycle after its request
     output logic [31:0] log_rdata,
@@ -271,10 +273,11 @@ module cbr_reg_scan
   // Each master checks its own BIST_CTRL write against the start rules that
   // depend on the written fields, and the APB select meets only the last
   // gates of start and user_abort. A write with both START and ABORT is
-  // refused and aborts nothing. The multiplexed decode above gives the
-  // refusal for the response and the undo of the fields.
+  // refused and aborts nothing. The refusal of each master gives its
+  // response, and the multiplexed decode above gives the undo of the fields.
   logic [MASTERS-1:0] master_start;
   logic [MASTERS-1:0] master_abort;
+  logic [MASTERS-1:0] master_refuse;
 
   for (genvar master = 0; master < MASTERS; master++) begin : g_start
     logic [ ADDR_W-1:2] addr;
@@ -309,6 +312,7 @@ module cbr_reg_scan
 
     assign master_start[master] = ctrl_write && start_bit && !field_refuse;
     assign master_abort[master] = ctrl_write && abort_bit && !start_bit;
+    assign master_refuse[master] = ctrl_write && start_bit && (scan_busy || field_refuse);
   end
 
   logic start_selected;
@@ -497,22 +501,14 @@ module cbr_reg_scan
   // Read data
   // ---------------------------------------------------------------------------
   logic [1:0] edge_index;
-  logic       read_only;
 
   assign edge_index = acc_addr[3:2];
 
   always_comb begin
-    acc_hit   = 1'b0;
     acc_rdata = '0;
-    read_only = 1'b1;
-
     if (bist_window_hit) begin
-      acc_hit = 1'b1;
       case (bist_index)
-        BIST_CTRL_INDEX: begin
-          acc_rdata = ctrl_word;
-          read_only = 1'b0;
-        end
+        BIST_CTRL_INDEX:       acc_rdata = ctrl_word;
         BIST_STATUS_INDEX: begin
           acc_rdata[0]                              = scan_busy;
           acc_rdata[STATUS_DONE_BIT]                = scan_done;
@@ -521,12 +517,8 @@ module cbr_reg_scan
           acc_rdata[STATUS_CODE_LSB+:3]             = bist.status;
           acc_rdata[STATUS_COUNT_LSB+:SCAN_LOG_W+1] = bist.log_count;
           acc_rdata[STATUS_PSECT_LSB+:PSECT_W]      = bist.psect;
-          read_only                                 = 1'b0;
         end
-        BIST_LIMIT_INDEX: begin
-          acc_rdata = limit_word;
-          read_only = 1'b0;
-        end
+        BIST_LIMIT_INDEX:      acc_rdata = limit_word;
         BIST_NOMINAL_FP_INDEX: acc_rdata[FAIL_W-1:0] = bist.nominal_fp;
         BIST_NOMINAL_FE_INDEX: acc_rdata[FAIL_W-1:0] = bist.nominal_fe;
         BIST_EDGE_INDEX, BIST_EDGE_INDEX + 4'd1, BIST_EDGE_INDEX + 4'd2, BIST_EDGE_INDEX + 4'd3: begin
@@ -535,16 +527,33 @@ module cbr_reg_scan
           acc_rdata[EDGE_FOUND_BIT]            = bist.edge_found[edge_index];
           acc_rdata[EDGE_AT_NOMINAL_BIT]       = bist.edge_at_nominal[edge_index];
         end
-        default:               acc_hit = 1'b0;
+        default:               ;
       endcase
-    end
-
-    if (log_window_hit) begin
-      acc_hit = 1'b1;
     end
   end
 
-  // errors are decided before any store, so a refused access changes nothing
-  assign acc_error = acc_valid && acc_hit && ((acc_write && read_only) || start_refuse);
+  // ---------------------------------------------------------------------------
+  // Response per master
+  // ---------------------------------------------------------------------------
+  // Each master's hit and error come from its own address and data, so the
+  // APB select meets only the response flops of the port.
+  for (genvar master = 0; master < MASTERS; master++) begin : g_response
+    logic [ADDR_W-1:2] addr;
+    logic [       3:0] index;
+    logic              bist_hit;
+    logic              read_only;
+
+    assign addr = master_addr[master];
+    assign index = addr[5:2];
+    assign bist_hit  = addr[11:6] == BIST_WINDOW &&
+                       (index <= BIST_NOMINAL_FE_INDEX ||
+                        (index >= BIST_EDGE_INDEX && index <= BIST_EDGE_INDEX + 4'd3));
+    assign read_only = !(bist_hit && index <= BIST_LIMIT_INDEX);
+
+    // errors are decided before any store, so a refused access changes nothing
+    assign master_hit[master] = bist_hit || addr[11:9] == LOG_WINDOW;
+    assign master_error[master] = master_hit[master] &&
+                                  ((master_write[master] && read_only) || master_refuse[master]);
+  end
 
 endmodule
