@@ -526,9 +526,13 @@ module cbr_disturb
     queue_erase_psect_q   <= mid_erase_psect_q;
     queue_clear_psect_q   <= mid_clear_psect_q;
     queue_release_psect_q <= mid_release_psect_q;
-    queue_strobe_psect_q  <= look_psect_q;
     queue_strobe_count_q  <= look_next;
     check_count_q         <= look_count;
+  end
+
+  // held until the next strobe, for a deferred push (below)
+  always_ff @(posedge clk) begin
+    if (look_valid_q && look_strobe_q) queue_strobe_psect_q <= look_psect_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -572,7 +576,6 @@ module cbr_disturb
   logic                       queue_member;
   logic                       crossing;
   logic                       push;
-  psect_t                     push_psect;
   logic                       member_behind_head;
   logic                       defer_removed;
 
@@ -583,11 +586,11 @@ module cbr_disturb
   // registered and its entry leaves in the next cycle. That entry is still
   // entry 0 then, because it was kept and kept entries keep their order. A
   // crossing that the take would have made room for (the taken sector itself
-  // or any sector into a full queue) is held and pushed in that next cycle,
-  // which never has a crossing of its own because reads are two cycles apart.
+  // or any sector into a full queue) is pushed in that next cycle instead.
+  // That cycle never has a crossing of its own because reads are two cycles
+  // apart, and queue_strobe_psect_q still holds the sector.
   logic                       take_q;
   logic                       defer_q;
-  psect_t                     defer_psect_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -599,13 +602,9 @@ module cbr_disturb
     end
   end
 
-  always_ff @(posedge clk) begin
-    defer_psect_q <= queue_strobe_psect_q;
-  end
-
-  assign defer_removed = (queue_erase_q && queue_erase_psect_q == defer_psect_q)
-                      || (queue_clear_q && queue_clear_psect_q == defer_psect_q)
-                      || (queue_release_q && queue_release_psect_q == defer_psect_q);
+  assign defer_removed = (queue_erase_q && queue_erase_psect_q == queue_strobe_psect_q)
+                      || (queue_clear_q && queue_clear_psect_q == queue_strobe_psect_q)
+                      || (queue_release_q && queue_release_psect_q == queue_strobe_psect_q);
 
   always_comb begin
     for (int entry = 0; entry < REFRESH_QUEUE; entry++) begin
@@ -632,15 +631,11 @@ module cbr_disturb
     end
     crossing = queue_strobe_q && counters.threshold != '0
              && widen(queue_strobe_count_q) >= counters.threshold;
-    push = crossing && !queue_member && queue_kept < QUEUE_W'(REFRESH_QUEUE);
-    push_psect = queue_strobe_psect_q;
-    if (defer_q && !defer_removed) begin
-      push       = 1'b1;
-      push_psect = defer_psect_q;
-    end
+    push = (crossing && !queue_member && queue_kept < QUEUE_W'(REFRESH_QUEUE))
+         || (defer_q && !defer_removed);
     if (push) begin
       queue_valid_next[queue_kept[QUEUE_INDEX_W-1:0]] = 1'b1;
-      queue_psect_next[queue_kept[QUEUE_INDEX_W-1:0]] = push_psect;
+      queue_psect_next[queue_kept[QUEUE_INDEX_W-1:0]] = queue_strobe_psect_q;
     end
   end
 
