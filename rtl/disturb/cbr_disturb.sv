@@ -542,7 +542,8 @@ module cbr_disturb
   logic           threshold_moved;
   logic           head_ok_q;
   logic           check_live_q;
-  count_t         check_count;
+  logic           strobe_at_threshold;
+  logic           lookup_at_threshold;
   logic           check_done;
   logic           check_pass;
   logic           drop_head;
@@ -559,11 +560,14 @@ module cbr_disturb
                     || check_look_q;
   assign check_want = queue_valid_q[0] && !head_ok_q && !check_busy && !threshold_moved;
 
-  // the increment of the head in the queue stage is newer than the lookup
-  assign check_count = (queue_strobe_q && queue_strobe_psect_q == queue_psect_q[0])
-                     ? queue_strobe_count_q : check_count_q;
+  // The increment of the head in the queue stage is newer than the lookup.
+  // Both counts are compared before the pick, to keep the sector compare off
+  // the 31-bit comparison on the way to the queue update.
+  assign strobe_at_threshold = widen(queue_strobe_count_q) >= counters.threshold;
+  assign lookup_at_threshold = widen(check_count_q) >= counters.threshold;
   assign check_done  = check_look_q && check_live_q && !threshold_moved;
-  assign check_pass  = widen(check_count) >= counters.threshold;
+  assign check_pass  = (queue_strobe_q && queue_strobe_psect_q == queue_psect_q[0])
+                     ? strobe_at_threshold : lookup_at_threshold;
   assign drop_head   = check_done && !check_pass;
 
   // ---------------------------------------------------------------------------
@@ -629,8 +633,7 @@ module cbr_disturb
         if (queue_psect_q[entry] == queue_strobe_psect_q) queue_member = 1'b1;
       end
     end
-    crossing = queue_strobe_q && counters.threshold != '0
-             && widen(queue_strobe_count_q) >= counters.threshold;
+    crossing = queue_strobe_q && counters.threshold != '0 && strobe_at_threshold;
     push = (crossing && !queue_member && queue_kept < QUEUE_W'(REFRESH_QUEUE))
          || (defer_q && !defer_removed);
     if (push) begin
