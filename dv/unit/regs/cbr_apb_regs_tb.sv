@@ -563,7 +563,8 @@ module cbr_apb_regs_tb;
 
   // Read-disturb counters: a counter read answers disturb_latency cycles
   // after its request with counter_word, and a new request cancels the old
-  // one. The queue is set by the tests and a take pops its head.
+  // one. The queue is set by the tests. As in the counter unit, a take pops
+  // the head in the next cycle, and head_ok is low until then.
   int                                                   disturb_latency;
   logic [NUM_BANKS-1:0][REFRESH_QUEUE-1:0]              queue_valid_value;
   logic [NUM_BANKS-1:0][REFRESH_QUEUE-1:0][PSECT_W-1:0] queue_psect_value;
@@ -583,16 +584,18 @@ module cbr_apb_regs_tb;
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_disturb
     int                 read_left;
     logic [PSECT_W-1:0] read_sect;
+    logic               take_pending;
 
     assign disturb[bank].queue_valid = queue_valid_value[bank];
     assign disturb[bank].queue_psect = queue_psect_value[bank];
-    assign disturb[bank].head_ok     = head_ok_value[bank];
+    assign disturb[bank].head_ok     = head_ok_value[bank] && !take_pending;
     assign disturb[bank].cleared     = 1'b1;
 
     always @(posedge clk) begin
       if (!rst_n) begin
         read_left                <= 0;
         read_sect                <= '0;
+        take_pending             <= 1'b0;
         disturb[bank].read_valid <= 1'b0;
         disturb[bank].read_word  <= '0;
       end else begin
@@ -608,9 +611,12 @@ module cbr_apb_regs_tb;
           disturb[bank].read_valid <= 1'b1;
           disturb[bank].read_word  <= counter_word(bank, read_sect);
         end
+        take_pending <= disturb[bank].take;
         if (disturb[bank].take) begin
-          disturb_takes[bank]     <= disturb_takes[bank] + 1;
-          seen_take_psect[bank]   <= queue_psect_value[bank][0];
+          disturb_takes[bank]   <= disturb_takes[bank] + 1;
+          seen_take_psect[bank] <= queue_psect_value[bank][0];
+        end
+        if (take_pending) begin
           queue_valid_value[bank] <= queue_valid_value[bank] >> 1;
           for (int entry = 0; entry < REFRESH_QUEUE - 1; entry++) begin
             queue_psect_value[bank][entry] <= queue_psect_value[bank][entry+1];
