@@ -477,7 +477,8 @@ module cbr_disturb
   // Queue stage
   // ---------------------------------------------------------------------------
   // Removals and the crossing of one pin cycle meet here three cycles later,
-  // removals first. The take and the head drop act on the queue as shown.
+  // removals first. The head drop acts on the queue as shown, the take one
+  // cycle later (below).
   logic   queue_strobe_q;
   psect_t queue_strobe_psect_q;
   count_t queue_strobe_count_q;
@@ -525,9 +526,13 @@ module cbr_disturb
     queue_erase_psect_q   <= mid_erase_psect_q;
     queue_clear_psect_q   <= mid_clear_psect_q;
     queue_release_psect_q <= mid_release_psect_q;
-    queue_strobe_psect_q  <= look_psect_q;
     queue_strobe_count_q  <= look_next;
     check_count_q         <= look_count;
+  end
+
+  // held until the next strobe, for a deferred push (below)
+  always_ff @(posedge clk) begin
+    if (look_valid_q && look_strobe_q) queue_strobe_psect_q <= look_psect_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -537,7 +542,8 @@ module cbr_disturb
   logic           threshold_moved;
   logic           head_ok_q;
   logic           check_live_q;
-  count_t         check_count;
+  logic           strobe_at_threshold;
+  logic           lookup_at_threshold;
   logic           check_done;
   logic           check_pass;
   logic           drop_head;
@@ -554,11 +560,14 @@ module cbr_disturb
                     || check_look_q;
   assign check_want = queue_valid_q[0] && !head_ok_q && !check_busy && !threshold_moved;
 
-  // the increment of the head in the queue stage is newer than the lookup
-  assign check_count = (queue_strobe_q && queue_strobe_psect_q == queue_psect_q[0])
-                     ? queue_strobe_count_q : check_count_q;
+  // The increment of the head in the queue stage is newer than the lookup.
+  // Both counts are compared before the pick, to keep the sector compare off
+  // the 31-bit comparison on the way to the queue update.
+  assign strobe_at_threshold = widen(queue_strobe_count_q) >= counters.threshold;
+  assign lookup_at_threshold = widen(check_count_q) >= counters.threshold;
   assign check_done  = check_look_q && check_live_q && !threshold_moved;
-  assign check_pass  = widen(check_count) >= counters.threshold;
+  assign check_pass  = (queue_strobe_q && queue_strobe_psect_q == queue_psect_q[0])
+                     ? strobe_at_threshold : lookup_at_threshold;
   assign drop_head   = check_done && !check_pass;
 
   // ---------------------------------------------------------------------------
@@ -571,6 +580,35 @@ module cbr_disturb
   logic                       queue_member;
   logic                       crossing;
   logic                       push;
+  logic                       member_behind_head;
+  logic                       defer_removed;
+
+  // ---------------------------------------------------------------------------
+  // Delayed take
+  // ---------------------------------------------------------------------------
+  // The take comes late in the cycle from the register decode, so it is
+  // registered and its entry leaves in the next cycle. That entry is still
+  // entry 0 then, because it was kept and kept entries keep their order. A
+  // crossing that the take would have made room for (the taken sector itself
+  // or any sector into a full queue) is pushed in that next cycle instead.
+  // That cycle never has a crossing of its own because reads are two cycles
+  // apart, and queue_strobe_psect_q still holds the sector.
+  logic                       take_q;
+  logic                       defer_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take_q  <= 1'b0;
+      defer_q <= 1'b0;
+    end else begin
+      take_q  <= counters.take && queue_keep[0];
+      defer_q <= counters.take && queue_keep[0] && crossing && !push && !member_behind_head;
+    end
+  end
+
+  assign defer_removed = (queue_erase_q && queue_erase_psect_q == queue_strobe_psect_q)
+                      || (queue_clear_q && queue_clear_psect_q == queue_strobe_psect_q)
+                      || (queue_release_q && queue_release_psect_q == queue_strobe_psect_q);
 
   always_comb begin
     for (int entry = 0; entry < REFRESH_QUEUE; entry++) begin
@@ -579,7 +617,7 @@ module cbr_disturb
           && !(queue_clear_q && queue_clear_psect_q == queue_psect_q[entry])
           && !(queue_release_q && queue_release_psect_q == queue_psect_q[entry]);
     end
-    if (counters.take || drop_head) queue_keep[0] = 1'b0;
+    if (take_q || drop_head) queue_keep[0] = 1'b0;
   end
 
   always_comb begin
@@ -595,14 +633,18 @@ module cbr_disturb
         if (queue_psect_q[entry] == queue_strobe_psect_q) queue_member = 1'b1;
       end
     end
-    crossing = queue_strobe_q && counters.threshold != '0
-             && widen(queue_strobe_count_q) >= counters.threshold;
-    push = crossing && !queue_member && queue_kept < QUEUE_W'(REFRESH_QUEUE);
+    crossing = queue_strobe_q && counters.threshold != '0 && strobe_at_threshold;
+    push = (crossing && !queue_member && queue_kept < QUEUE_W'(REFRESH_QUEUE))
+         || (defer_q && !defer_removed);
     if (push) begin
       queue_valid_next[queue_kept[QUEUE_INDEX_W-1:0]] = 1'b1;
       queue_psect_next[queue_kept[QUEUE_INDEX_W-1:0]] = queue_strobe_psect_q;
     end
   end
+
+  // membership of the crossing sector apart from a kept head
+  assign member_behind_head = queue_member
+                           && !(queue_keep[0] && queue_psect_q[0] == queue_strobe_psect_q);
 
   assign head_change = (queue_valid_q[0] && !queue_keep[0]) || (!queue_valid_q[0] && push);
 
@@ -639,7 +681,7 @@ module cbr_disturb
   assign counters.read_word   = read_word_q;
   assign counters.queue_valid = queue_valid_q;
   assign counters.queue_psect = queue_psect_q;
-  assign counters.head_ok     = head_ok_q && !threshold_moved;
+  assign counters.head_ok     = head_ok_q && !threshold_moved && !take_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{macro.addr.line, macro.rdata, macro.ref_code, macro.settle_done,
