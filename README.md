@@ -157,26 +157,14 @@ The following table gives each figure with the make target that measured it.
 
 Failing tests:
 
-- ``refresh_rec_error``: after the second queued refresh of bank 1 ends OK,
-  the engine takes the spare that this refresh borrowed and freed (physical
-  sector 257) from the refresh queue and ends it DROPPED, so REFRESH_STATUS,
-  REFRESH_LAST and REPAIR_CMD name that spare. No read of the spare follows
-  the refresh. Section 16.2 of the interface specification removes a freed
-  spare from the queue when the record that frees it commits.
 - ``refresh_meets``: a patrol scan of a sector on a mapped spare, aborted by
-  the swap of a refresh of that sector, is not counted as a retry.
-  PATROL_STATUS.RETRY stays 0 while the new spare is scanned. Section 12 of
-  the interface specification gives a counted retry, as for a relocation.
-- ``refresh_compact``: a refresh of a sector on a mapped spare leaves the
-  counter of the spare it wrote at the count of its own verify reads and
-  read-back (about 3,900) instead of clearing it at the end, as section 16.4
-  of the interface specification now requires. Every other check passes.
-- ``disturb_queue``: after a refresh taken from the queue of bank 1 ends OK,
-  the spare it borrowed and freed is still queued, so the engine takes it and
-  ends a second refresh DROPPED, which overwrites REFRESH_STATUS and
-  REFRESH_LAST. The spare's entry must leave when the record that frees it
-  commits (interface specification, sections 16.2 and 16.4). The pins show no
-  read of the spare after that record.
+  the swap of a refresh of that sector, is not rescanned as a counted retry:
+  PATROL_STATUS.RETRY reads 0 at every poll of the test while the new spare
+  is scanned. Section 12 of the interface specification gives a counted retry
+  for this case, as for a relocation, while section 14.1 skips a sector that
+  a refresh still holds when the aborted scan ends. The refresh holds the
+  sector for a few cycles after its last swap (its counter events), so the
+  two rules of the specification meet here and are not reconciled yet.
 
 Open items:
 
