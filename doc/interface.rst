@@ -1482,7 +1482,9 @@ the following events:
   a refresh.
 
 Each event is compared with the four entries at once, and the queue closes
-the gap, keeping the order of the other entries. Within one cycle the
+the gap, keeping the order of the other entries. A taken entry leaves in the
+cycle after the take, so DISTURB_QUEUE can show it for one cycle in which
+REPAIR_CMD already shows its refresh. Within one cycle the
 removals and clears take effect before the read of that cycle is counted.
 DISTURB_QUEUE gives the number of entries of each bank, and
 DISTURB_QUEUE_ENTRY gives each entry, entry 0 being the head.
