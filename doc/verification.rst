@@ -452,6 +452,36 @@ disturb_regs        Reset values, refused writes of the read-only registers, unm
                     0, and one counter read and one refused write over the bridge.
 ==================  ==========================================================================
 
+Two refresh endings need a fault outside the array. A record write is made to
+fail by a full log and a stuck cell of sector 265, so the compaction erase
+ends EXHAUSTED, and the expected refresh is the model's prediction with that
+record failing. An HV time-out is made by a ramp of 40 us in the macro model,
+far beyond the reset HV time-out of 4,096 cycles, set for one refresh only
+because the ramp applies to both banks. The model has no time-out fault, so
+the expected refresh is its prediction without faults, taken to FAILED_READ
+with no record, the start table and the spare that the refresh took as the
+last one in turn. The following table gives these tests.
+
+===================  ==========================================================================
+Test                 Checks
+===================  ==========================================================================
+refresh_record_fail  In bank 1 the first record of a main-sector refresh takes the last slot
+                     and the second compacts and fails. The sector stays on spare 0 in state
+                     3, the counters of the main sector and the spare are cleared, and the
+                     boot after a reset keeps that mapping. In bank 0 the first record
+                     compacts and fails, and the sector stays on its main sector. Both end
+                     RECORD_ERROR with REFRESH_FAILED, REFRESH_LAST and the record error
+                     set, and the log and data are checked. Bank 0 then queues the sector
+                     again past a threshold of 32, and with AUTO_REFRESH set for 200,000
+                     cycles no refresh starts, no pulse is seen and the entry stays.
+refresh_hv_timeout   The spare erase of a main-sector refresh waits for HV ready until the
+                     time-out, held for 4,096 to 4,104 cycles. The refresh ends FAILED_READ
+                     with REFRESH_FAILED, no record, the main sector not erased, the start
+                     table and its counter cleared. With the ramp restored the same sector
+                     is refreshed in full on spare 1, and the table and data hold after a
+                     reboot.
+===================  ==========================================================================
+
 3 Cover points
 ==============
 
