@@ -469,11 +469,13 @@ refresh_record_fail  In bank 1 the first record of a main-sector refresh takes t
                      and the second compacts and fails. The sector stays on spare 0 in state
                      3, the counters of the main sector and the spare are cleared, and the
                      boot after a reset keeps that mapping. In bank 0 the first record
-                     compacts and fails, and the sector stays on its main sector. Both end
-                     RECORD_ERROR with REFRESH_FAILED, REFRESH_LAST and the record error
-                     set, and the log and data are checked. Bank 0 then queues the sector
-                     again past a threshold of 32, and with AUTO_REFRESH set for 200,000
-                     cycles no refresh starts, no pulse is seen and the entry stays.
+                     compacts and fails, the main sector is not erased and the sector stays
+                     on it. Both end RECORD_ERROR with REFRESH_FAILED, REFRESH_LAST,
+                     IRQ_RAW.RECORD_ERROR and the record error set, and the log and data are
+                     checked. Bank 0 then queues the sector again past a threshold of 32,
+                     and with AUTO_REFRESH set for 200,000 cycles no refresh starts, no pulse
+                     is seen and the entry stays. A manual refresh start of bank 0 then gets
+                     PSLVERR.
 refresh_hv_timeout   The spare erase of a main-sector refresh waits for HV ready until the
                      time-out, held for 4,096 to 4,104 cycles. The refresh ends FAILED_READ
                      with REFRESH_FAILED, no record, the main sector not erased, the start

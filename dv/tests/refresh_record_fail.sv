@@ -94,6 +94,8 @@ module cbr_test;
     logic                         [31:0] status;
     int                                  first_slot;
     int                                  compaction_erases;
+    int                                  main_erases;
+    logic                         [31:0] value;
 
     faults             = cbr_tb.ref_model.no_faults();
     faults.record_fail = failing_record;
@@ -103,6 +105,7 @@ module cbr_test;
     cbr_tb.check_eq(expected.last_spare, expected_spare, {tag, " model spare in turn"});
     first_slot        = cbr_tb.ref_model.highest_nonblank[bank] + 1;
     compaction_erases = cbr_tb.refresh_erase_starts[bank][PSECT_INFO_BASE+1];
+    main_erases       = cbr_tb.refresh_erase_starts[bank][sector];
 
     cbr_tb.refresh_start(bank, sector);
     cbr_tb.refresh_run_with_reads(bank, sector, lines, status, tag, seed);
@@ -114,8 +117,21 @@ module cbr_test;
     check_records(bank, first_slot, expected, tag);
     cbr_tb.check(cbr_tb.refresh_erase_starts[bank][PSECT_INFO_BASE+1] > compaction_erases, {
                  tag, " compaction erase of sector 265 tried"});
+
+    // the main sector is erased only after the first record has committed
+    if (failing_record == 0) begin
+      cbr_tb.check_eq(cbr_tb.refresh_erase_starts[bank][sector], main_erases, {
+                      tag, " main sector not erased"});
+    end else begin
+      cbr_tb.check(cbr_tb.refresh_erase_starts[bank][sector] > main_erases, {
+                   tag, " main sector erased"});
+    end
     check_rec_error(bank, 1'b1, tag);
     check_log(bank, LOG_SLOTS, tag);
+    cbr_tb.refresh_reg_read(IRQ_RAW_OFFSET, value, tag);
+    cbr_tb.check_eq(value[IRQ_RAW_RECORD_ERROR_LSB], 1'b1, {tag, " IRQ_RAW.RECORD_ERROR"});
+    cbr_tb.refresh_reg_write(IRQ_RAW_OFFSET, IRQ_RAW_RECORD_ERROR_MASK, 1'b0, {
+                             tag, " IRQ_RAW clear"});
   endtask
 
   // ---------------------------------------------------------------------------
@@ -228,6 +244,15 @@ module cbr_test;
     check_rec_error(FIRST_BANK, 1'b1, "AUTO_REFRESH on");
     cbr_tb.refresh_check_table(FIRST_BANK, table_value, "AUTO_REFRESH on");
     cbr_tb.refresh_set_auto(1'b0);
+
+    // A manual start to that bank is refused and leaves the last result
+    cbr_tb.refresh_start(FIRST_BANK, FIRST_SECTOR, 1'b1);
+    cbr_tb.wait_cycles(1_000);
+    cbr_tb.refresh_reg_read(REFRESH_STATUS_OFFSET, value, "refused start");
+    cbr_tb.check_eq(value, refresh_status, "refused start: REFRESH_STATUS unchanged");
+    cbr_tb.refresh_reg_read(REPAIR_CMD_OFFSET, value, "refused start");
+    cbr_tb.check_eq(value, repair_command, "refused start: REPAIR_CMD unchanged");
+    cbr_tb.check_eq(bank_pulses(FIRST_BANK), pulses, "refused start: no pulse in the bank");
 
     // The boot confirms both mappings and clears the record errors
     cbr_tb.reset_dut();
