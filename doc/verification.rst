@@ -459,8 +459,11 @@ record failing. An HV time-out is made by a ramp of 40 us in the macro model,
 far beyond the reset HV time-out of 4,096 cycles, set for one refresh only
 because the ramp applies to both banks. The model has no time-out fault, so
 the expected refresh is its prediction without faults, taken to FAILED_READ
-with no record, the start table and the spare that the refresh took as the
-last one in turn. The following table gives these tests.
+with no record and the start table. The interface specification does not say
+whether a refresh that ends on a time-out moves the refresh turn. The test
+assumes that it moves to the spare whose erase timed out, as the model does
+for a spare that is retired on the way, so the next refresh must take spare 1.
+The following table gives these tests.
 
 ===================  ==========================================================================
 Test                 Checks
