@@ -1546,8 +1546,9 @@ spare j in state 1    erase a free spare k, copy j to k, read back, record k in 
 
 A refresh takes the free spares in turn. Each bank keeps the last spare that
 a refresh took, spare 7 after reset, and the next refresh takes the first
-free spare after it, counting upwards and wrapping from 7 to 0. A relocation
-still takes the lowest free spare.
+free spare after it, counting upwards and wrapping from 7 to 0. The last
+spare moves to each spare taken, whether or not the refresh then succeeds with
+it. A relocation still takes the lowest free spare.
 
 A copy reads each source line at the nominal code through ECC and programs
 it into the destination, except that a line of all ones is not programmed
@@ -1586,7 +1587,10 @@ source line read again                                       set, REFRESH_FAILED
                                                              candidate of kind SCAN_UNCORRECTABLE unless the
                                                              bank has a valid candidate
 record write fails                          RECORD_ERROR     as for a relocation, REFRESH_FAILED
-a read or a program or erase time-out       FAILED_READ      as for a relocation, REFRESH_FAILED
+a read or a program or erase time-out       FAILED_READ      REFRESH_FAILED, L stays where the last committed
+                                                             record put it (on spare k in state 3 when the
+                                                             time-out follows the first record of a
+                                                             main-sector refresh)
 start refused by the engine                 REFUSED          as for a relocation, REFRESH_FAILED
 dropped (above)                             DROPPED          nothing changes
 ==========================================  ===============  ====================================================
