@@ -218,10 +218,39 @@ Open items:
   then the boot clear) is covered by the protocol model alone; the
   compaction proof covers one run from reset.
 - Mutant M20 (record store shadow write) left the table, because the record
-  store split reformatted its line.
-- Not built yet: the read-disturb counters with refresh, and the other later
-  work of the requirements (two bits per cell, page-granular remapping, the
-  BCH read ECC).
+  store split reformatted its line, and so did M21 (record table rule of the
+  log scan), because the rule moved into one function of the package that the
+  boot and the register check share.
+- Read-disturb counter reads and head checks: with one RAM port, a cache miss
+  costs a read and a write, so reads of five or more main sectors of one bank
+  that take turns at the shortest spacing of two cycles use every RAM cycle.
+  Counts stay exact (checker and bounded proof), but a DISTURB_SEL read or a
+  head check that misses the cache then waits for the run to end, past the
+  16 cycles of section 16.1. The disturb unit bench waives such late answers
+  when the window held at least five main-sector reads of four sectors. No
+  top-level test reaches the pattern.
+- The repair engine ends a command four cycles after its last counter event,
+  which is the length of the event path of cbr_disturb, kept as a constant in
+  both units. A change of that path needs both constants changed; the repair
+  unit bench, which contains a real cbr_disturb, would fail otherwise.
+- A refresh holds its bank's reads for long stretches, and with the fixed
+  client priority a patrol scan of another sector of that bank made no pass
+  in about 760,000 cycles of a refresh in one test. It resumes after the
+  refresh.
+- Gaps in the tests of the refresh: a queued main sector whose logical sector
+  is on a spare (dropped) cannot be made by host reads and is covered by the
+  repair unit bench only; refresh_reset cuts record writes only in their
+  second copy; an HV time-out of the main-sector erase after the first record
+  (FAILED_READ with the sector on the spare in state 3) was seen in a probe
+  but has no committed test; the reference model has no time-out fault, so
+  refresh_hv_timeout adjusts the fault-free prediction itself; the disturb
+  reference model detects erase ends from noise-free verify reads, so the
+  disturb tests run without read noise.
+- The proof of cbr_disturb is bounded (depth 24, ids 0 to 7 and 256 to 263,
+  thresholds below 16). An unbounded attempt proved four of its properties
+  but left the exact count undecided after 25 minutes, so it is not in CI.
+- Not built yet: the other later work of the requirements (two bits per
+  cell, page-granular remapping, the BCH read ECC).
 - jtag_collide and corner_suspend_patrol decide which master wrote first from
   the cycles they see on the top's register bus or the JTAG master's update
   time, so their expected values rest on that observation together with the
