@@ -35,7 +35,18 @@ module cbr_reg_trim_chk
     input logic        [  MASTERS-1:0][BAND_W-1:0] table_band_master,
     input trim_entry_t                             wr_entry,
     input trim_entry_t [  MASTERS-1:0]             wr_entry_master,
-    input logic        [NUM_BANKS-1:0]             clamp_clear
+    input logic        [NUM_BANKS-1:0]             clamp_clear,
+
+    // stores and access selects towards the trim unit
+    input logic [MASTERS-1:0] write_select,
+    input logic [MASTERS-1:0] enable_store,
+    input logic [MASTERS-1:0] nominal_store,
+    input logic [MASTERS-1:0] pv_offset_store,
+    input logic [MASTERS-1:0] ev_offset_store,
+    input logic [MASTERS-1:0] table_store,
+    input logic [MASTERS-1:0] nominal_write,
+    input logic [MASTERS-1:0] pv_offset_write,
+    input logic [MASTERS-1:0] ev_offset_write
 );
 
   // every check starts one cycle after reset
@@ -112,6 +123,24 @@ module cbr_reg_trim_chk
   ) && enable_next == enable_seen)
   else $error("TRIM_CTRL write selects and data differ from the next trim enable");
 
+  // ---------------------------------------------------------------------------
+  // Stores and selects
+  // ---------------------------------------------------------------------------
+  // The code register stores are decoded again here, beside the write terms
+  // of the configuration block, and must match them.
+  a_write_select :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(write_select))
+  else $error("both masters selected for a write");
+
+  a_store_terms :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enable_write == (write_select & enable_store) &&
+      table_write_master == (write_select & table_store) &&
+      nominal_write == (write_select & nominal_store) &&
+      pv_offset_write == (write_select & pv_offset_store) &&
+      ev_offset_write == (write_select & ev_offset_store))
+  else $error("trim store and select differ from the write terms of the registers");
+
   a_minimums :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |->
                    dwell >= TRIM_DWELL_MIN && stale_limit >= TRIM_STALE_MIN)
@@ -144,5 +173,14 @@ bind cbr_reg_trim cbr_reg_trim_chk #(
     .table_band_master (trim.table_band),
     .wr_entry          (entry_next),
     .wr_entry_master   (trim.wr_entry),
-    .clamp_clear       (trim.clamp_clear)
+    .clamp_clear       (trim.clamp_clear),
+    .write_select      (trim.write_select),
+    .enable_store      (trim.enable_store),
+    .nominal_store     (trim.nominal_store),
+    .pv_offset_store   (trim.pv_offset_store),
+    .ev_offset_store   (trim.ev_offset_store),
+    .table_store       (trim.table_store),
+    .nominal_write     (trim.nominal_write),
+    .pv_offset_write   (trim.pv_offset_write),
+    .ev_offset_write   (trim.ev_offset_write)
 );

@@ -13,17 +13,26 @@ interface cbr_trim_reg_if #(
   ref_t                                    pv_offset;
   ref_t                                    ev_offset;
 
-  // Writes of this cycle, per master. The data and strobes arrive early and
-  // the register selects late, so the trim unit forms a candidate per
-  // register from the data and lets the selects pick one on the same edge as
-  // the write. The strobes count only with a select.
+  // Writes of this cycle, per master. The data, strobes and stores are
+  // decoded from each master's own request and arrive early, and the access
+  // selects arrive late from the APB phase. The trim unit forms each
+  // master's next state from its stores and lets the selects pick one on the
+  // edge of the write. A store counts only with its master's select.
   logic        [  MASTERS-1:0][      31:0] wdata;
   logic        [  MASTERS-1:0][       3:0] wstrb;
-  logic        [  MASTERS-1:0]             enable_write;
+  logic        [  MASTERS-1:0]             write_select;
+  logic        [  MASTERS-1:0]             enable_store;
+  logic        [  MASTERS-1:0]             nominal_store;
+  logic        [  MASTERS-1:0]             pv_offset_store;
+  logic        [  MASTERS-1:0]             ev_offset_store;
+  logic        [  MASTERS-1:0]             table_store;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [  MASTERS-1:0]             enable_write;  // write terms, for the checkers
   logic        [  MASTERS-1:0]             nominal_write;
   logic        [  MASTERS-1:0]             pv_offset_write;
   logic        [  MASTERS-1:0]             ev_offset_write;
   logic        [  MASTERS-1:0]             table_write;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [  MASTERS-1:0][BANK_W-1:0] table_bank;
   logic        [  MASTERS-1:0][BAND_W-1:0] table_band;
 
@@ -56,6 +65,12 @@ interface cbr_trim_reg_if #(
   logic                                    clamp_event;
 
   modport regs(
+      output write_select,
+      output enable_store,
+      output nominal_store,
+      output pv_offset_store,
+      output ev_offset_store,
+      output table_store,
       output enable,
       output nominal_ref,
       output pv_offset,
@@ -90,6 +105,12 @@ interface cbr_trim_reg_if #(
   );
 
   modport trim(
+      input write_select,
+      input enable_store,
+      input nominal_store,
+      input pv_offset_store,
+      input ev_offset_store,
+      input table_store,
       input enable,
       input nominal_ref,
       input pv_offset,

@@ -55,6 +55,11 @@ module cbr_reg_trim
   localparam logic [4:0] EFF_INDEX = 5'd8;
   localparam int unsigned TABLE_BIT = 4;  // 0xA40 to 0xA7F, 0x20 a bank
 
+  // code registers of the configuration block
+  localparam logic [11:0] NOMINAL_REF_ADDR = 12'h044;
+  localparam logic [11:0] PV_OFFSET_ADDR = 12'h048;
+  localparam logic [11:0] EV_OFFSET_ADDR = 12'h04C;
+
   // field positions
   localparam int unsigned STATUS_BAND1_LSB = 4;
   localparam int unsigned STATUS_TABLE_LSB = 8;
@@ -118,7 +123,6 @@ module cbr_reg_trim
   logic [       31:0] dwell_merged;
   logic [       31:0] stale_merged;
   logic [       31:0] entry_merged;
-  logic [       31:0] clear_word;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // stored words
@@ -140,6 +144,7 @@ module cbr_reg_trim
   logic [MASTERS-1:0] dwell_store;
   logic [MASTERS-1:0] stale_store;
   logic [MASTERS-1:0] table_store;
+  logic [MASTERS-1:0] clear_store;
   logic [MASTERS-1:0] value_refuse;
 
   for (genvar master = 0; master < MASTERS; master++) begin : g_store
@@ -165,6 +170,18 @@ module cbr_reg_trim
                                  stale_word[STALE_W-1:0] >= TRIM_STALE_MIN;
     assign table_store[master] = write && address_index[TABLE_BIT] && test_mode &&
                                  |master_strb[master];
+
+    assign clear_store[master] = write && address_index == FLAGS_INDEX;
+
+    // The configuration block owns the code registers and stores the same
+    // writes. Its write terms already hold the APB select, so the trim unit
+    // takes this decode of the same addresses instead.
+    assign trim.nominal_store[master] = master_write[master] &&
+        {master_addr[master], 2'b00} == ADDR_W'(NOMINAL_REF_ADDR);
+    assign trim.pv_offset_store[master] = master_write[master] &&
+        {master_addr[master], 2'b00} == ADDR_W'(PV_OFFSET_ADDR);
+    assign trim.ev_offset_store[master] = master_write[master] &&
+        {master_addr[master], 2'b00} == ADDR_W'(EV_OFFSET_ADDR);
 
     assign trim.table_bank[master] = address_index[3];
     assign trim.table_band[master] = address_index[2:0];
@@ -208,6 +225,10 @@ module cbr_reg_trim
 
   assign enable_next                      = ctrl_write ? ctrl_merged[0] : enable;
   assign trim.enable                      = enable;
+  assign trim.write_select[APB_MASTER]    = apb_write_access;
+  assign trim.write_select[BRIDGE_MASTER] = bridge_write_access;
+  assign trim.enable_store                = ctrl_store;
+  assign trim.table_store                 = table_store;
   assign trim.enable_write[APB_MASTER]    = apb_write_access && ctrl_store[APB_MASTER];
   assign trim.enable_write[BRIDGE_MASTER] = bridge_write_access && ctrl_store[BRIDGE_MASTER];
   assign trim.table_write[APB_MASTER]     = apb_write_access && table_store[APB_MASTER];
@@ -257,8 +278,21 @@ module cbr_reg_trim
   assign entry_next.pv = entry_merged[ENTRY_PV_LSB+:TRIM_W];
   assign entry_next.ev = entry_merged[ENTRY_EV_LSB+:TRIM_W];
 
-  assign clear_word = merge('0, acc_wdata, acc_strb);
-  assign trim.clamp_clear = (write_access && index == FLAGS_INDEX) ? clear_word[NUM_BANKS-1:0] : '0;
+  // Each master's clear is merged from its own data, and the access selects
+  // pick it last.
+  logic [MASTERS-1:0][NUM_BANKS-1:0] clear_master;
+
+  for (genvar master = 0; master < MASTERS; master++) begin : g_clear
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [31:0] clear_word;  // only the bank bits are kept
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign clear_word = merge('0, master_wdata[master], master_strb[master]);
+    assign clear_master[master] = clear_store[master] ? clear_word[NUM_BANKS-1:0] : '0;
+  end
+
+  assign trim.clamp_clear = apb_write_access ? clear_master[APB_MASTER] :
+      (bridge_write_access ? clear_master[BRIDGE_MASTER] : '0);
 
   // ---------------------------------------------------------------------------
   // Read data per master
