@@ -67,10 +67,10 @@ module cbr_temp_trim
   localparam int unsigned MASTERS = 2;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    logic [MASTERS-1:0] table_write;
+    logic [MASTERS-1:0] table_store;
 
     for (genvar master = 0; master < MASTERS; master++) begin : g_master
-      assign table_write[master] = regs.table_write[master] &&
+      assign table_store[master] = regs.table_store[master] &&
                                    regs.table_bank[master] == BANK_W'(b);
     end
 
@@ -91,14 +91,15 @@ module cbr_temp_trim
         .ev_offset    (regs.ev_offset),
         .wdata        (regs.wdata),
         .wstrb        (regs.wstrb),
-        .enable_write (regs.enable_write),
-        .nominal_write(regs.nominal_write),
-        .pv_write     (regs.pv_offset_write),
-        .ev_write     (regs.ev_offset_write),
+        .write_select (regs.write_select),
+        .enable_store (regs.enable_store),
+        .nominal_store(regs.nominal_store),
+        .pv_store     (regs.pv_offset_store),
+        .ev_store     (regs.ev_offset_store),
         .load_valid   (load_valid[b]),
         .load_found   (load_found[b]),
         .load_table   (load_table[b]),
-        .table_write  (table_write),
+        .table_store  (table_store),
         .table_band   (regs.table_band),
         .wr_entry     (regs.wr_entry),
         .clamp_clear  (regs.clamp_clear[b]),

@@ -28,16 +28,17 @@ module cbr_trim_bank
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [MASTERS-1:0][31:0] wdata,
     input logic [MASTERS-1:0][ 3:0] wstrb,
-    input logic [MASTERS-1:0]       enable_write,
-    input logic [MASTERS-1:0]       nominal_write,
-    input logic [MASTERS-1:0]       pv_write,
-    input logic [MASTERS-1:0]       ev_write,
+    input logic [MASTERS-1:0]       write_select,
+    input logic [MASTERS-1:0]       enable_store,
+    input logic [MASTERS-1:0]       nominal_store,
+    input logic [MASTERS-1:0]       pv_store,
+    input logic [MASTERS-1:0]       ev_store,
 
     // table sources
     input logic                                  load_valid,
     input logic                                  load_found,
     input trim_table_t                           load_table,
-    input logic        [MASTERS-1:0]             table_write,
+    input logic        [MASTERS-1:0]             table_store,
     input logic        [MASTERS-1:0][BAND_W-1:0] table_band,
     input trim_entry_t [MASTERS-1:0]             wr_entry,
     input logic                                  clamp_clear,
@@ -86,26 +87,49 @@ module cbr_trim_bank
   logic                      boot_go_q;
 
   // ---------------------------------------------------------------------------
+  // Write selects
+  // ---------------------------------------------------------------------------
+  // Each master's stores come from its own address decode and test mode, so
+  // every next value below is formed once per master as if its write were
+  // taken. The access selects arrive late from the APB phase and pick that
+  // value or the hold value at the flop input.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [MASTERS-1:0] enable_write;  // for the bound checker
+  logic        [MASTERS-1:0] nominal_write;
+  logic        [MASTERS-1:0] pv_write;
+  logic        [MASTERS-1:0] ev_write;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [MASTERS-1:0] table_write;
+  logic                      hold_select;
+
+  assign enable_write  = write_select & enable_store;
+  assign nominal_write = write_select & nominal_store;
+  assign pv_write      = write_select & pv_store;
+  assign ev_write      = write_select & ev_store;
+  assign table_write   = write_select & table_store;
+  assign hold_select   = ~|write_select;
+
+  // ---------------------------------------------------------------------------
   // Activation events
   // ---------------------------------------------------------------------------
   // The trims become active again on a found table at boot, on the first
   // test-mode table write and on TRIM_ENABLE rising. The next sample after
   // such an event sets the band directly.
-  logic                      enable_next;
-  logic                      load_take;
-  logic                      first_write;
-  logic                      arm;
+  logic               load_take;
+  logic [MASTERS-1:0] enable_next;
+  logic [MASTERS-1:0] arm_master;
+  logic               arm;
 
-  always_comb begin
-    enable_next = enable;
-    for (int master = 0; master < MASTERS; master++) begin
-      if (enable_write[master] && wstrb[master][0]) enable_next = wdata[master][0];
-    end
+  assign load_take = load_valid & load_found & ~table_test_q;
+
+  for (genvar master = 0; master < MASTERS; master++) begin : g_arm
+    assign enable_next[master] = (enable_store[master] && wstrb[master][0]) ?
+        wdata[master][0] : enable;
+    assign arm_master[master] = (enable_next[master] & ~enable) | load_take |
+                                (table_store[master] & ~table_test_q);
   end
 
-  assign load_take   = load_valid & load_found & ~table_test_q;
-  assign first_write = |table_write & ~table_test_q;
-  assign arm         = (enable_next & ~enable) | load_take | first_write;
+  assign arm = |(write_select & arm_master) | (hold_select & load_take);
 
   // A sample takes a pending direct set when it is registered. An event that
   // comes while the sample is still in the pipeline cancels it, because the
@@ -227,33 +251,31 @@ module cbr_trim_bank
   // ---------------------------------------------------------------------------
   // Table in use
   // ---------------------------------------------------------------------------
-  // Each master's table write select takes its own band decode, which keeps
-  // the late address multiplexer off the write enables.
-  logic                    table_written;
-  logic        [BANDS-1:0] band_write;
-  trim_table_t             table_next;
-  trim_entry_t             entry_written;
+  // The boot load is chosen ahead of the write, and a write replaces one band
+  // of the table flops and drops the load.
+  localparam int unsigned TABLE_W = $bits(trim_table_t);
 
-  // The boot load is chosen ahead of the write enables, which arrive late
-  // from the APB select.
-  trim_table_t             table_base;
+  logic                      table_written;
+  trim_table_t               table_base;
+  trim_table_t [MASTERS-1:0] table_master;
+  trim_table_t               table_next;
 
-  assign table_base = load_take ? load_table : table_q;
+  assign table_written = |table_write;
+  assign table_base    = load_take ? load_table : table_q;
 
   always_comb begin
-    table_written = |table_write;
-    band_write    = '0;
     for (int master = 0; master < MASTERS; master++) begin
-      band_write[table_band[master]] = band_write[table_band[master]] | table_write[master];
+      for (int index = 0; index < BANDS; index++) begin
+        if (!table_store[master]) table_master[master][index] = table_base[index];
+        else if (table_band[master] == BAND_W'(index))
+          table_master[master][index] = wr_entry[master];
+        else table_master[master][index] = table_q[index];
+      end
     end
-    entry_written = wr_entry[0];
-    for (int master = 1; master < MASTERS; master++) begin
-      if (table_write[master]) entry_written = wr_entry[master];
-    end
-    for (int index = 0; index < BANDS; index++) begin
-      if (band_write[index]) table_next[index] = entry_written;
-      else if (table_written) table_next[index] = table_q[index];
-      else table_next[index] = table_base[index];
+
+    table_next = {TABLE_W{hold_select}} & table_base;
+    for (int master = 0; master < MASTERS; master++) begin
+      table_next = table_next | ({TABLE_W{write_select[master]}} & table_master[master]);
     end
   end
 
@@ -282,55 +304,90 @@ module cbr_trim_bank
   // ---------------------------------------------------------------------------
   // The entry of the band in use is registered from the band and table
   // after this edge, so the flop terms of the code sums skip the band
-  // multiplexer. It must follow the band select below.
-  band_t       band_select_next;
-  trim_entry_t entry_q;
+  // multiplexer. The band it follows depends on the write only through the
+  // activation event, so the entry is read for both outcomes.
+  localparam int unsigned ENTRY_W = $bits(trim_entry_t);
 
-  assign band_select_next = (move | (direct_ready_q & ~arm)) ? pick : band_next;
+  band_t                     band_calm;
+  band_t                     band_armed;
+  band_t                     band_written;
+  trim_entry_t               entry_base_calm;
+  trim_entry_t               entry_base_armed;
+  trim_entry_t               entry_kept_calm;
+  trim_entry_t               entry_kept_armed;
+  trim_entry_t               entry_kept;
+  trim_entry_t               entry_hold;
+  trim_entry_t [MASTERS-1:0] entry_master;
+  trim_entry_t               entry_next;
+  trim_entry_t               entry_q;
+
+  assign band_calm = (move | direct_ready_q) ? pick : ((move_q | direct_pick_q) ? pick_q : band_q);
+  assign band_armed = move ? pick : (move_q ? pick_q : band_q);
+
+  // The first test-mode table write is an activation event.
+  assign band_written = table_test_q ? band_calm : band_armed;
+  assign entry_base_calm = table_base[band_calm];
+  assign entry_base_armed = table_base[band_armed];
+  assign entry_kept_calm = table_q[band_calm];
+  assign entry_kept_armed = table_q[band_armed];
+  assign entry_kept = table_test_q ? entry_kept_calm : entry_kept_armed;
+  assign entry_hold = load_take ? entry_base_armed : entry_base_calm;
+
+  always_comb begin
+    for (int master = 0; master < MASTERS; master++) begin
+      if (!table_store[master]) begin
+        entry_master[master] = arm_master[master] ? entry_base_armed : entry_base_calm;
+      end else if (table_band[master] == band_written) begin
+        entry_master[master] = wr_entry[master];
+      end else begin
+        entry_master[master] = entry_kept;
+      end
+    end
+
+    entry_next = {ENTRY_W{hold_select}} & entry_hold;
+    for (int master = 0; master < MASTERS; master++) begin
+      entry_next = entry_next | ({ENTRY_W{write_select[master]}} & entry_master[master]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       entry_q <= '0;
     end else begin
-      entry_q <= table_next[band_select_next];
+      entry_q <= entry_next;
     end
   end
 
   // Only one register is written in a cycle. A candidate is formed for each
   // register and master from that master's own write data and the register
   // and table flops. Every clamp decision compares the written value with a
-  // limit from flops, and adders behind the data only form code values. The late write selects
-  // only pick one. The data is taken before the master multiplexer, because
-  // its select comes from the APB select with a large load.
+  // limit from flops, and adders behind the data only form code values.
   localparam int unsigned ENTRY_READ_LSB = 8;
   localparam int unsigned ENTRY_PV_LSB = 16;
   localparam int unsigned ENTRY_EV_LSB = 24;
 
-  logic                      trimmed_next;
   trim_entry_t               entry_now;
   logic        [MASTERS-1:0] lane_0;
   logic        [MASTERS-1:0] nominal_take;
   logic        [MASTERS-1:0] pv_take;
   logic        [MASTERS-1:0] ev_take;
   logic        [MASTERS-1:0] table_hit;
-  logic                      keep;
+  logic        [MASTERS-1:0] keep;
 
-  // A code register write without its byte strobe keeps the register, so
-  // its candidate takes the data unmerged and the strobe joins the select.
+  // A code register write without its byte strobe keeps the register.
   for (genvar master = 0; master < MASTERS; master++) begin : g_lane
     assign lane_0[master] = wstrb[master][0];
   end
 
-  assign trimmed_next = enable_next & table_valid_q & band_set_next;
   assign entry_now    = entry_q;
-  assign nominal_take = nominal_write & lane_0;
-  assign pv_take      = pv_write & lane_0;
-  assign ev_take      = ev_write & lane_0;
+  assign nominal_take = nominal_store & lane_0;
+  assign pv_take      = pv_store & lane_0;
+  assign ev_take      = ev_store & lane_0;
   for (genvar master = 0; master < MASTERS; master++) begin : g_table_hit
-    assign table_hit[master] = table_write[master] && table_band[master] == band_select;
+    assign table_hit[master] = table_store[master] && table_band[master] == band_select;
   end
 
-  assign keep = ~|{nominal_take, pv_take, ev_take, table_hit};
+  assign keep = ~(nominal_take | pv_take | ev_take | table_hit);
 
   // Local copies of the code registers load the same written values. Their
   // low load takes the long wires of the register block off the flop side
@@ -338,6 +395,23 @@ module cbr_trim_bank
   ref_t nominal_local;
   ref_t pv_local;
   ref_t ev_local;
+  ref_t nominal_local_next;
+  ref_t pv_local_next;
+  ref_t ev_local_next;
+
+  always_comb begin
+    nominal_local_next = {REF_W{hold_select}} & nominal_local;
+    pv_local_next      = {REF_W{hold_select}} & pv_local;
+    ev_local_next      = {REF_W{hold_select}} & ev_local;
+    for (int master = 0; master < MASTERS; master++) begin
+      nominal_local_next = nominal_local_next | ({REF_W{write_select[master]}} &
+          (nominal_take[master] ? wdata[master][REF_W-1:0] : nominal_local));
+      pv_local_next = pv_local_next | ({REF_W{write_select[master]}} &
+          (pv_take[master] ? wdata[master][REF_W-1:0] : pv_local));
+      ev_local_next = ev_local_next | ({REF_W{write_select[master]}} &
+          (ev_take[master] ? wdata[master][REF_W-1:0] : ev_local));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -345,11 +419,9 @@ module cbr_trim_bank
       pv_local      <= PV_OFFSET_RESET;
       ev_local      <= EV_OFFSET_RESET;
     end else begin
-      for (int master = 0; master < MASTERS; master++) begin
-        if (nominal_take[master]) nominal_local <= wdata[master][REF_W-1:0];
-        if (pv_take[master]) pv_local <= wdata[master][REF_W-1:0];
-        if (ev_take[master]) ev_local <= wdata[master][REF_W-1:0];
-      end
+      nominal_local <= nominal_local_next;
+      pv_local      <= pv_local_next;
+      ev_local      <= ev_local_next;
     end
   end
 
@@ -506,42 +578,41 @@ module cbr_trim_bank
     end
   end
 
-  // Late selects. Only one register is written in a cycle, so the trims stay
-  // as they were on a code register write, and a table write only adds its
-  // first-write rule. Those selects then take an early term instead of the
-  // full trimmed flag, and each candidate passes a single AND-OR.
+  // Each master's candidate is picked by its own decodes. Only one register
+  // is written in a cycle, so the trims stay as they were on a code register
+  // write, and a table write only adds its first-write rule.
   localparam int unsigned CODES_W = $bits(eff_codes_t);
 
-  logic                     trim_early;
-  logic                     table_trims;
-  logic                     keep_trim;
-  logic                     keep_plain;
-  logic       [MASTERS-1:0] nominal_trim;
-  logic       [MASTERS-1:0] nominal_plain;
-  logic       [MASTERS-1:0] pv_trim;
-  logic       [MASTERS-1:0] pv_plain;
-  logic       [MASTERS-1:0] ev_trim;
-  logic       [MASTERS-1:0] ev_plain;
-  logic       [MASTERS-1:0] lane_1;
-  logic       [MASTERS-1:0] table_trim;
-  logic       [MASTERS-1:0] table_trim_read_kept;
-  eff_codes_t               codes_next;
-  logic                     clamp_now;
-  ref_t                     blank_plain_next;
+  logic               trim_early;
+  logic               table_trims;
+  logic [MASTERS-1:0] trimmed_master;
+  logic [MASTERS-1:0] keep_trim;
+  logic [MASTERS-1:0] keep_plain;
+  logic [MASTERS-1:0] nominal_trim;
+  logic [MASTERS-1:0] nominal_plain;
+  logic [MASTERS-1:0] pv_trim;
+  logic [MASTERS-1:0] pv_plain;
+  logic [MASTERS-1:0] ev_trim;
+  logic [MASTERS-1:0] ev_plain;
+  logic [MASTERS-1:0] lane_1;
+  logic [MASTERS-1:0] table_trim;
+  logic [MASTERS-1:0] table_trim_read_kept;
 
   assign trim_early    = enable & table_valid_q & ~load_take & (direct_pick_q | band_set_q);
   assign table_trims   = trim_early & table_test_q;
-  assign keep_trim     = keep & trimmed_next;
-  assign keep_plain    = (keep & ~trimmed_next) | (|table_hit & ~table_trims);
   assign nominal_trim  = nominal_take & {MASTERS{trim_early}};
   assign nominal_plain = nominal_take & {MASTERS{~trim_early}};
   assign pv_trim       = pv_take & {MASTERS{trim_early}};
   assign pv_plain      = pv_take & {MASTERS{~trim_early}};
   assign ev_trim       = ev_take & {MASTERS{trim_early}};
   assign ev_plain      = ev_take & {MASTERS{~trim_early}};
-  for (genvar master = 0; master < MASTERS; master++) begin : g_lane_1
+  for (genvar master = 0; master < MASTERS; master++) begin : g_trimmed
+    assign trimmed_master[master] = enable_next[master] & table_valid_q & ~arm_master[master] &
+                                    (direct_pick_q | band_set_q);
     assign lane_1[master] = wstrb[master][1];
   end
+  assign keep_trim            = keep & trimmed_master;
+  assign keep_plain           = (keep & ~trimmed_master) | (table_hit & {MASTERS{~table_trims}});
 
   // The read trim is the widest term behind the entry merge, so its strobe
   // picks between two candidates instead.
@@ -550,13 +621,13 @@ module cbr_trim_bank
 
   eff_codes_t [MASTERS-1:0] master_codes;
   logic       [MASTERS-1:0] master_clamp;
-  eff_codes_t               other_codes;
-  logic                     other_clamp;
+  ref_t       [MASTERS-1:0] master_blank;
 
   always_comb begin
-    blank_plain_next = {REF_W{~|{nominal_take, ev_take}}} & blank_keep;
     for (int master = 0; master < MASTERS; master++) begin
-      master_codes[master] = ({CODES_W{nominal_trim[master]}} & trim_nominal[master]) |
+      master_codes[master] = ({CODES_W{keep_trim[master]}} & trim_keep) |
+          ({CODES_W{keep_plain[master]}} & plain_keep) |
+          ({CODES_W{nominal_trim[master]}} & trim_nominal[master]) |
           ({CODES_W{nominal_plain[master]}} & plain_nominal[master]) |
           ({CODES_W{pv_trim[master]}} & trim_pv[master]) |
           ({CODES_W{pv_plain[master]}} & plain_pv[master]) |
@@ -564,27 +635,31 @@ module cbr_trim_bank
           ({CODES_W{ev_plain[master]}} & plain_ev[master]) |
           ({CODES_W{table_trim[master]}} & trim_table[master]) |
           ({CODES_W{table_trim_read_kept[master]}} & trim_table_read_kept[master]);
-      master_clamp[master] = (nominal_trim[master] & clamp_nominal[master]) |
+      master_clamp[master] = (keep_trim[master] & clamp_keep) |
+          (nominal_trim[master] & clamp_nominal[master]) |
           (pv_trim[master] & clamp_pv[master]) | (ev_trim[master] & clamp_ev[master]) |
           (table_trim[master] & clamp_table[master]) |
           (table_trim_read_kept[master] & clamp_table_read_kept[master]);
-      blank_plain_next = blank_plain_next |
+      master_blank[master] = ({REF_W{~nominal_take[master] & ~ev_take[master]}} & blank_keep) |
           ({REF_W{nominal_take[master]}} & blank_nominal[master]) |
           ({REF_W{ev_take[master]}} & blank_ev[master]);
     end
   end
 
-  // Master 0 carries the APB data, which arrives last, so its candidates
-  // meet the rest in the final gate.
+  // late pick
+  eff_codes_t codes_next;
+  logic       clamp_now;
+  ref_t       blank_plain_next;
+
   always_comb begin
-    other_codes = ({CODES_W{keep_trim}} & trim_keep) | ({CODES_W{keep_plain}} & plain_keep);
-    other_clamp = keep_trim & clamp_keep;
-    for (int master = 1; master < MASTERS; master++) begin
-      other_codes = other_codes | master_codes[master];
-      other_clamp = other_clamp | master_clamp[master];
+    codes_next = {CODES_W{hold_select}} & (trim_early ? trim_keep : plain_keep);
+    clamp_now = hold_select & trim_early & clamp_keep;
+    blank_plain_next = {REF_W{hold_select}} & blank_keep;
+    for (int master = 0; master < MASTERS; master++) begin
+      codes_next = codes_next | ({CODES_W{write_select[master]}} & master_codes[master]);
+      clamp_now = clamp_now | (write_select[master] & master_clamp[master]);
+      blank_plain_next = blank_plain_next | ({REF_W{write_select[master]}} & master_blank[master]);
     end
-    codes_next = master_codes[0] | other_codes;
-    clamp_now  = master_clamp[0] | other_clamp;
   end
 
   always_ff @(posedge clk) begin
@@ -606,7 +681,6 @@ module cbr_trim_bank
       blank_plain_q <= blank_plain_next;
     end
   end
-
   // The blank code is formed below from the registered codes. Only the
   // fields of the write data are used.
   logic unused_blank;

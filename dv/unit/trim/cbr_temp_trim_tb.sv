@@ -82,6 +82,8 @@ module cbr_temp_trim_tb;
   bit                       table_written;
   trim_entry_t              entry_written;
   trim_entry_t              other_entry;
+  logic        [       4:0] other_store;
+  logic        [       1:0] other_mask;
   logic        [BAND_W-1:0] other_band;
   int                       reg_nominal_next;
   int                       reg_pv_offset_next;
@@ -123,6 +125,19 @@ module cbr_temp_trim_tb;
   assign regs.ev_offset_write = write_ev_offset >= 0 ? write_select : '0;
   assign regs.enable_write = write_enable >= 0 ? write_select : '0;
 
+  // The other master shows random stores without its select, and they must
+  // change nothing.
+  assign other_mask = ~write_select;
+  assign regs.write_select = write_select;
+  assign regs.nominal_store = (write_nominal >= 0 ? write_select : '0) |
+      (other_store[0] ? other_mask : '0);
+  assign regs.pv_offset_store = (write_pv_offset >= 0 ? write_select : '0) |
+      (other_store[1] ? other_mask : '0);
+  assign regs.ev_offset_store = (write_ev_offset >= 0 ? write_select : '0) |
+      (other_store[2] ? other_mask : '0);
+  assign regs.enable_store = (write_enable >= 0 ? write_select : '0) |
+      (other_store[3] ? other_mask : '0);
+
   assign reg_nominal_next = (write_nominal >= 0 && write_strb[0]) ? int'(write_data[REF_W-1:0]) :
       reg_nominal;
   assign reg_pv_offset_next = (write_pv_offset >= 0 && write_strb[0]) ?
@@ -136,6 +151,8 @@ module cbr_temp_trim_tb;
   assign entry_merged = merge(entry_old, write_data, write_strb);
   assign table_written = write_table && |write_strb;
   assign regs.table_write = table_written ? write_select : '0;
+  assign regs.table_store = (table_written ? write_select : '0) |
+      (other_store[4] ? other_mask : '0);
 
   // The other master's address shows another bank and band.
   assign regs.table_bank = write_master == 0 ? {other_bank, BANK_W'(write_entry_bank)} :
@@ -684,6 +701,7 @@ module cbr_temp_trim_tb;
     other_bank         = $urandom();
     other_band         = $urandom();
     other_entry        = $urandom();
+    other_store        = $urandom();
     regs.clamp_clear   = '0;
     store_0.load_valid = 1'b0;
     store_1.load_valid = 1'b0;
