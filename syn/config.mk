@@ -48,3 +48,11 @@ export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib \
                           $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+# The resizer repairs setup to a margin, and on every failing endpoint, so
+# that the detailed route's extra wire does not leave the slow corner short.
+export SETUP_SLACK_MARGIN = 40
+export TNS_END_PERCENT    = 100
