@@ -143,13 +143,13 @@ The following table gives each figure with the make target that measured it.
 | RTL line and branch coverage under Verilator | 90% each | 98.9% of lines (3,527 of 3,566) and 98.4% of branches (1,214 of 1,234) over 165 passing runs, ten exclusions with reasons | `coverage` |
 | Test plan cover points | every one reached | 58 of 58 reached | `coverage` |
 | Formal proofs | every proof passes | 12 of 12 pass (6 unbounded by k-induction, 6 bounded at depth 24 to 72) | `formal` |
-| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | not met: worst slack -62.1 ps, 13 endpoints negative (trim entry and code flops of bank 1, one APB response bit), 276 within 150 ps; 94,309 cells, 15,984 um2 | `synth` |
-| TCK after synthesis | no negative slack at 20 ns | worst slack +2,082.7 ps, set by the bound of one clk period on the crossings | `synth` |
-| Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 107,214 of 107,214 signal nets routed, 0 violations, 0 antenna nets; 105,434 cells, 17,092 um2, die 183.1 um square | `pnr` (`pnr-check`) |
-| Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +2.7 ps, hold +41.9 ps; BC setup +210.2 ps, hold +7.5 ps | `pnr` (`pnr-check`) |
-| Layout, TCK setup and hold slack at WC and BC | no negative slack at 20 ns | WC setup +2,105.6 ps, hold +43.4 ps; BC setup +2,236.3 ps, hold +8.8 ps | `pnr` (`pnr-check`) |
-| Golden RAM and port delays after layout | two fakeram macros with halo, minimum and maximum delay on every port | 2 macros placed, no cell in the 2 um halo; 844 of 844 ports have both delays | `pnr` (`pnr-check`) |
-| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent (74 s and 56 s), with the fakeram macros compared at their pins, glitches and crossings not checked, and an x of the RTL (a constant and an index finding) taken as any value | `equiv` |
+| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | not met: worst slack -38.6 ps, 9 endpoints negative (seven APB and bridge read-data flops from penable, two trim code flops), 456 within 150 ps; 109,330 cells, 18,725 um2 | `synth` |
+| TCK after synthesis | no negative slack at 20 ns | worst slack +2,088.2 ps, set by the bound of one clk period on the crossings | `synth` |
+| Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 128,703 of 128,703 signal nets routed, 0 violations, 0 antenna nets; 126,955 cells, 20,389 um2, die 197.9 um square | `pnr` (`pnr-check`) |
+| Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +1.5 ps, hold +39.4 ps; BC setup +226.1 ps, hold +7.3 ps | `pnr` (`pnr-check`) |
+| Layout, TCK setup and hold slack at WC and BC | no negative slack at 20 ns | WC setup +2,102.7 ps, hold +43.3 ps; BC setup +2,231.3 ps, hold +8.6 ps | `pnr` (`pnr-check`) |
+| RAM macros and port delays after layout | two golden-RAM and two counter-RAM macros with halo, minimum and maximum delay on every port | 2 fakeram_256x128 and 2 fakeram7_256x32 macros placed, no cell in the 2 um halo of any; 844 of 844 ports have both delays | `pnr` (`pnr-check`) |
+| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent (44 s and 46 s), with the four fakeram macros compared at their pins, glitches and crossings not checked, and an x of the RTL (a constant and an index finding) taken as any value | `equiv` |
 | Gate-level host and remap test (host_remap, seed 1) on the synthesized netlist | passes | passes | `gate-host` |
 | Gate-level reset from X, control outputs, tdo and tdo_en | every control output known | known in all 63 checked cycles | `gate-reset` |
 
@@ -169,23 +169,25 @@ Failing tests:
 Open items:
 
 - Timing after synthesis: `make synth` misses the system clock at the slow
-  corner by 62.1 ps with the 100 ps uncertainty (13 endpoints negative), so
-  that target fails. The failing paths start at psel and end in the registered
-  trim entry and effective codes of a bank in cbr_temp_trim, which must load
-  on the edge of the register write they follow, and in one APB response bit.
-  Two attempts after the trim registers joined did not close it: candidate
-  codes formed from each master's write data and picked by the late write
-  selects took the worst slack from -224.6 ps to -52.7 ps, and sampling the
-  nominal code a cycle after a scan or copy start with a boot-load pick of the
-  table gave -47.7 ps or -62.1 ps (kept, with 13 instead of 70 failing
-  endpoints). Small edits move the figure by 30 to 50 ps. The routed design
-  meets the clock at both corners (`make pnr`, WC setup +2.7 ps), because the
-  layout buffers the high-fanout select nets. Before the trim registers
-  joined, the split register block with each master's address decoded before
-  the port multiplexer reached +70.0 ps after synthesis, short of the +100 ps
-  aimed at, in two attempts. The read multiplexers of cbr_reg_cmd,
-  cbr_reg_scan, cbr_reg_repair and cbr_patrol still decode the multiplexed
-  address.
+  corner by 38.6 ps with the 100 ps uncertainty (9 endpoints negative), so
+  that target fails. Seven failing paths start at penable and end in the
+  registered APB and bridge read data of cbr_reg_port, whose read
+  multiplexers in cbr_reg_cmd, cbr_reg_scan, cbr_reg_repair, cbr_reg_disturb
+  and cbr_patrol still decode the multiplexed address. The other two end in
+  trim code flops (the code adder from a registered nominal code, and the
+  byte merge of an erase-verify trim from pstrb). Two attempts were made
+  after the read-disturb units joined, at first -36.1 ps with 23 endpoints:
+  a registered take of the refresh queue with each unit's register error
+  formed from each master's own request (-55.4 ps, 4 endpoints, all in the
+  trim unit, in that attempt's run), and each master's candidate of every
+  trim table entry and code picked by the late access selects (-38.6 ps, 9
+  endpoints, kept). Runs of one tree give one figure, but small edits move it
+  by 50 to 100 ps. The routed design meets the clock at both corners (`make
+  pnr`, WC setup +1.5 ps) with the resizer repairing setup to a 40 ps margin
+  on every endpoint. Without that setting the same netlist routed to WC setup
+  -32.8 ps on the host address path of bank 0. Before the trim registers
+  joined, the split register block reached +70.0 ps after synthesis, short of
+  the +100 ps aimed at.
 - The pulse enables are gated by the HV ready pin itself, a combinational
   path from fm_hv_ready to fm_prog_en and fm_erase_en. It is timed with the
   40% input and 40% output budgets and needs one gate, but the macro side
