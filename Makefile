@@ -10,6 +10,11 @@ TB_F    := dv/tb.f
 MODEL_C := dv/model/cbr_flash_model.c
 BUILD   := build
 JOBS    ?= $(shell nproc)
+# Wall-clock limit of one simulation run. The cycle watchdog of the
+# testbench is the hang check; this limit only stops a run that the
+# simulator cannot finish, and it is long because make ci runs coverage,
+# the proofs and the tests side by side on the same cores.
+RUN_LIMIT ?= 5400
 PYTHON  ?= python3
 
 include tools/synth.mk
@@ -69,12 +74,13 @@ test-regmap:
 	$(PYTHON) sw/gen_regs.py --check
 
 test-unit:
-	$(PYTHON) dv/run_units.py --sim "$(SIM)" --build $(BUILD)/unit $(UNIT_BENCHES)
+	$(PYTHON) dv/run_units.py --sim "$(SIM)" --build $(BUILD)/unit --timeout $(RUN_LIMIT) \
+	  $(UNIT_BENCHES)
 
 test-top:
 	rm -f $(SCAN_DUMPS)
 	$(PYTHON) dv/run_tests.py --sim "$(SIM)" --random-init "$(call SIM_RANDOM_INIT,SEED)" \
-	  --build $(BUILD)/tests -j $(JOBS)
+	  --build $(BUILD)/tests -j $(JOBS) --timeout $(RUN_LIMIT)
 
 # interpolated edges against a double-precision evaluation
 test-scan-check: test-top
@@ -90,7 +96,7 @@ MUTANT_EQ_RUNS := M07:cbr_ahb_port_obs:dv/mutants/cbr_ahb_port_obs.sv M09:cbr_li
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --sim "$(SIM)" --random-init "$(call SIM_RANDOM_INIT,SEED)" \
-	  --build $(BUILD)/mutants -j $(JOBS)
+	  --build $(BUILD)/mutants -j $(JOBS) --timeout $(RUN_LIMIT)
 
 # -----------------------------------------------------------------------------
 # Elaboration

@@ -17,7 +17,7 @@ COV_REPORT = $(PYTHON) dv/coverage/report.py $(COV_BUILD)/merged.dat \
 # The report is printed even when a run fails, and make then fails.
 coverage:
 	status=0; \
-	$(PYTHON) dv/coverage/run.py --build $(COV_BUILD) -j $(COV_JOBS) \
+	$(PYTHON) dv/coverage/run.py --build $(COV_BUILD) -j $(COV_JOBS) --timeout $(RUN_LIMIT) \
 	  --build-jobs $(COV_BUILD_JOBS) $(if $(COV_SAVE_TIMES),--save-times $(COV_SAVE_TIMES)) \
 	  || status=1; \
 	$(COV_REPORT) || status=1; \

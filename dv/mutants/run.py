@@ -74,12 +74,13 @@ def read_proofs(path):
 # -----------------------------------------------------------------------------
 # One mutant
 # -----------------------------------------------------------------------------
-def command_for(test, sim, random_init):
+def command_for(test, sim, random_init, limit):
     if test.startswith("unit:"):
         return [sys.executable, "dv/run_units.py", "--sim", sim, "--build", "build/unit",
-                f"dv/unit/{test[5:]}/bench.f"], f"build/unit/{test[5:]}.log"
+                "--timeout", str(limit), f"dv/unit/{test[5:]}/bench.f"], \
+            f"build/unit/{test[5:]}.log"
     return [sys.executable, "dv/run_tests.py", "--sim", sim, "--random-init", random_init,
-            "--build", "build/tests", test], None
+            "--build", "build/tests", "--timeout", str(limit), test], None
 
 
 def classify(copy, test, result, unit_log):
@@ -118,7 +119,7 @@ def run_one(row, args):
         shutil.rmtree(copy, ignore_errors=True)
         return ident, "LINE-GONE", test, f"{row['file']}:{row['line']}"
 
-    command, unit_log = command_for(test, args.sim, args.random_init)
+    command, unit_log = command_for(test, args.sim, args.random_init, args.timeout)
     result = subprocess.run(command, cwd=copy, capture_output=True, text=True)
     tag, reason = classify(copy, test, result, unit_log)
     with open(os.path.join(args.build, f"{ident}.log"), "w", encoding="utf-8") as log:
@@ -141,6 +142,7 @@ def main():
     parser.add_argument("--waived", default=os.path.join(HERE, "waived.txt"))
     parser.add_argument("--proofs", default=os.path.join(HERE, "equivalence.txt"))
     parser.add_argument("-j", "--jobs", type=int, default=1, help="mutants at a time")
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds per test run")
     parser.add_argument("--copy-only", metavar="DIR",
                         help="write the mutated tree of one id to DIR and stop")
     parser.add_argument("ids", nargs="*")
