@@ -890,9 +890,17 @@ module cbr_tb;
              tag, " next record slot"});
   endfunction
 
+  // A line with a double error holds this mark, and a host read of it must
+  // end with ERROR. The mark is a value, not an unknown, because the
+  // coverage simulator has two states only.
+  localparam line_t REFRESH_DOUBLE_MARK = 128'hDB1E_E440_5EED_DB1E_E440_5EED_DB1E_E440;
+
+  function automatic bit refresh_line_double(input line_t line_value);
+    return $isunknown(line_value) || line_value === REFRESH_DOUBLE_MARK;
+  endfunction
+
   // Corrected data of every line of a logical sector, read by the model
-  // from the physical sector it maps now. A line with a double error is
-  // left unknown, and a host read of it must end with ERROR.
+  // from the physical sector it maps now, with the mark on double errors.
   function automatic void refresh_snapshot(input int bank, input int lsect,
                                            output line_t lines[LINES]);
     cbr_ref_pkg::decode_t result;
@@ -901,13 +909,13 @@ module cbr_tb;
     for (int line = 0; line < LINES; line++) begin
       result = ref_model.decode(ref_model.read_cells(bank, psect, line,
                                                      ref_model.nominal_code(bank)));
-      lines[line] = result.double_error ? 'x : result.data;
+      lines[line] = result.double_error ? REFRESH_DOUBLE_MARK : result.data;
     end
   endfunction
 
   function automatic bit refresh_word_wrong(input line_t expected, input logic [31:0] addr,
                                             input logic [31:0] data, input logic resp);
-    if ($isunknown(expected)) return resp !== 1'b1;
+    if (refresh_line_double(expected)) return resp !== 1'b1;
     return resp !== 1'b0 || data !== expected[32*addr[3:2]+:32];
   endfunction
 

@@ -119,7 +119,7 @@ module cbr_test;
     cbr_tb.refresh_setup(0, 1'b0);
     cbr_tb.refresh_snapshot(DOUBLE_BANK, DOUBLE_SECTOR, double_lines);
     cbr_tb.refresh_snapshot(PATCH_BANK, OTHER_SECTOR, other_lines);
-    cbr_tb.check($isunknown(double_lines[DOUBLE_LINE]), "model: double error in the source line");
+    cbr_tb.check(cbr_tb.refresh_line_double(double_lines[DOUBLE_LINE]), "model: double error in the source line");
     cbr_tb.wait_banks_idle();
 
     // A double error in the copy back from spare 0, which passed its own
@@ -155,7 +155,7 @@ module cbr_test;
                                    PE_CAND_KIND_SCAN_UNCORRECTABLE, 0, "copy back");
     cbr_tb.disturb_check(DOUBLE_BANK, BACK_SECTOR, 0, 1'b0, "copy back main sector cleared");
     cbr_tb.refresh_snapshot(DOUBLE_BANK, BACK_SECTOR, back_lines);
-    cbr_tb.check($isunknown(back_lines[BACK_LINE]), "model: drifted line is a double error");
+    cbr_tb.check(cbr_tb.refresh_line_double(back_lines[BACK_LINE]), "model: drifted line is a double error");
     cbr_tb.refresh_check_sector(DOUBLE_BANK, BACK_SECTOR, back_lines, 1'b1, "copy back after");
     cbr_tb.refresh_reg_write(PE_CAND_OFFSET + 12'(DOUBLE_BANK) * PE_STRIDE, PE_CAND_VALID_MASK,
                              1'b0, "PE_CAND clear");
