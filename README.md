@@ -140,8 +140,8 @@ The following table gives each figure with the make target that measured it.
 | Miss, good or uncorrectable, remapped and plain (target 4) | RD_WAIT + 3 | 14 cycles at RD_WAIT 11, equal for all four cases | `test` (host_remap) |
 | Unit benches and top-level tests | all pass | 14 unit benches and 191 of 193 top-level runs pass; the two runs of refresh_meets fail and are listed below | `test` |
 | Mutants (deliberate test bugs) | 30, at most two waived | 39 rows: 35 killed, 0 survived, 2 waived on passing equivalence runs (M07, M09), 0 not run, 2 lines gone (M20, M21) | `mutants` |
-| RTL line and branch coverage under Verilator | 90% each | 99.2% of lines (4,136 of 4,169) and 98.6% of branches (1,404 of 1,424) over 203 passing runs, ten exclusions with reasons (in the make ci run before the last testbench fix, in which refresh_double failed in the coverage simulator) | `coverage` |
-| Test plan cover points | every one reached | 63 of 65 reached in that run; the two missed (a refresh ending UNCORRECTABLE and one DROPPED) are reached by refresh_double, which failed there and passes in the simulator since the fix; not rerun under coverage to the end | `coverage` |
+| RTL line and branch coverage under Verilator | 90% each | 99.2% of lines (4,136 of 4,169) and 98.6% of branches (1,404 of 1,424) over the 203 passing runs of the last make ci run and the two runs of refresh_double after its testbench fix, ten exclusions with reasons | `coverage` |
+| Test plan cover points | every one reached | 63 of 65 in the last make ci run, where refresh_double failed in the coverage simulator; its two runs after the testbench fix pass in that simulator and reach the other two (a refresh ending UNCORRECTABLE and one DROPPED), checked on the merged data | `coverage` |
 | Formal proofs | every proof passes | 13 of 13 pass (6 unbounded by k-induction, 7 bounded at depth 24 to 72) | `formal` |
 | System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | not met: worst slack -38.6 ps, 9 endpoints negative (seven APB and bridge read-data flops from penable, two trim code flops), 456 within 150 ps; 109,330 cells, 18,725 um2 | `synth` |
 | TCK after synthesis | no negative slack at 20 ns | worst slack +2,088.2 ps, set by the bound of one clk period on the crossings | `synth` |
