@@ -270,9 +270,10 @@ Open items:
   time-outs. That run failed on coverage: refresh_double failed in the
   two-state coverage simulator, because its snapshots marked double-error
   lines with unknowns, and three same-cycle cover points of the refresh plan
-  were not reached. The marks are values now (refresh_double passes in the
-  simulator) and the three points are no longer required points of the plan,
-  but make ci has not been run again to its end after these changes.
+  were not reached. The marks are values now (refresh_double passes in both
+  simulators, and its coverage merged with that run reaches every plan point)
+  and the three points are no longer required points of the plan, but make ci
+  has not been run again to its end after these changes.
 - The bounded proof of the register bridge (depth 56) does not reach finding
   T-7 of the design review. The unit bench case tck_reset_stalled covers it.
 - Mutants M07 and M09 are waived as equivalent, on passing equivalence runs
