@@ -321,8 +321,16 @@ module cbr_disturb
 
   assign look_next = (look_count == COUNT_MAX) ? look_count : look_count + 1'b1;
 
-  // a clear from the tap is a later event and wins over this increment
-  assign look_update = look_valid_q && look_strobe_q && !cleared_now(look_psect_q);
+  // A clear from the tap is a later event and wins over this increment. The
+  // compares are written out here, because a continuous assignment is not
+  // evaluated again in simulation when a signal read inside a function moves.
+  logic   look_cleared;
+  logic   victim_cleared;
+  psect_t victim_psect;
+
+  assign look_cleared = (tap_erase_q && tap_erase_psect_q == look_psect_q)
+                      || (tap_clear_q && tap_clear_psect_q == look_psect_q);
+  assign look_update = look_valid_q && look_strobe_q && !look_cleared;
   assign look_alloc = look_update && look_main && !(|look_hit);
 
   // victim: an invalid way first, else the least recent
@@ -343,8 +351,10 @@ module cbr_disturb
     end
   end
 
-  assign evict = look_alloc && way_valid_q[victim_way]
-               && !cleared_now(PSECT_W'(way_sector_q[victim_way]));
+  assign victim_psect = PSECT_W'(way_sector_q[victim_way]);
+  assign victim_cleared = (tap_erase_q && tap_erase_psect_q == victim_psect)
+                        || (tap_clear_q && tap_clear_psect_q == victim_psect);
+  assign evict = look_alloc && way_valid_q[victim_way] && !victim_cleared;
 
   // ---------------------------------------------------------------------------
   // Cache, write-back and spare updates
