@@ -149,7 +149,7 @@ The following table gives each figure with the make target that measured it.
 | Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +1.5 ps, hold +39.4 ps; BC setup +226.1 ps, hold +7.3 ps | `pnr` (`pnr-check`) |
 | Layout, TCK setup and hold slack at WC and BC | no negative slack at 20 ns | WC setup +2,102.7 ps, hold +43.3 ps; BC setup +2,231.3 ps, hold +8.6 ps | `pnr` (`pnr-check`) |
 | RAM macros and port delays after layout | two golden-RAM and two counter-RAM macros with halo, minimum and maximum delay on every port | 2 fakeram_256x128 and 2 fakeram7_256x32 macros placed, no cell in the 2 um halo of any; 844 of 844 ports have both delays | `pnr` (`pnr-check`) |
-| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent (44 s and 46 s), with the four fakeram macros compared at their pins, glitches and crossings not checked, and an x of the RTL (a constant and an index finding) taken as any value | `equiv` |
+| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent (17 s and 17 s), with the four fakeram macros compared at their pins, glitches and crossings not checked, and an x of the RTL (a constant and an index finding) taken as any value | `equiv` |
 | Gate-level host and remap test (host_remap, seed 1) on the synthesized netlist | passes | passes | `gate-host` |
 | Gate-level reset from X, control outputs, tdo and tdo_en | every control output known | known in all 63 checked cycles | `gate-reset` |
 
