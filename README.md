@@ -264,7 +264,7 @@ Open items:
   were made: one coverage build of the testbench with the test chosen by
   plusarg, and then coverage started at once beside the proofs and the other
   checks, a coverage build at -O1 split for a parallel compile without the
-  make jobserver (375 s alone against 758 s), and the longest runs first.
+  make jobserver (368 s alone against 758 s), and the longest runs first.
   With the parts side by side the cores are shared, so every run got a
   wall-clock limit of 90 minutes after a run at 30 minutes stopped on
   time-outs. That run failed on coverage: refresh_double failed in the
