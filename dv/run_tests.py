@@ -7,6 +7,8 @@
 Each list line is "name seed [options]". The options are passed to the
 simulator as they are, except the word "random-init", which is replaced by the
 --random-init template. In both templates the word SEED becomes the seed.
+With --regress every run gets +regress, the full length of the long tests.
+Each run starts in a folder of its own under the build folder.
 """
 
 import argparse
@@ -19,6 +21,9 @@ import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "dv", "scripts"))
+from job_pool import JobPool, run_folder  # noqa: E402
+
 FILE_LISTS = ["rtl/cbr.f", "rtl/cbr_chk.f", "dv/tb.f"]
 MODEL_C = "dv/model/cbr_flash_model.c"
 RANDOM_INIT_WORD = "random-init"
@@ -89,11 +94,14 @@ def command_for(test, args):
         else:
             command.append(option)
     command += [f"+test={test.name}", f"+seed={test.seed}"]
+    if args.regress:
+        command.append("+regress")
     return command
 
 
-def run_one(test, args):
+def run_one(test, args, pool):
     log_path = os.path.join(args.build, f"{test.label}.log")
+    folder = run_folder(os.path.join(args.build, "run", test.label), ROOT)
     start = time.monotonic()
     try:
         command = command_for(test, args)
@@ -105,8 +113,9 @@ def run_one(test, args):
         log.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
         log.flush()
         try:
-            result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=args.timeout, check=False)
+            with pool.slot():
+                result = subprocess.run(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
+                                        timeout=args.timeout, check=False)
             code = result.returncode
         except subprocess.TimeoutExpired:
             code = None
@@ -145,6 +154,8 @@ def main():
                         help="file list to compile (repeatable), default: " + " ".join(FILE_LISTS))
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per test")
+    parser.add_argument("--regress", action="store_true",
+                        help="full length of the long tests (+regress)")
     parser.add_argument("names", nargs="*", help="run only these tests")
     args = parser.parse_args()
     if not args.file_lists:
@@ -163,11 +174,13 @@ def main():
         if not os.path.exists(f"dv/tests/{test.name}.sv"):
             sys.exit(f"{args.list}:{test.line_number}: no file dv/tests/{test.name}.sv")
     known = read_known(args.known)
+    args.build = os.path.abspath(args.build)
     os.makedirs(args.build, exist_ok=True)
+    pool = JobPool(args.jobs)
 
     passed = failed = known_failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, test, args) for test in tests]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as workers:
+        futures = [workers.submit(run_one, test, args, pool) for test in tests]
         for future in concurrent.futures.as_completed(futures):
             test, ok, reason, elapsed = future.result()
             if ok:

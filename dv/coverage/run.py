@@ -8,8 +8,9 @@ All top-level tests share one Verilator build of the testbench, and each run
 chooses its test with +test=. Each unit bench has a build of its own. Every
 run writes its own coverage file, and the files of passing runs are merged.
 
-The sources are copied into the build folder first and every build and run
-works from that copy, so all coverage files refer to one version of the tree.
+The files that git tracks in the source folders are copied into the build
+folder first and every build and run works from that copy, so all coverage
+files refer to one version of the tree.
 """
 
 import argparse
@@ -25,7 +26,9 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "scripts"))
 from run_tests import read_list, read_known, RANDOM_INIT_WORD  # noqa: E402
+from job_pool import JobPool, copy_tracked  # noqa: E402
 
 PLAN_COVERS = "dv/coverage/plan_cov.f"
 TOP_FILE_LISTS = ["rtl/cbr.f", "rtl/cbr_chk.f", PLAN_COVERS, "dv/tb.f"]
@@ -129,7 +132,7 @@ def unit_jobs(bench_paths):
     return jobs
 
 
-def top_jobs(tests, list_path):
+def top_jobs(tests, list_path, regress=False):
     jobs = []
     for test in tests:
         plusargs = []
@@ -142,6 +145,8 @@ def top_jobs(tests, list_path):
                 sys.exit(f"{list_path}:{test.line_number}: option {option} has no "
                          "Verilator equivalent")
         plusargs += [f"+test={test.name}", f"+seed={test.seed}"]
+        if regress:
+            plusargs.append("+regress")
         sources = [ALL_TESTS] + [f"{TESTS_DIR}/{name}.sv" for name in top_names(tests)]
         sources.append(MODEL_C)
         jobs.append(Job(test.label, TOP_BUILD, sources, TOP_MODULE, plusargs, "top",
@@ -295,13 +300,16 @@ def rewrite_tests(tests):
 # -----------------------------------------------------------------------------
 # Build and run
 # -----------------------------------------------------------------------------
-def build(build_name, job, compile_jobs, args):
+def build(build_name, job, compile_jobs, args, pool):
     build_dir = os.path.abspath(os.path.join(args.build, "obj", build_name))
     log_path = os.path.join(args.build, "log", f"{build_name}.build.log")
     command = ["verilator"] + VERILATOR_OPTIONS + [WAIVERS]
-    command += ["-Mdir", build_dir, "-o", "sim", "-j", str(compile_jobs)]
+    # Under make's jobserver the compiler jobs take their slots from it, and
+    # Verilator itself runs on the one slot of this build.
+    verilator_jobs = 1 if pool.shared else compile_jobs
+    command += ["-Mdir", build_dir, "-o", "sim", "-j", str(verilator_jobs)]
     if job.kind == "top":
-        command += TOP_OPTIONS + ["--output-groups", str(TOP_GROUPS_PER_JOB * compile_jobs)]
+        command += TOP_OPTIONS + ["--output-groups", str(TOP_GROUPS_PER_JOB * args.jobs)]
     else:
         command = UNIT_NICE + command
     # tests include their shared steps by name, as the simulator of record finds them
@@ -312,10 +320,12 @@ def build(build_name, job, compile_jobs, args):
         command += ["-f", file_list]
     command += job.sources
     # Verilator leaves -j out of its make call when MAKEFLAGS names a make
-    # jobserver, so a build under make -j3 (make ci) would compile in the
-    # outer make's few slots. The variables are dropped for every build.
-    environment = {key: value for key, value in os.environ.items()
-                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    # jobserver, so the compile shares the slots of make ci. Outside make
+    # the variables are dropped, so that the -j above holds.
+    environment = dict(os.environ)
+    if not pool.shared:
+        for key in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL"):
+            environment.pop(key, None)
     if shutil.which("ccache"):
         environment["OBJCACHE"] = "ccache"
     start = time.monotonic()
@@ -323,9 +333,10 @@ def build(build_name, job, compile_jobs, args):
         log.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
         log.flush()
         try:
-            result = subprocess.run(command, cwd=args.source, stdout=log,
-                                    stderr=subprocess.STDOUT, env=environment,
-                                    timeout=args.build_timeout, check=False)
+            with pool.slot():
+                result = subprocess.run(command, cwd=args.source, stdout=log,
+                                        stderr=subprocess.STDOUT, env=environment,
+                                        timeout=args.build_timeout, check=False)
             code = result.returncode
         except subprocess.TimeoutExpired:
             code = None
@@ -360,7 +371,7 @@ def check_log(job, text, code):
     return True, ""
 
 
-def run(job, args):
+def run(job, args, pool):
     binary = os.path.abspath(os.path.join(args.build, "obj", job.build_name, "sim"))
     data_path = os.path.abspath(os.path.join(args.build, "dat", f"{job.label}.dat"))
     log_path = os.path.join(args.build, "log", f"{job.label}.log")
@@ -374,9 +385,10 @@ def run(job, args):
         log.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
         log.flush()
         try:
-            result = subprocess.run(command, cwd=args.source, stdout=log,
-                                    stderr=subprocess.STDOUT, timeout=args.timeout,
-                                    check=False)
+            with pool.slot():
+                result = subprocess.run(command, cwd=args.source, stdout=log,
+                                        stderr=subprocess.STDOUT, timeout=args.timeout,
+                                        check=False)
             code = result.returncode
         except subprocess.TimeoutExpired:
             code = None
@@ -410,8 +422,8 @@ def last_seconds(build_dir):
     return last
 
 
-def build_task(build_name, jobs, compile_jobs, args):
-    ok, reason, seconds = build(build_name, jobs[0], compile_jobs, args)
+def build_task(build_name, jobs, compile_jobs, args, pool):
+    ok, reason, seconds = build(build_name, jobs[0], compile_jobs, args, pool)
     for job in jobs:
         job.build_seconds = seconds
         if not ok:
@@ -419,9 +431,9 @@ def build_task(build_name, jobs, compile_jobs, args):
     return ok
 
 
-def run_task(jobs, args):
+def run_task(jobs, args, pool):
     for job in jobs:
-        job.ok, job.reason = run(job, args)
+        job.ok, job.reason = run(job, args, pool)
     return jobs
 
 
@@ -437,29 +449,29 @@ def report(jobs, known):
 def schedule(units, tops, args, known):
     """Run the unit benches and the top-level build side by side, then the runs.
 
-    The top-level build takes all compiler jobs, so that its runs can start as
-    early as possible. Units and runs go longest first by the last run's
-    times, so that no long run starts late. The top-level build and runs have
-    a pool of their own, because a unit bench still queued when the build
-    ends would otherwise hold back the long runs.
+    Every build and run takes a slot of one pool of --jobs slots, which is
+    make's jobserver under make. The top-level build is queued first and
+    compiles on as many slots as it gets. Units and runs go longest first by
+    the last run's times, so that no long run starts late.
     """
     last = last_seconds(args.build)
     units = sorted(units, key=lambda job: -sum(last.get(job.label, (60.0, 60.0))))
     tops = sorted(tops, key=lambda job: -last.get(job.label, (0.0, 60.0))[1])
 
-    workers = max(1, args.jobs)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as top_pool, \
-            concurrent.futures.ThreadPoolExecutor(max_workers=workers) as unit_pool:
+    pool = JobPool(args.jobs)
+    # threads only wait for slots, so there are enough for every queued task
+    workers = max(1, args.jobs) + 1
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as executor:
         pending = {}
         if tops:
-            future = top_pool.submit(build_task, TOP_BUILD, tops, args.jobs, args)
+            future = executor.submit(build_task, TOP_BUILD, tops, args.jobs, args, pool)
             pending[future] = "top build"
         for job in units:
             def unit(job=job):
-                if build_task(job.build_name, [job], args.build_jobs, args):
-                    run_task([job], args)
+                if build_task(job.build_name, [job], args.build_jobs, args, pool):
+                    run_task([job], args, pool)
                 return [job]
-            pending[unit_pool.submit(unit)] = "unit"
+            pending[executor.submit(unit)] = "unit"
         while pending:
             done, _ = concurrent.futures.wait(pending,
                                               return_when=concurrent.futures.FIRST_COMPLETED)
@@ -469,7 +481,7 @@ def schedule(units, tops, args, known):
                     report(future.result(), known)
                 elif future.result():
                     for job in tops:
-                        pending[top_pool.submit(run_task, [job], args)] = "run"
+                        pending[executor.submit(run_task, [job], args, pool)] = "run"
                 else:
                     report(tops, known)
 
@@ -492,6 +504,8 @@ def main():
     parser.add_argument("--merged", default=None, help="merged coverage file")
     parser.add_argument("--save-times", default=None,
                         help="also write the timing table here, such as " + RUN_TIMES)
+    parser.add_argument("--regress", action="store_true",
+                        help="full length of the long tests (+regress)")
     parser.add_argument("names", nargs="*", help="only these tests or unit_<bench> names")
     args = parser.parse_args()
 
@@ -511,20 +525,13 @@ def main():
     if os.path.exists(merged):
         os.remove(merged)
 
-    # source snapshot
+    # Source snapshot of the tracked files, with fresh time stamps, because an
+    # object left by an earlier run can be newer than a changed source that
+    # keeps its old time.
     args.source = os.path.abspath(os.path.join(args.build, "src"))
     shutil.rmtree(args.source, ignore_errors=True)
-    for folder in SNAPSHOT_DIRS:
-        if os.path.isdir(folder):
-            # fresh time stamps, because an object left by an earlier run
-            # can be newer than a changed source that keeps its old time
-            shutil.copytree(folder, os.path.join(args.source, folder),
-                            ignore=shutil.ignore_patterns("__pycache__"),
-                            copy_function=shutil.copyfile)
+    copy_tracked(ROOT, args.source, SNAPSHOT_DIRS)
     os.chdir(args.source)
-
-    # tests write their dumps under build/tests of the working folder
-    os.makedirs(os.path.join(args.source, "build", "tests"), exist_ok=True)
 
     units = unit_jobs(sorted(glob.glob(args.units)))
     tests = read_list(args.list)
@@ -536,7 +543,7 @@ def main():
     tops = []
     if tests:
         rewrite_tests(tests)
-        tops = top_jobs(tests, args.list)
+        tops = top_jobs(tests, args.list, args.regress)
     jobs = units + tops
 
     schedule(units, tops, args, known)

@@ -4,8 +4,8 @@
 # =============================================================================
 """Run the deliberate test bugs of table.csv.
 
-Each row is applied to a private copy of the repository tree and the row's
-test is run there. The mutant is killed when that test fails on its own
+Each row is applied to a private copy of the files that git tracks, made in
+the build folder, and the row's test is run there. The mutant is killed when that test fails on its own
 checks. A copy that does not build, a run stopped by the wall-clock limit of
 the runner and a test that already fails on the product are not kills; they
 are counted as not run, with the reason.
@@ -22,6 +22,8 @@ import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
+sys.path.insert(0, os.path.join(ROOT, "dv", "scripts"))
+from job_pool import JobPool, copy_tracked  # noqa: E402
 
 MAX_WAIVED = 2
 BUILD_ERROR = re.compile(r"^\S+:\d+: error:", re.M)
@@ -75,6 +77,7 @@ def read_proofs(path):
 # One mutant
 # -----------------------------------------------------------------------------
 def command_for(test, sim, random_init, limit):
+    """Runner command in the copy; it runs one test on the slot of this row."""
     if test.startswith("unit:"):
         return [sys.executable, "dv/run_units.py", "--sim", sim, "--build", "build/unit",
                 "--timeout", str(limit), f"dv/unit/{test[5:]}/bench.f"], \
@@ -109,18 +112,19 @@ def classify(copy, test, result, unit_log):
     return "SURVIVED", ""
 
 
-def run_one(row, args):
+def run_one(row, args, pool):
     """Apply one row to its own copy and run its test: (id, tag, test, reason)."""
     ident, test = row["id"], row["test"]
     copy = os.path.join(os.path.abspath(args.build), ident)
     shutil.rmtree(copy, ignore_errors=True)
-    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+    copy_tracked(ROOT, copy)
     if not apply(copy, row):
         shutil.rmtree(copy, ignore_errors=True)
         return ident, "LINE-GONE", test, f"{row['file']}:{row['line']}"
 
     command, unit_log = command_for(test, args.sim, args.random_init, args.timeout)
-    result = subprocess.run(command, cwd=copy, capture_output=True, text=True)
+    with pool.slot():
+        result = subprocess.run(command, cwd=copy, capture_output=True, text=True)
     tag, reason = classify(copy, test, result, unit_log)
     with open(os.path.join(args.build, f"{ident}.log"), "w", encoding="utf-8") as log:
         log.write(result.stdout + result.stderr)
@@ -162,7 +166,7 @@ def main():
         if len(rows) != 1:
             sys.exit("--copy-only takes exactly one id")
         shutil.rmtree(args.copy_only, ignore_errors=True)
-        shutil.copytree(ROOT, args.copy_only, ignore=shutil.ignore_patterns("build", ".git"))
+        copy_tracked(ROOT, args.copy_only)
         if not apply(args.copy_only, rows[0]):
             sys.exit(f"{rows[0]['id']}: line gone")
         return 0
@@ -172,8 +176,9 @@ def main():
     os.makedirs(args.build, exist_ok=True)
     counts = dict.fromkeys(["KILLED", "SURVIVED", "WAIVED", "NOT-RUN", "LINE-GONE"], 0)
     problems = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, row, args) for row in rows]
+    pool = JobPool(args.jobs)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as workers:
+        futures = [workers.submit(run_one, row, args, pool) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             ident, tag, test, reason = future.result()
 

@@ -279,7 +279,7 @@ module cbr_test;
 
     cbr_tb.begin_test("scan_exact");
     if (!$value$plusargs("scan_dump=%s", dump_path)) begin
-      dump_path = $sformatf("build/tests/scan_exact_%0d.scan", cbr_tb.seed);
+      dump_path = $sformatf("scan_exact_%0d.scan", cbr_tb.seed);
     end
 
     // spares: bank 0 logical 5 in spare 0, bank 1 logical 17 in spare 2

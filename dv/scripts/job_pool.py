@@ -1,0 +1,163 @@
+#!/usr/bin/env python3
+# =============================================================================
+# job_pool.py : job slots shared through the make jobserver
+# =============================================================================
+"""Job slots for the runners, shared with make and every other runner.
+
+Under make -jN a runner takes its slots from make's jobserver, so that all
+parts of a make call together run at most N jobs. Outside make, or under a
+make without a jobserver, the runner has a pool of its own of --jobs slots.
+
+Run as a script, it holds one jobserver slot while the command after "--"
+runs, for shell scripts that start jobs of their own.
+"""
+
+import contextlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+import threading
+
+SOURCE_FOLDERS = ("rtl", "dv", "sw", "formal")
+
+
+# -----------------------------------------------------------------------------
+# Slots
+# -----------------------------------------------------------------------------
+def jobserver_fifo():
+    """Path of make's jobserver fifo, or None."""
+    flags = os.environ.get("MAKEFLAGS", "")
+    match = re.search(r"--jobserver-auth=fifo:(\S+)", flags)
+    if match and os.path.exists(match.group(1)):
+        return match.group(1)
+    return None
+
+
+class JobPool:
+    """Slots for child processes.
+
+    A process started by make already holds one slot of its own, which goes
+    to its first child. Every further child waits for a byte from the
+    jobserver fifo and gives it back when it ends.
+    """
+
+    def __init__(self, jobs, own_slot=True):
+        self.fifo_path = jobserver_fifo()
+        self.lock = threading.Lock()
+        self.own_slot_free = own_slot
+        if self.fifo_path:
+            self.fifo = os.open(self.fifo_path, os.O_RDWR)
+            self.local = None
+        else:
+            self.fifo = None
+            self.local = threading.Semaphore(max(1, jobs))
+
+    @property
+    def shared(self):
+        return self.fifo is not None
+
+    def acquire(self):
+        if self.local is not None:
+            self.local.acquire()
+            return None
+        with self.lock:
+            if self.own_slot_free:
+                self.own_slot_free = False
+                return b""
+        while True:
+            try:
+                token = os.read(self.fifo, 1)
+            except InterruptedError:
+                continue
+            if token:
+                return token
+
+    def release(self, token):
+        if self.local is not None:
+            self.local.release()
+        elif token == b"":
+            with self.lock:
+                self.own_slot_free = True
+        else:
+            os.write(self.fifo, token)
+
+    @contextlib.contextmanager
+    def slot(self):
+        token = self.acquire()
+        try:
+            yield
+        finally:
+            self.release(token)
+
+
+# -----------------------------------------------------------------------------
+# Run folders
+# -----------------------------------------------------------------------------
+def run_folder(path, source_root):
+    """Make a working folder for one simulation.
+
+    The simulator compiles its C model and keeps its temporary files in the
+    folder it is started in, so every run starts in a folder of its own in
+    the build tree. Links to the source folders let the file lists and the
+    vector files keep their paths from the repository root.
+    """
+    os.makedirs(path, exist_ok=True)
+    for folder in SOURCE_FOLDERS:
+        target = os.path.join(source_root, folder)
+        link = os.path.join(path, folder)
+        if os.path.isdir(target) and not os.path.lexists(link):
+            os.symlink(target, link)
+    return path
+
+
+# -----------------------------------------------------------------------------
+# Tracked files
+# -----------------------------------------------------------------------------
+def tracked_files(root, folders=()):
+    """Files that git tracks under root, limited to the given folders."""
+    command = ["git", "-C", root, "ls-files", "-z", "--"] + list(folders)
+    try:
+        result = subprocess.run(command, capture_output=True, check=False)
+    except OSError as error:
+        sys.exit(f"git could not list the tracked files: {error}")
+    if result.returncode != 0:
+        sys.exit("git could not list the tracked files: "
+                 + result.stderr.decode(errors="replace").strip())
+    names = [name for name in result.stdout.decode().split("\0") if name]
+    if not names:
+        sys.exit(f"git lists no tracked files under {root}")
+    return names
+
+
+def copy_tracked(root, destination, folders=()):
+    """Copy the tracked files into destination, with fresh time stamps."""
+    for name in tracked_files(root, folders):
+        source = os.path.join(root, name)
+        if not os.path.isfile(source):
+            continue
+        target = os.path.join(destination, name)
+        os.makedirs(os.path.dirname(target), exist_ok=True)
+        shutil.copyfile(source, target)
+        shutil.copymode(source, target)
+
+
+# -----------------------------------------------------------------------------
+# Command line
+# -----------------------------------------------------------------------------
+def main():
+    if "--" not in sys.argv:
+        sys.exit("usage: job_pool.py -- COMMAND [ARGUMENTS]")
+    command = sys.argv[sys.argv.index("--") + 1:]
+    if not command:
+        sys.exit("no command")
+    pool = JobPool(1, own_slot=False)
+    if not pool.shared:
+        return subprocess.run(command, check=False).returncode
+    with pool.slot():
+        return subprocess.run(command, check=False).returncode
+
+
+if __name__ == "__main__":
+    sys.exit(main())
