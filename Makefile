@@ -12,10 +12,13 @@ BUILD   := build
 JOBS    ?= $(shell nproc)
 # Wall-clock limit of one simulation run. The cycle watchdog of the
 # testbench is the hang check; this limit only stops a run that the
-# simulator cannot finish, and it is long because make ci runs coverage,
-# the proofs and the tests side by side on the same cores.
+# simulator cannot finish, and it is long for the full-length runs of
+# make regress under coverage.
 RUN_LIMIT ?= 5400
 PYTHON  ?= python3
+
+# the runners import each other, and nothing may be written beside the sources
+export PYTHONDONTWRITEBYTECODE := 1
 
 include tools/synth.mk
 include tools/mutant_eq.mk
@@ -23,26 +26,27 @@ include dv/coverage/coverage.mk
 
 
 
-.PHONY: all ci ci-formal ci-checks tools-check lint lint-verilator lint-slang test test-unit test-top test-regmap test-scan-check elab mutants mutants-equivalence formal model clean
+.PHONY: all ci ci-parts regress regress-parts tools-check lint lint-verilator lint-slang test test-unit test-top test-regmap test-scan-check test-regress test-regress-scan-check elab mutants mutants-equivalence formal formal-regress model clean
 
 all: lint test elab
 
-# Coverage starts at once, beside the proofs and the other checks, because its
-# testbench build and its longest runs set the length of CI. The proofs and
-# the other checks run at a lower priority, so that they take the cores the
-# coverage jobs leave idle.
-# Every part runs even when another fails (-k), and each part's output is
-# printed in one piece when it ends.
-CI_NICE ?= 5
+# All parts run side by side and share the JOBS slots of one make
+# jobserver: every runner takes a slot for each simulation, build, compile
+# or proof it starts. Every part runs even when another fails (-k), and each
+# part's output is printed in one piece when it ends.
+PARALLEL = $(MAKE) --no-print-directory -k -j$(JOBS) --jobserver-style=fifo -Otarget
 
 ci: tools-check
-	$(MAKE) --no-print-directory -k -j4 -Otarget coverage ci-formal ci-checks
+	$(PARALLEL) ci-parts
 
-ci-formal:
-	nice -n $(CI_NICE) $(MAKE) --no-print-directory formal
+ci-parts: coverage formal lint elab test mutants
 
-ci-checks:
-	nice -n $(CI_NICE) $(MAKE) --no-print-directory lint elab test mutants
+# Release run: every top-level test at full length, the unit benches and the
+# deep proofs.
+regress: tools-check
+	$(PARALLEL) regress-parts
+
+regress-parts: test-regmap test-unit test-regress-scan-check formal-regress
 
 tools-check:
 	$(TOOL_VERSIONS)
@@ -65,7 +69,8 @@ lint-slang:
 # -----------------------------------------------------------------------------
 UNIT_BENCHES := $(sort $(wildcard dv/unit/*/bench.f))
 
-SCAN_DUMPS = $(BUILD)/tests/scan_exact_*.scan
+SCAN_DUMPS = $(BUILD)/tests/run/scan_exact_*/scan_exact_*.scan
+REGRESS_SCAN_DUMPS = $(BUILD)/regress/run/scan_exact_*/scan_exact_*.scan
 
 test: test-regmap test-unit test-top test-scan-check
 
@@ -74,7 +79,7 @@ test-regmap:
 	$(PYTHON) sw/gen_regs.py --check
 
 test-unit:
-	$(PYTHON) dv/run_units.py --sim "$(SIM)" --build $(BUILD)/unit --timeout $(RUN_LIMIT) \
+	$(PYTHON) dv/run_units.py --sim "$(SIM)" --build $(BUILD)/unit -j $(JOBS) --timeout $(RUN_LIMIT) \
 	  $(UNIT_BENCHES)
 
 test-top:
@@ -85,6 +90,16 @@ test-top:
 # interpolated edges against a double-precision evaluation
 test-scan-check: test-top
 	$(PYTHON) dv/scripts/check_scan.py $(SCAN_DUMPS)
+
+# every top-level test at full length (+regress)
+test-regress:
+	rm -f $(REGRESS_SCAN_DUMPS)
+	$(PYTHON) dv/run_tests.py --regress --sim "$(SIM)" \
+	  --random-init "$(call SIM_RANDOM_INIT,SEED)" \
+	  --build $(BUILD)/regress -j $(JOBS) --timeout $(RUN_LIMIT)
+
+test-regress-scan-check: test-regress
+	$(PYTHON) dv/scripts/check_scan.py $(REGRESS_SCAN_DUMPS)
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate test bugs run on copies of the tree
@@ -105,12 +120,15 @@ elab:
 	$(ELAB_CMD)
 
 # -----------------------------------------------------------------------------
-# Formal proofs at small sizes
+# Formal proofs at small sizes: CI depths, and the release depths
 # -----------------------------------------------------------------------------
-FORMAL_JOBS ?= 2
+FORMAL_JOBS ?= $(JOBS)
 
 formal:
-	FORMAL_JOBS=$(FORMAL_JOBS) bash formal/run.sh $(abspath $(BUILD))/formal
+	FORMAL_JOBS=$(FORMAL_JOBS) bash formal/run.sh $(abspath $(BUILD))/formal ci
+
+formal-regress:
+	FORMAL_JOBS=$(FORMAL_JOBS) bash formal/run.sh $(abspath $(BUILD))/formal-regress regress
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI

@@ -4,17 +4,19 @@
 # =============================================================================
 set -uo pipefail
 
-# build folder, then the proofs to run (file or file:task, all by default);
-# the list goes longest first by the run times of the formal target, so
-# that no long proof starts last
+# build folder, then the proofs to run (file or file:task), or the word ci or
+# regress for a list below (ci by default); the lists go longest first by the
+# run times of the formal targets, so that no long proof starts last
 here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/.." && pwd)
 out=$(mkdir -p "${1:-$here/../build/formal}" && cd "${1:-$here/../build/formal}" && pwd)
 shift $(($# > 0 ? 1 : 0))
 
 # -----------------------------------------------------------------------------
 # Proof list
 # -----------------------------------------------------------------------------
-proofs=(
+# CI depths, run by make formal within make ci
+ci_proofs=(
   cbr_disturb:bmc
   cbr_jtag_bridge
   cbr_bank_seq:host_change
@@ -29,9 +31,18 @@ proofs=(
   cbr_sense_ref
   cbr_line_buffer
 )
-if [ $# -gt 0 ]; then
-  proofs=("$@")
-fi
+
+# release depths, run by make formal-regress
+regress_proofs=(
+  cbr_disturb:deep
+  "${ci_proofs[@]:1}"
+)
+
+case "${1:-ci}" in
+  ci) proofs=("${ci_proofs[@]}") ;;
+  regress) proofs=("${regress_proofs[@]}") ;;
+  *) proofs=("$@") ;;
+esac
 
 for tool in sby yosys yosys-abc yices-smt2 boolector; do
   if ! command -v "$tool" > /dev/null; then
@@ -60,11 +71,19 @@ engine() {
 # -----------------------------------------------------------------------------
 # Proofs run FORMAL_JOBS at a time, and each writes its line to a file of its
 # own, so that the lines are printed in list order once all have ended.
+# Under make's jobserver one proof runs on the slot of this script and every
+# other proof waits for a slot of the jobserver.
 jobs=${FORMAL_JOBS:-1}
 cd "$here" || exit 1
 
+shared=0
+if [[ ${MAKEFLAGS:-} =~ --jobserver-auth=fifo: ]]; then
+  shared=1
+fi
+own_pid=""
+
 run_proof() {
-  local proof=$1 result=$2
+  local proof=$1 result=$2 slot=$3
   local file=${proof%%:*}.sby task="" name=${proof%%:*}
   if [[ $proof == *:* ]]; then
     task=${proof#*:}
@@ -79,7 +98,11 @@ run_proof() {
 
   local start seconds status mode depth eng bound detail
   start=$(date +%s)
-  sby -f -d "$dir" "$file" $task > "$log" 2>&1
+  if [ "$slot" = own ]; then
+    sby -f -d "$dir" "$file" $task > "$log" 2>&1
+  else
+    python3 "$root/dv/scripts/job_pool.py" -- sby -f -d "$dir" "$file" $task > "$log" 2>&1
+  fi
   seconds=$(($(date +%s) - start))
 
   status=$(awk 'NR == 1 {print $1}' "$dir/status" 2> /dev/null)
@@ -111,7 +134,14 @@ for proof in "${proofs[@]}"; do
     wait -n
   done
   rm -f "$out/result.$index"
-  run_proof "$proof" "$out/result.$index" &
+  if [ "$shared" = 0 ]; then
+    run_proof "$proof" "$out/result.$index" own &
+  elif [ -z "$own_pid" ] || ! kill -0 "$own_pid" 2> /dev/null; then
+    run_proof "$proof" "$out/result.$index" own &
+    own_pid=$!
+  else
+    run_proof "$proof" "$out/result.$index" jobserver &
+  fi
   index=$((index + 1))
 done
 wait
