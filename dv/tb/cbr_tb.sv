@@ -60,7 +60,8 @@
 //
 // Plusargs: +test=<name> (default name), +seed=<n> (stimulus and model seed),
 // +flash_seed=<n> (threshold seed, defaults to +seed), +max_cycles=<n> (cycle
-// watchdog, default 5,000,000; an expiry fails the test), +verbose.
+// watchdog, default 5,000,000; an expiry fails the test), +verbose,
+// +regress (full length of the long tests, see tb_regress).
 // =============================================================================
 
 module cbr_tb;
@@ -398,6 +399,25 @@ module cbr_tb;
     repeat (cycles) @(posedge clk);
     to_low_phase();
   endtask
+
+  // Long tests take their loop counts from this: the full length under
+  // +regress, a shorter CI length with the same steps and checks otherwise.
+  function automatic bit tb_regress();
+    return $test$plusargs("regress");
+  endfunction
+
+  function automatic int tb_length(input int ci_count, input int regress_count);
+    return tb_regress() ? regress_count : ci_count;
+  endfunction
+
+  // At CI length the lines of a preloaded sector from first on are erased
+  // again, so that a refresh or repair of it programs few lines
+  function automatic void ci_erase_tail(input int bank, input int psect, input int first);
+    if (tb_regress()) return;
+    for (int line = first; line < LINES; line++) begin
+      u_flash.preload_line(bank, psect, line, {CODE_W{1'b1}});
+    end
+  endfunction
 
   task automatic wait_bank_ready(input int timeout = 2_000_000);
     int waited;

@@ -56,8 +56,10 @@ module cbr_test;
     main_sectors = '{SECTOR_A, SECTOR_B, SECTOR_C, SECTOR_D, SECTOR_E};
     foreach (main_sectors[index]) begin
       cbr_tb.preload_sector_random(BANK, main_sectors[index], 32'hE0 + 32'(index));
+      cbr_tb.ci_erase_tail(BANK, main_sectors[index], 64);
     end
     cbr_tb.preload_sector_random(OTHER_BANK, OTHER_SECTOR, 32'hE1E1);
+    cbr_tb.ci_erase_tail(OTHER_BANK, OTHER_SECTOR, 64);
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
     cbr_tb.disturb_fast_reads();

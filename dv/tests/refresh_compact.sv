@@ -16,6 +16,8 @@ module cbr_test;
   localparam int OTHER_SECTOR = 151;
   localparam int OTHER_SPARE = 7;
   localparam int MAX_REFRESHES = 40;
+  localparam int CI_REFRESHES = 2;
+  localparam int CI_BLANK_SLOTS = 8;
   localparam int INTO_PULSE = 200;
   localparam int CUT_TIMEOUT = 3_000_000;
   localparam int REFRESH_TIMEOUT = 3_000_000;
@@ -141,6 +143,20 @@ module cbr_test;
     end
   endtask
 
+  // At CI length the log is filled after the first refreshes by committed
+  // records written through the backdoor, up to a few blank slots before its
+  // end, and the design boots from them
+  task automatic fill_by_records(input string tag);
+    log_t log;
+    log = read_log(BANK);
+    if (log.next_slot < LOG_SLOTS - CI_BLANK_SLOTS) begin
+      cbr_tb.rf_preload_log(BANK, log.active, log.next_slot, LOG_SLOTS - CI_BLANK_SLOTS - 1,
+                            log.seq + 1, log.entries);
+      cbr_tb.reset_dut();
+      boot(entries, entries, log, {tag, " after the backdoor records"});
+    end
+  endtask
+
   // Refreshes of the filler sector, two records each, until the active log
   // has exactly one blank slot left or a compaction was made
   task automatic fill_by_refreshes(input bit until_compaction, input string tag);
@@ -151,6 +167,7 @@ module cbr_test;
     compactions_before = compactions;
     while (made < MAX_REFRESHES && (until_compaction ? compactions == compactions_before
                                                      : read_log(BANK).next_slot < LOG_SLOTS - 2)) begin
+      if (made == CI_REFRESHES && !cbr_tb.tb_regress()) fill_by_records(tag);
       errors = cbr_tb.errors;
       refresh(FILLER_SECTOR, $sformatf("%s %0d", tag, made + 1));
       made++;

@@ -24,8 +24,11 @@ module cbr_test;
 
     // every other spare mapped or retired, and stale data on the main sector
     cbr_tb.preload_sector_random(BANK, spare_psect(HOME_SPARE), 32'h3003);
+    cbr_tb.ci_erase_tail(BANK, spare_psect(HOME_SPARE), 64);
     cbr_tb.preload_sector_random(BANK, SECTOR, 32'h3000);
+    cbr_tb.ci_erase_tail(BANK, SECTOR, 64);
     cbr_tb.preload_sector_random(BANK, spare_psect(0), 32'h3010);
+    cbr_tb.ci_erase_tail(BANK, spare_psect(0), 64);
     foreach (table_value[spare]) table_value[spare] = {cbr_ref_pkg::SPARE_RETIRED, 8'd0};
     table_value[0]          = {cbr_ref_pkg::SPARE_MAPPED, 8'd100};
     table_value[1]          = {cbr_ref_pkg::SPARE_MAPPED, 8'd101};

@@ -69,8 +69,11 @@ module cbr_test;
     cbr_tb.begin_test("refresh_keep");
     cbr_tb.u_flash.set_cells(88.0, 6.0, 168.0, 6.0, 0.0, 12.0);
     cbr_tb.preload_sector_random(BANK, ERASE_SECTOR, 32'hA000);
+    cbr_tb.ci_erase_tail(BANK, ERASE_SECTOR, 64);
     cbr_tb.preload_sector_random(BANK, PROGRAM_SECTOR, 32'hA100);
+    cbr_tb.ci_erase_tail(BANK, PROGRAM_SECTOR, 64);
     cbr_tb.preload_sector_random(BANK, DRIFT_SECTOR, 32'hA200);
+    cbr_tb.ci_erase_tail(BANK, DRIFT_SECTOR, 64);
 
     // A programmed cell of the first sector that no erase moves. It still
     // reads 0 at the nominal code, so the data is whole.

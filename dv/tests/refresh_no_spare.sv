@@ -23,6 +23,7 @@ module cbr_test;
     cbr_tb.begin_test("refresh_no_spare");
     cbr_tb.u_flash.set_cells(88.0, 6.0, 168.0, 6.0, 0.0, 12.0);
     cbr_tb.preload_sector_random(BANK, SECTOR, 32'hB000);
+    cbr_tb.ci_erase_tail(BANK, SECTOR, 64);
     foreach (table_value[spare]) begin
       table_value[spare] = spare < 4 ? {cbr_ref_pkg::SPARE_MAPPED, 8'(160 + spare)}
                                      : {cbr_ref_pkg::SPARE_RETIRED, 8'd0};

@@ -13,6 +13,7 @@ module cbr_test;
   localparam int THRESHOLD = 4096;
   localparam int HOST_ONLY_READS = THRESHOLD - 256;
   localparam longint RUN_CYCLES = 4_000_000;
+  localparam longint CI_RUN_CYCLES = 1_500_000;
   localparam int RESETS = 3;
   localparam int PE_TIMEOUT = 2_000_000;
   localparam int QUIET_TIMEOUT = 4_000_000;
@@ -234,6 +235,7 @@ module cbr_test;
     logic   [31:0] value;
     longint        start;
     longint        reset_at [RESETS];
+    longint        run_cycles;
     int            resets_done;
     int            choice;
     int            bank;
@@ -255,8 +257,9 @@ module cbr_test;
       end
       cbr_tb.host_sector[bank] = HOST_ONLY;
     end
+    run_cycles = cbr_tb.tb_regress() ? RUN_CYCLES : CI_RUN_CYCLES;
     for (int cut = 0; cut < RESETS; cut++) begin
-      reset_at[cut] = longint'((cut + 1) * (RUN_CYCLES / (RESETS + 1)))
+      reset_at[cut] = longint'((cut + 1) * (run_cycles / (RESETS + 1)))
                     + longint'($urandom_range(0, 200_000));
     end
     cbr_tb.reset_dut();
@@ -265,7 +268,7 @@ module cbr_test;
     // Traffic for a bounded number of cycles
     resets_done = 0;
     start = cbr_tb.cycle;
-    while (cbr_tb.cycle - start < RUN_CYCLES) begin
+    while (cbr_tb.cycle - start < run_cycles) begin
       bank   = $urandom_range(0, NUM_BANKS - 1);
       index  = $urandom_range(0, COUNT - 1);
       choice = $urandom_range(0, 99);

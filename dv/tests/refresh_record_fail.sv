@@ -157,8 +157,11 @@ module cbr_test;
     cbr_tb.begin_test("refresh_record_fail");
     cbr_tb.u_flash.set_cells(88.0, 6.0, 168.0, 6.0, 0.0, 12.0);
     cbr_tb.preload_sector_random(FIRST_BANK, FIRST_SECTOR, 32'hC030);
+    cbr_tb.ci_erase_tail(FIRST_BANK, FIRST_SECTOR, 64);
     cbr_tb.preload_sector_random(SECOND_BANK, SECOND_SECTOR, 32'hC140);
+    cbr_tb.ci_erase_tail(SECOND_BANK, SECOND_SECTOR, 64);
     cbr_tb.preload_sector_random(SECOND_BANK, spare_psect(MAPPED_SPARE), 32'hC190);
+    cbr_tb.ci_erase_tail(SECOND_BANK, spare_psect(MAPPED_SPARE), 64);
 
     // Bank 0: every slot holds a clean record, so the first record compacts.
     // Bank 1: one slot left, so the first record appends and the second compacts.

@@ -12,6 +12,8 @@ module cbr_test;
   localparam int CUT_LINES = 200;
   localparam int MAX_CUTS = 24;
   localparam int BOOTS = 4;
+  localparam int CI_CUT_STRIDE = 7;
+  localparam int CI_BOOTS = 2;
   localparam real NOISE = 0.5;
   localparam real BLANK_CHECK_EDGE = 120.2;
   localparam int REPAIR_TIMEOUT = 2_000_000;
@@ -261,7 +263,7 @@ module cbr_test;
     expected = source;
     for (int word = 0; word < 4; word++) user_data[32*word+:32] = $urandom();
     cbr_tb.u_flash.set_noise(NOISE);
-    for (int boot = 1; boot <= BOOTS; boot++) begin
+    for (int boot = 1; boot <= cbr_tb.tb_length(CI_BOOTS, BOOTS); boot++) begin
       cbr_tb.power_cycle();
       cbr_tb.wait_bank_ready();
       cbr_tb.wait_banks_idle();
@@ -304,6 +306,8 @@ module cbr_test;
     int                        lines_done;
     int                        waited;
     bit                        completed;
+    int                        stride;
+    int                        cuts;
 
     cbr_tb.begin_test("repair_reset");
     cbr_tb.u_flash.set_cells(88.0, 6.0, 168.0, 6.0, 0.0, 12.0);
@@ -340,9 +344,12 @@ module cbr_test;
     cbr_tb.wait_banks_idle();
     check_sector(BANK, SECTOR, source, "after the repeated repair");
 
-    // Power cut in each pulse of the record write
+    // Power cut in each pulse of the record write, or in every seventh one
+    // from the first at CI length
     completed = 1'b0;
-    for (cut = 1; cut <= MAX_CUTS && !completed; cut++) begin
+    stride    = cbr_tb.tb_length(CI_CUT_STRIDE, 1);
+    cuts      = 0;
+    for (cut = 1; cut <= MAX_CUTS && !completed; cut += stride) begin
       fresh_start($sformatf("cut in record pulse %0d", cut));
       record_pulses = 0;
       start_repair(BANK, SECTOR, REPAIR_COPY, 0, '0, "repair");
@@ -361,9 +368,10 @@ module cbr_test;
       cbr_tb.wait_cycles(20);
       cbr_tb.note($sformatf("power cut in record pulse %0d (copy %0d)", cut, copy));
       noisy_boots(copy != 0, $sformatf("cut %0d copy %0d", cut, copy));
+      cuts++;
     end
-    cbr_tb.check(completed, "every pulse of the record write was cut once");
-    cbr_tb.measure("repair_reset_record_cuts", cut - 1);
+    cbr_tb.check(completed, $sformatf("record write cut at every pulse of stride %0d", stride));
+    cbr_tb.measure("repair_reset_record_cuts", cuts);
 
     // A torn slot that reads blank on some boots lies below the next record.
     // A cut this early can leave every cell under the blank-check code, so
@@ -398,7 +406,7 @@ module cbr_test;
     start_repair(BANK, SECTOR, REPAIR_COPY, 0, '0, "repair over the torn slot");
     wait_repair(REPAIR_TIMEOUT, seen, "repair over the torn slot");
     cbr_tb.check_eq(seen.status, REPAIR_OK, "repair over the torn slot status");
-    for (int boot = 1; boot <= BOOTS; boot++) begin
+    for (int boot = 1; boot <= cbr_tb.tb_length(CI_BOOTS, BOOTS); boot++) begin
       cbr_tb.power_cycle();
       cbr_tb.wait_bank_ready();
       read_mapping(spare, $sformatf("torn slot boot %0d", boot));
