@@ -15,6 +15,7 @@ runs, for shell scripts that start jobs of their own.
 import contextlib
 import os
 import re
+import select
 import shutil
 import subprocess
 import sys
@@ -48,7 +49,7 @@ class JobPool:
         self.lock = threading.Lock()
         self.own_slot_free = own_slot
         if self.fifo_path:
-            self.fifo = os.open(self.fifo_path, os.O_RDWR)
+            self.fifo = os.open(self.fifo_path, os.O_RDWR | os.O_NONBLOCK)
             self.local = None
         else:
             self.fifo = None
@@ -62,14 +63,20 @@ class JobPool:
         if self.local is not None:
             self.local.acquire()
             return None
-        with self.lock:
-            if self.own_slot_free:
-                self.own_slot_free = False
-                return b""
+
+        # A waiter looks at the own slot again every half second, so that the
+        # slot does not stay idle while its threads wait on the fifo.
         while True:
+            with self.lock:
+                if self.own_slot_free:
+                    self.own_slot_free = False
+                    return b""
+            ready, _, _ = select.select([self.fifo], [], [], 0.5)
+            if not ready:
+                continue
             try:
                 token = os.read(self.fifo, 1)
-            except InterruptedError:
+            except (BlockingIOError, InterruptedError):
                 continue
             if token:
                 return token
