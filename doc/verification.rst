@@ -748,7 +748,7 @@ that runs in every top-level simulation of ``make test`` and
 
 ``make coverage`` builds every unit bench and one top-level testbench that
 holds all tests under Verilator, with line, branch and user coverage, and
-merges the runs that pass. The coverage runner works on its own copy of the
+merges the runs that pass. The coverage runner works on its own copy of the tracked
 sources. In that copy the module ``cbr_test`` of each test is renamed after
 the test, a generated module ``cbr_test`` instantiates all of them, and every
 initial, final and always block of a test runs its body only when the
@@ -761,48 +761,76 @@ line says random-init gets ``+verilator+rand+reset+2`` and its seed at run
 time, as the build of each test had it. The simulator runs of ``make test``
 still compile one test at a time.
 
-Eight builds and runs go at a time (``COV_JOBS``), and the top-level build
-gets all eight compiler jobs. The unit bench builds run beside it, and the
-top-level runs start when it ends, longest first by the times of the last run
-in ``build/cov/times.txt``. The target fails below 90% of the RTL lines or
-branches, on an exclusion of ``dv/coverage/exclusions.txt`` that no longer
-matches its lines, and on a cover point of section 3 not reached. The last
-full run, in ``.ci/run`` with one top-level build, merged 165 passing runs and
-measured 98.9% of the RTL lines and 98.4% of its branches, with ten
-exclusions, each with its reason, and reached all 58 cover points of the test
-plan.
+Every build and run takes one slot of the pool of ``make ci`` (section 7),
+and the top-level build compiles on as many slots as it gets. The unit bench
+builds run beside it, and the top-level runs start when it ends, longest first
+by the times of the last run in ``build/cov/times.txt``. The target fails
+below 90% of the RTL lines or branches, on an exclusion of
+``dv/coverage/exclusions.txt`` that no longer matches its lines, and on a cover
+point of section 3 not reached. Coverage is measured on the CI lengths of the
+tests (section 7.1).
 
-7 Run time of the CI target
-===========================
+7 CI and release runs
+=====================
 
-``make ci`` runs tools-check, lint, elab, test and mutants, then coverage and
-the proofs side by side. Its aim is half an hour from a fresh clone on an
-8-core machine. One run of ``.ci/run`` took 65 minutes, most of it in about 80
-coverage builds of 80 s to 250 s each and in the bounded acceptance proof of
-the bank, which took 1,077 s under the SMT engine. Coverage now builds the
-top-level testbench once, and the bounded safety, accept and host proofs of
-the bank run with ABC at the same depths, as given in the formal folder's
-README. The proofs run longest first, two at a time (``FORMAL_JOBS``).
+``make ci`` runs tools-check, then lint, elab, test, mutants, formal and
+coverage side by side. All parts share one pool of ``JOBS`` slots (default:
+the number of cores the make call may use), which is the jobserver of the make
+call. Every runner takes a slot for each simulation, Verilator build, compile
+job and proof it starts, so the parts together never run more jobs than
+``JOBS``. Every part runs to its end even when another fails, and make ci fails
+when any part fails.
 
-The following table gives the wall time of each part in that run and in the
-last run of ``.ci/run``, from a fresh clone with an empty HOME. In the last
-run, synthesis, layout and equivalence ran on the same machine beside the
-coverage target.
+Every simulation starts in a folder of its own under ``build/``, with links to
+the source folders, because the simulator compiles the C model and keeps its
+temporary files in the folder it is started in. The mutant runner and the
+coverage runner copy only the files that git tracks, into ``build/``. A run of
+make ci therefore writes nothing outside ``build/`` and ``TMPDIR``, and no part
+reads a file of the repository that another part writes.
 
-=====================================  ============  ======================
-Part                                   Earlier run   Last run
-=====================================  ============  ======================
-install, lint, elab, unit benches,     about 13 min  11 min
-top-level tests and mutants
-coverage                               about 52 min  49 min (29 min of it
-                                                     the top-level build)
-formal                                 about 19 min  3.3 min
-whole run                              65 min        60 min
-=====================================  ============  ======================
+``make regress`` is the release run. It runs every top-level test of the list
+at full length (``+regress``) with the scan check, every unit bench, and the
+proofs of the release list of the formal folder's README (``make
+formal-regress``).
 
-The aim of half an hour is not met. The top-level build of the coverage
-target and the two runs of repair_reset in it, about 14 minutes each, set
-its length.
+7.1 CI lengths
+--------------
+
+A top-level test runs its CI length unless the plusarg ``+regress`` is given.
+The testbench function ``tb_regress()`` reports the plusarg, and
+``tb_length(ci, regress)`` picks a count from it. The CI length keeps the steps,
+checks and error cases of the full length. The full length is the length the
+test had before the split. The following table gives the tests with a CI
+length.
+
+====================  ==========================================  ===========================
+Test                  CI length                                   Full length (``+regress``)
+====================  ==========================================  ===========================
+repair_reset          power cut in record pulses 1, 8, 15 and so  a cut in every pulse, four
+                      on, two boots after each cut, the repaired  boots after each cut, all
+                      sector written in lines 0 to 255            512 lines written
+refresh_compact       two refreshes per log, then committed       every slot written by
+                      records written through the backdoor up to  refreshes, all 512 lines
+                      eight blank slots, and a boot from them;    of the data sectors written
+                      data sectors written in lines 0 to 63
+refresh_random        1,500,000 cycles of traffic                 4,000,000 cycles
+refresh_main,         preloaded sectors written in lines 0 to 63  all 512 lines written
+refresh_auto,         and erased above, so that a refresh
+refresh_spare,        programs 64 lines
+refresh_home,
+refresh_no_spare,
+refresh_record_fail,
+refresh_keep,
+refresh_weak_spare,
+disturb_queue
+refresh_double,       preloaded sectors written in lines 0 to     all 512 lines written
+refresh_rec_error     319, above the lines the tests place faults
+                      in
+====================  ==========================================  ===========================
+
+Each top-level run should stay within 2,000,000 simulated cycles at its CI
+length (the ``cycles=`` line of its log).
+
 
 8 Not run
 =========

@@ -18,6 +18,7 @@ module cbr_test;
   localparam int MAX_REFRESHES = 40;
   localparam int CI_REFRESHES = 2;
   localparam int CI_BLANK_SLOTS = 8;
+  localparam int CI_WRITTEN_LINES = 64;
   localparam int INTO_PULSE = 200;
   localparam int CUT_TIMEOUT = 3_000_000;
   localparam int REFRESH_TIMEOUT = 3_000_000;
@@ -202,6 +203,10 @@ module cbr_test;
     cbr_tb.preload_sector_random(BANK, SECOND_SECTOR, 32'hC141);
     cbr_tb.preload_sector_random(BANK, spare_psect(MAPPED_SPARE), 32'hC150);
     cbr_tb.preload_sector_random(BANK, spare_psect(OTHER_SPARE), 32'hC151);
+    cbr_tb.ci_erase_tail(BANK, FIRST_SECTOR, CI_WRITTEN_LINES);
+    cbr_tb.ci_erase_tail(BANK, SECOND_SECTOR, CI_WRITTEN_LINES);
+    cbr_tb.ci_erase_tail(BANK, spare_psect(MAPPED_SPARE), CI_WRITTEN_LINES);
+    cbr_tb.ci_erase_tail(BANK, spare_psect(OTHER_SPARE), CI_WRITTEN_LINES);
 
     // A filler sector of few written lines makes a refresh short
     cbr_tb.preload_sector_random(BANK, FILLER_SECTOR, 32'hC130);

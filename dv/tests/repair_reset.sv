@@ -14,6 +14,7 @@ module cbr_test;
   localparam int BOOTS = 4;
   localparam int CI_CUT_STRIDE = 7;
   localparam int CI_BOOTS = 2;
+  localparam int CI_WRITTEN_LINES = 256;
   localparam real NOISE = 0.5;
   localparam real BLANK_CHECK_EDGE = 120.2;
   localparam int REPAIR_TIMEOUT = 2_000_000;
@@ -312,6 +313,7 @@ module cbr_test;
     cbr_tb.begin_test("repair_reset");
     cbr_tb.u_flash.set_cells(88.0, 6.0, 168.0, 6.0, 0.0, 12.0);
     cbr_tb.preload_sector_random(BANK, SECTOR, 32'h7001);
+    cbr_tb.ci_erase_tail(BANK, SECTOR, CI_WRITTEN_LINES);
     cbr_tb.u_flash.preload_line(BANK, SECTOR, USER_LINE, {CODE_W{1'b1}});
     take_snapshot(BANK, SECTOR, source);
 
