@@ -813,7 +813,7 @@ refresh_compact       two refreshes per log, then committed       every slot wri
                       records written through the backdoor up to  refreshes, all 512 lines
                       eight blank slots, and a boot from them;    of the data sectors written
                       data sectors written in lines 0 to 63
-refresh_random        1,500,000 cycles of traffic                 4,000,000 cycles
+refresh_random        2,500,000 cycles of traffic                 4,000,000 cycles
 refresh_main,         preloaded sectors written in lines 0 to 63  all 512 lines written
 refresh_auto,         and erased above, so that a refresh
 refresh_spare,        programs 64 lines

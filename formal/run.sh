@@ -71,19 +71,14 @@ engine() {
 # -----------------------------------------------------------------------------
 # Proofs run FORMAL_JOBS at a time, and each writes its line to a file of its
 # own, so that the lines are printed in list order once all have ended.
-# Under make's jobserver one proof runs on the slot of this script and every
-# other proof waits for a slot of the jobserver.
+# Each proof runs on a slot: the slot of this script, free while no proof
+# holds the lock file, or a slot of make's jobserver.
 jobs=${FORMAL_JOBS:-1}
 cd "$here" || exit 1
-
-shared=0
-if [[ ${MAKEFLAGS:-} =~ --jobserver-auth=fifo: ]]; then
-  shared=1
-fi
-own_pid=""
+own_lock=$out/own_slot.lock
 
 run_proof() {
-  local proof=$1 result=$2 slot=$3
+  local proof=$1 result=$2
   local file=${proof%%:*}.sby task="" name=${proof%%:*}
   if [[ $proof == *:* ]]; then
     task=${proof#*:}
@@ -98,11 +93,8 @@ run_proof() {
 
   local start seconds status mode depth eng bound detail
   start=$(date +%s)
-  if [ "$slot" = own ]; then
+  python3 "$root/dv/scripts/job_pool.py" --own-lock "$own_lock" -- \
     sby -f -d "$dir" "$file" $task > "$log" 2>&1
-  else
-    python3 "$root/dv/scripts/job_pool.py" -- sby -f -d "$dir" "$file" $task > "$log" 2>&1
-  fi
   seconds=$(($(date +%s) - start))
 
   status=$(awk 'NR == 1 {print $1}' "$dir/status" 2> /dev/null)
@@ -134,14 +126,7 @@ for proof in "${proofs[@]}"; do
     wait -n
   done
   rm -f "$out/result.$index"
-  if [ "$shared" = 0 ]; then
-    run_proof "$proof" "$out/result.$index" own &
-  elif [ -z "$own_pid" ] || ! kill -0 "$own_pid" 2> /dev/null; then
-    run_proof "$proof" "$out/result.$index" own &
-    own_pid=$!
-  else
-    run_proof "$proof" "$out/result.$index" jobserver &
-  fi
+  run_proof "$proof" "$out/result.$index" &
   index=$((index + 1))
 done
 wait

@@ -8,11 +8,13 @@ Under make -jN a runner takes its slots from make's jobserver, so that all
 parts of a make call together run at most N jobs. Outside make, or under a
 make without a jobserver, the runner has a pool of its own of --jobs slots.
 
-Run as a script, it holds one jobserver slot while the command after "--"
-runs, for shell scripts that start jobs of their own.
+Run as a script, it holds one slot while the command after "--" runs, for
+shell scripts that start jobs of their own. With --own-lock FILE the slot may
+also be the script's own slot, which is free while nobody holds a lock on FILE.
 """
 
 import contextlib
+import fcntl
 import os
 import re
 import select
@@ -153,17 +155,45 @@ def copy_tracked(root, destination, folders=()):
 # -----------------------------------------------------------------------------
 # Command line
 # -----------------------------------------------------------------------------
-def main():
-    if "--" not in sys.argv:
-        sys.exit("usage: job_pool.py -- COMMAND [ARGUMENTS]")
-    command = sys.argv[sys.argv.index("--") + 1:]
-    if not command:
-        sys.exit("no command")
+def run_with_slot(command, own_lock):
+    """Run command on the own slot (a lock on own_lock) or a jobserver slot."""
     pool = JobPool(1, own_slot=False)
+    lock = open(own_lock, "a") if own_lock else None
     if not pool.shared:
         return subprocess.run(command, check=False).returncode
-    with pool.slot():
-        return subprocess.run(command, check=False).returncode
+    while True:
+        if lock is not None:
+            try:
+                fcntl.flock(lock, fcntl.LOCK_EX | fcntl.LOCK_NB)
+                try:
+                    return subprocess.run(command, check=False).returncode
+                finally:
+                    fcntl.flock(lock, fcntl.LOCK_UN)
+            except BlockingIOError:
+                pass
+        ready, _, _ = select.select([pool.fifo], [], [], 0.5)
+        if not ready:
+            continue
+        try:
+            token = os.read(pool.fifo, 1)
+        except (BlockingIOError, InterruptedError):
+            continue
+        if token:
+            try:
+                return subprocess.run(command, check=False).returncode
+            finally:
+                pool.release(token)
+
+
+def main():
+    arguments = sys.argv[1:]
+    own_lock = None
+    if arguments[:1] == ["--own-lock"] and len(arguments) > 1:
+        own_lock = arguments[1]
+        arguments = arguments[2:]
+    if arguments[:1] != ["--"] or len(arguments) < 2:
+        sys.exit("usage: job_pool.py [--own-lock FILE] -- COMMAND [ARGUMENTS]")
+    return run_with_slot(arguments[1:], own_lock)
 
 
 if __name__ == "__main__":

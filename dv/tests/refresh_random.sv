@@ -13,7 +13,7 @@ module cbr_test;
   localparam int THRESHOLD = 4096;
   localparam int HOST_ONLY_READS = THRESHOLD - 256;
   localparam longint RUN_CYCLES = 4_000_000;
-  localparam longint CI_RUN_CYCLES = 1_500_000;
+  localparam longint CI_RUN_CYCLES = 2_500_000;
   localparam int RESETS = 3;
   localparam int PE_TIMEOUT = 2_000_000;
   localparam int QUIET_TIMEOUT = 4_000_000;
