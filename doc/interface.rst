@@ -1460,6 +1460,13 @@ most 16 cycles later with the result in DISTURB_COUNT. The count returned is
 the count of some cycle between the write and the rise of VALID, so it is
 exact when no read or clear of that sector falls in that window.
 
+The bound of 16 cycles holds under any traffic of the bank and at every legal
+register setting, including reads of five or more main sectors in turn at the
+shortest spacing of 2 cycles. The counters of the main sectors are kept in a
+RAM with one read port and one write port, so a write-back never takes a read
+cycle, and a counter read or head check waits at most one cycle for a counted
+read of the bank.
+
 16.2 Refresh queue
 ------------------
 
@@ -1479,7 +1486,7 @@ the following events:
   sector, frees it or retires it (relocation, refresh, retirement, release),
 - it reaches the head while its count is below DISTURB_THRESHOLD, for example
   after the threshold was raised. It is then dropped within 16 cycles without
-  a refresh.
+  a refresh, under any traffic as in section 16.1.
 
 Each event is compared with the four entries at once, and the queue closes
 the gap, keeping the order of the other entries. A taken entry leaves in the
@@ -1610,6 +1617,11 @@ until its end, user program and erase commands of L wait, a margin scan start
 of L is refused and the patrol skips L, as for a relocation (section 9.4).
 For a refresh taken from a queue, L is held from the cycle in which the
 engine takes the command.
+
+A command ends only once every release and clear that it sent to the counters
+of its bank has taken effect in the refresh queue. The counters signal this
+themselves, so in the cycle after the command ends no sector that it released
+or cleared is shown as a queue head.
 
 A reset during a refresh leaves L on a sector with whole data, on the sector
 named by the last committed record (section 10.7). A reset between the two
