@@ -21,6 +21,7 @@ rtl/ecc/cbr_secded_enc.sv
 rtl/ecc/cbr_secded_dec.sv
 rtl/ecc/cbr_crc32.sv
 rtl/lib/cbr_ram_sp.sv
+rtl/lib/cbr_ram_1r1w.sv
 rtl/lib/cbr_sync.sv
 rtl/lib/cbr_reset_sync.sv
 rtl/host/cbr_remap_cam.sv
