@@ -179,6 +179,18 @@ module cbr_disturb_fv
   assign answer_expect = lag_clear_q[2] ? '0 : lag_count_q;
 
   // ---------------------------------------------------------------------------
+  // Probe wait
+  // ---------------------------------------------------------------------------
+  // A counter read or head check that finds the read port taken goes in the
+  // next cycle, whatever the traffic.
+  logic probe_blocked_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) probe_blocked_q <= 1'b0;
+    else probe_blocked_q <= (u_disturb.read_take || u_disturb.check_want) && !u_disturb.probe_go;
+  end
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   logic queue_unique;
@@ -214,6 +226,10 @@ module cbr_disturb_fv
               || u_disturb.cleared_now(PSECT_W'(u_disturb.writeback_sector_q)));
 
       a_queue_unique : assert (queue_unique);
+
+      a_probe_waits_one_cycle :
+      assert (!(probe_blocked_q && (u_disturb.read_take || u_disturb.check_want))
+              || u_disturb.probe_go);
     end
   end
 

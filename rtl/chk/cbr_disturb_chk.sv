@@ -19,6 +19,7 @@ module cbr_disturb_chk
     input logic [  PSECT_W-1:0] erase_psect,
     input logic                 clear_valid,
     input logic [  PSECT_W-1:0] clear_psect,
+    input logic                 release_valid,
     input disturb_count_t       threshold,
 
     // schedule
@@ -35,14 +36,14 @@ module cbr_disturb_chk
     input logic                 evict,
     input logic                 writeback_valid,
     input logic                 writeback_write,
-    input logic                 writeback_due,
     input logic                 writeback_cleared,
     input logic                 read_take,
     input logic                 check_want,
     input logic                 probe_go,
-    input logic                 ram_ce,
+    input logic                 ram_re,
+    input logic [PSECT_W-1:0]   ram_read_sector,
     input logic                 ram_we,
-    input logic [PSECT_W-1:0]   ram_sector,
+    input logic [PSECT_W-1:0]   ram_write_sector,
 
     // delayed take
     input logic                 take,
@@ -56,7 +57,8 @@ module cbr_disturb_chk
     input disturb_word_t                           read_word,
     input logic [REFRESH_QUEUE-1:0]                queue_valid,
     input logic [REFRESH_QUEUE-1:0][PSECT_W-1:0]   queue_psect,
-    input logic                                    head_ok
+    input logic                                    head_ok,
+    input logic                                    events_settled
 );
 
   localparam int unsigned COUNTED = PSECT_SPARE_BASE + SPARE_COUNT;
@@ -205,8 +207,16 @@ module cbr_disturb_chk
   end
 
   always_ff @(posedge clk) begin
-    ram_read_q        <= ram_ce && !ram_we;
-    ram_read_sector_q <= ram_sector;
+    ram_read_q        <= ram_re;
+    ram_read_sector_q <= ram_read_sector;
+  end
+
+  // releases and clears of the engine on their way to the queue stage
+  logic [LAG-1:0] event_lag_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) event_lag_q <= '0;
+    else event_lag_q <= {event_lag_q[LAG-2:0], release_valid || clear_valid};
   end
 
   // ---------------------------------------------------------------------------
@@ -238,12 +248,12 @@ module cbr_disturb_chk
   a_one_strobe_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) !(tap_strobe && look_valid && look_strobe));
 
-  a_strobe_owns_ram :
+  a_strobe_owns_read_port :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tap_strobe && tap_main |-> ram_ce && !ram_we && ram_sector == tap_psect);
+      tap_strobe && tap_main |-> ram_re && ram_read_sector == tap_psect);
 
-  a_writeback_due_written :
-  assert property (@(posedge clk) disable iff (!rst_n) writeback_due |-> writeback_write);
+  a_writeback_written :
+  assert property (@(posedge clk) disable iff (!rst_n) writeback_valid |-> writeback_write);
 
   a_writeback_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -256,7 +266,19 @@ module cbr_disturb_chk
 
   a_probe_blocked_only_by_strobes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (read_take || check_want) && !probe_go |-> tap_strobe || writeback_due);
+      (read_take || check_want) && !probe_go |-> tap_strobe);
+
+  a_read_waits_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_take && !probe_go |=> !read_take || probe_go);
+
+  a_check_waits_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_want && !read_take && !probe_go |=> !check_want || read_take || probe_go);
+
+  // engine handshake
+  a_settled_when_applied :
+  assert property (@(posedge clk) disable iff (!rst_n) events_settled == (event_lag_q == '0));
 
   // counts
   a_increment_exact :
@@ -306,8 +328,9 @@ module cbr_disturb_chk
   // ---------------------------------------------------------------------------
   c_evict :
   cover property (@(posedge clk) disable iff (!rst_n) evict);
-  c_evict_with_writeback :
-  cover property (@(posedge clk) disable iff (!rst_n) evict && writeback_valid);
+  c_read_of_written_sector :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ram_re && ram_we && ram_read_sector == ram_write_sector);
   c_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n) &queue_valid);
   c_probe_blocked :
@@ -330,6 +353,7 @@ bind cbr_disturb cbr_disturb_chk #(
     .erase_psect      (erase_psect),
     .clear_valid      (counters.clear_valid),
     .clear_psect      (counters.clear_psect),
+    .release_valid    (counters.release_valid),
     .threshold        (counters.threshold),
     .tap_strobe       (tap_strobe_q),
     .tap_main         (tap_strobe_q && tap_strobe_psect_q < PSECT_W'(MAIN_COUNT)),
@@ -344,14 +368,14 @@ bind cbr_disturb cbr_disturb_chk #(
     .evict            (evict),
     .writeback_valid  (writeback_valid_q),
     .writeback_write  (writeback_write),
-    .writeback_due    (writeback_due),
     .writeback_cleared(cleared_now(PSECT_W'(writeback_sector_q))),
     .read_take        (read_take),
     .check_want       (check_want),
     .probe_go         (probe_go),
-    .ram_ce           (ram_ce),
+    .ram_re           (ram_re),
+    .ram_read_sector  (PSECT_W'(ram_raddr)),
     .ram_we           (ram_we),
-    .ram_sector       (PSECT_W'(ram_addr)),
+    .ram_write_sector (PSECT_W'(ram_waddr)),
     .take             (counters.take),
     .take_pending     (take_q),
     .defer_push       (defer_q),
@@ -361,5 +385,6 @@ bind cbr_disturb cbr_disturb_chk #(
     .read_word        (counters.read_word),
     .queue_valid      (counters.queue_valid),
     .queue_psect      (counters.queue_psect),
-    .head_ok          (counters.head_ok)
+    .head_ok          (counters.head_ok),
+    .events_settled   (counters.events_settled)
 );

@@ -99,7 +99,7 @@ module cbr_disturb
   // ---------------------------------------------------------------------------
   // A set zero flag means the RAM word of that main sector is stale and its
   // count is 0. Clears and the reset only set flags, so they never need a RAM
-  // cycle. A write of the word drops the flag.
+  // write. A write of the word drops the flag.
   logic   [  MAIN_COUNT-1:0] zero_q;
 
   logic   [  CACHE_WAYS-1:0] way_valid_q;
@@ -164,25 +164,23 @@ module cbr_disturb
   // ---------------------------------------------------------------------------
   // Probe and RAM port schedule
   // ---------------------------------------------------------------------------
-  // The strobe in the tap owns the RAM that cycle. A write-back is forced out
-  // in the cycle in which a strobe in the lookup stage may evict the next
-  // victim, and otherwise yields to a probe (counter read or head check). The
-  // reset sweep takes what is left. Strobes come at most every second cycle,
-  // so the lookup-stage strobe never meets a strobe in the tap.
+  // The strobe in the tap owns the read port that cycle, and a probe (counter
+  // read or head check) takes it otherwise. Strobes come at most every second
+  // cycle, so a probe waits at most one cycle, and the lookup-stage strobe
+  // never meets a strobe in the tap. The write-back owns the write port, and
+  // the reset sweep takes what is left of it.
   logic   check_want;
   logic   check_busy;
   logic   probe_is_read;
   psect_t probe_psect;
   logic   probe_main;
-  logic   probe_held;
-  logic   probe_needs_ram;
   logic   probe_go;
   logic   read_take;
-  logic   writeback_due;
 
-  logic   ram_ce;
+  logic   ram_re;
+  main_t  ram_raddr;
   logic   ram_we;
-  main_t  ram_addr;
+  main_t  ram_waddr;
   logic [RAM_W-1:0] ram_wdata;
   logic [RAM_W-1:0] ram_rdata;
   logic   writeback_write;
@@ -193,64 +191,73 @@ module cbr_disturb
   assign probe_is_read = read_take;
   assign probe_psect   = probe_is_read ? read_pending_psect_q : queue_psect_q[0];
   assign probe_main    = is_main(probe_psect);
+  assign probe_go      = !tap_strobe_q && (read_take || check_want);
 
-  // A probe of a sector held in a cache way, or flagged zero and not in the
-  // write-back, finds its count in flops at lookup whatever moves meanwhile.
+  // read port
   always_comb begin
-    probe_held = zero_q[probe_psect[MAIN_W-1:0]]
-              && !(writeback_valid_q && writeback_sector_q == probe_psect[MAIN_W-1:0]);
-    for (int way = 0; way < CACHE_WAYS; way++) begin
-      if (way_valid_q[way] && way_sector_q[way] == probe_psect[MAIN_W-1:0]) probe_held = 1'b1;
+    ram_re    = 1'b0;
+    ram_raddr = '0;
+    if (tap_strobe_q && is_main(tap_strobe_psect_q)) begin
+      ram_re    = 1'b1;
+      ram_raddr = tap_strobe_psect_q[MAIN_W-1:0];
+    end else if (probe_go && probe_main) begin
+      ram_re    = 1'b1;
+      ram_raddr = probe_psect[MAIN_W-1:0];
     end
   end
 
-  assign probe_needs_ram = probe_main && !probe_held;
-  assign writeback_due   = writeback_valid_q && look_valid_q && look_strobe_q;
-  assign probe_go        = !tap_strobe_q && (read_take || check_want)
-                         && !(probe_needs_ram && writeback_due);
-
+  // write port
   always_comb begin
-    ram_ce          = 1'b0;
     ram_we          = 1'b0;
-    ram_addr        = '0;
+    ram_waddr       = '0;
     ram_wdata       = '0;
     writeback_write = 1'b0;
     sweep_step      = 1'b0;
     sweep_write     = 1'b0;
-    if (tap_strobe_q && is_main(tap_strobe_psect_q)) begin
-      ram_ce   = 1'b1;
-      ram_addr = tap_strobe_psect_q[MAIN_W-1:0];
-    end else if (probe_go && probe_needs_ram) begin
-      ram_ce   = 1'b1;
-      ram_addr = probe_psect[MAIN_W-1:0];
-    end else if (writeback_valid_q) begin
-      ram_ce          = 1'b1;
+    if (writeback_valid_q) begin
       ram_we          = 1'b1;
-      ram_addr        = writeback_sector_q;
+      ram_waddr       = writeback_sector_q;
       ram_wdata       = RAM_W'(writeback_count_q);
       writeback_write = 1'b1;
-    end else if (sweep_active_q && !probe_go) begin
+    end else if (sweep_active_q) begin
       sweep_step = 1'b1;
       if (zero_q[sweep_sector_q]) begin
-        ram_ce      = 1'b1;
         ram_we      = 1'b1;
-        ram_addr    = sweep_sector_q;
+        ram_waddr   = sweep_sector_q;
         sweep_write = 1'b1;
       end
     end
   end
 
-  cbr_ram_sp #(
+  cbr_ram_1r1w #(
       .WORDS(MAIN_COUNT),
       .WIDTH(RAM_W)
   ) u_counts (
       .clk  (clk),
-      .ce   (ram_ce),
+      .re   (ram_re),
+      .raddr(ram_raddr),
+      .rdata(ram_rdata),
       .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(ram_wdata),
-      .rdata(ram_rdata)
+      .waddr(ram_waddr),
+      .wdata(ram_wdata)
   );
+
+  // The RAM leaves a word read and written in one cycle undefined, so the
+  // written word is kept and taken at lookup in place of the read data.
+  logic   bypass_q;
+  count_t bypass_count_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bypass_q <= 1'b0;
+    end else begin
+      bypass_q <= ram_re && ram_we && ram_raddr == ram_waddr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_we) bypass_count_q <= ram_wdata[COUNT_W-1:0];
+  end
 
   // ---------------------------------------------------------------------------
   // Lookup stage
@@ -316,6 +323,7 @@ module cbr_disturb
     else if (|look_hit) look_count = way_count_q[look_way];
     else if (look_writeback_hit) look_count = writeback_count_q;
     else if (zero_q[look_sector]) look_count = '0;
+    else if (bypass_q) look_count = bypass_count_q;
     else look_count = ram_rdata[COUNT_W-1:0];
   end
 
@@ -692,6 +700,10 @@ module cbr_disturb
   assign counters.queue_valid = queue_valid_q;
   assign counters.queue_psect = queue_psect_q;
   assign counters.head_ok     = head_ok_q && !threshold_moved && !take_q;
+
+  // no release or clear of the engine left between the pins and the queue
+  assign counters.events_settled = !(tap_release_q || tap_clear_q || mid_release_q || mid_clear_q
+                                     || queue_release_q || queue_clear_q);
 
   logic unused_inputs;
   assign unused_inputs = ^{macro.addr.line, macro.rdata, macro.ref_code, macro.settle_done,

@@ -25,6 +25,7 @@ interface cbr_disturb_if;
   logic           [      PSECT_W-1:0]               release_psect;
   logic                                             clear_valid;
   logic           [      PSECT_W-1:0]               clear_psect;
+  logic                                             events_settled;
 
   // boot clear
   logic                                             cleared;
@@ -43,6 +44,7 @@ interface cbr_disturb_if;
       input release_psect,
       input clear_valid,
       input clear_psect,
+      output events_settled,
       output cleared
   );
 
@@ -67,7 +69,8 @@ interface cbr_disturb_if;
       output release_valid,
       output release_psect,
       output clear_valid,
-      output clear_psect
+      output clear_psect,
+      input events_settled
   );
 
   modport store(input cleared);

@@ -197,7 +197,10 @@ module cbr_disturb_tb;
   // ---------------------------------------------------------------------------
   int mode;
   int mode_left;
+  bit directed;
   int hot[5];
+  int thrash[8];
+  int thrash_size;
   int since_strobe;
   int burst_left;
   int burst_psect;
@@ -223,10 +226,18 @@ module cbr_disturb_tb;
   endfunction
 
   function automatic void new_mode();
-    mode      = $urandom_range(0, 7);
+    mode      = $urandom_range(0, 8);
     mode_left = $urandom_range(50, 400);
     foreach (hot[i]) hot[i] = random_psect();
     if (mode == 4) foreach (hot[i]) hot[i] = 256 + $urandom_range(0, 7);
+
+    // Thrash: five to eight main sectors, the first two sharing a RAM row.
+    thrash_size = $urandom_range(5, 8);
+    thrash[0]   = 2 * $urandom_range(0, 127);
+    thrash[1]   = thrash[0] + 1;
+    for (int i = 2; i < 8; i++) begin
+      do thrash[i] = $urandom_range(0, 255); while (thrash[i] inside {thrash[0], thrash[1]});
+    end
     hold_takes = $urandom_range(0, 3) == 0;
   endfunction
 
@@ -257,6 +268,11 @@ module cbr_disturb_tb;
         alternate = (alternate + 1) % 5;
         return hot[alternate];
       end
+      // main sectors in turn at the shortest spacing, with counter reads
+      8: begin
+        alternate = (alternate + 1) % thrash_size;
+        return thrash[alternate];
+      end
       default: return -1;
     endcase
   endfunction
@@ -265,7 +281,8 @@ module cbr_disturb_tb;
   // Checks of the queue, head flag and reads
   // ---------------------------------------------------------------------------
   int      head_same;
-  int      late_waived = 0;
+  int      thrash_reads = 0;
+  int      thrash_checks = 0;
   int      last_head;
   longint  last_threshold;
   bit      last_head_valid;
@@ -314,6 +331,13 @@ module cbr_disturb_tb;
       if (threshold != last_threshold) error("head_ok in the cycle of a threshold change");
     end
 
+    // head checks that end while sectors are thrashed
+    if (mode == 8 && !directed && last_head_valid && head_same > 0
+        && (counters.head_ok || !counters.queue_valid[0]
+            || int'(counters.queue_psect[0]) != last_head)) begin
+      thrash_checks++;
+    end
+
     // cycles of one head without head_ok, a take starting a new entry
     if (counters.queue_valid[0] && last_head_valid && int'(counters.queue_psect[0]) == last_head
         && threshold == last_threshold && !counters.head_ok && !last_take) begin
@@ -327,11 +351,7 @@ module cbr_disturb_tb;
     last_take       = counters.take;
 
     if (head_same > HEAD_LIMIT) begin
-      if (saturated(cycle - HEAD_LIMIT, cycle)) begin
-        late_waived++;
-        $display("NOTE cycle %0d: head %0d check late under saturating strobes, waived", cycle,
-                 last_head);
-      end else if (count_of(last_head) < threshold) begin
+      if (count_of(last_head) < threshold) begin
         error($sformatf("head %0d below threshold kept", last_head));
       end else begin
         error($sformatf("head %0d not checked within %0d cycles", last_head, HEAD_LIMIT));
@@ -339,32 +359,6 @@ module cbr_disturb_tb;
       head_same = 0;
     end
   endtask
-
-  // Main-sector strobes of the last cycles, for the bandwidth waiver
-  localparam int HISTORY = 64;
-  int strobe_history[HISTORY];
-
-  // A probe finds no RAM cycle while strobes every second cycle all miss
-  // the unit's cache, so a late answer is waived, counted and printed when
-  // the window held at least SATURATED_STROBES strobes of main sectors, and
-  // at least SATURATED_SECTORS different ones, as many as the cache ways.
-  localparam int SATURATED_STROBES = 5;
-  localparam int SATURATED_SECTORS = 4;
-
-  function automatic bit saturated(input int first, input int last);
-    int sectors[$];
-    int strobes;
-    strobes = 0;
-    for (int at = first; at <= last; at++) begin
-      int psect;
-      psect = strobe_history[at % HISTORY];
-      if (psect >= 0) begin
-        strobes++;
-        if (!(psect inside {sectors})) sectors.push_back(psect);
-      end
-    end
-    return strobes >= SATURATED_STROBES && sectors.size() >= SATURATED_SECTORS;
-  endfunction
 
   function automatic bit count_seen(input longint value);
     foreach (read_counts[i]) if (read_counts[i] == value) return 1'b1;
@@ -380,8 +374,9 @@ module cbr_disturb_tb;
     if (counters.read_valid) begin
       checks++;
       if (!read_open) begin
-        if (late_waived == 0) error("counter read answer without a request");
+        error("counter read answer without a request");
       end else begin
+        if (mode == 8 && !directed) thrash_reads++;
         if (!count_seen(longint'(counters.read_word.count)))
           error($sformatf("counter %0d read %0d, not a count of the window", read_psect_open,
                           counters.read_word.count));
@@ -392,13 +387,7 @@ module cbr_disturb_tb;
       end
     end
     if (read_open && cycle - read_cycle > READ_LIMIT) begin
-      if (saturated(read_cycle, cycle)) begin
-        late_waived++;
-        $display("NOTE cycle %0d: counter %0d read late under saturating strobes, waived", cycle,
-                 read_psect_open);
-      end else begin
-        error($sformatf("counter %0d read not answered in %0d cycles", read_psect_open, READ_LIMIT));
-      end
+      error($sformatf("counter %0d read not answered in %0d cycles", read_psect_open, READ_LIMIT));
       read_open = 1'b0;
     end
   endtask
@@ -407,7 +396,6 @@ module cbr_disturb_tb;
   // Clocked bench: sample, step the model, then drive the next cycle
   // ---------------------------------------------------------------------------
   // Directed reads put their requests here, the random traffic otherwise.
-  bit      directed;
   int      directed_psect;
   bit      directed_req;
 
@@ -423,7 +411,6 @@ module cbr_disturb_tb;
     cycle++;
 
     if (!rst_n) begin
-      strobe_history[cycle % HISTORY] = -1;
       model_reset();
       read_open = 1'b0;
       head_same = 0;
@@ -431,8 +418,6 @@ module cbr_disturb_tb;
       check_queue();
       check_head();
 
-      strobe_history[cycle % HISTORY] = (macro.rd_strobe && macro.addr.psect < PSECT_SPARE_BASE)
-                                      ? int'(macro.addr.psect) : -1;
       ev.strobe        = macro.rd_strobe;
       ev.strobe_psect  = int'(macro.addr.psect);
       ev.erase         = erase_ok;
@@ -500,7 +485,10 @@ module cbr_disturb_tb;
           counters.release_valid <= 1'b1;
           counters.release_psect <= PSECT_W'(event_psect());
         end
-        if ($urandom_range(0, 99) < 5) begin
+        if (mode == 8 && $urandom_range(0, 99) < 12) begin
+          counters.read_req <= 1'b1;
+          counters.read_psect <= PSECT_W'(thrash[$urandom_range(0, 7)]);
+        end else if ($urandom_range(0, 99) < 5) begin
           counters.read_req <= 1'b1;
           counters.read_psect <= PSECT_W'($urandom_range(0, 1) ? event_psect() : random_psect());
         end
@@ -589,7 +577,11 @@ module cbr_disturb_tb;
     repeat (4) @(posedge clk);
     for (int psect = 0; psect < IDS; psect++) directed_read(psect, count_of(psect));
 
-    $display("NOTE %0d late answers or head checks waived under saturating strobes", late_waived);
+    // the thrash pattern must have met both bounds
+    $display("NOTE %0d counter reads and %0d head checks ended under thrash", thrash_reads,
+             thrash_checks);
+    if (thrash_reads == 0) error("no counter read answered under thrash");
+    if (thrash_checks == 0) error("no head check ended under thrash");
     if (errors == 0) $display("PASS cbr_disturb_tb, %0d checks", checks);
     else $display("FAIL cbr_disturb_tb, %0d errors in %0d checks", errors, checks);
     $finish;
