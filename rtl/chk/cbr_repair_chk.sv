@@ -65,6 +65,7 @@ module cbr_repair_chk
     input logic [NUM_BANKS-1:0][PSECT_W-1:0] release_psect,
     input logic [NUM_BANKS-1:0]              clear_valid,
     input logic [NUM_BANKS-1:0][PSECT_W-1:0] clear_psect,
+    input logic [NUM_BANKS-1:0]              events_settled,
 
     // a line that needs no program ends without a command
     input logic               skip_valid,
@@ -288,20 +289,18 @@ module cbr_repair_chk
     end
   end
 
-  // The counters show an event in their queue view four cycles after it is
-  // on the port, and the register block may take a queue head from the cycle
-  // after done. A command ends only once its last event is in that view.
-  localparam int unsigned QUEUE_DELAY = 4;
-
-  logic [2:0] event_age;
+  // The register block may take a queue head from the cycle after done, so
+  // a command ends only once the counters of its bank have reported every
+  // event of it in their queue view, in a cycle after its last event.
+  logic event_open;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      event_age <= '1;
+      event_open <= 1'b0;
     end else if (release_valid != '0 || clear_valid != '0) begin
-      event_age <= '0;
-    end else if (event_age != '1) begin
-      event_age <= event_age + 3'd1;
+      event_open <= 1'b1;
+    end else if (events_settled[bank]) begin
+      event_open <= 1'b0;
     end
   end
 
@@ -548,7 +547,7 @@ module cbr_repair_chk
 
   a_events_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_q && done && active |-> 32'(event_age) >= QUEUE_DELAY)
+      rst_n_q && done && active |-> !event_open)
   else $error("command ended before its last disturb event reached the queue view");
 
   a_no_event_idle :
@@ -632,6 +631,7 @@ bind cbr_repair cbr_repair_chk u_repair_chk (
     .release_psect     ({dist_1.release_psect, dist_0.release_psect}),
     .clear_valid       ({dist_1.clear_valid, dist_0.clear_valid}),
     .clear_psect       ({dist_1.clear_psect, dist_0.clear_psect}),
+    .events_settled    ({dist_1.events_settled, dist_0.events_settled}),
     .skip_valid        (state_q == ST_COPY && head_valid && !line_bad && line_ones),
     .skip_line         (line_q),
     .skip_data         (line_data)

@@ -30,14 +30,6 @@ module cbr_repair_events
     cbr_disturb_if.engine dist_1
 );
 
-  // The counters apply an event to their queue view four cycles after it
-  // leaves here (tap, middle and queue stages, then the queue flops). The
-  // unit stays busy that long after its last event, so the engine ends a
-  // command only once the issuer can no longer see a sector it released or
-  // cleared as a queue head.
-  localparam int unsigned QUEUE_DELAY = 4;
-  localparam int unsigned DELAY_W = $clog2(QUEUE_DELAY + 1);
-
   // ---------------------------------------------------------------------------
   // Pending releases, one sent per cycle
   // ---------------------------------------------------------------------------
@@ -130,22 +122,14 @@ module cbr_repair_events
   end
 
   // ---------------------------------------------------------------------------
-  // Queue delay
+  // Idle
   // ---------------------------------------------------------------------------
-  logic [DELAY_W-1:0] delay_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      delay_q <= '0;
-    end else if (release_valid_q || clear_valid_q) begin
-      delay_q <= DELAY_W'(QUEUE_DELAY);
-    end else if (delay_q != '0) begin
-      delay_q <= delay_q - DELAY_W'(1);
-    end
-  end
-
+  // The unit is idle once the counters of both banks report every event sent
+  // to them in their queue, so the engine ends a command only when the
+  // issuer can no longer see a sector it released or cleared as a queue head.
   assign idle = ~pending_main_q & (pending_spares_q == '0) & ~release_valid_q &
-      ~pending_source_q & ~pending_end_q & ~clear_valid_q & (delay_q == '0);
+      ~pending_source_q & ~pending_end_q & ~clear_valid_q &
+      dist_0.events_settled & dist_1.events_settled;
 
   // ---------------------------------------------------------------------------
   // Ports of both banks

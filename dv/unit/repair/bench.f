@@ -24,6 +24,7 @@ rtl/rec/cbr_rec_trim_scan.sv
 rtl/rec/cbr_rec_writer.sv
 rtl/rec/cbr_record_store.sv
 rtl/lib/cbr_ram_sp.sv
+rtl/lib/cbr_ram_1r1w.sv
 rtl/disturb/cbr_disturb.sv
 rtl/repair/cbr_repair_copy.sv
 rtl/repair/cbr_repair_readback.sv

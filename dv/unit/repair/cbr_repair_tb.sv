@@ -82,6 +82,7 @@ module cbr_repair_tb;
   cbr_disturb_if disturb_1 ();
 
   assign disturb_1.cleared = 1'b1;
+  assign disturb_1.events_settled = 1'b1;
 
   logic               erase_ok;
   logic [PSECT_W-1:0] erase_psect;
