@@ -1619,9 +1619,9 @@ For a refresh taken from a queue, L is held from the cycle in which the
 engine takes the command.
 
 A command ends only once every release and clear that it sent to the counters
-of its bank has taken effect in the refresh queue. The counters signal this
-themselves, so in the cycle after the command ends no sector that it released
-or cleared is shown as a queue head.
+of its bank has taken effect in the refresh queue, which the counters signal
+to the engine. A queue head offered after the end of a command therefore
+reflects all of them.
 
 A reset during a refresh leaves L on a sector with whole data, on the sector
 named by the last committed record (section 10.7). A reset between the two
