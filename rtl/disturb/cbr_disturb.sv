@@ -168,7 +168,8 @@ module cbr_disturb
   // read or head check) takes it otherwise. Strobes come at most every second
   // cycle, so a probe waits at most one cycle, and the lookup-stage strobe
   // never meets a strobe in the tap. The write-back owns the write port, and
-  // the reset sweep takes what is left of it.
+  // the reset sweep takes what is left of it. The write address and data do
+  // not wait for the zero flag of the sweep, which is on a long path.
   logic   check_want;
   logic   check_busy;
   logic   probe_is_read;
@@ -207,33 +208,19 @@ module cbr_disturb
   end
 
   // write port
-  always_comb begin
-    ram_we          = 1'b0;
-    ram_waddr       = '0;
-    ram_wdata       = '0;
-    writeback_write = 1'b0;
-    sweep_step      = 1'b0;
-    sweep_write     = 1'b0;
-    if (writeback_valid_q) begin
-      ram_we          = 1'b1;
-      ram_waddr       = writeback_sector_q;
-      ram_wdata       = RAM_W'(writeback_count_q);
-      writeback_write = 1'b1;
-    end else if (sweep_active_q) begin
-      sweep_step = 1'b1;
-      if (zero_q[sweep_sector_q]) begin
-        ram_we      = 1'b1;
-        ram_waddr   = sweep_sector_q;
-        sweep_write = 1'b1;
-      end
-    end
-  end
+  assign writeback_write = writeback_valid_q;
+  assign sweep_step      = sweep_active_q && !writeback_valid_q;
+  assign sweep_write     = sweep_step && zero_q[sweep_sector_q];
+  assign ram_we          = writeback_write || sweep_write;
+  assign ram_waddr       = writeback_valid_q ? writeback_sector_q : sweep_sector_q;
+  assign ram_wdata       = writeback_valid_q ? RAM_W'(writeback_count_q) : '0;
 
   cbr_ram_1r1w #(
       .WORDS(MAIN_COUNT),
       .WIDTH(RAM_W)
   ) u_counts (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (ram_re),
       .raddr(ram_raddr),
       .rdata(ram_rdata),
@@ -242,21 +229,33 @@ module cbr_disturb
       .wdata(ram_wdata)
   );
 
-  // The RAM leaves a word read and written in one cycle undefined, so the
-  // written word is kept and taken at lookup in place of the read data.
+  // The RAM takes a write one cycle after its request, and a word read in
+  // that cycle is undefined. A read of a sector whose write was requested in
+  // the cycle of the read or the one before takes the written count at
+  // lookup instead.
+  logic   write_last_q;
+  main_t  write_last_sector_q;
+  count_t write_last_count_q;
+  logic   bypass_now;
   logic   bypass_q;
   count_t bypass_count_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bypass_q <= 1'b0;
+      write_last_q <= 1'b0;
+      bypass_q     <= 1'b0;
     end else begin
-      bypass_q <= ram_re && ram_we && ram_raddr == ram_waddr;
+      write_last_q <= ram_we;
+      bypass_q     <= ram_re && (bypass_now || (write_last_q && write_last_sector_q == ram_raddr));
     end
   end
 
+  assign bypass_now = ram_we && ram_waddr == ram_raddr;
+
   always_ff @(posedge clk) begin
-    if (ram_we) bypass_count_q <= ram_wdata[COUNT_W-1:0];
+    write_last_sector_q <= ram_waddr;
+    write_last_count_q  <= ram_wdata[COUNT_W-1:0];
+    bypass_count_q      <= bypass_now ? ram_wdata[COUNT_W-1:0] : write_last_count_q;
   end
 
   // ---------------------------------------------------------------------------

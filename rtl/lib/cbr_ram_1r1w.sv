@@ -1,5 +1,5 @@
 // =============================================================================
-// cbr_ram_1r1w.sv : one-read one-write RAM wrapper, one-cycle read
+// cbr_ram_1r1w.sv : one-read one-write RAM wrapper, registered write
 // =============================================================================
 
 module cbr_ram_1r1w #(
@@ -8,6 +8,7 @@ module cbr_ram_1r1w #(
     localparam int unsigned ADDR_W = $clog2(WORDS)
 ) (
     input  logic              clk,
+    input  logic              rst_n,
     input  logic              re,
     input  logic [ADDR_W-1:0] raddr,
     output logic [ WIDTH-1:0] rdata,
@@ -22,6 +23,26 @@ module cbr_ram_1r1w #(
   localparam bit MACRO_PAIR_FIT = 1'b0;
 `endif
 
+  // ---------------------------------------------------------------------------
+  // Write register
+  // ---------------------------------------------------------------------------
+  // A write reaches the array one cycle after its request, so that every
+  // write pin of a macro is driven by a flop of its own. A read in the cycle
+  // in which a write reaches the array gives X for that word.
+  logic              write_q;
+  logic [ADDR_W-1:0] write_addr_q;
+  logic [ WIDTH-1:0] write_data_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) write_q <= 1'b0;
+    else write_q <= we;
+  end
+
+  always_ff @(posedge clk) begin
+    write_addr_q <= waddr;
+    write_data_q <= wdata;
+  end
+
 `ifdef CBR_FAKERAM
   if (MACRO_PAIR_FIT) begin : g_macro_pair
     // -------------------------------------------------------------------------
@@ -31,11 +52,16 @@ module cbr_ram_1r1w #(
     localparam int unsigned ROW_WIDTH = 2 * WIDTH;
 
     logic [ROW_WIDTH-1:0] row_rdata;
-    logic [ROW_WIDTH-1:0] row_mask;
     logic                 half_select;
 
-    // The write mask keeps the other word of the row.
-    assign row_mask = waddr[0] ? {{WIDTH{1'b1}}, {WIDTH{1'b0}}} : {{WIDTH{1'b0}}, {WIDTH{1'b1}}};
+    // The write mask keeps the other word of the row. Its bits are kept as
+    // flops of their own, because synthesis would join the equal ones into
+    // one flop that drives 32 macro pins, far over its load.
+    (* keep *) logic [ROW_WIDTH-1:0] row_mask_q;
+
+    always_ff @(posedge clk) begin
+      row_mask_q <= waddr[0] ? {{WIDTH{1'b1}}, {WIDTH{1'b0}}} : {{WIDTH{1'b0}}, {WIDTH{1'b1}}};
+    end
 
     fakeregfile_128x64 u_macro (
         .rclk     (clk),
@@ -43,10 +69,10 @@ module cbr_ram_1r1w #(
         .raddr_in (raddr[ADDR_W-1:1]),
         .rdata_out(row_rdata),
         .wclk     (clk),
-        .wen_in   (we),
-        .waddr_in (waddr[ADDR_W-1:1]),
-        .wdata_in ({wdata, wdata}),
-        .wmask_in (row_mask)
+        .wen_in   (write_q),
+        .waddr_in (write_addr_q[ADDR_W-1:1]),
+        .wdata_in ({write_data_q, write_data_q}),
+        .wmask_in (row_mask_q)
     );
 
     // word select follows the macro's own output register
@@ -64,13 +90,11 @@ module cbr_ram_1r1w #(
     // -------------------------------------------------------------------------
     logic [WIDTH-1:0] memory[WORDS];
 
-    // A read of the word written in the same cycle is undefined, as in the
-    // macro, so the read gives X and a user must not depend on it.
     always_ff @(posedge clk) begin
       if (re) begin
-        rdata <= (we && waddr == raddr) ? 'x : memory[raddr];
+        rdata <= (write_q && write_addr_q == raddr) ? 'x : memory[raddr];
       end
-      if (we) memory[waddr] <= wdata;
+      if (write_q) memory[write_addr_q] <= write_data_q;
     end
   end
 
