@@ -40,12 +40,13 @@ export PLACE_DENSITY     = 0.60
 # Macros
 # -----------------------------------------------------------------------------
 # The golden line RAM of the margin BIST is two 256 x 128 macros, and the
-# read-disturb counters of the main sectors are one 256 x 32 macro per bank.
-# They have a single timing corner, which serves at both corners, and no GDS.
+# read-disturb counters of the main sectors are one 128 x 64 register file
+# per bank, two counters a row. They have a single timing corner, which
+# serves at both corners, and no GDS.
 export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram_256x128.lef \
-                          $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
+                          $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib \
-                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 

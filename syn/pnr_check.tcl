@@ -10,7 +10,7 @@ set logs    $::env(LOG_DIR)
 set reports $::env(REPORTS_DIR)
 set clocks  {clk tck}
 set corners {WC BC}
-set macro_counts {fakeram_256x128 2 fakeram7_256x32 2}
+set macro_counts {fakeram_256x128 2 fakeregfile_128x64 2}
 set faults  {}
 
 proc fault {text} {

@@ -17,10 +17,8 @@ module cbr_ram_sp #(
 
 `ifdef CBR_FAKERAM
   localparam bit MACRO_FIT = (WORDS == 512) && (WIDTH == 128);
-  localparam bit MACRO_NARROW_FIT = (WORDS == 256) && (WIDTH == 32);
 `else
   localparam bit MACRO_FIT = 1'b0;
-  localparam bit MACRO_NARROW_FIT = 1'b0;
 `endif
 
 `ifdef CBR_FAKERAM
@@ -52,23 +50,9 @@ module cbr_ram_sp #(
 
     assign rdata = half_rdata[half_select];
   end
-
-  if (MACRO_NARROW_FIT) begin : g_macro_narrow
-    // -------------------------------------------------------------------------
-    // One 256 x 32 platform macro
-    // -------------------------------------------------------------------------
-    fakeram7_256x32 u_macro (
-        .clk    (clk),
-        .ce_in  (ce),
-        .we_in  (we),
-        .addr_in(addr),
-        .wd_in  (wdata),
-        .rd_out (rdata)
-    );
-  end
 `endif
 
-  if (!MACRO_FIT && !MACRO_NARROW_FIT) begin : g_array
+  if (!MACRO_FIT) begin : g_array
     // -------------------------------------------------------------------------
     // Behavioral array
     // -------------------------------------------------------------------------
