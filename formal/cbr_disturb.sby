@@ -2,21 +2,29 @@
 # cbr_disturb.sby : disturb count, lost strobe and queue proofs
 # =============================================================================
 
+# Depths: bmc 19 for CI, which should end within about five minutes on one
+# core, and deep 28 for the release run. Both limit ids and threshold as
+# CBR_FV_SMALL_DOMAIN in the wrapper says.
 [tasks]
 bmc
+deep
 prove
 
 [options]
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 19
+deep: mode bmc
+deep: depth 28
 prove: mode prove
 
 [engines]
 bmc: abc bmc3
+deep: abc bmc3
 prove: abc pdr
 
 [script]
 bmc: read_slang -D CBR_FV_SMALL_DOMAIN --top cbr_disturb_fv cbr_pkg.sv cbr_macro_if.sv cbr_disturb_if.sv cbr_ram_1r1w.sv cbr_disturb.sv cbr_disturb_fv.sv
+deep: read_slang -D CBR_FV_SMALL_DOMAIN --top cbr_disturb_fv cbr_pkg.sv cbr_macro_if.sv cbr_disturb_if.sv cbr_ram_1r1w.sv cbr_disturb.sv cbr_disturb_fv.sv
 prove: read_slang --top cbr_disturb_fv cbr_pkg.sv cbr_macro_if.sv cbr_disturb_if.sv cbr_ram_1r1w.sv cbr_disturb.sv cbr_disturb_fv.sv
 prep -top cbr_disturb_fv
 
