@@ -970,9 +970,9 @@ counter clear and its event, one cycle         count restarts at 1
 bridge command refused                         bridge status REFUSED, where APB gets PSLVERR
 register scan start and patrol scan            patrol scan aborted, register scan runs next, patrol retries the sector
 register scan start and patrol request         request dropped, patrol retries the sector, not counted
-patrol scan and repair candidate or hold       sector skipped in this round
-patrol request and relocation of its sector    request dropped before the engine takes it, sector skipped
-relocation swap of the patrol-scanned sector   scan ABORTED (counted retry), the retry scans the spare
+patrol scan and repair candidate or hold       sector skipped or scan delayed (section 14.1)
+patrol request and hold of its sector          request dropped untaken, not counted, sent again after the hold (section 14.1)
+relocation swap of the patrol-scanned sector   scan ABORTED, counted retry after the hold (section 14.1)
 patrol scan and host read, one bank            host read first at read granularity, scan continues
 patrol scan and user program or erase          pulse on the scanned sector aborts the scan (counted retry), other sectors run alongside
 register ABORT and patrol scan                 no effect on the patrol scan
@@ -997,8 +997,8 @@ issuable candidate and refresh queue head      candidate first
 refresh and candidate of the same sector       refresh DROPPED, candidate kept
 refresh double error and a valid candidate     candidate kept, no new candidate
 refresh and user command to that sector        command waits until the refresh ends
-refresh and scan start of that sector          scan start refused (PSLVERR), the patrol skips it
-refresh swap of the patrol-scanned sector      scan ABORTED (counted retry), as for a relocation
+refresh and scan start of that sector          scan start refused (PSLVERR), the patrol as in section 14.1
+refresh swap of the patrol-scanned sector      scan ABORTED, counted retry after the hold (section 14.1)
 =============================================  ===========================================================
 
 13 Test access port and register bridge
@@ -1191,11 +1191,33 @@ A patrol scan uses the votes of PATROL_CTRL at its request and the margin
 limits of BIST_LIMIT. Its results appear in the BIST registers with
 BIST_STATUS.PATROL set.
 
-A sector that is the repair candidate of its bank, or that a relocation or a
-refresh holds, is skipped for this round. The check is made while the cursor rests on the
+A sector that is the repair candidate of its bank is skipped for this round.
+The candidate check is made in every cycle in which the cursor rests on the
 sector and no patrol scan of the bank is pending or running, so a sector that
-becomes a candidate or is held before its scan is requested is skipped too.
-A skip costs one cycle and needs neither the idle wait nor a ready bank.
+becomes a candidate while its scan or its retry waits is skipped too. A
+sector that a relocation or a refresh holds is skipped in the same way from
+the cycle in which the cursor moves onto it until the first scan of it is
+requested. A skip costs one cycle and needs neither the idle wait nor a ready
+bank.
+
+Once the first scan of the cursor's sector has been requested, a hold no
+longer skips the sector. No scan of a held sector is requested, and the
+patrol waits until the engine releases the sector, however long the hold
+lasts. This applies to every case in which a hold meets a requested sector:
+
+- A request whose sector comes under a hold before the engine takes it is
+  dropped and is not counted as a retry. The sector is requested again under
+  the rules above once the hold has ended.
+- A scan of the sector that the swap of a relocation or a refresh aborts ends
+  ABORTED and is a counted retry (section 14.2), for relocation and refresh
+  alike. The retry is requested under the rules above once the hold has
+  ended, and it scans the sector through its new mapping.
+
+While the patrol waits, the candidate check goes on, so a sector that has
+become the repair candidate of its bank before the hold ends is skipped. A
+request is made only in a cycle in which the sector is neither held nor the
+candidate of its bank. The retry count is shown in PATROL_STATUS.RETRY from
+the cycle after the aborted scan ends until the cursor moves.
 
 The patrol leaves BIST_STATUS.BUSY, BIST_STATUS.DONE and SCAN_DONE to register
 scans, and the end of a register scan holds its results for software. From
@@ -1222,7 +1244,9 @@ within 8 cycles of the release write.
 -------------------------
 
 The following table gives what the patrol does at the end of each scan. The
-retry count is kept per bank and cleared when the cursor moves.
+retry count is kept per bank and cleared when the cursor moves. A scan that
+the swap of a relocation or a refresh aborts ends ABORTED, and its retry waits
+for the hold to end (section 14.1).
 
 =========================================  ==================================================
 End of the scan                            Patrol action
@@ -1244,7 +1268,7 @@ with ABORTED, and the register scan is handed to the engine when the patrol
 scan has ended. If the running scan ends with another status before the abort
 reaches the engine, the patrol acts on that status as the table gives. A
 patrol request whose sector comes under relocation before the engine takes it
-is dropped in the same way, and the sector is then skipped as held.
+is dropped in the same way and waits for the hold to end (section 14.1).
 
 The register ABORT bit has no effect on a patrol scan, nor on a register scan
 that waits behind one. Clearing ENABLE ends a
@@ -1607,7 +1631,8 @@ REPAIR_DONE and REPAIR_FAILED are raised by relocations only.
 
 Host reads follow the CAM throughout a refresh. From the issue of a refresh
 until its end, user program and erase commands of L wait, a margin scan start
-of L is refused and the patrol skips L, as for a relocation (section 9.4).
+of L is refused and the patrol skips L or waits for it, as for a relocation
+(sections 9.4 and 14.1).
 For a refresh taken from a queue, L is held from the cycle in which the
 engine takes the command.
 
