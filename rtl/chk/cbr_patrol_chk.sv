@@ -9,9 +9,10 @@ module cbr_patrol_chk
     input logic rst_n,
 
     // configuration
-    input logic              enable,
-    input logic              start_now,
-    input logic [IDLE_W-1:0] idle_threshold,
+    input logic               enable,
+    input logic               start_now,
+    input logic [ IDLE_W-1:0] idle_threshold,
+    input logic [RETRY_W-1:0] retries,
 
     // bank state and sectors to skip
     input logic [NUM_BANKS-1:0]              host_access,
@@ -22,22 +23,25 @@ module cbr_patrol_chk
     input logic [  LSECT_W-1:0]              repair_hold_lsect,
 
     // scan port
-    input logic                req_valid,
-    input logic                req_taken,
-    input logic  [ BANK_W-1:0] req_bank,
-    input logic  [LSECT_W-1:0] req_lsect,
-    input vote_e               req_votes,
-    input logic                abort,
-    input logic                user_busy,
-    input logic                results_held,
-    input logic                done,
-    input logic                running,
+    input logic                       req_valid,
+    input logic                       req_taken,
+    input logic         [ BANK_W-1:0] req_bank,
+    input logic         [LSECT_W-1:0] req_lsect,
+    input vote_e                      req_votes,
+    input logic                       abort,
+    input logic                       user_busy,
+    input logic                       results_held,
+    input logic                       done,
+    input scan_status_e               status,
+    input logic                       preempted,
+    input logic                       running,
 
     // cursors
     input logic [NUM_BANKS-1:0][LSECT_W-1:0] round_first,
     input logic [NUM_BANKS-1:0][LSECT_W-1:0] round_last,
     input logic [NUM_BANKS-1:0][LSECT_W-1:0] cursor,
     input logic [NUM_BANKS-1:0]              bank_done,
+    input logic [NUM_BANKS-1:0][RETRY_W-1:0] retry_count,
 
     // events and state
     input logic               round_done_event,
@@ -175,13 +179,83 @@ module cbr_patrol_chk
   assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && request_rise |->
                    !(cand_valid_q[req_bank] && cand_lsect_q[req_bank] == req_lsect) &&
                    !(repair_hold_q[req_bank] && repair_hold_lsect_q == req_lsect))
-  else $error("patrol request of a candidate or a sector under relocation");
+  else $error("patrol request of a candidate or a held sector");
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_cursor
     a_cursor_range :
     assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && enable && !bank_done[bank] |->
                      round_first[bank] <= cursor[bank] && cursor[bank] <= round_last[bank])
     else $error("patrol cursor of bank %0d outside its range", bank);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Holds after the first request
+  // ---------------------------------------------------------------------------
+  // A hold skips the cursor's sector only until its first request, and a
+  // candidate skips it whenever no scan of the bank is outstanding. The
+  // requests are tracked here from the port, apart from the design.
+  logic [NUM_BANKS-1:0][LSECT_W-1:0] cursor_q;
+  logic [NUM_BANKS-1:0]              bank_done_q;
+  logic [NUM_BANKS-1:0]              seen_q;
+  logic [NUM_BANKS-1:0]              moved;
+  logic [NUM_BANKS-1:0]              seen;
+  logic [NUM_BANKS-1:0]              own_outstanding;
+  logic [NUM_BANKS-1:0]              cand_match;
+  logic [NUM_BANKS-1:0]              held_match;
+  logic [NUM_BANKS-1:0]              resting;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_hold
+    assign moved[bank] = cursor[bank] != cursor_q[bank] || bank_done[bank] != bank_done_q[bank];
+    assign seen[bank] = seen_q[bank] && !moved[bank];
+    assign own_outstanding[bank] = (req_valid || running) && req_bank == BANK_W'(bank);
+    assign cand_match[bank] = cand_valid[bank] && cand_lsect[bank] == cursor[bank];
+    assign held_match[bank] = repair_hold[bank] && repair_hold_lsect == cursor[bank];
+    assign resting[bank] = rst_n_q && enable && !bank_done[bank] && !own_outstanding[bank];
+
+    always_ff @(posedge clk) begin
+      cursor_q[bank]    <= cursor[bank];
+      bank_done_q[bank] <= bank_done[bank];
+      if (!rst_n || !enable) begin
+        seen_q[bank] <= 1'b0;
+      end else begin
+        seen_q[bank] <= seen[bank] || (request_rise && req_bank == BANK_W'(bank));
+      end
+    end
+
+    a_candidate_skip :
+    assert property (@(posedge clk) disable iff (!rst_n) resting[bank] && cand_match[bank] |=>
+                     cursor[bank] != $past(
+        cursor[bank]
+    ) || bank_done[bank])
+    else $error("patrol cursor of bank %0d stayed on a candidate", bank);
+
+    a_first_hold_skip :
+    assert property (@(posedge clk) disable iff (!rst_n) resting[bank] && held_match[bank] &&
+                     !seen[bank] |=> cursor[bank] != $past(
+        cursor[bank]
+    ) || bank_done[bank])
+    else $error("patrol cursor of bank %0d stayed on a sector held before its request", bank);
+
+    a_hold_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) resting[bank] && held_match[bank] &&
+                     seen[bank] && !cand_match[bank] |=>
+                     cursor[bank] == $past(
+        cursor[bank]
+    ) && !bank_done[bank])
+    else $error("patrol skipped a held sector of bank %0d after its request", bank);
+
+    // a swap abort ends while the sector is still held
+    a_swap_retry :
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && !preempted && !abort &&
+                     enable && req_bank == BANK_W'(bank) && status == SCAN_ABORTED &&
+                     repair_hold[bank] && repair_hold_lsect == req_lsect &&
+                     retry_count[bank] < retries |=>
+                     !enable || (cursor[bank] == $past(
+        cursor[bank]
+    ) && !bank_done[bank] && retry_count[bank] == $past(
+        retry_count[bank]
+    ) + 1'b1))
+    else $error("patrol scan of bank %0d aborted by a swap was not a counted retry", bank);
   end
 
   a_request_cursor :
@@ -210,6 +284,7 @@ bind cbr_patrol cbr_patrol_chk u_cbr_patrol_chk (
     .enable           (enable),
     .start_now        (start_now),
     .idle_threshold   (idle_threshold),
+    .retries          (retries),
     .host_access      (host_access),
     .bank_ready       (bank_ready),
     .cand_valid       (cand_valid),
@@ -225,11 +300,14 @@ bind cbr_patrol cbr_patrol_chk u_cbr_patrol_chk (
     .user_busy        (scan.user_busy),
     .results_held     (scan.results_held),
     .done             (scan.done),
+    .status           (scan.status),
+    .preempted        (scan.preempted),
     .running          (running),
     .round_first      (round_first_cur),
     .round_last       (round_last_cur),
     .cursor           (cursor_cur),
     .bank_done        (bank_done_cur),
+    .retry_count      (retry_count_cur),
     .round_done_event (round_done_event),
     .rounds           (rounds),
     .active           (active),

@@ -203,6 +203,9 @@ module cbr_patrol
   logic               aborting;
   logic               outstanding;
   logic [ BANK_W-1:0] last_bank;
+  logic               issue_ready;
+  logic               issue;
+  logic [ BANK_W-1:0] issue_bank;
 
   assign outstanding = req_valid || running;
 
@@ -217,6 +220,9 @@ module cbr_patrol
   logic [NUM_BANKS-1:0]              range_empty;
   logic [NUM_BANKS-1:0]              new_range_empty;
   logic                              round_empty;
+  logic [NUM_BANKS-1:0]              requested;
+  logic [NUM_BANKS-1:0]              cand_match;
+  logic [NUM_BANKS-1:0]              held_match;
   logic [NUM_BANKS-1:0]              skip;
   logic [NUM_BANKS-1:0]              eligible;
   logic                              round_end;
@@ -232,11 +238,13 @@ module cbr_patrol
   logic [NUM_BANKS-1:0][LSECT_W-1:0] cursor_alt;
   logic [NUM_BANKS-1:0]              bank_done_alt;
   logic [NUM_BANKS-1:0][RETRY_W-1:0] retry_count_alt;
+  logic [NUM_BANKS-1:0]              requested_alt;
   logic [NUM_BANKS-1:0][LSECT_W-1:0] round_first_cur;
   logic [NUM_BANKS-1:0][LSECT_W-1:0] round_last_cur;
   logic [NUM_BANKS-1:0][LSECT_W-1:0] cursor_cur;
   logic [NUM_BANKS-1:0]              bank_done_cur;
   logic [NUM_BANKS-1:0][RETRY_W-1:0] retry_count_cur;
+  logic [NUM_BANKS-1:0]              requested_cur;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -251,19 +259,25 @@ module cbr_patrol
   assign cursor_cur = start_pending ? range_first : end_take ? cursor_alt : cursor;
   assign bank_done_cur = start_pending ? new_range_empty : end_take ? bank_done_alt : bank_done;
   assign retry_count_cur = start_pending ? '0 : end_take ? retry_count_alt : retry_count;
+  assign requested_cur = start_pending ? '0 : end_take ? requested_alt : requested;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     assign range_empty[bank] = round_first_cur[bank] > round_last_cur[bank];
     assign new_range_empty[bank] = range_first[bank] > range_last[bank];
 
-    // a sector with a request in flight is left to the end of its scan
+    assign cand_match[bank] = cand_valid[bank] && cand_lsect[bank] == cursor_cur[bank];
+    assign held_match[bank] = repair_hold[bank] && repair_hold_lsect == cursor_cur[bank];
+
+    // A hold skips the sector only until its first request. After that the
+    // request waits for the release, so an aborted scan is retried however
+    // long the hold outlasts the swap. A sector with a request in flight is
+    // left to the end of its scan.
     assign skip[bank] = enable && !bank_done_cur[bank] &&
                         !(outstanding && req_bank == BANK_W'(bank)) &&
-                        ((cand_valid[bank] && cand_lsect[bank] == cursor_cur[bank]) ||
-                         (repair_hold[bank] && repair_hold_lsect == cursor_cur[bank]));
+                        (cand_match[bank] || (held_match[bank] && !requested_cur[bank]));
 
-    assign eligible[bank] = enable && !bank_done_cur[bank] && !skip[bank] && bank_ready[bank] &&
-                            (start_now || idle_reached[bank]);
+    assign eligible[bank] = enable && !bank_done_cur[bank] && !skip[bank] && !held_match[bank] &&
+                            bank_ready[bank] && (start_now || idle_reached[bank]);
   end
 
   assign round_empty = &range_empty;
@@ -294,9 +308,12 @@ module cbr_patrol
   logic [NUM_BANKS-1:0][LSECT_W-1:0] cursor_skip;
   logic [NUM_BANKS-1:0]              bank_done_skip;
   logic [NUM_BANKS-1:0][RETRY_W-1:0] retry_count_skip;
+  logic [NUM_BANKS-1:0]              requested_skip;
   logic [NUM_BANKS-1:0][LSECT_W-1:0] cursor_end;
   logic [NUM_BANKS-1:0]              bank_done_end;
   logic [NUM_BANKS-1:0][RETRY_W-1:0] retry_count_end;
+  logic [NUM_BANKS-1:0]              requested_end;
+  logic [NUM_BANKS-1:0]              issued;
 
   assign end_kill = scan.preempted || disable_write;
   assign end_valid = scan.done && !aborting && enable;
@@ -308,6 +325,7 @@ module cbr_patrol
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_advance
     assign advance[bank] = skip[bank] || (end_advance && req_bank == BANK_W'(bank));
+    assign issued[bank]  = issue_ready && issue_bank == BANK_W'(bank);
   end
 
   // cursors after the skips alone, and after the skips and the end
@@ -315,9 +333,11 @@ module cbr_patrol
     cursor_skip      = cursor_cur;
     bank_done_skip   = bank_done_cur;
     retry_count_skip = retry_count_cur;
+    requested_skip   = requested_cur | issued;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       if (skip[bank]) begin
         retry_count_skip[bank] = '0;
+        requested_skip[bank]   = 1'b0;
         if (cursor_cur[bank] == round_last_cur[bank]) begin
           bank_done_skip[bank] = 1'b1;
         end else begin
@@ -329,9 +349,11 @@ module cbr_patrol
     cursor_end      = cursor_cur;
     bank_done_end   = bank_done_cur;
     retry_count_end = retry_count_cur;
+    requested_end   = requested_cur | issued;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       if (advance[bank]) begin
         retry_count_end[bank] = '0;
+        requested_end[bank]   = 1'b0;
         if (cursor_cur[bank] == round_last_cur[bank]) begin
           bank_done_end[bank] = 1'b1;
         end else begin
@@ -351,9 +373,11 @@ module cbr_patrol
       cursor          <= '0;
       bank_done       <= '1;
       retry_count     <= '0;
+      requested       <= '0;
       cursor_alt      <= '0;
       bank_done_alt   <= '1;
       retry_count_alt <= '0;
+      requested_alt   <= '0;
     end else begin
       end_take <= !end_kill;
       if (round_start) begin
@@ -361,18 +385,22 @@ module cbr_patrol
         round_last      <= range_last;
         cursor          <= range_first;
         retry_count     <= '0;
+        requested       <= '0;
         bank_done       <= new_range_empty;
         cursor_alt      <= range_first;
         retry_count_alt <= '0;
+        requested_alt   <= '0;
         bank_done_alt   <= new_range_empty;
       end else begin
         round_first     <= round_first_cur;
         round_last      <= round_last_cur;
         cursor          <= cursor_skip;
         retry_count     <= retry_count_skip;
+        requested       <= requested_skip;
         bank_done       <= bank_done_skip;
         cursor_alt      <= cursor_end;
         retry_count_alt <= retry_count_end;
+        requested_alt   <= requested_end;
         bank_done_alt   <= bank_done_end;
       end
     end
@@ -385,12 +413,9 @@ module cbr_patrol
   // and the skip compare see the outcome first. None either while the
   // results of a register scan are held, but skips go on. With both banks
   // ready the bank that did not have the last request goes first. The
-  // request fields are loaded also when a write that clears ENABLE cancels
-  // the issue, as they are used only with a request outstanding.
-  logic              issue_ready;
-  logic              issue;
-  logic [BANK_W-1:0] issue_bank;
-
+  // request fields and the requested flag are loaded also when a write that
+  // clears ENABLE cancels the issue. The fields are used only with a request
+  // outstanding, and the flag is cleared when ENABLE is set again.
   assign issue_ready = (|eligible) && !outstanding && !scan.user_busy && !scan.results_held &&
                        !scan.done && !round_start && !aborting;
   assign issue = issue_ready && !disable_write;
