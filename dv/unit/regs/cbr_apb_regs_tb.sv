@@ -3760,6 +3760,77 @@ module cbr_apb_regs_tb;
     write_reg(IRQ_RAW_OFFSET, '1);
   endtask
 
+  localparam logic [31:0] PATROL_RETRY_ON = PATROL_ON | (32'd2 << PATROL_CTRL_RETRIES_LSB);
+  localparam logic [31:0] PATROL_CURSOR_STATE = PATROL_STATUS_SECT_MASK |
+      PATROL_STATUS_BANK_MASK | PATROL_STATUS_SCANNING_MASK | PATROL_STATUS_ACTIVE_MASK |
+      PATROL_STATUS_RETRY_MASK;
+
+  task automatic test_patrol_hold_retry();
+    int count_before;
+
+    write_reg(REPAIR_CFG_OFFSET, 32'h0);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      write_reg(pe_reg(PE_CAND_OFFSET, bank), PE_CAND_VALID_MASK);
+    end
+    write_reg(PATROL_RANGE_OFFSET,
+              (32'd40 << PATROL_RANGE_FIRST_LSB) | (32'd41 << PATROL_RANGE_LAST_LSB));
+    write_reg(PATROL_RANGE_OFFSET + 12'(PATROL_RANGE_STEP),
+              (32'd1 << PATROL_RANGE_FIRST_LSB) | (32'd0 << PATROL_RANGE_LAST_LSB));
+    scan_cycles_value = SCAN_CYCLES;
+    scan_status_value = SCAN_OK;
+    scan_weak_value   = 1'b0;
+
+    // held when the cursor moves onto it: skipped
+    repair_hold_busy  = 1'b1;
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 40, REPAIR_COPY, 0) | REPAIR_CTRL_START_MASK);
+    wait_cycles(3);
+    check(repair_running === 1'b1 && repair.hold[0] === 1'b1, "relocation of sector 40 not held");
+    count_before = scan_commands;
+    write_reg(PATROL_CTRL_OFFSET, PATROL_RETRY_ON);
+    wait_cycles(8);
+    check(scan_commands == count_before + 1 && seen_scan_sect == 9'd41 && !seen_scan_phys,
+          "held sector 40 not skipped");
+    write_reg(PATROL_CTRL_OFFSET, 32'h0);
+    wait_engine_idle();
+    repair_hold_busy = 1'b0;
+    wait_repair_done();
+
+    // held during its scan: the aborted scan waits for the release, then retries counted
+    write_reg(PATROL_RANGE_OFFSET,
+              (32'd30 << PATROL_RANGE_FIRST_LSB) | (32'd30 << PATROL_RANGE_LAST_LSB));
+    scan_cycles_value = 3 * SCAN_CYCLES;
+    scan_status_value = SCAN_ABORTED;
+    count_before = scan_commands;
+    write_reg(PATROL_CTRL_OFFSET, PATROL_RETRY_ON);
+    wait_cycles(8);
+    check(scan_commands == count_before + 1 && scan_running === 1'b1 && seen_scan_sect == 9'd30,
+          "patrol scan of sector 30 not running");
+    repair_hold_busy = 1'b1;
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 30, REPAIR_COPY, 0) | REPAIR_CTRL_START_MASK);
+    wait_cycles(3);
+    check(repair_running === 1'b1 && repair.hold[0] === 1'b1, "relocation of sector 30 not held");
+    wait_engine_idle();
+    wait_cycles(5 * SCAN_CYCLES);
+    check(scan_commands == count_before + 1, "patrol scan of sector 30 while held");
+    expect_reg(PATROL_STATUS_OFFSET,
+               PATROL_STATUS_ACTIVE_MASK | (32'd1 << PATROL_STATUS_RETRY_LSB) | 32'd30,
+               PATROL_CURSOR_STATE);
+    scan_status_value = SCAN_OK;
+    repair_hold_busy  = 1'b0;
+    wait_repair_done();
+    wait_cycles(8);
+    check(scan_commands == count_before + 2 && seen_scan_sect == 9'd30 && !seen_scan_phys,
+          "no retry of sector 30 after the release");
+    expect_reg(PATROL_STATUS_OFFSET,
+               PATROL_STATUS_ACTIVE_MASK | PATROL_STATUS_SCANNING_MASK |
+               (32'd1 << PATROL_STATUS_RETRY_LSB) | 32'd30,
+               PATROL_CURSOR_STATE);
+
+    write_reg(PATROL_CTRL_OFFSET, 32'h0);
+    wait_engine_idle();
+    write_reg(IRQ_RAW_OFFSET, '1);
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -3901,6 +3972,7 @@ module cbr_apb_regs_tb;
     test_store();
     test_bridge_reset();
     if (patrol_built) test_scan_hold();
+    if (patrol_built) test_patrol_hold_retry();
     check(trim_code_writes[0] > 0 && trim_code_writes[1] > 0, $sformatf(
           "code register writes seen by the trim unit: APB %0d, bridge %0d",
           trim_code_writes[0],
