@@ -1216,8 +1216,25 @@ lasts. This applies to every case in which a hold meets a requested sector:
 While the patrol waits, the candidate check goes on, so a sector that has
 become the repair candidate of its bank before the hold ends is skipped. A
 request is made only in a cycle in which the sector is neither held nor the
-candidate of its bank. The retry count is shown in PATROL_STATUS.RETRY from
-the cycle after the aborted scan ends until the cursor moves.
+candidate of its bank. Scans of the other bank go on during the wait. The
+retry count of the bank is kept from the end of the aborted scan until the
+cursor moves, and PATROL_STATUS.RETRY shows it while PATROL_STATUS.BANK names
+that bank.
+
+Three cases of the wait have outcomes of their own:
+
+- When the hold ends in the cycle in which the sector becomes the repair
+  candidate of its bank, the sector is skipped. A candidate that appears
+  after the retry has been requested does not stop the scan.
+- A register scan start while the patrol waits is accepted, except a logical
+  scan of the held sector, which is refused (PSLVERR). The patrol then waits
+  for the register scan and the release of its results as well, with the
+  cursor and the retry count kept, and requests the retry once both the hold
+  and the results have been released.
+- Clearing ENABLE while the patrol waits aborts nothing, because no scan is
+  pending or running, and the sector is not retried. The next write that
+  sets ENABLE starts a new round at the first sectors with the retry counts
+  cleared.
 
 The patrol leaves BIST_STATUS.BUSY, BIST_STATUS.DONE and SCAN_DONE to register
 scans, and the end of a register scan holds its results for software. From

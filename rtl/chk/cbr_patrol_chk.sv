@@ -203,6 +203,8 @@ module cbr_patrol_chk
   logic [NUM_BANKS-1:0]              cand_match;
   logic [NUM_BANKS-1:0]              held_match;
   logic [NUM_BANKS-1:0]              resting;
+  logic [NUM_BANKS-1:0][RETRY_W-1:0] retry_count_q;
+  logic [NUM_BANKS-1:0]              own_done_q;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_hold
     assign moved[bank] = cursor[bank] != cursor_q[bank] || bank_done[bank] != bank_done_q[bank];
@@ -213,8 +215,10 @@ module cbr_patrol_chk
     assign resting[bank] = rst_n_q && enable && !bank_done[bank] && !own_outstanding[bank];
 
     always_ff @(posedge clk) begin
-      cursor_q[bank]    <= cursor[bank];
-      bank_done_q[bank] <= bank_done[bank];
+      cursor_q[bank]      <= cursor[bank];
+      bank_done_q[bank]   <= bank_done[bank];
+      retry_count_q[bank] <= retry_count[bank];
+      own_done_q[bank]    <= done && req_bank == BANK_W'(bank);
       if (!rst_n || !enable) begin
         seen_q[bank] <= 1'b0;
       end else begin
@@ -243,6 +247,12 @@ module cbr_patrol_chk
         cursor[bank]
     ) && !bank_done[bank])
     else $error("patrol skipped a held sector of bank %0d after its request", bank);
+
+    // the count changes only at an end of the bank's scan or a cursor move
+    a_retry_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && enable_q && !own_done_q[bank] &&
+                     !moved[bank] |-> retry_count[bank] == retry_count_q[bank])
+    else $error("patrol retry count of bank %0d changed while the cursor rested", bank);
 
     // a swap abort ends while the sector is still held
     a_swap_retry :
