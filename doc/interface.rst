@@ -733,8 +733,21 @@ Bits         Field
 A band field holds BOUND[7:0], TRIM_READ[4:0], TRIM_PV[4:0] and TRIM_EV[4:0]
 from its top down, with a zero in bit 0. The CRC is the zlib CRC-32 of
 section 10.1 over 28 bytes, sent most significant first. A trim word is
-accepted when its type and CRC match and its table passes the table rules
-of the trim unit.
+accepted when its type and CRC match, its table passes the table rules of the
+trim unit, and its third copy (lines 196 and 197) is not blank at the
+blank-check code of section 10.4.
+
+The copies are written in order, each with verify, so a third copy that is
+not blank means that the first two are complete and decide the vote. A reset
+in the first or second copy therefore leaves a word that is never accepted,
+while a vote of a complete, a torn and a blank copy could pass its CRC on one
+boot and fail on the next. A reset in the third copy leaves a word that is
+accepted on every boot once a cell of that copy has passed the blank-check
+code. A fainter tear of the third copy can read blank on one boot and not on
+the next, and the table in use can then differ between such boots, although
+it is whole on each of them. The erase-verify code is not used for this check
+because erased cells lie just below it and read noise could make a blank copy
+look written.
 
 10.4 Boot load
 --------------
@@ -743,8 +756,10 @@ After reset each bank loads its trim table and its records in the following
 order. The bank becomes ready at the end.
 
 1. Both trim areas are read at the nominal code without trims, sampled when
-   the reads start. The three copies of each area are corrected, voted bit by
-   bit and tested for acceptance, so a blank area is never accepted. The
+   the reads start, and the third copy of each area is read again at the
+   blank-check code taken from the same codes. The three copies of each area
+   are corrected, voted bit by bit and tested for acceptance (section 10.3),
+   so a blank area is never accepted. The
    accepted word with the newer sequence number gives the table, which is
    reported to the trim unit in one cycle (``load_valid``, with
    ``load_found`` and ``load_table``).
@@ -782,7 +797,10 @@ acceptance. A read that ends with an error status counts as not blank in the
 first pass and as unclean in the second. The accepted record in the highest
 slot of a sector is that sector's chosen record, whatever its sequence number.
 A slot is clean when its three copies decode without error and equal the voted
-record.
+record. A slot is whole when its three copies decode without an uncorrectable
+error and each equals the voted record after correction, so a copy with a
+corrected bit error is whole but not clean. Each copy of a whole slot then
+passes the CRC on its own.
 
 The chosen record of the active sector is written again when it is not clean,
 when a slot that is not blank lies above it, or when no record was accepted
@@ -837,13 +855,17 @@ slot in the other sector, ends the write with a record error and without a
 commit, and the old sector stays active. The table in use and the record are
 taken when the write starts and kept to its end.
 
-The erase is made only while the active sector holds a clean record of the
-current table, which is the chosen record when the boot found it clean, or any
+The erase is made only while the active sector holds a whole record of the
+current table, which is the chosen record when the boot found it whole, or any
 record committed since the boot, or while every slot of the active sector is
 blank, as on a blank part, because no record can then be lost. Otherwise the
-write ends at once with a record error, because a record with a torn copy may
-be accepted on one boot and rejected on the next, and the erase would remove
-the older records that stand in for it. A write that gave up a slot of the old sector before it compacts
+write ends at once with a record error, because a record with a torn or blank
+copy may be accepted on one boot and rejected on the next, and the erase would
+remove the older records that stand in for it. A whole record is accepted on
+every boot, since at most one of its copies can be torn and the other two are
+complete. Cell drift that leaves one corrected bit in a copy of the newest
+record therefore does not stop the compaction, and the boot rewrite of such a
+record in a full sector is a compaction that ends without a record error. A write that gave up a slot of the old sector before it compacts
 takes the current sequence number plus two, since the abandoned slot can still
 be read with the number plus one.
 
@@ -865,7 +887,7 @@ test mode) is a compaction of the current state. The trim area of the other
 sector receives the table in use, and slot 0 receives the current spare table
 with the next sequence number, whatever the command's table holds. It commits,
 ends and fails as a compacting record write does, including the record error
-when the active sector holds no clean record of the current table and has a
+when the active sector holds no whole record of the current table and has a
 slot that is not blank. The register
 block refuses a store when the bank has no table in use, when that table fails
 the table rules, when the store is busy and when the bank is not ready.
@@ -882,10 +904,15 @@ Reset during                      Active sector   Mapping after the next boot
 ================================  ==============  ====================================================
 copy 0 of an appended record      old             old, the slot fails the vote or reads blank
 copy 1 or copy 2, appended        old             old or new, made final by the boot rewrite
+copy 1 or copy 2, appended in     old             old or new. The rewrite compacts when the chosen
+the last slot                                     record is whole, otherwise the bank becomes ready
+                                                  with the chosen table and the record error
 CAM swap after the commit         old             new
 compaction erase                  old             old
-compaction trim area              old             old, and an accepted trim word in the other
-                                                  sector is loaded
+compaction trim area, copy 0      old             old, and the old trim table is loaded
+or copy 1
+compaction trim area, copy 2      old             old, and the new trim word is loaded when its
+                                                  third copy is not blank, otherwise the old one
 copy 0 of the compaction record   old             old, the other sector is erased at boot
 copy 1 of the compaction record   old or new      old with the other sector erased at boot, or
                                                   new with the record rewritten into slot 1
@@ -894,9 +921,9 @@ CAM swap after a compaction       new             new
 ================================  ==============  ====================================================
 
 A store follows the compaction rows with its own table in the trim area. When
-a store is cut after two or more copies of its trim area are written, the next
-boot loads the stored trim table even though its record did not commit,
-because the trim areas are read before the logs. When the cut also left slot 0
+a store is cut in the third copy of its trim area or later, the next boot
+loads the stored trim table even though its record did not commit, because
+the trim areas are read before the logs. When the cut also left slot 0
 of the other sector written without an accepted record, that boot erases the
 sector, so later boots load the older trim table again.
 
