@@ -4,7 +4,7 @@
 
 const
   NSLOTS:        2;
-  MAXSEQ:        12;
+  MAXSEQ:        15;
   MAXTAB:        6;
   POWER_LOSSES:  2;
   WRITES:        3;
@@ -12,6 +12,8 @@ const
   COPY_FAILS:    1;
   ERASE_FAILS:   1;
   START_FULL:    1;
+  DRIFTS:        1;
+  TRIM_TEARS:    1;
 
   -- Protocol switches. The values below are the rules the model signs off;
   -- run.sh flips each one to show that the checks catch its absence.
@@ -21,7 +23,10 @@ const
   ERASE_OTHER:     1;
   SKIP_SEQ:        1;
   TIE_BY_FIRST:    1;
-  STABLE_ERASE:    1;
+  -- 0 clean chosen record, 1 any accepted record, 2 three whole copies
+  STABLE_RULE:     2;
+  -- take a trim word only when its third copy is not blank
+  TRIM_THIRD:      1;
 
 type
   sect_t:         0..1;
@@ -32,10 +37,12 @@ type
   tab_t:          0..MAXTAB;
   outcome_t:      0..2;
   budget_t:       0..3;
+  trim_t:         0..2;
 
-  copy_state_t:  enum {BLANK, FAINT, PARTIAL, GOOD};
-  store_state_t: enum {ST_SCAN, ST_DECIDE, ST_CLEAR, ST_WRITE, ST_ERASE, ST_CHECK, ST_PULSE,
-                       ST_IDLE};
+  -- DRIFT is a good copy with one cell drifted, which reads corrected or clean
+  copy_state_t:  enum {BLANK, FAINT, PARTIAL, GOOD, DRIFT};
+  store_state_t: enum {ST_TRIM, ST_SCAN, ST_DECIDE, ST_CLEAR, ST_WRITE, ST_ERASE, ST_TRIM_PULSE,
+                       ST_CHECK, ST_PULSE, ST_IDLE};
 
 var
   -- ---------------------------------------------------------------------------
@@ -44,6 +51,11 @@ var
   copies:  array[sect_t] of array[slot_t] of array[copy_t] of copy_state_t;
   rec_tab: array[sect_t] of array[slot_t] of tab_t;
   rec_seq: array[sect_t] of array[slot_t] of seq_t;
+
+  -- trim area of each sector: copies, table (0 none) and number
+  trim_copies: array[sect_t] of array[copy_t] of copy_state_t;
+  trim_tab:    array[sect_t] of trim_t;
+  trim_seq:    array[sect_t] of seq_t;
 
   -- ---------------------------------------------------------------------------
   -- Ghost state and budgets
@@ -57,6 +69,13 @@ var
   stores_left:   budget_t;
   fails_left:    budget_t;
   erase_fails:   budget_t;
+  drifts_left:   budget_t;
+  tears_left:    budget_t;
+
+  -- trim table of the last boot, and whether a trim area changed since
+  trim_prev:       trim_t;
+  trim_prev_valid: boolean;
+  trim_touched:    boolean;
 
   -- ---------------------------------------------------------------------------
   -- Record store
@@ -68,6 +87,10 @@ var
   table_seq:   seq_t;
   active:      sect_t;
   next_slot:   slot_or_none_t;
+  use_trim:    trim_t;
+  trim_sect:   sect_t;
+  trim_found:  array[sect_t] of boolean;
+  chosen_whole: boolean;
 
   scan_sect:   sect_t;
   scan_slot:   slot_t;
@@ -76,6 +99,7 @@ var
   scan_clean:  array[sect_t] of boolean;
   scan_first:  array[sect_t] of slot_or_none_t;
   scan_zero:   array[sect_t] of boolean;
+  scan_whole:  array[sect_t] of boolean;
 
   rewrite_due:  boolean;
   clear_due:    boolean;
@@ -89,6 +113,7 @@ var
   write_seq:    seq_t;
   write_boot:   boolean;
   write_pulsed: boolean;
+  write_trim:   trim_t;
   abandoned:    boolean;
 
 -- =============================================================================
@@ -97,7 +122,11 @@ var
 
 procedure start_boot();
 begin
-  store     := ST_SCAN;
+  store     := ST_TRIM;
+  trim_sect := 0;
+  for s: sect_t do
+    trim_found[s] := false;
+  end;
   ready     := false;
   rec_error := false;
   scan_sect := 0;
@@ -108,7 +137,10 @@ begin
     scan_clean[s]  := true;
     scan_first[s]  := NSLOTS;
     scan_zero[s]   := false;
+    scan_whole[s]  := false;
   end;
+  undefine use_trim;
+  undefine chosen_whole;
   undefine table;
   undefine table_seq;
   undefine active;
@@ -125,6 +157,7 @@ begin
   undefine write_seq;
   undefine write_boot;
   undefine write_pulsed;
+  undefine write_trim;
   abandoned := false;
 end;
 
@@ -139,6 +172,7 @@ begin
   undefine write_seq;
   undefine write_boot;
   undefine write_pulsed;
+  undefine write_trim;
 end;
 
 -- the boot goes on after a clear or a rewrite, or the command ends
@@ -188,12 +222,17 @@ begin
   return a > b;
 end;
 
+function whole(state: copy_state_t): boolean;
+begin
+  return state = GOOD | state = DRIFT;
+end;
+
 function good_copies(s: sect_t; k: slot_t): 0..3;
 var count: 0..3;
 begin
   count := 0;
   for c: copy_t do
-    if copies[s][k][c] = GOOD then count := count + 1; end;
+    if whole(copies[s][k][c]) then count := count + 1; end;
   end;
   return count;
 end;
@@ -214,6 +253,18 @@ begin
       undefine rec_seq[s][k];
     end;
   end;
+  for c: copy_t do
+    if final then
+      trim_copies[s][c] := BLANK;
+    elsif trim_copies[s][c] != BLANK then
+      trim_copies[s][c] := PARTIAL;
+    end;
+  end;
+  if final then
+    trim_tab[s] := 0;
+    undefine trim_seq[s];
+  end;
+  trim_touched := true;
 end;
 
 -- =============================================================================
@@ -230,6 +281,11 @@ begin
       undefine rec_tab[s][k];
       undefine rec_seq[s][k];
     end;
+    for c: copy_t do
+      trim_copies[s][c] := BLANK;
+    end;
+    trim_tab[s] := 0;
+    undefine trim_seq[s];
   end;
   durable := 0;
   if START_FULL = 1 then
@@ -240,6 +296,11 @@ begin
       rec_tab[0][k] := k + 1;
       rec_seq[0][k] := k + 1;
     end;
+    for c: copy_t do
+      trim_copies[0][c] := GOOD;
+    end;
+    trim_tab[0] := 1;
+    trim_seq[0] := 1;
     durable := NSLOTS;
   end;
   fresh         := durable + 1;
@@ -250,6 +311,11 @@ begin
   stores_left   := STORES;
   fails_left    := COPY_FAILS;
   erase_fails   := ERASE_FAILS;
+  drifts_left   := DRIFTS;
+  tears_left    := TRIM_TEARS;
+  trim_prev_valid := false;
+  trim_touched    := false;
+  undefine trim_prev;
   start_boot();
 end;
 
@@ -266,17 +332,118 @@ begin
 end;
 
 -- =============================================================================
+-- Cell drift of a committed copy
+-- =============================================================================
+
+-- Drift is placed at the start of a boot, which is the only time the store
+-- reads committed copies.
+ruleset s: sect_t; k: slot_t; c: copy_t do
+rule "record copy drifts"
+  drifts_left > 0 & copies[s][k][c] = GOOD & store = ST_TRIM & trim_sect = 0
+==>
+begin
+  drifts_left := drifts_left - 1;
+  copies[s][k][c] := DRIFT;
+end;
+end;
+
+-- One drifted cell is corrected in every read, so the trim vote does not see it.
+ruleset s: sect_t; c: copy_t do
+rule "trim copy drifts"
+  drifts_left > 0 & trim_copies[s][c] = GOOD & store = ST_TRIM & trim_sect = 0
+==>
+begin
+  drifts_left := drifts_left - 1;
+  trim_copies[s][c] := DRIFT;
+end;
+end;
+
+-- =============================================================================
+-- Boot load of the trim areas
+-- =============================================================================
+
+-- A copy reads as its word (right) or not. FAINT cells read 1 at nominal, so
+-- such a copy votes like a blank one. The third copy is also read for blank.
+function trim_right_ok(state: copy_state_t; right: boolean): boolean;
+begin
+  switch state
+  case BLANK:   return !right;
+  case FAINT:   return !right;
+  case PARTIAL: return true;
+  else          return right;
+  endswitch;
+end;
+
+function trim_written_ok(state: copy_state_t; written: boolean): boolean;
+begin
+  switch state
+  case BLANK:   return !written;
+  case FAINT:   return true;
+  else          return written;
+  endswitch;
+end;
+
+ruleset r0: boolean; r1: boolean; r2: boolean; written: boolean do
+rule "boot trim area"
+  store = ST_TRIM
+  & trim_right_ok(trim_copies[trim_sect][0], r0)
+  & trim_right_ok(trim_copies[trim_sect][1], r1)
+  & trim_right_ok(trim_copies[trim_sect][2], r2)
+  & trim_written_ok(trim_copies[trim_sect][2], written)
+==>
+var
+  right: 0..3;
+  pick:  sect_t;
+  loaded: trim_t;
+begin
+  right := 0;
+  if r0 then right := right + 1; end;
+  if r1 then right := right + 1; end;
+  if r2 then right := right + 1; end;
+  trim_found[trim_sect] := right >= 2 & (written | TRIM_THIRD = 0);
+  if trim_sect = 0 then
+    trim_sect := 1;
+  else
+    pick := 0;
+    if trim_found[1] & (!trim_found[0] | newer(trim_seq[1], trim_seq[0])) then
+      pick := 1;
+    end;
+    if trim_found[pick] then
+      loaded := trim_tab[pick];
+    else
+      loaded := 0;
+    end;
+
+    -- A third copy torn within read noise of the blank check is left out of
+    -- the settled choice, and the documents list it.
+    assert !trim_prev_valid | trim_touched | loaded = trim_prev
+           | exists s: sect_t do trim_copies[s][2] = FAINT end
+      "a boot loads the trim table of the boot before unless a trim area changed";
+
+    trim_prev       := loaded;
+    trim_prev_valid := true;
+    trim_touched    := false;
+    use_trim        := loaded;
+    undefine trim_sect;
+    store := ST_SCAN;
+  end;
+end;
+end;
+
+-- =============================================================================
 -- Boot load of both logs
 -- =============================================================================
 
 -- Outcome per copy: FAINT 0 blank, 1 not blank at the blank-check code;
--- PARTIAL 0 clean record, 1 record after correction, 2 unreadable.
+-- PARTIAL 0 clean record, 1 record after correction, 2 unreadable; DRIFT 0
+-- clean, 1 corrected.
 function outcome_ok(state: copy_state_t; o: outcome_t): boolean;
 begin
   switch state
   case BLANK:   return o = 0;
   case FAINT:   return o < 2;
   case PARTIAL: return true;
+  case DRIFT:   return o < 2;
   else          return o = 0;
   endswitch;
 end;
@@ -293,28 +460,36 @@ var
   blank:   boolean;
   votes:   0..3;
   clean:   boolean;
+  intact:  boolean;
 begin
   outcome[0] := o0;
   outcome[1] := o1;
   outcome[2] := o2;
   blank := true;
-  votes := 0;
-  clean := true;
+  votes  := 0;
+  clean  := true;
+  intact := true;
   for c: copy_t do
     switch copies[scan_sect][scan_slot][c]
     case BLANK:
-      clean := false;
+      clean  := false;
+      intact := false;
     case FAINT:
       if outcome[c] = 1 then blank := false; end;
-      clean := false;
+      clean  := false;
+      intact := false;
     case PARTIAL:
       blank := false;
       if outcome[c] = 0 then votes := votes + 1; end;
       if outcome[c] = 1 then votes := votes + 1; clean := false; end;
-      if outcome[c] = 2 then clean := false; end;
+      if outcome[c] = 2 then clean := false; intact := false; end;
     case GOOD:
       blank := false;
       votes := votes + 1;
+    case DRIFT:
+      blank := false;
+      votes := votes + 1;
+      if outcome[c] = 1 then clean := false; end;
     endswitch;
   end;
 
@@ -326,6 +501,7 @@ begin
     if votes >= 2 then
       scan_chosen[scan_sect] := scan_slot;
       scan_clean[scan_sect]  := clean;
+      scan_whole[scan_sect]  := intact;
       if scan_first[scan_sect] = NSLOTS then
         scan_first[scan_sect] := scan_slot;
       end;
@@ -404,7 +580,16 @@ begin
     next_slot := 0;
   end;
   full      := next_slot = NSLOTS;
-  stable    := top = NSLOTS | (chosen < NSLOTS & scan_clean[pick]) | STABLE_ERASE = 0;
+  -- erase rule of a compaction, by STABLE_RULE
+  switch STABLE_RULE
+  case 0:
+    stable := top = NSLOTS | (chosen < NSLOTS & scan_clean[pick]);
+  case 1:
+    stable := true;
+  else
+    stable := top = NSLOTS | (chosen < NSLOTS & scan_whole[pick]);
+  endswitch;
+  chosen_whole := chosen < NSLOTS & good_copies(pick, chosen) = 3;
   clear_due := CLEAR_AT_BOOT = 1 & scan_zero[other] & scan_chosen[other] = NSLOTS;
 
   for s: sect_t do
@@ -413,6 +598,7 @@ begin
     scan_clean[s]  := true;
     scan_first[s]  := NSLOTS;
     scan_zero[s]   := false;
+    scan_whole[s]  := false;
   end;
 
   write_boot   := true;
@@ -455,6 +641,8 @@ rule "store"
 begin
   stores_left   := stores_left - 1;
   write_tab     := table;
+  write_trim    := 2;
+  use_trim      := 2;
   pending_valid := true;
   pending       := table;
   write_seq     := table_seq + 1;
@@ -476,10 +664,15 @@ begin
   if write_slot < NSLOTS then
     write_copy := 0;
     store      := ST_CHECK;
-  elsif compacting | !stable then
+  elsif compacting then
+    write_error();
+  elsif !stable then
+    assert !chosen_whole
+      "a compaction is refused only when the chosen record has a torn or blank copy";
     write_error();
   else
     compacting := true;
+    write_trim := use_trim;
     -- A boot rewrite or a write that gave up a slot leaves a record with the
     -- same number behind, so it skips that number.
     if (write_boot | abandoned) & SKIP_SEQ = 1 then
@@ -511,11 +704,48 @@ begin
   if clearing then
     clearing := false;
     start_rewrite();
+  elsif write_trim != 0 then
+    write_copy := 0;
+    store      := ST_TRIM_PULSE;
   else
     write_slot := 0;
     write_copy := 0;
     store      := ST_CHECK;
   end;
+end;
+
+-- Trim area copies in order, each line a program with verify. Outcome 0
+-- faint, 1 partial, 2 verified. A tear stays only when a power loss follows.
+ruleset outcome: outcome_t do
+rule "trim copy pulse"
+  store = ST_TRIM_PULSE & (outcome = 2 | tears_left > 0)
+==>
+begin
+  trim_touched := true;
+  if write_copy = 0 & trim_copies[write_sect][0] = BLANK then
+    trim_tab[write_sect] := write_trim;
+    trim_seq[write_sect] := write_seq;
+  end;
+  switch outcome
+  case 0:
+    tears_left := tears_left - 1;
+    if trim_copies[write_sect][write_copy] = BLANK then
+      trim_copies[write_sect][write_copy] := FAINT;
+    end;
+  case 1:
+    tears_left := tears_left - 1;
+    trim_copies[write_sect][write_copy] := PARTIAL;
+  case 2:
+    trim_copies[write_sect][write_copy] := GOOD;
+    if write_copy = 2 then
+      write_slot := 0;
+      write_copy := 0;
+      store      := ST_CHECK;
+    else
+      write_copy := write_copy + 1;
+    end;
+  endswitch;
+end;
 end;
 
 rule "erase exhausted"

@@ -13,7 +13,9 @@ module cbr_record_store_chk
     input bank_op_e rd_req_op,
     input maddr_t   rd_req_addr,
     input ref_t     rd_req_ref,
-    input logic     rd_rsp_valid,
+    input logic      rd_rsp_valid,
+    input bank_rsp_e rd_rsp_status,
+    input codeword_t rd_rsp_voted,
 
     input logic       pe_cmd_valid,
     input logic       pe_cmd_ready,
@@ -45,7 +47,12 @@ module cbr_record_store_chk
     input logic            active,
     input logic            choosing,
     input logic            boot_stable,
-    input logic            clearing
+    input logic            clearing,
+
+    input logic trim_start,
+    input logic trim_done,
+    input logic trim_found,
+    input ref_t blank_code
 );
 
   localparam int unsigned LOG_LINES = LOG_SLOTS * RECORD_COPIES;
@@ -194,6 +201,40 @@ module cbr_record_store_chk
   else $error("next slot out of range");
 
   // ---------------------------------------------------------------------------
+  // Trim word taken only with its third copy started
+  // ---------------------------------------------------------------------------
+  localparam int unsigned THIRD_FIRST = TRIM_AREA_LINE + (RECORD_COPIES - 1) * TRIM_AREA_LINES;
+  localparam int unsigned PENDING_MAX = 32;
+
+  logic pending_blank[$];
+  logic third_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_blank.delete();
+      third_seen <= 1'b0;
+    end else begin
+      if (rd_req_valid && rd_req_ready)
+        pending_blank.push_back(rd_req_ref == blank_code &&
+                                rd_req_addr.line >= LINE_W'(THIRD_FIRST) &&
+                                rd_req_addr.line < LINE_W'(AREA_END));
+      if (rd_rsp_valid && pending_blank.size() > 0) begin
+        if (pending_blank.pop_front() && !((&rd_rsp_voted) && rd_rsp_status == RSP_OK))
+          third_seen <= 1'b1;
+      end
+      if (trim_start) third_seen <= 1'b0;
+    end
+  end
+
+  a_trim_found_third_written :
+  assert property (@(posedge clk) disable iff (!rst_n) trim_done && trim_found |-> third_seen)
+  else $error("trim word taken with its third copy blank at the blank-check code");
+
+  a_trim_pending_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_blank.size() <= PENDING_MAX)
+  else $error("read responses lost by the record store");
+
+  // ---------------------------------------------------------------------------
   // Active sector
   // ---------------------------------------------------------------------------
   a_erase_inactive_only :
@@ -206,7 +247,7 @@ module cbr_record_store_chk
   a_compaction_erase_allowed :
   assert property (@(posedge clk) disable iff (!rst_n)
       pe_cmd_valid && pe_cmd_op == PE_ERASE && !clearing |-> erase_allowed)
-  else $error("compaction erase without a clean record or a blank active sector");
+  else $error("compaction erase without a whole record or a blank active sector");
 
   a_trim_write_inactive_only :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -316,6 +357,8 @@ bind cbr_record_store cbr_record_store_chk u_record_store_chk (
     .rd_req_addr       (rd.req_addr),
     .rd_req_ref        (rd.req_ref),
     .rd_rsp_valid      (rd.rsp_valid),
+    .rd_rsp_status     (rd.rsp_status),
+    .rd_rsp_voted      (rd.rsp_voted),
     .pe_cmd_valid      (pe.cmd_valid),
     .pe_cmd_ready      (pe.cmd_ready),
     .pe_cmd_op         (pe.cmd_op),
@@ -342,6 +385,10 @@ bind cbr_record_store cbr_record_store_chk u_record_store_chk (
     .next_slot         (rec_regs.next_slot),
     .active            (rec_regs.active),
     .choosing          (state_q == ST_CHOOSE),
-    .boot_stable       (!any_nonblank_q[pick] || (best_valid_q[pick] && best_clean_q[pick])),
-    .clearing          (state_q == ST_CLEAR_START || state_q == ST_CLEAR_WAIT)
+    .boot_stable       (!any_nonblank_q[pick] || (best_valid_q[pick] && best_whole_q[pick])),
+    .clearing          (state_q == ST_CLEAR_START || state_q == ST_CLEAR_WAIT),
+    .trim_start        (trim_scan_start),
+    .trim_done         (trim_scan_done),
+    .trim_found        (trim_scan_found),
+    .blank_code        (blank_q)
 );

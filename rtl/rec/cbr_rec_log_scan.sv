@@ -42,6 +42,7 @@ module cbr_rec_log_scan
     output logic                      best_valid,
     output logic         [SLOT_W-1:0] best_slot,
     output logic                      best_clean,
+    output logic                      best_whole,
     output spare_table_t              best_table,
     output logic         [ SEQ_W-1:0] best_seq,
     output logic         [ SEQ_W-1:0] first_seq
@@ -90,12 +91,14 @@ module cbr_rec_log_scan
 
   line_t   [RECORD_COPIES-1:0] copy_data_q;
   logic    [RECORD_COPIES-1:0] copy_error_q;
+  logic    [RECORD_COPIES-1:0] copy_fault_q;
   logic                        vote_valid_q;
   logic    [       SLOT_W-1:0] vote_slot_q;
   logic                        check_valid_q;
   logic    [       SLOT_W-1:0] check_slot_q;
   record_t                     check_record_q;
   logic                        check_clean_q;
+  logic                        check_whole_q;
 
   // ---------------------------------------------------------------------------
   // Read requests
@@ -127,12 +130,17 @@ module cbr_rec_log_scan
   // ---------------------------------------------------------------------------
   line_t voted;
   logic  vote_clean;
+  logic  vote_whole;
   logic  accept;
 
   assign voted = (copy_data_q[0] & copy_data_q[1]) | (copy_data_q[0] & copy_data_q[2]) |
                  (copy_data_q[1] & copy_data_q[2]);
 
   assign vote_clean = !(|copy_error_q) && (copy_data_q[0] == copy_data_q[1]) &&
+                      (copy_data_q[0] == copy_data_q[2]);
+
+  // a corrected bit leaves a copy whole
+  assign vote_whole = !(|copy_fault_q) && (copy_data_q[0] == copy_data_q[1]) &&
                       (copy_data_q[0] == copy_data_q[2]);
 
   assign accept = check_valid_q && crc_out_valid && (check_record_q.rtype == RECORD_TYPE) &&
@@ -159,16 +167,19 @@ module cbr_rec_log_scan
       slot_nonblank_q <= 1'b0;
       nonblank_q      <= '0;
       copy_error_q    <= '0;
+      copy_fault_q    <= '0;
       vote_valid_q    <= 1'b0;
       vote_slot_q     <= '0;
       check_valid_q   <= 1'b0;
       check_slot_q    <= '0;
       check_clean_q   <= 1'b0;
+      check_whole_q   <= 1'b0;
       any_nonblank    <= 1'b0;
       top_nonblank    <= '0;
       best_valid      <= 1'b0;
       best_slot       <= '0;
       best_clean      <= 1'b0;
+      best_whole      <= 1'b0;
       best_table      <= '0;
       best_seq        <= '0;
       first_seq       <= '0;
@@ -179,6 +190,7 @@ module cbr_rec_log_scan
       check_valid_q <= vote_valid_q;
       check_slot_q  <= vote_slot_q;
       check_clean_q <= vote_clean;
+      check_whole_q <= vote_whole;
 
       // issue side of both passes
       if (rd_fire) begin
@@ -197,6 +209,7 @@ module cbr_rec_log_scan
         best_valid <= 1'b1;
         best_slot  <= check_slot_q;
         best_clean <= check_clean_q;
+        best_whole <= check_whole_q;
         best_table <= check_record_q.table_;
         best_seq   <= check_record_q.seq;
       end
@@ -216,6 +229,7 @@ module cbr_rec_log_scan
             best_valid      <= 1'b0;
             best_slot       <= '0;
             best_clean      <= 1'b0;
+            best_whole      <= 1'b0;
             best_table      <= '0;
             best_seq        <= '0;
             first_seq       <= '0;
@@ -256,6 +270,7 @@ module cbr_rec_log_scan
         SC_READ: begin
           if (rsp_valid) begin
             copy_error_q[resp_copy_q] <= rsp_single || rsp_double || (rsp_status != RSP_OK);
+            copy_fault_q[resp_copy_q] <= rsp_double || (rsp_status != RSP_OK);
             if (resp_last_copy) begin
               resp_copy_q  <= '0;
               vote_valid_q <= 1'b1;

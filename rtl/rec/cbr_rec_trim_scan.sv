@@ -14,11 +14,14 @@ module cbr_rec_trim_scan
     output logic done,
 
     // bank reads
-    output logic   req_valid,
-    input  logic   req_ready,
-    output maddr_t req_addr,
-    input  logic   rsp_valid,
-    input  line_t  rsp_data,
+    output logic      req_valid,
+    input  logic      req_ready,
+    output maddr_t    req_addr,
+    output logic      req_blank,
+    input  logic      rsp_valid,
+    input  bank_rsp_e rsp_status,
+    input  codeword_t rsp_voted,
+    input  line_t     rsp_data,
 
     // shared trim CRC
     output logic                         crc_valid,
@@ -36,8 +39,10 @@ module cbr_rec_trim_scan
   // Constants and types
   // ---------------------------------------------------------------------------
   localparam int unsigned AREA_LINES = RECORD_COPIES * TRIM_AREA_LINES;
-  localparam int unsigned INDEX_W = 3;
-  localparam logic [INDEX_W-1:0] INDEX_LAST = INDEX_W'(AREA_LINES - 1);
+  localparam int unsigned THIRD_LINE = (RECORD_COPIES - 1) * TRIM_AREA_LINES;
+  localparam int unsigned INDEX_W = 4;
+  localparam logic [INDEX_W-1:0] INDEX_BLANK = INDEX_W'(AREA_LINES);
+  localparam logic [INDEX_W-1:0] INDEX_LAST = INDEX_W'(AREA_LINES + TRIM_AREA_LINES - 1);
   localparam int unsigned ENTRY_W = $bits(trim_entry_t);
 
   typedef logic [TRIM_WORD_W-1:0] word_t;
@@ -69,13 +74,26 @@ module cbr_rec_trim_scan
   word_t                       voted_q;
   logic                        type_ok_q;
   logic                        table_ok_q;
+  logic                        third_written_q;
 
   // ---------------------------------------------------------------------------
-  // Read requests, lines in address order
+  // Read requests, lines in address order, then the third copy again
   // ---------------------------------------------------------------------------
-  assign req_valid      = (state_q == TS_READ) && (issue_q <= INDEX_LAST);
+  // The last two reads check the third copy for blank, because a word is
+  // taken only once that copy has been started and the first two are whole.
+  logic                        issue_blank;
+  logic                        resp_blank;
+  logic                        line_blank;
+
+  assign issue_blank = (issue_q >= INDEX_BLANK);
+  assign resp_blank = (resp_q >= INDEX_BLANK);
+  assign line_blank = (&rsp_voted) && (rsp_status == RSP_OK);
+  assign req_valid = (state_q == TS_READ) && (issue_q <= INDEX_LAST);
+  assign req_blank = issue_blank;
   assign req_addr.psect = PSECT_W'(PSECT_INFO_BASE) + PSECT_W'(sector_q);
-  assign req_addr.line  = LINE_W'(TRIM_AREA_LINE) + LINE_W'(issue_q);
+  assign req_addr.line  = issue_blank ?
+      LINE_W'(TRIM_AREA_LINE + THIRD_LINE) + LINE_W'(issue_q - INDEX_BLANK) :
+      LINE_W'(TRIM_AREA_LINE) + LINE_W'(issue_q);
 
   // ---------------------------------------------------------------------------
   // Vote of the three words, first line on top
@@ -100,16 +118,17 @@ module cbr_rec_trim_scan
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q    <= TS_IDLE;
-      sector_q   <= 1'b0;
-      issue_q    <= '0;
-      resp_q     <= '0;
-      type_ok_q  <= 1'b0;
-      table_ok_q <= 1'b0;
-      found      <= 1'b0;
-      seq        <= '0;
-      table_     <= '0;
-      done       <= 1'b0;
+      state_q         <= TS_IDLE;
+      sector_q        <= 1'b0;
+      issue_q         <= '0;
+      resp_q          <= '0;
+      type_ok_q       <= 1'b0;
+      table_ok_q      <= 1'b0;
+      third_written_q <= 1'b0;
+      found           <= 1'b0;
+      seq             <= '0;
+      table_          <= '0;
+      done            <= 1'b0;
     end else begin
       done <= 1'b0;
 
@@ -118,19 +137,21 @@ module cbr_rec_trim_scan
       unique case (state_q)
         TS_IDLE: begin
           if (start) begin
-            sector_q <= sector;
-            issue_q  <= '0;
-            resp_q   <= '0;
-            found    <= 1'b0;
-            seq      <= '0;
-            table_   <= '0;
-            state_q  <= TS_READ;
+            sector_q        <= sector;
+            issue_q         <= '0;
+            resp_q          <= '0;
+            third_written_q <= 1'b0;
+            found           <= 1'b0;
+            seq             <= '0;
+            table_          <= '0;
+            state_q         <= TS_READ;
           end
         end
 
         TS_READ: begin
           if (rsp_valid) begin
             resp_q <= resp_q + 1'b1;
+            if (resp_blank && !line_blank) third_written_q <= 1'b1;
             if (resp_q == INDEX_LAST) state_q <= TS_VOTE;
           end
         end
@@ -148,10 +169,10 @@ module cbr_rec_trim_scan
 
         TS_CRC_WAIT: begin
           if (crc_out_valid) begin
-            found   <= type_ok_q && table_ok_q && (crc_out == voted_q[CRC_W-1:0]);
-            seq     <= voted_q[TRIM_WORD_W-5-:SEQ_W];
-            table_  <= word_table(voted_q);
-            done    <= 1'b1;
+            found <= type_ok_q && table_ok_q && third_written_q && (crc_out == voted_q[CRC_W-1:0]);
+            seq <= voted_q[TRIM_WORD_W-5-:SEQ_W];
+            table_ <= word_table(voted_q);
+            done <= 1'b1;
             state_q <= TS_IDLE;
           end
         end
@@ -164,7 +185,7 @@ module cbr_rec_trim_scan
   // Line data and vote, used only under the pass state. A line read with an
   // error votes with its data as returned, as a record copy does.
   always_ff @(posedge clk) begin
-    if (state_q == TS_READ && rsp_valid) lines_q[resp_q] <= rsp_data;
+    if (state_q == TS_READ && rsp_valid && !resp_blank) lines_q[resp_q] <= rsp_data;
     if (state_q == TS_VOTE) voted_q <= voted;
   end
 

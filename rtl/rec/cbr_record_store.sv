@@ -88,6 +88,7 @@ module cbr_record_store
   logic         [      SECTORS-1:0]             best_valid_q;
   logic         [      SECTORS-1:0][SLOT_W-1:0] best_slot_q;
   logic         [      SECTORS-1:0]             best_clean_q;
+  logic         [      SECTORS-1:0]             best_whole_q;
   spare_table_t [      SECTORS-1:0]             best_table_q;
   logic         [      SECTORS-1:0][ SEQ_W-1:0] best_seq_q;
   logic         [      SECTORS-1:0][ SEQ_W-1:0] first_seq_q;
@@ -159,6 +160,7 @@ module cbr_record_store
   logic                    trim_scan_done;
   logic                    trim_req_valid;
   maddr_t                  trim_req_addr;
+  logic                    trim_req_blank;
   logic                    trim_scan_found;
   logic        [SEQ_W-1:0] trim_scan_seq;
   trim_table_t             trim_scan_table;
@@ -174,7 +176,10 @@ module cbr_record_store
       .req_valid    (trim_req_valid),
       .req_ready    (rd.req_ready),
       .req_addr     (trim_req_addr),
+      .req_blank    (trim_req_blank),
       .rsp_valid    (rd.rsp_valid),
+      .rsp_status   (rd.rsp_status),
+      .rsp_voted    (rd.rsp_voted),
       .rsp_data     (rd.rsp_data),
       .crc_valid    (trim_scan_crc_valid),
       .crc_body     (trim_scan_crc_body),
@@ -199,6 +204,7 @@ module cbr_record_store
   logic                      log_best_valid;
   logic         [SLOT_W-1:0] log_best_slot;
   logic                      log_best_clean;
+  logic                      log_best_whole;
   spare_table_t              log_best_table;
   logic         [ SEQ_W-1:0] log_best_seq;
   logic         [ SEQ_W-1:0] log_first_seq;
@@ -235,6 +241,7 @@ module cbr_record_store
       .best_valid    (log_best_valid),
       .best_slot     (log_best_slot),
       .best_clean    (log_best_clean),
+      .best_whole    (log_best_whole),
       .best_table    (log_best_table),
       .best_seq      (log_best_seq),
       .first_seq     (log_first_seq)
@@ -246,7 +253,7 @@ module cbr_record_store
   assign rd.req_valid = trim_req_valid || log_req_valid;
   assign rd.req_op    = OP_READ;
   assign rd.req_addr  = trim_req_valid ? trim_req_addr : log_req_addr;
-  assign rd.req_ref   = trim_req_valid ? nominal_q : log_req_ref;
+  assign rd.req_ref   = !trim_req_valid ? log_req_ref : trim_req_blank ? blank_q : nominal_q;
   assign rd.req_votes = VOTE_1;
   assign rd.req_mask  = '0;
 
@@ -419,6 +426,7 @@ module cbr_record_store
       best_valid_q      <= '0;
       best_slot_q       <= '0;
       best_clean_q      <= '0;
+      best_whole_q      <= '0;
       best_table_q      <= '0;
       best_seq_q        <= '0;
       first_seq_q       <= '0;
@@ -448,7 +456,10 @@ module cbr_record_store
       unique case (state_q)
         // trim areas of both sectors at the untrimmed nominal code
         ST_TRIM_START: begin
-          if (!sector_q) nominal_q <= cfg.nominal_ref;
+          if (!sector_q) begin
+            nominal_q <= cfg.nominal_ref;
+            blank_q   <= blank_ref;
+          end
           state_q <= ST_TRIM_WAIT;
         end
 
@@ -487,6 +498,7 @@ module cbr_record_store
             best_valid_q[sector_q]     <= log_best_valid;
             best_slot_q[sector_q]      <= log_best_slot;
             best_clean_q[sector_q]     <= log_best_clean;
+            best_whole_q[sector_q]     <= log_best_whole;
             best_table_q[sector_q]     <= log_best_table;
             best_seq_q[sector_q]       <= log_best_seq;
             first_seq_q[sector_q]      <= log_first_seq;
@@ -508,7 +520,7 @@ module cbr_record_store
           write_committed_q <= 1'b0;
           shadow_index_q    <= '0;
           rewrite_q         <= rewrite_needed;
-          stable_q          <= !any_nonblank_q[pick] || (chosen_valid && best_clean_q[pick]);
+          stable_q          <= !any_nonblank_q[pick] || (chosen_valid && best_whole_q[pick]);
           if (clear_needed) state_q <= ST_CLEAR_START;
           else if (rewrite_needed) state_q <= ST_WRITE_START;
           else state_q <= ST_SHADOW;
