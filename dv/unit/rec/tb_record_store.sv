@@ -11,6 +11,7 @@ module tb_record_store;
   localparam int LOG_LINES = LOG_SLOTS * RECORD_COPIES;
   localparam int AREA_LINES = RECORD_COPIES * TRIM_AREA_LINES;
   localparam int SECTOR_LINES = TRIM_AREA_LINE + AREA_LINES;
+  localparam int THIRD_LINE = TRIM_AREA_LINE + (RECORD_COPIES - 1) * TRIM_AREA_LINES;
   localparam int MODEL_LINES = 2 * SECTOR_LINES;
   localparam int WORD_BYTES = TRIM_WORD_W / 8 - 4;
   localparam int BOOT_LIMIT = 100_000;
@@ -40,6 +41,7 @@ module tb_record_store;
     bit               zero;
     int               chosen;
     bit               clean;
+    bit               whole;
     bit               uncertain_above;
     spare_table_t     table_;
     logic [SEQ_W-1:0] seq;
@@ -345,6 +347,7 @@ module tb_record_store;
   ref_t      pass_nominal;
   ref_t      pass_blank;
   ref_t      trim_nominal;
+  ref_t      trim_blank;
   logic      go_seen_q = 1'b0;
 
   assign ev_ref = (cfg.nominal_ref >= (cfg.ev_offset >> 1)) ? cfg.nominal_ref - (cfg.ev_offset >> 1) : '0;
@@ -354,6 +357,7 @@ module tb_record_store;
   always @(posedge clk) begin
     if (!rst_n) begin
       trim_nominal <= cfg.nominal_ref;
+      trim_blank   <= ev_ref;
     end else if (trim.boot_go && !go_seen_q) begin
       pass_nominal <= cfg.nominal_ref;
       pass_blank   <= ev_ref;
@@ -390,7 +394,8 @@ module tb_record_store;
         end
 
         // trim areas first, then the logs after boot_go
-        if (line >= TRIM_AREA_LINE && (load_seen || rd.req_ref != trim_nominal)) begin
+        if (line >= TRIM_AREA_LINE && (load_seen || (rd.req_ref != trim_nominal &&
+                                                     !(rd.req_ref == trim_blank && line >= THIRD_LINE)))) begin
           $error("trim area read after the load or at code %0d", rd.req_ref);
           errors++;
         end
@@ -405,6 +410,8 @@ module tb_record_store;
           erase_verify = 1'b0;
         else if (int'(rd.req_addr.line) >= TRIM_AREA_LINE && rd.req_ref == trim_nominal)
           erase_verify = 1'b0;
+        else if (int'(rd.req_addr.line) >= THIRD_LINE && rd.req_ref == trim_blank)
+          erase_verify = 1'b1;
         else begin
           $error("read at unexpected code %0d", rd.req_ref);
           errors++;
@@ -600,6 +607,7 @@ module tb_record_store;
     view.zero            = 1'b0;
     view.chosen          = -1;
     view.clean           = 1'b0;
+    view.whole           = 1'b0;
     view.uncertain_above = 1'b0;
     view.table_          = '0;
     view.seq             = '0;
@@ -607,6 +615,7 @@ module tb_record_store;
     for (int slot = 0; slot < LOG_SLOTS; slot++) begin
       line_t data     [RECORD_COPIES];
       bit    error    [RECORD_COPIES];
+      bit    fault    [RECORD_COPIES];
       bit    nonblank;
       bit    uncertain;
       nonblank  = 1'b0;
@@ -631,6 +640,7 @@ module tb_record_store;
         line = at(sector, log_index(slot, copy));
         decode(line, read_cells(line, 1'b0), data[copy], single, double_error);
         error[copy] = single || double_error;
+        fault[copy] = double_error;
       end
       voted = (data[0] & data[1]) | (data[0] & data[2]) | (data[1] & data[2]);
       if (record_ok(voted)) begin
@@ -643,16 +653,23 @@ module tb_record_store;
         view.seq             = fields.seq;
         view.clean           = !error[0] && !error[1] && !error[2] && data[0] == voted &&
                                data[1] == voted && data[2] == voted;
+        view.whole           = !fault[0] && !fault[1] && !fault[2] && data[0] == voted &&
+                               data[1] == voted && data[2] == voted;
       end
     end
     return view;
   endfunction
 
-  // Trim area of one sector, voted with the torn cells read both ways
+  // Trim area of one sector, voted with the torn cells read both ways. The
+  // word counts only when its third copy is not blank at the blank-check code.
   function automatic trim_view_t view_trim(input int sector);
     trim_view_t view;
     bit         found_way [2];
+    bit         third_written;
     logic [TRIM_WORD_W-1:0] word_way[2];
+    third_written = 1'b0;
+    for (int half = 0; half < 2; half++)
+    if (read_cells(at(sector, THIRD_LINE + half), 1'b1) != '1) third_written = 1'b1;
     for (int way = 0; way < 2; way++) begin
       logic [TRIM_WORD_W-1:0] words[RECORD_COPIES];
       logic [TRIM_WORD_W-1:0] voted;
@@ -672,7 +689,7 @@ module tb_record_store;
       word_way[way]  = voted;
       found_way[way] = voted[255:252] == 4'h5 &&
                        voted[31:0] == crc32_bytes(voted[255:32], WORD_BYTES) &&
-                       bench_table_ok(word_table(voted));
+                       bench_table_ok(word_table(voted)) && third_written;
     end
     view.exact  = found_way[0] == found_way[1] && (!found_way[0] || word_way[0] == word_way[1]);
     view.found  = found_way[0];
@@ -723,10 +740,10 @@ module tb_record_store;
     expect_boot.rewrite_compact = 1'b0;
     expect_boot.rewrite_record  = '0;
     // a sector with nothing accepted is erased first; a rewrite that compacts
-    // needs a clean chosen record and skips one number
+    // needs a whole chosen record and skips one number
     expect_boot.clear = views[!pick].zero && views[!pick].chosen < 0;
     if (expect_boot.rewrite) begin
-      if (active_view.top + 1 >= LOG_SLOTS && (active_view.chosen < 0 || !active_view.clean)) begin
+      if (active_view.top + 1 >= LOG_SLOTS && (active_view.chosen < 0 || !active_view.whole)) begin
         expect_boot.rec_error = 1'b1;
       end else if (active_view.top + 1 >= LOG_SLOTS) begin
         expect_boot.rewrite_record  = make_record(expect_boot.seq + 2'd2, expect_boot.table_);
@@ -1249,6 +1266,137 @@ module tb_record_store;
     end
   endtask
 
+  // Full sector whose newest record has one drifted cell in one copy. The
+  // record is whole, so the boot rewrite compacts without a record error.
+  task automatic case_full_drift(input int drift_copy);
+    spare_table_t chosen;
+    spare_table_t old_table;
+    spare_table_t new_table;
+    string        name;
+    int           line;
+    int           drift_cell;
+    bit           committed;
+    bit           error_flag;
+
+    name = $sformatf("full sector drift in copy %0d", drift_copy);
+    erase_log();
+    fill_slots(0, LOG_SLOTS, 1 + $urandom_range(3000));
+    line = at(0, log_index(LOG_SLOTS - 1, drift_copy));
+    drift_cell = $urandom_range(CODE_W - 1);
+    while (!line_prog[line][drift_cell]) drift_cell = (drift_cell + 1) % CODE_W;
+    line_prog[line][drift_cell] = 1'b0;
+
+    boot_and_check(name, old_table);
+    if (rec_regs.rec_error) fail({name, ": record error"});
+    if (!rec_regs.active) fail({name, ": not compacted"});
+    boot_and_check({name, " second boot"}, chosen);
+    if (chosen != old_table) fail({name, ": mapping changed"});
+    if (rec_regs.boot_rewrite) fail({name, ": rewritten again"});
+
+    new_table = random_table();
+    write_record(1'b0, new_table, committed, error_flag);
+    if (!committed || error_flag) fail({name, ": record write after the compaction failed"});
+    boot_and_check({name, " after a write"}, chosen);
+    if (chosen != new_table) fail({name, ": new record lost"});
+  endtask
+
+  // Full sector whose newest record was cut in one copy. By the record log
+  // model the boot takes the old or the new mapping, compacts when the chosen
+  // record is whole and otherwise becomes ready with the record error.
+  task automatic case_full_torn(input int tear_copy, input int trial);
+    spare_table_t             chosen;
+    spare_table_t             old_table;
+    spare_table_t             new_table;
+    spare_table_t             final_table;
+    logic         [SEQ_W-1:0] old_seq;
+    logic         [SEQ_W-1:0] base_seq;
+    bit                       compacted;
+    bit                       committed;
+    bit                       error_flag;
+    string                    name;
+    string                    outcomes;
+
+    name = $sformatf("full sector torn copy %0d trial %0d", tear_copy, trial);
+    erase_log();
+    fill_slots(0, LOG_SLOTS - 1, 1 + $urandom_range(3000));
+    boot_and_check({name, " setup"}, old_table);
+    old_seq   = rec_regs.seq;
+    new_table = random_table();
+    tear_at   = pe_count + tear_copy;
+    write_record(1'b0, new_table, committed, error_flag);
+    tear_at = -1;
+    if (!power_cut) fail({name, ": the write finished without the power cut"});
+
+    compacted = 1'b0;
+    outcomes  = "";
+    for (int boot = 0; boot < 4; boot++) begin
+      boot_and_check($sformatf("%s boot %0d", name, boot), chosen);
+      if (chosen != old_table && chosen != new_table)
+        fail({name, ": mapping is neither the old nor the new one"});
+      if (tear_copy == 0 && chosen != old_table) fail({name, ": torn first copy took effect"});
+      if (tear_copy == 2 && chosen != new_table) fail({name, ": two good copies were lost"});
+      if (compacted) begin
+        if (chosen != final_table) fail({name, ": mapping changed after the compaction"});
+        if (rec_regs.boot_rewrite || rec_regs.rec_error || !rec_regs.active)
+          fail({name, ": compacted log not final"});
+      end else if (!rec_regs.boot_rewrite && !rec_regs.rec_error) begin
+        // the torn copy read clean, so the full sector stays as it is
+        if (rec_regs.active || chosen != new_table || rec_regs.seq != old_seq + 1'b1)
+          fail({name, ": clean read of the torn record changed the log"});
+        outcomes = {outcomes, " kept"};
+      end else if (rec_regs.rec_error) begin
+        if (rec_regs.active || chosen != new_table)
+          fail({name, ": record error without the torn record chosen"});
+        outcomes = {outcomes, " error"};
+      end else begin
+        base_seq = (chosen == new_table) ? old_seq + 1'b1 : old_seq;
+        if (!rec_regs.active || rec_regs.seq != base_seq + 2'd2)
+          fail($sformatf("%s: compaction expected, active %0b seq %0d", name, rec_regs.active,
+                         rec_regs.seq));
+        compacted   = 1'b1;
+        final_table = chosen;
+        outcomes    = {outcomes, chosen == new_table ? " new" : " old"};
+      end
+    end
+    $display("%s: boots%s", name, outcomes);
+  endtask
+
+  // Store cut in one copy of the trim area of the other sector, booted with
+  // read noise. The new word counts only once its third copy was started.
+  task automatic case_trim_cut(input int cut_copy);
+    spare_table_t           chosen;
+    logic [TRIM_WORD_W-1:0] old_word;
+    logic [TRIM_WORD_W-1:0] new_word;
+    trim_table_t            expected;
+    string                  name;
+    int                     line;
+
+    name     = $sformatf("trim area cut in copy %0d", cut_copy);
+    old_word = make_trim_word(SEQ_W'(40), trim_vectors_good[2]);
+    new_word = make_trim_word(SEQ_W'(41), trim_vectors_good[3]);
+    erase_log();
+    fill_slots(0, 3, 38);
+    put_trim(0, old_word);
+    for (int copy = 0; copy < cut_copy; copy++) put_trim_copy(1, copy, new_word);
+
+    // first line of the cut copy partly programmed, its second line blank
+    line = at(1, TRIM_AREA_LINE + 2 * cut_copy);
+    put_line(line, new_word[TRIM_WORD_W-1:DATA_W]);
+    for (int cell_index = 0; cell_index < CODE_W; cell_index++)
+    if (line_prog[line][cell_index] && $urandom_range(1)) begin
+      line_prog[line][cell_index] = 1'b0;
+      line_torn[line][cell_index] = 1'b1;
+    end
+
+    expected = (cut_copy == 2) ? trim_vectors_good[3] : trim_vectors_good[2];
+    for (int boot = 0; boot < 5; boot++) begin
+      boot_and_check($sformatf("%s boot %0d", name, boot), chosen);
+      if (!load_found_seen || load_table_seen != expected)
+        fail($sformatf("%s boot %0d: %s trim table loaded", name, boot,
+                       load_table_seen == trim_vectors_good[3] ? "new" : "old"));
+    end
+  endtask
+
   // a full sector compacts into the other one
   task automatic case_full_log();
     spare_table_t             chosen;
@@ -1277,8 +1425,8 @@ module tb_record_store;
     line = log_index(LOG_SLOTS - 1, 2);
     line_prog[line][5] = ~line_prog[line][5];
     boot_and_check("full log unclean top", chosen);
-    if (!rec_regs.rec_error || rec_regs.active != 1'b0)
-      fail("full log unclean top: compacted without a clean record");
+    if (rec_regs.rec_error || rec_regs.active != 1'b1)
+      fail("full log unclean top: a whole record was not compacted");
 
     // a full sector of rejected slots has something to lose, so no compaction
     erase_log();
@@ -1896,6 +2044,10 @@ module tb_record_store;
     case_codes_held();
     case_store_meets_write();
     case_trim_vote();
+    for (int copy = 0; copy < RECORD_COPIES; copy++) case_full_drift(copy);
+    for (int tear_copy = 0; tear_copy < RECORD_COPIES; tear_copy++)
+    for (int trial = 0; trial < 3; trial++) case_full_torn(tear_copy, trial);
+    for (int copy = 0; copy < RECORD_COPIES; copy++) case_trim_cut(copy);
     case_store();
     case_compaction_run();
     for (int step = 0; step < 1 + AREA_LINES + RECORD_COPIES; step++)
