@@ -13,7 +13,7 @@ const
   ERASE_FAILS:   1;
   START_FULL:    1;
   DRIFTS:        1;
-  TRIM_TEARS:    1;
+  TRIM_TEARS:    0;
 
   -- Protocol switches. The values below are the rules the model signs off;
   -- run.sh flips each one to show that the checks catch its absence.

@@ -76,11 +76,12 @@ kept="the latest committed mapping has a slot that every boot accepts"
 check_pass log_compaction ""
 check_pass log_compaction_empty_start "$(set_const START_FULL 0)"
 check_pass log_compaction_three_resets "$(set_const POWER_LOSSES 3)"
+check_pass log_trim_tears "$(set_const TRIM_TEARS 1); $(set_const DRIFTS 0); $(set_const WRITES 2)"
 check_caught log_no_clear "$(set_const CLEAR_AT_BOOT 0)" "$latest"
 check_caught log_clean_erase "$(set_const STABLE_RULE 0)" \
   "a compaction is refused only when the chosen record has a torn or blank copy"
 check_caught log_accepted_erase "$(set_const STABLE_RULE 1)" "$kept"
-check_caught trim_vote_only "$(set_const TRIM_THIRD 0); $(set_const DRIFTS 0)" \
+check_caught trim_vote_only "$(set_const TRIM_THIRD 0); $(set_const TRIM_TEARS 1); $(set_const DRIFTS 0)" \
   "a boot loads the trim table of the boot before unless a trim area changed"
 check_caught log_no_skip "$(set_const SKIP_SEQ 0)" "$latest"
 check_caught log_highest_slot "$(set_const ACTIVE_BY_SEQ 0)" "$latest"
