@@ -745,7 +745,9 @@ boot and fail on the next. A reset in the third copy leaves a word that is
 accepted on every boot once a cell of that copy has passed the blank-check
 code. A fainter tear of the third copy can read blank on one boot and not on
 the next, and the table in use can then differ between such boots, although
-it is whole on each of them. The erase-verify code is not used for this check
+it is whole on each of them. An erase of the sector that is cut in its pulse
+can leave a trim area that is accepted on one boot and not on the next in the
+same way, until the sector is erased again. The erase-verify code is not used for this check
 because erased cells lie just below it and read noise could make a blank copy
 look written.
 
@@ -878,6 +880,15 @@ either way, so data written meanwhile could land under a mapping that does not
 survive. Host reads and further record writes continue, and a record write
 that commits clears the doubt because its slot is the highest. The next free
 slot moves above an abandoned slot even when the write later fails.
+
+A full active sector whose newest record has a torn copy can resolve either
+way on successive boots. One boot accepts the record, finds it not whole and
+becomes ready with the new mapping and the record error. A later boot rejects
+it, takes the older record, which is whole, and compacts. No data is lost
+between the two. The relocation or refresh that wrote the new record finished
+its copy before the record write started, so both mappings hold the same data,
+and the boot with the record error took no user program or erase command
+before the next reset.
 
 10.6 Store
 ----------
