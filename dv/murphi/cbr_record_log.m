@@ -14,6 +14,7 @@ const
   START_FULL:    1;
   DRIFTS:        1;
   TRIM_TEARS:    0;
+  USER_PROGRAMS: 0;
 
   -- Protocol switches. The values below are the rules the model signs off;
   -- run.sh flips each one to show that the checks catch its absence.
@@ -27,6 +28,8 @@ const
   STABLE_RULE:     2;
   -- take a trim word only when its third copy is not blank
   TRIM_THIRD:      1;
+  -- refuse user programs and erases under the record error
+  REFUSE_ON_ERROR: 1;
 
 type
   sect_t:         0..1;
@@ -71,6 +74,13 @@ var
   erase_fails:   budget_t;
   drifts_left:   budget_t;
   tears_left:    budget_t;
+  programs_left: budget_t;
+
+  -- tables that hold the latest data of every sector
+  holds:         array[tab_t] of boolean;
+
+  -- table of the last boot that ended with the record error
+  error_tab:     tab_t;
 
   -- trim table of the last boot, and whether a trim area changed since
   trim_prev:       trim_t;
@@ -181,6 +191,9 @@ begin
   if write_boot then
     store := ST_IDLE;
     ready := true;
+    if rec_error & USER_PROGRAMS > 0 then
+      error_tab := table;
+    end;
     if !rec_error then
       durable       := table;
       pending_valid := false;
@@ -313,6 +326,11 @@ begin
   erase_fails   := ERASE_FAILS;
   drifts_left   := DRIFTS;
   tears_left    := TRIM_TEARS;
+  programs_left := USER_PROGRAMS;
+  for t: tab_t do
+    holds[t] := true;
+  end;
+  undefine error_tab;
   trim_prev_valid := false;
   trim_touched    := false;
   undefine trim_prev;
@@ -336,25 +354,17 @@ end;
 -- =============================================================================
 
 -- Drift is placed at the start of a boot, which is the only time the store
--- reads committed copies.
-ruleset s: sect_t; k: slot_t; c: copy_t do
+-- reads committed copies. The good copies of a slot are always its first
+-- ones and a scan counts them alike, so only copy 0 drifts. A drifted trim
+-- copy is corrected in every read and votes like a good one, so trim copies
+-- do not drift.
+ruleset s: sect_t; k: slot_t do
 rule "record copy drifts"
-  drifts_left > 0 & copies[s][k][c] = GOOD & store = ST_TRIM & trim_sect = 0
+  drifts_left > 0 & copies[s][k][0] = GOOD & store = ST_TRIM & trim_sect = 0
 ==>
 begin
   drifts_left := drifts_left - 1;
-  copies[s][k][c] := DRIFT;
-end;
-end;
-
--- One drifted cell is corrected in every read, so the trim vote does not see it.
-ruleset s: sect_t; c: copy_t do
-rule "trim copy drifts"
-  drifts_left > 0 & trim_copies[s][c] = GOOD & store = ST_TRIM & trim_sect = 0
-==>
-begin
-  drifts_left := drifts_left - 1;
-  trim_copies[s][c] := DRIFT;
+  copies[s][k][0] := DRIFT;
 end;
 end;
 
@@ -416,8 +426,11 @@ begin
 
     -- A third copy torn within read noise of the blank check is left out of
     -- the settled choice, and the documents list it.
+    -- A trim area left by a cut erase reads any way at all, and is left out
+    -- as well. Only a cut erase makes copies 0 and 2 both partial.
     assert !trim_prev_valid | trim_touched | loaded = trim_prev
            | exists s: sect_t do trim_copies[s][2] = FAINT end
+           | exists s: sect_t do trim_copies[s][0] = PARTIAL & trim_copies[s][2] = PARTIAL end
       "a boot loads the trim table of the boot before unless a trim area changed";
 
     trim_prev       := loaded;
@@ -570,6 +583,10 @@ begin
 
   assert table = durable | (pending_valid & table = pending)
     "boot resolves to the latest committed mapping or the one being written";
+  assert holds[table]
+    "a boot resolves to a mapping that holds the latest data";
+  cover USER_PROGRAMS = 0 | (!isundefined(error_tab) & error_tab != table)
+    "a boot resolves to another mapping than a boot with the record error";
 
   rewrite_due := top < NSLOTS
                & (chosen = NSLOTS | !scan_clean[pick] | top != chosen)
@@ -623,6 +640,8 @@ rule "record write"
 begin
   writes_left   := writes_left - 1;
   write_tab     := fresh;
+  -- the copy of a relocation or refresh ends before its record is written
+  holds[fresh]  := holds[table];
   fresh         := fresh + 1;
   pending_valid := true;
   pending       := write_tab;
@@ -632,6 +651,19 @@ begin
   write_boot    := false;
   write_pulsed  := false;
   store         := ST_WRITE;
+end;
+
+-- A user program or erase writes through the mapping in force. It is placed
+-- while the store is idle and counts as a program of the sector that the last
+-- record moved, so every other table loses the latest data.
+rule "user program"
+  store = ST_IDLE & ready & (!rec_error | REFUSE_ON_ERROR = 0) & programs_left > 0
+==>
+begin
+  programs_left := programs_left - 1;
+  for t: tab_t do
+    holds[t] := t = table;
+  end;
 end;
 
 -- the current table into a new sector

@@ -73,10 +73,14 @@ model=cbr_record_log
 deadlock=off
 latest="boot resolves to the latest committed mapping or the one being written"
 kept="the latest committed mapping has a slot that every boot accepts"
-check_pass log_compaction ""
-check_pass log_compaction_empty_start "$(set_const START_FULL 0)"
-check_pass log_compaction_three_resets "$(set_const POWER_LOSSES 3)"
-check_pass log_trim_tears "$(set_const TRIM_TEARS 1); $(set_const DRIFTS 0); $(set_const WRITES 2)"
+nodrift="$(set_const DRIFTS 0)"
+check_pass log_compaction "$nodrift"
+check_pass log_compaction_empty_start "$nodrift; $(set_const START_FULL 0)"
+check_pass log_compaction_three_resets "$nodrift; $(set_const POWER_LOSSES 3); $(set_const WRITES 2)"
+check_pass log_drift "$(set_const WRITES 2)"
+check_pass log_drift_empty_start "$(set_const START_FULL 0)"
+check_pass log_trim_tears "$nodrift; $(set_const TRIM_TEARS 1); $(set_const WRITES 2)"
+check_pass log_user_program "$nodrift; $(set_const USER_PROGRAMS 1)"
 check_caught log_no_clear "$(set_const CLEAR_AT_BOOT 0)" "$latest"
 check_caught log_clean_erase "$(set_const STABLE_RULE 0)" \
   "a compaction is refused only when the chosen record has a torn or blank copy"
@@ -87,6 +91,8 @@ check_caught log_no_skip "$(set_const SKIP_SEQ 0)" "$latest"
 check_caught log_highest_slot "$(set_const ACTIVE_BY_SEQ 0)" "$latest"
 check_caught log_erase_active "$(set_const ERASE_OTHER 0)" "$kept"
 check_caught log_no_boot_rewrite "$(set_const BOOT_REWRITE 0)" "$kept"
+check_caught log_program_on_error "$nodrift; $(set_const USER_PROGRAMS 1); $(set_const REFUSE_ON_ERROR 0)" \
+  "a boot resolves to a mapping that holds the latest data"
 
 # Refresh sequences beside relocations, user programs and resets
 model=cbr_refresh
