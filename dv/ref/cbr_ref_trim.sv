@@ -259,7 +259,18 @@ package cbr_ref_trim_pkg;
       return 1'b1;
     endfunction
 
-    // First and second line of copy c are lines 192 + 2c and 193 + 2c.
+    function bit third_written(input cbr_ref_pkg::cbr_ref_model cells, input int bank,
+                               input int psect);
+      int blank;
+      blank = RESET_NOMINAL - RESET_EV / 2;
+      for (int line = AREA_LINE + 4; line < AREA_LINE + 6; line++) begin
+        if (cells.read_cells(bank, psect, line, blank) != {CODE_W{1'b1}}) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // First and second line of copy c are lines 192 + 2c and 193 + 2c. The
+    // third copy must also read not blank at the untrimmed blank-check code.
     function area_t read_area(input cbr_ref_pkg::cbr_ref_model cells, input int bank,
                               input int psect);
       area_t                                  area;
@@ -273,7 +284,7 @@ package cbr_ref_trim_pkg;
         words[copy] = {first.data, second.data};
       end
       area.word        = (words[0] & words[1]) | (words[0] & words[2]) | (words[1] & words[2]);
-      area.accepted    = word_accepted(area.word);
+      area.accepted    = word_accepted(area.word) && third_written(cells, bank, psect);
       area.seq_number    = int'(area.word[251:240]);
       area.table_value = word_table(area.word);
       return area;

@@ -300,32 +300,28 @@ module cbr_test;
     cbr_tb.trim_power_on(STEADY);
     check_boot(INFO_SECTOR_1, entries, "boot after the rewrite");
 
-    // An unclean chosen record of a full log is not compacted at boot
+    // A chosen record of a full log with one corrected bit is whole, so the
+    // boot rewrite compacts without a record error
     erase_info();
     spare_entries(9, entries);
     cbr_tb.preload_trim_area(BANK, INFO_SECTOR_0, 1, table_of(0));
     cbr_tb.preload_log(BANK, INFO_SECTOR_0, 0, LOG_SLOTS, 1, entries);
     flip_cell(INFO_SECTOR_0, LOG_SLOTS + LOG_SLOTS - 1, 17);
     cbr_tb.trim_power_on(STEADY);
-    cbr_tb.check(cbr_tb.ref_model.boot_rewrite[BANK] && cbr_tb.ref_model.boot_compact_refused[BANK]
+    cbr_tb.check(cbr_tb.ref_model.boot_rewrite[BANK] && cbr_tb.ref_model.boot_compact[BANK]
+                 && !cbr_tb.ref_model.boot_compact_refused[BANK]
                  && cbr_tb.ref_model.boot_slot[BANK] == LOG_SLOTS - 1,
-                 "model: unclean top slot of a full log is refused a compaction");
+                 "model: corrected top slot of a full log compacts");
     cbr_tb.trim_read(cbr_tb.rec_register(cbr_regs_pkg::REC_STATE_OFFSET, BANK), status,
                      "REC_STATE");
-    cbr_tb.check_eq(status, cbr_regs_pkg::REC_STATE_READY_MASK
-                    | cbr_regs_pkg::REC_STATE_BOOT_REWRITE_MASK
-                    | cbr_regs_pkg::REC_STATE_REC_ERROR_MASK
-                    | (32'(LOG_SLOTS) << cbr_regs_pkg::REC_STATE_NEXT_SLOT_LSB)
-                    | 32'(cbr_tb.ref_model.boot_seq[BANK]),
-                    "refused boot rewrite REC_STATE");
-    for (int line = AREA_LINE; line < AREA_LINE + 6; line++) begin
-      cbr_tb.check_eq(cbr_tb.ref_model.read_cells(BANK, INFO_SECTOR_1, line,
-                                                  cbr_tb.ref_model.blank_code(BANK)),
-                      {CODE_W{1'b1}}, $sformatf("refused rewrite: trim area line %0d blank", line));
-    end
-    cbr_tb.check_eq(cbr_tb.ref_model.read_slot(BANK, 0, INFO_SECTOR_1).blank, 1'b1,
-                    "refused rewrite: slot 0 of 265 blank");
-    check_log_whole(INFO_SECTOR_0, LOG_SLOTS, 1, entries, "refused rewrite");
+    cbr_tb.check_eq(status[cbr_regs_pkg::REC_STATE_REC_ERROR_LSB], 1'b0,
+                    "corrected top slot: no record error");
+    cbr_tb.check_log_state(BANK, INFO_SECTOR_1, cbr_tb.ref_model.boot_rewrite_seq[BANK], 1, 1'b1,
+                           entries, "corrected top slot rewrite");
+    check_area(INFO_SECTOR_1, cbr_tb.ref_model.boot_rewrite_seq[BANK], table_of(0),
+               "corrected top slot rewrite");
+    cbr_tb.trim_power_on(STEADY);
+    check_boot(INFO_SECTOR_1, entries, "boot after the corrected top slot rewrite");
 
     // A compaction whose erase fails raises the record error and keeps the
     // old sector
