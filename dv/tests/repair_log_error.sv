@@ -299,8 +299,9 @@ module cbr_test;
       cbr_tb.power_cycle();
       cbr_tb.wait_bank_ready();
       check_table(BANK, expected, $sformatf("boot %0d", boot));
-      cbr_tb.check(cbr_tb.ref_model.boot_compact_refused[BANK], $sformatf(
-                   "boot %0d model: compacting rewrite of an unclean record refused", boot));
+      cbr_tb.check(cbr_tb.ref_model.boot_compact[BANK]
+                   && !cbr_tb.ref_model.boot_compact_refused[BANK], $sformatf(
+                   "boot %0d model: the whole record compacts into the stuck sector", boot));
       reg_read(rec_reg(REC_STATE_OFFSET, BANK), value, "REC_STATE");
       cbr_tb.check_eq(value[REC_STATE_REC_ERROR_LSB], 1'b1, $sformatf(
                       "boot %0d: rewrite into a full log fails", boot));
