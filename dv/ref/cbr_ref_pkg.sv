@@ -54,15 +54,23 @@ package cbr_ref_pkg;
     REFRESH_DROPPED       = 7
   } refresh_status_e;
 
+  // Erase of a refresh that ends in an HV time-out
+  typedef enum int {
+    TIMEOUT_NONE        = 0,
+    TIMEOUT_SPARE_ERASE = 1,
+    TIMEOUT_MAIN_ERASE  = 2
+  } refresh_timeout_e;
+
   // Faults a test has set up for one refresh. A failing spare fails its
   // erase, its program or its read-back, which all end the same way.
   typedef struct {
-    bit [7:0] failing_spares;
-    bit       main_fails;
-    int       source_double;
-    int       back_double;
-    int       record_fail;
-    int       candidate_sector;
+    bit [7:0]         failing_spares;
+    bit               main_fails;
+    int               source_double;
+    int               back_double;
+    int               record_fail;
+    int               candidate_sector;
+    refresh_timeout_e hv_timeout;
   } refresh_faults_t;
 
   // record_table[n] is the table of the n-th committed record, final_table
@@ -751,6 +759,7 @@ package cbr_ref_pkg;
       faults.back_double      = -1;
       faults.record_fail      = -1;
       faults.candidate_sector = -1;
+      faults.hv_timeout       = TIMEOUT_NONE;
       return faults;
     endfunction
 
@@ -770,6 +779,18 @@ package cbr_ref_pkg;
         entries[spare][9:8] = SPARE_RETIRED;
         retired++;
       end
+    endfunction
+
+    // An erase HV time-out ends the refresh with FAILED_READ and no further
+    // record. The spare it was erasing stays free, and the turn has moved
+    // to it. Returns 1 when the erase of this kind times out.
+    function bit refresh_timed_out(inout refresh_predict_t result, input refresh_faults_t faults,
+                                   input refresh_timeout_e erase);
+      if (faults.hv_timeout != erase) return 1'b0;
+      result.status    = REFRESH_FAILED_READ;
+      result.spare     = -1;
+      result.fail_line = -1;
+      return 1'b1;
     endfunction
 
     // Appends a record, or ends the prediction with RECORD_ERROR when the
@@ -842,6 +863,7 @@ package cbr_ref_pkg;
           if (result.retired > 0) void'(refresh_record(result, entries, faults));
           return result;
         end
+        if (refresh_timed_out(result, faults, TIMEOUT_SPARE_ERASE)) return result;
         if (faults.source_double >= 0) begin
           result.status    = REFRESH_UNCORRECTABLE;
           result.fail_line = faults.source_double;
@@ -850,6 +872,7 @@ package cbr_ref_pkg;
         end
         entries[spare] = {SPARE_HOME, 8'(result.lsect)};
         if (!refresh_record(result, entries, faults)) return result;
+        if (refresh_timed_out(result, faults, TIMEOUT_MAIN_ERASE)) return result;
         if (faults.back_double >= 0) begin
           result.status    = REFRESH_UNCORRECTABLE;
           result.fail_line = faults.back_double;
@@ -868,6 +891,7 @@ package cbr_ref_pkg;
 
       // L on spare j in state 3: home without a spare
       if (entries[holder][9:8] == SPARE_HOME) begin
+        if (refresh_timed_out(result, faults, TIMEOUT_MAIN_ERASE)) return result;
         if (faults.source_double >= 0) begin
           result.status    = REFRESH_UNCORRECTABLE;
           result.fail_line = faults.source_double;
@@ -892,6 +916,7 @@ package cbr_ref_pkg;
         if (result.retired > 0) void'(refresh_record(result, entries, faults));
         return result;
       end
+      if (refresh_timed_out(result, faults, TIMEOUT_SPARE_ERASE)) return result;
       if (faults.source_double >= 0) begin
         result.status    = REFRESH_UNCORRECTABLE;
         result.fail_line = faults.source_double;
