@@ -9,10 +9,8 @@ module cbr_test;
   localparam int BANK = 0;
   localparam int SECTOR = 40;
   localparam int FREE_SPARE = 2;
-  localparam int PHASES = 9;
+  localparam int PHASES = 13;
   localparam int INTO_PULSE = 200;
-  localparam int WRITTEN_LINES = 128;
-  localparam int PULSES_IN = 100;
   localparam int READS_IN = 200;
   localparam int PHASE_TIMEOUT = 3_000_000;
   localparam int REFRESH_TIMEOUT = 3_000_000;
@@ -21,23 +19,32 @@ module cbr_test;
   localparam int PHASE_COPY = 1;
   localparam int PHASE_READ_BACK = 2;
   localparam int PHASE_FIRST_RECORD = 3;
-  localparam int PHASE_BETWEEN = 4;
-  localparam int PHASE_MAIN_ERASE = 5;
-  localparam int PHASE_COPY_BACK = 6;
-  localparam int PHASE_SECOND_READ_BACK = 7;
-  localparam int PHASE_SECOND_RECORD = 8;
+  localparam int PHASE_BETWEEN = 6;
+  localparam int PHASE_MAIN_ERASE = 7;
+  localparam int PHASE_COPY_BACK = 8;
+  localparam int PHASE_SECOND_READ_BACK = 9;
+  localparam int PHASE_SECOND_RECORD = 10;
 
   string phase_name[PHASES] = '{
       "spare erase",
       "copy to the spare",
       "read-back of the spare",
-      "first record",
+      "copy 0 of the first record",
+      "copy 1 of the first record",
+      "copy 2 of the first record",
       "between the records",
       "main erase",
       "copy back",
       "second read-back",
-      "second record"
+      "copy 0 of the second record",
+      "copy 1 of the second record",
+      "copy 2 of the second record"
   };
+
+  // The full length copies 128 written lines, the CI length 16, and the
+  // copy cuts come after a fixed share of the copy's pulses.
+  int written_lines;
+  int pulses_in;
 
   line_t      source       [LINES];
   logic [9:0] start_table  [SPARES];
@@ -106,7 +113,7 @@ module cbr_test;
   // Lines above the written ones stay erased, which keeps each copy short
   function automatic void preload_source();
     cbr_tb.preload_sector_random(BANK, SECTOR, 32'h4E00);
-    for (int line = WRITTEN_LINES; line < LINES; line++) begin
+    for (int line = written_lines; line < LINES; line++) begin
       cbr_tb.u_flash.preload_line(BANK, SECTOR, line, {CODE_W{1'b1}});
     end
   endfunction
@@ -148,6 +155,31 @@ module cbr_test;
   // ---------------------------------------------------------------------------
   // Cut points
   // ---------------------------------------------------------------------------
+  // Copy of a record that a phase cuts, -1 outside the records
+  function automatic int record_copy(input int phase);
+    if (phase >= PHASE_FIRST_RECORD && phase < PHASE_FIRST_RECORD + 3) begin
+      return phase - PHASE_FIRST_RECORD;
+    end
+    if (phase >= PHASE_SECOND_RECORD && phase < PHASE_SECOND_RECORD + 3) begin
+      return phase - PHASE_SECOND_RECORD;
+    end
+    return -1;
+  endfunction
+
+  // Mappings a boot may find after a cut. A cut in copy 0 of a record
+  // keeps the old one, and a cut in copy 1 or 2 may resolve either way.
+  function automatic bit allow_start(input int phase);
+    return phase < PHASE_BETWEEN;
+  endfunction
+
+  function automatic bit allow_home(input int phase);
+    return phase > PHASE_FIRST_RECORD && phase <= PHASE_SECOND_RECORD + 2;
+  endfunction
+
+  function automatic bit allow_final(input int phase);
+    return phase > PHASE_SECOND_RECORD;
+  endfunction
+
   // Waits for the event that places the cut inside the phase, from counts
   // taken when the refresh started. Returns 0 when the refresh ended or the
   // time ran out first.
@@ -178,7 +210,7 @@ module cbr_test;
       cbr_tb.wait_cycles(1);
       case (phase)
         PHASE_SPARE_ERASE: reached = cbr_tb.rf_erase_rises[BANK][spare_psect_k] > erase_spare;
-        PHASE_COPY: reached = cbr_tb.rf_prog_starts[BANK][spare_psect_k] - prog_spare >= PULSES_IN;
+        PHASE_COPY: reached = cbr_tb.rf_prog_starts[BANK][spare_psect_k] - prog_spare >= pulses_in;
         PHASE_READ_BACK: begin
           reached = cbr_tb.rf_prog_starts[BANK][spare_psect_k] > prog_spare
                  && cbr_tb.rf_since_prog[BANK][spare_psect_k] >= READS_IN;
@@ -187,16 +219,19 @@ module cbr_test;
           reached = cbr_tb.rf_copy2_writes[BANK] > copy2 && cbr_tb.rf_hv_erase[BANK] - hv_erase >= 2;
         end
         PHASE_MAIN_ERASE: reached = cbr_tb.rf_erase_rises[BANK][SECTOR] > erase_main;
-        PHASE_COPY_BACK: reached = cbr_tb.rf_prog_starts[BANK][SECTOR] - prog_main >= PULSES_IN;
+        PHASE_COPY_BACK: reached = cbr_tb.rf_prog_starts[BANK][SECTOR] - prog_main >= pulses_in;
         PHASE_SECOND_READ_BACK: begin
           reached = cbr_tb.rf_prog_starts[BANK][SECTOR] > prog_main
                  && cbr_tb.rf_since_prog[BANK][SECTOR] >= READS_IN;
         end
-        PHASE_FIRST_RECORD, PHASE_SECOND_RECORD: begin
+        PHASE_FIRST_RECORD, PHASE_FIRST_RECORD + 1, PHASE_FIRST_RECORD + 2,
+        PHASE_SECOND_RECORD, PHASE_SECOND_RECORD + 1, PHASE_SECOND_RECORD + 2: begin
           reached = cbr_tb.rf_info_pulses[BANK] > info
-                 && cbr_tb.rf_info_line[BANK] / LOG_SLOTS == 1
-                 && cbr_tb.rf_copy2_writes[BANK] - copy2 == (phase == PHASE_SECOND_RECORD ? 1 : 0)
-                 && (phase == PHASE_FIRST_RECORD || cbr_tb.rf_erase_rises[BANK][SECTOR] > erase_main);
+                 && cbr_tb.rf_info_line[BANK] / LOG_SLOTS == record_copy(phase)
+                 && cbr_tb.rf_copy2_writes[BANK] - copy2
+                    == (phase >= PHASE_SECOND_RECORD ? 1 : 0) + (record_copy(phase) == 2 ? 1 : 0)
+                 && (cbr_tb.rf_erase_rises[BANK][SECTOR] > erase_main)
+                    == (phase >= PHASE_SECOND_RECORD);
         end
         default: reached = 1'b0;
       endcase
@@ -206,11 +241,8 @@ module cbr_test;
       end
     end
     if (reached) begin
-      case (phase)
-        PHASE_SPARE_ERASE, PHASE_MAIN_ERASE: cbr_tb.wait_cycles(INTO_PULSE);
-        PHASE_FIRST_RECORD, PHASE_SECOND_RECORD: cbr_tb.wait_cycles(20);
-        default: ;
-      endcase
+      if (phase == PHASE_SPARE_ERASE || phase == PHASE_MAIN_ERASE) cbr_tb.wait_cycles(INTO_PULSE);
+      if (record_copy(phase) >= 0) cbr_tb.wait_cycles(20);
     end
     cbr_tb.note($sformatf({"%s after %0d cycles: spare erases %0d, spare programs %0d, main ",
                            "erases %0d, main programs %0d, main reads since a program %0d, ",
@@ -240,6 +272,8 @@ module cbr_test;
     longint       start;
 
     cbr_tb.begin_test("refresh_reset");
+    written_lines = $test$plusargs("regress") ? 128 : 16;
+    pulses_in     = $test$plusargs("regress") ? 100 : 12;
     cbr_tb.u_flash.set_cells(88.0, 6.0, 168.0, 6.0, 0.0, 12.0);
     build_table();
     preload_source();
@@ -280,9 +314,8 @@ module cbr_test;
       cbr_tb.reset_dut();
       cbr_tb.wait_bank_ready();
       cbr_tb.wait_banks_idle();
-      check_boot(phase <= PHASE_FIRST_RECORD, phase >= PHASE_FIRST_RECORD,
-                 phase == PHASE_SECOND_RECORD, plan.middle, plan.entries, log, $sformatf(
-                 "after the cut in the %s", phase_name[phase]));
+      check_boot(allow_start(phase), allow_home(phase), allow_final(phase), plan.middle,
+                 plan.entries, log, $sformatf("after the cut in the %s", phase_name[phase]));
       if (!cbr_tb.rf_same_table(log.entries, plan.middle)) continue;
 
       // Left on the spare in state 3: home without a free spare
