@@ -135,16 +135,17 @@ module cbr_test;
     end
   endtask
 
-  // Cuts power at a phase of a compaction into sector 265, with the full
-  // log of sector 264 and an older log in sector 265.
-  task automatic cut_case(input cut_e cut);
+  // Cuts power, or resets the design alone, at a phase of a compaction into
+  // sector 265, with the full log of sector 264 and an older log in sector
+  // 265.
+  task automatic cut_case(input cut_e cut, input bit by_reset = 1'b0);
     logic [ 9:0] old_entries[SPARES];
     logic [ 9:0] new_entries[SPARES];
     logic [31:0] status;
     string       tag;
     int          waited;
     bit          reached;
-    tag = cut.name();
+    tag = by_reset ? {cut.name(), " by reset"} : cut.name();
     spare_entries(3, old_entries);
     spare_entries(12, new_entries);
     erase_info();
@@ -179,14 +180,22 @@ module cbr_test;
     end else begin
       cbr_tb.wait_cycles(20);
     end
-    cbr_tb.u_flash.power_loss();
+    if (!by_reset) cbr_tb.u_flash.power_loss();
     cbr_tb.trim_power_on(STEADY);
 
     // A cut before the first copy of the new record is whole keeps the old
-    // sector; a cut in copy 1 or 2 may resolve to either, and stays.
+    // sector, and one in copy 2 finds two whole copies. A cut in copy 1 may
+    // resolve to either, and stays.
     if (cut inside {CUT_ERASE, CUT_TRIM, CUT_COPY_0}) begin
       check_boot(INFO_SECTOR_0, old_entries, {tag, " after the cut"});
       check_log_whole(INFO_SECTOR_0, LOG_SLOTS, 100, old_entries, tag);
+      if (cut == CUT_COPY_0) begin
+        cbr_tb.check(cbr_tb.ref_model.read_slot(BANK, 0, INFO_SECTOR_1).blank, {
+                     tag, " slot 0 of the other sector erased at boot"});
+      end
+    end else if (cut == CUT_COPY_2) begin
+      check_boot(INFO_SECTOR_1, new_entries, {tag, " after the cut"});
+      check_area(INFO_SECTOR_1, 100 + LOG_SLOTS, table_of(2), tag);
     end else if (cut == CUT_COMMITTED) begin
       check_boot(INFO_SECTOR_1, new_entries, {tag, " after the cut"});
       check_area(INFO_SECTOR_1, 100 + LOG_SLOTS, table_of(2), tag);
@@ -354,6 +363,7 @@ module cbr_test;
 
     // Resets at each phase of a compaction
     for (int cut = CUT_ERASE; cut <= CUT_COMMITTED; cut++) cut_case(cut_e'(cut));
+    for (int cut = CUT_COPY_0; cut <= CUT_COPY_2; cut++) cut_case(cut_e'(cut), 1'b1);
 
     // Trim areas: one bad copy is outvoted, two bad copies or a torn area
     // reject the table and the other sector's table is used
