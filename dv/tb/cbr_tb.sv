@@ -1442,6 +1442,98 @@ module cbr_tb;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Record log faults
+  // ---------------------------------------------------------------------------
+  // One cell of a line flipped as if programmed or erased
+  function automatic void rec_flip_cell(input int bank, input int psect, input int line,
+                                        input int index);
+    logic [CODE_W-1:0] codeword;
+    codeword        = u_flash.read_ideal(bank, psect, line, int'(NOMINAL_REF_RESET));
+    codeword[index] = ~codeword[index];
+    u_flash.preload_line(bank, psect, line, codeword);
+  endfunction
+
+  // Waits for a program pulse of a bank on an information-sector line from
+  // first to last, then holds for into cycles so that the caller can cut
+  // it. Copy c of slot k is line 64c + k, trim copy c lines 192 + 2c and
+  // 193 + 2c.
+  task automatic rec_wait_info_pulse(input int bank, input int first, input int last,
+                                     input int timeout, output bit reached, input int into = 20);
+    int pulses;
+    int waited;
+    pulses  = rf_info_pulses[bank];
+    waited  = 0;
+    reached = 1'b0;
+    while (!reached && waited < timeout) begin
+      wait_cycles(1);
+      waited++;
+      reached = rf_info_pulses[bank] > pulses && rf_info_line[bank] >= first
+             && rf_info_line[bank] <= last;
+    end
+    if (reached) wait_cycles(into);
+    check(reached, $sformatf("program pulse on information lines %0d to %0d within %0d cycles",
+                             first, last, timeout));
+  endtask
+
+  // REC_STATE as the model's last boot_load gives it: active sector, next
+  // slot and sequence number after any rewrite, and the record error of a
+  // refused compaction
+  task automatic rec_check_boot_state(input int bank, input string tag);
+    logic [31:0] value;
+    logic [31:0] expected;
+    int          psect;
+    int          next_slot;
+    int          seq_number;
+    bit          rewrite;
+    rewrite    = ref_model.boot_rewrite[bank];
+    psect      = ref_model.active_sector[bank];
+    next_slot  = ref_model.highest_nonblank[bank] + 1 + (rewrite ? 1 : 0);
+    seq_number = rewrite ? ref_model.boot_rewrite_seq[bank] : ref_model.boot_seq[bank];
+    if (ref_model.boot_compact_refused[bank]) begin
+      next_slot  = LOG_SLOTS;
+      seq_number = ref_model.boot_seq[bank];
+    end else if (ref_model.boot_compact[bank]) begin
+      psect     = psect == int'(PSECT_INFO_BASE) ? int'(PSECT_INFO_BASE) + 1 : int'(PSECT_INFO_BASE);
+      next_slot = 1;
+    end
+    expected = cbr_regs_pkg::REC_STATE_READY_MASK
+             | (rewrite ? cbr_regs_pkg::REC_STATE_BOOT_REWRITE_MASK : 32'd0)
+             | (ref_model.boot_compact_refused[bank] ? cbr_regs_pkg::REC_STATE_REC_ERROR_MASK : 32'd0)
+             | (32'(psect - int'(PSECT_INFO_BASE)) << cbr_ref_trim_pkg::REC_STATE_ACTIVE_LSB)
+             | (32'(next_slot) << cbr_regs_pkg::REC_STATE_NEXT_SLOT_LSB)
+             | 32'(seq_number & 12'hFFF);
+    trim_read(rec_register(cbr_regs_pkg::REC_STATE_OFFSET, bank), value, tag);
+    check_eq(value, expected, $sformatf("%s REC_STATE bank %0d", tag, bank));
+  endtask
+
+  // Boots with read noise, each checked against the models' noise-free view
+  // of the cells, and the trim table and mapping the same on every boot
+  task automatic rec_boots_with_noise(input int bank, input int boots, input real sigma,
+                                      input int code, input string tag);
+    logic [31:0] first_table[cbr_ref_trim_pkg::BAND_COUNT];
+    logic [ 9:0] first_map  [SPARES];
+    logic [31:0] value;
+    u_flash.set_noise(sigma);
+    for (int boot = 0; boot < boots; boot++) begin
+      trim_power_on(code);
+      trim_check_table(bank, $sformatf("%s boot %0d", tag, boot));
+      rec_check_boot_state(bank, $sformatf("%s boot %0d", tag, boot));
+      refresh_check_table(bank, ref_model.spare_table[bank], $sformatf("%s boot %0d", tag, boot));
+      for (int index = 0; index < cbr_ref_trim_pkg::BAND_COUNT; index++) begin
+        trim_read(cbr_ref_trim_pkg::TRIM_TABLE_OFFSET + cbr_ref_trim_pkg::TRIM_TABLE_STRIDE
+                  * 12'(bank) + 12'(4 * index), value, tag);
+        if (boot == 0) first_table[index] = value;
+        else check_eq(value, first_table[index], $sformatf(
+                      "%s boot %0d band %0d as on the first boot", tag, boot, index));
+      end
+      if (boot == 0) first_map = ref_model.spare_table[bank];
+      else check(rf_same_table(ref_model.spare_table[bank], first_map), $sformatf(
+                 "%s boot %0d mapping as on the first boot", tag, boot));
+    end
+    u_flash.set_noise(0.0);
+  endtask
+
   // Host reads of word 0 of lines first to first + count - 1 of a logical
   // sector against the reference model. Returns the lines the model reads
   // with a corrected or an uncorrectable error.
