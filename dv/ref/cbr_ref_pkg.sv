@@ -32,6 +32,7 @@ package cbr_ref_pkg;
     bit blank;
     bit accepted;
     bit clean;
+    bit whole;
     logic [127:0] voted;
   } slot_result_t;
 
@@ -426,6 +427,7 @@ package cbr_ref_pkg;
       end
       result.accepted = 1'b0;
       result.clean    = 1'b0;
+      result.whole    = 1'b0;
       result.voted    = '1;
       if (result.blank) return result;
       for (int copy = 0; copy < RECORD_COPIES; copy++) begin
@@ -435,21 +437,23 @@ package cbr_ref_pkg;
                    | (copies[1].data & copies[2].data);
       result.accepted = record_accepted(result.voted);
       result.clean = 1'b1;
+      result.whole = 1'b1;
       for (int copy = 0; copy < RECORD_COPIES; copy++) begin
         if (copies[copy].single || copies[copy].double_error || copies[copy].data != result.voted) begin
           result.clean = 1'b0;
         end
+        if (copies[copy].double_error || copies[copy].data != result.voted) result.whole = 1'b0;
       end
       return result;
     endfunction
 
     // Log of one sector: chosen slot and seq_number, highest non-blank slot,
-    // rewrite need, table, whether the chosen slot is clean and the number
-    // of the lowest accepted slot.
+    // rewrite need, table, whether the chosen slot is clean and whole, and
+    // the number of the lowest accepted slot.
     function void sector_log(input int bank, input int psect, output int chosen,
                              output int seq_number, output int highest, output bit rewrite,
                              output logic [9:0] table_out[SPARES], output bit chosen_clean,
-                             output int first_seq);
+                             output bit chosen_whole, output int first_seq);
       slot_result_t result;
       bit           any_nonblank;
       first_seq    = -1;
@@ -458,6 +462,7 @@ package cbr_ref_pkg;
       highest      = -1;
       any_nonblank = 1'b0;
       chosen_clean = 1'b1;
+      chosen_whole = 1'b1;
       for (int spare = 0; spare < SPARES; spare++) table_out[spare] = '0;
       for (int slot = 0; slot < LOG_SLOTS; slot++) begin
         result = read_slot(bank, slot, psect);
@@ -469,6 +474,7 @@ package cbr_ref_pkg;
           chosen       = slot;
           seq_number   = int'(result.voted[123:112]);
           chosen_clean = result.clean;
+          chosen_whole = result.whole;
           for (int spare = 0; spare < SPARES; spare++) begin
             table_out[spare] = result.voted[32+10*spare+:10];
           end
@@ -490,7 +496,7 @@ package cbr_ref_pkg;
     //
     // A rewrite with no blank slot left is a compaction with the chosen
     // number plus two. It is refused with the record error unless the chosen
-    // record is clean or the active sector has no non-blank slot.
+    // record is whole or the active sector has no non-blank slot.
     function void boot_load(input int bank);
       int         chosen    [2];
       int         seq_number[2];
@@ -498,12 +504,14 @@ package cbr_ref_pkg;
       bit         rewrite   [2];
       logic [9:0] tables    [2] [SPARES];
       bit         clean     [2];
+      bit         whole     [2];
       int         first_seq [2];
       bit         same_seq;
       int         winner;
       for (int index = 0; index < 2; index++) begin
         sector_log(bank, int'(PSECT_INFO_BASE) + index, chosen[index], seq_number[index],
-                   highest[index], rewrite[index], tables[index], clean[index], first_seq[index]);
+                   highest[index], rewrite[index], tables[index], clean[index], whole[index],
+                   first_seq[index]);
       end
       winner = 0;
       if (chosen[0] < 0 && chosen[1] >= 0) winner = 1;
@@ -517,7 +525,7 @@ package cbr_ref_pkg;
       highest_nonblank[bank]     = highest[winner];
       boot_rewrite[bank]         = rewrite[winner];
       boot_compact[bank]         = rewrite[winner] && highest[winner] == LOG_SLOTS - 1;
-      boot_compact_refused[bank] = boot_compact[bank] && (chosen[winner] < 0 || !clean[winner]);
+      boot_compact_refused[bank] = boot_compact[bank] && (chosen[winner] < 0 || !whole[winner]);
       boot_rewrite_seq[bank]     = (seq_number[winner] + (boot_compact[bank] ? 2 : 1)) & 12'hFFF;
       spare_table[bank]          = tables[winner];
       for (int sector = 0; sector < MAIN_SECTORS; sector++) phys_of[bank][sector] = sector;

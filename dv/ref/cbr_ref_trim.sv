@@ -39,6 +39,7 @@ package cbr_ref_trim_pkg;
   localparam int RESET_NOMINAL = 128;
   localparam int RESET_PV      = 16;
   localparam int RESET_EV      = 16;
+  localparam int RESET_BLANK   = RESET_NOMINAL - RESET_EV / 2;
   localparam int RESET_HYST    = 2;
   localparam int RESET_DWELL   = 1024;
   localparam int RESET_STALE   = 65536;
@@ -65,6 +66,7 @@ package cbr_ref_trim_pkg;
 
   typedef struct {
     bit             accepted;
+    bit             third_blank;
     int             seq_number;
     table_t         table_value;
     logic   [255:0] word;
@@ -273,7 +275,13 @@ package cbr_ref_trim_pkg;
         words[copy] = {first.data, second.data};
       end
       area.word        = (words[0] & words[1]) | (words[0] & words[2]) | (words[1] & words[2]);
-      area.accepted    = word_accepted(area.word);
+      area.third_blank = 1'b1;
+      for (int line = AREA_LINE + 4; line < AREA_LINE + 6; line++) begin
+        if (cells.read_cells(bank, psect, line, RESET_BLANK) != {CODE_W{1'b1}}) begin
+          area.third_blank = 1'b0;
+        end
+      end
+      area.accepted    = word_accepted(area.word) && !area.third_blank;
       area.seq_number    = int'(area.word[251:240]);
       area.table_value = word_table(area.word);
       return area;
