@@ -1442,6 +1442,85 @@ module cbr_tb;
     end
   endtask
 
+  // Host reads of word 0 of lines first to first + count - 1 of a logical
+  // sector against the reference model. Returns the lines the model reads
+  // with a corrected or an uncorrectable error.
+  task automatic host_sweep(input int bank, input int lsect, input int first, input int count,
+                            output int corrected, output int uncorrectable, input string tag);
+    cbr_ref_pkg::decode_t line;
+    logic [31:0]          addr;
+    int                   cycles;
+    corrected     = 0;
+    uncorrectable = 0;
+    for (int index = first; index < first + count; index++) begin
+      addr = {10'd0, 1'(bank), 8'(lsect), 9'(index), 4'd0};
+      line = ref_model.host_line(addr);
+      if (line.single) corrected++;
+      if (line.double_error) uncorrectable++;
+      host_read_check(addr, tag, 1'b0, 3'd2, cycles);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Refresh under resets, errors and meetings
+  // ---------------------------------------------------------------------------
+  // Macro activity by physical sector, sampled at the falling edge. A copy 2
+  // write counts once however many pulses it takes.
+  int     rf_erase_rises [NUM_BANKS][PSECT_LAST+1];
+  int     rf_prog_starts [NUM_BANKS][PSECT_LAST+1];
+  int     rf_strobes     [NUM_BANKS][PSECT_LAST+1];
+  int     rf_since_prog  [NUM_BANKS][PSECT_LAST+1];
+  int     rf_info_pulses [NUM_BANKS];
+  int     rf_info_line   [NUM_BANKS];
+  int     rf_info_psect  [NUM_BANKS];
+  int     rf_copy2_writes[NUM_BANKS];
+  int     rf_copy2_line  [NUM_BANKS] = '{-1, -1};
+  int     rf_hv_erase    [NUM_BANKS];
+  bit     rf_prog_on     [NUM_BANKS];
+  bit     rf_erase_on    [NUM_BANKS];
+  bit     rf_hv_on       [NUM_BANKS];
+
+  always @(negedge clk) begin
+    maddr_t address;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      address = maddr_t'(fm_addr[bank]);
+      if (!$isunknown(address) && int'(address.psect) <= PSECT_LAST) begin
+        if (fm_prog_en[bank] === 1'b1 && !rf_prog_on[bank]) begin
+          rf_prog_starts[bank][address.psect]++;
+          rf_since_prog[bank][address.psect] = 0;
+          if (int'(address.psect) >= PSECT_INFO_BASE) begin
+            rf_info_pulses[bank]++;
+            rf_info_line[bank]  = int'(address.line);
+            rf_info_psect[bank] = int'(address.psect);
+            if (int'(address.line) >= 2 * LOG_SLOTS && int'(address.line) < 3 * LOG_SLOTS
+                && int'(address) != rf_copy2_line[bank]) begin
+              rf_copy2_writes[bank]++;
+              rf_copy2_line[bank] = int'(address);
+            end
+          end
+        end
+        if (fm_erase_en[bank] === 1'b1 && !rf_erase_on[bank]) rf_erase_rises[bank][address.psect]++;
+        if (fm_rd_strobe[bank] === 1'b1) begin
+          rf_strobes[bank][address.psect]++;
+          rf_since_prog[bank][address.psect]++;
+        end
+      end
+      if (fm_hv_req[bank] === 1'b1 && fm_hv_mode[bank] === 1'b1 && !rf_hv_on[bank]) begin
+        rf_hv_erase[bank]++;
+      end
+      rf_prog_on[bank]  = fm_prog_en[bank] === 1'b1;
+      rf_erase_on[bank] = fm_erase_en[bank] === 1'b1;
+      rf_hv_on[bank]    = fm_hv_req[bank] === 1'b1;
+    end
+  end
+
+  function automatic int rf_spare_erases(input int bank);
+    int total;
+    total = 0;
+    for (int spare = 0; spare < SPARES; spare++) total += rf_erase_rises[bank][spare_psect(spare)];
+    return total;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Record log faults
   // ---------------------------------------------------------------------------
@@ -1533,85 +1612,6 @@ module cbr_tb;
     end
     u_flash.set_noise(0.0);
   endtask
-
-  // Host reads of word 0 of lines first to first + count - 1 of a logical
-  // sector against the reference model. Returns the lines the model reads
-  // with a corrected or an uncorrectable error.
-  task automatic host_sweep(input int bank, input int lsect, input int first, input int count,
-                            output int corrected, output int uncorrectable, input string tag);
-    cbr_ref_pkg::decode_t line;
-    logic [31:0]          addr;
-    int                   cycles;
-    corrected     = 0;
-    uncorrectable = 0;
-    for (int index = first; index < first + count; index++) begin
-      addr = {10'd0, 1'(bank), 8'(lsect), 9'(index), 4'd0};
-      line = ref_model.host_line(addr);
-      if (line.single) corrected++;
-      if (line.double_error) uncorrectable++;
-      host_read_check(addr, tag, 1'b0, 3'd2, cycles);
-    end
-  endtask
-
-  // ---------------------------------------------------------------------------
-  // Refresh under resets, errors and meetings
-  // ---------------------------------------------------------------------------
-  // Macro activity by physical sector, sampled at the falling edge. A copy 2
-  // write counts once however many pulses it takes.
-  int     rf_erase_rises [NUM_BANKS][PSECT_LAST+1];
-  int     rf_prog_starts [NUM_BANKS][PSECT_LAST+1];
-  int     rf_strobes     [NUM_BANKS][PSECT_LAST+1];
-  int     rf_since_prog  [NUM_BANKS][PSECT_LAST+1];
-  int     rf_info_pulses [NUM_BANKS];
-  int     rf_info_line   [NUM_BANKS];
-  int     rf_info_psect  [NUM_BANKS];
-  int     rf_copy2_writes[NUM_BANKS];
-  int     rf_copy2_line  [NUM_BANKS] = '{-1, -1};
-  int     rf_hv_erase    [NUM_BANKS];
-  bit     rf_prog_on     [NUM_BANKS];
-  bit     rf_erase_on    [NUM_BANKS];
-  bit     rf_hv_on       [NUM_BANKS];
-
-  always @(negedge clk) begin
-    maddr_t address;
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      address = maddr_t'(fm_addr[bank]);
-      if (!$isunknown(address) && int'(address.psect) <= PSECT_LAST) begin
-        if (fm_prog_en[bank] === 1'b1 && !rf_prog_on[bank]) begin
-          rf_prog_starts[bank][address.psect]++;
-          rf_since_prog[bank][address.psect] = 0;
-          if (int'(address.psect) >= PSECT_INFO_BASE) begin
-            rf_info_pulses[bank]++;
-            rf_info_line[bank]  = int'(address.line);
-            rf_info_psect[bank] = int'(address.psect);
-            if (int'(address.line) >= 2 * LOG_SLOTS && int'(address.line) < 3 * LOG_SLOTS
-                && int'(address) != rf_copy2_line[bank]) begin
-              rf_copy2_writes[bank]++;
-              rf_copy2_line[bank] = int'(address);
-            end
-          end
-        end
-        if (fm_erase_en[bank] === 1'b1 && !rf_erase_on[bank]) rf_erase_rises[bank][address.psect]++;
-        if (fm_rd_strobe[bank] === 1'b1) begin
-          rf_strobes[bank][address.psect]++;
-          rf_since_prog[bank][address.psect]++;
-        end
-      end
-      if (fm_hv_req[bank] === 1'b1 && fm_hv_mode[bank] === 1'b1 && !rf_hv_on[bank]) begin
-        rf_hv_erase[bank]++;
-      end
-      rf_prog_on[bank]  = fm_prog_en[bank] === 1'b1;
-      rf_erase_on[bank] = fm_erase_en[bank] === 1'b1;
-      rf_hv_on[bank]    = fm_hv_req[bank] === 1'b1;
-    end
-  end
-
-  function automatic int rf_spare_erases(input int bank);
-    int total;
-    total = 0;
-    for (int spare = 0; spare < SPARES; spare++) total += rf_erase_rises[bank][spare_psect(spare)];
-    return total;
-  endfunction
 
   // Both logs by the rules of the boot load, through the reference model.
   // Read after a boot has ended, the cells hold any rewrite it made, so this
