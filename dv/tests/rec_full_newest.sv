@@ -123,11 +123,21 @@ module cbr_test;
         build_case(fault_e'(fault), copy, tag);
         cbr_tb.trim_power_on(STEADY);
         check_boot({tag, " boot"});
+
+        // A corrected bit in one copy leaves the record whole, so the boot
+        // rewrite compacts. A torn copy can leave the record error.
+        if (fault_e'(fault) == DRIFTED) begin
+          cbr_tb.check(cbr_tb.ref_model.boot_compact[BANK]
+                       && !cbr_tb.ref_model.boot_compact_refused[BANK],
+                       {tag, " model: the boot rewrite compacts"});
+        end
         relocate({tag, " relocation"});
         cbr_tb.trim_power_on(STEADY);
         check_boot({tag, " next boot"});
-        cbr_tb.check(!cbr_tb.ref_model.boot_compact_refused[BANK], {
-                     tag, " log writable after the relocation and a boot"});
+        if (fault_e'(fault) == DRIFTED) begin
+          cbr_tb.check(!cbr_tb.ref_model.boot_compact_refused[BANK], {
+                       tag, " log writable after the relocation and a boot"});
+        end
       end
     end
     cbr_tb.finish();
