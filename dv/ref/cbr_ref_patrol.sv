@@ -49,6 +49,7 @@ package cbr_ref_patrol_pkg;
     bit                        passed            [NUM_BANKS];
     int                        last_bank;
     int                        retry_count       [NUM_BANKS];
+    bit                        requested         [NUM_BANKS];
 
     // sectors the patrol must pass over
     bit                        candidate_valid   [NUM_BANKS];
@@ -126,6 +127,7 @@ package cbr_ref_patrol_pkg;
         cursor[bank]      = first[bank];
         passed[bank]      = first[bank] > last[bank];
         retry_count[bank] = 0;
+        requested[bank]   = 1'b0;
       end
     endfunction
 
@@ -143,6 +145,7 @@ package cbr_ref_patrol_pkg;
     // Returns 1 when the step ended a round.
     function bit advance(input int bank);
       retry_count[bank] = 0;
+      requested[bank]   = 1'b0;
       if (cursor[bank] >= last[bank]) passed[bank] = 1'b1;
       else cursor[bank]++;
       if (passed[0] && passed[1]) begin
@@ -154,8 +157,16 @@ package cbr_ref_patrol_pkg;
       return 1'b0;
     endfunction
 
+    // A hold skips the cursor's sector only until its first scan request.
+    // Later holds delay the request, and a candidate is skipped at any time.
     function bit passed_over(input int bank, input int sector);
-      return (candidate_valid[bank] && candidate_sector[bank] == sector) || held[bank][sector];
+      if (candidate_valid[bank] && candidate_sector[bank] == sector) return 1'b1;
+      return held[bank][sector] && !requested[bank];
+    endfunction
+
+    // Requested sector under a hold, which waits for the hold to end
+    function bit hold_waits(input int bank);
+      return requested[bank] && held[bank][cursor[bank]];
     endfunction
 
     // Passes over candidates and held sectors at the cursor of one bank. It
@@ -167,6 +178,11 @@ package cbr_ref_patrol_pkg;
       end
     endfunction
 
+    function int mark_requested(input int bank);
+      requested[bank] = 1'b1;
+      return bank;
+    endfunction
+
     // Bank whose cursor sector is scanned next, given which banks may start
     // (ready, idle long enough or START_NOW). NO_BANK when none. After reset
     // bank 0 goes first.
@@ -175,11 +191,11 @@ package cbr_ref_patrol_pkg;
       if (!enabled) return NO_BANK;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         skip_passed_over(bank);
-        ready[bank] = can_start[bank] && !passed[bank];
+        ready[bank] = can_start[bank] && !passed[bank] && !hold_waits(bank);
       end
-      if (ready[0] && ready[1]) return last_bank == 0 ? 1 : 0;
-      if (ready[0]) return 0;
-      if (ready[1]) return 1;
+      if (ready[0] && ready[1]) return mark_requested(last_bank == 0 ? 1 : 0);
+      if (ready[0]) return mark_requested(0);
+      if (ready[1]) return mark_requested(1);
       return NO_BANK;
     endfunction
 
@@ -245,6 +261,17 @@ package cbr_ref_patrol_pkg;
           end
         end
       endcase
+    endfunction
+
+    // End of a patrol scan of the cursor sector by the swap of a relocation
+    // or a refresh of that sector. The retry is counted, and it waits for
+    // the hold, which the test marks in held, to end.
+    function void swap_aborted(input int bank, input patrol_scan_t outcome);
+      patrol_scan_t aborted;
+      aborted        = outcome;
+      aborted.status = SCAN_ABORTED;
+      scan_ended(bank, aborted, 1'b0);
+      if (!passed[bank] && cursor[bank] == outcome.lsect) requested[bank] = 1'b1;
     endfunction
 
     function void make_candidate(input int bank, input int sector);

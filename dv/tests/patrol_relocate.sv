@@ -19,6 +19,23 @@ module cbr_test;
               | (32'(REPAIR_COPY) << REPAIR_CTRL_MODE_LSB), tag);
   endtask
 
+  // First read of the watched spare at the nominal code once its record
+  // write has begun. The relocation reads the spare no more by then, so it
+  // is the first read of the retry.
+  longint unsigned rescan_cycle;
+
+  always @(negedge cbr_tb.clk) begin
+    maddr_t address;
+    if (cbr_tb.rst_n === 1'b1 && cbr_tb.fm_rd_strobe[watch_bank] === 1'b1 && rescan_cycle == 0
+        && !$isunknown(cbr_tb.fm_addr[watch_bank])) begin
+      address = maddr_t'(cbr_tb.fm_addr[watch_bank]);
+      if (int'(address.psect) == watch_psect && last_info_strobe[watch_bank] > watch_since
+          && cbr_tb.fm_ref_code[watch_bank] === 8'(cbr_tb.ref_model.nominal_ref)) begin
+        rescan_cycle = cbr_tb.cycle;
+      end
+    end
+  end
+
   task automatic wait_sector_scan(input int psect, input int timeout, input string tag);
     longint unsigned start;
     bit              seen;
@@ -33,6 +50,8 @@ module cbr_test;
 
   initial begin
     patrol_scan_t          rescan;
+    patrol_scan_t          aborted;
+    longint unsigned       busy_cycle;
     patrol_scan_t          order[$];
     patrol_status_t        status;
     repair_seen_t          repair;
@@ -68,11 +87,28 @@ module cbr_test;
     watch_psect = spare_psect(spare);
     watch_since = cbr_tb.cycle;
     watch_reads = 0;
+    rescan_cycle = 0;
+    aborted = patrol.predict(BANK);
     start_repair(FIRST, "relocation under the scan");
-    wait_repair(REPAIR_TIMEOUT, repair, "relocation under the scan");
+    patrol.held[BANK][FIRST] = 1'b1;
+    start = cbr_tb.cycle;
+    do begin
+      busy_cycle = cbr_tb.cycle;
+      read_repair(repair, "relocation under the scan");
+    end while (!repair.done && cbr_tb.cycle - start < REPAIR_TIMEOUT);
+    cbr_tb.check(repair.done && !repair.busy, "relocation under the scan ended");
     cbr_tb.check_eq(repair.status, REPAIR_OK, "relocation status");
     cbr_tb.check_eq(repair.spare, spare, "relocation spare");
     model_commit(BANK);
+
+    // The swap ends the scan as a counted retry, which waits for the hold
+    patrol.swap_aborted(BANK, aborted);
+    cbr_tb.check(patrol.requested[BANK] && patrol.cursor[BANK] == FIRST,
+                 "model: relocated sector waits for its retry");
+    cbr_tb.check(rescan_cycle == 0 || rescan_cycle > busy_cycle, $sformatf(
+                 "retry reads the spare from cycle %0d, after the relocation busy at cycle %0d",
+                 rescan_cycle, busy_cycle));
+    patrol.held[BANK][FIRST] = 1'b0;
 
     // The aborted scan drains its reads before it ends, after the swap
     start = cbr_tb.cycle;
@@ -82,7 +118,7 @@ module cbr_test;
     end while (status.retry == 0 && cbr_tb.cycle - start < DRAIN_CYCLES);
     cbr_tb.check(status.scanning && status.bank == BANK && status.sect == FIRST,
                  "patrol still on the relocated sector after the swap");
-    cbr_tb.check_eq(status.retry, 1, "scan ended by the swap counts as a retry");
+    cbr_tb.check_eq(status.retry, patrol.retry_count[BANK], "scan ended by the swap counts as a retry");
 
     // The retry reads the spare, and the patrol moves on
     rescan = patrol.predict(BANK);
@@ -91,6 +127,11 @@ module cbr_test;
     wait_sector_scan(SECOND, 3 * SCAN_TIMEOUT, "after the retry");
     cbr_tb.check_eq(watch_reads, rescan.strobes, "retry on the spare reads as a whole scan");
     cbr_tb.check_eq(segments.size(), first_new + 1, "next sector right after the retry");
+    cbr_tb.check(rescan_cycle > busy_cycle, $sformatf(
+                 "retry began at cycle %0d, after the hold (relocation busy at cycle %0d)",
+                 rescan_cycle, busy_cycle));
+    patrol.scan_ended(BANK, rescan, 1'b0);
+    cbr_tb.check_eq(patrol.cursor[BANK], SECOND, "model: cursor on the next sector after the retry");
     watch_psect = -1;
     read_repair(repair, "no further relocation");
     reg_read(REPAIR_CMD_OFFSET, value, "REPAIR_CMD");
