@@ -26,6 +26,10 @@ module cbr_test;
   localparam int REFRESH_TIMEOUT = 3_000_000;
   localparam int PATROL_START = 200;
   localparam int INTO_SCAN = 5000;
+  localparam int WAIT_SECTOR = 150;
+  localparam int CAND_SECTOR = 160;
+  localparam int CAND_NEXT = 161;
+  localparam int DRIFT_LINE = 40;
 
   // ---------------------------------------------------------------------------
   // Refresh plan and log views
@@ -157,6 +161,61 @@ module cbr_test;
     cbr_tb.wait_cycles(PATROL_START);
   endtask
 
+  // Patrol with five votes on one sector, so that a refresh started under
+  // its scan swaps before the scan ends. The votes go back to one for the
+  // retry, which takes the votes of its own request.
+  task automatic patrol_five_votes(input int lsect, input int final_sector, input string tag);
+    logic [31:0] value;
+    set_range(BANK, lsect, final_sector);
+    cbr_tb.trim_write(PATROL_CTRL_OFFSET, PATROL_CTRL_ENABLE_MASK | PATROL_CTRL_START_NOW_MASK
+                      | (32'd2 << PATROL_CTRL_VOTES_LSB), 1'b0, {tag, " patrol on, five votes"});
+    cbr_tb.wait_cycles(INTO_SCAN);
+    read_patrol(value, tag);
+    cbr_tb.check(value[PATROL_STATUS_SCANNING_LSB] && patrol_sector(value) == lsect, $sformatf(
+                 "%s: patrol scans sector %0d (PATROL_STATUS %h)", tag, lsect, value));
+  endtask
+
+  // Polls a refresh under an aborted patrol scan to its end. Returns the
+  // largest retry count seen, whether a count of one on the sector was seen
+  // while the refresh ran, and the end of a patrol scan of any sector seen
+  // during the refresh.
+  task automatic watch_held_retry(input int lsect, output int most, output bit while_busy,
+                                  output logic [31:0] result, input string tag);
+    logic [31:0]     value;
+    logic [31:0]     scan_before;
+    logic [31:0]     scan_now;
+    longint unsigned start;
+    int              retry;
+    most       = 0;
+    while_busy = 1'b0;
+    cbr_tb.trim_read(BIST_STATUS_OFFSET, scan_before, tag);
+    start = cbr_tb.cycle;
+    do begin
+      cbr_tb.wait_cycles(128);
+      cbr_tb.trim_read(REFRESH_STATUS_OFFSET, result, tag);
+      read_patrol(value, tag);
+      retry = cbr_tb.rf_field(value, PATROL_STATUS_RETRY_MASK, PATROL_STATUS_RETRY_LSB);
+      if (retry > most) most = retry;
+      if (result[REFRESH_STATUS_BUSY_LSB] && retry == 1 && patrol_sector(value) == lsect) begin
+        while_busy = 1'b1;
+      end
+      if (result[REFRESH_STATUS_BUSY_LSB]) begin
+        cbr_tb.check(patrol_sector(value) == lsect, $sformatf(
+                     "%s: patrol stays on sector %0d while the refresh holds it (PATROL_STATUS %h)",
+                     tag, lsect, value));
+        cbr_tb.trim_read(BIST_STATUS_OFFSET, scan_now, tag);
+        if (scan_now != scan_before) begin
+          cbr_tb.check(scan_now[BIST_STATUS_PATROL_LSB] && cbr_tb.rf_field(
+                       scan_now, BIST_STATUS_STATUS_MASK, BIST_STATUS_STATUS_LSB)
+                       == BIST_STATUS_STATUS_ABORTED, $sformatf(
+                       "%s: only the aborted scan ends while the sector is held (BIST_STATUS %h)",
+                       tag, scan_now));
+          scan_before = scan_now;
+        end
+      end
+    end while (!result[REFRESH_STATUS_DONE_LSB] && cbr_tb.cycle - start < REFRESH_TIMEOUT);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -180,6 +239,10 @@ module cbr_test;
     bit                 user_done;
     bit                 retry_seen;
     longint unsigned    start;
+    logic  [CODE_W-1:0] target;
+    logic  [CODE_W-1:0] cells;
+    int                 found;
+    int                 most;
 
     cbr_tb.begin_test("refresh_meets");
     cbr_tb.u_flash.set_cells(88.0, 6.0, 168.0, 6.0, 0.0, 12.0);
@@ -194,6 +257,9 @@ module cbr_test;
     for (int lsect = QUEUED_SECTOR; lsect <= PROGRAM_SECTOR; lsect += 10) begin
       cbr_tb.preload_sector_random(BANK, lsect, 32'h3E00 + lsect);
     end
+    cbr_tb.preload_sector_random(BANK, WAIT_SECTOR, 32'h3E96);
+    cbr_tb.preload_sector_random(BANK, CAND_SECTOR, 32'h3EA0);
+    cbr_tb.preload_sector_random(BANK, CAND_NEXT, 32'h3EA1);
     cbr_tb.preload_sector_random(BANK, spare_psect(RETRY_SPARE), 32'h3E6E);
     cbr_tb.preload_sector_random(BANK, spare_psect(ERASE_SPARE), 32'h3E83);
     cbr_tb.preload_sector_random(OTHER_BANK, SCAN_SECTOR + 1, 32'h3E79);
@@ -209,6 +275,7 @@ module cbr_test;
     cbr_tb.wait_banks_idle();
     log = read_log(BANK);
     check_log(BANK, log, "after boot");
+    if (!$test$plusargs("regress")) cbr_tb.disturb_fast_reads();
     cbr_tb.trim_write(DISTURB_THRESHOLD_OFFSET, THRESHOLD, 1'b0, "DISTURB_THRESHOLD");
     cbr_tb.trim_write(IRQ_RAW_OFFSET, '1, 1'b0, "IRQ_RAW clear");
 
@@ -437,6 +504,77 @@ module cbr_test;
                                                                            kept[index]));
     end
     cbr_tb.rf_read_lines(OTHER_BANK, HOLD_SECTOR, HOLD_SECTOR, 0, LINES, "bank 1 sector");
+
+    // A main-sector refresh under a patrol scan swaps twice. The first swap
+    // aborts the scan, and its counted retry waits until the refresh ends,
+    // so the second swap finds no scan to abort.
+    patrol_five_votes(WAIT_SECTOR, WAIT_SECTOR, "held retry");
+    start_planned(BANK, WAIT_SECTOR, entries, plan, "held retry");
+    cbr_tb.check_eq(plan.place, cbr_tb.RF_MAIN, "plan: held retry sector on its main sector");
+    cbr_tb.trim_write(PATROL_CTRL_OFFSET, PATROL_CTRL_ENABLE_MASK | PATROL_CTRL_START_NOW_MASK,
+                      1'b0, "held retry, votes back to one");
+    watch_held_retry(WAIT_SECTOR, most, retry_seen, result, "held retry");
+    cbr_tb.check(retry_seen, "held retry: one counted retry shown while the refresh holds the sector");
+    cbr_tb.check_eq(most, 1, "held retry: the second swap aborts no retry scan");
+    finish_planned(BANK, WAIT_SECTOR, plan, "held retry");
+    wait_patrol_scan(WAIT_SECTOR, SCAN_TIMEOUT, value, "held retry");
+    cbr_tb.check_eq(cbr_tb.rf_field(value, BIST_STATUS_STATUS_MASK, BIST_STATUS_STATUS_LSB), 0,
+                    "held retry: the retry scans the main sector after the refresh, OK");
+    cbr_tb.trim_read(PATROL_SKIP_OFFSET, value, "PATROL_SKIP");
+    cbr_tb.check_eq(value, 32'd0, "held retry: no sector skipped after retries");
+    patrol_off();
+
+    // The same refresh with a double error in its copy back leaves the
+    // sector on the spare as the repair candidate. The retry waiting for the
+    // hold is then skipped, and the patrol scans the next sector.
+    cbr_tb.rf_snapshot(BANK, CAND_SECTOR, expected);
+    target = cbr_tb.ref_model.encode(expected[DRIFT_LINE]);
+    plan   = plan_refresh(entries, CAND_SECTOR, last[BANK]);
+    cells  = '0;
+    found  = 0;
+    for (int index = 0; index < CODE_W && found < 2; index++) begin
+      if (!target[index]) begin
+        cells[index] = 1'b1;
+        found++;
+      end
+    end
+    cbr_tb.u_flash.set_drift(BANK, spare_psect(plan.spare), DRIFT_LINE, cells, 100.0,
+                             cbr_tb.ref_model.nominal_code(BANK), 1);
+    cbr_tb.trim_read(PE_CAND_OFFSET + PE_STRIDE * BANK, value, "PE_CAND");
+    cbr_tb.check_eq(value[PE_CAND_VALID_LSB], 1'b0, "no candidate before the copy back error");
+    patrol_five_votes(CAND_SECTOR, CAND_NEXT, "candidate retry");
+    start_planned(BANK, CAND_SECTOR, entries, plan, "candidate retry");
+    cbr_tb.check_eq(plan.place, cbr_tb.RF_MAIN, "plan: candidate retry sector on its main sector");
+    cbr_tb.trim_write(PATROL_CTRL_OFFSET, PATROL_CTRL_ENABLE_MASK | PATROL_CTRL_START_NOW_MASK,
+                      1'b0, "candidate retry, votes back to one");
+    watch_held_retry(CAND_SECTOR, most, retry_seen, result, "candidate retry");
+    cbr_tb.check(retry_seen, "candidate retry: one counted retry shown while the refresh holds");
+    cbr_tb.check_eq(most, 1, "candidate retry: the second swap aborts no retry scan");
+    cbr_tb.check_eq(cbr_tb.rf_status(result), REFRESH_STATUS_STATUS_UNCORRECTABLE,
+                    "candidate retry: refresh ends UNCORRECTABLE in the copy back");
+    cbr_tb.check_eq(cbr_tb.u_flash.drift_fired[BANK], 1, "candidate retry: drift seen by the copy back");
+    cbr_tb.trim_read(PE_CAND_OFFSET + PE_STRIDE * BANK, value, "PE_CAND");
+    cbr_tb.check(value[PE_CAND_VALID_LSB] && (value & PE_CAND_LSECT_MASK) == CAND_SECTOR,
+                 $sformatf("candidate retry: sector is the candidate (PE_CAND %h)", value));
+    log = read_log(BANK);
+    cbr_tb.check(cbr_tb.rf_same_table(log.entries, plan.middle), {
+                 "candidate retry: left on the spare in state 3:", cbr_tb.rf_table_text(log.entries)});
+    start = cbr_tb.cycle;
+    do begin
+      cbr_tb.wait_cycles(256);
+      cbr_tb.trim_read(BIST_STATUS_OFFSET, value, "candidate retry");
+      cbr_tb.check(!(value[BIST_STATUS_PATROL_LSB] && cbr_tb.rf_field(
+                   value, BIST_STATUS_PSECT_MASK, BIST_STATUS_PSECT_LSB) == spare_psect(plan.spare)),
+                   "candidate retry: no patrol scan of the candidate after the hold");
+    end while (!(value[BIST_STATUS_PATROL_LSB] && cbr_tb.rf_field(
+        value, BIST_STATUS_PSECT_MASK, BIST_STATUS_PSECT_LSB) == CAND_NEXT)
+               && cbr_tb.cycle - start < SCAN_TIMEOUT);
+    cbr_tb.check(cbr_tb.rf_field(value, BIST_STATUS_PSECT_MASK, BIST_STATUS_PSECT_LSB) == CAND_NEXT
+                 && cbr_tb.rf_field(value, BIST_STATUS_STATUS_MASK, BIST_STATUS_STATUS_LSB) == 0,
+                 $sformatf("candidate retry: the next sector scans OK (BIST_STATUS %h)", value));
+    cbr_tb.trim_read(PATROL_SKIP_OFFSET, value, "PATROL_SKIP");
+    cbr_tb.check_eq(value, 32'd0, "candidate retry: a candidate skip is no retry skip");
+    patrol_off();
 
     cbr_tb.finish();
   end

@@ -1,0 +1,201 @@
+// =============================================================================
+// host_code_change.sv : host misses around nominal code changes
+// =============================================================================
+
+module cbr_test;
+  import cbr_pkg::*;
+  import cbr_regs_pkg::*;
+  import cbr_ref_trim_pkg::*;
+
+  localparam int SECTOR = 14;
+  localparam int COOL = 100;
+  localparam int WARM = 160;
+  localparam int REACH = 4;
+  localparam int DELAYS = 14;
+  localparam int KINDS = 3;
+  localparam int NOMINAL_WRITE = 0;
+  localparam int TABLE_WRITE = 1;
+  localparam int BAND_CHANGE = 2;
+
+  // ---------------------------------------------------------------------------
+  // Bus monitors
+  // ---------------------------------------------------------------------------
+  // The write edge of an APB transfer is the end of its first access cycle.
+  // The models take a watched write on that edge, so the strobe check of the
+  // bench compares each host strobe with the code in force from then on. A
+  // strobe in the cycle after the edge may still use the old code, for a read
+  // whose address phase ended on the edge.
+  bit              watch_valid;
+  logic [11:0]     watch_addr;
+  int              watch_kind;
+  int              watch_bank;
+  int              watch_band;
+  int              watch_value;
+  entry_t          watch_entry;
+  longint unsigned write_edge_cycle;
+  bit              in_access;
+  longint unsigned address_cycle;
+  longint unsigned sample_cycle;
+
+  always @(posedge cbr_tb.clk) begin
+    if (cbr_tb.rst_n === 1'b1 && cbr_tb.psel === 1'b1 && cbr_tb.penable === 1'b1 && !in_access) begin
+      if (watch_valid && cbr_tb.pwrite === 1'b1 && cbr_tb.paddr === watch_addr) begin
+        write_edge_cycle = cbr_tb.cycle;
+        if (watch_kind == NOMINAL_WRITE) begin
+          cbr_tb.ref_model.nominal_ref = watch_value;
+          cbr_tb.trim_model.write_codes(watch_value, cbr_tb.trim_model.pv_offset,
+                                        cbr_tb.trim_model.ev_offset);
+        end else begin
+          cbr_tb.trim_model.write_entry(watch_bank, watch_band, watch_entry);
+        end
+        cbr_tb.trim_sync(1);
+        watch_valid = 1'b0;
+      end
+    end
+    in_access = cbr_tb.psel === 1'b1 && cbr_tb.penable === 1'b1 && cbr_tb.pready !== 1'b1;
+    if (cbr_tb.hsel === 1'b1 && cbr_tb.htrans === 2'b10 && cbr_tb.hready === 1'b1) begin
+      address_cycle = cbr_tb.cycle;
+    end
+    if (cbr_tb.temp_valid === 1'b1) sample_cycle = cbr_tb.cycle;
+  end
+
+  // Offsets of the address phases seen, per kind and bank
+  bit covered[KINDS][NUM_BANKS][-REACH:REACH];
+  int line_next[NUM_BANKS];
+
+  function automatic logic [31:0] miss_addr(input int bank);
+    logic [31:0] addr;
+    addr = {10'd0, 1'(bank), 8'(SECTOR), 9'(line_next[bank]), 4'd0};
+    line_next[bank] = (line_next[bank] + 1) % LINES;
+    return addr;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One change with a host miss delay cycles after the change starts
+  // ---------------------------------------------------------------------------
+  task automatic change_under_miss(input int kind, input int bank, input int delay,
+                                   input int trial);
+    logic            [31:0] data;
+    logic                   slverr;
+    longint unsigned        start;
+    longint unsigned        change_cycle;
+    int                     band;
+    int                     offset;
+    int                     cycles;
+    string                  tag;
+    tag = $sformatf("kind %0d bank %0d delay %0d", kind, bank, delay);
+    cbr_tb.wait_trim_idle(0, 5000);
+    cbr_tb.wait_trim_idle(1, 5000);
+    cbr_tb.wait_banks_idle();
+    band = cbr_tb.trim_model.band[bank];
+    watch_kind = kind;
+    watch_bank = bank;
+    watch_band = band;
+    case (kind)
+      NOMINAL_WRITE: begin
+        watch_addr  = CFG_NOMINAL_REF_OFFSET;
+        watch_value = trial % 2 == 0 ? 125 : 131;
+        data        = 32'(watch_value);
+      end
+      TABLE_WRITE: begin
+        watch_entry      = cbr_tb.trim_model.tables[bank][band];
+        watch_entry.read = trial % 2 == 0 ? 3 : -2;
+        watch_addr       = TRIM_TABLE_OFFSET + TRIM_TABLE_STRIDE * 12'(bank) + 12'(4 * band);
+        data = {3'd0, 5'(watch_entry.ev), 3'd0, 5'(watch_entry.pv), 3'd0, 5'(watch_entry.read),
+                8'(watch_entry.bound)};
+      end
+      default: ;
+    endcase
+    watch_valid = kind != BAND_CHANGE;
+    start       = cbr_tb.cycle;
+    fork
+      begin
+        if (kind == BAND_CHANGE) begin
+          cbr_tb.sensor_sample(trial % 2 == 0 ? WARM : COOL);
+        end else begin
+          cbr_tb.u_apb.write(watch_addr, data, 4'hF, slverr);
+          cbr_tb.check_eq(slverr, 1'b0, {tag, " write accepted"});
+        end
+      end
+      begin
+        cbr_tb.wait_cycles(delay);
+        cbr_tb.host_read_check(miss_addr(bank), tag, 1'b0, 3'd2, cycles);
+      end
+    join
+    cbr_tb.check(!watch_valid, {tag, ": write edge seen on the bus"});
+    watch_valid = 1'b0;
+
+    // Address phase against the change edge
+    if (kind == BAND_CHANGE) begin
+      cbr_tb.wait_cycles(LATENCY + 4);
+      change_cycle = cbr_tb.band_change_cycle[bank];
+      cbr_tb.check(change_cycle >= start, {tag, ": model changed the band"});
+    end else begin
+      change_cycle = write_edge_cycle;
+    end
+    offset = int'(longint'(address_cycle) - longint'(change_cycle));
+    if (offset >= -REACH && offset <= REACH) covered[kind][bank][offset] = 1'b1;
+    if (cbr_tb.verbose) cbr_tb.note($sformatf("%s: address phase at offset %0d", tag, offset));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    logic   [9:0] entries[SPARES];
+    table_t       bands;
+    int           trial;
+    int           strobes;
+
+    cbr_tb.begin_test("host_code_change");
+    cbr_tb.u_flash.set_cells(88.0, 6.0, 168.0, 6.0, 0.0, 12.0);
+    for (int spare = 0; spare < SPARES; spare++) entries[spare] = '0;
+    bands = uniform_table(20, 30, 4, 4, 4);
+    for (int index = 0; index < BAND_COUNT; index++) bands[index].read = index % 2 == 0 ? 4 : -3;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      cbr_tb.preload_trim_area(bank, INFO_SECTOR_0, 1, bands);
+      cbr_tb.preload_log_record(bank, INFO_SECTOR_0, 0, 1, entries);
+      cbr_tb.preload_sector_random(bank, SECTOR, 32'h1C00 + bank);
+      cbr_tb.host_sector[bank] = SECTOR;
+      line_next[bank] = 0;
+    end
+    cbr_tb.trim_power_on(COOL);
+    cbr_tb.sensor_stop();
+    cbr_tb.test_mode_on();
+    cbr_tb.trim_set_timing(0, 256, 1 << 19);
+    cbr_tb.trim_write_entry(0, cbr_tb.trim_model.band[0],
+                            cbr_tb.trim_model.tables[0][cbr_tb.trim_model.band[0]]);
+    cbr_tb.sensor_sample(COOL);
+    cbr_tb.wait_cycles(LATENCY + 2);
+    cbr_tb.check(cbr_tb.trim_model.applied(0), "model: trims applied");
+
+    strobes = cbr_tb.host_strobes[0] + cbr_tb.host_strobes[1];
+    trial   = 0;
+    for (int kind = 0; kind < KINDS; kind++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        for (int delay = 0; delay < DELAYS; delay++) begin
+          change_under_miss(kind, bank, kind == BAND_CHANGE ? 256 + delay - 4 : delay, trial);
+          trial++;
+        end
+      end
+    end
+    cbr_tb.wait_trim_idle(0, 5000);
+    cbr_tb.wait_trim_idle(1, 5000);
+    cbr_tb.trim_check_eff("after the changes");
+
+    for (int kind = 0; kind < KINDS; kind++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        for (int offset = -REACH + 1; offset <= REACH - 1; offset++) begin
+          cbr_tb.check(covered[kind][bank][offset], $sformatf(
+                       "kind %0d bank %0d: a miss with its address phase at offset %0d", kind,
+                       bank, offset));
+        end
+      end
+    end
+    cbr_tb.check_eq(cbr_tb.host_strobes[0] + cbr_tb.host_strobes[1] - strobes, trial,
+                    "one strobe per miss");
+    cbr_tb.check_eq(cbr_tb.host_strobe_faults, 0, "host strobes at the effective nominal in force");
+    cbr_tb.finish();
+  end
+
+endmodule
