@@ -103,10 +103,16 @@ pwrite      in     1      write
 pwdata      in     32     write data
 pstrb       in     4      byte strobes
 pprot       in     3      ignored
-pready      out    1      always high (no wait states)
+pready      out    1      transfer done, low in the first access cycle
 prdata      out    32     read data
 pslverr     out    1      error response
 ==========  =====  =====  ======================================================
+
+Every transfer has exactly one wait state. The request is registered at the
+end of the setup phase, PREADY is low in the first access cycle and high in the
+second, and PRDATA and PSLVERR are valid only while PREADY is high. A transfer
+therefore takes three cycles, and the next setup phase can follow in the cycle
+after PREADY is high.
 
 2.4 JTAG
 --------
@@ -398,9 +404,10 @@ served. A preemption counts when the preempting host read issues, so at most
 PREEMPT_LIMIT + 1 host reads are served between two reads of a preempted
 client. Host reads always use the nominal code and one vote.
 
-A write of NOMINAL_REF takes the fast path away in the cycle the new value
-appears, so no host read is strobed at the old code after the change. The code
-then moves to the new nominal value and settles before the next host read.
+A write of NOMINAL_REF takes the fast path away from the cycle after its write
+edge, by the change-pending flag of section 15.4, so no host read is strobed at
+the old code after the change. The code then moves to the new nominal value and
+settles before the next host read.
 
 6.3 Macro sequencing
 --------------------
@@ -911,17 +918,34 @@ map together with the C header for software.
 ------------
 
 The register file has two masters, the APB4 port and the register bridge of
-the test access port (section 13.2). One request is decoded, checked and
-carried out per system clock cycle, an APB request in its setup phase. A
-bridge request is carried out in the first cycle without an APB setup phase
-and its result is returned to the bridge in the next cycle. Because APB has at
-most one setup phase in two cycles, a bridge request never waits more than
-one cycle. No bridge request is taken while the system domain is in reset,
-and a request that waits through a reset is taken in the first cycle after
-it.
+the test access port (section 13.2). Each master's request is registered
+before it is decoded, and one request is decoded, checked and carried out per
+system clock cycle, in its access cycle. The following table gives the cycles
+of an APB transfer whose setup phase is cycle S.
 
-A bridge access never changes PRDATA or PSLVERR. PRDATA changes only at the
-start and the end of an APB access phase.
+=====  ===================================================================
+Cycle  Action
+=====  ===================================================================
+S      setup phase, the request is registered at its end
+S + 1  first access cycle, PREADY low, the request is carried out
+S + 2  second access cycle, PREADY high with PRDATA and PSLVERR
+=====  ===================================================================
+
+The write edge of a transfer is the clock edge at the end of cycle S + 1. A
+register written by the transfer shows its new value from cycle S + 2, and a
+read returns the value held in cycle S + 1.
+
+A bridge request is taken into a request register of its own while that
+register is empty. It moves to the port at the end of the first cycle, from the
+cycle after it is taken, that is not an APB setup phase, and it is carried out
+in the next cycle. Its result is returned to the bridge in the cycle after
+that, and its write edge is the end of the cycle in which it is carried out.
+Because an APB transfer has one setup phase in three cycles, a bridge request
+never waits more than one cycle for the port.
+No bridge request is taken while the system domain is in reset, and a request
+that waits through a reset is taken in the first cycle after it.
+
+A bridge access never changes PRDATA or PSLVERR.
 
 11.2 Host settle errors
 -----------------------
@@ -1319,8 +1343,8 @@ change.
 
 Let cycle t be the cycle in which ``temp_valid`` is high. TRIM_SAMPLE and
 SEEN take the sample, and STALE clears, from cycle t + 1. A band change or a
-direct set that the sample makes, and the effective codes that follow it, take
-effect from cycle t + 4. The hysteresis decision is made again in every cycle
+direct set that the sample makes takes effect from cycle t + 4, and the
+effective codes that follow it from cycle t + 5. The hysteresis decision is made again in every cycle
 against the last sample, so a change that the dwell holds back is made when
 the dwell ends, unless STALE is set. A direct set may follow a change sooner
 than TRIM_DWELL, and it starts the dwell again. The trims of a bank go
@@ -1363,11 +1387,33 @@ again in every cycle, so a clamp that still acts sets the flag again in the
 cycle after a clear, and a clear in the cycle of a clamp leaves the flag set.
 Such a clear counts as a new rise and sets TRIM_CLAMP in IRQ_RAW again.
 
-The effective codes are registered in the trim unit and load on the same
-clock edge as the change they follow: a write of NOMINAL_REF, PV_OFFSET,
-EV_OFFSET, TRIM_CTRL or a table entry, or a band change. A change of the
-effective nominal code takes the host fast path away in its own cycle,
-exactly as a write of NOMINAL_REF does (section 6.2).
+The effective codes are registered in the trim unit and load on the clock
+edge after the change they follow, so that the code registers, the band and
+the table entry in front of the code adders are all flops. The following table
+gives the edges for a change on edge E0, which is the write edge (section
+11.1) of NOMINAL_REF, PV_OFFSET, EV_OFFSET, TRIM_CTRL or a TRIM_TABLE entry,
+the edge on which a bank's band changes or is set directly, or the edge on
+which a boot load takes a table.
+
+=====  =========================================================================
+Edge   Action
+=====  =========================================================================
+E0     the register, the band or the table changes, and the change-pending flag
+       of each bank that the change can move is set
+E1     the effective codes and TRIM_EFF load the new values, and the flag clears
+=====  =========================================================================
+
+The change-pending flag of a bank is set by a write of NOMINAL_REF or
+TRIM_CTRL, by a TRIM_TABLE write of that bank, by a boot load of its table and
+by a change of its band or of whether its band has been set. It is not set by
+PV_OFFSET or EV_OFFSET, which do not move the nominal code. While the flag is
+high the fast path of the bank is off and no host read of the bank is
+strobed. From E1 the applied code is compared with the loaded nominal code
+(section 6.2), so a host read that missed in the cycle after E0 waits until
+the sequencer has settled at the new code, and one whose address phase ends
+on E0 is strobed at the old code. The waits of section 4.2 are unchanged,
+because the sequencer drives a new nominal code in the cycle after E1 at the
+earliest, as it did when the codes loaded on E0.
 
 15.5 Codes of running operations
 --------------------------------
@@ -1375,11 +1421,12 @@ exactly as a write of NOMINAL_REF does (section 6.2).
 Program and erase commands, record writes, compactions, the boot load of the
 log, relocation copies and margin scans take their codes at their start and
 keep them to their end. A record write, compaction, store or relocation copy
-takes the codes after the clock edge of its start, so a band change on that
-edge is taken, and every program, erase and verify of the operation uses them.
-A program or erase command from the registers takes the codes in force in the
-cycle before the engine accepts it, so a band change on that edge reaches the
-next command. The boot takes its codes for the log passes after the wait of
+takes the effective codes of the cycle after the clock edge of its start, so a
+band change on the edge before its start is taken and one on the start edge
+reaches the next operation, and every program, erase and verify of the
+operation uses them. A program or erase command from the registers takes the
+effective codes of the cycle before the engine accepts it, so a band change on
+the edge before that cycle or later reaches the next command. The boot takes its codes for the log passes after the wait of
 section 10.4, and a boot clear or rewrite takes the codes in force at each of
 its commands. A band change during such an operation reaches the next one.
 Host reads always use the effective nominal code in force.
