@@ -21,6 +21,7 @@ module cbr_bank_seq_fv
     input logic rst_n,
     input cfg_t cfg_start,
     input ref_t nominal_ref,
+    input logic code_pending,
     input ref_t pv_offset,
     input ref_t ev_offset,
     input logic ready,
@@ -76,8 +77,9 @@ module cbr_bank_seq_fv
   end
 
   // The bank's codes follow the temperature trim as well as the register
-  // writes, so NOMINAL_REF and both offsets may change in any cycle. The rest
-  // stays fixed.
+  // writes, so NOMINAL_REF and both offsets may change in any cycle. The
+  // nominal code changes only in the cycle after a change-pending cycle, as
+  // the trim unit loads it. The rest stays fixed.
   always_comb begin
     cfg             = cfg_q;
     cfg.nominal_ref = nominal_ref;
@@ -87,6 +89,18 @@ module cbr_bank_seq_fv
 
   always_comb begin
     if (init_q) assume (!rst_n);
+  end
+
+  logic code_pending_q;
+  ref_t nominal_q;
+
+  always_ff @(posedge clk) begin
+    code_pending_q <= code_pending;
+    nominal_q      <= nominal_ref;
+  end
+
+  always_comb begin
+    if (!init_q && !code_pending_q) assume (nominal_ref == nominal_q);
   end
 
   // ---------------------------------------------------------------------------
@@ -191,6 +205,7 @@ module cbr_bank_seq_fv
       .rst_n           (rst_n),
       .cfg             (cfg),
       .ready           (ready),
+      .code_pending    (code_pending),
       .host            (host),
       .pe_rd           (pe_rd),
       .rec_rd          (rec_rd),
@@ -404,6 +419,10 @@ module cbr_bank_seq_fv
 
   assign host_issue = fast_strobe | host.req_ready;
 
+  logic host_strobe_q;
+
+  always_ff @(posedge clk) host_strobe_q <= rst_n && host_issue;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       served_q <= '0;
@@ -435,6 +454,8 @@ module cbr_bank_seq_fv
 
       a_host_at_nominal :
       assert (!host_issue || (macro.ref_code == cfg.nominal_ref && pin_settled_q && !code_change));
+
+      a_host_at_code_in_force : assert (!host_strobe_q || nominal_ref == ref_code_q);
 
       a_no_strobe_in_pulse :
       assert (!(macro.rd_strobe || window_q) || (!macro.prog_en && !macro.erase_en));

@@ -11,6 +11,7 @@ module cbr_bank_arb
     input logic rst_n,
     input cfg_t cfg,
     input logic ready,
+    input logic code_pending,
 
     // clients
     cbr_host_if.bank host,
@@ -273,7 +274,12 @@ module cbr_bank_arb
   logic      group_last;
   maddr_t    sector_addr;
 
-  assign host_issue = host_wins & ~rd_busy & (pulse_idle | suspended) & settled & at_nominal;
+  assign host_issue = host_wins
+                    & ~code_pending
+                    & ~rd_busy
+                    & (pulse_idle | suspended)
+                    & settled
+                    & at_nominal;
 
   // Lower clients never act while fast_ok is high, because the host may
   // strobe in that cycle and fast_strobe is too late to gate them. A lower
@@ -420,6 +426,7 @@ module cbr_bank_arb
     end else begin
       ready_q <= ready;
       fast_ok_q <= ready
+                 & ~code_pending
                  & ~rd_busy_next
                  & pulse_idle_next
                  & ~change_now
@@ -519,10 +526,11 @@ module cbr_bank_arb
   // Host outputs
   // ---------------------------------------------------------------------------
   assign host.ready         = ready_q;
-  // fast_ok_q misses a NOMINAL_REF write in its first cycle, and the compare
-  // of the applied code masks the flag then. Both operands come from flops,
+  // fast_ok_q misses a code change in its first cycle, and the change-pending
+  // flag masks it then. The codes load on the next edge, and the compare of
+  // the applied code masks it from there. Every operand comes from flops,
   // which keeps the mask beside the HADDR lookup.
-  assign host.fast_ok       = fast_ok_q & at_nominal;
+  assign host.fast_ok       = fast_ok_q & at_nominal & ~code_pending;
   assign host.req_ready     = host_issue;
   assign host.req_error     = host_settle_error;
   assign host.flag_valid    = cap_valid & rd_tag_q.host;

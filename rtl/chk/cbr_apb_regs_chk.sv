@@ -139,9 +139,22 @@ module cbr_apb_regs_chk
   // ---------------------------------------------------------------------------
   // APB
   // ---------------------------------------------------------------------------
-  a_pready_high :
-  assert property (@(posedge clk) rst_n && $past(rst_n) |-> pready)
-  else $error("pready low out of reset");
+  // one wait state
+  a_pready_first_low :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && psel && penable && $past(
+      psel && !penable
+  ) |-> !pready)
+  else $error("pready high in the first access cycle");
+
+  a_pready_second_high :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && psel && penable && $past(
+      psel && penable
+  ) |-> pready)
+  else $error("pready low in the second access cycle");
+
+  a_pready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && pready |-> psel && penable)
+  else $error("pready outside an access phase");
 
   a_access_after_setup :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && psel && penable |-> $past(
@@ -184,9 +197,10 @@ module cbr_apb_regs_chk
   assert property (@(posedge clk) bridge_req_ready |-> bridge_req_valid && rst_n)
   else $error("bridge req_ready without a request or in reset");
 
-  a_bridge_not_in_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) bridge_req_ready |-> !(psel && !penable))
-  else $error("bridge request taken in a cycle with an APB setup phase");
+  a_bridge_not_in_first_access :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && bridge_req_ready |-> !(
+      psel && penable && $past(psel && !penable)))
+  else $error("bridge request taken in the first access cycle of an APB transfer");
 
   a_bridge_response :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |-> bridge_rsp_valid == $past(
@@ -194,10 +208,10 @@ module cbr_apb_regs_chk
   ))
   else $error("bridge response not exactly one cycle after the take");
 
-  a_bridge_taken_next :
-  assert property (@(posedge clk) disable iff (!rst_n) bridge_req_valid && !bridge_req_ready |=>
-                   bridge_req_ready)
-  else $error("waiting bridge request not taken in the next cycle");
+  a_bridge_taken_soon :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && $rose(bridge_req_valid) |->
+                   ##[1:2] bridge_req_ready)
+  else $error("bridge request not taken within two cycles");
 
   a_bridge_request_held :
   assert property (@(posedge clk) disable iff (!rst_n) bridge_req_valid && !bridge_req_ready |=>
@@ -207,8 +221,8 @@ module cbr_apb_regs_chk
   else $error("bridge request dropped or changed before it was taken");
 
   a_bridge_off_apb :
-  assert property (@(posedge clk) disable iff (!rst_n) bridge_rsp_valid |-> !(psel && penable))
-  else $error("bridge response in an APB access phase");
+  assert property (@(posedge clk) disable iff (!rst_n) bridge_rsp_valid |-> !pready)
+  else $error("bridge response in the cycle of an APB response");
 
   a_bridge_response_known :
   assert property (@(posedge clk) disable iff (!rst_n) bridge_rsp_valid |-> !$isunknown(

@@ -86,6 +86,12 @@ module cbr_macro_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       host_strobe |-> settled && !code_change && ref_code == nominal_ref);
 
+  // The effective codes load one edge after the change they follow, so the
+  // nominal code in force at a strobe is the one registered after it.
+  a_host_at_code_in_force :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_strobe |=> nominal_ref == $past(ref_code));
+
   a_host_strobe_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_strobe && host_read_q |-> settled && ref_code == $past(

@@ -27,7 +27,6 @@ module cbr_temp_trim_chk
     input ref_t                      nominal_local,
     input ref_t                      pv_local,
     input ref_t                      ev_local,
-    input logic        [ BAND_W-1:0] band_select,
     input logic                      load_valid,
     input logic                      load_found,
     input logic                      wr_valid,
@@ -42,7 +41,8 @@ module cbr_temp_trim_chk
     input logic                     clamp_event,
     input eff_codes_t               codes,
     input trim_table_t              table_out,
-    input logic                     boot_go
+    input logic                     boot_go,
+    input logic                     code_pending
 );
 
   // ---------------------------------------------------------------------------
@@ -72,6 +72,10 @@ module cbr_temp_trim_chk
   eff_codes_t               expected;
   logic                     expected_clamp;
   logic                     band_moved;
+  logic                     code_event_q;
+  trim_entry_t              entry_q;
+  logic                     code_pending_q;
+  logic                     trim_allowed_q;
 
   always_ff @(posedge clk) begin
     rst_n_q        <= rst_n;
@@ -89,6 +93,9 @@ module cbr_temp_trim_chk
     clamp_clear_q  <= clamp_clear;
     boot_go_q      <= boot_go;
     load_blank_q   <= load_valid && !load_found;
+    entry_q        <= table_out[band];
+    code_pending_q <= code_pending;
+    trim_allowed_q <= enable && table_valid;
   end
 
   // any input that may have moved the codes at the last edge
@@ -117,8 +124,13 @@ module cbr_temp_trim_chk
     end
   end
 
+  always_ff @(posedge clk) begin
+    code_event_q <= input_event || band_moved;
+  end
+
+  // The codes load one edge after the state they follow.
   always_comb begin
-    expected = eff_codes(nominal_ref, pv_offset, ev_offset, codes.trimmed, table_out[band],
+    expected = eff_codes(nominal_q, pv_offset_q, ev_offset_q, codes.trimmed, entry_q,
                          expected_clamp);
   end
 
@@ -132,7 +144,7 @@ module cbr_temp_trim_chk
 
   a_trimmed_needs :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_q && codes.trimmed |-> enable && table_valid && active)
+      rst_n_q && codes.trimmed |-> trim_allowed_q && active)
   else $error("trims applied without TRIM_ENABLE or a table");
 
   a_order :
@@ -145,7 +157,7 @@ module cbr_temp_trim_chk
   a_codes_change_on_event :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n_q && codes != codes_q |->
-      input_event || band_moved || codes.trimmed != codes_q.trimmed)
+      code_event_q || codes.trimmed != codes_q.trimmed)
   else $error("codes changed without a write, band change, enable or table event");
 
   // The codes take one candidate per cycle, so at most one of the registers
@@ -156,8 +168,13 @@ module cbr_temp_trim_chk
   ))
   else $error("more than one trim code register written in a cycle");
 
+  a_code_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_q && codes.nominal != codes_q.nominal |-> code_pending_q)
+  else $error("nominal code loaded without the change-pending flag in the cycle before");
+
   a_entry_now :
-  assert property (@(posedge clk) disable iff (!rst_n) entry_now == table_out[band_select])
+  assert property (@(posedge clk) disable iff (!rst_n) entry_now == table_out[band])
   else $error("registered entry differs from the entry of the band in use");
 
   a_code_copies :
@@ -254,11 +271,10 @@ bind cbr_trim_bank cbr_temp_trim_chk #(
     .pv_write     (pv_write),
     .ev_write     (ev_write),
     .table_write  (table_write),
-    .entry_now    (entry_now),
+    .entry_now    (entry_q),
     .nominal_local(nominal_local),
     .pv_local     (pv_local),
     .ev_local     (ev_local),
-    .band_select  (band_select),
     .load_valid   (load_valid),
     .load_found   (load_found),
     .wr_valid     (|table_write),
@@ -271,5 +287,6 @@ bind cbr_trim_bank cbr_temp_trim_chk #(
     .clamp_event  (clamp_event),
     .codes        (codes),
     .table_out    (table_out),
-    .boot_go      (boot_go)
+    .boot_go      (boot_go),
+    .code_pending (pending_q)
 );

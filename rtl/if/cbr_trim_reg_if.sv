@@ -13,11 +13,7 @@ interface cbr_trim_reg_if #(
   ref_t                                    pv_offset;
   ref_t                                    ev_offset;
 
-  // Writes of this cycle, per master. The data, strobes and stores are
-  // decoded from each master's own request and arrive early, and the access
-  // selects arrive late from the APB phase. The trim unit forms each
-  // master's next state from its stores and lets the selects pick one on the
-  // edge of the write. A store counts only with its master's select.
+  // writes of this cycle, per master, a store counting only with its select
   logic        [  MASTERS-1:0][      31:0] wdata;
   logic        [  MASTERS-1:0][       3:0] wstrb;
   logic        [  MASTERS-1:0]             write_select;
@@ -58,6 +54,7 @@ interface cbr_trim_reg_if #(
   logic                                    seen;
   logic        [   TEMP_W-1:0]             sample;
   eff_codes_t  [NUM_BANKS-1:0]             codes;
+  logic        [NUM_BANKS-1:0]             code_pending;
   trim_table_t [NUM_BANKS-1:0]             table_;
 
   // interrupt events, one cycle
@@ -99,6 +96,7 @@ interface cbr_trim_reg_if #(
       input seen,
       input sample,
       input codes,
+      input code_pending,
       input table_,
       input stale_event,
       input clamp_event
@@ -139,6 +137,7 @@ interface cbr_trim_reg_if #(
       output seen,
       output sample,
       output codes,
+      output code_pending,
       output table_,
       output stale_event,
       output clamp_event

@@ -62,8 +62,6 @@ module cbr_apb_regs
 
   localparam int unsigned ADDR_W = 12;
   localparam int unsigned MASTERS = 2;
-  localparam int unsigned APB_MASTER = 0;
-  localparam int unsigned BRIDGE_MASTER = 1;
   localparam int unsigned STATUS_W = 12;
 
   // ---------------------------------------------------------------------------
@@ -515,11 +513,8 @@ module cbr_apb_regs
   assign trim.pv_offset            = cfg.pv_offset;
   assign trim.ev_offset            = cfg.ev_offset;
 
-  // The APB strobes go to the trim unit without PWRITE, which keeps that
-  // gate and its load off the entry merge. Every write select holds PWRITE.
-  assign trim.wdata                = master_wdata;
-  assign trim.wstrb[APB_MASTER]    = pstrb;
-  assign trim.wstrb[BRIDGE_MASTER] = master_strb[BRIDGE_MASTER];
+  assign trim.wdata = master_wdata;
+  assign trim.wstrb = master_strb;
 
   // ---------------------------------------------------------------------------
   // Interrupts and host logs

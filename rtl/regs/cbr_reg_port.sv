@@ -27,7 +27,7 @@ module cbr_reg_port
           cbr_regbus_if.regs                bridge,
     input logic              [STATUS_W-1:0] status_word,
 
-    // request, with each master's own address and write flag
+    // registered request, seen by each master's decode
     output logic                           apb_access,
     output logic                           bridge_access,
     output logic                           apb_write_access,
@@ -66,106 +66,91 @@ module cbr_reg_port
   localparam logic [31:0] TEST_KEY = 32'h7E57_C0DE;
 
   // ---------------------------------------------------------------------------
-  // Master selection
+  // Request register
   // ---------------------------------------------------------------------------
-  // APB requests in its setup phase, so the registered response is on the bus
-  // in the access phase. The bridge gets the port in cycles without an APB
-  // setup phase. APB has at most one setup phase in two cycles, so a waiting
-  // bridge request is taken in the next one.
-  logic bridge_take;
-  logic bridge_responding;
+  // Every request is registered before it is decoded. An APB setup phase
+  // loads it, so the request is carried out in the first access cycle. A
+  // bridge request loads it at the end of any other cycle and is taken in
+  // the cycle it is carried out, which keeps the one-cycle response of the
+  // bridge. The key is compared on the master's own data before the flop.
+  logic              apb_setup;
+  logic              bridge_load;
+  logic              request_valid_q;
+  logic              request_bridge_q;
+  logic              request_write_q;
+  logic              request_key_q;
+  logic [ADDR_W-1:2] request_addr_q;
+  logic [      31:0] request_wdata_q;
+  logic [       3:0] request_strb_q;
+  logic              bridge_take;
+  logic              bridge_responding;
 
-  assign apb_access                  = psel && !penable;
-  assign bridge_access               = rst_n && bridge.req_valid;
-  assign bridge_take                 = bridge_access && !apb_access;
-  assign bridge.req_ready            = bridge_take;
+  assign apb_setup   = psel && !penable;
+  assign bridge_take = request_valid_q && request_bridge_q;
+  assign bridge_load = bridge.req_valid && !bridge_take;
 
-  assign acc_valid                   = apb_access || bridge_access;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      request_valid_q  <= 1'b0;
+      request_bridge_q <= 1'b0;
+      request_write_q  <= 1'b0;
+      request_key_q    <= 1'b0;
+      request_addr_q   <= '0;
+      request_wdata_q  <= '0;
+      request_strb_q   <= '0;
+    end else if (apb_setup) begin
+      request_valid_q  <= 1'b1;
+      request_bridge_q <= 1'b0;
+      request_write_q  <= pwrite;
+      request_key_q    <= pwrite && pstrb == 4'b1111 && pwdata == TEST_KEY;
+      request_addr_q   <= paddr;
+      request_wdata_q  <= pwdata;
+      request_strb_q   <= pwrite ? pstrb : 4'b0000;
+    end else if (bridge_load) begin
+      request_valid_q  <= 1'b1;
+      request_bridge_q <= 1'b1;
+      request_write_q  <= bridge.req_write;
+      request_key_q    <= bridge.req_write && bridge.req_wdata == TEST_KEY;
+      request_addr_q   <= bridge.req_addr;
+      request_wdata_q  <= bridge.req_wdata;
+      request_strb_q   <= {4{bridge.req_write}};
+    end else begin
+      request_valid_q <= 1'b0;
+    end
+  end
 
-  // Write stores select the master with their own terms, which keeps their
-  // load off the APB select of the reads.
-  assign apb_write_access            = apb_access && pwrite;
-  assign bridge_write_access         = bridge_take && bridge.req_write;
-  assign acc_write                   = apb_access ? pwrite : bridge.req_write;
-
-  // each master's view
-  assign master_addr[APB_MASTER]     = paddr;
-  assign master_addr[BRIDGE_MASTER]  = bridge.req_addr;
-  assign master_write[APB_MASTER]    = pwrite;
-  assign master_write[BRIDGE_MASTER] = bridge.req_write;
-  assign master_wdata[APB_MASTER]    = pwdata;
-  assign master_wdata[BRIDGE_MASTER] = bridge.req_wdata;
-  assign master_strb[APB_MASTER]     = pwrite ? pstrb : 4'b0000;
-  assign master_strb[BRIDGE_MASTER]  = {4{bridge.req_write}};
-
-  // The key is compared on each master's data before the multiplexer.
-  assign master_key[APB_MASTER]      = pwrite && pstrb == 4'b1111 && pwdata == TEST_KEY;
-  assign master_key[BRIDGE_MASTER]   = bridge.req_write && bridge.req_wdata == TEST_KEY;
+  assign bridge.req_ready = rst_n && bridge_take;
 
   // ---------------------------------------------------------------------------
-  // Address and data multiplexers
+  // Access
   // ---------------------------------------------------------------------------
-  // The APB select arrives late and drives every copy of the address and the
-  // data. Each copy takes it with a different term, because synthesis merges
-  // copies of one function into a single net with too much load. The window
-  // bits and the index bits of a unit's copy take separate terms to halve
-  // that load again. The terms differ only in cycles where no master holds
-  // the port.
-  localparam int unsigned INDEX_MSB = 5;
+  assign apb_access          = request_valid_q && !request_bridge_q;
+  assign bridge_access       = bridge_take;
+  assign apb_write_access    = apb_access && request_write_q;
+  assign bridge_write_access = bridge_access && request_write_q;
 
-  logic [ADDR_W-1:2] bridge_addr;
+  assign acc_valid           = request_valid_q;
+  assign acc_write           = request_write_q;
+  assign acc_wdata           = request_wdata_q;
+  assign acc_strb            = request_strb_q;
 
-  assign bridge_addr = bridge.req_addr;
+  for (genvar master = 0; master < MASTERS; master++) begin : g_view
+    assign master_addr[master]  = request_addr_q;
+    assign master_write[master] = request_write_q;
+    assign master_key[master]   = request_key_q;
+    assign master_wdata[master] = request_wdata_q;
+    assign master_strb[master]  = request_strb_q;
+  end
 
-  logic cmd_from_bridge;
-  logic cmd_index_from_bridge;
-  logic scan_from_bridge;
-  logic scan_index_from_bridge;
-  logic repair_from_bridge;
-  logic repair_index_from_bridge;
-  logic patrol_from_bridge;
-  logic patrol_index_from_bridge;
-  logic trim_from_bridge;
-  logic data_from_bridge;
-
-  assign cmd_from_bridge = !apb_access && (bridge.req_valid || !bridge.req_write);
-  assign cmd_index_from_bridge = !apb_access && (bridge.req_valid || !pwrite);
-  assign scan_from_bridge = !apb_access && bridge.req_valid;
-  assign scan_index_from_bridge = !apb_access && (bridge.req_valid || pwrite);
-  assign repair_from_bridge = !apb_access && (bridge.req_valid || bridge_responding);
-  assign repair_index_from_bridge = !apb_access && (bridge.req_valid || psel);
-  assign patrol_from_bridge = !apb_access && (bridge.req_valid || !bridge_responding);
-  assign patrol_index_from_bridge = !apb_access && (bridge.req_valid || !psel);
-  assign trim_from_bridge         = !apb_access &&
-                                    (bridge.req_valid || (bridge.req_write && bridge_responding));
-  assign data_from_bridge = !apb_access && (bridge.req_valid || bridge.req_write);
-
-  assign cmd_addr[ADDR_W-1:INDEX_MSB+1]    = cmd_from_bridge ?
-      bridge_addr[ADDR_W-1:INDEX_MSB+1] : paddr[ADDR_W-1:INDEX_MSB+1];
-  assign cmd_addr[INDEX_MSB:2]             = cmd_index_from_bridge ?
-      bridge_addr[INDEX_MSB:2] : paddr[INDEX_MSB:2];
-  assign scan_addr[ADDR_W-1:INDEX_MSB+1]   = scan_from_bridge ?
-      bridge_addr[ADDR_W-1:INDEX_MSB+1] : paddr[ADDR_W-1:INDEX_MSB+1];
-  assign scan_addr[INDEX_MSB:2]            = scan_index_from_bridge ?
-      bridge_addr[INDEX_MSB:2] : paddr[INDEX_MSB:2];
-  assign repair_addr[ADDR_W-1:INDEX_MSB+1] = repair_from_bridge ?
-      bridge_addr[ADDR_W-1:INDEX_MSB+1] : paddr[ADDR_W-1:INDEX_MSB+1];
-  assign repair_addr[INDEX_MSB:2]          = repair_index_from_bridge ?
-      bridge_addr[INDEX_MSB:2] : paddr[INDEX_MSB:2];
-  assign patrol_addr[ADDR_W-1:INDEX_MSB+1] = patrol_from_bridge ?
-      bridge_addr[ADDR_W-1:INDEX_MSB+1] : paddr[ADDR_W-1:INDEX_MSB+1];
-  assign patrol_addr[INDEX_MSB:2]          = patrol_index_from_bridge ?
-      bridge_addr[INDEX_MSB:2] : paddr[INDEX_MSB:2];
-  assign trim_addr = trim_from_bridge ? bridge.req_addr : paddr;
-  assign acc_wdata = data_from_bridge ? bridge.req_wdata : pwdata;
-  assign acc_strb = data_from_bridge ? {4{bridge.req_write}} : (pwrite ? pstrb : 4'b0000);
+  assign cmd_addr    = request_addr_q;
+  assign scan_addr   = request_addr_q;
+  assign repair_addr = request_addr_q;
+  assign patrol_addr = request_addr_q;
+  assign trim_addr   = request_addr_q;
 
   // ---------------------------------------------------------------------------
   // Response per master
   // ---------------------------------------------------------------------------
-  // The units give a hit and an error for each master's own request, so the
-  // APB select meets only the response flops. The patrol decodes the address
-  // copy of the master that holds the port, and its terms are part of both.
   logic [MASTERS-1:0]       master_hit;
   logic [MASTERS-1:0][31:0] master_rdata;
   logic [MASTERS-1:0]       master_error;
@@ -189,20 +174,19 @@ module cbr_reg_port
       response_error <= 1'b0;
       pslverr        <= 1'b0;
     end else begin
-      pready  <= 1'b1;
+      pready  <= apb_access;
       pslverr <= apb_access && master_error[APB_MASTER];
-      if (apb_access && !pwrite) begin
+      if (apb_access && !request_write_q) begin
         response_rdata <= master_rdata[APB_MASTER];
         response_error <= master_error[APB_MASTER];
       end
     end
   end
 
-  // Step log words are zero outside the cycle after a log read. The cycle
-  // after a bridge take is never an APB access phase, and its log word is
-  // kept off PRDATA. A refused read shows 0 until the next read, as the
-  // bridge response does.
-  assign prdata = response_error ? '0 : response_rdata | (bridge_responding ? '0 : log_rdata);
+  // Step log words are zero outside the cycle after a log read, which is the
+  // cycle with PREADY high for an APB read. A refused read shows 0 until the
+  // next read, as the bridge response does.
+  assign prdata = response_error ? '0 : response_rdata | (pready ? log_rdata : '0);
 
   // ---------------------------------------------------------------------------
   // Bridge response
@@ -210,8 +194,6 @@ module cbr_reg_port
   logic [31:0] bridge_rdata;
   logic        bridge_error;
 
-  // The bridge reads the response only with rsp_valid, so the bridge view is
-  // taken in every cycle and the late APB select stays off these flops.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bridge_responding <= 1'b0;
@@ -219,7 +201,7 @@ module cbr_reg_port
       bridge_error      <= 1'b0;
     end else begin
       bridge_responding <= bridge_take;
-      bridge_rdata      <= bridge.req_write ? '0 : master_rdata[BRIDGE_MASTER];
+      bridge_rdata      <= request_write_q ? '0 : master_rdata[BRIDGE_MASTER];
       bridge_error      <= bridge_access && master_error[BRIDGE_MASTER];
     end
   end

@@ -112,7 +112,8 @@ module cbr_temp_trim
         .clamp_event  (clamp_event[b]),
         .codes        (regs.codes[b]),
         .table_out    (regs.table_[b]),
-        .boot_go      (boot_go[b])
+        .boot_go      (boot_go[b]),
+        .code_pending (regs.code_pending[b])
     );
   end
 

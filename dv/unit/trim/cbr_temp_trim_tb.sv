@@ -188,9 +188,10 @@ module cbr_temp_trim_tb;
   // Written from the rules of band selection and effective codes. A sample
   // in cycle t is registered at the end of t, its bound counts are formed in
   // t + 1, the band decision is made in t + 2 and applied at the end of t + 3,
-  // so the band and the codes follow it from cycle t + 4. Every decision uses
-  // the counts of the cycle before, with the STALE flag and the seen flag of
-  // that cycle, and none is made while an earlier one waits to be applied.
+  // so the band follows it from cycle t + 4 and the codes from t + 5. Every
+  // decision uses the counts of the cycle before, with the STALE flag and the
+  // seen flag of that cycle, and none is made while an earlier one waits to be
+  // applied.
   typedef struct {
     int bound;
     int read;
@@ -234,6 +235,7 @@ module cbr_temp_trim_tb;
   int m_level[NUM_BANKS];
   bit m_fresh[NUM_BANKS];
   codes_m m_codes[NUM_BANKS];
+  bit m_code_pending[NUM_BANKS];
   bit m_clamp[NUM_BANKS];
   bit m_clamp_event[NUM_BANKS];
   bit m_boot_wait[NUM_BANKS];
@@ -312,6 +314,11 @@ module cbr_temp_trim_tb;
     int          pv_offset;
     int          ev_offset;
     bit          enable;
+    bit          nominal_written;
+    bit          enable_written;
+    int          nominal_now;
+    int          pv_offset_now;
+    int          ev_offset_now;
     bit          wr_valid;
     int          wr_bank;
     int          wr_band;
@@ -333,6 +340,11 @@ module cbr_temp_trim_tb;
     in.pv_offset   = reg_pv_offset_next;
     in.ev_offset   = reg_ev_offset_next;
     in.enable      = reg_enable_next;
+    in.nominal_written = write_nominal >= 0;
+    in.enable_written = write_enable >= 0;
+    in.nominal_now = reg_nominal;
+    in.pv_offset_now = reg_pv_offset;
+    in.ev_offset_now = reg_ev_offset;
     in.wr_valid    = table_written;
     in.wr_bank     = write_entry_bank;
     in.wr_band     = write_entry_band;
@@ -370,6 +382,7 @@ module cbr_temp_trim_tb;
       m_level[bank]       = 0;
       m_fresh[bank]       = 1'b0;
       m_codes[bank]       = model_codes(128, 16, 16, 1'b0, m_table[bank][0]);
+      m_code_pending[bank] = 1'b0;
       m_clamp[bank]       = 1'b0;
       m_clamp_event[bank] = 1'b0;
       m_boot_wait[bank]   = 1'b0;
@@ -406,6 +419,7 @@ module cbr_temp_trim_tb;
     int     band_new;
     bit     band_set_new;
     bit     trimmed;
+    bit     table_take;
     entry_m entry;
     codes_m codes;
     bit     stale_before;
@@ -461,30 +475,35 @@ module cbr_temp_trim_tb;
       end
       if (in.temp_valid && in.enable && !m_enable) cover_enable_with_sample++;
 
+      // The codes load one edge after the state they follow, so this edge
+      // takes the registers, band and table that were in force before it.
+      trimmed = m_enable && m_table_valid[bank] && m_band_set[bank];
+      entry = m_table[bank][m_band[bank]];
+      codes = model_codes(in.nominal_now, in.pv_offset_now, in.ev_offset_now, trimmed, entry);
+      if (codes.clamped) begin
+        if (in.nominal_now + entry.read < 2) cover_clamp_low++;
+        else if (in.nominal_now + entry.read > 254) cover_clamp_high++;
+        else if (sat(in.nominal_now + in.pv_offset_now + entry.pv) <= codes.nominal)
+          cover_clamp_pv++;
+        else cover_clamp_ev++;
+      end
+
+      // change-pending flag, from the write decodes and the band next state
+      table_take = in.load_valid[bank] && in.load_found[bank] && !m_table_test[bank];
+      m_code_pending[bank] = in.nominal_written || in.enable_written ||
+          (in.wr_valid && in.wr_bank == bank) || table_take || band_new != m_band[bank] ||
+          band_set_new != m_band_set[bank];
+
       // table in use after this edge
       if (in.wr_valid && in.wr_bank == bank) begin
         m_table[bank][in.wr_band] = to_model(in.wr_entry);
-        trimmed = in.enable && m_table_valid[bank] && band_set_new;
         m_table_valid[bank] = 1'b1;
         m_table_test[bank] = 1'b1;
-      end else begin
-        trimmed = in.enable && m_table_valid[bank] && band_set_new;
-        if (in.load_valid[bank] && in.load_found[bank] && !m_table_test[bank]) begin
-          for (int band = 0; band < BANDS; band++) begin
-            m_table[bank][band] = to_model(in.load_table[bank][band]);
-          end
-          m_table_valid[bank] = 1'b1;
+      end else if (table_take) begin
+        for (int band = 0; band < BANDS; band++) begin
+          m_table[bank][band] = to_model(in.load_table[bank][band]);
         end
-      end
-
-      // codes of the new band with this cycle's register values
-      entry = m_table[bank][band_new];
-      codes = model_codes(in.nominal, in.pv_offset, in.ev_offset, trimmed, entry);
-      if (codes.clamped) begin
-        if (in.nominal + entry.read < 2) cover_clamp_low++;
-        else if (in.nominal + entry.read > 254) cover_clamp_high++;
-        else if (sat(in.nominal + in.pv_offset + entry.pv) <= codes.nominal) cover_clamp_pv++;
-        else cover_clamp_ev++;
+        m_table_valid[bank] = 1'b1;
       end
       m_clamp_event[bank] = codes.clamped && (!m_clamp[bank] || in.clamp_clear[bank]);
       m_clamp[bank] = codes.clamped || (m_clamp[bank] && !in.clamp_clear[bank]);
@@ -588,6 +607,9 @@ module cbr_temp_trim_tb;
           ));
       check(regs.active[bank] == m_codes[bank].trimmed, $sformatf(
             "bank %0d active %0b", bank, regs.active[bank]));
+      check(regs.code_pending[bank] == m_code_pending[bank], $sformatf(
+            "bank %0d change pending %0b, model %0b", bank, regs.code_pending[bank],
+            m_code_pending[bank]));
       check(regs.clamp[bank] == m_clamp[bank], $sformatf(
             "bank %0d clamp %0b, model %0b", bank, regs.clamp[bank], m_clamp[bank]));
       check(
