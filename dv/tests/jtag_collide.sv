@@ -23,37 +23,47 @@ module cbr_test;
   // Bus monitor
   // ---------------------------------------------------------------------------
   // The bridge request is seen on the register bus inside the top, which is
-  // an interface instance. A waiting request must be taken in every cycle
-  // that has no APB setup phase.
+  // an interface instance. A waiting request is registered at the end of a
+  // cycle without an APB setup phase and taken in the next cycle, which is
+  // never the first access cycle of an APB transfer (section 11.1 of the
+  // interface specification).
   longint unsigned clock_count;
   longint unsigned take_cycle;
   longint unsigned setup_cycle;
   int unsigned     takes;
   int unsigned     met_setup;
-  int unsigned     take_in_setup;
+  int unsigned     take_in_first_access;
   int unsigned     held_free;
+  bit              held_q;
+  bit              setup_q;
 
   initial begin
     clock_count = 0;
     takes       = 0;
     met_setup   = 0;
+    setup_cycle = 0;
+    held_q      = 1'b0;
+    setup_q     = 1'b0;
   end
 
   always @(posedge cbr_tb.clk) begin
+    bit setup;
+    bit held;
     clock_count++;
-    if (cbr_tb.psel === 1'b1 && cbr_tb.penable === 1'b0) begin
-      setup_cycle = clock_count;
-      if (cbr_tb.dut.regbus.req_valid === 1'b1) met_setup++;
-    end
-    if (cbr_tb.dut.regbus.req_valid === 1'b1 && cbr_tb.dut.regbus.req_ready !== 1'b1
-        && !(cbr_tb.psel === 1'b1 && cbr_tb.penable === 1'b0)) begin
-      held_free++;
-    end
+    setup = cbr_tb.psel === 1'b1 && cbr_tb.penable === 1'b0;
+    held  = cbr_tb.dut.regbus.req_valid === 1'b1 && cbr_tb.dut.regbus.req_ready !== 1'b1;
     if (cbr_tb.dut.regbus.req_valid === 1'b1 && cbr_tb.dut.regbus.req_ready === 1'b1) begin
       take_cycle = clock_count;
       takes++;
-      if (cbr_tb.psel === 1'b1 && cbr_tb.penable === 1'b0) take_in_setup++;
+      if (clock_count == setup_cycle + 1) take_in_first_access++;
     end
+    if (setup) begin
+      setup_cycle = clock_count;
+      if (cbr_tb.dut.regbus.req_valid === 1'b1) met_setup++;
+    end
+    if (held && held_q && !setup_q) held_free++;
+    held_q  = held;
+    setup_q = setup;
   end
 
   // ---------------------------------------------------------------------------
@@ -97,7 +107,8 @@ module cbr_test;
     join
     cbr_tb.u_jtag.settle();
     cbr_tb.check_eq(takes - takes_before, 1, {tag, " bridge request taken once"});
-    bridge_later = take_cycle > setup_cycle;
+    // the APB request is carried out in the cycle after its setup phase
+    bridge_later = take_cycle > setup_cycle + 1;
     cbr_tb.u_jtag.reg_result(bridge_data, status);
     cbr_tb.check_eq(status, BRIDGE_DONE, {tag, " bridge DONE"});
 
@@ -129,8 +140,8 @@ module cbr_test;
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
     cbr_tb.jtag_model.banks_ready();
-    take_in_setup = 0;
-    held_free     = 0;
+    take_in_first_access = 0;
+    held_free            = 0;
 
     trial         = 0;
     for (int mode = 0; mode < MODES; mode++) begin
@@ -142,8 +153,8 @@ module cbr_test;
       end
     end
 
-    cbr_tb.check_eq(take_in_setup, 0, "no bridge take in an APB setup cycle");
-    cbr_tb.check_eq(held_free, 0, "no bridge request held in a cycle free of an APB setup phase");
+    cbr_tb.check_eq(take_in_first_access, 0, "no bridge take in a first APB access cycle");
+    cbr_tb.check_eq(held_free, 0, "no bridge request held past a cycle free of an APB setup phase");
     cbr_tb.check(met_setup > 0, $sformatf("%0d setup phases met a waiting request", met_setup));
     cbr_tb.measure("jtag_collide_same_cycle", real'(met_setup));
     cbr_tb.finish();

@@ -158,7 +158,7 @@ module cbr_apb_regs_chk
 
   a_access_after_setup :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && psel && penable |-> $past(
-      psel && !penable
+      psel && !(penable && pready)
   ))
   else $error("APB access phase without a setup phase");
 
