@@ -935,15 +935,16 @@ The write edge of a transfer is the clock edge at the end of cycle S + 1. A
 register written by the transfer shows its new value from cycle S + 2, and a
 read returns the value held in cycle S + 1.
 
-A bridge request is taken into a request register of its own while that
-register is empty. It moves to the port at the end of the first cycle, from the
-cycle after it is taken, that is not an APB setup phase, and it is carried out
-in the next cycle. Its result is returned to the bridge in the cycle after
-that, and its write edge is the end of the cycle in which it is carried out.
-Because an APB transfer has one setup phase in three cycles, a bridge request
-never waits more than one cycle for the port.
-No bridge request is taken while the system domain is in reset, and a request
-that waits through a reset is taken in the first cycle after it.
+The bridge holds its request until it is taken. The request is registered at
+the end of the first cycle, from the cycle in which it is raised, that is not
+an APB setup phase, and it is taken and carried out in the next cycle, which is
+never the first access cycle of an APB transfer. Its write edge is the end of
+that cycle, and its result is returned to the bridge in the cycle after the
+take. Because an APB transfer has one setup phase in three cycles, a bridge
+request is taken in the first or second cycle after it is raised. No bridge
+request is taken while the system domain is in reset, and a request
+that waits through a reset is registered in the first cycle after it and taken
+in the second.
 
 A bridge access never changes PRDATA or PSLVERR.
 
@@ -987,7 +988,7 @@ relocation and scan start of that sector       scan start refused (PSLVERR)
 manual repair start and automatic issue        manual start first
 user command to a busy or not-ready bank       PSLVERR, no command
 two banks                                      independent, no ordering between them
-APB and bridge access, one cycle               APB first, the bridge access in the next cycle free of an APB setup phase
+APB and bridge access, one cycle               APB first, the bridge registered in the next cycle free of an APB setup phase
 APB and bridge access, one register            the bridge access sees the result of the APB access
 REC_TABLE write, record start next cycle       start checked against the written table
 counter clear and its event, one cycle         count restarts at 1
@@ -1099,8 +1100,8 @@ A bridge request is a register access with all byte strobes, and every rule of
 the register map applies to it as to APB: test mode, TEST_LOCK, read-only
 fields and the refusals of command starts. The bridge is a second master of the
 register file. When an APB setup phase and a bridge request fall in the same
-cycle, APB goes first and the bridge request is taken in the next cycle that
-has no APB setup phase. Step log reads return the same data as over APB.
+cycle, APB goes first and the bridge request is registered at the end of the
+next cycle that has no APB setup phase and taken in the cycle after it. Step log reads return the same data as over APB.
 
 13.3 STATUS
 -----------

@@ -657,7 +657,10 @@ module cbr_apb_regs_tb;
     #0.1;
     penable = 1'b1;
     @(posedge clk);
-    check(pready === 1'b1, $sformatf("pready low at 0x%03h", addr));
+    check(pready === 1'b0 && pslverr === 1'b0, $sformatf(
+          "pready or pslverr high in the first access cycle at 0x%03h", addr));
+    @(posedge clk);
+    check(pready === 1'b1, $sformatf("pready low in the second access cycle at 0x%03h", addr));
     rdata = prdata;
     error = pslverr;
     #0.1;
@@ -1218,8 +1221,11 @@ module cbr_apb_regs_tb;
       #0.1;
       penable = 1'b1;
       @(posedge clk);
+      check(pready === 1'b0, $sformatf(
+            "back-to-back read of 0x%03h without its wait state", addrs[index]));
+      @(posedge clk);
       check(pready === 1'b1 && pslverr === 1'b0, $sformatf(
-            "back-to-back read of 0x%03h not a clean zero-wait read", addrs[index]));
+            "back-to-back read of 0x%03h not a clean one-wait read", addrs[index]));
       values.push_back(prdata);
     end
     #0.1;
@@ -2599,6 +2605,7 @@ module cbr_apb_regs_tb;
   // where APB and the bridge are both stable.
   logic [31:0] apb_prdata;
   logic        apb_in_access = 1'b1;
+  logic        apb_in_setup = 1'b0;
   int          bridge_takes;
   int          bridge_responses;
   int          bridge_longest_wait;
@@ -2607,6 +2614,7 @@ module cbr_apb_regs_tb;
   always @(negedge clk) begin
     apb_prdata    <= prdata;
     apb_in_access <= psel === 1'b1 && penable === 1'b1;
+    apb_in_setup  <= psel === 1'b1 && penable === 1'b0;
     if (rst_n !== 1'b1) begin
       bridge_took <= 1'b0;
     end else begin
@@ -2619,9 +2627,9 @@ module cbr_apb_regs_tb;
         errors++;
         $error("bridge req_ready without req_valid");
       end
-      if (bridge.req_ready === 1'b1 && psel === 1'b1 && penable === 1'b0) begin
+      if (bridge.req_ready === 1'b1 && psel === 1'b1 && penable === 1'b1 && apb_in_setup) begin
         errors++;
-        $error("bridge request taken in an APB setup phase");
+        $error("bridge request taken in the first access cycle of an APB transfer");
       end
       if (!apb_in_access && !(psel === 1'b1 && penable === 1'b1) && prdata !== apb_prdata) begin
         errors++;
@@ -2791,7 +2799,7 @@ module cbr_apb_regs_tb;
     // writes to one register, APB first
     apb_and_bridge(1'b1, CFG_PV_OFFSET_OFFSET, 32'd3, 1'b1, CFG_PV_OFFSET_OFFSET, 32'd9, apb_rdata,
                    apb_error, bridge_rdata, bridge_error, waited);
-    check(waited == 1, $sformatf("bridge waited %0d cycles behind one APB setup", waited));
+    check(waited == 2, $sformatf("bridge waited %0d cycles behind one APB setup", waited));
     check(!apb_error && !bridge_error, "clean writes refused");
     expect_reg(CFG_PV_OFFSET_OFFSET, 32'd9);
 
@@ -2870,7 +2878,7 @@ module cbr_apb_regs_tb;
     end
     check(bridge_takes == takes_before + requests, $sformatf(
           "%0d bridge requests, %0d taken", requests, bridge_takes - takes_before));
-    check(bridge_longest_wait <= 1, $sformatf(
+    check(bridge_longest_wait <= 2, $sformatf(
           "bridge request waited %0d cycles beside APB", bridge_longest_wait));
     write_reg(CFG_HV_TIMEOUT_OFFSET, CFG_HV_TIMEOUT_RESET);
   endtask
@@ -2900,7 +2908,7 @@ module cbr_apb_regs_tb;
             "APB log word %0d beside a bridge log read: 0x%08h", entry, apb_rdata));
       check(!bridge_error && bridge_rdata === log_word(40 - entry / 2, !trial[0]), $sformatf(
             "bridge log word %0d beside an APB log read: 0x%08h", 40 - entry / 2, bridge_rdata));
-      check(waited == 1, "bridge log read not taken in the APB access phase");
+      check(waited == 2, "bridge log read not taken in the second APB access cycle");
     end
 
     // a bridge log read next to an APB read of a plain register
@@ -2913,7 +2921,8 @@ module cbr_apb_regs_tb;
     end
   endtask
 
-  // request held through a reset is taken in the first cycle after it
+  // request held through a reset is registered in the first cycle after it
+  // and taken in the second
   task automatic test_bridge_reset();
     logic [31:0] data;
     rst_n = 1'b0;
@@ -2930,7 +2939,9 @@ module cbr_apb_regs_tb;
     #0.1;
     rst_n = 1'b1;
     @(negedge clk);
-    check(bridge.req_ready === 1'b1, "bridge request not taken in the first cycle after reset");
+    check(bridge.req_ready === 1'b0, "bridge request taken unregistered after reset");
+    @(negedge clk);
+    check(bridge.req_ready === 1'b1, "bridge request not taken in the second cycle after reset");
     @(posedge clk);
     #0.1;
     bridge.req_valid = 1'b0;
