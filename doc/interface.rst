@@ -1412,9 +1412,10 @@ high the fast path of the bank is off and no host read of the bank is
 strobed. From E1 the applied code is compared with the loaded nominal code
 (section 6.2), so a host read that missed in the cycle after E0 waits until
 the sequencer has settled at the new code, and one whose address phase ends
-on E0 is strobed at the old code. The waits of section 4.2 are unchanged,
-because the sequencer drives a new nominal code in the cycle after E1 at the
-earliest, as it did when the codes loaded on E0.
+on E0 is strobed at the old code. A host read that meets the flag can wait
+one cycle longer than the rows of section 4.2 for a code that is not nominal,
+and the bound of a held read with one change of the nominal code is then
+2 x (SETTLE_TIMEOUT + RD_WAIT) + 1 cycles.
 
 15.5 Codes of running operations
 --------------------------------

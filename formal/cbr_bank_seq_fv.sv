@@ -554,9 +554,19 @@ module cbr_bank_seq_fv
       else if (nominal_ref != cfg_q.nominal_ref) nominal_moved_q <= 1'b1;
     end
 
+    // The change-pending flag comes once, with that change.
+    logic pending_seen_q;
+
+    always_ff @(posedge clk) begin
+      if (init_q) pending_seen_q <= 1'b0;
+      else if (code_pending) pending_seen_q <= 1'b1;
+    end
+
     always_comb begin
       if (!HOST_CHANGE) assume (nominal_ref == cfg_q.nominal_ref);
       else if (nominal_moved_q) assume (nominal_ref == nominal_last_q);
+      if (!HOST_CHANGE) assume (!code_pending);
+      else if (pending_seen_q) assume (!code_pending);
     end
 
     always_ff @(posedge clk) nominal_last_q <= nominal_ref;
