@@ -1415,7 +1415,7 @@ the sequencer has settled at the new code, and one whose address phase ends
 on E0 is strobed at the old code. A host read that meets the flag can wait
 one cycle longer than the rows of section 4.2 for a code that is not nominal,
 and the bound of a held read with one change of the nominal code is then
-2 x (SETTLE_TIMEOUT + RD_WAIT) + 1 cycles.
+at most 2 x (SETTLE_TIMEOUT + RD_WAIT) + 1 cycles.
 
 15.5 Codes of running operations
 --------------------------------
