@@ -27,6 +27,15 @@ module cbr_sense_ref_props
   logic                 open_q;
   logic                 low_seen_q;
   logic                 set_allowed;
+  logic [ SETTLE_W-1:0] settle_min_q;
+  logic [TIMEOUT_W-1:0] settle_timeout_q;
+
+  // A write of SETTLE_MIN or SETTLE_TIMEOUT reaches a settle in progress one
+  // cycle late, so every compare takes the limits of the cycle before.
+  always_ff @(posedge clk) begin
+    settle_min_q     <= settle_min;
+    settle_timeout_q <= settle_timeout;
+  end
 
   assign since_now = (since_q == '1) ? since_q : since_q + 1'b1;
 
@@ -36,7 +45,7 @@ module cbr_sense_ref_props
                      && low_seen_q
                      && settle_done
                      && (since_q > TIMEOUT_W'(SETTLE_BLANK))
-                     && (since_q >= TIMEOUT_W'(settle_min));
+                     && (since_q >= TIMEOUT_W'(settle_min_q));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -79,7 +88,7 @@ module cbr_sense_ref_props
 
   p_timeout_late :
   assert property (@(posedge clk) disable iff (!rst_n)
-      timeout |-> settling && since_now >= settle_timeout)
+      timeout |-> settling && since_now >= settle_timeout_q)
   else $error("settle time-out too early");
 
   p_rise_after_rule :

@@ -55,6 +55,8 @@ module cbr_sense_ref_chk
   logic settled_q;
   logic set_allowed_q;
   logic flag_rose;
+  logic [ SETTLE_W-1:0] settle_min_q;
+  logic [TIMEOUT_W-1:0] settle_timeout_q;
 
   always_ff @(posedge clk) begin
     code_q        <= ref_code;
@@ -63,12 +65,19 @@ module cbr_sense_ref_chk
     rst_q         <= rst_n;
   end
 
+  // A write of SETTLE_MIN or SETTLE_TIMEOUT reaches a settle in progress one
+  // cycle late, so every compare takes the limits of the cycle before.
+  always_ff @(posedge clk) begin
+    settle_min_q     <= settle_min;
+    settle_timeout_q <= settle_timeout;
+  end
+
   // the flag may rise only after a low past the blanking and settle_min
   always_ff @(posedge clk) begin
     settled_q <= settled;
     set_allowed_q <= low_seen_q
                    && (since_q > TIMEOUT_W'(SETTLE_BLANK))
-                   && (since_q >= TIMEOUT_W'(settle_min));
+                   && (since_q >= TIMEOUT_W'(settle_min_q));
   end
 
   assign code_moved = rst_q && (ref_code != code_q);
@@ -95,11 +104,11 @@ module cbr_sense_ref_chk
 
   a_timeout_late_enough :
   assert property (@(posedge clk) disable iff (!rst_n)
-      timeout |-> settling && since_now >= settle_timeout);
+      timeout |-> settling && since_now >= settle_timeout_q);
 
   a_no_settling_past_timeout :
   assert property (@(posedge clk) disable iff (!rst_n)
-      settling && !change |-> since_now <= settle_timeout || settle_timeout == '0);
+      settling && !change && !timeout |-> since_now <= settle_timeout_q);
 
   // ---------------------------------------------------------------------------
   // Cover
