@@ -928,11 +928,11 @@ module cbr_apb_regs_tb;
       cam_psect = 9'(PSECT_SPARE_BASE + 5);
       write_reg(pe_reg(PE_ADDR_OFFSET, bank), pe_address(0, 77, 300));
       count_before = engine_commands[bank];
+      engine_status[bank] = PE_OK;
+      engine_pulses[bank] = 8'd3;
       write_reg(pe_reg(PE_CTRL_OFFSET, bank), 32'h100 | PE_CTRL_OP_PROGRAM);
       write_reg(pe_reg(PE_CTRL_OFFSET, bank), 32'h100, 1'b1);
       expect_reg(pe_reg(PE_STATUS_OFFSET, bank), PE_STATUS_BUSY_MASK, PE_STATUS_BUSY_MASK);
-      engine_status[bank] = PE_OK;
-      engine_pulses[bank] = 8'd3;
       wait_pe_done(bank);
       check(engine_commands[bank] == count_before + 1, "logical program not issued once");
       check(seen_op[bank] == PE_PROG, "program issued with the wrong operation");
@@ -1180,6 +1180,7 @@ module cbr_apb_regs_tb;
     fork
       write_reg(IRQ_RAW_OFFSET, IRQ_RAW_ECC_CORR_MASK);
       begin
+        @(posedge clk);
         @(posedge clk);
         #0.1;
         log_corr = 1'b1;
@@ -1870,6 +1871,7 @@ module cbr_apb_regs_tb;
       write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 99, REPAIR_COPY, 0) | REPAIR_CTRL_START_MASK);
       begin
         @(posedge clk);
+        @(posedge clk);
         #0.1;
         rec_hold_busy[1] = 1'b0;
       end
@@ -2076,7 +2078,7 @@ module cbr_apb_regs_tb;
     disturb_latency = 14;
     write_reg(DISTURB_SEL_OFFSET, sel_word(0, 5));
     write_reg(DISTURB_SEL_OFFSET, sel_word(1, 6));
-    wait_cycles(12);
+    wait_cycles(11);
     expect_reg(DISTURB_SEL_OFFSET, sel_word(1, 6));
     wait_counter_valid();
     expect_reg(DISTURB_COUNT_OFFSET, 32'(counter_word(1, 6)));
@@ -2372,6 +2374,7 @@ module cbr_apb_regs_tb;
     fork
       write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 99, REPAIR_COPY, 0) | REPAIR_CTRL_START_MASK);
       begin
+        @(posedge clk);
         @(posedge clk);
         #0.1;
         head_ok_value = '1;
@@ -3005,6 +3008,7 @@ module cbr_apb_regs_tb;
       write_reg(SETTLE_ERR_COUNT_OFFSET, 32'h0);
       begin
         @(posedge clk);
+        @(posedge clk);
         #0.1;
         log_settle = 1'b1;
         @(posedge clk);
@@ -3120,7 +3124,7 @@ module cbr_apb_regs_tb;
                      22'd0, table_value[5].state, table_value[5].lsect}, 1'b1, rec_reg(
                      REC_CTRL_OFFSET, 1), REC_CTRL_START_MASK, apb_rdata, apb_error, bridge_rdata,
                      bridge_error, waited);
-      check(!apb_error && waited == 1, "table write beside the start");
+      check(!apb_error && waited == 2, "table write beside the start");
       check(bridge_error === !expect_ok, $sformatf(
             "start after a table write: rsp_error %b, table acceptable %b", bridge_error, expect_ok
             ));
@@ -3262,6 +3266,7 @@ module cbr_apb_regs_tb;
       fork
         write_reg(TRIM_CTRL_OFFSET, 32'(value));
         begin
+          @(posedge clk);
           @(posedge clk);
           #0.5;
           check(trim_enable_next === logic'(value), $sformatf(
@@ -3484,6 +3489,7 @@ module cbr_apb_regs_tb;
       write_reg(TRIM_FLAGS_OFFSET, 32'h3);
       begin
         @(posedge clk);
+        @(posedge clk);
         #0.1;
         trim_clamp_set = 2'b10;
         @(posedge clk);
@@ -3516,6 +3522,7 @@ module cbr_apb_regs_tb;
     fork
       write_reg(IRQ_RAW_OFFSET, IRQ_RAW_TRIM_CLAMP_MASK | IRQ_RAW_TRIM_STALE_MASK);
       begin
+        @(posedge clk);
         @(posedge clk);
         #0.1;
         trim_clamp_pulse = 1'b1;
@@ -3664,9 +3671,11 @@ module cbr_apb_regs_tb;
 
   // Waits until the bench engine ends its scan at the next edge, so that a
   // write called next has its setup phase in the cycle of the scan end.
+  // The write edge of a transfer started here falls in the last cycle of the
+  // scan, two edges on.
   task automatic wait_scan_last_cycle();
     for (int cycle = 0; cycle < 2 * SCAN_CYCLES; cycle++) begin
-      if (scan_running === 1'b1 && scan_left == 1) return;
+      if (scan_running === 1'b1 && scan_left == 2) return;
       wait_cycles(1);
     end
     check(1'b0, "scan end not reached");
