@@ -255,7 +255,8 @@ in which a read may issue. E is the larger of SETTLE_MIN + 1, 7 and three more
 than the cycles until ``fm_settle_done`` is first seen high again (88 with the
 macro's 200 ns settle). The pin is registered in the bank, the settled flag
 rises in the cycle after the registered high, and a read issues in the cycle
-after that.
+after that. A code change is pending in the cycle after a clock edge that can
+move the nominal code of the bank (section 15.4).
 
 =========================================  ==================================================
 Bank state at the address phase            Extra wait W, at most
@@ -263,6 +264,8 @@ Bank state at the address phase            Extra wait W, at most
 another read in flight                     R + 1
 reference not nominal, read in flight      R + 2 + E
 reference not nominal, no read             E + 2
+code change pending, read in flight        R + 3 + E
+code change pending, no read               E + 3
 program pulse                              the larger of the rest of P and E, plus 1
 first suspend of an erase pulse            S + 3
 erase pulse after an erase-verify read     the larger of S + 3 and E + 1

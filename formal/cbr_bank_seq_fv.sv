@@ -14,7 +14,7 @@ module cbr_bank_seq_fv
     // 1 lets the nominal code change once in the host end check
     parameter bit HOST_CHANGE = 1'b0,
     parameter int unsigned ACCEPT_BOUND = 64,
-    // wait cycles beyond SETTLE_TIMEOUT + RD_WAIT that fail the bound
+    // wait cycles beyond the specified bound that fail it
     parameter int unsigned HOST_END_MARGIN = 1
 ) (
     input logic clk,
@@ -531,8 +531,9 @@ module cbr_bank_seq_fv
   // ---------------------------------------------------------------------------
   // With the lower clients and the engine idle and a small configuration, a
   // held host read is issued or ended by a settle error after at most
-  // SETTLE_TIMEOUT + RD_WAIT cycles of waiting, or twice that with one change
-  // of the nominal code. A margin of 0 fails.
+  // SETTLE_TIMEOUT + RD_WAIT cycles of waiting, or 2 x (SETTLE_TIMEOUT +
+  // RD_WAIT) + 1 with one change of the nominal code, the one cycle being the
+  // change-pending flag. A margin of 0 fails.
   if (HOST_END) begin : g_host_end
     logic [7:0] host_wait_q;
 
@@ -571,6 +572,12 @@ module cbr_bank_seq_fv
 
     always_ff @(posedge clk) nominal_last_q <= nominal_ref;
 
+    logic [31:0] host_end_limit;
+
+    assign host_end_limit = HOST_CHANGE ?
+        32'd2 * (32'(cfg.settle_timeout) + 32'(cfg.rd_wait)) + 32'd1 :
+        32'(cfg.settle_timeout) + 32'(cfg.rd_wait);
+
     always_ff @(posedge clk) begin
       if (!rst_n || !host_req_valid || host.req_ready || host.req_error) begin
         host_wait_q <= '0;
@@ -581,9 +588,7 @@ module cbr_bank_seq_fv
 
     always_comb begin
       if (rst_n) begin
-        a_host_end_bound :
-        assert (32'(host_wait_q) < (HOST_CHANGE ? 32'd2 : 32'd1) *
-                (32'(cfg.settle_timeout) + 32'(cfg.rd_wait)) + HOST_END_MARGIN);
+        a_host_end_bound : assert (32'(host_wait_q) < host_end_limit + HOST_END_MARGIN);
       end
     end
   end

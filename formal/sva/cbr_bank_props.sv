@@ -25,6 +25,7 @@ module cbr_bank_props
     // bank
     input logic          code_change,
     input ref_t          code_next,
+    input logic          code_pending,
     input logic          fast_strobe,
     input logic          host_req_valid,
     input logic          host_req_ready,
@@ -121,22 +122,47 @@ module cbr_bank_props
   // ---------------------------------------------------------------------------
   // Counts the cycles a held host read waits while no lower client requests
   // or has a read in flight and no pulse runs. Any of them restarts the count.
+  // The bound is SETTLE_TIMEOUT + RD_WAIT, or 2 x (SETTLE_TIMEOUT + RD_WAIT)
+  // + 1 once the wait has met the change-pending flag or a change of the
+  // nominal code.
   localparam int unsigned HOST_END_MARGIN = 1;
 
-  logic [TIMEOUT_W:0] host_wait_q;
+  logic [TIMEOUT_W+1:0] host_wait_q;
+  logic                 host_change_q;
+  ref_t                 nominal_q;
+  logic                 rst_n_q;
+  logic                 nominal_moved;
+  logic                 host_change;
+  logic [         31:0] host_end_limit;
+
+  always_ff @(posedge clk) begin
+    nominal_q <= nominal_ref;
+    rst_n_q   <= rst_n;
+  end
+
+  assign nominal_moved = rst_n_q && nominal_ref != nominal_q;
+  assign host_change   = host_change_q || code_pending || nominal_moved;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !host_req_valid || host_req_ready || host_req_error || !ready || (|lo_valid) ||
         !pulse_idle || lower_read_busy) begin
-      host_wait_q <= '0;
-    end else if (host_wait_q != '1) begin
-      host_wait_q <= host_wait_q + 1'b1;
+      host_wait_q   <= '0;
+      host_change_q <= 1'b0;
+    end else begin
+      if (host_wait_q != '1) begin
+        host_wait_q <= host_wait_q + 1'b1;
+      end
+      host_change_q <= host_change;
     end
   end
 
+  assign host_end_limit = host_change ?
+      32'd2 * (32'(settle_timeout) + 32'(rd_wait)) + 32'd1 :
+      32'(settle_timeout) + 32'(rd_wait);
+
   p_host_end_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(host_wait_q) < 32'(settle_timeout) + 32'(rd_wait) + HOST_END_MARGIN)
+      32'(host_wait_q) < host_end_limit + HOST_END_MARGIN)
   else $error("held host read neither issued nor ended within its bound");
 
   // ---------------------------------------------------------------------------
@@ -229,6 +255,7 @@ bind cbr_bank cbr_bank_props u_bank_props (
     .erase_en(macro.erase_en),
     .code_change(code_change),
     .code_next(code_next),
+    .code_pending(code_pending),
     .fast_strobe(host.fast_strobe),
     .host_req_valid(host.req_valid),
     .host_req_ready(host.req_ready),
