@@ -16,6 +16,7 @@ module cbr_bank_tb;
   logic            clk = 1'b0;
   logic            rst_n = 1'b0;
   logic            ready = 1'b1;
+  logic            code_pending = 1'b0;
   logic            swap_invalidate = 1'b0;
   cfg_t            cfg;
   longint unsigned cycle = 0;
@@ -52,6 +53,7 @@ module cbr_bank_tb;
       .rst_n          (rst_n),
       .cfg            (cfg),
       .ready          (ready),
+      .code_pending   (code_pending),
       .swap_invalidate(swap_invalidate),
       .rec_hold       (1'b0),
       .repair_hold    (1'b0),
@@ -1086,10 +1088,18 @@ module cbr_bank_tb;
     host_wait_fast_ok(400);
     wait_cycles(3);
 
-    // the write lands on the edge that opens the address phase
-    cfg.nominal_ref <= new_nominal;
-    host_read_check(line_addr(30, 7), 1'b0, r);
-    bound = settle_span() + 2;
+    // The write edge opens the address phase and sets the change-pending
+    // flag, and the trim unit loads the code on the next edge.
+    code_pending <= 1'b1;
+    fork
+      begin
+        @(posedge clk);
+        code_pending    <= 1'b0;
+        cfg.nominal_ref <= new_nominal;
+      end
+      host_read_check(line_addr(30, 7), 1'b0, r);
+    join
+    bound = settle_span() + 3;
     check(u_stub.strobe_code == new_nominal, $sformatf(
           "host strobe at code %0d, new nominal %0d", u_stub.strobe_code, new_nominal));
     check(u_stub.strobe_cycle >= u_stub.change_cycle + u_stub.settle_cycles,
@@ -1100,11 +1110,16 @@ module cbr_bank_tb;
     host_read_check(line_addr(30, 8), 1'b1, r);
     check(u_stub.strobe_code == new_nominal, "fast read not at the new nominal");
 
-    // an idle bank drops fast_ok in the cycle of the write and follows it
+    // an idle bank drops fast_ok in the cycle after the write edge and follows it
     @(posedge clk);
+    code_pending <= 1'b1;
+    #0.5;
+    check(!host.fast_ok, "fast_ok high in the cycle after the NOMINAL_REF write edge");
+    @(posedge clk);
+    code_pending    <= 1'b0;
     cfg.nominal_ref <= old_nominal;
     #0.5;
-    check(!host.fast_ok, "fast_ok high in the cycle NOMINAL_REF changed");
+    check(!host.fast_ok, "fast_ok high in the cycle the new NOMINAL_REF loaded");
     wait_cycles(4);
     check(macro.ref_code == old_nominal, "idle bank did not move to the new nominal");
     host_wait_fast_ok(400);

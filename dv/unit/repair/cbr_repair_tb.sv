@@ -110,6 +110,7 @@ module cbr_repair_tb;
       .rst_n          (rst_n),
       .cfg            (cfg),
       .ready          (rec_regs.ready),
+      .code_pending   (1'b0),
       .swap_invalidate(cam_upd_0.swapped),
       .rec_hold       (rec_regs.busy & rec_regs.ready),
       .repair_hold    (repair_hold[0]),

@@ -74,6 +74,7 @@ module cbr_scan_tb;
       .rst_n          (rst_n),
       .cfg            (cfg),
       .ready          (1'b1),
+      .code_pending   (1'b0),
       .swap_invalidate(1'b0),
       .rec_hold       (1'b0),
       .repair_hold    (1'b0),
