@@ -255,7 +255,8 @@ in which a read may issue. E is the larger of SETTLE_MIN + 1, 7 and three more
 than the cycles until ``fm_settle_done`` is first seen high again (88 with the
 macro's 200 ns settle). The pin is registered in the bank, the settled flag
 rises in the cycle after the registered high, and a read issues in the cycle
-after that.
+after that. A code change is pending in the cycle after a clock edge that can
+move the nominal code of the bank (section 15.4).
 
 =========================================  ==================================================
 Bank state at the address phase            Extra wait W, at most
@@ -263,6 +264,8 @@ Bank state at the address phase            Extra wait W, at most
 another read in flight                     R + 1
 reference not nominal, read in flight      R + 2 + E
 reference not nominal, no read             E + 2
+code change pending, read in flight        R + 3 + E
+code change pending, no read               E + 3
 program pulse                              the larger of the rest of P and E, plus 1
 first suspend of an erase pulse            S + 3
 erase pulse after an erase-verify read     the larger of S + 3 and E + 1
@@ -973,15 +976,16 @@ The write edge of a transfer is the clock edge at the end of cycle S + 1. A
 register written by the transfer shows its new value from cycle S + 2, and a
 read returns the value held in cycle S + 1.
 
-A bridge request is taken into a request register of its own while that
-register is empty. It moves to the port at the end of the first cycle, from the
-cycle after it is taken, that is not an APB setup phase, and it is carried out
-in the next cycle. Its result is returned to the bridge in the cycle after
-that, and its write edge is the end of the cycle in which it is carried out.
-Because an APB transfer has one setup phase in three cycles, a bridge request
-never waits more than one cycle for the port.
-No bridge request is taken while the system domain is in reset, and a request
-that waits through a reset is taken in the first cycle after it.
+The bridge holds its request until it is taken. The request is registered at
+the end of the first cycle, from the cycle in which it is raised, that is not
+an APB setup phase, and it is taken and carried out in the next cycle, which is
+never the first access cycle of an APB transfer. Its write edge is the end of
+that cycle, and its result is returned to the bridge in the cycle after the
+take. Because an APB transfer has one setup phase in three cycles, a bridge
+request is taken in the first or second cycle after it is raised. No bridge
+request is taken while the system domain is in reset, and a request
+that waits through a reset is registered in the first cycle after it and taken
+in the second.
 
 A bridge access never changes PRDATA or PSLVERR.
 
@@ -1025,7 +1029,7 @@ relocation and scan start of that sector       scan start refused (PSLVERR)
 manual repair start and automatic issue        manual start first
 user command to a busy or not-ready bank       PSLVERR, no command
 two banks                                      independent, no ordering between them
-APB and bridge access, one cycle               APB first, the bridge access in the next cycle free of an APB setup phase
+APB and bridge access, one cycle               APB first, the bridge registered in the next cycle free of an APB setup phase
 APB and bridge access, one register            the bridge access sees the result of the APB access
 REC_TABLE write, record start next cycle       start checked against the written table
 counter clear and its event, one cycle         count restarts at 1
@@ -1137,8 +1141,8 @@ A bridge request is a register access with all byte strobes, and every rule of
 the register map applies to it as to APB: test mode, TEST_LOCK, read-only
 fields and the refusals of command starts. The bridge is a second master of the
 register file. When an APB setup phase and a bridge request fall in the same
-cycle, APB goes first and the bridge request is taken in the next cycle that
-has no APB setup phase. Step log reads return the same data as over APB.
+cycle, APB goes first and the bridge request is registered at the end of the
+next cycle that has no APB setup phase and taken in the cycle after it. Step log reads return the same data as over APB.
 
 13.3 STATUS
 -----------
@@ -1490,9 +1494,10 @@ high the fast path of the bank is off and no host read of the bank is
 strobed. From E1 the applied code is compared with the loaded nominal code
 (section 6.2), so a host read that missed in the cycle after E0 waits until
 the sequencer has settled at the new code, and one whose address phase ends
-on E0 is strobed at the old code. The waits of section 4.2 are unchanged,
-because the sequencer drives a new nominal code in the cycle after E1 at the
-earliest, as it did when the codes loaded on E0.
+on E0 is strobed at the old code. A host read that meets the flag can wait
+one cycle longer than the rows of section 4.2 for a code that is not nominal,
+and the bound of a held read with one change of the nominal code is then
+at most 2 x (SETTLE_TIMEOUT + RD_WAIT) + 1 cycles.
 
 15.5 Codes of running operations
 --------------------------------

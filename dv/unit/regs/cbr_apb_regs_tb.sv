@@ -657,7 +657,10 @@ module cbr_apb_regs_tb;
     #0.1;
     penable = 1'b1;
     @(posedge clk);
-    check(pready === 1'b1, $sformatf("pready low at 0x%03h", addr));
+    check(pready === 1'b0 && pslverr === 1'b0, $sformatf(
+          "pready or pslverr high in the first access cycle at 0x%03h", addr));
+    @(posedge clk);
+    check(pready === 1'b1, $sformatf("pready low in the second access cycle at 0x%03h", addr));
     rdata = prdata;
     error = pslverr;
     #0.1;
@@ -925,11 +928,11 @@ module cbr_apb_regs_tb;
       cam_psect = 9'(PSECT_SPARE_BASE + 5);
       write_reg(pe_reg(PE_ADDR_OFFSET, bank), pe_address(0, 77, 300));
       count_before = engine_commands[bank];
+      engine_status[bank] = PE_OK;
+      engine_pulses[bank] = 8'd3;
       write_reg(pe_reg(PE_CTRL_OFFSET, bank), 32'h100 | PE_CTRL_OP_PROGRAM);
       write_reg(pe_reg(PE_CTRL_OFFSET, bank), 32'h100, 1'b1);
       expect_reg(pe_reg(PE_STATUS_OFFSET, bank), PE_STATUS_BUSY_MASK, PE_STATUS_BUSY_MASK);
-      engine_status[bank] = PE_OK;
-      engine_pulses[bank] = 8'd3;
       wait_pe_done(bank);
       check(engine_commands[bank] == count_before + 1, "logical program not issued once");
       check(seen_op[bank] == PE_PROG, "program issued with the wrong operation");
@@ -1178,6 +1181,7 @@ module cbr_apb_regs_tb;
       write_reg(IRQ_RAW_OFFSET, IRQ_RAW_ECC_CORR_MASK);
       begin
         @(posedge clk);
+        @(posedge clk);
         #0.1;
         log_corr = 1'b1;
         @(posedge clk);
@@ -1218,8 +1222,11 @@ module cbr_apb_regs_tb;
       #0.1;
       penable = 1'b1;
       @(posedge clk);
+      check(pready === 1'b0, $sformatf(
+            "back-to-back read of 0x%03h without its wait state", addrs[index]));
+      @(posedge clk);
       check(pready === 1'b1 && pslverr === 1'b0, $sformatf(
-            "back-to-back read of 0x%03h not a clean zero-wait read", addrs[index]));
+            "back-to-back read of 0x%03h not a clean one-wait read", addrs[index]));
       values.push_back(prdata);
     end
     #0.1;
@@ -1864,6 +1871,7 @@ module cbr_apb_regs_tb;
       write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 99, REPAIR_COPY, 0) | REPAIR_CTRL_START_MASK);
       begin
         @(posedge clk);
+        @(posedge clk);
         #0.1;
         rec_hold_busy[1] = 1'b0;
       end
@@ -2070,7 +2078,7 @@ module cbr_apb_regs_tb;
     disturb_latency = 14;
     write_reg(DISTURB_SEL_OFFSET, sel_word(0, 5));
     write_reg(DISTURB_SEL_OFFSET, sel_word(1, 6));
-    wait_cycles(12);
+    wait_cycles(11);
     expect_reg(DISTURB_SEL_OFFSET, sel_word(1, 6));
     wait_counter_valid();
     expect_reg(DISTURB_COUNT_OFFSET, 32'(counter_word(1, 6)));
@@ -2367,6 +2375,7 @@ module cbr_apb_regs_tb;
       write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 99, REPAIR_COPY, 0) | REPAIR_CTRL_START_MASK);
       begin
         @(posedge clk);
+        @(posedge clk);
         #0.1;
         head_ok_value = '1;
       end
@@ -2599,6 +2608,7 @@ module cbr_apb_regs_tb;
   // where APB and the bridge are both stable.
   logic [31:0] apb_prdata;
   logic        apb_in_access = 1'b1;
+  logic        apb_in_setup = 1'b0;
   int          bridge_takes;
   int          bridge_responses;
   int          bridge_longest_wait;
@@ -2607,6 +2617,7 @@ module cbr_apb_regs_tb;
   always @(negedge clk) begin
     apb_prdata    <= prdata;
     apb_in_access <= psel === 1'b1 && penable === 1'b1;
+    apb_in_setup  <= psel === 1'b1 && penable === 1'b0;
     if (rst_n !== 1'b1) begin
       bridge_took <= 1'b0;
     end else begin
@@ -2619,9 +2630,9 @@ module cbr_apb_regs_tb;
         errors++;
         $error("bridge req_ready without req_valid");
       end
-      if (bridge.req_ready === 1'b1 && psel === 1'b1 && penable === 1'b0) begin
+      if (bridge.req_ready === 1'b1 && psel === 1'b1 && penable === 1'b1 && apb_in_setup) begin
         errors++;
-        $error("bridge request taken in an APB setup phase");
+        $error("bridge request taken in the first access cycle of an APB transfer");
       end
       if (!apb_in_access && !(psel === 1'b1 && penable === 1'b1) && prdata !== apb_prdata) begin
         errors++;
@@ -2791,7 +2802,7 @@ module cbr_apb_regs_tb;
     // writes to one register, APB first
     apb_and_bridge(1'b1, CFG_PV_OFFSET_OFFSET, 32'd3, 1'b1, CFG_PV_OFFSET_OFFSET, 32'd9, apb_rdata,
                    apb_error, bridge_rdata, bridge_error, waited);
-    check(waited == 1, $sformatf("bridge waited %0d cycles behind one APB setup", waited));
+    check(waited == 2, $sformatf("bridge waited %0d cycles behind one APB setup", waited));
     check(!apb_error && !bridge_error, "clean writes refused");
     expect_reg(CFG_PV_OFFSET_OFFSET, 32'd9);
 
@@ -2870,7 +2881,7 @@ module cbr_apb_regs_tb;
     end
     check(bridge_takes == takes_before + requests, $sformatf(
           "%0d bridge requests, %0d taken", requests, bridge_takes - takes_before));
-    check(bridge_longest_wait <= 1, $sformatf(
+    check(bridge_longest_wait <= 2, $sformatf(
           "bridge request waited %0d cycles beside APB", bridge_longest_wait));
     write_reg(CFG_HV_TIMEOUT_OFFSET, CFG_HV_TIMEOUT_RESET);
   endtask
@@ -2900,7 +2911,7 @@ module cbr_apb_regs_tb;
             "APB log word %0d beside a bridge log read: 0x%08h", entry, apb_rdata));
       check(!bridge_error && bridge_rdata === log_word(40 - entry / 2, !trial[0]), $sformatf(
             "bridge log word %0d beside an APB log read: 0x%08h", 40 - entry / 2, bridge_rdata));
-      check(waited == 1, "bridge log read not taken in the APB access phase");
+      check(waited == 2, "bridge log read not taken in the second APB access cycle");
     end
 
     // a bridge log read next to an APB read of a plain register
@@ -2913,7 +2924,8 @@ module cbr_apb_regs_tb;
     end
   endtask
 
-  // request held through a reset is taken in the first cycle after it
+  // request held through a reset is registered in the first cycle after it
+  // and taken in the second
   task automatic test_bridge_reset();
     logic [31:0] data;
     rst_n = 1'b0;
@@ -2930,7 +2942,9 @@ module cbr_apb_regs_tb;
     #0.1;
     rst_n = 1'b1;
     @(negedge clk);
-    check(bridge.req_ready === 1'b1, "bridge request not taken in the first cycle after reset");
+    check(bridge.req_ready === 1'b0, "bridge request taken unregistered after reset");
+    @(negedge clk);
+    check(bridge.req_ready === 1'b1, "bridge request not taken in the second cycle after reset");
     @(posedge clk);
     #0.1;
     bridge.req_valid = 1'b0;
@@ -2993,6 +3007,7 @@ module cbr_apb_regs_tb;
     fork
       write_reg(SETTLE_ERR_COUNT_OFFSET, 32'h0);
       begin
+        @(posedge clk);
         @(posedge clk);
         #0.1;
         log_settle = 1'b1;
@@ -3109,7 +3124,7 @@ module cbr_apb_regs_tb;
                      22'd0, table_value[5].state, table_value[5].lsect}, 1'b1, rec_reg(
                      REC_CTRL_OFFSET, 1), REC_CTRL_START_MASK, apb_rdata, apb_error, bridge_rdata,
                      bridge_error, waited);
-      check(!apb_error && waited == 1, "table write beside the start");
+      check(!apb_error && waited == 2, "table write beside the start");
       check(bridge_error === !expect_ok, $sformatf(
             "start after a table write: rsp_error %b, table acceptable %b", bridge_error, expect_ok
             ));
@@ -3251,6 +3266,7 @@ module cbr_apb_regs_tb;
       fork
         write_reg(TRIM_CTRL_OFFSET, 32'(value));
         begin
+          @(posedge clk);
           @(posedge clk);
           #0.5;
           check(trim_enable_next === logic'(value), $sformatf(
@@ -3473,6 +3489,7 @@ module cbr_apb_regs_tb;
       write_reg(TRIM_FLAGS_OFFSET, 32'h3);
       begin
         @(posedge clk);
+        @(posedge clk);
         #0.1;
         trim_clamp_set = 2'b10;
         @(posedge clk);
@@ -3505,6 +3522,7 @@ module cbr_apb_regs_tb;
     fork
       write_reg(IRQ_RAW_OFFSET, IRQ_RAW_TRIM_CLAMP_MASK | IRQ_RAW_TRIM_STALE_MASK);
       begin
+        @(posedge clk);
         @(posedge clk);
         #0.1;
         trim_clamp_pulse = 1'b1;
@@ -3653,9 +3671,11 @@ module cbr_apb_regs_tb;
 
   // Waits until the bench engine ends its scan at the next edge, so that a
   // write called next has its setup phase in the cycle of the scan end.
+  // The write edge of a transfer started here falls in the last cycle of the
+  // scan, two edges on.
   task automatic wait_scan_last_cycle();
     for (int cycle = 0; cycle < 2 * SCAN_CYCLES; cycle++) begin
-      if (scan_running === 1'b1 && scan_left == 1) return;
+      if (scan_running === 1'b1 && scan_left == 2) return;
       wait_cycles(1);
     end
     check(1'b0, "scan end not reached");
