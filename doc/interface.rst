@@ -241,6 +241,8 @@ cycle RD_WAIT + 1. The corrected line is ready in cycle RD_WAIT + 2, when it
 is written into the return register and the line buffer. An uncorrectable
 line makes cycle RD_WAIT + 2 the first ERROR cycle and cycle RD_WAIT + 3 the
 second. Otherwise ``hreadyout`` rises in cycle RD_WAIT + 3 with OKAY.
+An RD_WAIT of 0 acts as 1 here and in every other timing of this
+specification, so a miss then takes 4 cycles.
 
 The CAM lookup is made from ``haddr`` in the address phase and its result is
 always used, so remapped and unremapped reads take exactly the same number of

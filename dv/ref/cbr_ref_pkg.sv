@@ -676,7 +676,7 @@ package cbr_ref_pkg;
         buf_lru[bank]       = 1 - entry;
         return result;
       end
-      result.latency = rd_wait + 3;
+      result.latency = ((rd_wait == 0) ? 1 : rd_wait) + 3;
       if (line.double_error) begin
         result.resp = 1'b1;
         uncorr_count++;

@@ -20,8 +20,8 @@ module cbr_test;
     int               hit;
     logic             slverr;
     // RD_WAIT and the macro access time that fits inside it
-    static int        waits    [     7] = '{1, 2, 3, 5, 11, 20, 31};
-    static real       access_ns[     7] = '{1.0, 3.0, 6.0, 10.0, 25.0, 25.0, 25.0};
+    static int        waits    [     8] = '{0, 1, 2, 3, 5, 11, 20, 31};
+    static real       access_ns[     8] = '{1.0, 1.0, 3.0, 6.0, 10.0, 25.0, 25.0, 25.0};
 
     cbr_tb.begin_test("host_rd_wait");
     foreach (entries[spare]) entries[spare] = '0;
@@ -46,7 +46,7 @@ module cbr_test;
       cbr_tb.host_read_check(line_addr(1, 70, 10 + index, 0), "remapped miss", 1'b1, 3'd2, mapped);
       cbr_tb.host_read_check(line_addr(1, 70, 10 + index, 1), "remapped hit", 1'b1, 3'd2, hit);
       cbr_tb.check_eq(mapped, plain, $sformatf("RD_WAIT %0d remapped equals plain", waits[index]));
-      cbr_tb.check_eq(plain, waits[index] + 3, $sformatf("RD_WAIT %0d miss", waits[index]));
+      cbr_tb.check_eq(plain, ((waits[index] == 0) ? 1 : waits[index]) + 3, $sformatf("RD_WAIT %0d miss", waits[index]));
       cbr_tb.check_eq(hit, 1, $sformatf("RD_WAIT %0d hit", waits[index]));
       cbr_tb.measure($sformatf("host_miss_cycles_rd_wait_%0d", waits[index]), plain);
     end

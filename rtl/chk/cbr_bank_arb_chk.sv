@@ -57,7 +57,8 @@ module cbr_bank_arb_chk
   logic [HOST_COUNT_W-1:0] flag_cycle;
 
   assign host_issue = fast_strobe || host_req_ready;
-  assign flag_cycle = HOST_COUNT_W'(rd_wait) + 1'b1;
+  // RD_WAIT 0 captures like RD_WAIT 1
+  assign flag_cycle = (rd_wait == '0) ? HOST_COUNT_W'(2) : HOST_COUNT_W'(rd_wait) + 1'b1;
 
   // cycle 1 is the strobe cycle
   always_ff @(posedge clk) begin
