@@ -344,9 +344,11 @@ following table lists the findings and the tests that cover them.
      - Effective codes registered a cycle after the register write let a
        miss in the write cycle strobe at the old code.
      - moderate
-     - The effective codes load on the same edge as the register write or
-       band change they follow.
-     - trim_nominal_write, trim unit bench, bank proof with free codes
+     - A change-pending flag, set on the edge of the register write or band
+       change, blocks every host strobe until the sequencer has settled at
+       the new code, which loads one edge later (section 7, R-1).
+     - trim_nominal_write, host_code_change, trim unit bench, bank proof
+       with free codes
    * - LT-5
      - Samples alternating across a bound every 40 cycles keep the nominal
        code moving, and every host miss waits without the settle time-out.
@@ -446,3 +448,94 @@ and here for the refresh part.
        far more than it saves. The specification states that counts restart
        at reset and that the patrol's margin scans guard across resets.
      - disturb_reset (a counter read after a reset returns 0)
+
+7 Findings of the code review of the trim, log and read-disturb release
+=======================================================================
+
+A reading of the landed RTL, tests and documents, and a run of the
+continuous-integration target from a fresh clone, found the following cases.
+R-1 also carries finding LB-4 of the review of the BCH plan, whose code-load
+rule it adopts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R-1
+     - Synthesis missed the clock by 38.6 ps from penable through the shared
+       address multiplexer into the register read multiplexers, and in the
+       trim code adders fed by the write data. Loading the codes one edge
+       later instead would let a miss whose address phase ends on that edge
+       strobe at the old code (LB-4).
+     - high
+     - Each transfer is registered before any decode and APB takes one wait
+       state. The effective codes load one edge after the write or band
+       change, and a change-pending flag set on the edge itself masks the
+       host fast path until the sequencer settles at the new code.
+     - make synth, host_code_change, trim_nominal_write, register and trim
+       unit benches, bank proof with free codes
+   * - R-2
+     - A patrol scan aborted by a refresh swap was a counted retry in one
+       section and a skip of a held sector in another, depending on how long
+       the hold outlasted the swap.
+     - medium
+     - A held sector is skipped only until its first scan request. A scan
+       aborted by a relocation or refresh swap waits for the release and is
+       retried as a counted retry. A candidate is skipped.
+     - refresh_meets, patrol_relocate, register unit bench, patrol checker
+   * - R-3
+     - Reads of five or more main sectors of a bank in turn at the shortest
+       spacing used every cycle of the one-port counter RAM, so counter
+       reads and head checks waited past their 16-cycle bound.
+     - medium
+     - The main-sector counters sit in a one-read one-write register file,
+       two a row, with a masked registered write and a bypass of the two
+       latest writes. A probe waits at most one cycle.
+     - disturb unit bench (thrash mode, no waiver), disturb_thrash, disturb
+       proof
+   * - R-4
+     - The repair engine ended a command a fixed four cycles after its last
+       counter event, a constant matched to the event path of the disturb
+       unit.
+     - low
+     - The disturb unit raises events_settled when no event is left in its
+       pipeline, and the engine ends on it.
+     - repair unit bench, repair checker, disturb checker
+   * - R-5
+     - A full active log sector whose newest record read with one corrected
+       bit could never compact, so every later record write of the bank
+       failed.
+     - high
+     - A compaction needs a whole newest record (three copies that decode
+       and agree after correction) instead of a clean one.
+     - rec_full_newest, rec_compact, record store unit bench, record log
+       model (drift runs)
+   * - R-6
+     - A trim store cut by reset in copy 2 of its trim area voted a
+       complete, a torn and a blank copy, and the table changed from boot
+       to boot.
+     - medium
+     - A trim word is taken only when its third copy is not blank at the
+       blank-check code. A faint tear of the third copy is still read either
+       way (README known issues).
+     - rec_trim_cut, record store unit bench, record log model (trim tear
+       run)
+   * - R-7
+     - The compaction's first record and the refresh records were cut by
+       reset in one copy only, and the reference model had no HV time-out.
+     - low
+     - Tests cut each of the three copies, and the reference model predicts
+       the time-out of a spare or main-sector erase.
+     - rec_compact, refresh_reset, refresh_hv_timeout
+   * - R-8
+     - The host timing checker took RD_WAIT 0 literally, although the
+       sequencer captures at RD_WAIT 0 as at 1.
+     - low
+     - The specification states that RD_WAIT 0 acts as 1, and the checker
+       and the reference model follow it.
+     - host_rd_wait (RD_WAIT 0 added)
