@@ -22,6 +22,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
@@ -300,7 +301,7 @@ def rewrite_tests(tests):
 # -----------------------------------------------------------------------------
 # Build and run
 # -----------------------------------------------------------------------------
-def build(build_name, job, compile_jobs, args, pool):
+def build(build_name, job, compile_jobs, args, pool, started=None):
     build_dir = os.path.abspath(os.path.join(args.build, "obj", build_name))
     log_path = os.path.join(args.build, "log", f"{build_name}.build.log")
     command = ["verilator"] + VERILATOR_OPTIONS + [WAIVERS]
@@ -334,6 +335,8 @@ def build(build_name, job, compile_jobs, args, pool):
         log.flush()
         try:
             with pool.slot():
+                if started is not None:
+                    started.set()
                 result = subprocess.run(command, cwd=args.source, stdout=log,
                                         stderr=subprocess.STDOUT, env=environment,
                                         timeout=args.build_timeout, check=False)
@@ -422,8 +425,8 @@ def last_seconds(build_dir):
     return last
 
 
-def build_task(build_name, jobs, compile_jobs, args, pool):
-    ok, reason, seconds = build(build_name, jobs[0], compile_jobs, args, pool)
+def build_task(build_name, jobs, compile_jobs, args, pool, started=None):
+    ok, reason, seconds = build(build_name, jobs[0], compile_jobs, args, pool, started)
     for job in jobs:
         job.build_seconds = seconds
         if not ok:
@@ -450,7 +453,7 @@ def schedule(units, tops, args, known):
     """Run the unit benches and the top-level build side by side, then the runs.
 
     Every build and run takes a slot of one pool of --jobs slots, which is
-    make's jobserver under make. The top-level build is queued first and
+    make's jobserver under make. The top-level build takes the first slot and
     compiles on as many slots as it gets. Units and runs go longest first by
     the last run's times, so that no long run starts late.
     """
@@ -464,8 +467,12 @@ def schedule(units, tops, args, known):
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as executor:
         pending = {}
         if tops:
-            future = executor.submit(build_task, TOP_BUILD, tops, args.jobs, args, pool)
+            # the unit benches wait until the top-level build holds its slot
+            started = threading.Event()
+            future = executor.submit(build_task, TOP_BUILD, tops, args.jobs, args, pool, started)
             pending[future] = "top build"
+            while not started.wait(1.0) and not future.done():
+                pass
         for job in units:
             def unit(job=job):
                 if build_task(job.build_name, [job], args.build_jobs, args, pool):
