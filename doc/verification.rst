@@ -826,6 +826,14 @@ disturb_queue
 refresh_double,       preloaded sectors written in lines 0 to     all 512 lines written
 refresh_rec_error     319, above the lines the tests place faults
                       in
+repair_exhausted,     preloaded sectors written in lines 0 to 63  all 512 lines written
+repair_weak_spare,
+repair_scan_weak
+repair_copy           preloaded sectors written in lines 0 to     all 512 lines written
+                      127, with the erased lines 100 to 103
+                      among them
+repair_double_error   preloaded sectors written in lines 0 to     all 512 lines written
+                      255
 ====================  ==========================================  ===========================
 
 Each top-level run should stay within 2,000,000 simulated cycles at its CI

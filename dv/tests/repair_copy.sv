@@ -228,6 +228,7 @@ module cbr_test;
 
     // Source with erased lines and one cell that needs correction
     cbr_tb.preload_sector_random(BANK, SECTOR, 32'h3701);
+    cbr_tb.ci_erase_tail(BANK, SECTOR, 128);
     for (int line = 100; line < 104; line++) begin
       cbr_tb.u_flash.preload_line(BANK, SECTOR, line, {CODE_W{1'b1}});
     end
@@ -247,6 +248,7 @@ module cbr_test;
     entries[1] = {2'd2, 8'd0};
     cbr_tb.preload_record(BANK, 0, 1, entries);
     cbr_tb.preload_sector_random(BANK, spare_psect(0), 32'h0500);
+    cbr_tb.ci_erase_tail(BANK, spare_psect(0), 128);
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
     cbr_tb.wait_banks_idle();

@@ -224,7 +224,9 @@ module cbr_test;
     cbr_tb.u_flash.set_cells(88.0, 6.0, 168.0, 6.0, 0.0, 12.0);
     for (int index = 0; index < SPARES; index++) empty[index] = '0;
     cbr_tb.preload_sector_random(BANK, SECTOR, 32'h6001);
+    cbr_tb.ci_erase_tail(BANK, SECTOR, 256);
     cbr_tb.preload_sector_random(BANK, LATER_SECTOR, 32'h6101);
+    cbr_tb.ci_erase_tail(BANK, LATER_SECTOR, 256);
 
     // Two cells of one source line read the wrong way
     codeword = cbr_tb.ref_model.read_cells(BANK, SECTOR, BAD_LINE, 128);

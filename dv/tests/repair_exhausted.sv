@@ -326,9 +326,13 @@ module cbr_test;
     end
     for (int line = 0; line < LINES; line++) erased[line] = '1;
     cbr_tb.preload_sector_random(BANK, ERASE_SECTOR, 32'h8001);
+    cbr_tb.ci_erase_tail(BANK, ERASE_SECTOR, 64);
     cbr_tb.preload_sector_random(BANK, AUTO_ERASE_SECTOR, 32'h8101);
+    cbr_tb.ci_erase_tail(BANK, AUTO_ERASE_SECTOR, 64);
     cbr_tb.preload_sector_random(BANK, PROGRAM_SECTOR, 32'h8201);
+    cbr_tb.ci_erase_tail(BANK, PROGRAM_SECTOR, 64);
     cbr_tb.preload_sector_random(BANK, AUTO_PROGRAM_SECTOR, 32'h8301);
+    cbr_tb.ci_erase_tail(BANK, AUTO_PROGRAM_SECTOR, 64);
     stick_pair(ERASE_SECTOR);
     stick_pair(AUTO_ERASE_SECTOR);
     stick_target(PROGRAM_SECTOR, patch_data);

@@ -216,6 +216,7 @@ module cbr_test;
     cbr_tb.begin_test("repair_scan_weak");
     cbr_tb.u_flash.set_cells(88.0, 6.0, 168.0, 6.0, 0.0, 12.0);
     cbr_tb.preload_sector_random(BANK, SECTOR, 32'h7801);
+    cbr_tb.ci_erase_tail(BANK, SECTOR, 64);
 
     // One programmed cell drifted toward nominal
     codeword = cbr_tb.ref_model.read_cells(BANK, SECTOR, WEAK_LINE, 128);

@@ -219,7 +219,9 @@ module cbr_test;
     cbr_tb.begin_test("repair_weak_spare");
     cbr_tb.u_flash.set_cells(88.0, 6.0, 168.0, 6.0, 0.0, 12.0);
     cbr_tb.preload_sector_random(BANK, SECTOR, 32'h1201);
+    cbr_tb.ci_erase_tail(BANK, SECTOR, 64);
     cbr_tb.preload_sector_random(BANK, SECOND_SECTOR, 32'h1301);
+    cbr_tb.ci_erase_tail(BANK, SECOND_SECTOR, 64);
     take_snapshot(BANK, SECTOR, source);
     take_snapshot(BANK, SECOND_SECTOR, second);
 
