@@ -51,10 +51,11 @@ VERILATOR_OPTIONS = [
 
 # The top-level testbench is C++ of about 120 MB, mostly coroutines of the
 # test processes. At -O1 it compiled in about half the time of the default
-# -Os, and the runs compared on both builds took less CPU time, not more. It
-# is cut into more groups than compiler jobs, so that no single group is left
-# compiling at the end.
-TOP_OPTIONS = ["-MAKEFLAGS", "OPT_FAST=-O1"]
+# -Os, and the runs compared on both builds took less CPU time, not more. The
+# unit benches compile at -O1 too (the record store bench took 739 s at -Os).
+# The top-level testbench is cut into more groups than compiler jobs, so that
+# no single group is left compiling at the end.
+COMPILE_OPTIONS = ["-MAKEFLAGS", "OPT_FAST=-O1"]
 TOP_GROUPS_PER_JOB = 3
 
 # unit benches and runs yield to the top-level build and its long runs
@@ -308,9 +309,9 @@ def build(build_name, job, compile_jobs, args, pool, started=None):
     # Under make's jobserver the compiler jobs take their slots from it, and
     # Verilator itself runs on the one slot of this build.
     verilator_jobs = 1 if pool.shared else compile_jobs
-    command += ["-Mdir", build_dir, "-o", "sim", "-j", str(verilator_jobs)]
+    command += ["-Mdir", build_dir, "-o", "sim", "-j", str(verilator_jobs)] + COMPILE_OPTIONS
     if job.kind == "top":
-        command += TOP_OPTIONS + ["--output-groups", str(TOP_GROUPS_PER_JOB * args.jobs)]
+        command += ["--output-groups", str(TOP_GROUPS_PER_JOB * args.jobs)]
     else:
         command = UNIT_NICE + command
     # tests include their shared steps by name, as the simulator of record finds them
