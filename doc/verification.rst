@@ -836,8 +836,40 @@ repair_double_error   preloaded sectors written in lines 0 to     all 512 lines 
                       255
 ====================  ==========================================  ===========================
 
-Each top-level run should stay within 2,000,000 simulated cycles at its CI
-length (the ``cycles=`` line of its log).
+Each top-level run should stay within 1,000,000 simulated cycles at its CI
+length (the ``cycles=`` line of its log), and the whole list within about
+50,000,000 cycles. The coverage simulator runs about 10,000 cycles a second on
+one core and the simulator of record several times faster, so the coverage
+runs set the length of CI.
+
+7.2 Run time
+------------
+
+The aims are half an hour for ``make ci`` on an 8-core machine and 100 minutes
+when it is pinned to two cores (``taskset -c 0,1 make ci``), each from a fresh
+clone with an empty HOME. Neither has been met by a measured run. One run
+pinned to two cores was started from a fresh clone of an earlier state of
+these changes (before the unit bench builds moved to -O1, the top-level
+coverage build was given the first slot and the repair tests got their CI
+lengths). The following table gives the parts it had measured when this
+section was written.
+
+=====================================  ===========================================
+Part                                   Measured on two cores
+=====================================  ===========================================
+formal, CI list                        25 minutes, one proof at a time, of which
+                                       1,233 s in ``cbr_disturb:bmc``
+coverage, unit bench builds at -Os     about 25 minutes of one slot, of which
+                                       785 s for the record store bench
+coverage, top-level testbench,         7 minutes on one slot
+Verilator step before the compile
+=====================================  ===========================================
+
+The CI lengths of section 7.1 bring the top-level list from 247,000,000 to
+133,000,000 simulated cycles, counted on the ``cycles=`` lines of single runs
+in the simulator of record. Of these, 42,000,000 are in refresh_meets,
+refresh_reset, refresh_hv_timeout, patrol_relocate and rec_compact, which have
+no CI length yet, and 23 other runs are still above 1,000,000 cycles.
 
 
 8 Not run
