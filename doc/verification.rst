@@ -824,8 +824,8 @@ refresh_keep,
 refresh_weak_spare,
 disturb_queue
 refresh_double,       preloaded sectors written in lines 0 to     all 512 lines written
-refresh_rec_error     319, above the lines the tests place faults
-                      in
+refresh_rec_error     63, 127, 255 or 319, above the lines the
+                      tests place faults in
 repair_exhausted,     preloaded sectors written in lines 0 to 63  all 512 lines written
 repair_weak_spare,
 repair_scan_weak
@@ -866,10 +866,10 @@ Verilator step before the compile
 =====================================  ===========================================
 
 The CI lengths of section 7.1 bring the top-level list from 247,000,000 to
-133,000,000 simulated cycles, counted on the ``cycles=`` lines of single runs
+130,000,000 simulated cycles, counted on the ``cycles=`` lines of single runs
 in the simulator of record. Of these, 42,000,000 are in refresh_meets,
 refresh_reset, refresh_hv_timeout, patrol_relocate and rec_compact, which have
-no CI length yet, and 23 other runs are still above 1,000,000 cycles.
+no CI length yet, and 21 other runs are still above 1,000,000 cycles.
 
 
 8 Not run

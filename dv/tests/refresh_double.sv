@@ -97,13 +97,13 @@ module cbr_test;
     cbr_tb.u_flash.set_cells(88.0, 6.0, 168.0, 6.0, 0.0, 12.0);
     for (int word = 0; word < 4; word++) patch_data[32*word+:32] = $urandom();
     cbr_tb.preload_sector_random(DOUBLE_BANK, DOUBLE_SECTOR, 32'hC000);
-    cbr_tb.ci_erase_tail(DOUBLE_BANK, DOUBLE_SECTOR, 320);
+    cbr_tb.ci_erase_tail(DOUBLE_BANK, DOUBLE_SECTOR, 128);
     cbr_tb.preload_sector_random(DOUBLE_BANK, BACK_SECTOR, 32'hC300);
     cbr_tb.ci_erase_tail(DOUBLE_BANK, BACK_SECTOR, 320);
     cbr_tb.preload_sector_random(PATCH_BANK, PATCH_SECTOR, 32'hC100);
-    cbr_tb.ci_erase_tail(PATCH_BANK, PATCH_SECTOR, 320);
+    cbr_tb.ci_erase_tail(PATCH_BANK, PATCH_SECTOR, 64);
     cbr_tb.preload_sector_random(PATCH_BANK, OTHER_SECTOR, 32'hC200);
-    cbr_tb.ci_erase_tail(PATCH_BANK, OTHER_SECTOR, 320);
+    cbr_tb.ci_erase_tail(PATCH_BANK, OTHER_SECTOR, 256);
     preload_double(DOUBLE_BANK, DOUBLE_SECTOR, DOUBLE_LINE);
     preload_double(PATCH_BANK, OTHER_SECTOR, OTHER_LINE);
 

@@ -121,14 +121,14 @@ module cbr_test;
     codeword[70] = ~codeword[70];
     cbr_tb.u_flash.preload_line(ERROR_BANK, CANDIDATE_SECTOR, BAD_LINE, codeword);
     cbr_tb.preload_sector_random(ERROR_BANK, READ_SECTOR, 32'h6E20);
-    cbr_tb.ci_erase_tail(ERROR_BANK, READ_SECTOR, 320);
+    cbr_tb.ci_erase_tail(ERROR_BANK, READ_SECTOR, 64);
 
     // Bank 1: one record, two sectors to refresh
     cbr_tb.rf_preload_log(OPEN_BANK, PSECT_INFO_BASE, 0, 0, 1, empty);
     cbr_tb.preload_sector_random(OPEN_BANK, FIRST_SECTOR, 32'h6E60);
-    cbr_tb.ci_erase_tail(OPEN_BANK, FIRST_SECTOR, 320);
+    cbr_tb.ci_erase_tail(OPEN_BANK, FIRST_SECTOR, 64);
     cbr_tb.preload_sector_random(OPEN_BANK, SECOND_SECTOR, 32'h6E61);
-    cbr_tb.ci_erase_tail(OPEN_BANK, SECOND_SECTOR, 320);
+    cbr_tb.ci_erase_tail(OPEN_BANK, SECOND_SECTOR, 64);
     cbr_tb.rf_snapshot(OPEN_BANK, FIRST_SECTOR, first_data);
     cbr_tb.rf_snapshot(OPEN_BANK, SECOND_SECTOR, second_data);
 
