@@ -35,11 +35,25 @@ all: lint test elab
 # or proof it starts. Every part runs even when another fails (-k), and each
 # part's output is printed in one piece when it ends.
 PARALLEL = $(MAKE) --no-print-directory -k -j$(JOBS) --jobserver-style=fifo -Otarget
+CI_PARTS = coverage formal lint elab test mutants
 
+# The closing line counts the parts that passed and failed.
 ci: tools-check
-	$(PARALLEL) ci-parts
+	@rm -rf $(BUILD)/ci; mkdir -p $(BUILD)/ci
+	@$(PARALLEL) ci-parts; \
+	passed=$$(grep -l '^pass$$' $(addprefix $(BUILD)/ci/,$(CI_PARTS)) 2>/dev/null | wc -l); \
+	failed=$$(( $(words $(CI_PARTS)) - passed )); \
+	for part in $(CI_PARTS); do \
+	  grep -q '^pass$$' $(BUILD)/ci/$$part 2>/dev/null || echo "FAIL  make $$part"; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
 
-ci-parts: coverage formal lint elab test mutants
+ci-parts: $(addprefix ci-part-,$(CI_PARTS))
+
+ci-part-%:
+	@if $(MAKE) --no-print-directory $*; then echo pass > $(BUILD)/ci/$*; \
+	else echo fail > $(BUILD)/ci/$*; exit 1; fi
 
 # Release run: every top-level test at full length, the unit benches and the
 # deep proofs.
