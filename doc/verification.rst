@@ -859,10 +859,13 @@ Part                                   Measured on two cores
 =====================================  ===========================================
 formal, CI list                        25 minutes, one proof at a time, of which
                                        1,233 s in ``cbr_disturb:bmc``
-coverage, unit bench builds at -Os     about 25 minutes of one slot, of which
-                                       785 s for the record store bench
-coverage, top-level testbench,         7 minutes on one slot
+coverage, unit bench builds at -Os     2,394 s of one slot for 13 of the 14
+                                       benches, 785 s of it for the record
+                                       store bench
+coverage, top-level testbench,         6 minutes on one slot
 Verilator step before the compile
+coverage, top-level testbench,         each of its six groups about 8 minutes
+C++ compile                            on one slot
 =====================================  ===========================================
 
 The CI lengths of section 7.1 bring the top-level list from 247,000,000 to
