@@ -824,12 +824,55 @@ refresh_keep,
 refresh_weak_spare,
 disturb_queue
 refresh_double,       preloaded sectors written in lines 0 to     all 512 lines written
-refresh_rec_error     319, above the lines the tests place faults
-                      in
+refresh_rec_error     63, 127, 255 or 319, above the lines the
+                      tests place faults in
+repair_exhausted,     preloaded sectors written in lines 0 to 63  all 512 lines written
+repair_weak_spare,
+repair_scan_weak
+repair_copy           preloaded sectors written in lines 0 to     all 512 lines written
+                      127, with the erased lines 100 to 103
+                      among them
+repair_double_error   preloaded sectors written in lines 0 to     all 512 lines written
+                      255
 ====================  ==========================================  ===========================
 
-Each top-level run should stay within 2,000,000 simulated cycles at its CI
-length (the ``cycles=`` line of its log).
+Each top-level run should stay within 1,000,000 simulated cycles at its CI
+length (the ``cycles=`` line of its log), and the whole list within about
+50,000,000 cycles. The coverage simulator runs about 10,000 cycles a second on
+one core and the simulator of record several times faster, so the coverage
+runs set the length of CI.
+
+7.2 Run time
+------------
+
+The aims are half an hour for ``make ci`` on an 8-core machine and 100 minutes
+when it is pinned to two cores (``taskset -c 0,1 make ci``), each from a fresh
+clone with an empty HOME. Neither has been met by a measured run. One run
+pinned to two cores was started from a fresh clone of an earlier state of
+these changes (before the unit bench builds moved to -O1, the top-level
+coverage build was given the first slot and the repair tests got their CI
+lengths). The following table gives the parts it had measured when this
+section was written.
+
+=====================================  ===========================================
+Part                                   Measured on two cores
+=====================================  ===========================================
+formal, CI list                        25 minutes, one proof at a time, of which
+                                       1,233 s in ``cbr_disturb:bmc``
+coverage, unit bench builds at -Os     2,394 s of one slot for 13 of the 14
+                                       benches, 785 s of it for the record
+                                       store bench
+coverage, top-level testbench,         6 minutes on one slot
+Verilator step before the compile
+coverage, top-level testbench,         each of its six groups about 8 minutes
+C++ compile                            on one slot
+=====================================  ===========================================
+
+The CI lengths of section 7.1 bring the top-level list from 247,000,000 to
+130,000,000 simulated cycles, counted on the ``cycles=`` lines of single runs
+in the simulator of record. Of these, 42,000,000 are in refresh_meets,
+refresh_reset, refresh_hv_timeout, patrol_relocate and rec_compact, which have
+no CI length yet, and 21 other runs are still above 1,000,000 cycles.
 
 
 8 Not run

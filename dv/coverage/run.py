@@ -22,6 +22,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
@@ -50,10 +51,11 @@ VERILATOR_OPTIONS = [
 
 # The top-level testbench is C++ of about 120 MB, mostly coroutines of the
 # test processes. At -O1 it compiled in about half the time of the default
-# -Os, and the runs compared on both builds took less CPU time, not more. It
-# is cut into more groups than compiler jobs, so that no single group is left
-# compiling at the end.
-TOP_OPTIONS = ["-MAKEFLAGS", "OPT_FAST=-O1"]
+# -Os, and the runs compared on both builds took less CPU time, not more. The
+# unit benches compile at -O1 too (the record store bench took 739 s at -Os).
+# The top-level testbench is cut into more groups than compiler jobs, so that
+# no single group is left compiling at the end.
+COMPILE_OPTIONS = ["-MAKEFLAGS", "OPT_FAST=-O1"]
 TOP_GROUPS_PER_JOB = 3
 
 # unit benches and runs yield to the top-level build and its long runs
@@ -300,16 +302,16 @@ def rewrite_tests(tests):
 # -----------------------------------------------------------------------------
 # Build and run
 # -----------------------------------------------------------------------------
-def build(build_name, job, compile_jobs, args, pool):
+def build(build_name, job, compile_jobs, args, pool, started=None):
     build_dir = os.path.abspath(os.path.join(args.build, "obj", build_name))
     log_path = os.path.join(args.build, "log", f"{build_name}.build.log")
     command = ["verilator"] + VERILATOR_OPTIONS + [WAIVERS]
     # Under make's jobserver the compiler jobs take their slots from it, and
     # Verilator itself runs on the one slot of this build.
     verilator_jobs = 1 if pool.shared else compile_jobs
-    command += ["-Mdir", build_dir, "-o", "sim", "-j", str(verilator_jobs)]
+    command += ["-Mdir", build_dir, "-o", "sim", "-j", str(verilator_jobs)] + COMPILE_OPTIONS
     if job.kind == "top":
-        command += TOP_OPTIONS + ["--output-groups", str(TOP_GROUPS_PER_JOB * args.jobs)]
+        command += ["--output-groups", str(TOP_GROUPS_PER_JOB * args.jobs)]
     else:
         command = UNIT_NICE + command
     # tests include their shared steps by name, as the simulator of record finds them
@@ -334,6 +336,8 @@ def build(build_name, job, compile_jobs, args, pool):
         log.flush()
         try:
             with pool.slot():
+                if started is not None:
+                    started.set()
                 result = subprocess.run(command, cwd=args.source, stdout=log,
                                         stderr=subprocess.STDOUT, env=environment,
                                         timeout=args.build_timeout, check=False)
@@ -422,8 +426,8 @@ def last_seconds(build_dir):
     return last
 
 
-def build_task(build_name, jobs, compile_jobs, args, pool):
-    ok, reason, seconds = build(build_name, jobs[0], compile_jobs, args, pool)
+def build_task(build_name, jobs, compile_jobs, args, pool, started=None):
+    ok, reason, seconds = build(build_name, jobs[0], compile_jobs, args, pool, started)
     for job in jobs:
         job.build_seconds = seconds
         if not ok:
@@ -450,7 +454,7 @@ def schedule(units, tops, args, known):
     """Run the unit benches and the top-level build side by side, then the runs.
 
     Every build and run takes a slot of one pool of --jobs slots, which is
-    make's jobserver under make. The top-level build is queued first and
+    make's jobserver under make. The top-level build takes the first slot and
     compiles on as many slots as it gets. Units and runs go longest first by
     the last run's times, so that no long run starts late.
     """
@@ -464,8 +468,12 @@ def schedule(units, tops, args, known):
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as executor:
         pending = {}
         if tops:
-            future = executor.submit(build_task, TOP_BUILD, tops, args.jobs, args, pool)
+            # the unit benches wait until the top-level build holds its slot
+            started = threading.Event()
+            future = executor.submit(build_task, TOP_BUILD, tops, args.jobs, args, pool, started)
             pending[future] = "top build"
+            while not started.wait(1.0) and not future.done():
+                pass
         for job in units:
             def unit(job=job):
                 if build_task(job.build_name, [job], args.build_jobs, args, pool):
