@@ -100,7 +100,7 @@ module cbr_test;
       TABLE_WRITE: begin
         watch_entry      = cbr_tb.trim_model.tables[bank][band];
         watch_entry.read = trial % 2 == 0 ? 3 : -2;
-        watch_addr       = TRIM_TABLE_OFFSET + TRIM_TABLE_STRIDE * 12'(bank) + 12'(4 * band);
+        watch_addr       = cbr_regs_pkg::TRIM_TABLE_OFFSET + cbr_ref_trim_pkg::TRIM_TABLE_STRIDE * 12'(bank) + 12'(4 * band);
         data = {3'd0, 5'(watch_entry.ev), 3'd0, 5'(watch_entry.pv), 3'd0, 5'(watch_entry.read),
                 8'(watch_entry.bound)};
       end
