@@ -26,6 +26,8 @@ module cbr_test;
   localparam int REFRESH_TIMEOUT = 3_000_000;
   localparam int PATROL_START = 200;
   localparam int INTO_SCAN = 5000;
+  // every enabling write keeps the reset retry limit
+  localparam logic [31:0] PATROL_RETRIES = 32'd2 << PATROL_CTRL_RETRIES_LSB;
   localparam int WAIT_SECTOR = 150;
   localparam int CAND_SECTOR = 160;
   localparam int CAND_NEXT = 161;
@@ -151,6 +153,25 @@ module cbr_test;
                  "%s: patrol scan of physical sector %0d ended", tag, psect));
   endtask
 
+  // As wait_patrol_scan, but an ABORTED result, which can already name the
+  // new place of a swapped sector, does not count as the end
+  task automatic wait_patrol_result(input int psect, input int timeout,
+                                    output logic [31:0] value, input string tag);
+    longint unsigned start;
+    start = cbr_tb.cycle;
+    do begin
+      cbr_tb.wait_cycles(256);
+      cbr_tb.trim_read(BIST_STATUS_OFFSET, value, tag);
+    end while (!(value[BIST_STATUS_PATROL_LSB]
+                 && cbr_tb.rf_field(value, BIST_STATUS_PSECT_MASK, BIST_STATUS_PSECT_LSB) == psect
+                 && cbr_tb.rf_field(value, BIST_STATUS_STATUS_MASK, BIST_STATUS_STATUS_LSB)
+                    != BIST_STATUS_STATUS_ABORTED)
+               && cbr_tb.cycle - start < timeout);
+    cbr_tb.check(value[BIST_STATUS_PATROL_LSB] && cbr_tb.rf_field(
+                 value, BIST_STATUS_PSECT_MASK, BIST_STATUS_PSECT_LSB) == psect, $sformatf(
+                 "%s: patrol scan of physical sector %0d ended", tag, psect));
+  endtask
+
   task automatic set_range(input int bank, input int first, input int final_sector);
     cbr_tb.trim_write(PATROL_RANGE_OFFSET + 12'(4 * bank), (32'(final_sector) << 16) | 32'(first),
                       1'b0, "PATROL_RANGE");
@@ -167,7 +188,7 @@ module cbr_test;
   task automatic patrol_five_votes(input int lsect, input int final_sector, input string tag);
     logic [31:0] value;
     set_range(BANK, lsect, final_sector);
-    cbr_tb.trim_write(PATROL_CTRL_OFFSET, PATROL_CTRL_ENABLE_MASK | PATROL_CTRL_START_NOW_MASK
+    cbr_tb.trim_write(PATROL_CTRL_OFFSET, PATROL_CTRL_ENABLE_MASK | PATROL_CTRL_START_NOW_MASK | PATROL_RETRIES
                       | (32'd2 << PATROL_CTRL_VOTES_LSB), 1'b0, {tag, " patrol on, five votes"});
     cbr_tb.wait_cycles(INTO_SCAN);
     read_patrol(value, tag);
@@ -356,7 +377,7 @@ module cbr_test;
     set_range(BANK, SKIP_SECTOR, SKIP_SECTOR + 1);
     set_range(OTHER_BANK, 1, 0);
     start_planned(BANK, SKIP_SECTOR, entries, plan, "held from the patrol");
-    cbr_tb.trim_write(PATROL_CTRL_OFFSET, PATROL_CTRL_ENABLE_MASK | PATROL_CTRL_START_NOW_MASK,
+    cbr_tb.trim_write(PATROL_CTRL_OFFSET, PATROL_CTRL_ENABLE_MASK | PATROL_CTRL_START_NOW_MASK | PATROL_RETRIES,
                       1'b0, "patrol on");
     cbr_tb.wait_cycles(PATROL_START);
     read_patrol(value, "patrol beside the refresh");
@@ -368,7 +389,7 @@ module cbr_test;
 
     // A swap under a patrol scan aborts it, and the retry reads the new place
     set_range(BANK, RETRY_SECTOR, RETRY_SECTOR);
-    cbr_tb.trim_write(PATROL_CTRL_OFFSET, PATROL_CTRL_ENABLE_MASK | PATROL_CTRL_START_NOW_MASK
+    cbr_tb.trim_write(PATROL_CTRL_OFFSET, PATROL_CTRL_ENABLE_MASK | PATROL_CTRL_START_NOW_MASK | PATROL_RETRIES
                       | (32'd2 << PATROL_CTRL_VOTES_LSB), 1'b0, "patrol on, five votes");
     cbr_tb.wait_cycles(INTO_SCAN);
     read_patrol(value, "patrol on the mapped sector");
@@ -376,7 +397,7 @@ module cbr_test;
                  "patrol scans the sector to refresh");
     start_planned(BANK, RETRY_SECTOR, entries, plan, "under the patrol");
     cbr_tb.check_eq(plan.place, cbr_tb.RF_MAPPED, "plan: sector on a mapped spare");
-    cbr_tb.trim_write(PATROL_CTRL_OFFSET, PATROL_CTRL_ENABLE_MASK | PATROL_CTRL_START_NOW_MASK,
+    cbr_tb.trim_write(PATROL_CTRL_OFFSET, PATROL_CTRL_ENABLE_MASK | PATROL_CTRL_START_NOW_MASK | PATROL_RETRIES,
                       1'b0, "patrol votes back to one");
     retry_seen = 1'b0;
     previous   = '0;
@@ -400,7 +421,7 @@ module cbr_test;
                && cbr_tb.cycle - start < REFRESH_TIMEOUT);
     cbr_tb.check(retry_seen, "scan aborted by the swap counts one retry");
     finish_planned(BANK, RETRY_SECTOR, plan, "under the patrol");
-    wait_patrol_scan(spare_psect(plan.spare), SCAN_TIMEOUT, value, "retry");
+    wait_patrol_result(spare_psect(plan.spare), SCAN_TIMEOUT, value, "retry");
     cbr_tb.check_eq(cbr_tb.rf_field(value, BIST_STATUS_STATUS_MASK, BIST_STATUS_STATUS_LSB), 0,
                     "retry scan ends OK on the new spare");
     patrol_off();
@@ -511,7 +532,7 @@ module cbr_test;
     patrol_five_votes(WAIT_SECTOR, WAIT_SECTOR, "held retry");
     start_planned(BANK, WAIT_SECTOR, entries, plan, "held retry");
     cbr_tb.check_eq(plan.place, cbr_tb.RF_MAIN, "plan: held retry sector on its main sector");
-    cbr_tb.trim_write(PATROL_CTRL_OFFSET, PATROL_CTRL_ENABLE_MASK | PATROL_CTRL_START_NOW_MASK,
+    cbr_tb.trim_write(PATROL_CTRL_OFFSET, PATROL_CTRL_ENABLE_MASK | PATROL_CTRL_START_NOW_MASK | PATROL_RETRIES,
                       1'b0, "held retry, votes back to one");
     watch_held_retry(WAIT_SECTOR, most, retry_seen, result, "held retry");
     cbr_tb.check(retry_seen, "held retry: one counted retry shown while the refresh holds the sector");
@@ -545,7 +566,7 @@ module cbr_test;
     patrol_five_votes(CAND_SECTOR, CAND_NEXT, "candidate retry");
     start_planned(BANK, CAND_SECTOR, entries, plan, "candidate retry");
     cbr_tb.check_eq(plan.place, cbr_tb.RF_MAIN, "plan: candidate retry sector on its main sector");
-    cbr_tb.trim_write(PATROL_CTRL_OFFSET, PATROL_CTRL_ENABLE_MASK | PATROL_CTRL_START_NOW_MASK,
+    cbr_tb.trim_write(PATROL_CTRL_OFFSET, PATROL_CTRL_ENABLE_MASK | PATROL_CTRL_START_NOW_MASK | PATROL_RETRIES,
                       1'b0, "candidate retry, votes back to one");
     watch_held_retry(CAND_SECTOR, most, retry_seen, result, "candidate retry");
     cbr_tb.check(retry_seen, "candidate retry: one counted retry shown while the refresh holds");
