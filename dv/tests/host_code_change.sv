@@ -11,6 +11,8 @@ module cbr_test;
   localparam int COOL = 100;
   localparam int WARM = 160;
   localparam int REACH = 4;
+  localparam int LEAD = REACH;
+  localparam int BAND_EDGE = 3;
   localparam int DELAYS = 14;
   localparam int KINDS = 3;
   localparam int NOMINAL_WRITE = 0;
@@ -25,6 +27,10 @@ module cbr_test;
   // bench compares each host strobe with the code in force from then on. A
   // strobe in the cycle after the edge may still use the old code, for a read
   // whose address phase ended on the edge.
+  //
+  // A band change takes the edge at the end of cycle t + 3 after the sample
+  // in cycle t. The bench allows the old code for LATENCY + 1 cycles after the
+  // sample, so the window is cut back to the cycle after that edge here.
   bit              watch_valid;
   logic [11:0]     watch_addr;
   int              watch_kind;
@@ -36,6 +42,7 @@ module cbr_test;
   bit              in_access;
   longint unsigned address_cycle;
   longint unsigned sample_cycle;
+  bit              band_window;
 
   always @(posedge cbr_tb.clk) begin
     if (cbr_tb.rst_n === 1'b1 && cbr_tb.psel === 1'b1 && cbr_tb.penable === 1'b1 && !in_access) begin
@@ -56,6 +63,13 @@ module cbr_test;
     if (cbr_tb.hsel === 1'b1 && cbr_tb.htrans === 2'b10 && cbr_tb.hready === 1'b1) begin
       address_cycle = cbr_tb.cycle;
     end
+    if (band_window && cbr_tb.cycle == sample_cycle + 1) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (cbr_tb.nominal_event[bank] == longint'(sample_cycle)) begin
+          cbr_tb.nominal_window[bank] = BAND_EDGE + 1;
+        end
+      end
+    end
     if (cbr_tb.temp_valid === 1'b1) sample_cycle = cbr_tb.cycle;
   end
 
@@ -71,23 +85,40 @@ module cbr_test;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // One change with a host miss delay cycles after the change starts
+  // One change with a host miss around its edge
   // ---------------------------------------------------------------------------
+  // The change starts LEAD cycles in and the miss delay cycles in. A write
+  // has its edge two cycles after its start and a sample its band edge five
+  // cycles after, so the band change reads BAND_EDGE cycles later to meet
+  // the same offsets.
   task automatic change_under_miss(input int kind, input int bank, input int delay,
                                    input int trial);
     logic            [31:0] data;
     logic                   slverr;
     longint unsigned        start;
     longint unsigned        change_cycle;
+    longint unsigned        last_change;
     int                     band;
+    int                     nominal_before;
     int                     offset;
     int                     cycles;
     string                  tag;
     tag = $sformatf("kind %0d bank %0d delay %0d", kind, bank, delay);
     cbr_tb.wait_trim_idle(0, 5000);
     cbr_tb.wait_trim_idle(1, 5000);
-    cbr_tb.wait_banks_idle();
+
+    // Dwell over, so the sample changes the band itself
+    if (kind == BAND_CHANGE) begin
+      last_change = cbr_tb.band_change_cycle[0] > cbr_tb.band_change_cycle[1] ?
+          cbr_tb.band_change_cycle[0] : cbr_tb.band_change_cycle[1];
+      while (cbr_tb.cycle <= last_change + cbr_tb.trim_model.dwell + LATENCY) begin
+        cbr_tb.wait_cycles(1);
+      end
+    end
+
     band = cbr_tb.trim_model.band[bank];
+    nominal_before = cbr_tb.ref_model.nominal_code(bank);
+    cbr_tb.check(cbr_tb.trim_model.applied(bank), {tag, ": trims applied"});
     watch_kind = kind;
     watch_bank = bank;
     watch_band = band;
@@ -107,9 +138,11 @@ module cbr_test;
       default: ;
     endcase
     watch_valid = kind != BAND_CHANGE;
+    band_window = kind == BAND_CHANGE;
     start       = cbr_tb.cycle;
     fork
       begin
+        cbr_tb.wait_cycles(LEAD);
         if (kind == BAND_CHANGE) begin
           cbr_tb.sensor_sample(trial % 2 == 0 ? WARM : COOL);
         end else begin
@@ -118,18 +151,21 @@ module cbr_test;
         end
       end
       begin
-        cbr_tb.wait_cycles(delay);
+        cbr_tb.wait_cycles(kind == BAND_CHANGE ? delay + BAND_EDGE : delay);
         cbr_tb.host_read_check(miss_addr(bank), tag, 1'b0, 3'd2, cycles);
       end
     join
     cbr_tb.check(!watch_valid, {tag, ": write edge seen on the bus"});
     watch_valid = 1'b0;
+    cbr_tb.check(cbr_tb.ref_model.nominal_code(bank) != nominal_before, {
+                 tag, ": nominal code moved"});
 
     // Address phase against the change edge
     if (kind == BAND_CHANGE) begin
       cbr_tb.wait_cycles(LATENCY + 4);
-      change_cycle = cbr_tb.band_change_cycle[bank];
+      change_cycle = cbr_tb.band_change_cycle[bank] + BAND_EDGE;
       cbr_tb.check(change_cycle >= start, {tag, ": model changed the band"});
+      band_window = 1'b0;
     end else begin
       change_cycle = write_edge_cycle;
     end
@@ -163,18 +199,23 @@ module cbr_test;
     cbr_tb.sensor_stop();
     cbr_tb.test_mode_on();
     cbr_tb.trim_set_timing(0, 256, 1 << 19);
-    cbr_tb.trim_write_entry(0, cbr_tb.trim_model.band[0],
-                            cbr_tb.trim_model.tables[0][cbr_tb.trim_model.band[0]]);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      cbr_tb.trim_write_entry(bank, cbr_tb.trim_model.band[bank],
+                              cbr_tb.trim_model.tables[bank][cbr_tb.trim_model.band[bank]]);
+    end
     cbr_tb.sensor_sample(COOL);
     cbr_tb.wait_cycles(LATENCY + 2);
-    cbr_tb.check(cbr_tb.trim_model.applied(0), "model: trims applied");
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      cbr_tb.check(cbr_tb.trim_model.applied(bank), $sformatf("model: trims of bank %0d applied",
+                                                             bank));
+    end
 
     strobes = cbr_tb.host_strobes[0] + cbr_tb.host_strobes[1];
     trial   = 0;
     for (int kind = 0; kind < KINDS; kind++) begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         for (int delay = 0; delay < DELAYS; delay++) begin
-          change_under_miss(kind, bank, kind == BAND_CHANGE ? 256 + delay - 4 : delay, trial);
+          change_under_miss(kind, bank, delay, trial);
           trial++;
         end
       end
