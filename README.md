@@ -39,7 +39,8 @@ counters with refresh.
  cbr_repair ── cbr_repair_copy, cbr_repair_readback, cbr_repair_plan, cbr_repair_events,
                cbr_repair_ports (relocation and refresh: spare choice, copy through ECC,
                read-back, records, disturb events)
- cbr_disturb (x2) ── counter RAM (cbr_ram_sp, 256 x 32), spare counters, refresh queue
+ cbr_disturb (x2) ── counter register file (cbr_ram_1r1w, 128 x 64, two counters a row),
+                      spare counters, refresh queue
  cbr_apb_regs ── cbr_reg_port (APB4 and register bridge), cbr_reg_cfg, cbr_reg_irq,
                  cbr_reg_cmd (cbr_reg_pe, cbr_reg_raw, cbr_reg_rec), cbr_reg_scan,
                  cbr_reg_repair, cbr_patrol, cbr_reg_trim, cbr_reg_disturb
@@ -67,7 +68,10 @@ counters with refresh.
   in two information sectors, each with a trim area, and a full active sector
   is compacted into the other one: it is erased, its trim area written and
   the new record written into its first slot, which makes it active on
-  commit. A reset anywhere in a compaction leaves a whole log behind.
+  commit. A compaction needs a whole newest record (three copies that decode
+  and agree after correction), so a corrected bit in the information block
+  does not stop it. A trim area counts only when its third copy is written.
+  A reset anywhere in a compaction leaves a whole log behind.
 - Margin BIST: golden pass, program and erase edge search for 1 and 16 fail
   bits, 64-entry step log and interpolation to 1/16 step.
 - Repair engine: allocates the lowest free spare, erases it, copies the sector
@@ -75,8 +79,12 @@ counters with refresh.
   the record store before the CAM swap. User commands to the sector wait for
   the relocation, and AUTO_REPAIR relocates repair candidates on its own.
 - Read-disturb counters: every macro read of a main or spare sector counts
-  in a 31-bit saturating counter per physical sector (a 256 x 32 RAM and
-  eight flops per bank), cleared by an erase that ends OK and at every boot.
+  in a 31-bit saturating counter per physical sector (a 128 x 64 register
+  file with one read and one write port, two counters a row, and eight flops
+  per bank), cleared by an erase that ends OK and at every boot. A counter
+  read or head check waits at most one cycle for the read port under any
+  traffic, and the repair engine ends a command when the disturb unit reports
+  that its events have reached the queue.
   A count that reaches DISTURB_THRESHOLD puts the sector into a four-entry
   refresh queue of its bank. Counters are read through DISTURB_SEL and
   DISTURB_COUNT.
@@ -88,14 +96,17 @@ counters with refresh.
   AUTO_REFRESH takes the queue heads when no repair candidate can be issued,
   and REPAIR_CTRL starts a refresh of any logical sector.
 - Patrol scheduler: margin scans of the sectors of both banks in idle time,
-  a cursor and an idle counter per bank, skips of repair candidates and
-  sectors under relocation, retries, and preemption by register scans.
+  a cursor and an idle counter per bank, skips of repair candidates and of
+  sectors held by a relocation or refresh when the cursor arrives, counted
+  retries of a scan aborted by a swap once the hold ends, and preemption by
+  register scans.
 - Held scan results: the results and step log of a register scan stay until
   software releases them through BIST_STATUS.DONE, IRQ_RAW.SCAN_DONE or the
   next register start, and no patrol scan starts meanwhile
   (PATROL_STATUS.HELD).
-- APB4 register block with a second master port for the register bridge,
-  test mode and lock, command slots, raw reads, record commands with a check
+- APB4 register block with one wait state (PREADY low in the first access
+  cycle) and a second master port for the register bridge, each transfer
+  registered before any decode, test mode and lock, command slots, raw reads, record commands with a check
   of the spare table, scan and repair registers, host ECC and settle error
   logs and interrupts. The C header is `sw/include/cbr_regs.h`, generated
   from `sw/regs.yaml`.
@@ -105,7 +116,9 @@ counters with refresh.
   the information block at boot, can be written in test mode and is kept by a
   store (REC_CTRL.STORE). The TRIM registers give the settings, the state, the
   effective codes and the tables, with the TRIM_STALE and TRIM_CLAMP
-  interrupts.
+  interrupts. The effective codes load one edge after the write or band
+  change they follow, and a change-pending flag blocks host strobes from the
+  edge of the change until the sequencer has settled at the new code.
 - IEEE 1149.1 TAP with IDCODE, BYPASS, REG_ACCESS and STATUS, and a register
   bridge that crosses to the system clock by toggle handshakes. A reset of
   either domain alone neither repeats nor invents a register access.
@@ -116,13 +129,18 @@ The specification is `doc/interface.rst` with the register map in
 ## Building and testing
 
 The test command is `make ci`, which `.ci/run` calls after installing what it
-needs. After `tools-check` it starts `coverage` at once, with `formal` and
-the sequence `lint`, `elab`, `test` and `mutants` beside it at a lower
-priority, and every part runs to its end even when another fails. The release targets outside CI are
-`synth`, `pnr` (with `pnr-check`), `equiv`, `gate-host` and `gate-reset`.
-Other targets are `mutants-equivalence`, `model` (the Murphi protocol model)
-and `clean`. The tools behind each step, with their versions, are listed in
-`tools/README.rst`, and the verification plan is `doc/verification.rst`.
+needs. After `tools-check` it runs `lint`, `elab`, `test`, `mutants`,
+`formal` and `coverage` side by side on one pool of `JOBS` slots (default:
+the cores the make call may use), every part runs to its end even when
+another fails, and it closes with a count of the parts that passed and
+failed. Long top-level tests run a CI length there. The release run is
+`make regress`: every top-level test at full length (`+regress`), every unit
+bench and the release depths of the proofs (`formal-regress`). The other
+release targets are `synth`, `pnr` (with `pnr-check`), `equiv`, `gate-host`
+and `gate-reset`. Other targets are `mutants-equivalence`, `model` (the
+Murphi protocol models) and `clean`. The tools behind each step, with their
+versions, are listed in `tools/README.rst`, and the verification plan is
+`doc/verification.rst`.
 
 The whole design is synthesized and laid out in one run, not unit by unit.
 
@@ -157,37 +175,49 @@ The following table gives each figure with the make target that measured it.
 
 Failing tests:
 
-- ``refresh_meets``: a patrol scan of a sector on a mapped spare, aborted by
-  the swap of a refresh of that sector, is not rescanned as a counted retry:
-  PATROL_STATUS.RETRY reads 0 at every poll of the test while the new spare
-  is scanned. Section 12 of the interface specification gives a counted retry
-  for this case, as for a relocation, while section 14.1 skips a sector that
-  a refresh still holds when the aborted scan ends. The refresh holds the
-  sector for a few cycles after its last swap (its counter events), so the
-  two rules of the specification meet here and are not reconciled yet.
+- ``refresh_meets``: the cases "held retry" and "candidate retry" (a
+  main-sector refresh under a five-vote patrol scan, and the same refresh
+  ending UNCORRECTABLE on a double error of the copy back) fail their checks
+  of PATROL_STATUS.RETRY while the refresh holds the sector and of the scans
+  that end during the hold. The older case of a scan aborted by the swap of a
+  refresh of a sector on a mapped spare now passes with its counted retry.
+  Whether the test or the patrol departs from section 14.1 of the interface
+  specification is not settled yet.
+- ``rec_trim_cut``: a store cut in the first line of the third trim copy,
+  booted eight times with read noise, loads the old table on some boots and
+  the stored table on others (seed 1 at boot 5, and seed 2 at its full
+  length). Section 10.3 of the interface specification allows this for a
+  faint tear of the third copy, so the third-copy rule does not yet keep the
+  table the same on every boot.
 
 Open items:
 
-- Timing after synthesis: `make synth` misses the system clock at the slow
-  corner by 38.6 ps with the 100 ps uncertainty (9 endpoints negative), so
-  that target fails. Seven failing paths start at penable and end in the
-  registered APB and bridge read data of cbr_reg_port, whose read
-  multiplexers in cbr_reg_cmd, cbr_reg_scan, cbr_reg_repair, cbr_reg_disturb
-  and cbr_patrol still decode the multiplexed address. The other two end in
-  trim code flops (the code adder from a registered nominal code, and the
-  byte merge of an erase-verify trim from pstrb). Two attempts were made
-  after the read-disturb units joined, at first -36.1 ps with 23 endpoints:
-  a registered take of the refresh queue with each unit's register error
-  formed from each master's own request (-55.4 ps, 4 endpoints, all in the
-  trim unit, in that attempt's run), and each master's candidate of every
-  trim table entry and code picked by the late access selects (-38.6 ps, 9
-  endpoints, kept). Runs of one tree give one figure, but small edits move it
-  by 50 to 100 ps. The routed design meets the clock at both corners (`make
-  pnr`, WC setup +1.5 ps) with the resizer repairing setup to a 40 ps margin
-  on every endpoint. Without that setting the same netlist routed to WC setup
-  -32.8 ps on the host address path of bank 0. Before the trim registers
-  joined, the split register block reached +70.0 ps after synthesis, short of
-  the +100 ps aimed at.
+- Timing after synthesis: `make synth` meets the system clock at the slow
+  corner with the 100 ps uncertainty, by 1.4 ps (94 endpoints within
+  150 ps), short of the 50 ps of margin aimed at. The worst paths run from
+  haddr through the CAM lookup into the macro address register of bank 0,
+  the zero-cycle remap path. The same register and trim changes gave
+  +142.9 ps before the counter register file joined. The routed design has
+  270.8 ps of setup slack at WC.
+- A reset in the last copy of a record appended into the last slot of the
+  active sector leaves a record that is not whole. Every boot then refuses
+  the compaction, so the bank keeps its record error and refuses every user
+  program and erase, relocation and refresh until the information block is
+  rewritten (section 10.7 of the interface specification, checked by
+  rec_full_newest). A full sector whose torn newest record reads as whole on
+  some boots comes up with the new mapping and the record error on those and
+  with the old mapping and a compaction on others, which loses no data
+  because the record error refuses every program and erase.
+- A compaction erase cut in its pulse can leave a trim area that boots read
+  either way. When that sector held the newer trim word, boots can load either
+  table until it is erased again. The record log model leaves this case out
+  of its trim check.
+- The record log model runs are cut down to finish within five minutes:
+  drift is not combined with three resets, a trim tear or a user program, a
+  user program is not combined with a trim tear or three resets, and three
+  resets, drift from a full sector and a trim tear each run with two writes.
+  The repair model variant repair_two_repairs took 711 s under a heavy load
+  of the machine and has not been cut down.
 - The pulse enables are gated by the HV ready pin itself, a combinational
   path from fm_hv_ready to fm_prog_en and fm_erase_en. It is timed with the
   40% input and 40% output budgets and needs one gate, but the macro side
@@ -203,77 +233,50 @@ Open items:
   -4 (code 108) already fails. A store under such a table ends with the record
   error, and the bank then refuses user program and erase commands until
   reset. The table rules accept any EV offset from -16 to +15.
-- A compaction erases the other information sector only while the active
-  sector is blank or holds a clean record of the current table. A full
-  active sector whose newest record reads with a corrected bit error can
-  therefore never compact, and every later record write and boot rewrite of
-  that bank ends with the record error. The protocol model found that a
-  looser rule lets a torn record decide the mapping differently on two boots.
 - Gaps in the tests of the trim and the log: the host strobe check of the
-  testbench accepts the old nominal code for nine cycles after a sample; a
-  failed trim-area write, a store refused because the bank is not ready and
-  a band change on the edge that accepts a register program or erase are not
-  tested; the NOMINAL_REF, PV_OFFSET and EV_OFFSET candidates of the trim
-  unit are checked by random traffic, the checker and the reference model,
-  not exhaustively; a reset in copy 1 of a compaction's first record resolved
-  to the new mapping in every bench trial, so its other outcome (old mapping,
-  then the boot clear) is covered by the protocol model alone; the
+  testbench accepts the old nominal code for nine cycles after a sample
+  (host_code_change narrows it to the cycle after the band edge); a failed
+  trim-area write, a store refused because the bank is not ready and a band
+  change on the edge that accepts a register program or erase are not
+  tested; the NOMINAL_REF, PV_OFFSET and EV_OFFSET paths of the trim unit
+  are checked by random traffic, the checker and the reference model, not
+  exhaustively; host_code_change checks data, response and strobe code of
+  each miss but not its wait against the bounds of section 4.2; the
   compaction proof covers one run from reset.
 - Mutant M20 (record store shadow write) left the table, because the record
   store split reformatted its line, and so did M21 (record table rule of the
   log scan), because the rule moved into one function of the package that the
   boot and the register check share.
-- Read-disturb counter reads and head checks: with one RAM port, a cache miss
-  costs a read and a write, so reads of five or more main sectors of one bank
-  that take turns at the shortest spacing of two cycles use every RAM cycle.
-  Counts stay exact (checker and bounded proof), but a DISTURB_SEL read or a
-  head check that misses the cache then waits for the run to end, past the
-  16 cycles of section 16.1. The disturb unit bench waives such late answers
-  when the window held at least five main-sector reads of four sectors. No
-  top-level test reaches the pattern.
-- The repair engine ends a command four cycles after its last counter event,
-  which is the length of the event path of cbr_disturb, kept as a constant in
-  both units. A change of that path needs both constants changed; the repair
-  unit bench, which contains a real cbr_disturb, would fail otherwise.
+- disturb_thrash, the top-level thrash test with counter reads, also passes
+  on the design before the counter register file (longest answer 10 cycles):
+  the top-level clients did not recreate the every-cycle RAM use that the
+  disturb unit bench produces directly, so the bound under thrash rests on
+  the unit bench, the checker and the disturb proof.
 - A refresh holds its bank's reads for long stretches, and with the fixed
   client priority a patrol scan of another sector of that bank made no pass
   in about 760,000 cycles of a refresh in one test. It resumes after the
   refresh.
 - Gaps in the tests of the refresh: a queued main sector whose logical sector
   is on a spare (dropped) cannot be made by host reads and is covered by the
-  repair unit bench only; refresh_reset cuts record writes only in their
-  second copy; an HV time-out of the main-sector erase after the first record
-  (FAILED_READ with the sector on the spare in state 3) was seen in a probe
-  but has no committed test; the reference model has no time-out fault, so
-  refresh_hv_timeout adjusts the fault-free prediction itself; the disturb
-  reference model detects erase ends from noise-free verify reads, so the
-  disturb tests run without read noise.
-- The proof of cbr_disturb is bounded (depth 24, ids 0 to 7 and 256 to 263,
-  thresholds below 16). An unbounded attempt proved four of its properties
-  but left the exact count undecided after 25 minutes, so it is not in CI.
+  repair unit bench only; the disturb reference model detects erase ends from
+  noise-free verify reads, so the disturb tests run without read noise.
+- The proof of cbr_disturb is bounded (depth 19 in `make formal`, depth 28 in
+  `make formal-regress`, ids 0 to 7 and 256 to 263, thresholds below 16). An
+  unbounded attempt before the counter register file proved four of its
+  properties but left the exact count undecided after 25 minutes.
 - Not built yet: the other later work of the requirements (two bits per
   cell, page-granular remapping, the BCH read ECC).
 - jtag_collide and corner_suspend_patrol decide which master wrote first from
   the cycles they see on the top's register bus or the JTAG master's update
   time, so their expected values rest on that observation together with the
   ordering rule of the specification.
-- CI time: the last `make ci` from a fresh clone with an empty HOME took
-  83 minutes on the 8-core machine (the read-disturb work added 41 top-level
-  runs, several of 6 to 30 minutes under coverage), against the aim of half
-  an hour. The best figure is 60 minutes, before these tests. Two attempts
-  were made: one coverage build of the testbench with the test chosen by
-  plusarg, and then coverage started at once beside the proofs and the other
-  checks, a coverage build at -O1 split for a parallel compile without the
-  make jobserver (368 s alone against 758 s), and the longest runs first.
-  With the parts side by side the cores are shared, so every run got a
-  wall-clock limit of 90 minutes after a run at 30 minutes stopped on
-  time-outs. That run failed on coverage: refresh_double failed in the
-  two-state coverage simulator, because its snapshots marked double-error
-  lines with unknowns, and three same-cycle cover points of the refresh plan
-  were not reached. The marks are values now (refresh_double passes in both
-  simulators, and its coverage merged with that run reaches every plan point)
-  and the three points are no longer required points of the plan, but make ci
-  has not been run again to its end after these changes.
+- CI time: the aims are under 30 minutes on the 8-core machine and under
+  100 minutes pinned to two cores (`taskset -c 0,1 make ci`). Both are
+  missed. The top-level coverage build (about 50 core-minutes) and the
+  coverage simulator, which runs about ten times slower than the simulator
+  of record, set the length: the CI lengths of the long tests bring the list
+  from 247,000,000 to about 130,000,000 simulated cycles, and it would take
+  about 50,000,000 with at most 1,000,000 per run to fit two cores.
 - The bounded proof of the register bridge (depth 56) does not reach finding
   T-7 of the design review. The unit bench case tck_reset_stalled covers it.
 - Mutants M07 and M09 are waived as equivalent, on passing equivalence runs
