@@ -115,10 +115,11 @@ Host read path      host_single, host_burst, host_lru, host_erased, host_ecc,
 Remap and swap      host_remap, host_remap_first, host_swap, host_invalidate
 Program and erase   pe_program, pe_erase, pe_exhaust, pe_hv_timeout, pe_both_banks,
                     pe_starve, host_suspend, pe_raw_vote
-Records             rec_boot, rec_torn, rec_full, rec_lock, rec_power_loss, rec_compact
+Records             rec_boot, rec_torn, rec_full, rec_lock, rec_power_loss, rec_compact,
+                    rec_full_newest, rec_trim_cut
 Temperature trim    trim_reads, trim_boot_extreme, trim_first_sample, trim_clamp,
                     trim_nominal_write, trim_toggle, trim_blank_part, trim_hysteresis,
-                    trim_during_ops
+                    trim_during_ops, host_code_change
 Registers           regs_map, regs_pslverr, regs_irq, regs_first_cycle
 Resets              host_first_cycle, host_reset_short, reset_ahb_miss,
                     reset_ahb_burst, reset_ahb_held, reset_apb, reset_pe_prog,
@@ -142,6 +143,21 @@ strobes form runs of one physical sector, one run for each scan. The order of
 the runs must equal the model's order of the round, and a run of a scan that
 ended normally must have exactly the votes times 512 reads of each pass that
 the scan model predicts, all but the golden pass off the nominal code.
+
+host_code_change places a host miss of each bank at every address-phase
+offset from -5 to +8 cycles around a NOMINAL_REF write, a trim-table write in
+test mode with trims active, and a band change from a sensor sample. The
+write edge is taken from the APB pins, and the band edge is the end of the
+third cycle after the sample. Every word is compared with the reference
+model, and the strobe checker allows the old code only for a read whose
+address phase ended on the edge of the change.
+
+rec_full_newest fills the log sector 264 and plants one flipped cell, or a
+reset tear, in each copy of its newest record, then boots, relocates a sector
+and boots again, with REC_STATE, the mapping and the information block
+compared with the reference model. rec_trim_cut cuts a store by reset in each
+line of each trim copy and boots eight times with read noise, and the table
+in use must be the model's on every boot.
 
 In scan_hold the patrol is enabled with START_NOW and an idle threshold of 0
 while a register scan runs. The test reads every BIST result register and
@@ -433,6 +449,11 @@ disturb_queue       With a threshold of 8, four crossings fill the queue of bank
                     further refresh may be issued. DISTURB_QUEUE, every entry and the
                     touched counters with their pending flags are compared after each
                     step.
+disturb_thrash      Host misses of six sectors of bank 0 in turn with a register scan of a
+                    seventh, counter reads throughout with the bound of 16 cycles, a
+                    threshold that alternates so that the queue fills and crossings are
+                    refused, and a full queue that must drop within 65 cycles. Every
+                    counter and the queue are compared at the end.
 disturb_threshold   Threshold 0 queues nothing and keeps existing entries. A lowered
                     threshold queues only at the next read. A raised threshold drops a
                     head below it within 16 cycles and two heads within 32, with
