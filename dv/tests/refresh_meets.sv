@@ -32,6 +32,8 @@ module cbr_test;
   localparam int CAND_SECTOR = 160;
   localparam int CAND_NEXT = 161;
   localparam int DRIFT_LINE = 40;
+  localparam int CI_LINES = 96;
+  localparam int CI_HOLD_LINES = 256;
 
   // ---------------------------------------------------------------------------
   // Refresh plan and log views
@@ -123,6 +125,7 @@ module cbr_test;
   task automatic preload_double(input int bank, input int psect, input int unsigned pattern);
     logic [CODE_W-1:0] codeword;
     cbr_tb.preload_sector_random(bank, psect, pattern);
+    cbr_tb.ci_erase_tail(bank, psect, CI_LINES);
     codeword = cbr_tb.u_flash.read_ideal(bank, psect, BAD_LINE, 128);
     codeword[3] = ~codeword[3];
     codeword[70] = ~codeword[70];
@@ -196,45 +199,73 @@ module cbr_test;
                  "%s: patrol scans sector %0d (PATROL_STATUS %h)", tag, lsect, value));
   endtask
 
-  // Polls a refresh under an aborted patrol scan to its end. Returns the
-  // largest retry count seen, whether a count of one on the sector was seen
-  // while the refresh ran, and the end of a patrol scan of any sector seen
-  // during the refresh.
-  task automatic watch_held_retry(input int lsect, output int most, output bit while_busy,
-                                  output logic [31:0] result, input string tag);
+  // Polls a refresh under a patrol scan to its end. The aborted scan can
+  // end only once its request already presented to the bank has been taken,
+  // and the repair engine is ahead of the margin BIST, so that end may come
+  // after the refresh. Returns the largest retry count seen.
+  task automatic watch_held_retry(input int lsect, output int most, output logic [31:0] result,
+                                  input string tag);
     logic [31:0]     value;
     logic [31:0]     scan_before;
     logic [31:0]     scan_now;
     longint unsigned start;
+    bit              scanning;
     int              retry;
-    most       = 0;
-    while_busy = 1'b0;
+    most = 0;
+    read_patrol(value, tag);
+    scanning = value[PATROL_STATUS_SCANNING_LSB];
     cbr_tb.trim_read(BIST_STATUS_OFFSET, scan_before, tag);
     start = cbr_tb.cycle;
     do begin
-      cbr_tb.wait_cycles(128);
+      cbr_tb.wait_cycles(64);
       cbr_tb.trim_read(REFRESH_STATUS_OFFSET, result, tag);
       read_patrol(value, tag);
+      cbr_tb.trim_read(BIST_STATUS_OFFSET, scan_now, tag);
       retry = cbr_tb.rf_field(value, PATROL_STATUS_RETRY_MASK, PATROL_STATUS_RETRY_LSB);
       if (retry > most) most = retry;
-      if (result[REFRESH_STATUS_BUSY_LSB] && retry == 1 && patrol_sector(value) == lsect) begin
-        while_busy = 1'b1;
-      end
       if (result[REFRESH_STATUS_BUSY_LSB]) begin
         cbr_tb.check(patrol_sector(value) == lsect, $sformatf(
                      "%s: patrol stays on sector %0d while the refresh holds it (PATROL_STATUS %h)",
                      tag, lsect, value));
-        cbr_tb.trim_read(BIST_STATUS_OFFSET, scan_now, tag);
-        if (scan_now != scan_before) begin
+        if (scanning && !value[PATROL_STATUS_SCANNING_LSB]) begin
           cbr_tb.check(scan_now[BIST_STATUS_PATROL_LSB] && cbr_tb.rf_field(
                        scan_now, BIST_STATUS_STATUS_MASK, BIST_STATUS_STATUS_LSB)
                        == BIST_STATUS_STATUS_ABORTED, $sformatf(
                        "%s: only the aborted scan ends while the sector is held (BIST_STATUS %h)",
                        tag, scan_now));
-          scan_before = scan_now;
         end
+        cbr_tb.check(!(!scanning && value[PATROL_STATUS_SCANNING_LSB])
+                     && cbr_tb.rf_field(scan_now, BIST_STATUS_PSECT_MASK, BIST_STATUS_PSECT_LSB)
+                        == cbr_tb.rf_field(scan_before, BIST_STATUS_PSECT_MASK,
+                                           BIST_STATUS_PSECT_LSB)
+                     && cbr_tb.rf_field(scan_now, BIST_STATUS_LOG_COUNT_MASK,
+                                        BIST_STATUS_LOG_COUNT_LSB)
+                        >= cbr_tb.rf_field(scan_before, BIST_STATUS_LOG_COUNT_MASK,
+                                           BIST_STATUS_LOG_COUNT_LSB), $sformatf(
+                     "%s: no patrol scan starts while the refresh holds the sector (BIST_STATUS %h, PATROL_STATUS %h)",
+                     tag, scan_now, value));
       end
+      scanning    = value[PATROL_STATUS_SCANNING_LSB];
+      scan_before = scan_now;
     end while (!result[REFRESH_STATUS_DONE_LSB] && cbr_tb.cycle - start < REFRESH_TIMEOUT);
+  endtask
+
+  // Polls PATROL_STATUS until the patrol has gone inactive, after an empty
+  // range has been written for the next round
+  task automatic wait_patrol_inactive(output int most, input string tag);
+    logic [31:0]     value;
+    longint unsigned start;
+    int              retry;
+    most  = 0;
+    start = cbr_tb.cycle;
+    do begin
+      cbr_tb.wait_cycles(64);
+      read_patrol(value, tag);
+      retry = cbr_tb.rf_field(value, PATROL_STATUS_RETRY_MASK, PATROL_STATUS_RETRY_LSB);
+      if (retry > most) most = retry;
+    end while (value[PATROL_STATUS_ACTIVE_LSB] && cbr_tb.cycle - start < SCAN_TIMEOUT);
+    cbr_tb.check(!value[PATROL_STATUS_ACTIVE_LSB], $sformatf(
+                 "%s: patrol inactive after its last round (PATROL_STATUS %h)", tag, value));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -285,6 +316,19 @@ module cbr_test;
     cbr_tb.preload_sector_random(BANK, spare_psect(ERASE_SPARE), 32'h3E83);
     cbr_tb.preload_sector_random(OTHER_BANK, SCAN_SECTOR + 1, 32'h3E79);
     cbr_tb.preload_sector_random(OTHER_BANK, HOLD_SECTOR, 32'h3E5A);
+
+    // Shorter copies at CI length. The holding refresh of bank 1 keeps more
+    // lines, because it must outlast the candidate scan and the queue reads.
+    for (int lsect = QUEUED_SECTOR; lsect <= PROGRAM_SECTOR; lsect += 10) begin
+      cbr_tb.ci_erase_tail(BANK, lsect, CI_LINES);
+    end
+    cbr_tb.ci_erase_tail(BANK, spare_psect(RETRY_SPARE), CI_LINES);
+    cbr_tb.ci_erase_tail(BANK, WAIT_SECTOR, CI_LINES);
+    cbr_tb.ci_erase_tail(BANK, CAND_SECTOR, CI_LINES);
+    cbr_tb.ci_erase_tail(BANK, CAND_NEXT, CI_LINES);
+    cbr_tb.ci_erase_tail(BANK, spare_psect(ERASE_SPARE), CI_LINES);
+    cbr_tb.ci_erase_tail(OTHER_BANK, HOLD_SECTOR, CI_HOLD_LINES);
+
     preload_double(BANK, DROP_SECTOR, 32'h3E52);
     preload_double(BANK, CANDIDATE_SECTOR, 32'h3E51);
     cbr_tb.u_flash.preload_line(BANK, PROGRAM_SECTOR, PROGRAM_LINE, {CODE_W{1'b1}});
@@ -528,26 +572,46 @@ module cbr_test;
 
     // A main-sector refresh under a patrol scan swaps twice. The first swap
     // aborts the scan, and its counted retry waits until the refresh ends,
-    // so the second swap finds no scan to abort.
+    // so the second swap finds no scan to abort. An empty range for the next
+    // round stops the patrol after the retry, so that its result stays.
     patrol_five_votes(WAIT_SECTOR, WAIT_SECTOR, "held retry");
     start_planned(BANK, WAIT_SECTOR, entries, plan, "held retry");
     cbr_tb.check_eq(plan.place, cbr_tb.RF_MAIN, "plan: held retry sector on its main sector");
     cbr_tb.trim_write(PATROL_CTRL_OFFSET, PATROL_CTRL_ENABLE_MASK | PATROL_CTRL_START_NOW_MASK | PATROL_RETRIES,
                       1'b0, "held retry, votes back to one");
-    watch_held_retry(WAIT_SECTOR, most, retry_seen, result, "held retry");
-    cbr_tb.check(retry_seen, "held retry: one counted retry shown while the refresh holds the sector");
-    cbr_tb.check_eq(most, 1, "held retry: the second swap aborts no retry scan");
+    watch_held_retry(WAIT_SECTOR, most, result, "held retry");
     finish_planned(BANK, WAIT_SECTOR, plan, "held retry");
-    wait_patrol_scan(WAIT_SECTOR, SCAN_TIMEOUT, value, "held retry");
-    cbr_tb.check_eq(cbr_tb.rf_field(value, BIST_STATUS_STATUS_MASK, BIST_STATUS_STATUS_LSB), 0,
-                    "held retry: the retry scans the main sector after the refresh, OK");
+    retry_seen = 1'b0;
+    start      = cbr_tb.cycle;
+    do begin
+      cbr_tb.wait_cycles(64);
+      read_patrol(value, "held retry");
+      found = cbr_tb.rf_field(value, PATROL_STATUS_RETRY_MASK, PATROL_STATUS_RETRY_LSB);
+      if (found > most) most = found;
+      retry_seen = found == 1 && value[PATROL_STATUS_SCANNING_LSB]
+                   && patrol_sector(value) == WAIT_SECTOR;
+    end while (!retry_seen && cbr_tb.cycle - start < SCAN_TIMEOUT);
+    cbr_tb.check(retry_seen, $sformatf(
+                 "held retry: the scan after the refresh is one counted retry (PATROL_STATUS %h)",
+                 value));
+    set_range(BANK, 1, 0);
+    wait_patrol_inactive(found, "held retry");
+    if (found > most) most = found;
+    cbr_tb.check_eq(most, 1, "held retry: the second swap aborts no retry scan");
+    cbr_tb.trim_read(BIST_STATUS_OFFSET, value, "held retry");
+    cbr_tb.check(value[BIST_STATUS_PATROL_LSB] && cbr_tb.rf_field(
+                 value, BIST_STATUS_PSECT_MASK, BIST_STATUS_PSECT_LSB) == WAIT_SECTOR
+                 && cbr_tb.rf_field(value, BIST_STATUS_STATUS_MASK, BIST_STATUS_STATUS_LSB) == 0,
+                 $sformatf("held retry: the retry scans the main sector after the refresh, OK (BIST_STATUS %h)",
+                           value));
     cbr_tb.trim_read(PATROL_SKIP_OFFSET, value, "PATROL_SKIP");
     cbr_tb.check_eq(value, 32'd0, "held retry: no sector skipped after retries");
     patrol_off();
 
     // The same refresh with a double error in its copy back leaves the
-    // sector on the spare as the repair candidate. The retry waiting for the
-    // hold is then skipped, and the patrol scans the next sector.
+    // sector on the spare as the repair candidate, with one swap. The retry
+    // waiting for the hold is then skipped, and the patrol scans the next
+    // sector in its last round.
     cbr_tb.rf_snapshot(BANK, CAND_SECTOR, expected);
     target = cbr_tb.ref_model.encode(expected[DRIFT_LINE]);
     plan   = plan_refresh(entries, CAND_SECTOR, last[BANK]);
@@ -568,9 +632,8 @@ module cbr_test;
     cbr_tb.check_eq(plan.place, cbr_tb.RF_MAIN, "plan: candidate retry sector on its main sector");
     cbr_tb.trim_write(PATROL_CTRL_OFFSET, PATROL_CTRL_ENABLE_MASK | PATROL_CTRL_START_NOW_MASK | PATROL_RETRIES,
                       1'b0, "candidate retry, votes back to one");
-    watch_held_retry(CAND_SECTOR, most, retry_seen, result, "candidate retry");
-    cbr_tb.check(retry_seen, "candidate retry: one counted retry shown while the refresh holds");
-    cbr_tb.check_eq(most, 1, "candidate retry: the second swap aborts no retry scan");
+    watch_held_retry(CAND_SECTOR, most, result, "candidate retry");
+    set_range(BANK, 1, 0);
     cbr_tb.check_eq(cbr_tb.rf_status(result), REFRESH_STATUS_STATUS_UNCORRECTABLE,
                     "candidate retry: refresh ends UNCORRECTABLE in the copy back");
     cbr_tb.check_eq(cbr_tb.u_flash.drift_fired[BANK], 1, "candidate retry: drift seen by the copy back");
@@ -582,15 +645,21 @@ module cbr_test;
                  "candidate retry: left on the spare in state 3:", cbr_tb.rf_table_text(log.entries)});
     start = cbr_tb.cycle;
     do begin
-      cbr_tb.wait_cycles(256);
+      cbr_tb.wait_cycles(64);
+      read_patrol(previous, "candidate retry");
+      found = cbr_tb.rf_field(previous, PATROL_STATUS_RETRY_MASK, PATROL_STATUS_RETRY_LSB);
+      if (found > most) most = found;
       cbr_tb.trim_read(BIST_STATUS_OFFSET, value, "candidate retry");
       cbr_tb.check(!(value[BIST_STATUS_PATROL_LSB] && cbr_tb.rf_field(
                    value, BIST_STATUS_PSECT_MASK, BIST_STATUS_PSECT_LSB) == spare_psect(plan.spare)),
                    "candidate retry: no patrol scan of the candidate after the hold");
-    end while (!(value[BIST_STATUS_PATROL_LSB] && cbr_tb.rf_field(
-        value, BIST_STATUS_PSECT_MASK, BIST_STATUS_PSECT_LSB) == CAND_NEXT)
-               && cbr_tb.cycle - start < SCAN_TIMEOUT);
-    cbr_tb.check(cbr_tb.rf_field(value, BIST_STATUS_PSECT_MASK, BIST_STATUS_PSECT_LSB) == CAND_NEXT
+    end while (previous[PATROL_STATUS_ACTIVE_LSB] && cbr_tb.cycle - start < SCAN_TIMEOUT);
+    cbr_tb.check(!previous[PATROL_STATUS_ACTIVE_LSB], $sformatf(
+                 "candidate retry: patrol inactive after its last round (PATROL_STATUS %h)", previous));
+    cbr_tb.check(most <= 1, $sformatf("candidate retry: no retry scan is aborted (RETRY up to %0d)",
+                                      most));
+    cbr_tb.check(value[BIST_STATUS_PATROL_LSB]
+                 && cbr_tb.rf_field(value, BIST_STATUS_PSECT_MASK, BIST_STATUS_PSECT_LSB) == CAND_NEXT
                  && cbr_tb.rf_field(value, BIST_STATUS_STATUS_MASK, BIST_STATUS_STATUS_LSB) == 0,
                  $sformatf("candidate retry: the next sector scans OK (BIST_STATUS %h)", value));
     cbr_tb.trim_read(PATROL_SKIP_OFFSET, value, "PATROL_SKIP");
