@@ -161,13 +161,13 @@ The following table gives each figure with the make target that measured it.
 | RTL line and branch coverage under Verilator | 90% each | 99.2% of lines (4,136 of 4,169) and 98.6% of branches (1,404 of 1,424) over the 203 passing runs of the last make ci run and the two runs of refresh_double after its testbench fix, ten exclusions with reasons | `coverage` |
 | Test plan cover points | every one reached | 63 of 65 in the last make ci run, where refresh_double failed in the coverage simulator; its two runs after the testbench fix pass in that simulator and reach the other two (a refresh ending UNCORRECTABLE and one DROPPED), checked on the merged data | `coverage` |
 | Formal proofs | every proof passes | 13 of 13 pass (6 unbounded by k-induction, 7 bounded at depth 24 to 72) | `formal` |
-| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | not met: worst slack -38.6 ps, 9 endpoints negative (seven APB and bridge read-data flops from penable, two trim code flops), 456 within 150 ps; 109,330 cells, 18,725 um2 | `synth` |
-| TCK after synthesis | no negative slack at 20 ns | worst slack +2,088.2 ps, set by the bound of one clk period on the crossings | `synth` |
-| Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 128,703 of 128,703 signal nets routed, 0 violations, 0 antenna nets; 126,955 cells, 20,389 um2, die 197.9 um square | `pnr` (`pnr-check`) |
-| Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +1.5 ps, hold +39.4 ps; BC setup +226.1 ps, hold +7.3 ps | `pnr` (`pnr-check`) |
-| Layout, TCK setup and hold slack at WC and BC | no negative slack at 20 ns | WC setup +2,102.7 ps, hold +43.3 ps; BC setup +2,231.3 ps, hold +8.6 ps | `pnr` (`pnr-check`) |
-| RAM macros and port delays after layout | two golden-RAM and two counter-RAM macros with halo, minimum and maximum delay on every port | 2 fakeram_256x128 and 2 fakeram7_256x32 macros placed, no cell in the 2 um halo of any; 844 of 844 ports have both delays | `pnr` (`pnr-check`) |
-| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent (17 s and 17 s), with the four fakeram macros compared at their pins, glitches and crossings not checked, and an x of the RTL (a constant and an index finding) taken as any value | `equiv` |
+| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | met: worst slack +1.4 ps, 0 endpoints negative, 94 within 150 ps (host address through the CAM into the macro address register of bank 0), short of the 50 ps margin aimed at; 103,294 cells, 17,908 um2 | `synth` |
+| TCK after synthesis | no negative slack at 20 ns | worst slack +2,125.3 ps, set by the bound of one clk period on the crossings | `synth` |
+| Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 117,916 of 117,916 signal nets routed, 0 violations, 0 antenna nets; 116,532 cells, 19,251 um2, die 193.6 um square | `pnr` (`pnr-check`) |
+| Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +270.8 ps, hold +33.5 ps; BC setup +321.5 ps, hold +6.3 ps | `pnr` (`pnr-check`) |
+| Layout, TCK setup and hold slack at WC and BC | no negative slack at 20 ns | WC setup +2,141.8 ps, hold +43.3 ps; BC setup +2,254.0 ps, hold +8.7 ps | `pnr` (`pnr-check`) |
+| RAM macros and port delays after layout | two golden-RAM macros and two counter register files with halo, minimum and maximum delay on every port | 2 fakeram_256x128 and 2 fakeregfile_128x64 macros placed, no cell in the 2 um halo of any; 844 of 844 ports have both delays | `pnr` (`pnr-check`) |
+| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent (69 s and 76 s), with the four macros compared at their pins, glitches and crossings not checked, and an x of the RTL (a constant and an index finding) taken as any value | `equiv` |
 | Gate-level host and remap test (host_remap, seed 1) on the synthesized netlist | passes | passes | `gate-host` |
 | Gate-level reset from X, control outputs, tdo and tdo_en | every control output known | known in all 63 checked cycles | `gate-reset` |
 
@@ -175,14 +175,15 @@ The following table gives each figure with the make target that measured it.
 
 Failing tests:
 
-- ``refresh_meets``: the cases "held retry" and "candidate retry" (a
-  main-sector refresh under a five-vote patrol scan, and the same refresh
-  ending UNCORRECTABLE on a double error of the copy back) fail their checks
-  of PATROL_STATUS.RETRY while the refresh holds the sector and of the scans
-  that end during the hold. The older case of a scan aborted by the swap of a
-  refresh of a sector on a mapped spare now passes with its counted retry.
-  Whether the test or the patrol departs from section 14.1 of the interface
-  specification is not settled yet.
+- ``refresh_meets``: at full length (`make regress`) the candidate-retry
+  case fails. After a main-sector refresh of a sector under a patrol scan
+  ends UNCORRECTABLE in the copy back, the patrol scans the sector's spare
+  for about 500 cycles, although section 14.1 of the interface
+  specification skips a sector that is the repair candidate when its hold
+  ends. The CI length passes and does not reach this case. The specification
+  also gives no bound on how long an aborted scan can stay unfinished behind
+  the repair engine, so the test cannot require the counted retry to show
+  while the refresh still holds the sector.
 - ``rec_trim_cut``: a store cut in the first line of the third trim copy,
   booted eight times with read noise, loads the old table on some boots and
   the stored table on others (seed 1 at boot 5, and seed 2 at its full
