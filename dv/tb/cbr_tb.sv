@@ -62,7 +62,7 @@
 // +flash_seed=<n> (threshold seed, defaults to +seed), +max_cycles=<n> (cycle
 // watchdog, default 5,000,000; an expiry fails the test), +verbose,
 // +regress (full length of the long tests, see tb_regress),
-// +regress_max_cycles=<n> (the watchdog under +regress, where it is longer).
+// +max_cycles_regress=<n> (the watchdog under +regress, where it is longer).
 // =============================================================================
 
 module cbr_tb;
@@ -320,7 +320,7 @@ module cbr_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("flash_seed=%d", flash_seed)) flash_seed = seed;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = MAX_CYCLES_DEFAULT;
-    if (tb_regress()) void'($value$plusargs("regress_max_cycles=%d", max_cycles));
+    if (tb_regress()) void'($value$plusargs("max_cycles_regress=%d", max_cycles));
     verbose = $test$plusargs("verbose");
     u_flash.init(flash_seed);
     ref_model   = new(flash_seed);
