@@ -153,14 +153,16 @@ The following table gives each figure with the make target that measured it.
 | Fail counts at every visited code, noise off (target 1) | equal to the reference model | equal in 22 scans of 11 sectors per seed | `test` (scan_exact) |
 | Edge against double-precision NumPy (target 1) | within 1/16 step | largest difference 0.050 step over 77 edges | `test` (scan check) |
 | Edge within one step, noise 0.5 step, majority of 5 (target 2) | at least 98% of sectors | 100% of 200 sectors, worst edge offset exactly 1 step | `test` (scan noise bench) |
-| Full two-state, two-criterion scan, single reads (target 3) | at most 230,000 cycles | 162,326 cycles | `test` (scan_cycles) |
+| Full two-state, two-criterion scan, single reads (target 3) | at most 230,000 cycles | 162,327 cycles | `test` (scan_cycles) |
 | Line-buffer hit, remapped and plain (target 4) | 1 cycle | 1 cycle | `test` (host_remap) |
 | Miss, good or uncorrectable, remapped and plain (target 4) | RD_WAIT + 3 | 14 cycles at RD_WAIT 11, equal for all four cases | `test` (host_remap) |
-| Unit benches and top-level tests | all pass | 14 unit benches and 191 of 193 top-level runs pass; the two runs of refresh_meets fail and are listed below | `test` |
+| Unit benches and top-level tests, CI lengths | all pass | 14 unit benches and 201 of 202 top-level runs pass; rec_trim_cut_1 fails and is listed below | `test` |
 | Mutants (deliberate test bugs) | 30, at most two waived | 39 rows: 35 killed, 0 survived, 2 waived on passing equivalence runs (M07, M09), 0 not run, 2 lines gone (M20, M21) | `mutants` |
-| RTL line and branch coverage under Verilator | 90% each | 99.2% of lines (4,136 of 4,169) and 98.6% of branches (1,404 of 1,424) over the 203 passing runs of the last make ci run and the two runs of refresh_double after its testbench fix, ten exclusions with reasons | `coverage` |
-| Test plan cover points | every one reached | 63 of 65 in the last make ci run, where refresh_double failed in the coverage simulator; its two runs after the testbench fix pass in that simulator and reach the other two (a refresh ending UNCORRECTABLE and one DROPPED), checked on the merged data | `coverage` |
-| Formal proofs | every proof passes | 13 of 13 pass (6 unbounded by k-induction, 7 bounded at depth 24 to 72) | `formal` |
+| RTL line and branch coverage under Verilator, CI lengths | 90% each | 99.2% of lines (4,068 of 4,101) and 98.5% of branches (1,385 of 1,406) over the 215 passing runs of the last make ci run, ten exclusions with reasons (report rerun on the same merged data after three exclusions that had moved were corrected) | `coverage` |
+| Test plan cover points | every one reached | 65 of 65 in the last make ci run | `coverage` |
+| Formal proofs, CI depths | every proof passes | 13 of 13 pass (6 unbounded by k-induction, 7 bounded at depth 19 to 72) | `formal` |
+| Release run: full-length top-level tests, unit benches and release proof depths | all pass | 14 unit benches pass; 13 of 13 proofs pass (cbr_disturb at depth 28 in 712 s); 199 of 202 full-length top-level runs pass, and the two runs of refresh_meets and rec_trim_cut_2 fail as listed below (disturb_thrash passed on a rerun with its full-length watchdog); scan check on the full-length dumps: 77 edges, largest difference 0.050 step | `regress` |
+| Whole CI run from a fresh clone with an empty HOME | under 30 minutes on 8 cores, under 100 minutes pinned to two cores | not met: 78 minutes (4,672 s) on this 8-core machine; the two-core run was stopped after 75 minutes, before any top-level coverage run, on an earlier state of the tree | `ci` (`.ci/run`) |
 | System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | met: worst slack +1.4 ps, 0 endpoints negative, 94 within 150 ps (host address through the CAM into the macro address register of bank 0), short of the 50 ps margin aimed at; 103,294 cells, 17,908 um2 | `synth` |
 | TCK after synthesis | no negative slack at 20 ns | worst slack +2,125.3 ps, set by the bound of one clk period on the crossings | `synth` |
 | Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 117,916 of 117,916 signal nets routed, 0 violations, 0 antenna nets; 116,532 cells, 19,251 um2, die 193.6 um square | `pnr` (`pnr-check`) |
@@ -273,11 +275,17 @@ Open items:
   ordering rule of the specification.
 - CI time: the aims are under 30 minutes on the 8-core machine and under
   100 minutes pinned to two cores (`taskset -c 0,1 make ci`). Both are
-  missed. The top-level coverage build (about 50 core-minutes) and the
-  coverage simulator, which runs about ten times slower than the simulator
-  of record, set the length: the CI lengths of the long tests bring the list
-  from 247,000,000 to about 130,000,000 simulated cycles, and it would take
-  about 50,000,000 with at most 1,000,000 per run to fit two cores.
+  missed. The last `.ci/run` took 78 minutes on 8 cores. The top-level
+  coverage build (about 50 core-minutes) shared the job pool with the
+  simulator runs, the mutants and the proofs, so its compile ended only
+  after about 38 minutes, and the top-level coverage runs, in a simulator
+  about ten times slower than the simulator of record, came after it. A run
+  pinned to two cores of an earlier state had finished the proofs and the
+  coverage builds and no top-level coverage run after 75 minutes, and was
+  stopped. The CI lengths brought the list from 247,000,000 to about
+  130,000,000 simulated cycles, and two cores would need about 50,000,000
+  with at most 1,000,000 a run, or coverage over fewer runs, and the
+  coverage build first on every slot.
 - The bounded proof of the register bridge (depth 56) does not reach finding
   T-7 of the design review. The unit bench case tck_reset_stalled covers it.
 - Mutants M07 and M09 are waived as equivalent, on passing equivalence runs
