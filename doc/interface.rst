@@ -1784,3 +1784,75 @@ the two log sectors are erased in turn, so each information sector is erased
 once in 128 records, which is once in 64 main-sector refreshes. A sector that
 is read continuously at the shortest read spacing of 2 cycles reaches the
 reset threshold of 1,048,576 reads in about 4.9 ms at 425 MHz.
+
+17 BCH read code
+================
+
+A bank can be formatted for a binary BCH code that corrects two errors in a
+pair of lines. The macro is unchanged, so the codeword of this code spans lines
+2k and 2k + 1 of one main or spare sector and uses the nine check cells of
+each. The information sectors 264 and 265 keep the SECDED code of section 5
+per line. This section defines the code and its decoder outcome. The bank mode
+that selects it is not part of this release, and every bank runs SECDED.
+
+17.1 Code
+---------
+
+The code is the binary BCH code of designed distance 5 and length 511 over
+GF(2^9), shortened to 256 data bits and 18 check bits. The field is built on
+the primitive polynomial p(x) = x^9 + x^4 + 1, and alpha is a root of p(x). A
+field element is a 9-bit vector in which bit b is the coefficient of alpha^b.
+The generator is g(x) = m1(x) m3(x), where m1(x) = x^9 + x^4 + 1 and
+m3(x) = x^9 + x^6 + x^4 + x^3 + 1 are the minimal polynomials of alpha and
+alpha^3, so g(x) has degree 18 and its coefficients, bit i for x^i, are
+0x495C9. The minimum distance of the shortened code is 5.
+
+The following table gives where the bits of a pair are stored. D is the
+256-bit data word of the pair and C the 18 stored check bits.
+
+==============  =======================  ============================
+Bits            Line                     Cells
+==============  =======================  ============================
+D[127:0]        2k                       data cells 127:0
+D[255:128]      2k + 1                   data cells 127:0
+C[8:0]          2k                       check cells 8:0 (bits 136:128)
+C[17:9]         2k + 1                   check cells 8:0 (bits 136:128)
+==============  =======================  ============================
+
+Every stored bit has a position j from 0 to 273 in the codeword polynomial
+c(x). Check bit i sits at position i, and data bit i at position 18 + i, so
+line 2k holds positions 0 to 8 and 18 to 145 and line 2k + 1 holds positions
+9 to 17 and 146 to 273. The linear check bits P[17:0] are the coefficients of
+x^18 D(x) mod g(x), where D(x) has coefficient D[i] at x^i, so that
+c(x) = x^18 D(x) + P(x) is a multiple of g(x).
+
+The stored check bits are C = P XOR BCH_MASK with BCH_MASK = 0x1FEDB. The mask
+is the linear check bits of all-ones data, inverted, so an erased pair of 274
+ones is the codeword of all-ones data. The decoder XORs the mask into the 18
+check bits it reads before it forms the syndromes.
+
+17.2 Decoder outcome
+--------------------
+
+The decoder is a bounded-distance decoder. With r(x) the pair read, after the
+mask is removed, the syndromes are S1 = r(alpha) and S3 = r(alpha^3). Position
+j is an error location when X = alpha^j satisfies
+S1 X^2 + S1^2 X + S1^3 + S3 = 0, and n is the number of such positions among
+0 to 273. The following table gives the outcome.
+
+====================================================  ======================================
+Syndromes and roots                                   Outcome
+====================================================  ======================================
+S1 = 0 and S3 = 0                                     no error, 0 bits corrected
+S1 /= 0, S3 = S1^3 and n = 1                          1 bit corrected, at the root
+S1 /= 0, S3 /= S1^3 and n = 2                         2 bits corrected, at the two roots
+any other case                                        uncorrectable, pair returned as read
+====================================================  ======================================
+
+The outcome is thereby the unique codeword within Hamming distance 2 of the
+pair read, with the number of bits that differ, or uncorrectable when there is
+none. A locator root outside the 274 positions gives uncorrectable. Three or
+more errors give either uncorrectable or a miscorrection to the codeword within
+distance 2 of the pattern read, because the outcome depends on the syndromes
+alone. A corrected pair is returned with its check bits corrected too, in their
+stored form.
