@@ -1,6 +1,7 @@
 rtl/pkg/cbr_pkg.sv
 rtl/pkg/cbr_trim_pkg.sv
 rtl/pkg/cbr_ecc_pkg.sv
+rtl/pkg/cbr_bch_pkg.sv
 rtl/if/cbr_macro_if.sv
 rtl/if/cbr_bank_if.sv
 rtl/if/cbr_host_if.sv
