@@ -70,13 +70,23 @@ tools-check:
 # -----------------------------------------------------------------------------
 lint: lint-verilator lint-slang
 
+# The BCH pair units are not instantiated under cbr_top yet, so each is also
+# linted as its own top, from the files it needs.
+BCH_LINT_FILES := rtl/pkg/cbr_pkg.sv rtl/pkg/cbr_bch_pkg.sv rtl/ecc/cbr_bch_enc.sv rtl/ecc/cbr_bch_dec.sv
+
 lint-verilator:
 	verilator --lint-only -Wall --timescale 1ns/1ps lint/waivers.vlt \
 	  -f $(RTL_F) --top-module cbr_top
+	verilator --lint-only -Wall --timescale 1ns/1ps lint/waivers.vlt \
+	  $(BCH_LINT_FILES) --top-module cbr_bch_enc
+	verilator --lint-only -Wall --timescale 1ns/1ps lint/waivers.vlt \
+	  $(BCH_LINT_FILES) --top-module cbr_bch_dec
 
 lint-slang:
 	slang --timescale 1ns/1ps -f $(RTL_F) --top cbr_top
 	slang --timescale 1ns/1ps -f $(RTL_F) -f $(CHK_F) --top cbr_top
+	slang --timescale 1ns/1ps $(BCH_LINT_FILES) --top cbr_bch_enc
+	slang --timescale 1ns/1ps $(BCH_LINT_FILES) rtl/chk/cbr_bch_dec_chk.sv --top cbr_bch_dec
 
 # -----------------------------------------------------------------------------
 # Tests

@@ -7,6 +7,11 @@
 // testbench, so some constants are not yet read by the RTL.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/cbr_pkg.sv"
 
+// The BCH pair units are not instantiated under cbr_top yet, so that run
+// reads none of their package. The encoder alone does not read the decoder's
+// constants either.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/cbr_bch_pkg.sv"
+
 
 // The abort strobe keeps the name the scan specification gives it. Verilator
 // renames the symbol in any C++ it writes, so the clash is harmless.

@@ -20,6 +20,8 @@ rtl/if/cbr_trim_reg_if.sv
 rtl/if/cbr_disturb_if.sv
 rtl/ecc/cbr_secded_enc.sv
 rtl/ecc/cbr_secded_dec.sv
+rtl/ecc/cbr_bch_enc.sv
+rtl/ecc/cbr_bch_dec.sv
 rtl/ecc/cbr_crc32.sv
 rtl/lib/cbr_ram_sp.sv
 rtl/lib/cbr_ram_1r1w.sv

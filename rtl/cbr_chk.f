@@ -22,6 +22,7 @@ rtl/chk/cbr_repair_shadow.sv
 rtl/chk/cbr_repair_chk.sv
 rtl/chk/cbr_repair_record_chk.sv
 rtl/chk/cbr_secded_dec_chk.sv
+rtl/chk/cbr_bch_dec_chk.sv
 rtl/chk/cbr_sense_ref_chk.sv
 rtl/chk/cbr_tap_chk.sv
 rtl/chk/cbr_jtag_bridge_chk.sv

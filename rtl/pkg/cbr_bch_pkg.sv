@@ -27,5 +27,157 @@ package cbr_bch_pkg;
   // Decoder outcome
   // ---------------------------------------------------------------------------
   localparam int unsigned CORR_W = 2;
+  localparam int unsigned BCH_DEC_LATENCY = 1;
+
+  typedef struct packed {
+    gf_t s3;
+    gf_t s1;
+  } bch_synd_t;
+
+  // ---------------------------------------------------------------------------
+  // Field arithmetic
+  // ---------------------------------------------------------------------------
+  typedef gf_t [GF_ORDER-1:0] gf_powers_t;
+
+  function automatic gf_t gf_times_alpha(input gf_t value);
+    return {value[GF_W-2:0], 1'b0} ^ (value[GF_W-1] ? GF_POLY[GF_W-1:0] : gf_t'(0));
+  endfunction
+
+  function automatic gf_t gf_mul(input gf_t a, input gf_t b);
+    gf_t product;
+    gf_t shifted;
+    product = '0;
+    shifted = a;
+    for (int unsigned bit_index = 0; bit_index < GF_W; bit_index++) begin
+      if (b[bit_index]) product = product ^ shifted;
+      shifted = gf_times_alpha(shifted);
+    end
+    return product;
+  endfunction
+
+  function automatic gf_t gf_square(input gf_t value);
+    return gf_mul(value, value);
+  endfunction
+
+  // alpha^k for k from 0 to 510
+  function automatic gf_powers_t build_alpha_powers();
+    gf_powers_t powers;
+    powers[0] = gf_t'(1);
+    for (int unsigned k = 1; k < GF_ORDER; k++) begin
+      powers[k] = gf_times_alpha(powers[k-1]);
+    end
+    return powers;
+  endfunction
+
+  localparam gf_powers_t GF_ALPHA = build_alpha_powers();
+
+  // ---------------------------------------------------------------------------
+  // Bit positions
+  // ---------------------------------------------------------------------------
+  // Check bit i of the pair is at position i and data bit i at 18 + i.
+  function automatic int unsigned cell_position(input int unsigned line_index,
+                                                input int unsigned cell_index);
+    if (cell_index >= DATA_W) return line_index * CHECK_W + (cell_index - DATA_W);
+    return PAIR_CHECK_W + line_index * DATA_W + cell_index;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Encoder rows
+  // ---------------------------------------------------------------------------
+  typedef logic [PAIR_CHECK_W-1:0][PAIR_DATA_W-1:0] enc_rows_t;
+
+  // Column i is x^(18 + i) mod g(x).
+  function automatic enc_rows_t build_enc_rows();
+    enc_rows_t rows;
+    logic [PAIR_CHECK_W:0] remainder;
+    remainder = {1'b0, BCH_GEN[PAIR_CHECK_W-1:0]};
+    for (int unsigned i = 0; i < PAIR_DATA_W; i++) begin
+      for (int unsigned r = 0; r < PAIR_CHECK_W; r++) begin
+        rows[r][i] = remainder[r];
+      end
+      remainder = remainder << 1;
+      if (remainder[PAIR_CHECK_W]) remainder = remainder ^ BCH_GEN;
+    end
+    return rows;
+  endfunction
+
+  localparam enc_rows_t BCH_ENC_ROWS = build_enc_rows();
+
+  function automatic pair_check_t bch_linear_check(input pair_data_t data);
+    pair_check_t check;
+    for (int unsigned r = 0; r < PAIR_CHECK_W; r++) begin
+      check[r] = ^(data & BCH_ENC_ROWS[r]);
+    end
+    return check;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Syndrome rows of one line
+  // ---------------------------------------------------------------------------
+  localparam int unsigned BCH_SYND_W = $bits(bch_synd_t);
+
+  typedef logic [1:0][BCH_SYND_W-1:0][CODE_W-1:0] synd_rows_t;
+
+  function automatic synd_rows_t build_synd_rows();
+    synd_rows_t  rows;
+    int unsigned position;
+    bch_synd_t   column;
+    for (int unsigned line_index = 0; line_index < 2; line_index++) begin
+      for (int unsigned cell_index = 0; cell_index < CODE_W; cell_index++) begin
+        position  = cell_position(line_index, cell_index);
+        column.s1 = GF_ALPHA[position];
+        column.s3 = GF_ALPHA[(3*position)%GF_ORDER];
+        for (int unsigned r = 0; r < BCH_SYND_W; r++) begin
+          rows[line_index][r][cell_index] = column[r];
+        end
+      end
+    end
+    return rows;
+  endfunction
+
+  localparam synd_rows_t BCH_SYND_ROWS = build_synd_rows();
+
+  // S1 and S3 contributions of one line as read, mask removed
+  function automatic bch_synd_t bch_line_syndrome(input int unsigned line_index,
+                                                  input codeword_t code);
+    codeword_t unmasked;
+    bch_synd_t syndrome;
+    unmasked = code ^ {BCH_MASK[line_index*CHECK_W+:CHECK_W], DATA_W'(0)};
+    for (int unsigned r = 0; r < BCH_SYND_W; r++) begin
+      syndrome[r] = ^(unmasked & BCH_SYND_ROWS[line_index][r]);
+    end
+    return syndrome;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Locator rows
+  // ---------------------------------------------------------------------------
+  // For X = alpha^j, S1 X^2 + S1^2 X is linear in S1. Row k of position j
+  // selects the bits of S1 that form bit k of that value.
+  typedef logic [PAIR_CODE_W-1:0][GF_W-1:0][GF_W-1:0] loc_rows_t;
+
+  function automatic loc_rows_t build_loc_rows();
+    loc_rows_t rows;
+    gf_t column;
+    for (int unsigned j = 0; j < PAIR_CODE_W; j++) begin
+      for (int unsigned b = 0; b < GF_W; b++) begin
+        column = GF_ALPHA[(b+2*j)%GF_ORDER] ^ GF_ALPHA[(2*b+j)%GF_ORDER];
+        for (int unsigned k = 0; k < GF_W; k++) begin
+          rows[j][k][b] = column[k];
+        end
+      end
+    end
+    return rows;
+  endfunction
+
+  localparam loc_rows_t BCH_LOC_ROWS = build_loc_rows();
+
+  function automatic gf_t bch_locator_term(input int unsigned position, input gf_t s1);
+    gf_t term;
+    for (int unsigned k = 0; k < GF_W; k++) begin
+      term[k] = ^(s1 & BCH_LOC_ROWS[position][k]);
+    end
+    return term;
+  endfunction
 
 endpackage

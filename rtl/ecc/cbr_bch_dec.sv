@@ -1,0 +1,150 @@
+// =============================================================================
+// cbr_bch_dec.sv : pipelined two-error BCH decoder of a line pair
+// =============================================================================
+
+module cbr_bch_dec
+  import cbr_pkg::*;
+  import cbr_bch_pkg::*;
+#(
+    parameter int unsigned TAG_W = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                  in_valid,
+    input logic                  in_second,
+    input codeword_t             in_code,
+    input logic      [TAG_W-1:0] in_tag,
+
+    output logic                    out_valid,
+    output pair_code_t              out_code,
+    output pair_code_t              out_flip,
+    output logic       [CORR_W-1:0] out_corrected,
+    output logic                    out_uncorrectable,
+    output logic       [ TAG_W-1:0] out_tag
+);
+
+  // ---------------------------------------------------------------------------
+  // First line of a pair
+  // ---------------------------------------------------------------------------
+  logic      first_capture;
+  logic      pair_capture;
+  logic      first_held_q;
+  codeword_t first_code_q;
+  bch_synd_t first_partial_q;
+
+  assign first_capture = in_valid && !in_second;
+  assign pair_capture  = in_valid && in_second && first_held_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_held_q <= 1'b0;
+    end else if (in_valid) begin
+      first_held_q <= !in_second;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (first_capture) begin
+      first_code_q    <= in_code;
+      first_partial_q <= bch_line_syndrome(0, in_code);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: syndromes of the pair
+  // ---------------------------------------------------------------------------
+  bch_synd_t syndrome;
+  gf_t       cube_sum;
+
+  assign syndrome = first_partial_q ^ bch_line_syndrome(1, in_code);
+  assign cube_sum = gf_mul(gf_square(syndrome.s1), syndrome.s1) ^ syndrome.s3;
+
+  // ---------------------------------------------------------------------------
+  // Stage register
+  // ---------------------------------------------------------------------------
+  logic                  valid_q;
+  logic      [TAG_W-1:0] tag_q;
+  codeword_t             second_code_q;
+  gf_t                   s1_q;
+  gf_t                   cube_sum_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q <= 1'b0;
+      tag_q   <= '0;
+    end else begin
+      valid_q <= pair_capture;
+      if (pair_capture) tag_q <= in_tag;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pair_capture) begin
+      second_code_q <= in_code;
+      s1_q          <= syndrome.s1;
+      cube_sum_q    <= cube_sum;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: roots
+  // ---------------------------------------------------------------------------
+  logic [PAIR_CODE_W-1:0] root;
+
+  always_comb begin
+    for (int unsigned j = 0; j < PAIR_CODE_W; j++) begin
+      root[j] = (bch_locator_term(j, s1_q) == cube_sum_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: outcome
+  // ---------------------------------------------------------------------------
+  logic s1_zero;
+  logic cube_sum_zero;
+  logic any_root;
+  logic odd_roots;
+  logic no_error;
+  logic single_fix;
+  logic double_fix;
+
+  assign s1_zero       = (s1_q == '0);
+  assign cube_sum_zero = (cube_sum_q == '0);
+  assign any_root      = |root;
+  assign odd_roots     = ^root;
+
+  // With S1 nonzero the locator has at most two roots, so the parity of the
+  // root vector tells one root from two without a counter.
+  assign no_error      = s1_zero && cube_sum_zero;
+  assign single_fix    = !s1_zero && cube_sum_zero && any_root;
+  assign double_fix    = !s1_zero && !cube_sum_zero && any_root && !odd_roots;
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: correction
+  // ---------------------------------------------------------------------------
+  logic       fix;
+  pair_code_t flip;
+
+  assign fix = single_fix || double_fix;
+
+  always_comb begin
+    for (int unsigned line_index = 0; line_index < 2; line_index++) begin
+      for (int unsigned cell_index = 0; cell_index < CODE_W; cell_index++) begin
+        flip[line_index][cell_index] = fix && root[cell_position(line_index, cell_index)];
+      end
+    end
+  end
+
+  // The first line is read from its capture register. A new first line can
+  // be written there only at the end of the output cycle, so it is still the
+  // one paired with the second line while out_valid is high.
+  assign out_valid         = valid_q;
+  assign out_tag           = tag_q;
+  assign out_flip          = flip;
+  assign out_code[0]       = first_code_q ^ flip[0];
+  assign out_code[1]       = second_code_q ^ flip[1];
+  assign out_corrected     = double_fix ? CORR_W'(2) : (single_fix ? CORR_W'(1) : CORR_W'(0));
+  assign out_uncorrectable = !(no_error || fix);
+
+endmodule
