@@ -6,8 +6,9 @@
 SIM            ?= poppy sim --timescale 1ns/1ps
 SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module cbr_top
 
-# elaboration checks: no latch, loop, undriven or multiply driven net
-ELAB_CMD = gatesyn lint --top cbr_top --rules chip --no-latches -f $(RTL_F)
+# elaboration checks of the top given as $(1): no latch, loop, undriven or
+# multiply driven net
+ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches -f $(RTL_F)
 
 # synthesis
 SYNTH_TOOL = gatesyn
