@@ -140,8 +140,11 @@ mutants:
 # -----------------------------------------------------------------------------
 # Elaboration
 # -----------------------------------------------------------------------------
+# The BCH pair units are checked as their own tops until the bank holds them.
 elab:
-	$(ELAB_CMD)
+	$(call ELAB_CMD,cbr_top)
+	$(call ELAB_CMD,cbr_bch_enc)
+	$(call ELAB_CMD,cbr_bch_dec)
 
 # -----------------------------------------------------------------------------
 # Formal proofs at small sizes: CI depths, and the release depths
