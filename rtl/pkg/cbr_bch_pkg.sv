@@ -150,32 +150,36 @@ package cbr_bch_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Locator rows
+  // Locator columns
   // ---------------------------------------------------------------------------
-  // For X = alpha^j, S1 X^2 + S1^2 X is linear in S1. Row k of position j
-  // selects the bits of S1 that form bit k of that value.
-  typedef logic [PAIR_CODE_W-1:0][GF_W-1:0][GF_W-1:0] loc_rows_t;
+  // For X = alpha^j, S1 X^2 + S1^2 X is linear in S1. Column b of position j
+  // is its value for S1 = alpha^b. Each position is written as one word
+  // because bitwise writes made the constant evaluation slow in lint.
+  typedef gf_t [GF_W-1:0] loc_map_t;
+  typedef loc_map_t [PAIR_CODE_W-1:0] loc_cols_t;
 
-  function automatic loc_rows_t build_loc_rows();
-    loc_rows_t rows;
-    gf_t column;
+  function automatic loc_cols_t build_loc_columns();
+    loc_cols_t columns;
+    loc_map_t  map;
     for (int unsigned j = 0; j < PAIR_CODE_W; j++) begin
       for (int unsigned b = 0; b < GF_W; b++) begin
-        column = GF_ALPHA[(b+2*j)%GF_ORDER] ^ GF_ALPHA[(2*b+j)%GF_ORDER];
-        for (int unsigned k = 0; k < GF_W; k++) begin
-          rows[j][k][b] = column[k];
-        end
+        map[b] = GF_ALPHA[(b+2*j)%GF_ORDER] ^ GF_ALPHA[(2*b+j)%GF_ORDER];
       end
+      columns[j] = map;
     end
-    return rows;
+    return columns;
   endfunction
 
-  localparam loc_rows_t BCH_LOC_ROWS = build_loc_rows();
+  localparam loc_cols_t BCH_LOC_COLS = build_loc_columns();
 
   function automatic gf_t bch_locator_term(input int unsigned position, input gf_t s1);
     gf_t term;
+    gf_t row;
     for (int unsigned k = 0; k < GF_W; k++) begin
-      term[k] = ^(s1 & BCH_LOC_ROWS[position][k]);
+      for (int unsigned b = 0; b < GF_W; b++) begin
+        row[b] = BCH_LOC_COLS[position][b][k];
+      end
+      term[k] = ^(s1 & row);
     end
     return term;
   endfunction
