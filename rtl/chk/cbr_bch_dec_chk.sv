@@ -39,6 +39,9 @@ module cbr_bch_dec_chk
     end else if (in_valid) begin
       first_held <= !in_second;
     end
+  end
+
+  always_ff @(posedge clk) begin
     if (in_valid && !in_second) first_code <= in_code;
   end
 
@@ -58,6 +61,9 @@ module cbr_bch_dec_chk
         expect_valid[stage] <= expect_valid[stage-1];
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
     expect_pair[0] <= {in_code, first_code};
     expect_tag[0]  <= in_tag;
     for (int unsigned stage = 1; stage < BCH_DEC_LATENCY; stage++) begin

@@ -114,8 +114,8 @@ module cbr_bch_dec
   assign any_root      = |root;
   assign odd_roots     = ^root;
 
-  // With S1 nonzero the locator has at most two roots, so the parity of the
-  // root vector tells one root from two without a counter.
+  // With S1 nonzero the locator has at most two roots, and only X = S1 when
+  // S3 = S1^3, so any_root and the parity of the roots give the count.
   assign no_error      = s1_zero && cube_sum_zero;
   assign single_fix    = !s1_zero && cube_sum_zero && any_root;
   assign double_fix    = !s1_zero && !cube_sum_zero && any_root && !odd_roots;
