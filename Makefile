@@ -26,7 +26,7 @@ include dv/coverage/coverage.mk
 
 
 
-.PHONY: all ci ci-parts regress regress-parts tools-check lint lint-verilator lint-slang test test-unit test-top test-regmap test-scan-check test-regress test-regress-scan-check elab mutants mutants-equivalence formal formal-regress model clean
+.PHONY: all ci ci-parts regress regress-parts tools-check lint lint-verilator lint-slang test test-unit test-top test-regmap test-bch-vectors test-scan-check test-regress test-regress-scan-check elab mutants mutants-equivalence formal formal-regress model clean
 
 all: lint test elab
 
@@ -86,11 +86,16 @@ UNIT_BENCHES := $(sort $(wildcard dv/unit/*/bench.f))
 SCAN_DUMPS = $(BUILD)/tests/run/scan_exact_*/scan_exact_*.scan
 REGRESS_SCAN_DUMPS = $(BUILD)/regress/run/scan_exact_*/scan_exact_*.scan
 
-test: test-regmap test-unit test-top test-scan-check
+test: test-regmap test-bch-vectors test-unit test-top test-scan-check
 
 # generated register views must match the map
 test-regmap:
 	$(PYTHON) sw/gen_regs.py --check
+
+# BCH vectors against their generator and the galois package
+test-bch-vectors:
+	$(PYTHON) dv/unit/bch/bch_ref.py --check
+	$(PYTHON) dv/unit/bch/bch_galois_check.py
 
 test-unit:
 	$(PYTHON) dv/run_units.py --sim "$(SIM)" --build $(BUILD)/unit -j $(JOBS) --timeout $(RUN_LIMIT) \
