@@ -164,7 +164,7 @@ module tb_bch;
   endtask
 
   function automatic codeword_t random_line();
-    return {$urandom, $urandom, $urandom, $urandom, $urandom};
+    return CODE_W'({$urandom, $urandom, $urandom, $urandom, $urandom});
   endfunction
 
   function automatic pair_data_t random_data();
