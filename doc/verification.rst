@@ -54,9 +54,10 @@ information sectors and takes the sector with the newer chosen record as
 active.
 
 Bound checker modules carry the concurrent assertions of every unit and are on
-in every simulation. Unit benches test the codec, CRC, CAM, host port, bank
-datapath, program and erase engine, record store, register block, margin BIST,
-repair engine, and the test access port with its register bridge alone. The
+in every simulation. Unit benches test the codec, the BCH pair encoder and
+decoder, CRC, CAM, host port, bank datapath, program and erase engine, record
+store, register block, margin BIST, repair engine, and the test access port
+with its register bridge alone. The
 top-level tests drive ``cbr_top`` through AHB5, APB4 and JTAG bus-functional
 models. Several run from a random start state of the design.
 
@@ -85,6 +86,39 @@ bank loads must return SYS_RESET without a register access, and no access may
 repeat or lack an update. It also checks IDCODE, BYPASS for every unused
 code, the IR capture value, ``tdo_en`` against its own TAP model, the BUSY
 bound of the REG_ACCESS register and the age bound of the STATUS register.
+
+The BCH code of a line pair (section 17 of the interface specification) has
+a Python reference, ``dv/unit/bch/bch_ref.py``. It builds the field and the
+generator from the minimal polynomials, encodes with the mask and decodes by
+the outcome table. Two errors are found by taking each first position and
+solving for the second, not by testing every position against the locator.
+The reference writes the vector set ``dv/cases/bch_vectors.txt``, which holds
+encode vectors and decode vectors of 0 to 6 errors, the erased pair, all-zero
+cells, errors at the line and field edges, and syndromes whose locator roots
+lie outside the 274 positions. ``make test-bch-vectors`` recomputes the set
+with the reference and then with ``dv/unit/bch/bch_galois_check.py``. That
+script takes the field, the generator and the mask from the galois package
+alone, checks that index 0 of a galois vector is the highest degree, and
+encodes and decodes every vector with the (511, 493) BCH code of galois. The
+pair is padded with zeros at the high-degree end, and a correction that galois
+places in the padding counts as uncorrectable. The target fails on any
+difference, on an unparsed line and when galois is missing.
+
+The unit bench of the pair units (``dv/unit/bch``) checks the decoder against
+the reference package ``cbr_ref_bch_pkg``, which is written from the same
+section and is checked against the vector set in every run. The bench feeds
+every pattern of zero, one and two errors over the 274 positions (37,676
+patterns), each on new random data, twice. In the first pass the lines of a
+pair come in consecutive cycles and the next pair follows at once. In the
+second the bench adds random gaps, abandoned first lines, stray second lines
+and, in about one pair in 500, a reset between the two lines. It then feeds
+4,000 random patterns of three to six errors, the erased pair with every
+single error and 200 double errors, all-zero cells, the vector set and a few
+directed resets. The bench pairs the lines by the input rules of the decoder,
+requires each pair ``BCH_DEC_LATENCY`` cycles after its second line and
+``out_valid`` low in every other cycle, and compares the corrected pair, the
+flips, the outcome and the tag. The encoder is checked on the data of every
+pair and on the vector set. A run takes 241,443 cycles in ``make test-unit``.
 
 The top-level JTAG master drives ``tck`` only while it scans, at a set period and with a
 random stretch of each half period, so that the phase of ``tck`` against
@@ -917,3 +951,21 @@ The jtag unit bench with its stalled TCK reset case passes in the simulator of
 record at seeds 1 to 6. With the fix of T-7 taken out of a copy of the tree,
 it fails at seeds 1 to 3 on that case: the new request is never carried out
 and the capture after it returns the result of the old one.
+
+The BCH pair bench passes in the simulator of record at seed 1. It was also
+run against five broken copies of the decoder, each a wrapper around the unit
+in the build folder, and it failed on every one. The following table gives
+the faults and the check that caught each.
+
+==============================================  ====================================
+Fault in the copy                               First failing check
+==============================================  ====================================
+a correction of data bit 77 of line 2k + 1      ``out_flip`` and ``out_code`` of the
+moved to bit 78                                 first pattern with an error there
+every output one cycle late                     ``out_valid`` of the first pair
+``out_tag`` taken from the first line           tag of the first pair
+a two-error correction across both lines        outcome of the first such pattern
+reported uncorrectable
+pairing state kept across a reset               ``out_valid`` with no pair due after
+                                                a reset between two lines
+==============================================  ====================================
