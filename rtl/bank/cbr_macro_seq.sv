@@ -82,28 +82,34 @@ module cbr_macro_seq
   logic                      capture_now;
   logic                      resume_now;
   maddr_t                    pulse_addr_q;
+  maddr_t                    addr_other;
 
   assign issue_any   = fast_strobe | rd_issue;
   assign capture_now = rd_busy_q & (rd_count_q >= cfg.rd_wait);
 
-  // The host strobe takes the first mux leg to keep its address-phase path
-  // one mux deep. A host read in an erase suspend moves the address pins, so
-  // a resume loads the pulse address again.
+  // A host read in an erase suspend moves the address pins, so a resume loads
+  // the pulse address again.
+  always_comb begin
+    addr_other = addr_q;
+    if (rd_issue) begin
+      addr_other = rd_addr;
+    end else if (pulse_start) begin
+      addr_other = pulse_addr;
+    end else if (resume_now) begin
+      addr_other = pulse_addr_q;
+    end
+  end
+
+  // Keep the host strobe as the only select at the register, because it comes
+  // late from the address-phase lookup. Ahead of a longer priority mux it was
+  // spread over the select of every leg.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       strobe_q <= 1'b0;
       addr_q   <= '0;
     end else begin
       strobe_q <= issue_any;
-      if (fast_strobe) begin
-        addr_q <= fast_addr;
-      end else if (rd_issue) begin
-        addr_q <= rd_addr;
-      end else if (pulse_start) begin
-        addr_q <= pulse_addr;
-      end else if (resume_now) begin
-        addr_q <= pulse_addr_q;
-      end
+      addr_q   <= fast_strobe ? fast_addr : addr_other;
     end
   end
 
