@@ -77,6 +77,52 @@ module cbr_test;
   bit covered[KINDS][NUM_BANKS][-REACH:REACH];
   int line_next[NUM_BANKS];
 
+  // ---------------------------------------------------------------------------
+  // Wait bounds of a miss
+  // ---------------------------------------------------------------------------
+  int read_wait;
+  int settle_span;
+  int longest_wait;
+  int waits_checked;
+
+  // The settle span E is taken from SETTLE_MIN and the settle time of the
+  // macro model, and RD_WAIT of 0 counts as 1.
+  task automatic read_wait_settings();
+    logic [31:0] value;
+    int          settle_cycles;
+    cbr_tb.trim_read(cbr_regs_pkg::CFG_RD_WAIT_OFFSET, value, "RD_WAIT");
+    read_wait = int'(value & cbr_regs_pkg::CFG_RD_WAIT_VALUE_MASK);
+    if (read_wait == 0) read_wait = 1;
+    cbr_tb.trim_read(cbr_regs_pkg::CFG_SETTLE_MIN_OFFSET, value, "SETTLE_MIN");
+    settle_span   = int'(value & cbr_regs_pkg::CFG_SETTLE_MIN_VALUE_MASK) + 1;
+    settle_cycles = int'($ceil(cbr_tb.u_flash.settle_time / (cbr_tb.CLK_HIGH + cbr_tb.CLK_LOW)));
+    if (settle_span < 7) settle_span = 7;
+    if (settle_span < settle_cycles + 3) settle_span = settle_cycles + 3;
+    if (cbr_tb.verbose) begin
+      cbr_tb.note($sformatf("RD_WAIT %0d, settle span %0d cycles", read_wait, settle_span));
+    end
+  endtask
+
+  // Each change starts with the bank idle and no other read, so an address
+  // phase up to the change edge meets the nominal code, the one in the cycle
+  // after the edge meets the change-pending flag, and a later one meets a
+  // reference that is not nominal.
+  function automatic int wait_bound(input int offset);
+    if (offset <= 0) return 0;
+    if (offset == 1) return settle_span + 3;
+    return settle_span + 2;
+  endfunction
+
+  function automatic void check_wait(input int offset, input int cycles, input string tag);
+    int extra;
+    extra = cycles - (read_wait + 3);
+    cbr_tb.check(extra <= wait_bound(offset), $sformatf(
+                 "%s: data phase of %0d cycles at offset %0d, extra wait %0d, bound %0d", tag,
+                 cycles, offset, extra, wait_bound(offset)));
+    if (extra > longest_wait) longest_wait = extra;
+    waits_checked++;
+  endfunction
+
   function automatic logic [31:0] miss_addr(input int bank);
     logic [31:0] addr;
     addr = {10'd0, 1'(bank), 8'(SECTOR), 9'(line_next[bank]), 4'd0};
@@ -171,7 +217,10 @@ module cbr_test;
     end
     offset = int'(longint'(address_cycle) - longint'(change_cycle));
     if (offset >= -REACH && offset <= REACH) covered[kind][bank][offset] = 1'b1;
-    if (cbr_tb.verbose) cbr_tb.note($sformatf("%s: address phase at offset %0d", tag, offset));
+    if (cbr_tb.verbose) begin
+      cbr_tb.note($sformatf("%s: address phase at offset %0d, %0d cycles", tag, offset, cycles));
+    end
+    check_wait(offset, cycles, tag);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -199,6 +248,7 @@ module cbr_test;
     cbr_tb.sensor_stop();
     cbr_tb.test_mode_on();
     cbr_tb.trim_set_timing(0, 256, 1 << 19);
+    read_wait_settings();
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       cbr_tb.trim_write_entry(bank, cbr_tb.trim_model.band[bank],
                               cbr_tb.trim_model.tables[bank][cbr_tb.trim_model.band[bank]]);
@@ -235,6 +285,8 @@ module cbr_test;
     end
     cbr_tb.check_eq(cbr_tb.host_strobes[0] + cbr_tb.host_strobes[1] - strobes, trial,
                     "one strobe per miss");
+    cbr_tb.check_eq(waits_checked, trial, "wait of every miss checked");
+    cbr_tb.measure("host_code_change_longest_extra_wait", real'(longest_wait));
     cbr_tb.check_eq(cbr_tb.host_strobe_faults, 0, "host strobes at the effective nominal in force");
     cbr_tb.finish();
   end
