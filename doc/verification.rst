@@ -153,7 +153,8 @@ Records             rec_boot, rec_torn, rec_full, rec_lock, rec_power_loss, rec_
                     rec_full_newest, rec_trim_cut
 Temperature trim    trim_reads, trim_boot_extreme, trim_first_sample, trim_clamp,
                     trim_nominal_write, trim_toggle, trim_blank_part, trim_hysteresis,
-                    trim_during_ops, host_code_change
+                    trim_during_ops, host_code_change, trim_store_refused,
+                    trim_area_fail, trim_band_edge
 Registers           regs_map, regs_pslverr, regs_irq, regs_first_cycle
 Resets              host_first_cycle, host_reset_short, reset_ahb_miss,
                     reset_ahb_burst, reset_ahb_held, reset_apb, reset_pe_prog,
@@ -184,7 +185,14 @@ test mode with trims active, and a band change from a sensor sample. The
 write edge is taken from the APB pins, and the band edge is the end of the
 third cycle after the sample. Every word is compared with the reference
 model, and the strobe checker allows the old code only for a read whose
-address phase ended on the edge of the change.
+address phase ended on the edge of the change. The data phase of every miss
+must also stay within RD_WAIT + 3 cycles plus the extra wait of section 4.2 of
+the interface specification. The test reads RD_WAIT and SETTLE_MIN from the
+registers and forms the settle span E from them and the settle time of the
+macro model (88 cycles at 200 ns). An address phase up to the change edge
+allows no extra wait, the one in the cycle after the edge meets the
+change-pending flag and allows E + 3, and a later one allows E + 2. The
+longest extra wait is reported as a measurement.
 
 rec_full_newest fills the log sector 264 and plants one flipped cell, or a
 reset tear, in each copy of its newest record, then boots, relocates a sector
@@ -289,6 +297,26 @@ trim_hysteresis     At each of the seven bounds: a sample at the hysteresis limi
 trim_during_ops     A band change during a program, an erase, a margin scan, a relocation
                     copy and a compaction. The strobes of each keep the codes of its start
                     (the golden pass of the scan at the nominal code of its start).
+trim_store_refused  With the boot held for its first sample and both tables in use, a store
+                    and a record write start of each bank get PSLVERR, leave REC_STATUS as
+                    it was and make no pulse. After the boot a store of each bank is
+                    refused while its own store runs, and a store of bank 0 while a
+                    record write runs. The accepted stores commit with the trim area word,
+                    the slot-0 record and REC_STATE of the reference model, and a boot
+                    loads the stored tables.
+trim_area_fail      A cell of the first line of trim copy 0 in sector 265 is stuck erased,
+                    so the program of that line in a store runs out of pulses. The store
+                    ends with DONE and ERROR, RECORD_ERROR and REC_STATE.REC_ERROR, sector
+                    264 stays active and the rest of the new trim area and slot 0 stay
+                    blank. User program and erase starts get PSLVERR and make no pulse,
+                    host reads are served, and a record write still commits into sector
+                    264 with the flag kept. After a reset the bank boots from sector 264
+                    with its old table and takes a program again.
+trim_band_edge      A band change whose edge lies 7 cycles before to 6 cycles after the
+                    write edge of a PE_CTRL start, for 14 programs and 14 erases. Every
+                    strobe of a command must use one band's codes (blank check and
+                    program verify, or erase verify), and the band must follow the rule
+                    given below the table.
 rec_compact         Three compactions between sectors 264 and 265 with a boot after each,
                     one with no table in use, a boot rewrite of a full log that compacts
                     with the chosen number plus two, one that is refused with the record
@@ -304,6 +332,16 @@ as section 10.5 of the interface specification gives for a record write, and
 requires the same outcome on the next boot. A cut in the erase, in the trim
 area write or in copy 0 must leave the old sector active with every slot of its
 log intact.
+
+Section 15.5 of the interface specification gives a register command the
+codes of the cycle before the engine accepts it, but no cycle of that
+acceptance is seen at the ports. trim_band_edge therefore bounds it. Let W be
+the first access cycle of the PE_CTRL write and B that of the first PE_STATUS
+read, started right after it, that shows ENGINE_BUSY. The acceptance lies in a
+cycle from W to B. A band edge at the end of cycle e gives new codes from cycle
+e + 2, so a command must take the new codes when e is at most W - 3 and the
+old ones when e is at least B - 2. Between these limits either band passes, and
+the test notes which one was seen.
 
 The refresh tests predict each refresh with the reference model, which resolves
 the logical sector from a manual start or a queued physical sector, applies the
@@ -637,6 +675,9 @@ band changes under host reads at the dwell limit            trim_toggle         
 store on a blank part and boot with the stored table        trim_blank_part                       test:trim_blank_part
 hysteresis at every bound, stale sensor, absent sensor      trim_hysteresis                       test:trim_hysteresis
 band change during each kind of long operation              trim_during_ops                       test:trim_during_ops
+store refused while the bank loads and while it is busy     trim_store_refused                    test:trim_store_refused
+store ending in a failed trim line                          trim_area_fail                        test:trim_area_fail
+band change on each edge around a register command start    trim_band_edge                        test:trim_band_edge
 compaction, power loss at each of its phases                rec_compact                           test:rec_compact
 counter read answered in a cycle with a strobe of its bank  disturb_counts                        cbr_refresh_plan_cov.c_count_read_strobe
 full refresh queue, take, head dropped below the threshold  disturb_queue, disturb_threshold,     cbr_refresh_plan_cov.c_queue_full,
@@ -946,6 +987,12 @@ trimmed check. They all pass on the merged design at their listed seeds. The
 code-keeping checks of trim_during_ops found that the program and erase
 engine took the live codes at every command of a relocation or a compaction,
 which was fixed in the bank.
+
+The wait check of host_code_change and the old-code rule of trim_band_edge
+were each run once in a copy with a tighter limit in the build folder. With
+the bounds of section 4.2 cut by 3 cycles, host_code_change failed on the
+misses at offsets 1 and 2, and with old codes required from the write edge
+on, trim_band_edge failed at offset 0 for both the program and the erase.
 
 The jtag unit bench with its stalled TCK reset case passes in the simulator of
 record at seeds 1 to 6. With the fix of T-7 taken out of a copy of the tree,
