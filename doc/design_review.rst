@@ -486,7 +486,10 @@ rule it adopts.
      - medium
      - A held sector is skipped only until its first scan request. A scan
        aborted by a relocation or refresh swap waits for the release and is
-       retried as a counted retry. A candidate is skipped.
+       retried as a counted retry. A candidate is skipped. The patrol sees a
+       hold one cycle past the release, so the candidate that a refresh
+       ending UNCORRECTABLE makes is skipped rather than scanned on its
+       spare, and the aborted scan is counted within a bound of the release.
      - refresh_meets, patrol_relocate, register unit bench, patrol checker
    * - R-3
      - Reads of five or more main sectors of a bank in turn at the shortest

@@ -1279,7 +1279,13 @@ lasts. This applies to every case in which a hold meets a requested sector:
 - A scan of the sector that the swap of a relocation or a refresh aborts ends
   ABORTED and is a counted retry (section 14.2), for relocation and refresh
   alike. The retry is requested under the rules above once the hold has
-  ended, and it scans the sector through its new mapping.
+  ended, and it scans the sector at its physical place after the swap.
+
+For the patrol a hold ends one cycle after the engine releases the sector, so
+no scan of the sector is requested in the cycle of the release. A refresh
+that ends UNCORRECTABLE makes its sector the repair candidate of its bank in
+the cycle after the release, and the retry of that sector is skipped rather
+than run on the spare that the refresh left it on.
 
 While the patrol waits, the candidate check goes on, so a sector that has
 become the repair candidate of its bank before the hold ends is skipped. A
@@ -1288,6 +1294,16 @@ candidate of its bank. Scans of the other bank go on during the wait. The
 retry count of the bank is kept from the end of the aborted scan until the
 cursor moves, and PATROL_STATUS.RETRY shows it while PATROL_STATUS.BANK names
 that bank.
+
+A read that the aborted scan has presented to the bank is taken and drained
+before the scan ends (section 8.4), and the repair engine goes ahead of it, so
+the aborted scan can end after the release. On a bank with no host read,
+program or erase meanwhile, and with a margin code that settles, the aborted
+scan ends and its retry is counted no later than E + V(R + 1) + R + 8 cycles
+after the release. E, R and V are as in section 4.2, with V the vote count of
+the aborted scan. With START_NOW set and the bank ready, the retry is
+requested at most 2 cycles after the later of the end of the aborted scan and
+the release, when nothing else holds it back.
 
 Three cases of the wait have outcomes of their own:
 
