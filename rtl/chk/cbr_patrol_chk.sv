@@ -64,6 +64,8 @@ module cbr_patrol_chk
   logic [NUM_BANKS-1:0][LSECT_W-1:0] cand_lsect_q;
   logic [NUM_BANKS-1:0]              repair_hold_q;
   logic [  LSECT_W-1:0]              repair_hold_lsect_q;
+  logic [NUM_BANKS-1:0]              repair_hold_qq;
+  logic [  LSECT_W-1:0]              repair_hold_lsect_qq;
   logic [NUM_BANKS-1:0]              bank_ready_q;
   logic                              enable_q;
   logic                              start_now_q;
@@ -73,17 +75,19 @@ module cbr_patrol_chk
   logic [   IDLE_W-1:0]              threshold_qq;
 
   always_ff @(posedge clk) begin
-    cand_valid_q        <= cand_valid;
-    cand_lsect_q        <= cand_lsect;
-    repair_hold_q       <= repair_hold;
-    repair_hold_lsect_q <= repair_hold_lsect;
-    bank_ready_q        <= bank_ready;
-    enable_q            <= enable;
-    start_now_q         <= start_now;
-    user_busy_q         <= user_busy;
-    outstanding_q       <= req_valid || running;
-    threshold_q         <= idle_threshold;
-    threshold_qq        <= threshold_q;
+    cand_valid_q         <= cand_valid;
+    cand_lsect_q         <= cand_lsect;
+    repair_hold_q        <= repair_hold;
+    repair_hold_lsect_q  <= repair_hold_lsect;
+    repair_hold_qq       <= repair_hold_q;
+    repair_hold_lsect_qq <= repair_hold_lsect_q;
+    bank_ready_q         <= bank_ready;
+    enable_q             <= enable;
+    start_now_q          <= start_now;
+    user_busy_q          <= user_busy;
+    outstanding_q        <= req_valid || running;
+    threshold_q          <= idle_threshold;
+    threshold_qq         <= threshold_q;
   end
 
   // Cycles since the last host access strobe of each bank, counted apart
@@ -175,11 +179,29 @@ module cbr_patrol_chk
   ) && request_rise && !start_now_q |-> quiet_q[req_bank] >= threshold_qq)
   else $error("patrol request before the idle threshold of bank %0d", req_bank);
 
+  // The patrol sees a hold one cycle past its release, so a request rises
+  // at the earliest two cycles after the last held cycle.
+  logic request_held;
+  logic request_candidate;
+
+  assign request_held = (repair_hold_q[req_bank] && repair_hold_lsect_q == req_lsect) ||
+                        (repair_hold_qq[req_bank] && repair_hold_lsect_qq == req_lsect);
+  assign request_candidate = cand_valid[req_bank] && cand_lsect[req_bank] == req_lsect;
+
   a_no_skipped_request :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && request_rise |->
-                   !(cand_valid_q[req_bank] && cand_lsect_q[req_bank] == req_lsect) &&
-                   !(repair_hold_q[req_bank] && repair_hold_lsect_q == req_lsect))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && $past(
+      rst_n_q
+  ) && request_rise |-> !(cand_valid_q[req_bank] && cand_lsect_q[req_bank] == req_lsect) &&
+      !request_held)
   else $error("patrol request of a candidate or a held sector");
+
+  // A refresh that ends UNCORRECTABLE makes its sector the candidate in the
+  // cycle after the release, and no scan may start on it then.
+  a_candidate_at_release :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && $past(
+      rst_n_q
+  ) && request_rise && request_candidate |-> !request_held)
+  else $error("patrol request of a sector that became the candidate as its hold ended");
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_cursor
     a_cursor_range :
@@ -211,7 +233,8 @@ module cbr_patrol_chk
     assign seen[bank] = seen_q[bank] && !moved[bank];
     assign own_outstanding[bank] = (req_valid || running) && req_bank == BANK_W'(bank);
     assign cand_match[bank] = cand_valid[bank] && cand_lsect[bank] == cursor[bank];
-    assign held_match[bank] = repair_hold[bank] && repair_hold_lsect == cursor[bank];
+    assign held_match[bank] = (repair_hold[bank] && repair_hold_lsect == cursor[bank]) ||
+                              (repair_hold_q[bank] && repair_hold_lsect_q == cursor[bank]);
     assign resting[bank] = rst_n_q && enable && !bank_done[bank] && !own_outstanding[bank];
 
     always_ff @(posedge clk) begin

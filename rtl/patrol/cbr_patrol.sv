@@ -261,12 +261,29 @@ module cbr_patrol
   assign retry_count_cur = start_pending ? '0 : end_take ? retry_count_alt : retry_count;
   assign requested_cur = start_pending ? '0 : end_take ? requested_alt : requested;
 
+  // The patrol takes a hold to last one cycle past the release. A refresh
+  // that ends UNCORRECTABLE makes its sector the candidate only in the cycle
+  // after the engine lets go, and a retry requested in between would scan it.
+  logic [NUM_BANKS-1:0] hold_last;
+  logic [  LSECT_W-1:0] hold_last_lsect;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_last       <= '0;
+      hold_last_lsect <= '0;
+    end else begin
+      hold_last       <= repair_hold;
+      hold_last_lsect <= repair_hold_lsect;
+    end
+  end
+
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     assign range_empty[bank] = round_first_cur[bank] > round_last_cur[bank];
     assign new_range_empty[bank] = range_first[bank] > range_last[bank];
 
     assign cand_match[bank] = cand_valid[bank] && cand_lsect[bank] == cursor_cur[bank];
-    assign held_match[bank] = repair_hold[bank] && repair_hold_lsect == cursor_cur[bank];
+    assign held_match[bank] = (repair_hold[bank] && repair_hold_lsect == cursor_cur[bank]) ||
+                              (hold_last[bank] && hold_last_lsect == cursor_cur[bank]);
 
     // A hold skips the sector only until its first request. After that the
     // request waits for the release, so an aborted scan is retried however
