@@ -384,10 +384,15 @@ refresh_meets       A refresh of the candidate's sector ends DROPPED with the ca
                     leave neither its source nor its freed spare queued. The patrol passes
                     over a sector under refresh, and a patrol scan of a mapped sector
                     aborted by the swap of its refresh counts one retry and scans the new
-                    spare. A register scan start of the sector is refused during the
-                    refresh, while a scan of the other bank runs. A user program and a user
-                    erase issued during a refresh end after it and pulse the final place of
-                    the sector.
+                    spare. A patrol scan of a sector on its main sector, aborted by the
+                    first swap of its refresh, must show as one counted retry that is
+                    running within E + V(R + 1) + R + 10 cycles of the refresh end seen in
+                    REFRESH_STATUS. When the copy back of such a refresh ends UNCORRECTABLE,
+                    the patrol must skip the new candidate within the same bound, with no
+                    scan of its spare. A register scan start of the sector is refused during
+                    the refresh, while a scan of the other bank runs. A user program and a
+                    user erase issued during a refresh end after it and pulse the final
+                    place of the sector.
 refresh_compact     Refreshes of a sector with eight written lines, which keep a refresh
                     short, and of two sectors on mapped spares fill the log of bank 0 from
                     one record until it compacts, three times in all. A system reset in the

@@ -274,6 +274,14 @@ package cbr_ref_patrol_pkg;
       if (!passed[bank] && cursor[bank] == outcome.lsect) requested[bank] = 1'b1;
     endfunction
 
+    // End of a hold. A refresh that ends UNCORRECTABLE makes the sector the
+    // candidate by the cycle in which the patrol sees the release, so the
+    // candidate is in place before the hold goes.
+    function void hold_ended(input int bank, input int sector, input bit candidate);
+      if (candidate) make_candidate(bank, sector);
+      held[bank][sector] = 1'b0;
+    endfunction
+
     function void make_candidate(input int bank, input int sector);
       candidate_valid[bank]  = 1'b1;
       candidate_sector[bank] = sector;

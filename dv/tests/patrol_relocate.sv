@@ -10,7 +10,6 @@ module cbr_test;
   localparam int SECOND = 141;
   localparam int THIRD = 142;
   localparam int INTO_SCAN = 5000;
-  localparam int DRAIN_CYCLES = 2000;
   localparam int SKIP_CYCLES = 100;
 
   task automatic start_repair(input int sector, input string tag);
@@ -59,6 +58,7 @@ module cbr_test;
     logic           [31:0] value;
     int                    spare;
     int                    first_new;
+    int                    drain_bound;
     longint unsigned       start;
     bit                    record_written;
 
@@ -108,14 +108,17 @@ module cbr_test;
     cbr_tb.check(rescan_cycle == 0 || rescan_cycle > busy_cycle, $sformatf(
                  "retry reads the spare from cycle %0d, after the relocation busy at cycle %0d",
                  rescan_cycle, busy_cycle));
-    patrol.held[BANK][FIRST] = 1'b0;
+    patrol.hold_ended(BANK, FIRST, 1'b0);
 
-    // The aborted scan drains its reads before it ends, after the swap
+    // The aborted scan drains its reads after the swap, and its retry is
+    // counted within E + V(R + 1) + R + 8 cycles of the release
+    drain_bound = settle_span() + patrol.votes * (cbr_tb.ref_model.rd_wait + 1)
+                  + cbr_tb.ref_model.rd_wait + 8;
     start = cbr_tb.cycle;
     do begin
-      cbr_tb.wait_cycles(32);
+      cbr_tb.wait_cycles(8);
       read_patrol(status, "after the swap");
-    end while (status.retry == 0 && cbr_tb.cycle - start < DRAIN_CYCLES);
+    end while (status.retry == 0 && cbr_tb.cycle - start < drain_bound);
     cbr_tb.check(status.scanning && status.bank == BANK && status.sect == FIRST,
                  "patrol still on the relocated sector after the swap");
     cbr_tb.check_eq(status.retry, patrol.retry_count[BANK], "scan ended by the swap counts as a retry");

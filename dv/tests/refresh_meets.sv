@@ -34,6 +34,10 @@ module cbr_test;
   localparam int DRIFT_LINE = 40;
   localparam int CI_LINES = 96;
   localparam int CI_HOLD_LINES = 256;
+  // settle span E of the macro's 200 ns settle, and the votes of a scan
+  // started with PATROL_CTRL.VOTES = 2
+  localparam int SETTLE_SPAN = 88;
+  localparam int ABORTED_VOTES = 5;
 
   // ---------------------------------------------------------------------------
   // Refresh plan and log views
@@ -204,7 +208,7 @@ module cbr_test;
   // and the repair engine is ahead of the margin BIST, so that end may come
   // after the refresh. Returns the largest retry count seen.
   task automatic watch_held_retry(input int lsect, output int most, output logic [31:0] result,
-                                  input string tag);
+                                  output longint unsigned end_seen, input string tag);
     logic [31:0]     value;
     logic [31:0]     scan_before;
     logic [31:0]     scan_now;
@@ -219,6 +223,7 @@ module cbr_test;
     do begin
       cbr_tb.wait_cycles(64);
       cbr_tb.trim_read(REFRESH_STATUS_OFFSET, result, tag);
+      end_seen = cbr_tb.cycle;
       read_patrol(value, tag);
       cbr_tb.trim_read(BIST_STATUS_OFFSET, scan_now, tag);
       retry = cbr_tb.rf_field(value, PATROL_STATUS_RETRY_MASK, PATROL_STATUS_RETRY_LSB);
@@ -248,6 +253,17 @@ module cbr_test;
       scanning    = value[PATROL_STATUS_SCANNING_LSB];
       scan_before = scan_now;
     end while (!result[REFRESH_STATUS_DONE_LSB] && cbr_tb.cycle - start < REFRESH_TIMEOUT);
+  endtask
+
+  // PATROL_STATUS once the aborted scan has had its time to end and its retry
+  // to be requested, counted from a cycle at or after the release
+  task automatic read_after_release(input longint unsigned end_seen, output logic [31:0] value,
+                                    input string tag);
+    longint unsigned bound;
+    bound = SETTLE_SPAN + ABORTED_VOTES * (cbr_tb.ref_model.rd_wait + 1) + cbr_tb.ref_model.rd_wait
+            + 8 + 2;
+    while (cbr_tb.cycle < end_seen + bound) cbr_tb.wait_cycles(1);
+    read_patrol(value, tag);
   endtask
 
   // Polls PATROL_STATUS until the patrol has gone inactive, after an empty
@@ -291,6 +307,7 @@ module cbr_test;
     bit                 user_done;
     bit                 retry_seen;
     longint unsigned    start;
+    longint unsigned    end_seen;
     logic  [CODE_W-1:0] target;
     logic  [CODE_W-1:0] cells;
     int                 found;
@@ -579,7 +596,12 @@ module cbr_test;
     cbr_tb.check_eq(plan.place, cbr_tb.RF_MAIN, "plan: held retry sector on its main sector");
     cbr_tb.trim_write(PATROL_CTRL_OFFSET, PATROL_CTRL_ENABLE_MASK | PATROL_CTRL_START_NOW_MASK | PATROL_RETRIES,
                       1'b0, "held retry, votes back to one");
-    watch_held_retry(WAIT_SECTOR, most, result, "held retry");
+    watch_held_retry(WAIT_SECTOR, most, result, end_seen, "held retry");
+    read_after_release(end_seen, value, "held retry");
+    cbr_tb.check(value[PATROL_STATUS_SCANNING_LSB] && patrol_sector(value) == WAIT_SECTOR
+                 && cbr_tb.rf_field(value, PATROL_STATUS_RETRY_MASK, PATROL_STATUS_RETRY_LSB) == 1,
+                 $sformatf("held retry: the counted retry runs soon after the release (PATROL_STATUS %h)",
+                           value));
     finish_planned(BANK, WAIT_SECTOR, plan, "held retry");
     retry_seen = 1'b0;
     start      = cbr_tb.cycle;
@@ -632,7 +654,12 @@ module cbr_test;
     cbr_tb.check_eq(plan.place, cbr_tb.RF_MAIN, "plan: candidate retry sector on its main sector");
     cbr_tb.trim_write(PATROL_CTRL_OFFSET, PATROL_CTRL_ENABLE_MASK | PATROL_CTRL_START_NOW_MASK | PATROL_RETRIES,
                       1'b0, "candidate retry, votes back to one");
-    watch_held_retry(CAND_SECTOR, most, result, "candidate retry");
+    watch_held_retry(CAND_SECTOR, most, result, end_seen, "candidate retry");
+    read_after_release(end_seen, value, "candidate retry");
+    cbr_tb.check(value[PATROL_STATUS_SCANNING_LSB] && patrol_sector(value) == CAND_NEXT
+                 && cbr_tb.rf_field(value, PATROL_STATUS_RETRY_MASK, PATROL_STATUS_RETRY_LSB) == 0,
+                 $sformatf("candidate retry: the candidate is skipped soon after the release (PATROL_STATUS %h)",
+                           value));
     set_range(BANK, 1, 0);
     cbr_tb.check_eq(cbr_tb.rf_status(result), REFRESH_STATUS_STATUS_UNCORRECTABLE,
                     "candidate retry: refresh ends UNCORRECTABLE in the copy back");
