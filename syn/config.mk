@@ -50,6 +50,11 @@ export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib \
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
+# The macros have fixed places. Left to the macro placer, the two register
+# files ended side by side in the bottom left corner, where the router could
+# not close the spacing around the pins of the inner one.
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
+
 # -----------------------------------------------------------------------------
 # Timing repair
 # -----------------------------------------------------------------------------
