@@ -501,49 +501,79 @@ bank that window holds one value and the check is exact.
 The following table gives the read-disturb tests. They run at RD_WAIT 1 with
 a macro access time of 1 ns unless stated otherwise.
 
-==================  ==========================================================================
-Test                Checks
-==================  ==========================================================================
-disturb_counts      Counts of host misses over six sectors of bank 0 and four of bank 1,
-                    a mapped spare among them, with counter reads in the same cycles, and
-                    of INCR4, INCR8 and WRAP4 bursts. A margin scan with one and with five
-                    votes, raw test reads with five votes of a main sector, a spare and an
-                    information sector, an erase that ends OK under traffic on both banks
-                    and a relocation copy. One step runs at the reset RD_WAIT. Every
-                    counter of both banks is compared at the end.
-disturb_queue       With a threshold of 8, four crossings fill the queue of bank 0 in
-                    order, and a fifth crossing and its retry are not queued. The fifth
-                    sector is queued at its next read after an erase removed an entry. A
-                    relocation removes the entry of its source, the spare is queued at
-                    its next host read, and a manual refresh removes its sector and the
-                    borrowed spare. Erases then empty the queue of bank 0, and with
-                    AUTO_REFRESH set the head of bank 1 is refreshed, after which no
-                    further refresh may be issued. DISTURB_QUEUE, every entry and the
-                    touched counters with their pending flags are compared after each
-                    step.
-disturb_thrash      Host misses of six sectors of bank 0 in turn with a register scan of a
-                    seventh, counter reads throughout with the bound of 16 cycles, a
-                    threshold that alternates so that the queue fills and crossings are
-                    refused, and a full queue that must drop within 65 cycles. Every
-                    counter and the queue are compared at the end.
-disturb_threshold   Threshold 0 queues nothing and keeps existing entries. A lowered
-                    threshold queues only at the next read. A raised threshold drops a
-                    head below it within 16 cycles and two heads within 32, with
-                    AUTO_REFRESH clear and again with it set while a relocation of the
-                    other bank holds the engine, and no refresh follows. The second
-                    threshold is 100,000, above the reads that the relocation copy
-                    leaves on its spare. A threshold one
-                    above the count of a scanned sector queues it at its next read.
-disturb_reset       Counts, queues, the threshold and AUTO_REFRESH after a quiet reset
-                    and after a reset in random host traffic with counter reads beside
-                    it. A counter read and a host read in the first cycle after a reset:
-                    the count reads 0, the host read strobes only with ``bank_ready``
-                    high and counts 1.
-disturb_regs        Reset values, refused writes of the read-only registers, unmapped
-                    words next to the block, field widths and byte strobes, a DISTURB_SEL
-                    write cancelled by a second one before VALID, ids 264 to 511 reading
-                    0, and one counter read and one refused write over the bridge.
-==================  ==========================================================================
+====================  ==========================================================================
+Test                  Checks
+====================  ==========================================================================
+disturb_counts        Counts of host misses over six sectors of bank 0 and four of bank 1,
+                      a mapped spare among them, with counter reads in the same cycles, and
+                      of INCR4, INCR8 and WRAP4 bursts. A margin scan with one and with five
+                      votes, raw test reads with five votes of a main sector, a spare and an
+                      information sector, an erase that ends OK under traffic on both banks
+                      and a relocation copy. One step runs at the reset RD_WAIT. Every
+                      counter of both banks is compared at the end.
+disturb_queue         With a threshold of 8, four crossings fill the queue of bank 0 in
+                      order, and a fifth crossing and its retry are not queued. The fifth
+                      sector is queued at its next read after an erase removed an entry. A
+                      relocation removes the entry of its source, the spare is queued at
+                      its next host read, and a manual refresh removes its sector and the
+                      borrowed spare. Erases then empty the queue of bank 0, and with
+                      AUTO_REFRESH set the head of bank 1 is refreshed, after which no
+                      further refresh may be issued. DISTURB_QUEUE, every entry and the
+                      touched counters with their pending flags are compared after each
+                      step.
+disturb_thrash        Host misses of six sectors of bank 0 in turn with a register scan of a
+                      seventh, counter reads throughout with the bound of 16 cycles, a
+                      threshold that alternates so that the queue fills and crossings are
+                      refused, and a full queue that must drop within 65 cycles. Every
+                      counter and the queue are compared at the end.
+disturb_thrash_reads  Host misses of seven main sectors in turn on each bank, in streams on
+                      bank 0, on bank 1 and on both banks beat by beat, with a register scan
+                      of the streamed bank aborted before its golden pass ends, so that
+                      strobes come 2 cycles apart. RD_WAIT is 1 for odd seeds and 0 for
+                      even ones. Counter reads run throughout, over APB at each of the
+                      four phases of the host strobes and over the bridge, of thrashed
+                      sectors, a sector that shares a counter row with one, sectors read
+                      only at the start, the scanned sector, a spare and id 300. A bridge
+                      read is timed by APB reads of DISTURB_SEL every third cycle and
+                      fails when two of them that show the new selection with VALID clear
+                      lie 16 or more cycles apart. The queue of bank 0 fills with refused
+                      crossings and stays full for 24 counter reads. A raised threshold
+                      must then empty both queues with no entry count shown for more than
+                      17 cycles, with a counter read of an unqueued sector among the drops
+                      in every other round. The threshold is lowered only while no scan
+                      runs, because the scanned sector lies above it and the interface
+                      specification does not say which threshold a read strobed in the
+                      cycles of the write meets. Every counter and the queue are compared
+                      at the end.
+disturb_threshold     Threshold 0 queues nothing and keeps existing entries. A lowered
+                      threshold queues only at the next read. A raised threshold drops a
+                      head below it within 16 cycles and two heads within 32, with
+                      AUTO_REFRESH clear and again with it set while a relocation of the
+                      other bank holds the engine, and no refresh follows. The second
+                      threshold is 100,000, above the reads that the relocation copy
+                      leaves on its spare. A threshold one
+                      above the count of a scanned sector queues it at its next read.
+disturb_reset         Counts, queues, the threshold and AUTO_REFRESH after a quiet reset
+                      and after a reset in random host traffic with counter reads beside
+                      it. A counter read and a host read in the first cycle after a reset:
+                      the count reads 0, the host read strobes only with ``bank_ready``
+                      high and counts 1.
+disturb_regs          Reset values, refused writes of the read-only registers, unmapped
+                      words next to the block, field widths and byte strobes, a DISTURB_SEL
+                      write cancelled by a second one before VALID, ids 264 to 511 reading
+                      0, and one counter read and one refused write over the bridge.
+====================  ==========================================================================
+
+Host misses strobe a bank at most every RD_WAIT + 3 cycles, 4 at the
+shortest, and every other client reads at most one main sector at a time.
+The top-level tests therefore strobe a bank every 2 cycles only with the
+sector of a scan between host misses, and cannot make every such strobe a
+different main sector. The counter read and head check bound under that
+traffic rests on the disturb unit bench in its thrash mode, the disturb
+checker and the disturb proof. disturb_thrash_reads measures the longest
+answers at the top level, and it also passes on the design before the
+counter register file, whose one-port counter RAM missed the bound only
+under that traffic.
 
 Two refresh endings need a fault outside the array. A record write is made to
 fail by a full log and a stuck cell of sector 265, so the compaction erase
