@@ -16,6 +16,11 @@ const
   HOST_SECTORS:  1;
   USER_ERASE:    0;
 
+  -- The first repair and the first user command take these sectors, or any
+  -- sector at NLS. run.sh splits a large budget into one run per choice.
+  FIRST_REPAIR:  2;
+  FIRST_USER:    2;
+
   -- Protocol switches. The values below are the rules the model signs off;
   -- run.sh flips each one to show that the checks catch its absence.
   HOLD_AT_GRANT:          1;
@@ -271,6 +276,112 @@ begin
   undefine next_slot;
 end;
 
+-- -----------------------------------------------------------------------------
+-- Dead state
+-- -----------------------------------------------------------------------------
+
+-- Cells of a sector that no table, command or CAM entry names, and the table
+-- of a slot that can no longer get two votes, are undefined so that states
+-- which differ only there merge. A read of an undefined value stops the run,
+-- so a sector dropped too early shows up as an error, not as a lost state.
+function maps_home(t: table_t; lsect: lsect_t): boolean;
+begin
+  for s: spare_t do
+    if t[s].state = MAPPED & t[s].lsect = lsect then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
+function maps_spare(t: table_t; spare: spare_t): boolean;
+begin
+  return t[spare].state = MAPPED;
+end;
+
+function cam_home(c: cam_t; lsect: lsect_t): boolean;
+begin
+  for s: spare_t do
+    if c[s].valid & c[s].lsect = lsect then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
+function table_names(t: table_t; p: psect_t): boolean;
+begin
+  if p < NLS then
+    return maps_home(t, p);
+  end;
+  return maps_spare(t, p - NLS);
+end;
+
+function sector_used(p: psect_t): boolean;
+begin
+  if p < NLS then
+    if cam_home(cam, p) | cam_home(shadow, p) then
+      return true;
+    end;
+  elsif cam[p - NLS].valid | shadow[p - NLS].valid then
+    return true;
+  end;
+
+  if table_names(durable, p) | table_names(table, p) then
+    return true;
+  end;
+  if pending_valid & table_names(pending, p) then
+    return true;
+  end;
+  if previous_valid & table_names(previous, p) then
+    return true;
+  end;
+  if !isundefined(write_table[0].state) & table_names(write_table, p) then
+    return true;
+  end;
+
+  if repair != RP_IDLE & repair != RP_ALLOC & repair != RP_ERASE
+     & !isundefined(repair_spare) & NLS + repair_spare = p then
+    return true;
+  end;
+  if !isundefined(repair_table[0].state) & table_names(repair_table, p) then
+    return true;
+  end;
+  if user != US_IDLE & !isundefined(user_psect) & user_psect = p then
+    return true;
+  end;
+  return false;
+end;
+
+function live_copies(k: slot_t): 0..3;
+var count: 0..3;
+begin
+  count := 0;
+  for c: copy_t do
+    if copies[k][c] = PARTIAL | copies[k][c] = GOOD then
+      count := count + 1;
+    end;
+  end;
+  return count;
+end;
+
+procedure forget_dead_state();
+begin
+  for p: psect_t do
+    if !sector_used(p) then
+      for l: line_t do
+        undefine flash[p][l];
+      end;
+    end;
+  end;
+
+  for k: slot_t do
+    if (store != ST_PULSE | next_slot != k) & live_copies(k) < 2 then
+      undefine slot_table[k];
+    end;
+  end;
+end;
+
 procedure finish_write_error();
 begin
   if write_boot then
@@ -298,6 +409,7 @@ begin
   undefine write_copy;
   undefine write_boot;
   undefine write_pulsed;
+  forget_dead_state();
 end;
 
 procedure abandon_slot();
@@ -306,6 +418,7 @@ begin
   undefine write_copy;
   store      := ST_WRITE;
   engine     := PE_FREE;
+  forget_dead_state();
 end;
 
 procedure end_repair();
@@ -370,6 +483,8 @@ begin
   undefine host_line;
   undefine host_data;
   undefine host_kill;
+
+  forget_dead_state();
 end;
 
 -- =============================================================================
@@ -413,6 +528,8 @@ begin
   undefine host_line;
   undefine host_data;
   undefine host_kill;
+
+  forget_dead_state();
 end;
 
 -- =============================================================================
@@ -524,6 +641,8 @@ begin
   else
     store := ST_SHADOW;
   end;
+
+  forget_dead_state();
 end;
 
 -- =============================================================================
@@ -598,6 +717,7 @@ begin
       undefine write_copy;
       undefine write_boot;
       undefine write_pulsed;
+      forget_dead_state();
     else
       write_copy := write_copy + 1;
       store      := ST_CHECK;
@@ -656,6 +776,8 @@ begin
   if repair = RP_WAIT & RELEASE_AT_SWAP = 1 then
     end_repair();
   end;
+
+  forget_dead_state();
 end;
 
 -- =============================================================================
@@ -665,6 +787,7 @@ end;
 ruleset s: lsect_t do
 rule "repair candidate"
   ready & !read_only & repair = RP_IDLE & repairs_left > 0 & store = ST_IDLE
+  & (repairs_left < REPAIRS | FIRST_REPAIR = NLS | s = FIRST_REPAIR)
 ==>
 begin
   repairs_left := repairs_left - 1;
@@ -691,6 +814,7 @@ begin
   else
     -- no spare free: repair fails, mapping unchanged
     end_repair();
+    forget_dead_state();
   end;
 end;
 
@@ -706,6 +830,7 @@ begin
     undefine repair_table[repair_spare].lsect;
     undefine repair_spare;
     repair := RP_ALLOC;
+    forget_dead_state();
   else
     for l: line_t do
       flash[NLS + repair_spare][l].value  := 0;
@@ -729,6 +854,7 @@ begin
   cells := flash[lookup(repair_lsect)][repair_line];
   if pick = 2 then
     end_repair();
+    forget_dead_state();
   else
     repair_data := sense(cells, pick);
     repair      := RP_PROG;
@@ -754,6 +880,7 @@ begin
     undefine repair_line;
     undefine repair_data;
     repair := RP_ALLOC;
+    forget_dead_state();
   else
     flash[NLS + repair_spare][repair_line].value := repair_data;
     undefine repair_data;
@@ -795,6 +922,7 @@ rule "repair release at commit"
 ==>
 begin
   end_repair();
+  forget_dead_state();
 end;
 
 -- =============================================================================
@@ -810,6 +938,7 @@ ruleset s: lsect_t; l: line_t; d: data_t do
 rule "user program command"
   user = US_IDLE & user_left > 0 & ready & !read_only & d > 0
   & (HOLD_AT_GRANT = 1 | !relocating(s))
+  & (user_left < USER_CMDS | FIRST_USER = NLS | s = FIRST_USER)
 ==>
 begin
   user_left  := user_left - 1;
@@ -828,6 +957,7 @@ ruleset s: lsect_t do
 rule "user erase command"
   USER_ERASE = 1 & user = US_IDLE & user_left > 0 & ready & !read_only
   & (HOLD_AT_GRANT = 1 | !relocating(s))
+  & (user_left < USER_CMDS | FIRST_USER = NLS | s = FIRST_USER)
 ==>
 begin
   user_left  := user_left - 1;
@@ -868,6 +998,7 @@ begin
   undefine user_line;
   undefine user_data;
   undefine user_psect;
+  forget_dead_state();
 end;
 
 ruleset pick: outcome_t do
@@ -896,6 +1027,7 @@ begin
       undefine user_line;
       undefine user_data;
       undefine user_psect;
+      forget_dead_state();
     end;
   end;
 end;
@@ -919,6 +1051,7 @@ begin
     undefine user_line;
     undefine user_data;
     undefine user_psect;
+    forget_dead_state();
   else
     flash[user_psect][user_line].moving := true;
     flash[user_psect][user_line].target := user_data;
@@ -949,6 +1082,7 @@ begin
     undefine user_op;
     undefine user_lsect;
     undefine user_psect;
+    forget_dead_state();
   end;
 end;
 end;

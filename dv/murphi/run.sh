@@ -53,9 +53,19 @@ check_caught() {
   fi
 }
 
-# Signed-off rules at two cut-down budgets
-check_pass repair_two_repairs ""
-check_pass repair_two_user_cmds "$(set_const REPAIRS 1); $(set_const USER_CMDS 2)"
+# Signed-off rules at two cut-down budgets, split on the sector of the first
+# repair and of the first user command. A trace makes each choice at most
+# once, so the runs together reach every state of the whole budget.
+for repair in 0 1; do
+  for user in 0 1; do
+    check_pass "repair_two_repairs_repair${repair}_user${user}" \
+      "$(set_const FIRST_REPAIR "$repair"); $(set_const FIRST_USER "$user")"
+  done
+done
+for repair in 0 1; do
+  check_pass "repair_two_user_cmds_repair${repair}" \
+    "$(set_const REPAIRS 1); $(set_const USER_CMDS 2); $(set_const FIRST_REPAIR "$repair")"
+done
 
 # Each rule is needed
 small="$(set_const REPAIRS 1); $(set_const USER_CMDS 1)"
