@@ -767,8 +767,11 @@ the same one on every later boot, and that nothing deadlocks.
 
 The full budget of two relocations and two user commands did not finish in
 6.5 minutes, so it runs as two cut-down configurations, two relocations with
-one user command (7.65 million states) and one relocation with two user
-commands (4.3 million states). The model leaves out user erase, host reads of
+one user command and one relocation with two user commands. Each of them is
+split again into runs that fix the sector of the first relocation, and for
+two relocations also that of the user command, so that every run ends within
+five minutes. The split leaves nothing out, and its runs and state counts are
+given in the model folder's README. The model leaves out user erase, host reads of
 the second sector, data values other than 0 and 1, line-buffer replacement
 (one entry), sequence numbers (the highest slot wins) and more than one failed
 copy per run. Six variants each turn one protocol rule off and must each find a
