@@ -48,10 +48,15 @@ module cbr_record_store_chk
     input logic            choosing,
     input logic            boot_stable,
     input logic            clearing,
+    input logic            pick,
+    input logic            other_accepted,
 
     input logic trim_start,
     input logic trim_done,
     input logic trim_found,
+    input logic trim_report,
+    input logic trim_taken,
+    input logic trim_sector,
     input ref_t blank_code
 );
 
@@ -85,6 +90,11 @@ module cbr_record_store_chk
   logic [LINE_W-SLOT_W-1:0] done_copy;
   logic [       SLOT_W-1:0] done_slot;
   logic                     erase_allowed;
+  logic                     erase_free;
+  logic                     taken_q;
+  logic                     taken_sector_q;
+  logic                     settle_waived;
+  logic                     pick_q;
 
   assign command_accept = (regs_cmd_valid && regs_cmd_ready) ||
                           (repair_cmd_valid && repair_cmd_ready);
@@ -104,6 +114,11 @@ module cbr_record_store_chk
       copies_psect      <= '0;
       reads_outstanding <= '0;
       erase_allowed     <= 1'b0;
+      erase_free        <= 1'b0;
+      taken_q           <= 1'b0;
+      taken_sector_q    <= 1'b0;
+      settle_waived     <= 1'b0;
+      pick_q            <= 1'b0;
     end else begin
       if (cam_swapped) swap_seen <= 1'b1;
       if (command_accept) swap_in_command <= 1'b0;
@@ -141,6 +156,20 @@ module cbr_record_store_chk
       // clean record of the table in the active sector, or nothing to lose
       if (choosing) erase_allowed <= boot_stable;
       else if (copies_ok == 2'd3) erase_allowed <= 1'b1;
+
+      // a boot that finishes a cut compaction may erase a sector without records
+      if (choosing) erase_free <= taken_q && taken_sector_q != pick && !other_accepted;
+      else if (ready) erase_free <= 1'b0;
+
+      // trim word taken at boot, and whether its sector may stay inactive
+      if (trim_report) begin
+        taken_q        <= trim_taken;
+        taken_sector_q <= trim_sector;
+      end
+      if (choosing) begin
+        settle_waived <= other_accepted && !boot_stable;
+        pick_q        <= pick;
+      end
     end
   end
 
@@ -246,8 +275,18 @@ module cbr_record_store_chk
 
   a_compaction_erase_allowed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pe_cmd_valid && pe_cmd_op == PE_ERASE && !clearing |-> erase_allowed)
+      pe_cmd_valid && pe_cmd_op == PE_ERASE && !clearing |-> erase_allowed || erase_free)
   else $error("compaction erase without a whole record or a blank active sector");
+
+  // The sector of the trim word in use is active once the boot has settled,
+  // or a boot compaction rewrote the table into the new active sector. The
+  // other sector may stay only when it held records and the active one no
+  // whole record.
+  a_boot_trim_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(ready) && !rec_error && taken_q |->
+      taken_sector_q == active || active != pick_q || settle_waived)
+  else $error("boot ended with the trim word in use outside the active sector");
 
   a_trim_write_inactive_only :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -387,8 +426,13 @@ bind cbr_record_store cbr_record_store_chk u_record_store_chk (
     .choosing          (state_q == ST_CHOOSE),
     .boot_stable       (!any_nonblank_q[pick] || (best_valid_q[pick] && best_whole_q[pick])),
     .clearing          (state_q == ST_CLEAR_START || state_q == ST_CLEAR_WAIT),
+    .pick              (pick),
+    .other_accepted    (best_valid_q[!pick]),
     .trim_start        (trim_scan_start),
     .trim_done         (trim_scan_done),
     .trim_found        (trim_scan_found),
+    .trim_report       (trim.load_valid),
+    .trim_taken        (trim.load_found),
+    .trim_sector       (trim_pick),
     .blank_code        (blank_q)
 );

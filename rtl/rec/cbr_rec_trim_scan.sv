@@ -31,6 +31,7 @@ module cbr_rec_trim_scan
 
     // result of the pass
     output logic                    found,
+    output logic                    written,
     output logic        [SEQ_W-1:0] seq,
     output trim_table_t             table_
 );
@@ -42,7 +43,8 @@ module cbr_rec_trim_scan
   localparam int unsigned THIRD_LINE = (RECORD_COPIES - 1) * TRIM_AREA_LINES;
   localparam int unsigned INDEX_W = 4;
   localparam logic [INDEX_W-1:0] INDEX_BLANK = INDEX_W'(AREA_LINES);
-  localparam logic [INDEX_W-1:0] INDEX_LAST = INDEX_W'(AREA_LINES + TRIM_AREA_LINES - 1);
+  localparam logic [INDEX_W-1:0] INDEX_THIRD = INDEX_W'(AREA_LINES + THIRD_LINE);
+  localparam logic [INDEX_W-1:0] INDEX_LAST = INDEX_W'(2 * AREA_LINES - 1);
   localparam int unsigned ENTRY_W = $bits(trim_entry_t);
 
   typedef logic [TRIM_WORD_W-1:0] word_t;
@@ -75,12 +77,14 @@ module cbr_rec_trim_scan
   logic                        type_ok_q;
   logic                        table_ok_q;
   logic                        third_written_q;
+  logic                        area_written_q;
 
   // ---------------------------------------------------------------------------
-  // Read requests, lines in address order, then the third copy again
+  // Read requests, lines in address order, then all six again for blank
   // ---------------------------------------------------------------------------
-  // The last two reads check the third copy for blank, because a word is
-  // taken only once that copy has been started and the first two are whole.
+  // A word is taken only once its third copy has been started, so the first
+  // two are whole. Any line that is not blank marks an area that the boot
+  // must settle.
   logic                        issue_blank;
   logic                        resp_blank;
   logic                        line_blank;
@@ -92,7 +96,7 @@ module cbr_rec_trim_scan
   assign req_blank = issue_blank;
   assign req_addr.psect = PSECT_W'(PSECT_INFO_BASE) + PSECT_W'(sector_q);
   assign req_addr.line  = issue_blank ?
-      LINE_W'(TRIM_AREA_LINE + THIRD_LINE) + LINE_W'(issue_q - INDEX_BLANK) :
+      LINE_W'(TRIM_AREA_LINE) + LINE_W'(issue_q - INDEX_BLANK) :
       LINE_W'(TRIM_AREA_LINE) + LINE_W'(issue_q);
 
   // ---------------------------------------------------------------------------
@@ -125,7 +129,9 @@ module cbr_rec_trim_scan
       type_ok_q       <= 1'b0;
       table_ok_q      <= 1'b0;
       third_written_q <= 1'b0;
+      area_written_q  <= 1'b0;
       found           <= 1'b0;
+      written         <= 1'b0;
       seq             <= '0;
       table_          <= '0;
       done            <= 1'b0;
@@ -141,7 +147,9 @@ module cbr_rec_trim_scan
             issue_q         <= '0;
             resp_q          <= '0;
             third_written_q <= 1'b0;
+            area_written_q  <= 1'b0;
             found           <= 1'b0;
+            written         <= 1'b0;
             seq             <= '0;
             table_          <= '0;
             state_q         <= TS_READ;
@@ -151,7 +159,8 @@ module cbr_rec_trim_scan
         TS_READ: begin
           if (rsp_valid) begin
             resp_q <= resp_q + 1'b1;
-            if (resp_blank && !line_blank) third_written_q <= 1'b1;
+            if (resp_blank && !line_blank) area_written_q <= 1'b1;
+            if (resp_q >= INDEX_THIRD && !line_blank) third_written_q <= 1'b1;
             if (resp_q == INDEX_LAST) state_q <= TS_VOTE;
           end
         end
@@ -170,6 +179,7 @@ module cbr_rec_trim_scan
         TS_CRC_WAIT: begin
           if (crc_out_valid) begin
             found <= type_ok_q && table_ok_q && third_written_q && (crc_out == voted_q[CRC_W-1:0]);
+            written <= area_written_q;
             seq <= voted_q[TRIM_WORD_W-5-:SEQ_W];
             table_ <= word_table(voted_q);
             done <= 1'b1;

@@ -78,6 +78,7 @@ module cbr_record_store
 
   // trim areas found at boot
   logic         [      SECTORS-1:0]             trim_found_q;
+  logic         [      SECTORS-1:0]             trim_written_q;
   logic         [      SECTORS-1:0][ SEQ_W-1:0] trim_seq_q;
   trim_table_t  [      SECTORS-1:0]             trim_table_q;
 
@@ -97,6 +98,7 @@ module cbr_record_store
   logic                                         write_compact_q;
   logic                                         rewrite_q;
   logic                                         stable_q;
+  logic                                         erase_free_q;
   logic         [        SEQ_W-1:0]             write_seq_q;
   spare_table_t                                 write_table_q;
   logic         [         SLOT_W:0]             write_slot_q;
@@ -162,6 +164,7 @@ module cbr_record_store
   maddr_t                  trim_req_addr;
   logic                    trim_req_blank;
   logic                    trim_scan_found;
+  logic                    trim_scan_written;
   logic        [SEQ_W-1:0] trim_scan_seq;
   trim_table_t             trim_scan_table;
 
@@ -186,6 +189,7 @@ module cbr_record_store
       .crc_out_valid(trim_crc_out_valid),
       .crc_out      (trim_crc_out),
       .found        (trim_scan_found),
+      .written      (trim_scan_written),
       .seq          (trim_scan_seq),
       .table_       (trim_scan_table)
   );
@@ -281,8 +285,8 @@ module cbr_record_store
       .rst_n             (rst_n),
       .start             (write_start),
       .compact           (write_compact_q),
-      .erase_ok          (stable_q),
-      .skip_seq          (boot_q),
+      .erase_ok          (stable_q || erase_free_q),
+      .skip_seq          (boot_q && !write_compact_q),
       .clear             (write_clear),
       .sector            (active_q),
       .slot              (write_slot_q),
@@ -360,6 +364,9 @@ module cbr_record_store
   logic         [ SLOT_W:0] log_end;
   logic                     rewrite_needed;
   logic                     clear_needed;
+  logic                     boot_stable;
+  logic                     trim_elsewhere;
+  logic                     complete_needed;
 
   assign seq_ahead = best_seq_q[1] - best_seq_q[0];
   assign newer_1 = seq_newer(best_seq_q[1], best_seq_q[0]);
@@ -375,11 +382,23 @@ module cbr_record_store
                           (!chosen_valid || !best_clean_q[pick] ||
                            (top_nonblank_q[pick] != best_slot_q[pick]));
 
+  assign boot_stable = !any_nonblank_q[pick] || (chosen_valid && best_whole_q[pick]);
+
+  // A trim word outside the active sector was left by a compaction cut
+  // before its record committed, and a faint tear in it can read either way
+  // on the next boot. The boot settles the choice it made: it finishes that
+  // compaction with the chosen record, or erases an area it did not take.
+  // Erasing a sector without an accepted record loses nothing, so that
+  // erase needs no whole record in the active sector.
+  assign trim_elsewhere = (|trim_found_q) && (trim_pick != pick);
+  assign complete_needed = trim_elsewhere && (boot_stable || !best_valid_q[!pick]);
+
   // A compaction cut before its first record committed can leave a torn
   // record from slot 0 up in the other sector, which a later boot might
   // accept. A sector without an accepted record holds nothing else of use,
   // so the boot erases it before any rewrite.
-  assign clear_needed = first_nonblank_q[!pick] && !best_valid_q[!pick];
+  assign clear_needed = !best_valid_q[!pick] &&
+                        (first_nonblank_q[!pick] || (trim_written_q[!pick] && !trim_elsewhere));
 
   // ---------------------------------------------------------------------------
   // CAM shadow
@@ -418,6 +437,7 @@ module cbr_record_store
       nominal_q         <= '0;
       blank_q           <= '0;
       trim_found_q      <= '0;
+      trim_written_q    <= '0;
       trim_seq_q        <= '0;
       trim_table_q      <= '0;
       any_nonblank_q    <= '0;
@@ -433,6 +453,7 @@ module cbr_record_store
       write_compact_q   <= 1'b0;
       rewrite_q         <= 1'b0;
       stable_q          <= 1'b0;
+      erase_free_q      <= 1'b0;
       write_seq_q       <= '0;
       write_table_q     <= '0;
       write_slot_q      <= '0;
@@ -465,11 +486,12 @@ module cbr_record_store
 
         ST_TRIM_WAIT: begin
           if (trim_scan_done) begin
-            trim_found_q[sector_q] <= trim_scan_found;
-            trim_seq_q[sector_q]   <= trim_scan_seq;
-            trim_table_q[sector_q] <= trim_scan_table;
-            sector_q               <= !sector_q;
-            state_q                <= sector_q ? ST_TRIM_REPORT : ST_TRIM_START;
+            trim_found_q[sector_q]   <= trim_scan_found;
+            trim_written_q[sector_q] <= trim_scan_written;
+            trim_seq_q[sector_q]     <= trim_scan_seq;
+            trim_table_q[sector_q]   <= trim_scan_table;
+            sector_q                 <= !sector_q;
+            state_q                  <= sector_q ? ST_TRIM_REPORT : ST_TRIM_START;
           end
         end
 
@@ -507,21 +529,25 @@ module cbr_record_store
           end
         end
 
+        // A finished compaction takes the number plus two, as a compacting
+        // rewrite does, and its own erase replaces the clear.
         ST_CHOOSE: begin
           active_q          <= pick;
           table_q           <= chosen_table;
           seq_q             <= chosen_seq;
           next_slot_q       <= log_end;
-          boot_rewrite_q    <= rewrite_needed;
-          write_compact_q   <= 1'b0;
+          boot_rewrite_q    <= rewrite_needed || complete_needed;
+          write_compact_q   <= complete_needed;
           write_table_q     <= chosen_table;
-          write_seq_q       <= chosen_seq + 1'b1;
+          write_seq_q       <= chosen_seq + (complete_needed ? SEQ_W'(2) : SEQ_W'(1));
           write_slot_q      <= log_end;
           write_committed_q <= 1'b0;
           shadow_index_q    <= '0;
           rewrite_q         <= rewrite_needed;
-          stable_q          <= !any_nonblank_q[pick] || (chosen_valid && best_whole_q[pick]);
-          if (clear_needed) state_q <= ST_CLEAR_START;
+          stable_q          <= boot_stable;
+          erase_free_q      <= complete_needed && !best_valid_q[!pick];
+          if (complete_needed) state_q <= ST_WRITE_START;
+          else if (clear_needed) state_q <= ST_CLEAR_START;
           else if (rewrite_needed) state_q <= ST_WRITE_START;
           else state_q <= ST_SHADOW;
         end
@@ -546,6 +572,7 @@ module cbr_record_store
         // the new sector of a compaction becomes active with its first record
         ST_WRITE_WAIT: begin
           if (write_done) begin
+            erase_free_q <= 1'b0;
             if (write_committed) begin
               write_committed_q <= 1'b1;
               stable_q          <= 1'b1;
