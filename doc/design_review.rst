@@ -521,10 +521,12 @@ rule it adopts.
        to boot.
      - medium
      - A trim word is taken only when its third copy is not blank at the
-       blank-check code. A faint tear of the third copy is still read either
-       way (README known issues).
-     - rec_trim_cut, record store unit bench, record log model (trim tear
-       run)
+       blank-check code. A faint tear of the third copy can still read
+       either way, so the boot settles its choice: it finishes the
+       compaction whose trim word it took, or erases an untaken trim area of
+       a sector without an accepted record.
+     - rec_trim_cut, rec_compact, record store unit bench, record log model
+       (trim tear run, trim_no_settle)
    * - R-7
      - The compaction's first record and the refresh records were cut by
        reset in one copy only, and the reference model had no HV time-out.

@@ -747,7 +747,8 @@ from its top down, with a zero in bit 0. The CRC is the zlib CRC-32 of
 section 10.1 over 28 bytes, sent most significant first. A trim word is
 accepted when its type and CRC match, its table passes the table rules of the
 trim unit, and its third copy (lines 196 and 197) is not blank at the
-blank-check code of section 10.4.
+blank-check code of section 10.4. A trim area is blank when all six of its
+lines are blank at that code.
 
 The copies are written in order, each with verify, so a third copy that is
 not blank means that the first two are complete and decide the vote. A reset
@@ -755,13 +756,16 @@ in the first or second copy therefore leaves a word that is never accepted,
 while a vote of a complete, a torn and a blank copy could pass its CRC on one
 boot and fail on the next. A reset in the third copy leaves a word that is
 accepted on every boot once a cell of that copy has passed the blank-check
-code. A fainter tear of the third copy can read blank on one boot and not on
-the next, and the table in use can then differ between such boots, although
-it is whole on each of them. An erase of the sector that is cut in its pulse
-can leave a trim area that is accepted on one boot and not on the next in the
-same way, until the sector is erased again. The erase-verify code is not used for this check
-because erased cells lie just below it and read noise could make a blank copy
-look written.
+code. The erase-verify code is not used for this check because erased cells
+lie just below it and read noise could make a blank copy look written.
+
+A fainter tear of the third copy can still read blank on one boot and not on
+the next, and so can a trim area left by an erase that was cut in its pulse.
+The boot therefore settles its choice with a write (section 10.4): it
+finishes the compaction whose trim word it took, or erases a trim area whose
+word it did not take. The table loaded by a boot that ends without a reset
+and without the record error is loaded by every later boot until the next
+store.
 
 10.4 Boot load
 --------------
@@ -770,7 +774,7 @@ After reset each bank loads its trim table and its records in the following
 order. The bank becomes ready at the end.
 
 1. Both trim areas are read at the nominal code without trims, sampled when
-   the reads start, and the third copy of each area is read again at the
+   the reads start, and all six lines of each area are read again at the
    blank-check code taken from the same codes. The three copies of each area
    are corrected, voted bit by bit and tested for acceptance (section 10.3),
    so a blank area is never accepted. The
@@ -785,10 +789,12 @@ order. The bank becomes ready at the end.
    sector, sector 264 is active. When both chosen records have the same
    sequence number, the sector whose lowest accepted record is newer becomes
    active, and with equal numbers there too, sector 264.
-4. The other sector is erased when its slot 0 is not blank and none of its
-   slots holds an accepted record.
+4. The other sector is erased when none of its slots holds an accepted
+   record and either its slot 0 is not blank or its trim area is not blank
+   and did not give the table.
 5. The chosen record is written again when the log of the active sector needs
-   it (below).
+   it (below). When the table came from the trim area of the other sector,
+   steps 4 and 5 are replaced by a compaction into that sector (below).
 6. The table is written into the CAM shadow and swapped once the read-disturb
    counters of the bank are cleared (section 16.1), and only then does
    ``bank_ready`` rise.
@@ -825,6 +831,22 @@ active sector has no such slot, the rewrite is a compaction (section 10.5) and
 takes the chosen number plus two, because the record that was cut may keep the
 number plus one in the old sector. A rewrite or erase that fails raises the
 record error, and the bank still becomes ready with the chosen table.
+
+A store or compaction writes the trim area of the other sector before its
+record, so a trim area outside the active sector belongs to a compaction that
+was cut before it committed. When the boot takes its word, it finishes that
+compaction as a boot rewrite that compacts: the other sector is erased, its
+trim area receives the table in use, and slot 0 receives the chosen record
+with the chosen sequence number plus two. The erase needs the whole record
+of section 10.5 only when the other sector holds an accepted record, because
+a sector without one holds nothing that the boot could fall back on. When
+that sector holds an accepted record and the active sector holds no whole
+record, no compaction is made, steps 4 and 5 run as given, and the table can
+differ on a later boot. When the boot does not take the word of such an area,
+step 4 erases it. Either way no later boot can find a different trim word,
+and a reset during these writes leaves the choice to the next boot, as for
+the rewrite of a torn record. A failed erase or trim line ends the boot with
+the record error and can leave the choice open.
 
 The erase of step 4 removes a compaction that was cut before its record
 committed. Its record can be torn in a way that the vote accepts on one boot
@@ -932,23 +954,30 @@ the last slot                                     record is whole, otherwise the
                                                   with the chosen table and the record error
 CAM swap after the commit         old             new
 compaction erase                  old             old
-compaction trim area, copy 0      old             old, and the old trim table is loaded
-or copy 1
-compaction trim area, copy 2      old             old, and the new trim word is loaded when its
-                                                  third copy is not blank, otherwise the old one
-copy 0 of the compaction record   old             old, the other sector is erased at boot
-copy 1 of the compaction record   old or new      old with the other sector erased at boot, or
+compaction trim area, copy 0      old             old, the old trim table is loaded and the other
+or copy 1                                         sector is erased at boot
+compaction trim area, copy 2      old or new      old. When the new trim word is taken, the boot
+                                                  finishes the compaction into the new sector,
+                                                  otherwise it erases that sector
+copy 0 of the compaction record   new             old, the boot finishes the compaction with it
+copy 1 of the compaction record   new             old with the compaction finished by the boot, or
                                                   new with the record rewritten into slot 1
 copy 2 of the compaction record   new             new, rewritten into slot 1 when not clean
 CAM swap after a compaction       new             new
 ================================  ==============  ====================================================
 
+The rows of the compaction record assume a trim area written with a table
+that passes the table rules. Without a table in use the trim area stays blank,
+and a cut in copy 0 or copy 1 of the record leaves the old sector active with
+the other sector erased at boot.
+
 A store follows the compaction rows with its own table in the trim area. When
 a store is cut in the third copy of its trim area or later, the next boot
-loads the stored trim table even though its record did not commit, because
-the trim areas are read before the logs. When the cut also left slot 0
-of the other sector written without an accepted record, that boot erases the
-sector, so later boots load the older trim table again.
+loads the stored trim table when it takes the new trim word, even though the
+record did not commit, because the trim areas are read before the logs. That
+boot finishes the store with the current mapping, so later boots load the
+stored table too. A boot that does not take the word erases the area, so it
+and later boots load the older table.
 
 11 Registers
 ============

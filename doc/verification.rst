@@ -156,8 +156,11 @@ rec_full_newest fills the log sector 264 and plants one flipped cell, or a
 reset tear, in each copy of its newest record, then boots, relocates a sector
 and boots again, with REC_STATE, the mapping and the information block
 compared with the reference model. rec_trim_cut cuts a store by reset in each
-line of each trim copy and boots eight times with read noise, and the table
-in use must be the model's on every boot.
+line of each trim copy and boots eight times with read noise. Every boot
+after the first must load the table of the first and match the model, with no
+third trim copy left within six sigma of the blank-check code. The first boot
+must match the model, or, when the model finds a third copy within that
+margin, the model's other outcome, which the test then adopts.
 
 In scan_hold the patrol is enabled with START_NOW and an idle threshold of 0
 while a register scan runs. The test reads every BIST result register and
@@ -265,11 +268,13 @@ rec_compact         Three compactions between sectors 264 and 265 with a boot af
 ==================  ==========================================================================
 
 In rec_compact a cut in copy 1 or copy 2 of the new record may leave two whole
-copies, which the vote accepts. The test then accepts either sector as active,
-as section 10.5 of the interface specification gives for a record write, and
-requires the same outcome on the next boot. A cut in the erase, in the trim
-area write or in copy 0 must leave the old sector active with every slot of its
-log intact.
+copies, which the vote accepts. The test then accepts either table, as
+section 10.5 of the interface specification gives for a record write, and
+requires the same outcome on the next boot. A cut in the erase or in the trim
+area write must leave the old sector active. Once the trim area is whole, a
+boot that does not accept the new record finishes the compaction with the old
+table, so sector 265 is active after a cut in copy 0 or copy 1. The old log
+must keep every slot intact in every case.
 
 The refresh tests predict each refresh with the reference model, which resolves
 the logical sector from a manual start or a queued physical sector, applies the
