@@ -135,9 +135,18 @@ package cbr_ref_pkg;
     bit boot_compact[NUM_BANKS];
     bit boot_compact_refused[NUM_BANKS];
     int boot_rewrite_seq[NUM_BANKS];
+    bit boot_settle[NUM_BANKS];
+    bit boot_settle_ok[NUM_BANKS];
+    bit log_rewrite[NUM_BANKS];
+    bit log_compact[NUM_BANKS];
+    bit log_refused[NUM_BANKS];
     int highest_nonblank[NUM_BANKS];
     int active_sector[NUM_BANKS];
     int refresh_last_spare[NUM_BANKS];
+
+    // Information sector whose trim word the last boot took, -1 for none.
+    // The testbench sets it from the trim model at every reset release.
+    int trim_sector[NUM_BANKS];
 
     // -------------------------------------------------------------------------
     // Line buffers, two per bank with logical tags
@@ -173,6 +182,8 @@ package cbr_ref_pkg;
         boot_compact[bank]         = 1'b0;
         boot_compact_refused[bank] = 1'b0;
         boot_rewrite_seq[bank]     = 0;
+        boot_settle[bank]          = 1'b0;
+        trim_sector[bank]          = -1;
         highest_nonblank[bank]     = -1;
         active_sector[bank]        = int'(PSECT_INFO_BASE);
         refresh_last_spare[bank]   = SPARES - 1;
@@ -497,6 +508,11 @@ package cbr_ref_pkg;
     // A rewrite with no blank slot left is a compaction with the chosen
     // number plus two. It is refused with the record error unless the chosen
     // record is whole or the active sector has no non-blank slot.
+    //
+    // A trim word taken from the other sector makes the boot compact into
+    // that sector, also with the number plus two. Its erase needs the same
+    // whole record unless the other sector has no accepted record, and
+    // without either the rewrite rules above apply alone.
     function void boot_load(input int bank);
       int         chosen    [2];
       int         seq_number[2];
@@ -507,6 +523,7 @@ package cbr_ref_pkg;
       bit         whole     [2];
       int         first_seq [2];
       bit         same_seq;
+      bit         stable;
       int         winner;
       for (int index = 0; index < 2; index++) begin
         sector_log(bank, int'(PSECT_INFO_BASE) + index, chosen[index], seq_number[index],
@@ -526,7 +543,12 @@ package cbr_ref_pkg;
       boot_rewrite[bank]         = rewrite[winner];
       boot_compact[bank]         = rewrite[winner] && highest[winner] == LOG_SLOTS - 1;
       boot_compact_refused[bank] = boot_compact[bank] && (chosen[winner] < 0 || !whole[winner]);
-      boot_rewrite_seq[bank]     = (seq_number[winner] + (boot_compact[bank] ? 2 : 1)) & 12'hFFF;
+      stable = highest[winner] < 0 || (chosen[winner] >= 0 && whole[winner]);
+      boot_settle_ok[bank] = stable || chosen[1-winner] < 0;
+      log_rewrite[bank] = boot_rewrite[bank];
+      log_compact[bank] = boot_compact[bank];
+      log_refused[bank] = boot_compact_refused[bank];
+      apply_trim_sector(bank, trim_sector[bank]);
       spare_table[bank]          = tables[winner];
       for (int sector = 0; sector < MAIN_SECTORS; sector++) phys_of[bank][sector] = sector;
       for (int spare = 0; spare < SPARES; spare++) begin
@@ -534,6 +556,16 @@ package cbr_ref_pkg;
           phys_of[bank][spare_table[bank][spare][7:0]] = int'(PSECT_SPARE_BASE) + spare;
         end
       end
+    endfunction
+
+    // Boot writes for a given trim choice, from the last log read
+    function void apply_trim_sector(input int bank, input int psect);
+      trim_sector[bank] = psect;
+      boot_settle[bank] = psect >= 0 && psect != active_sector[bank] && boot_settle_ok[bank];
+      boot_rewrite[bank] = log_rewrite[bank] || boot_settle[bank];
+      boot_compact[bank] = log_compact[bank] || boot_settle[bank];
+      boot_compact_refused[bank] = log_refused[bank] && !boot_settle[bank];
+      boot_rewrite_seq[bank] = (boot_seq[bank] + (boot_compact[bank] ? 2 : 1)) & 12'hFFF;
     endfunction
 
     // Called at every reset release: buffers and log clear, records reload.

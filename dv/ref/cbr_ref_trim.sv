@@ -67,6 +67,7 @@ package cbr_ref_trim_pkg;
   typedef struct {
     bit             accepted;
     bit             third_blank;
+    bit             third_marginal;
     int             seq_number;
     table_t         table_value;
     logic   [255:0] word;
@@ -105,6 +106,13 @@ package cbr_ref_trim_pkg;
     bit          clamp           [NUM_BANKS];
     bit          boot_waiting    [NUM_BANKS];
 
+    // The other outcome of a boot whose third-copy blank check lies within
+    // read noise, which the design may take instead
+    bit          alt_valid       [NUM_BANKS];
+    int          alt_sector      [NUM_BANKS];
+    int          alt_sequence    [NUM_BANKS];
+    table_t      alt_tables      [NUM_BANKS];
+
     // -------------------------------------------------------------------------
     // Sensor
     // -------------------------------------------------------------------------
@@ -118,6 +126,10 @@ package cbr_ref_trim_pkg;
     // Set when an event fell within LATENCY cycles of a dwell or stale limit,
     // where the outcome depends on the design's exact latency.
     bit          ambiguous;
+
+    // Codes either side of the blank-check code within which a third-copy
+    // cell may read either way, 0 for noise-free reads
+    real         noise_margin = 0.0;
 
     function new();
       power_on(0);
@@ -165,19 +177,43 @@ package cbr_ref_trim_pkg;
       end
     endfunction
 
+    // Newer accepted area of two, -1 for none
+    function int area_winner(input area_t areas[2]);
+      int winner;
+      winner = -1;
+      if (areas[0].accepted) winner = 0;
+      if (areas[1].accepted && (winner < 0 || sequence_newer(areas[1].seq_number,
+                                                             areas[0].seq_number))) begin
+        winner = 1;
+      end
+      return winner;
+    endfunction
+
     // Reads both trim areas of every bank through the reference model at the
-    // untrimmed nominal code and takes the newer accepted table.
+    // untrimmed nominal code and takes the newer accepted table. At most one
+    // area with a marginal third copy gives the other outcome.
     function void boot_tables(input cbr_ref_pkg::cbr_ref_model cells);
-      area_t areas[2];
+      area_t areas    [2];
+      area_t flipped  [2];
       int    winner;
+      int    other;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         areas[0] = read_area(cells, bank, INFO_SECTOR_0);
         areas[1] = read_area(cells, bank, INFO_SECTOR_1);
-        winner   = -1;
-        if (areas[0].accepted) winner = 0;
-        if (areas[1].accepted && (winner < 0 || sequence_newer(areas[1].seq_number,
-                                                               areas[0].seq_number))) begin
-          winner = 1;
+        winner   = area_winner(areas);
+        alt_valid[bank] = 1'b0;
+        for (int sector = 0; sector < 2; sector++) begin
+          flipped = areas;
+          if (areas[sector].third_marginal && word_accepted(areas[sector].word)) begin
+            flipped[sector].accepted = !areas[sector].accepted;
+            other = area_winner(flipped);
+            if (other != winner && other >= 0) begin
+              alt_valid[bank]    = 1'b1;
+              alt_sector[bank]   = INFO_SECTOR_0 + other;
+              alt_sequence[bank] = flipped[other].seq_number;
+              alt_tables[bank]   = flipped[other].table_value;
+            end
+          end
         end
         boot_table[bank]    = winner >= 0;
         in_use[bank]        = winner >= 0;
@@ -261,6 +297,18 @@ package cbr_ref_trim_pkg;
       return 1'b1;
     endfunction
 
+    // Table of the other outcome, taken when the design showed it
+    function void take_alternative(input int bank);
+      tables[bank]        = alt_tables[bank];
+      boot_sequence[bank] = alt_sequence[bank];
+      boot_sector[bank]   = alt_sector[bank];
+      boot_table[bank]    = 1'b1;
+      in_use[bank]        = 1'b1;
+      alt_valid[bank]     = 1'b0;
+      if (band_set[bank]) band[bank] = direct_band(bank, last_code);
+      update_clamps();
+    endfunction
+
     // First and second line of copy c are lines 192 + 2c and 193 + 2c.
     function area_t read_area(input cbr_ref_pkg::cbr_ref_model cells, input int bank,
                               input int psect);
@@ -268,6 +316,7 @@ package cbr_ref_trim_pkg;
       logic                   [255:0]         words[3];
       cbr_ref_pkg::decode_t                   first;
       cbr_ref_pkg::decode_t                   second;
+      real                                    highest;
       for (int copy = 0; copy < 3; copy++) begin
         first  = cells.decode(cells.read_cells(bank, psect, AREA_LINE + 2 * copy, RESET_NOMINAL));
         second = cells.decode(cells.read_cells(bank, psect, AREA_LINE + 2 * copy + 1,
@@ -276,11 +325,19 @@ package cbr_ref_trim_pkg;
       end
       area.word        = (words[0] & words[1]) | (words[0] & words[2]) | (words[1] & words[2]);
       area.third_blank = 1'b1;
+      highest          = -1.0e9;
       for (int line = AREA_LINE + 4; line < AREA_LINE + 6; line++) begin
         if (cells.read_cells(bank, psect, line, RESET_BLANK) != {CODE_W{1'b1}}) begin
           area.third_blank = 1'b0;
         end
+        for (int index = 0; index < CODE_W; index++) begin
+          if (cells.read_threshold(bank, psect, line, index) > highest) begin
+            highest = cells.read_threshold(bank, psect, line, index);
+          end
+        end
       end
+      area.third_marginal = noise_margin > 0.0 && highest > real'(RESET_BLANK) - noise_margin
+                         && highest < real'(RESET_BLANK) + noise_margin;
       area.accepted    = word_accepted(area.word) && !area.third_blank;
       area.seq_number    = int'(area.word[251:240]);
       area.table_value = word_table(area.word);
@@ -554,6 +611,12 @@ package cbr_ref_trim_pkg;
     function logic [31:0] table_word(input int bank, input int index);
       entry_t entry;
       entry = tables[bank][index];
+      return {3'd0, 5'(entry.ev), 3'd0, 5'(entry.pv), 3'd0, 5'(entry.read), 8'(entry.bound)};
+    endfunction
+
+    function logic [31:0] alt_table_word(input int bank, input int index);
+      entry_t entry;
+      entry = alt_tables[bank][index];
       return {3'd0, 5'(entry.ev), 3'd0, 5'(entry.pv), 3'd0, 5'(entry.read), 8'(entry.bound)};
     endfunction
 

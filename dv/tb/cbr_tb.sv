@@ -1073,7 +1073,12 @@ module cbr_tb;
 
   always @(posedge rst_n) begin
     trim_model.power_on(longint'(cycle));
-    if (ref_model != null) trim_model.boot_tables(ref_model);
+    if (ref_model != null) begin
+      trim_model.boot_tables(ref_model);
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        ref_model.apply_trim_sector(bank, trim_model.boot_sector[bank]);
+      end
+    end
     trim_sync(0);
   end
 
@@ -1609,15 +1614,38 @@ module cbr_tb;
   endtask
 
   // Boots with read noise, each checked against the models' noise-free view
-  // of the cells, and the trim table and mapping the same on every boot
+  // of the cells, and the trim table and mapping the same on every boot.
+  // A third trim copy within six sigma of the blank-check code may read
+  // either way on the first boot, which then settles it, so that boot may
+  // show the model's other outcome and no later boot may find such a copy.
   task automatic rec_boots_with_noise(input int bank, input int boots, input real sigma,
                                       input int code, input string tag);
     logic [31:0] first_table[cbr_ref_trim_pkg::BAND_COUNT];
     logic [ 9:0] first_map  [SPARES];
     logic [31:0] value;
+    bit          other;
     u_flash.set_noise(sigma);
+    trim_model.noise_margin = 6.0 * sigma;
     for (int boot = 0; boot < boots; boot++) begin
       trim_power_on(code);
+      if (boot == 0 && trim_model.alt_valid[bank]) begin
+        other = 1'b1;
+        for (int index = 0; index < cbr_ref_trim_pkg::BAND_COUNT; index++) begin
+          trim_read(cbr_ref_trim_pkg::TRIM_TABLE_OFFSET + cbr_ref_trim_pkg::TRIM_TABLE_STRIDE
+                    * 12'(bank) + 12'(4 * index), value, tag);
+          if (value != trim_model.alt_table_word(bank, index)) other = 1'b0;
+        end
+        if (other) begin
+          trim_model.take_alternative(bank);
+          trim_sync(0);
+          ref_model.apply_trim_sector(bank, trim_model.boot_sector[bank]);
+        end
+        note($sformatf("%s boot 0: third trim copy within read noise, %s outcome taken", tag,
+                       other ? "other" : "noise-free"));
+      end else if (boot > 0) begin
+        check(!trim_model.alt_valid[bank], $sformatf(
+              "%s boot %0d: no third trim copy within read noise after the first boot", tag, boot));
+      end
       trim_check_table(bank, $sformatf("%s boot %0d", tag, boot));
       rec_check_boot_state(bank, $sformatf("%s boot %0d", tag, boot));
       refresh_check_table(bank, ref_model.spare_table[bank], $sformatf("%s boot %0d", tag, boot));
@@ -1633,6 +1661,7 @@ module cbr_tb;
                  "%s boot %0d mapping as on the first boot", tag, boot));
     end
     u_flash.set_noise(0.0);
+    trim_model.noise_margin = 0.0;
   endtask
 
   // Both logs by the rules of the boot load, through the reference model.

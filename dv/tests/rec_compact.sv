@@ -72,18 +72,26 @@ module cbr_test;
   endtask
 
   // After a boot: REC_STATE and the mapping as the model reads the cells,
-  // and the test's own expectation of the active sector and table
+  // and the test's own expectation of the active sector and table. A boot
+  // that compacts ends with the other sector active.
   task automatic check_boot(input int psect, input logic [9:0] entries[SPARES], input string tag);
     bit rewrite;
+    bit compact;
+    int active;
     rewrite = cbr_tb.ref_model.boot_rewrite[BANK];
-    cbr_tb.check_eq(cbr_tb.ref_model.active_sector[BANK], psect, {tag, " model: active sector"});
+    compact = cbr_tb.ref_model.boot_compact[BANK] && !cbr_tb.ref_model.boot_compact_refused[BANK];
+    active  = cbr_tb.ref_model.active_sector[BANK];
+    if (compact) active = active == INFO_SECTOR_0 ? INFO_SECTOR_1 : INFO_SECTOR_0;
+    cbr_tb.check_eq(active, psect, {tag, " model: active sector"});
     for (int spare = 0; spare < SPARES; spare++) begin
       cbr_tb.check_eq(cbr_tb.ref_model.spare_table[BANK][spare], entries[spare], $sformatf(
                       "%s model: spare %0d", tag, spare));
     end
-    cbr_tb.check_log_state(BANK, cbr_tb.ref_model.active_sector[BANK],
-                           cbr_tb.ref_model.boot_seq[BANK] + (rewrite ? 1 : 0),
-                           cbr_tb.ref_model.highest_nonblank[BANK] + 1 + (rewrite ? 1 : 0),
+    cbr_tb.check_log_state(BANK, active,
+                           compact ? cbr_tb.ref_model.boot_rewrite_seq[BANK] :
+                                     cbr_tb.ref_model.boot_seq[BANK] + (rewrite ? 1 : 0),
+                           compact ? 1 :
+                                     cbr_tb.ref_model.highest_nonblank[BANK] + 1 + (rewrite ? 1 : 0),
                            rewrite, cbr_tb.ref_model.spare_table[BANK], tag);
     cbr_tb.trim_check_status(tag);
     cbr_tb.trim_check_table(BANK, tag);
@@ -139,11 +147,13 @@ module cbr_test;
   // sector 265, with the full log of sector 264 and an older log in sector
   // 265.
   task automatic cut_case(input cut_e cut, input bit by_reset = 1'b0);
-    logic [ 9:0] old_entries[SPARES];
-    logic [ 9:0] new_entries[SPARES];
+    logic [ 9:0] old_entries  [SPARES];
+    logic [ 9:0] new_entries  [SPARES];
+    logic [ 9:0] final_entries[SPARES];
     logic [31:0] status;
     string       tag;
     int          waited;
+    int          final_sector;
     bit          reached;
     tag = by_reset ? {cut.name(), " by reset"} : cut.name();
     spare_entries(3, old_entries);
@@ -183,37 +193,35 @@ module cbr_test;
     if (!by_reset) cbr_tb.u_flash.power_loss();
     cbr_tb.trim_power_on(STEADY);
 
-    // A cut before the first copy of the new record is whole keeps the old
-    // sector, and one in copy 2 finds two whole copies. A cut in copy 1 may
-    // resolve to either, and stays.
-    if (cut inside {CUT_ERASE, CUT_TRIM, CUT_COPY_0}) begin
+    // A cut before the trim area of the new sector is whole keeps the old
+    // sector, and one in copy 2 of the record finds two whole copies. Once
+    // the trim area is whole, its word is taken, so the boot finishes the
+    // compaction with the old table unless the new record is accepted. A cut
+    // in copy 1 may resolve to either table, and stays.
+    final_sector = INFO_SECTOR_1;
+    final_entries = old_entries;
+    if (cut inside {CUT_ERASE, CUT_TRIM}) begin
+      final_sector = INFO_SECTOR_0;
       check_boot(INFO_SECTOR_0, old_entries, {tag, " after the cut"});
-      check_log_whole(INFO_SECTOR_0, LOG_SLOTS, 100, old_entries, tag);
-      if (cut == CUT_COPY_0) begin
-        cbr_tb.check(cbr_tb.ref_model.read_slot(BANK, 0, INFO_SECTOR_1).blank, {
-                     tag, " slot 0 of the other sector erased at boot"});
-      end
-    end else if (cut == CUT_COPY_2) begin
-      check_boot(INFO_SECTOR_1, new_entries, {tag, " after the cut"});
-      check_area(INFO_SECTOR_1, 100 + LOG_SLOTS, table_of(2), tag);
-    end else if (cut == CUT_COMMITTED) begin
+    end else if (cut == CUT_COPY_0) begin
+      check_boot(INFO_SECTOR_1, old_entries, {tag, " after the cut"});
+      cbr_tb.check_eq(cbr_tb.ref_model.read_slot(BANK, 0, INFO_SECTOR_1).voted,
+                      cbr_tb.ref_model.make_record(100 + LOG_SLOTS + 1, old_entries), {
+                      tag, " old table in slot 0 of the other sector"});
+      check_area(INFO_SECTOR_1, 100 + LOG_SLOTS + 1, table_of(2), tag);
+    end else if (cut == CUT_COPY_2 || cut == CUT_COMMITTED) begin
+      final_entries = new_entries;
       check_boot(INFO_SECTOR_1, new_entries, {tag, " after the cut"});
       check_area(INFO_SECTOR_1, 100 + LOG_SLOTS, table_of(2), tag);
     end else begin
-      cbr_tb.note($sformatf("%s resolved to sector %0d", tag, cbr_tb.ref_model.active_sector[BANK]));
-      if (cbr_tb.ref_model.active_sector[BANK] == INFO_SECTOR_0) begin
-        check_boot(INFO_SECTOR_0, old_entries, {tag, " after the cut"});
-        check_log_whole(INFO_SECTOR_0, LOG_SLOTS, 100, old_entries, tag);
-      end else begin
-        check_boot(INFO_SECTOR_1, new_entries, {tag, " after the cut"});
-      end
+      if (cbr_tb.ref_model.active_sector[BANK] == INFO_SECTOR_1) final_entries = new_entries;
+      cbr_tb.note($sformatf("%s resolved to the %s table", tag,
+                            cbr_tb.ref_model.active_sector[BANK] == INFO_SECTOR_1 ? "new" : "old"));
+      check_boot(INFO_SECTOR_1, final_entries, {tag, " after the cut"});
     end
-    reached = cbr_tb.ref_model.active_sector[BANK] == INFO_SECTOR_1;
+    check_log_whole(INFO_SECTOR_0, LOG_SLOTS, 100, old_entries, tag);
     cbr_tb.trim_power_on(STEADY);
-    cbr_tb.check_eq(cbr_tb.ref_model.active_sector[BANK] == INFO_SECTOR_1, reached, {
-                    tag, " same sector on the next boot"});
-    if (reached) check_boot(INFO_SECTOR_1, new_entries, {tag, " next boot"});
-    else check_boot(INFO_SECTOR_0, old_entries, {tag, " next boot"});
+    check_boot(final_sector, final_entries, {tag, " next boot"});
   endtask
 
   // ---------------------------------------------------------------------------
@@ -385,7 +393,24 @@ module cbr_test;
       cbr_tb.trim_power_on(STEADY);
       cbr_tb.check_eq(cbr_tb.trim_model.boot_sector[BANK], trial == 0 ? INFO_SECTOR_1 : INFO_SECTOR_0,
                       $sformatf("model: trim area trial %0d", trial));
-      check_boot(INFO_SECTOR_0, entries, $sformatf("trim area trial %0d", trial));
+
+      // A word taken from 265, which has no record, finishes that compaction.
+      // An untaken area there is erased.
+      check_boot(trial == 0 ? INFO_SECTOR_1 : INFO_SECTOR_0, entries, $sformatf(
+                 "trim area trial %0d", trial));
+      if (trial == 0) begin
+        check_area(INFO_SECTOR_1, 6, table_of(3), "trim area trial 0");
+      end else begin
+        for (int line = AREA_LINE; line < AREA_LINE + 6; line++) begin
+          cbr_tb.check_eq(cbr_tb.ref_model.read_cells(BANK, INFO_SECTOR_1, line,
+                                                      cbr_tb.ref_model.blank_code(BANK)),
+                          {CODE_W{1'b1}}, $sformatf("trim area trial %0d line %0d erased", trial,
+                                                   line));
+        end
+      end
+      cbr_tb.trim_power_on(STEADY);
+      check_boot(trial == 0 ? INFO_SECTOR_1 : INFO_SECTOR_0, entries, $sformatf(
+                 "trim area trial %0d next boot", trial));
     end
 
     // Reset during a store, in its erase and after its commit

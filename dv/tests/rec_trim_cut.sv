@@ -15,6 +15,18 @@ module cbr_test;
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
+  // Both tables raise the erase-verify code by a few steps. The boot erases
+  // sector 265 under read noise, and at the untrimmed code of 112 the noisy
+  // verify reads of cells at the macro model's erased cap of 111.5 fail often
+  // enough to end that erase EXHAUSTED.
+  function automatic table_t old_table();
+    return uniform_table(20, 30, 4, 4, 4);
+  endfunction
+
+  function automatic table_t stored_table();
+    return uniform_table(25, 28, 2, 1, 4);
+  endfunction
+
   function automatic void erase_info();
     cbr_tb.u_flash.preload_sector_erased(BANK, INFO_SECTOR_0);
     cbr_tb.u_flash.preload_sector_erased(BANK, INFO_SECTOR_1);
@@ -25,7 +37,7 @@ module cbr_test;
     logic [255:0]      word;
     logic [CODE_W-1:0] codeword;
     int                planted;
-    word     = cbr_tb.trim_model.make_word(23, uniform_table(25, 28, 2, 1, 0));
+    word     = cbr_tb.trim_model.make_word(23, stored_table());
     codeword = cbr_tb.ref_model.encode(half == 0 ? word[255:128] : word[127:0]);
     cbr_tb.u_flash.preload_line(BANK, INFO_SECTOR_1, line, codeword);
     planted = 0;
@@ -58,15 +70,17 @@ module cbr_test;
     entries[2] = {2'd1, 8'd17};
     erase_info();
     cbr_tb.preload_log(BANK, INFO_SECTOR_0, 0, 3, 20, entries);
-    cbr_tb.preload_trim_area(BANK, INFO_SECTOR_0, 20, uniform_table(20, 30, 4, 4, 0));
+    cbr_tb.preload_trim_area(BANK, INFO_SECTOR_0, 20, old_table());
     cbr_tb.trim_power_on(STEADY);
     cbr_tb.test_mode_on();
-    cbr_tb.trim_write_table(BANK, uniform_table(25, 28, 2, 1, 0));
+    cbr_tb.trim_write_table(BANK, stored_table());
     cbr_tb.rec_store_start(BANK);
     cbr_tb.rec_wait_info_pulse(BANK, line, line, TIMEOUT, reached, into);
     cbr_tb.note($sformatf("%s: reset in trim line %0d of sector 265", tag, line));
+    // The cells are changed with the macro off, so that no boot sees the
+    // torn line before the noisy boots.
     if (marginal) begin
-      cbr_tb.reset_dut();
+      cbr_tb.u_flash.power_loss();
       plant_marginal(line, half);
     end
     cbr_tb.rec_boots_with_noise(BANK, BOOTS, NOISE, STEADY, tag);

@@ -50,6 +50,7 @@ module tb_record_store;
 
   typedef struct {
     bit               found;
+    bit               written;
     bit               exact;
     logic [SEQ_W-1:0] seq;
     trim_table_t      table_;
@@ -395,7 +396,7 @@ module tb_record_store;
 
         // trim areas first, then the logs after boot_go
         if (line >= TRIM_AREA_LINE && (load_seen || (rd.req_ref != trim_nominal &&
-                                                     !(rd.req_ref == trim_blank && line >= THIRD_LINE)))) begin
+                                                     rd.req_ref != trim_blank))) begin
           $error("trim area read after the load or at code %0d", rd.req_ref);
           errors++;
         end
@@ -410,7 +411,7 @@ module tb_record_store;
           erase_verify = 1'b0;
         else if (int'(rd.req_addr.line) >= TRIM_AREA_LINE && rd.req_ref == trim_nominal)
           erase_verify = 1'b0;
-        else if (int'(rd.req_addr.line) >= THIRD_LINE && rd.req_ref == trim_blank)
+        else if (int'(rd.req_addr.line) >= TRIM_AREA_LINE && rd.req_ref == trim_blank)
           erase_verify = 1'b1;
         else begin
           $error("read at unexpected code %0d", rd.req_ref);
@@ -670,6 +671,9 @@ module tb_record_store;
     third_written = 1'b0;
     for (int half = 0; half < 2; half++)
     if (read_cells(at(sector, THIRD_LINE + half), 1'b1) != '1) third_written = 1'b1;
+    view.written = 1'b0;
+    for (int line = 0; line < AREA_LINES; line++)
+    if (read_cells(at(sector, TRIM_AREA_LINE + line), 1'b1) != '1) view.written = 1'b1;
     for (int way = 0; way < 2; way++) begin
       logic [TRIM_WORD_W-1:0] words[RECORD_COPIES];
       logic [TRIM_WORD_W-1:0] voted;
@@ -712,6 +716,8 @@ module tb_record_store;
     sector_view_t active_view;
     bit           pick;
     bit           trim_pick;
+    bit           elsewhere;
+    bit           stable;
 
     for (int sector = 0; sector < 2; sector++) begin
       views[sector] = view_sector(sector);
@@ -739,10 +745,26 @@ module tb_record_store;
     expect_boot.rewrite_slot    = -1;
     expect_boot.rewrite_compact = 1'b0;
     expect_boot.rewrite_record  = '0;
-    // a sector with nothing accepted is erased first; a rewrite that compacts
-    // needs a whole chosen record and skips one number
-    expect_boot.clear = views[!pick].zero && views[!pick].chosen < 0;
-    if (expect_boot.rewrite) begin
+    // A trim word taken from the other sector finishes its compaction, which
+    // needs a whole chosen record unless that sector has nothing accepted.
+    // Otherwise a sector with nothing accepted is erased first when its slot
+    // 0 or its untaken trim area is written, and a rewrite that compacts
+    // needs a whole chosen record and skips one number.
+    elsewhere = expect_boot.trim_found && trim_pick != pick;
+    stable = active_view.top < 0 || (active_view.chosen >= 0 && active_view.whole);
+    if (!expect_boot.trim_exact) expect_boot.exact = 1'b0;
+    expect_boot.clear = views[!pick].chosen < 0 &&
+                        (views[!pick].zero || (trims[!pick].written && !elsewhere));
+    if (elsewhere && (stable || views[!pick].chosen < 0)) begin
+      expect_boot.clear           = 1'b0;
+      expect_boot.rewrite         = 1'b1;
+      expect_boot.rewrite_record  = make_record(expect_boot.seq + 2'd2, expect_boot.table_);
+      expect_boot.seq             = expect_boot.seq + 2'd2;
+      expect_boot.rewrite_compact = 1'b1;
+      expect_boot.rewrite_slot    = 0;
+      expect_boot.active          = !pick;
+      expect_boot.next_slot       = 1;
+    end else if (expect_boot.rewrite) begin
       if (active_view.top + 1 >= LOG_SLOTS && (active_view.chosen < 0 || !active_view.whole)) begin
         expect_boot.rec_error = 1'b1;
       end else if (active_view.top + 1 >= LOG_SLOTS) begin
@@ -1790,14 +1812,19 @@ module tb_record_store;
         first_choice = chosen;
         $display("%s: %s mapping, sector %0d active", name, chosen == new_table ? "new" : "old",
                  rec_regs.active);
-        if (step <= AREA_LINES + 1 && (chosen != old_table || rec_regs.active != 1'b0 ||
+        if (step <= AREA_LINES - 2 && (chosen != old_table || rec_regs.active != 1'b0 ||
                                         rec_regs.seq != old_seq))
           fail({name, ": old sector not active with its table"});
+        if (step >= AREA_LINES - 1 && step <= AREA_LINES + 1 &&
+            (chosen != old_table || rec_regs.active != 1'b1 || rec_regs.seq != old_seq + 2'd2))
+          fail({name, ": boot did not finish the compaction with the old table"});
         if (step == AREA_LINES + 3 && (chosen != new_table || rec_regs.active != 1'b1))
           fail({name, ": two good copies were lost"});
         if (chosen != old_table && chosen != new_table) fail({name, ": mapping is neither"});
-        if ((chosen == new_table) != (rec_regs.active == 1'b1))
+        if (chosen == new_table && rec_regs.active != 1'b1)
           fail({name, ": new mapping outside the new sector"});
+        if (step >= AREA_LINES - 1 && rec_regs.active != 1'b1)
+          fail({name, ": trim word of the new sector taken but the old sector kept"});
       end else if (chosen != first_choice) begin
         fail({name, ": mapping changed after the first boot"});
       end
