@@ -764,8 +764,9 @@ the next, and so can a trim area left by an erase that was cut in its pulse.
 The boot therefore settles its choice with a write (section 10.4): it
 finishes the compaction whose trim word it took, or erases a trim area whose
 word it did not take. The table loaded by a boot that ends without a reset
-and without the record error is loaded by every later boot until the next
-store.
+and without the record error is then loaded by every later boot, until a
+store or compaction writes another table in use into a trim area. The one
+exception is the boot of section 10.4 that cannot compact.
 
 10.4 Boot load
 --------------

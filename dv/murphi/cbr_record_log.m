@@ -28,6 +28,9 @@ const
   STABLE_RULE:     2;
   -- take a trim word only when its third copy is not blank
   TRIM_THIRD:      1;
+  -- settle the trim choice at boot: finish the compaction whose trim word
+  -- was taken, erase an untaken trim area of a sector without records
+  TRIM_SETTLE:     1;
   -- refuse user programs and erases under the record error
   REFUSE_ON_ERROR: 1;
 
@@ -87,6 +90,11 @@ var
   trim_prev_valid: boolean;
   trim_touched:    boolean;
 
+  -- trim table of the last boot that ended without a reset or the record
+  -- error, until a store or a failed erase
+  settled_tab:     trim_t;
+  settled_valid:   boolean;
+
   -- ---------------------------------------------------------------------------
   -- Record store
   -- ---------------------------------------------------------------------------
@@ -100,6 +108,7 @@ var
   use_trim:    trim_t;
   trim_sect:   sect_t;
   trim_found:  array[sect_t] of boolean;
+  trim_written: array[sect_t] of boolean;
   chosen_whole: boolean;
 
   scan_sect:   sect_t;
@@ -135,7 +144,8 @@ begin
   store     := ST_TRIM;
   trim_sect := 0;
   for s: sect_t do
-    trim_found[s] := false;
+    trim_found[s]   := false;
+    trim_written[s] := false;
   end;
   ready     := false;
   rec_error := false;
@@ -198,6 +208,8 @@ begin
       durable       := table;
       pending_valid := false;
       undefine pending;
+      settled_tab   := use_trim;
+      settled_valid := true;
     end;
   else
     if !write_pulsed then
@@ -334,6 +346,8 @@ begin
   trim_prev_valid := false;
   trim_touched    := false;
   undefine trim_prev;
+  settled_valid   := false;
+  undefine settled_tab;
   start_boot();
 end;
 
@@ -373,7 +387,9 @@ end;
 -- =============================================================================
 
 -- A copy reads as its word (right) or not. FAINT cells read 1 at nominal, so
--- such a copy votes like a blank one. The third copy is also read for blank.
+-- such a copy votes like a blank one. Every copy is also read for blank, and
+-- only a FAINT copy can read either way there; marked is a FAINT first or
+-- second copy read as not blank.
 function trim_right_ok(state: copy_state_t; right: boolean): boolean;
 begin
   switch state
@@ -393,13 +409,14 @@ begin
   endswitch;
 end;
 
-ruleset r0: boolean; r1: boolean; r2: boolean; written: boolean do
+ruleset r0: boolean; r1: boolean; r2: boolean; written: boolean; marked: boolean do
 rule "boot trim area"
   store = ST_TRIM
   & trim_right_ok(trim_copies[trim_sect][0], r0)
   & trim_right_ok(trim_copies[trim_sect][1], r1)
   & trim_right_ok(trim_copies[trim_sect][2], r2)
   & trim_written_ok(trim_copies[trim_sect][2], written)
+  & (!marked | trim_copies[trim_sect][0] = FAINT | trim_copies[trim_sect][1] = FAINT)
 ==>
 var
   right: 0..3;
@@ -411,6 +428,8 @@ begin
   if r1 then right := right + 1; end;
   if r2 then right := right + 1; end;
   trim_found[trim_sect] := right >= 2 & (written | TRIM_THIRD = 0);
+  trim_written[trim_sect] := written | marked
+    | exists c: copy_t do trim_copies[trim_sect][c] != BLANK & trim_copies[trim_sect][c] != FAINT end;
   if trim_sect = 0 then
     trim_sect := 1;
   else
@@ -432,6 +451,10 @@ begin
            | exists s: sect_t do trim_copies[s][2] = FAINT end
            | exists s: sect_t do trim_copies[s][0] = PARTIAL & trim_copies[s][2] = PARTIAL end
       "a boot loads the trim table of the boot before unless a trim area changed";
+
+    -- Faint tears and cut erases are not left out here.
+    assert !settled_valid | loaded = settled_tab
+      "a boot loads the trim table of the last boot that completed";
 
     trim_prev       := loaded;
     trim_prev_valid := true;
@@ -544,6 +567,9 @@ var
   chosen:   slot_or_none_t;
   other:    sect_t;
   full:     boolean;
+  elsewhere: boolean;
+  empty:    boolean;
+  finish:   boolean;
 begin
   for s: sect_t do
     valid[s] := scan_chosen[s] < NSLOTS;
@@ -570,6 +596,16 @@ begin
   end;
   other  := 1 - pick;
   active := pick;
+
+  -- the trim word taken lies outside the active sector
+  elsewhere := false;
+  if TRIM_SETTLE = 1 & (trim_found[0] | trim_found[1]) then
+    if trim_found[1] & (!trim_found[0] | newer(trim_seq[1], trim_seq[0])) then
+      elsewhere := pick = 0;
+    else
+      elsewhere := pick = 1;
+    end;
+  end;
   top    := scan_top[pick];
   chosen := scan_chosen[pick];
 
@@ -607,7 +643,13 @@ begin
     stable := top = NSLOTS | (chosen < NSLOTS & scan_whole[pick]);
   endswitch;
   chosen_whole := chosen < NSLOTS & good_copies(pick, chosen) = 3;
-  clear_due := CLEAR_AT_BOOT = 1 & scan_zero[other] & scan_chosen[other] = NSLOTS;
+  empty     := scan_chosen[other] = NSLOTS;
+  clear_due := empty & ((CLEAR_AT_BOOT = 1 & scan_zero[other])
+                        | (TRIM_SETTLE = 1 & trim_written[other] & !elsewhere));
+
+  -- A sector without an accepted record holds nothing to fall back on, so
+  -- finishing its compaction needs no whole record in the active sector.
+  finish := elsewhere & (stable | empty);
 
   for s: sect_t do
     scan_top[s]    := NSLOTS;
@@ -620,7 +662,18 @@ begin
 
   write_boot   := true;
   write_pulsed := false;
-  if clear_due then
+  if finish then
+    cover TRIM_SETTLE = 0 | empty
+      "a boot finishes a compaction cut before its record";
+    clear_due   := false;
+    rewrite_due := false;
+    compacting  := true;
+    write_tab   := table;
+    write_seq   := table_seq + 2;
+    write_trim  := use_trim;
+    write_sect  := other;
+    store       := ST_ERASE;
+  elsif clear_due then
     clear_due  := false;
     clearing   := true;
     write_sect := other;
@@ -672,6 +725,7 @@ rule "store"
 ==>
 begin
   stores_left   := stores_left - 1;
+  settled_valid := false;
   write_tab     := table;
   write_trim    := 2;
   use_trim      := 2;
@@ -786,6 +840,7 @@ rule "erase exhausted"
 begin
   erase_fails := erase_fails - 1;
   erase_cells(write_sect, false);
+  settled_valid := false;
   clearing    := false;
   rewrite_due := false;
   write_error();

@@ -87,6 +87,8 @@ check_caught log_clean_erase "$(set_const STABLE_RULE 0)" \
 check_caught log_accepted_erase "$(set_const STABLE_RULE 1)" "$kept"
 check_caught trim_vote_only "$(set_const TRIM_THIRD 0); $(set_const TRIM_TEARS 1); $(set_const DRIFTS 0)" \
   "a boot loads the trim table of the boot before unless a trim area changed"
+check_caught trim_no_settle "$nodrift; $(set_const TRIM_SETTLE 0); $(set_const TRIM_TEARS 1); $(set_const WRITES 2)" \
+  "a boot loads the trim table of the last boot that completed"
 check_caught log_no_skip "$(set_const SKIP_SEQ 0)" "$kept"
 check_caught log_highest_slot "$(set_const ACTIVE_BY_SEQ 0)" "$latest"
 check_caught log_erase_active "$(set_const ERASE_OTHER 0)" "$kept"
