@@ -775,7 +775,7 @@ After reset each bank loads its trim table and its records in the following
 order. The bank becomes ready at the end.
 
 1. Both trim areas are read at the nominal code without trims, sampled when
-   the reads start, and all six lines of each area are read again at the
+   the reads start, and the third copy of each area is read again at the
    blank-check code taken from the same codes. The three copies of each area
    are corrected, voted bit by bit and tested for acceptance (section 10.3),
    so a blank area is never accepted. The
@@ -789,7 +789,10 @@ order. The bank becomes ready at the end.
    without an accepted record is never active, and with no record in either
    sector, sector 264 is active. When both chosen records have the same
    sequence number, the sector whose lowest accepted record is newer becomes
-   active, and with equal numbers there too, sector 264.
+   active, and with equal numbers there too, sector 264. Both trim areas are
+   then read again at the same codes, only to find whether each is blank,
+   because the untrimmed codes of step 1 can make an erased area look
+   written at extreme temperatures.
 4. The other sector is erased when none of its slots holds an accepted
    record and either its slot 0 is not blank or its trim area is not blank
    and did not give the table.

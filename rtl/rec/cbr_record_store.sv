@@ -71,6 +71,7 @@ module cbr_record_store
   // ---------------------------------------------------------------------------
   state_e                                       state_q;
   logic                                         boot_q;
+  logic                                         area_pass_q;
   logic                                         owner_q;
   logic                                         sector_q;
   ref_t                                         nominal_q;
@@ -432,6 +433,7 @@ module cbr_record_store
     if (!rst_n) begin
       state_q           <= ST_TRIM_START;
       boot_q            <= 1'b1;
+      area_pass_q       <= 1'b0;
       owner_q           <= 1'b0;
       sector_q          <= 1'b0;
       nominal_q         <= '0;
@@ -475,23 +477,30 @@ module cbr_record_store
       if (write_abandon) next_slot_q <= write_abandon_next;
 
       unique case (state_q)
-        // trim areas of both sectors at the untrimmed nominal code
+        // Trim areas of both sectors at the untrimmed codes, and once more at
+        // the codes of the logs, where a blank area reads blank whatever the
+        // temperature.
         ST_TRIM_START: begin
-          if (!sector_q) begin
+          if (!sector_q && !area_pass_q) begin
             nominal_q <= cfg.nominal_ref;
             blank_q   <= blank_ref;
           end
           state_q <= ST_TRIM_WAIT;
         end
 
+        // the second pass only looks for written trim areas
         ST_TRIM_WAIT: begin
           if (trim_scan_done) begin
-            trim_found_q[sector_q]   <= trim_scan_found;
+            if (!area_pass_q) begin
+              trim_found_q[sector_q] <= trim_scan_found;
+              trim_seq_q[sector_q]   <= trim_scan_seq;
+              trim_table_q[sector_q] <= trim_scan_table;
+            end
             trim_written_q[sector_q] <= trim_scan_written;
-            trim_seq_q[sector_q]     <= trim_scan_seq;
-            trim_table_q[sector_q]   <= trim_scan_table;
             sector_q                 <= !sector_q;
-            state_q                  <= sector_q ? ST_TRIM_REPORT : ST_TRIM_START;
+            if (!sector_q) state_q <= ST_TRIM_START;
+            else if (area_pass_q) state_q <= ST_CHOOSE;
+            else state_q <= ST_TRIM_REPORT;
           end
         end
 
@@ -525,13 +534,15 @@ module cbr_record_store
             best_seq_q[sector_q]       <= log_best_seq;
             first_seq_q[sector_q]      <= log_first_seq;
             sector_q                   <= !sector_q;
-            state_q                    <= sector_q ? ST_CHOOSE : ST_LOG_START;
+            area_pass_q                <= sector_q;
+            state_q                    <= sector_q ? ST_TRIM_START : ST_LOG_START;
           end
         end
 
         // A finished compaction takes the number plus two, as a compacting
         // rewrite does, and its own erase replaces the clear.
         ST_CHOOSE: begin
+          area_pass_q       <= 1'b0;
           active_q          <= pick;
           table_q           <= chosen_table;
           seq_q             <= chosen_seq;

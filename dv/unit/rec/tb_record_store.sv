@@ -395,9 +395,11 @@ module tb_record_store;
         end
 
         // trim areas first, then the logs after boot_go
-        if (line >= TRIM_AREA_LINE && (load_seen || (rd.req_ref != trim_nominal &&
-                                                     rd.req_ref != trim_blank))) begin
-          $error("trim area read after the load or at code %0d", rd.req_ref);
+        // trim areas at the boot codes, and again at the log codes after them
+        if (line >= TRIM_AREA_LINE &&
+            (load_seen ? !go_seen || (rd.req_ref != pass_nominal && rd.req_ref != pass_blank) :
+                         rd.req_ref != trim_nominal && rd.req_ref != trim_blank)) begin
+          $error("trim area read at code %0d", rd.req_ref);
           errors++;
         end
         if (line < LOG_LINES && !go_seen) begin
@@ -412,6 +414,10 @@ module tb_record_store;
         else if (int'(rd.req_addr.line) >= TRIM_AREA_LINE && rd.req_ref == trim_nominal)
           erase_verify = 1'b0;
         else if (int'(rd.req_addr.line) >= TRIM_AREA_LINE && rd.req_ref == trim_blank)
+          erase_verify = 1'b1;
+        else if (int'(rd.req_addr.line) >= TRIM_AREA_LINE && rd.req_ref == pass_nominal)
+          erase_verify = 1'b0;
+        else if (int'(rd.req_addr.line) >= TRIM_AREA_LINE && rd.req_ref == pass_blank)
           erase_verify = 1'b1;
         else begin
           $error("read at unexpected code %0d", rd.req_ref);
