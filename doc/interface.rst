@@ -970,10 +970,11 @@ copy 2 of the compaction record   new             new, rewritten into slot 1 whe
 CAM swap after a compaction       new             new
 ================================  ==============  ====================================================
 
-The rows of the compaction record assume a trim area written with a table
-that passes the table rules. Without a table in use the trim area stays blank,
-and a cut in copy 0 or copy 1 of the record leaves the old sector active with
-the other sector erased at boot.
+The compaction rows assume that the old sector holds a trim area and that
+the compaction writes one with a table that passes the table rules. Without
+a table in use the new trim area stays blank, and a cut in copy 0 or copy 1
+of the record leaves the old sector active with the other sector erased at
+boot.
 
 A store follows the compaction rows with its own table in the trim area. When
 a store is cut in the third copy of its trim area or later, the next boot
