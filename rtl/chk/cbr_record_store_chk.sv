@@ -93,7 +93,6 @@ module cbr_record_store_chk
   logic                     erase_free;
   logic                     taken_q;
   logic                     taken_sector_q;
-  logic                     settle_waived;
   logic                     pick_q;
 
   assign command_accept = (regs_cmd_valid && regs_cmd_ready) ||
@@ -117,7 +116,6 @@ module cbr_record_store_chk
       erase_free        <= 1'b0;
       taken_q           <= 1'b0;
       taken_sector_q    <= 1'b0;
-      settle_waived     <= 1'b0;
       pick_q            <= 1'b0;
     end else begin
       if (cam_swapped) swap_seen <= 1'b1;
@@ -166,10 +164,7 @@ module cbr_record_store_chk
         taken_q        <= trim_taken;
         taken_sector_q <= trim_sector;
       end
-      if (choosing) begin
-        settle_waived <= other_accepted && !boot_stable;
-        pick_q        <= pick;
-      end
+      if (choosing) pick_q <= pick;
     end
   end
 
@@ -279,13 +274,10 @@ module cbr_record_store_chk
   else $error("compaction erase without a whole record or a blank active sector");
 
   // The sector of the trim word in use is active once the boot has settled,
-  // or a boot compaction rewrote the table into the new active sector. The
-  // other sector may stay only when it held records and the active one no
-  // whole record.
+  // or a boot compaction rewrote the table into the new active sector.
   a_boot_trim_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(ready) && !rec_error && taken_q |->
-      taken_sector_q == active || active != pick_q || settle_waived)
+      $rose(ready) && !rec_error && taken_q |-> taken_sector_q == active || active != pick_q)
   else $error("boot ended with the trim word in use outside the active sector");
 
   a_trim_write_inactive_only :

@@ -100,6 +100,8 @@ module cbr_record_store
   logic                                         rewrite_q;
   logic                                         stable_q;
   logic                                         erase_free_q;
+  logic                                         finish_pending_q;
+  logic                                         finish_q;
   logic         [        SEQ_W-1:0]             write_seq_q;
   spare_table_t                                 write_table_q;
   logic         [         SLOT_W:0]             write_slot_q;
@@ -291,7 +293,7 @@ module cbr_record_store
       .clear             (write_clear),
       .sector            (active_q),
       .slot              (write_slot_q),
-      .seq               (write_seq_q),
+      .seq               (write_seq_q + SEQ_W'(finish_q)),
       .table_            (write_table_q),
       .trim_valid        (trim.use_valid),
       .trim_table        (trim.use_table),
@@ -390,7 +392,8 @@ module cbr_record_store
   // on the next boot. The boot settles the choice it made: it finishes that
   // compaction with the chosen record, or erases an area it did not take.
   // Erasing a sector without an accepted record loses nothing, so that
-  // erase needs no whole record in the active sector.
+  // erase needs no whole record in the active sector. Otherwise the finish
+  // waits for the rewrite, whose commit leaves a whole record.
   assign trim_elsewhere = (|trim_found_q) && (trim_pick != pick);
   assign complete_needed = trim_elsewhere && (boot_stable || !best_valid_q[!pick]);
 
@@ -456,6 +459,8 @@ module cbr_record_store
       rewrite_q         <= 1'b0;
       stable_q          <= 1'b0;
       erase_free_q      <= 1'b0;
+      finish_pending_q  <= 1'b0;
+      finish_q          <= 1'b0;
       write_seq_q       <= '0;
       write_table_q     <= '0;
       write_slot_q      <= '0;
@@ -557,6 +562,7 @@ module cbr_record_store
           rewrite_q         <= rewrite_needed;
           stable_q          <= boot_stable;
           erase_free_q      <= complete_needed && !best_valid_q[!pick];
+          finish_pending_q  <= trim_elsewhere && !complete_needed;
           if (complete_needed) state_q <= ST_WRITE_START;
           else if (clear_needed) state_q <= ST_CLEAR_START;
           else if (rewrite_needed) state_q <= ST_WRITE_START;
@@ -580,10 +586,12 @@ module cbr_record_store
           state_q <= ST_WRITE_WAIT;
         end
 
-        // the new sector of a compaction becomes active with its first record
+        // The new sector of a compaction becomes active with its first record.
+        // A finish after the rewrite takes the number after the rewrite's.
         ST_WRITE_WAIT: begin
           if (write_done) begin
             erase_free_q <= 1'b0;
+            finish_q     <= 1'b0;
             if (write_committed) begin
               write_committed_q <= 1'b1;
               stable_q          <= 1'b1;
@@ -592,6 +600,13 @@ module cbr_record_store
               write_seq_q       <= write_commit_seq;
               shadow_index_q    <= '0;
               state_q           <= ST_SHADOW;
+              if (boot_q && finish_pending_q && write_commit_sector == active_q) begin
+                finish_pending_q <= 1'b0;
+                finish_q         <= 1'b1;
+                write_compact_q  <= 1'b1;
+                write_slot_q     <= (SLOT_W + 1)'(write_commit_slot) + 1'b1;
+                state_q          <= ST_WRITE_START;
+              end
             end else begin
               rec_error_q <= 1'b1;
               if (boot_q) begin
