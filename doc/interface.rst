@@ -765,8 +765,10 @@ The boot therefore settles its choice with a write (section 10.4): it
 finishes the compaction whose trim word it took, or erases a trim area whose
 word it did not take. The table loaded by a boot that ends without a reset
 and without the record error is then loaded by every later boot, until a
-store or compaction writes another table in use into a trim area. The one
-exception is the boot of section 10.4 that cannot compact.
+store or compaction writes another table in use into a trim area. An erase
+cut in its pulse can also leave the records of its sector readable, so that
+the sector becomes active with a trim area that reads either way, and the
+table can then still differ between boots.
 
 10.4 Boot load
 --------------
@@ -845,8 +847,10 @@ with the chosen sequence number plus two. The erase needs the whole record
 of section 10.5 only when the other sector holds an accepted record, because
 a sector without one holds nothing that the boot could fall back on. When
 that sector holds an accepted record and the active sector holds no whole
-record, no compaction is made, steps 4 and 5 run as given, and the table can
-differ on a later boot. When the boot does not take the word of such an area,
+record, the boot first makes the rewrite of step 5, whose commit leaves a
+whole record, and then finishes the compaction with the number after the
+rewrite's. A rewrite that is itself a compaction is then refused with the
+record error (section 10.5). When the boot does not take the word of such an area,
 step 4 erases it. Either way no later boot can find a different trim word,
 and a reset during these writes leaves the choice to the next boot, as for
 the rewrite of a torn record. A failed erase or trim line ends the boot with
