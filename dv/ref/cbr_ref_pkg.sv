@@ -510,9 +510,10 @@ package cbr_ref_pkg;
     // record is whole or the active sector has no non-blank slot.
     //
     // A trim word taken from the other sector makes the boot compact into
-    // that sector, also with the number plus two. Its erase needs the same
-    // whole record unless the other sector has no accepted record, and
-    // without either the rewrite rules above apply alone.
+    // that sector, ending with the number plus two. Its erase needs the same
+    // whole record unless the other sector has no accepted record. Without
+    // either, the rewrite comes first and leaves a whole record, unless it
+    // is itself a compaction, which is then refused.
     function void boot_load(input int bank);
       int         chosen    [2];
       int         seq_number[2];
@@ -561,7 +562,8 @@ package cbr_ref_pkg;
     // Boot writes for a given trim choice, from the last log read
     function void apply_trim_sector(input int bank, input int psect);
       trim_sector[bank] = psect;
-      boot_settle[bank] = psect >= 0 && psect != active_sector[bank] && boot_settle_ok[bank];
+      boot_settle[bank] = psect >= 0 && psect != active_sector[bank]
+          && (boot_settle_ok[bank] || !log_refused[bank]);
       boot_rewrite[bank] = log_rewrite[bank] || boot_settle[bank];
       boot_compact[bank] = log_compact[bank] || boot_settle[bank];
       boot_compact_refused[bank] = log_refused[bank] && !boot_settle[bank];

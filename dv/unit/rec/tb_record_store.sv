@@ -32,6 +32,9 @@ module tb_record_store;
     int               rewrite_slot;
     bit               rewrite_compact;
     line_t            rewrite_record;
+    bit               rewrite_sector;
+    bit               finish_after;
+    line_t            finish_record;
     bit               clear;
   } boot_expect_t;
 
@@ -751,6 +754,9 @@ module tb_record_store;
     expect_boot.rewrite_slot    = -1;
     expect_boot.rewrite_compact = 1'b0;
     expect_boot.rewrite_record  = '0;
+    expect_boot.rewrite_sector  = pick;
+    expect_boot.finish_after    = 1'b0;
+    expect_boot.finish_record   = '0;
     // A trim word taken from the other sector finishes its compaction, which
     // needs a whole chosen record unless that sector has nothing accepted.
     // Otherwise a sector with nothing accepted is erased first when its slot
@@ -785,6 +791,15 @@ module tb_record_store;
         expect_boot.seq            = expect_boot.seq + 1'b1;
         expect_boot.rewrite_slot = active_view.top + 1;
         expect_boot.next_slot    = active_view.top + 2;
+
+        // the rewrite leaves a whole record, so the finish follows it
+        if (elsewhere) begin
+          expect_boot.finish_after  = 1'b1;
+          expect_boot.finish_record = make_record(expect_boot.seq + 1'b1, expect_boot.table_);
+          expect_boot.seq           = expect_boot.seq + 1'b1;
+          expect_boot.active        = !pick;
+          expect_boot.next_slot     = 1;
+        end
       end
     end
     return expect_boot;
@@ -981,7 +996,12 @@ module tb_record_store;
     if (expect_boot.rewrite_compact)
       check_compaction(name, first_log, expect_boot.active, expect_boot.rewrite_record, use_valid,
                        use_table);
-    else if (expect_boot.rewrite_slot >= 0) begin
+    else if (expect_boot.finish_after) begin
+      check_record_at(name, first_log, expect_boot.rewrite_sector, expect_boot.rewrite_slot,
+                      expect_boot.rewrite_record);
+      check_compaction(name, first_log + RECORD_COPIES, expect_boot.active,
+                       expect_boot.finish_record, use_valid, use_table);
+    end else if (expect_boot.rewrite_slot >= 0) begin
       if (pe_log.size() - first_log != RECORD_COPIES)
         fail($sformatf("%s: %0d program commands in the rewrite", name, pe_log.size() - first_log));
       else
@@ -1637,6 +1657,30 @@ module tb_record_store;
     boot_and_check("265 unclean top", chosen);
   endtask
 
+  // The newer trim word lies in 265, which holds older records, while the
+  // top record of 264 is not whole. The boot rewrites that record and then
+  // finishes the compaction into 265.
+  task automatic case_finish_after_rewrite();
+    spare_table_t chosen;
+    int           line;
+
+    erase_log();
+    for (int slot = 0; slot < 2; slot++)
+    put_slot_in(1, slot, make_record(SEQ_W'(10 + slot), random_table()));
+    put_trim(1, make_trim_word(SEQ_W'(23), trim_vectors_good[4]));
+    fill_slots(0, 3, 20);
+    put_trim(0, make_trim_word(SEQ_W'(18), trim_vectors_good[5]));
+    line = at(0, log_index(2, 2));
+    line_prog[line][5] = ~line_prog[line][5];
+    line_prog[line][9] = ~line_prog[line][9];
+    boot_and_check("finish after rewrite", chosen);
+    if (rec_regs.active != 1'b1 || rec_regs.seq != SEQ_W'(24))
+      fail("finish after rewrite: 265 not active with number 24");
+    boot_and_check("finish after rewrite, next boot", chosen);
+    if (load_table_seen != trim_vectors_good[4] || rec_regs.active != 1'b1)
+      fail("finish after rewrite: next boot changed the table or the sector");
+  endtask
+
   // trim area votes
   task automatic case_trim_vote();
     spare_table_t           chosen;
@@ -2081,6 +2125,7 @@ module tb_record_store;
     for (int tear_copy = 0; tear_copy < RECORD_COPIES; tear_copy++)
     for (int trial = 0; trial < 3; trial++) case_full_torn(tear_copy, trial);
     for (int copy = 0; copy < RECORD_COPIES; copy++) case_trim_cut(copy);
+    case_finish_after_rewrite();
     case_store();
     case_compaction_run();
     for (int step = 0; step < 1 + AREA_LINES + RECORD_COPIES; step++)
