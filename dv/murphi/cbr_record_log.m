@@ -122,6 +122,7 @@ var
 
   rewrite_due:  boolean;
   clear_due:    boolean;
+  finish_due:   boolean;
   stable:       boolean;
   clearing:     boolean;
   compacting:   boolean;
@@ -167,6 +168,7 @@ begin
   undefine next_slot;
   rewrite_due  := false;
   clear_due    := false;
+  finish_due   := false;
   stable       := false;
   clearing     := false;
   compacting   := false;
@@ -195,10 +197,23 @@ begin
   undefine write_trim;
 end;
 
--- the boot goes on after a clear or a rewrite, or the command ends
+-- The boot goes on after a clear or a rewrite, or the command ends. A finish
+-- that waited for an appended rewrite follows its commit, which leaves a
+-- whole record.
 procedure after_write();
 begin
-  if write_boot then
+  if write_boot & finish_due & !rec_error & !compacting & stable then
+    finish_due   := false;
+    compacting   := true;
+    write_pulsed := false;
+    write_tab    := table;
+    write_seq    := table_seq + 1;
+    write_trim   := use_trim;
+    write_sect   := 1 - active;
+    undefine write_slot;
+    undefine write_copy;
+    store        := ST_ERASE;
+  elsif write_boot then
     store := ST_IDLE;
     ready := true;
     if rec_error & USER_PROGRAMS > 0 then
@@ -218,7 +233,9 @@ begin
     end;
     store := ST_IDLE;
   end;
-  end_write();
+  if store != ST_ERASE then
+    end_write();
+  end;
 end;
 
 -- the boot rewrite, after any clear
@@ -452,8 +469,10 @@ begin
            | exists s: sect_t do trim_copies[s][0] = PARTIAL & trim_copies[s][2] = PARTIAL end
       "a boot loads the trim table of the boot before unless a trim area changed";
 
-    -- Faint tears and cut erases are not left out here.
+    -- Faint tears are not left out here. A trim area left by a cut erase
+    -- is, because the sector can still become active with it.
     assert !settled_valid | loaded = settled_tab
+           | exists s: sect_t do trim_copies[s][0] = PARTIAL & trim_copies[s][2] = PARTIAL end
       "a boot loads the trim table of the last boot that completed";
 
     trim_prev       := loaded;
@@ -650,6 +669,7 @@ begin
   -- A sector without an accepted record holds nothing to fall back on, so
   -- finishing its compaction needs no whole record in the active sector.
   finish := elsewhere & (stable | empty);
+  finish_due := elsewhere & !finish;
 
   for s: sect_t do
     scan_top[s]    := NSLOTS;

@@ -81,7 +81,7 @@ check_pass log_drift "$(set_const WRITES 2)"
 check_pass log_drift_empty_start "$(set_const START_FULL 0)"
 check_pass log_trim_tears "$nodrift; $(set_const TRIM_TEARS 1); $(set_const WRITES 2)"
 check_pass log_user_program "$nodrift; $(set_const USER_PROGRAMS 1)"
-check_caught log_no_clear "$(set_const CLEAR_AT_BOOT 0)" "$latest"
+check_caught log_no_clear "$(set_const CLEAR_AT_BOOT 0); $(set_const START_FULL 0)" "$latest"
 check_caught log_clean_erase "$(set_const STABLE_RULE 0)" \
   "a compaction is refused only when the chosen record has a torn or blank copy"
 check_caught log_accepted_erase "$(set_const STABLE_RULE 1)" "$kept"
