@@ -71,6 +71,7 @@ module cbr_record_store
   // ---------------------------------------------------------------------------
   state_e                                       state_q;
   logic                                         boot_q;
+  logic                                         area_pass_q;
   logic                                         owner_q;
   logic                                         sector_q;
   ref_t                                         nominal_q;
@@ -78,6 +79,7 @@ module cbr_record_store
 
   // trim areas found at boot
   logic         [      SECTORS-1:0]             trim_found_q;
+  logic         [      SECTORS-1:0]             trim_written_q;
   logic         [      SECTORS-1:0][ SEQ_W-1:0] trim_seq_q;
   trim_table_t  [      SECTORS-1:0]             trim_table_q;
 
@@ -97,6 +99,9 @@ module cbr_record_store
   logic                                         write_compact_q;
   logic                                         rewrite_q;
   logic                                         stable_q;
+  logic                                         erase_free_q;
+  logic                                         finish_pending_q;
+  logic                                         finish_q;
   logic         [        SEQ_W-1:0]             write_seq_q;
   spare_table_t                                 write_table_q;
   logic         [         SLOT_W:0]             write_slot_q;
@@ -162,6 +167,7 @@ module cbr_record_store
   maddr_t                  trim_req_addr;
   logic                    trim_req_blank;
   logic                    trim_scan_found;
+  logic                    trim_scan_written;
   logic        [SEQ_W-1:0] trim_scan_seq;
   trim_table_t             trim_scan_table;
 
@@ -186,6 +192,7 @@ module cbr_record_store
       .crc_out_valid(trim_crc_out_valid),
       .crc_out      (trim_crc_out),
       .found        (trim_scan_found),
+      .written      (trim_scan_written),
       .seq          (trim_scan_seq),
       .table_       (trim_scan_table)
   );
@@ -281,12 +288,12 @@ module cbr_record_store
       .rst_n             (rst_n),
       .start             (write_start),
       .compact           (write_compact_q),
-      .erase_ok          (stable_q),
-      .skip_seq          (boot_q),
+      .erase_ok          (stable_q || erase_free_q),
+      .skip_seq          (boot_q && !write_compact_q),
       .clear             (write_clear),
       .sector            (active_q),
       .slot              (write_slot_q),
-      .seq               (write_seq_q),
+      .seq               (write_seq_q + SEQ_W'(finish_q)),
       .table_            (write_table_q),
       .trim_valid        (trim.use_valid),
       .trim_table        (trim.use_table),
@@ -360,6 +367,9 @@ module cbr_record_store
   logic         [ SLOT_W:0] log_end;
   logic                     rewrite_needed;
   logic                     clear_needed;
+  logic                     boot_stable;
+  logic                     trim_elsewhere;
+  logic                     complete_needed;
 
   assign seq_ahead = best_seq_q[1] - best_seq_q[0];
   assign newer_1 = seq_newer(best_seq_q[1], best_seq_q[0]);
@@ -375,11 +385,24 @@ module cbr_record_store
                           (!chosen_valid || !best_clean_q[pick] ||
                            (top_nonblank_q[pick] != best_slot_q[pick]));
 
+  assign boot_stable = !any_nonblank_q[pick] || (chosen_valid && best_whole_q[pick]);
+
+  // A trim word outside the active sector was left by a compaction cut
+  // before its record committed, and a faint tear in it can read either way
+  // on the next boot. The boot settles the choice it made: it finishes that
+  // compaction with the chosen record, or erases an area it did not take.
+  // Erasing a sector without an accepted record loses nothing, so that
+  // erase needs no whole record in the active sector. Otherwise the finish
+  // waits for the rewrite, whose commit leaves a whole record.
+  assign trim_elsewhere = (|trim_found_q) && (trim_pick != pick);
+  assign complete_needed = trim_elsewhere && (boot_stable || !best_valid_q[!pick]);
+
   // A compaction cut before its first record committed can leave a torn
   // record from slot 0 up in the other sector, which a later boot might
   // accept. A sector without an accepted record holds nothing else of use,
   // so the boot erases it before any rewrite.
-  assign clear_needed = first_nonblank_q[!pick] && !best_valid_q[!pick];
+  assign clear_needed = !best_valid_q[!pick] &&
+                        (first_nonblank_q[!pick] || (trim_written_q[!pick] && !trim_elsewhere));
 
   // ---------------------------------------------------------------------------
   // CAM shadow
@@ -413,11 +436,13 @@ module cbr_record_store
     if (!rst_n) begin
       state_q           <= ST_TRIM_START;
       boot_q            <= 1'b1;
+      area_pass_q       <= 1'b0;
       owner_q           <= 1'b0;
       sector_q          <= 1'b0;
       nominal_q         <= '0;
       blank_q           <= '0;
       trim_found_q      <= '0;
+      trim_written_q    <= '0;
       trim_seq_q        <= '0;
       trim_table_q      <= '0;
       any_nonblank_q    <= '0;
@@ -433,6 +458,9 @@ module cbr_record_store
       write_compact_q   <= 1'b0;
       rewrite_q         <= 1'b0;
       stable_q          <= 1'b0;
+      erase_free_q      <= 1'b0;
+      finish_pending_q  <= 1'b0;
+      finish_q          <= 1'b0;
       write_seq_q       <= '0;
       write_table_q     <= '0;
       write_slot_q      <= '0;
@@ -454,22 +482,30 @@ module cbr_record_store
       if (write_abandon) next_slot_q <= write_abandon_next;
 
       unique case (state_q)
-        // trim areas of both sectors at the untrimmed nominal code
+        // Trim areas of both sectors at the untrimmed codes, and once more at
+        // the codes of the logs, where a blank area reads blank whatever the
+        // temperature.
         ST_TRIM_START: begin
-          if (!sector_q) begin
+          if (!sector_q && !area_pass_q) begin
             nominal_q <= cfg.nominal_ref;
             blank_q   <= blank_ref;
           end
           state_q <= ST_TRIM_WAIT;
         end
 
+        // the second pass only looks for written trim areas
         ST_TRIM_WAIT: begin
           if (trim_scan_done) begin
-            trim_found_q[sector_q] <= trim_scan_found;
-            trim_seq_q[sector_q]   <= trim_scan_seq;
-            trim_table_q[sector_q] <= trim_scan_table;
-            sector_q               <= !sector_q;
-            state_q                <= sector_q ? ST_TRIM_REPORT : ST_TRIM_START;
+            if (!area_pass_q) begin
+              trim_found_q[sector_q] <= trim_scan_found;
+              trim_seq_q[sector_q]   <= trim_scan_seq;
+              trim_table_q[sector_q] <= trim_scan_table;
+            end
+            trim_written_q[sector_q] <= trim_scan_written;
+            sector_q                 <= !sector_q;
+            if (!sector_q) state_q <= ST_TRIM_START;
+            else if (area_pass_q) state_q <= ST_CHOOSE;
+            else state_q <= ST_TRIM_REPORT;
           end
         end
 
@@ -503,25 +539,32 @@ module cbr_record_store
             best_seq_q[sector_q]       <= log_best_seq;
             first_seq_q[sector_q]      <= log_first_seq;
             sector_q                   <= !sector_q;
-            state_q                    <= sector_q ? ST_CHOOSE : ST_LOG_START;
+            area_pass_q                <= sector_q;
+            state_q                    <= sector_q ? ST_TRIM_START : ST_LOG_START;
           end
         end
 
+        // A finished compaction takes the number plus two, as a compacting
+        // rewrite does, and its own erase replaces the clear.
         ST_CHOOSE: begin
+          area_pass_q       <= 1'b0;
           active_q          <= pick;
           table_q           <= chosen_table;
           seq_q             <= chosen_seq;
           next_slot_q       <= log_end;
-          boot_rewrite_q    <= rewrite_needed;
-          write_compact_q   <= 1'b0;
+          boot_rewrite_q    <= rewrite_needed || complete_needed;
+          write_compact_q   <= complete_needed;
           write_table_q     <= chosen_table;
-          write_seq_q       <= chosen_seq + 1'b1;
+          write_seq_q       <= chosen_seq + (complete_needed ? SEQ_W'(2) : SEQ_W'(1));
           write_slot_q      <= log_end;
           write_committed_q <= 1'b0;
           shadow_index_q    <= '0;
           rewrite_q         <= rewrite_needed;
-          stable_q          <= !any_nonblank_q[pick] || (chosen_valid && best_whole_q[pick]);
-          if (clear_needed) state_q <= ST_CLEAR_START;
+          stable_q          <= boot_stable;
+          erase_free_q      <= complete_needed && !best_valid_q[!pick];
+          finish_pending_q  <= trim_elsewhere && !complete_needed;
+          if (complete_needed) state_q <= ST_WRITE_START;
+          else if (clear_needed) state_q <= ST_CLEAR_START;
           else if (rewrite_needed) state_q <= ST_WRITE_START;
           else state_q <= ST_SHADOW;
         end
@@ -543,9 +586,12 @@ module cbr_record_store
           state_q <= ST_WRITE_WAIT;
         end
 
-        // the new sector of a compaction becomes active with its first record
+        // The new sector of a compaction becomes active with its first record.
+        // A finish after the rewrite takes the number after the rewrite's.
         ST_WRITE_WAIT: begin
           if (write_done) begin
+            erase_free_q <= 1'b0;
+            finish_q     <= 1'b0;
             if (write_committed) begin
               write_committed_q <= 1'b1;
               stable_q          <= 1'b1;
@@ -554,6 +600,13 @@ module cbr_record_store
               write_seq_q       <= write_commit_seq;
               shadow_index_q    <= '0;
               state_q           <= ST_SHADOW;
+              if (boot_q && finish_pending_q && write_commit_sector == active_q) begin
+                finish_pending_q <= 1'b0;
+                finish_q         <= 1'b1;
+                write_compact_q  <= 1'b1;
+                write_slot_q     <= (SLOT_W + 1)'(write_commit_slot) + 1'b1;
+                state_q          <= ST_WRITE_START;
+              end
             end else begin
               rec_error_q <= 1'b1;
               if (boot_q) begin

@@ -32,6 +32,9 @@ module tb_record_store;
     int               rewrite_slot;
     bit               rewrite_compact;
     line_t            rewrite_record;
+    bit               rewrite_sector;
+    bit               finish_after;
+    line_t            finish_record;
     bit               clear;
   } boot_expect_t;
 
@@ -50,6 +53,7 @@ module tb_record_store;
 
   typedef struct {
     bit               found;
+    bit               written;
     bit               exact;
     logic [SEQ_W-1:0] seq;
     trim_table_t      table_;
@@ -394,9 +398,11 @@ module tb_record_store;
         end
 
         // trim areas first, then the logs after boot_go
-        if (line >= TRIM_AREA_LINE && (load_seen || (rd.req_ref != trim_nominal &&
-                                                     !(rd.req_ref == trim_blank && line >= THIRD_LINE)))) begin
-          $error("trim area read after the load or at code %0d", rd.req_ref);
+        // trim areas at the boot codes, and again at the log codes after them
+        if (line >= TRIM_AREA_LINE &&
+            (load_seen ? !go_seen || (rd.req_ref != pass_nominal && rd.req_ref != pass_blank) :
+                         rd.req_ref != trim_nominal && rd.req_ref != trim_blank)) begin
+          $error("trim area read at code %0d", rd.req_ref);
           errors++;
         end
         if (line < LOG_LINES && !go_seen) begin
@@ -410,7 +416,11 @@ module tb_record_store;
           erase_verify = 1'b0;
         else if (int'(rd.req_addr.line) >= TRIM_AREA_LINE && rd.req_ref == trim_nominal)
           erase_verify = 1'b0;
-        else if (int'(rd.req_addr.line) >= THIRD_LINE && rd.req_ref == trim_blank)
+        else if (int'(rd.req_addr.line) >= TRIM_AREA_LINE && rd.req_ref == trim_blank)
+          erase_verify = 1'b1;
+        else if (int'(rd.req_addr.line) >= TRIM_AREA_LINE && rd.req_ref == pass_nominal)
+          erase_verify = 1'b0;
+        else if (int'(rd.req_addr.line) >= TRIM_AREA_LINE && rd.req_ref == pass_blank)
           erase_verify = 1'b1;
         else begin
           $error("read at unexpected code %0d", rd.req_ref);
@@ -670,6 +680,9 @@ module tb_record_store;
     third_written = 1'b0;
     for (int half = 0; half < 2; half++)
     if (read_cells(at(sector, THIRD_LINE + half), 1'b1) != '1) third_written = 1'b1;
+    view.written = 1'b0;
+    for (int line = 0; line < AREA_LINES; line++)
+    if (read_cells(at(sector, TRIM_AREA_LINE + line), 1'b1) != '1) view.written = 1'b1;
     for (int way = 0; way < 2; way++) begin
       logic [TRIM_WORD_W-1:0] words[RECORD_COPIES];
       logic [TRIM_WORD_W-1:0] voted;
@@ -712,6 +725,8 @@ module tb_record_store;
     sector_view_t active_view;
     bit           pick;
     bit           trim_pick;
+    bit           elsewhere;
+    bit           stable;
 
     for (int sector = 0; sector < 2; sector++) begin
       views[sector] = view_sector(sector);
@@ -739,10 +754,29 @@ module tb_record_store;
     expect_boot.rewrite_slot    = -1;
     expect_boot.rewrite_compact = 1'b0;
     expect_boot.rewrite_record  = '0;
-    // a sector with nothing accepted is erased first; a rewrite that compacts
-    // needs a whole chosen record and skips one number
-    expect_boot.clear = views[!pick].zero && views[!pick].chosen < 0;
-    if (expect_boot.rewrite) begin
+    expect_boot.rewrite_sector  = pick;
+    expect_boot.finish_after    = 1'b0;
+    expect_boot.finish_record   = '0;
+    // A trim word taken from the other sector finishes its compaction, which
+    // needs a whole chosen record unless that sector has nothing accepted.
+    // Otherwise a sector with nothing accepted is erased first when its slot
+    // 0 or its untaken trim area is written, and a rewrite that compacts
+    // needs a whole chosen record and skips one number.
+    elsewhere = expect_boot.trim_found && trim_pick != pick;
+    stable = active_view.top < 0 || (active_view.chosen >= 0 && active_view.whole);
+    if (!expect_boot.trim_exact) expect_boot.exact = 1'b0;
+    expect_boot.clear = views[!pick].chosen < 0 &&
+                        (views[!pick].zero || (trims[!pick].written && !elsewhere));
+    if (elsewhere && (stable || views[!pick].chosen < 0)) begin
+      expect_boot.clear           = 1'b0;
+      expect_boot.rewrite         = 1'b1;
+      expect_boot.rewrite_record  = make_record(expect_boot.seq + 2'd2, expect_boot.table_);
+      expect_boot.seq             = expect_boot.seq + 2'd2;
+      expect_boot.rewrite_compact = 1'b1;
+      expect_boot.rewrite_slot    = 0;
+      expect_boot.active          = !pick;
+      expect_boot.next_slot       = 1;
+    end else if (expect_boot.rewrite) begin
       if (active_view.top + 1 >= LOG_SLOTS && (active_view.chosen < 0 || !active_view.whole)) begin
         expect_boot.rec_error = 1'b1;
       end else if (active_view.top + 1 >= LOG_SLOTS) begin
@@ -757,6 +791,15 @@ module tb_record_store;
         expect_boot.seq            = expect_boot.seq + 1'b1;
         expect_boot.rewrite_slot = active_view.top + 1;
         expect_boot.next_slot    = active_view.top + 2;
+
+        // the rewrite leaves a whole record, so the finish follows it
+        if (elsewhere) begin
+          expect_boot.finish_after  = 1'b1;
+          expect_boot.finish_record = make_record(expect_boot.seq + 1'b1, expect_boot.table_);
+          expect_boot.seq           = expect_boot.seq + 1'b1;
+          expect_boot.active        = !pick;
+          expect_boot.next_slot     = 1;
+        end
       end
     end
     return expect_boot;
@@ -953,7 +996,12 @@ module tb_record_store;
     if (expect_boot.rewrite_compact)
       check_compaction(name, first_log, expect_boot.active, expect_boot.rewrite_record, use_valid,
                        use_table);
-    else if (expect_boot.rewrite_slot >= 0) begin
+    else if (expect_boot.finish_after) begin
+      check_record_at(name, first_log, expect_boot.rewrite_sector, expect_boot.rewrite_slot,
+                      expect_boot.rewrite_record);
+      check_compaction(name, first_log + RECORD_COPIES, expect_boot.active,
+                       expect_boot.finish_record, use_valid, use_table);
+    end else if (expect_boot.rewrite_slot >= 0) begin
       if (pe_log.size() - first_log != RECORD_COPIES)
         fail($sformatf("%s: %0d program commands in the rewrite", name, pe_log.size() - first_log));
       else
@@ -1609,6 +1657,30 @@ module tb_record_store;
     boot_and_check("265 unclean top", chosen);
   endtask
 
+  // The newer trim word lies in 265, which holds older records, while the
+  // top record of 264 is not whole. The boot rewrites that record and then
+  // finishes the compaction into 265.
+  task automatic case_finish_after_rewrite();
+    spare_table_t chosen;
+    int           line;
+
+    erase_log();
+    for (int slot = 0; slot < 2; slot++)
+    put_slot_in(1, slot, make_record(SEQ_W'(10 + slot), random_table()));
+    put_trim(1, make_trim_word(SEQ_W'(23), trim_vectors_good[4]));
+    fill_slots(0, 3, 20);
+    put_trim(0, make_trim_word(SEQ_W'(18), trim_vectors_good[5]));
+    line = at(0, log_index(2, 2));
+    line_prog[line][5] = ~line_prog[line][5];
+    line_prog[line][9] = ~line_prog[line][9];
+    boot_and_check("finish after rewrite", chosen);
+    if (rec_regs.active != 1'b1 || rec_regs.seq != SEQ_W'(24))
+      fail("finish after rewrite: 265 not active with number 24");
+    boot_and_check("finish after rewrite, next boot", chosen);
+    if (load_table_seen != trim_vectors_good[4] || rec_regs.active != 1'b1)
+      fail("finish after rewrite: next boot changed the table or the sector");
+  endtask
+
   // trim area votes
   task automatic case_trim_vote();
     spare_table_t           chosen;
@@ -1790,14 +1862,19 @@ module tb_record_store;
         first_choice = chosen;
         $display("%s: %s mapping, sector %0d active", name, chosen == new_table ? "new" : "old",
                  rec_regs.active);
-        if (step <= AREA_LINES + 1 && (chosen != old_table || rec_regs.active != 1'b0 ||
+        if (step <= AREA_LINES - 2 && (chosen != old_table || rec_regs.active != 1'b0 ||
                                         rec_regs.seq != old_seq))
           fail({name, ": old sector not active with its table"});
+        if (step >= AREA_LINES - 1 && step <= AREA_LINES + 1 &&
+            (chosen != old_table || rec_regs.active != 1'b1 || rec_regs.seq != old_seq + 2'd2))
+          fail({name, ": boot did not finish the compaction with the old table"});
         if (step == AREA_LINES + 3 && (chosen != new_table || rec_regs.active != 1'b1))
           fail({name, ": two good copies were lost"});
         if (chosen != old_table && chosen != new_table) fail({name, ": mapping is neither"});
-        if ((chosen == new_table) != (rec_regs.active == 1'b1))
+        if (chosen == new_table && rec_regs.active != 1'b1)
           fail({name, ": new mapping outside the new sector"});
+        if (step >= AREA_LINES - 1 && rec_regs.active != 1'b1)
+          fail({name, ": trim word of the new sector taken but the old sector kept"});
       end else if (chosen != first_choice) begin
         fail({name, ": mapping changed after the first boot"});
       end
@@ -2048,6 +2125,7 @@ module tb_record_store;
     for (int tear_copy = 0; tear_copy < RECORD_COPIES; tear_copy++)
     for (int trial = 0; trial < 3; trial++) case_full_torn(tear_copy, trial);
     for (int copy = 0; copy < RECORD_COPIES; copy++) case_trim_cut(copy);
+    case_finish_after_rewrite();
     case_store();
     case_compaction_run();
     for (int step = 0; step < 1 + AREA_LINES + RECORD_COPIES; step++)
