@@ -70,7 +70,9 @@ counters with refresh.
   the new record written into its first slot, which makes it active on
   commit. A compaction needs a whole newest record (three copies that decode
   and agree after correction), so a corrected bit in the information block
-  does not stop it. A trim area counts only when its third copy is written.
+  does not stop it. A trim area counts only when its third copy is written,
+  and the boot settles its choice by finishing the compaction whose trim word
+  it took or by erasing a trim area that it did not take.
   A reset anywhere in a compaction leaves a whole log behind.
 - Margin BIST: golden pass, program and erase edge search for 1 and 16 fail
   bits, 64-entry step log and interpolation to 1/16 step.
@@ -175,33 +177,10 @@ The following table gives each figure with the make target that measured it.
 
 ## Known issues
 
-Failing tests:
-
-- ``refresh_meets``: at full length (`make regress`) the candidate-retry
-  case fails. After a main-sector refresh of a sector under a patrol scan
-  ends UNCORRECTABLE in the copy back, the patrol scans the sector's spare
-  for about 500 cycles, although section 14.1 of the interface
-  specification skips a sector that is the repair candidate when its hold
-  ends. The CI length passes and does not reach this case. The specification
-  also gives no bound on how long an aborted scan can stay unfinished behind
-  the repair engine, so the test cannot require the counted retry to show
-  while the refresh still holds the sector.
-- ``rec_trim_cut``: a store cut in the first line of the third trim copy,
-  booted eight times with read noise, loads the old table on some boots and
-  the stored table on others (seed 1 at boot 5, and seed 2 at its full
-  length). Section 10.3 of the interface specification allows this for a
-  faint tear of the third copy, so the third-copy rule does not yet keep the
-  table the same on every boot.
+No test of the list fails.
 
 Open items:
 
-- Timing after synthesis: `make synth` meets the system clock at the slow
-  corner with the 100 ps uncertainty, by 1.4 ps (94 endpoints within
-  150 ps), short of the 50 ps of margin aimed at. The worst paths run from
-  haddr through the CAM lookup into the macro address register of bank 0,
-  the zero-cycle remap path. The same register and trim changes gave
-  +142.9 ps before the counter register file joined. The routed design has
-  270.8 ps of setup slack at WC.
 - A reset in the last copy of a record appended into the last slot of the
   active sector leaves a record that is not whole. Every boot then refuses
   the compaction, so the bank keeps its record error and refuses every user
@@ -211,16 +190,23 @@ Open items:
   some boots comes up with the new mapping and the record error on those and
   with the old mapping and a compaction on others, which loses no data
   because the record error refuses every program and erase.
-- A compaction erase cut in its pulse can leave a trim area that boots read
-  either way. When that sector held the newer trim word, boots can load either
-  table until it is erased again. The record log model leaves this case out
-  of its trim check.
+- An erase cut in its pulse can leave its information sector's records
+  readable, so that the sector becomes active with a trim area that reads
+  either way. No boot write settles it, and the record log model leaves this
+  case out (section 10.3 of the interface specification).
+- The third-copy blank check runs at the untrimmed codes, so at extreme
+  temperatures an erased third copy can read written and a word is taken on
+  its vote alone. The boot's finish or erase still settles that choice.
+- The first boot after a store cut in its third trim copy can take either
+  table when that copy is torn within read noise. Every later boot loads the
+  table of that boot (section 10.3 of the interface specification).
 - The record log model runs are cut down to finish within five minutes:
   drift is not combined with three resets, a trim tear or a user program, a
   user program is not combined with a trim tear or three resets, and three
   resets, drift from a full sector and a trim tear each run with two writes.
-  The repair model variant repair_two_repairs took 711 s under a heavy load
-  of the machine and has not been cut down.
+  The repair model's two budgets run as six runs split on the sector of the
+  first repair and of the first user command, which leaves nothing out, and
+  the longest took 64 s under `make model`.
 - The pulse enables are gated by the HV ready pin itself, a combinational
   path from fm_hv_ready to fm_prog_en and fm_erase_en. It is timed with the
   40% input and 40% output budgets and needs one gate, but the macro side
@@ -235,26 +221,35 @@ Open items:
   flash model of the testbench caps erased cells at 111.5, so an EV offset of
   -4 (code 108) already fails. A store under such a table ends with the record
   error, and the bank then refuses user program and erase commands until
-  reset. The table rules accept any EV offset from -16 to +15.
+  reset. The table rules accept any EV offset from -16 to +15. Under read
+  noise of 1 code, an erase-verify code of 112 made a boot's erase of sector
+  265 end EXHAUSTED, so rec_trim_cut raises the erase-verify code of its
+  tables by 4.
 - Gaps in the tests of the trim and the log: the host strobe check of the
   testbench accepts the old nominal code for nine cycles after a sample
-  (host_code_change narrows it to the cycle after the band edge); a failed
-  trim-area write, a store refused because the bank is not ready and a band
-  change on the edge that accepts a register program or erase are not
-  tested; the NOMINAL_REF, PV_OFFSET and EV_OFFSET paths of the trim unit
-  are checked by random traffic, the checker and the reference model, not
-  exhaustively; host_code_change checks data, response and strobe code of
-  each miss but not its wait against the bounds of section 4.2; the
-  compaction proof covers one run from reset.
+  (host_code_change narrows it to the cycle after the band edge); the
+  NOMINAL_REF, PV_OFFSET and EV_OFFSET paths of the trim unit are checked by
+  random traffic, the checker and the reference model, not exhaustively;
+  trim_area_fail fails only the first line of trim copy 0; the compaction
+  proof covers one run from reset.
+- trim_band_edge places the engine's acceptance of a register program or
+  erase only between the PE_CTRL write and the first status read that shows
+  ENGINE_BUSY, because section 15.5 of the interface specification names no
+  cycle of it at the ports. In the runs a band change on the write edge
+  reached the command and one on the next edge did not.
 - Mutant M20 (record store shadow write) left the table, because the record
   store split reformatted its line, and so did M21 (record table rule of the
   log scan), because the rule moved into one function of the package that the
   boot and the register check share.
-- disturb_thrash, the top-level thrash test with counter reads, also passes
-  on the design before the counter register file (longest answer 10 cycles):
-  the top-level clients did not recreate the every-cycle RAM use that the
-  disturb unit bench produces directly, so the bound under thrash rests on
-  the unit bench, the checker and the disturb proof.
+- disturb_thrash and disturb_thrash_reads, the top-level thrash tests with
+  counter reads, also pass on the design before the counter register file.
+  There, disturb_thrash_reads saw VALID by APB poll offset 12 (9 now, 17
+  allowed), bridge reads with VALID clear over 7 cycles of polls (4 now), and
+  queue counts held up to 8 cycles after a raise (6 now). Host misses strobe
+  a bank at most every 4 cycles and every other client reads one main sector
+  at a time, so no top-level traffic makes every strobe at 2-cycle spacing a
+  new main sector. The bound under that traffic rests on the disturb unit
+  bench, the checker and the disturb proof.
 - A refresh holds its bank's reads for long stretches, and with the fixed
   client priority a patrol scan of another sector of that bank made no pass
   in about 760,000 cycles of a refresh in one test. It resumes after the
@@ -267,8 +262,19 @@ Open items:
   `make formal-regress`, ids 0 to 7 and 256 to 263, thresholds below 16). An
   unbounded attempt before the counter register file proved four of its
   properties but left the exact count undecided after 25 minutes.
-- Not built yet: the other later work of the requirements (two bits per
-  cell, page-granular remapping, the BCH read ECC).
+- Not built yet: two bits per cell, page-granular remapping and the BCH
+  bank mode. The BCH pair code is specified (section 17 of the interface
+  specification) and its encoder and one-cycle decoder are built with a
+  checker, a unit bench and a vector check against the galois package, but
+  no bank instantiates them, so every bank runs SECDED. Their timing has been
+  measured only by a synthesis of the decoder alone outside the make targets
+  (+254 ps at 2.353 ns between input and output registers), and must be
+  measured again under `make synth` once the bank holds them.
+- The patrol takes a repair hold to last one cycle past its release, because
+  the register block makes a refresh's UNCORRECTABLE sector the repair
+  candidate in the cycle after the engine releases it (section 14.1 of the
+  interface specification). The patrol relies on that one-cycle order between
+  the two units, which the patrol checker asserts.
 - jtag_collide and corner_suspend_patrol decide which master wrote first from
   the cycles they see on the top's register bus or the JTAG master's update
   time, so their expected values rest on that observation together with the
