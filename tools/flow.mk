@@ -3,7 +3,10 @@
 # =============================================================================
 
 # simulator
-SIM            ?= poppy sim --timescale 1ns/1ps
+# One thread per run, for compile and simulation alike. By default a run
+# spreads over several threads and takes more than twice the CPU time on a
+# loaded machine, so a job slot would no longer be one core.
+SIM            ?= poppy sim --threads 1 --build-threads 1 --timescale 1ns/1ps
 SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module cbr_top
 
 # elaboration checks: no latch, loop, undriven or multiply driven net
