@@ -26,24 +26,28 @@ include dv/coverage/coverage.mk
 
 
 
-.PHONY: all ci ci-parts regress regress-parts tools-check lint lint-verilator lint-slang test test-unit test-top test-regmap test-scan-check test-regress test-regress-scan-check elab mutants mutants-equivalence formal formal-regress model clean
+.PHONY: all ci ci-parts regress regress-parts tools-check lint lint-verilator lint-slang test test-unit test-top test-regmap test-scan-check test-plan test-regress test-regress-scan-check elab mutants mutants-equivalence formal formal-regress model clean
 
 all: lint test elab
 
-# All parts run side by side and share the JOBS slots of one make
-# jobserver: every runner takes a slot for each simulation, build, compile
-# or proof it starts. Every part runs even when another fails (-k), and each
-# part's output is printed in one piece when it ends.
+# The coverage testbench is built first, on every slot, because its compile
+# is the longest single step. Then all other parts run side by side and share
+# the JOBS slots of one make jobserver: every runner takes a slot for each
+# simulation, build, compile or proof it starts. Every part runs even when
+# another fails (-k), and each part's output is printed in one piece when it
+# ends.
 PARALLEL = $(MAKE) --no-print-directory -k -j$(JOBS) --jobserver-style=fifo -Otarget
-CI_PARTS = coverage formal lint elab test mutants
+CI_PARTS = coverage-runs formal lint elab test mutants
+CI_ALL   = coverage-build $(CI_PARTS)
 
 # The closing line counts the parts that passed and failed.
 ci: tools-check
 	@rm -rf $(BUILD)/ci; mkdir -p $(BUILD)/ci
-	@$(PARALLEL) ci-parts; \
-	passed=$$(grep -l '^pass$$' $(addprefix $(BUILD)/ci/,$(CI_PARTS)) 2>/dev/null | wc -l); \
-	failed=$$(( $(words $(CI_PARTS)) - passed )); \
-	for part in $(CI_PARTS); do \
+	@$(PARALLEL) ci-part-coverage-build; \
+	$(PARALLEL) ci-parts; \
+	passed=$$(grep -l '^pass$$' $(addprefix $(BUILD)/ci/,$(CI_ALL)) 2>/dev/null | wc -l); \
+	failed=$$(( $(words $(CI_ALL)) - passed )); \
+	for part in $(CI_ALL); do \
 	  grep -q '^pass$$' $(BUILD)/ci/$$part 2>/dev/null || echo "FAIL  make $$part"; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
@@ -86,7 +90,7 @@ UNIT_BENCHES := $(sort $(wildcard dv/unit/*/bench.f))
 SCAN_DUMPS = $(BUILD)/tests/run/scan_exact_*/scan_exact_*.scan
 REGRESS_SCAN_DUMPS = $(BUILD)/regress/run/scan_exact_*/scan_exact_*.scan
 
-test: test-regmap test-unit test-top test-scan-check
+test: test-regmap test-unit test-top test-scan-check test-plan
 
 # generated register views must match the map
 test-regmap:
@@ -104,6 +108,10 @@ test-top:
 # interpolated edges against a double-precision evaluation
 test-scan-check: test-top
 	$(PYTHON) dv/scripts/check_scan.py $(SCAN_DUMPS)
+
+# every test that a point of the test plan names must pass
+test-plan: test-top
+	$(PYTHON) dv/coverage/report.py --plan-tests $(BUILD)/tests/results.txt
 
 # every top-level test at full length (+regress)
 test-regress:

@@ -513,7 +513,9 @@ refresh_hv_timeout   The spare erase of a main-sector refresh waits for HV ready
 
 Each cover point of the test plan is tied to concurrent cover properties or to
 tests. ``make coverage`` fails unless every cover property named for a point
-was reached in at least one run and every test named for it passed. A cover
+was reached in at least one coverage run, and ``make test`` fails unless every
+test named for a point passed in its top-level run (target ``test-plan``, on
+``build/tests/results.txt``). A cover
 property is named as module and label (``cbr_host_plan_cov.c_hit_plain``), and
 a test as ``test:`` followed by its name in ``dv/tests/list.txt``. A test
 stands for a point where the point is set up by the stimulus (a power cut, a
@@ -648,10 +650,10 @@ A new cover point is added as a row of this table. Its cover property goes into
 the checker module of its unit, or into a bound module under ``dv/coverage``
 that is listed in ``dv/coverage/plan_cov.f`` when the point needs signals that
 no checker has. The coverage flow compiles every file of ``rtl/cbr.f``,
-``rtl/cbr_chk.f`` and ``dv/coverage/plan_cov.f`` into the top-level testbench
-and runs every test of ``dv/tests/list.txt`` and every unit bench that has a
-``bench.f``, so new units, checkers and tests join without a change to the
-flow.
+``rtl/cbr_chk.f`` and ``dv/coverage/plan_cov.f`` into the top-level testbench,
+so new units and checkers join without a change to the flow. A new cover
+property must be reached by a run of ``dv/coverage/runs.txt`` (section 6.1),
+and a run is added to that list when none of the listed runs reaches it.
 
 3.1 Measurement of the JTAG cover points
 ----------------------------------------
@@ -767,40 +769,76 @@ Each proved property also has a concurrent twin, listed in ``rtl/cbr_chk.f``,
 that runs in every top-level simulation of ``make test`` and
 ``make coverage``.
 
-``make coverage`` builds every unit bench and one top-level testbench that
-holds all tests under Verilator, with line, branch and user coverage, and
-merges the runs that pass. The coverage runner works on its own copy of the tracked
-sources. In that copy the module ``cbr_test`` of each test is renamed after
-the test, a generated module ``cbr_test`` instantiates all of them, and every
-initial, final and always block of a test runs its body only when the
-``+test=`` plusarg names that test. A run of the shared build therefore carries
-out exactly one test, and it fails unless its log holds exactly one TEST START
+``make coverage`` builds one top-level testbench under Verilator, with line,
+branch and user coverage, runs the coverage runs of section 6.1 on it and
+merges the runs that pass. The testbench holds only the tests of those runs.
+The coverage runner works on its own copy of the tracked sources. In that
+copy the module ``cbr_test`` of each test is renamed after the test, a
+generated module ``cbr_test`` instantiates all of them, and every initial,
+final and always block of a test runs its body only when the ``+test=``
+plusarg names that test. A run of the shared build therefore carries out
+exactly one test, and it fails unless its log holds exactly one TEST START
 line and the TEST PASSED line of its test. The edits stay on their lines and
 the RTL is not touched, so line numbers, exclusions and the coverage file of
-each run (``build/cov/dat/<test>_<seed>.dat``) are as before. A test whose list
-line says random-init gets ``+verilator+rand+reset+2`` and its seed at run
-time, as the build of each test had it. The simulator runs of ``make test``
-still compile one test at a time.
+each run (``build/cov/dat/<test>_<seed>.dat``) are as before. A test whose
+list line says random-init gets ``+verilator+rand+reset+2`` and its seed at
+run time, as the build of each test had it. The simulator runs of ``make
+test`` still compile one test at a time.
 
-Every build and run takes one slot of the pool of ``make ci`` (section 7),
-and the top-level build compiles on as many slots as it gets. The unit bench
-builds run beside it, and the top-level runs start when it ends, longest first
+The target has two steps, ``coverage-build`` and ``coverage-runs``. The build
+takes every slot of the pool of ``make ci`` (section 7) before any other part
+starts, and the runs then share the pool with the other parts, longest first
 by the times of the last run in ``build/cov/times.txt``. The target fails
 below 90% of the RTL lines or branches, on an exclusion of
-``dv/coverage/exclusions.txt`` that no longer matches its lines, and on a cover
-point of section 3 not reached. Coverage is measured on the CI lengths of the
-tests (section 7.1).
+``dv/coverage/exclusions.txt`` that no longer matches its lines, and on a
+cover property of section 3 not reached. Coverage is measured on the CI
+lengths of the tests (section 7.1).
+
+6.1 Coverage runs
+-----------------
+
+The coverage runs are the runs of ``dv/coverage/runs.txt``, a subset of the
+CI runs, because the coverage simulator is about ten times slower than the
+simulator of record and its testbench compile grows with every test it
+holds. They were chosen by ``dv/coverage/choose_runs.py`` from the coverage
+files of every unit bench and top-level run (``make coverage-all``), as the
+short runs that together reach every cover property of section 3 and nearly
+all the RTL lines and branches that the whole list reaches. The unit benches
+add no cover property and few lines, and each takes a Verilator build of
+its own, so none is among the coverage runs. Every coverage run stays below
+1,100,000 cycles, except refresh_double seed 1 (1,940,000 cycles), which is
+the shortest run that reaches c_refresh_uncorrectable and c_refresh_dropped.
+The following table gives the runs and their figures.
+
+=====================================  ============================================
+Item                                   Value
+=====================================  ============================================
+coverage runs                          25 top-level runs of 25 tests
+simulated cycles                       @CYCLES@
+RTL lines and branches                 @FIGURES@
+test plan cover properties             @PLAN@
+=====================================  ============================================
+
+``make coverage-all`` builds every unit bench and every test, as the
+coverage target did before the subset, and is not part of ``make ci``. A run
+is added to the list when a changed design or test leaves a line, a branch
+or a cover property unreached that the whole list reaches. An exclusion is
+never added for such a line.
 
 7 CI and release runs
 =====================
 
-``make ci`` runs tools-check, then lint, elab, test, mutants, formal and
-coverage side by side. All parts share one pool of ``JOBS`` slots (default:
-the number of cores the make call may use), which is the jobserver of the make
-call. Every runner takes a slot for each simulation, Verilator build, compile
-job and proof it starts, so the parts together never run more jobs than
-``JOBS``. Every part runs to its end even when another fails, and make ci fails
-when any part fails.
+``make ci`` runs tools-check and the coverage build (``coverage-build``),
+then lint, elab, test, mutants, formal and the coverage runs
+(``coverage-runs``) side by side. All parts share one pool of ``JOBS`` slots,
+which is the jobserver of the make call. ``JOBS`` defaults to the number of
+cores that the make call may use (``nproc``), so ``taskset -c 0,1 make ci``
+alone gives two slots. Every runner takes a slot for each simulation,
+Verilator build, compile job and proof it starts, so the parts together never
+run more jobs than ``JOBS``. The simulator runs on one thread per run for the
+same reason. The coverage build runs alone and compiles on every slot,
+because it is the longest single step. Every part runs to its end even when
+another fails, and make ci fails when any part fails.
 
 Every simulation starts in a folder of its own under ``build/``, with links to
 the source folders, because the simulator compiles the C model and keeps its

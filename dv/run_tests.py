@@ -8,7 +8,8 @@ Each list line is "name seed [options]". The options are passed to the
 simulator as they are, except the word "random-init", which is replaced by the
 --random-init template. In both templates the word SEED becomes the seed.
 With --regress every run gets +regress, the full length of the long tests.
-Each run starts in a folder of its own under the build folder.
+Each run starts in a folder of its own under the build folder, and the
+result of every run is written to results.txt there.
 """
 
 import argparse
@@ -102,18 +103,20 @@ def command_for(test, args):
 def run_one(test, args, pool):
     log_path = os.path.join(args.build, f"{test.label}.log")
     folder = run_folder(os.path.join(args.build, "run", test.label), ROOT)
-    start = time.monotonic()
     try:
         command = command_for(test, args)
     except ValueError as error:
         with open(log_path, "w", encoding="utf-8") as log:
             log.write(f"{error}\n")
         return test, False, f"{SIM_NOT_STARTED}: {error}", 0.0
+    # the time on a slot, without the wait for it
+    start = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
         log.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
         log.flush()
         try:
             with pool.slot():
+                start = time.monotonic()
                 result = subprocess.run(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
                                         timeout=args.timeout, check=False)
             code = result.returncode
@@ -178,11 +181,16 @@ def main():
     os.makedirs(args.build, exist_ok=True)
     pool = JobPool(args.jobs)
 
+    results_path = os.path.join(args.build, "results.txt")
+    if os.path.exists(results_path):
+        os.remove(results_path)
+    results = []
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as workers:
         futures = [workers.submit(run_one, test, args, pool) for test in tests]
         for future in concurrent.futures.as_completed(futures):
             test, ok, reason, elapsed = future.result()
+            results.append(f"{test.label:32s} {elapsed:8.1f} {'pass' if ok else 'fail'}\n")
             if ok:
                 passed += 1
                 note = " (listed as known issue, now passes)" if test.name in known else ""
@@ -194,6 +202,9 @@ def main():
                 failed += 1
                 print(f"FAIL  {test.label:32s} {reason} (log {args.build}/{test.label}.log)",
                       flush=True)
+    with open(results_path, "w", encoding="utf-8") as handle:
+        handle.write(f"{'run':32s} {'run_s':>8s} result\n")
+        handle.writelines(sorted(results))
     print(f"{known_failed} known")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0

@@ -10,6 +10,10 @@ line set holds it was hit. Verilator puts the header line of an enclosing
 block or generate loop into the sets of the points nested in it, and that
 header runs whenever any of them does. An empty else arm has no line of its
 own and counts as a branch only.
+
+The cover properties of the test plan are checked on the coverage data. The
+plan points that name tests are checked with --plan-tests on the results of
+the top-level test run, because the coverage runs are a subset of the list.
 """
 
 import argparse
@@ -126,23 +130,33 @@ def read_plan(path):
 
 
 def read_passed_runs(path):
-    """Labels of the runs that passed, from the timing table of the run."""
+    """Labels of the runs that passed, from a result table whose last column
+    is the result and whose first line is a header."""
     passed = set()
     if not os.path.exists(path):
-        return passed
+        sys.exit(f"missing result table {path}")
     for line in open(path, encoding="utf-8").read().splitlines()[1:]:
         words = line.split()
-        if len(words) >= 4 and words[3] == "pass":
+        if len(words) >= 2 and not line.startswith("#") and words[-1] == "pass":
             passed.add(words[0])
     return passed
 
 
-def check_plan(plan, covers, passed):
-    """Return the number of points reached and a problem line for each miss."""
+def check_plan(plan, covers, passed, kind):
+    """Return the points checked, the number reached and a problem line for
+    each miss. kind is "cover" for the cover properties and "test" for the
+    tests that the points name."""
     problems = []
-    reached = 0
+    reached = checked = 0
     for point, names in plan:
-        missed = [] if names else ["names no cover property or test"]
+        if not names:
+            problems.append(f"cover point '{point}': names no cover property or test")
+            continue
+        names = [name for name in names if name.startswith("test:") == (kind == "test")]
+        if not names:
+            continue
+        checked += 1
+        missed = []
         for name in names:
             if name.startswith("test:"):
                 test = name[len("test:"):]
@@ -157,7 +171,20 @@ def check_plan(plan, covers, passed):
                 missed.append(f"{name} not reached")
         problems += [f"cover point '{point}': {reason}" for reason in missed]
         reached += 0 if missed else 1
-    return reached, problems
+    return checked, reached, problems
+
+
+def plan_tests_only(args):
+    """Check the plan points that name tests against a top-level test run."""
+    plan = read_plan(args.plan)
+    checked, reached, problems = check_plan(plan, {}, read_passed_runs(args.plan_tests), "test")
+    print(f"test plan points named by tests: {reached}/{checked} with a passing run")
+    for problem in problems:
+        print(f"ERROR {problem}")
+    if problems:
+        return 1
+    print("PASS every test that a plan point names passed")
+    return 0
 
 
 def read_exclusions(path, source):
@@ -275,9 +302,12 @@ def percent(hit, total):
 # -----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("data", help="merged coverage file")
-    parser.add_argument("--line", type=float, required=True, help="line threshold, percent")
-    parser.add_argument("--branch", type=float, required=True, help="branch threshold, percent")
+    parser.add_argument("data", nargs="?", help="merged coverage file")
+    parser.add_argument("--line", type=float, help="line threshold, percent")
+    parser.add_argument("--branch", type=float, help="branch threshold, percent")
+    parser.add_argument("--plan-tests", default=None,
+                        help="result table of a top-level test run: check only the plan "
+                             "points that name tests")
     parser.add_argument("--exclusions", default=os.path.join(ROOT, "dv/coverage/exclusions.txt"))
     parser.add_argument("--uncovered", default="build/cov/uncovered.txt")
     parser.add_argument("--include", action="append", default=None,
@@ -291,9 +321,11 @@ def main():
     parser.add_argument("--largest", type=int, default=20, help="largest uncovered areas shown")
     parser.add_argument("--plan", default=os.path.join(ROOT, "doc/verification.rst"),
                         help="test plan with the cover point table")
-    parser.add_argument("--runs", default=None,
-                        help="timing table of the run, default times.txt next to the data file")
     args = parser.parse_args()
+    if args.plan_tests:
+        return plan_tests_only(args)
+    if args.data is None or args.line is None or args.branch is None:
+        parser.error("a coverage file, --line and --branch are needed")
     prefixes = args.include or ["rtl/"]
     skips = args.skip or ["rtl/chk/"]
 
@@ -368,12 +400,12 @@ def main():
         print(f"cover points (all files): {hit}/{len(covers)} hit")
     print(f"uncovered lines, branches and cover points listed in {args.uncovered}")
 
-    # cover points of the test plan
+    # cover properties of the test plan
     plan = read_plan(args.plan)
-    runs = args.runs or os.path.join(os.path.dirname(os.path.abspath(args.data)), "times.txt")
-    reached, plan_problems = check_plan(plan, read_user_covers(args.data),
-                                        read_passed_runs(runs))
-    print(f"test plan cover points: {reached}/{len(plan)} reached")
+    checked, reached, plan_problems = check_plan(plan, read_user_covers(args.data), set(),
+                                                 "cover")
+    print(f"test plan points with cover properties: {reached}/{checked} reached "
+          f"(the other {len(plan) - checked} name tests only, checked by make test-plan)")
     problems += plan_problems
 
     if args.largest and all_areas:

@@ -2,11 +2,13 @@
 # =============================================================================
 # run.py : unit benches and top-level tests under Verilator coverage
 # =============================================================================
-"""Build and run every unit bench and top-level test with Verilator coverage.
+"""Build and run the coverage runs of the RTL under Verilator.
 
-All top-level tests share one Verilator build of the testbench, and each run
-chooses its test with +test=. Each unit bench has a build of its own. Every
-run writes its own coverage file, and the files of passing runs are merged.
+The runs are those of dv/coverage/runs.txt, or with --all every unit bench
+and every top-level test. All top-level tests share one Verilator build of
+the testbench, which holds only the tests that are run, and each run chooses
+its test with +test=. Each unit bench has a build of its own. Every run
+writes its own coverage file, and the files of passing runs are merged.
 
 The files that git tracks in the source folders are copied into the build
 folder first and every build and run works from that copy, so all coverage
@@ -42,6 +44,8 @@ SELECT_PACKAGE = "cbr_cov_select_pkg"
 UNIT_SEED = 1
 WAIVERS = "dv/coverage/waivers.vlt"
 RUN_TIMES = "dv/coverage/run_times.txt"
+COVERAGE_RUNS = "dv/coverage/runs.txt"
+BUILD_TIMES = "build_times.txt"
 SNAPSHOT_DIRS = ["rtl", "dv", "sw", "formal"]
 
 VERILATOR_OPTIONS = [
@@ -158,6 +162,39 @@ def top_jobs(tests, list_path, regress=False):
 
 def top_names(tests):
     return sorted({test.name for test in tests})
+
+
+def read_runs(path, tests, units):
+    """Keep the tests and unit benches that the coverage run list names.
+
+    A line names a top-level run as "name seed", with the seed of its line in
+    the test list, or a unit bench as "unit name". The runs keep the order of
+    the file, which is the order they start in when no earlier run left its
+    times.
+    """
+    wanted_tests, wanted_units = {}, set()
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            words = raw.split("#", 1)[0].split()
+            if not words:
+                continue
+            if len(words) != 2:
+                sys.exit(f"{path}:{number}: expected 'name seed' or 'unit name'")
+            if words[0] == "unit":
+                wanted_units.add(f"unit_{words[1]}")
+            elif words[1].isdigit():
+                wanted_tests.setdefault((words[0], int(words[1])), len(wanted_tests))
+            else:
+                sys.exit(f"{path}:{number}: expected 'name seed' or 'unit name'")
+    missing = sorted(f"{name} {seed}" for name, seed in wanted_tests
+                     if not any((test.name, test.seed) == (name, seed) for test in tests))
+    missing += sorted(label[len("unit_"):] for label in wanted_units
+                      if not any(job.label == label for job in units))
+    if missing:
+        sys.exit(f"{path}: not in the test list or the unit benches: {', '.join(missing)}")
+    chosen = [test for test in tests if (test.name, test.seed) in wanted_tests]
+    chosen.sort(key=lambda test: wanted_tests[(test.name, test.seed)])
+    return chosen, [job for job in units if job.label in wanted_units]
 
 
 # -----------------------------------------------------------------------------
@@ -384,18 +421,20 @@ def run(job, args, pool):
     command = [binary] + job.plusargs + [f"+verilator+coverage+file+{data_path}"]
     if job.kind == "unit":
         command = UNIT_NICE + command
-    start = time.monotonic()
+    start = None
     with open(log_path, "w", encoding="utf-8") as log:
         log.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
         log.flush()
         try:
             with pool.slot():
+                start = time.monotonic()
                 result = subprocess.run(command, cwd=args.source, stdout=log,
                                         stderr=subprocess.STDOUT, timeout=args.timeout,
                                         check=False)
             code = result.returncode
         except subprocess.TimeoutExpired:
             code = None
+    # the time on a slot, without the wait for it
     job.run_seconds = time.monotonic() - start
     if code is None:
         return False, f"run time-out after {args.timeout} s (log {log_path})"
@@ -495,6 +534,59 @@ def schedule(units, tops, args, known):
 
 
 # -----------------------------------------------------------------------------
+# Build and run stages
+# -----------------------------------------------------------------------------
+def build_stage(units, tops, args):
+    """Build the top-level testbench and the unit benches, and record each build."""
+    pool = JobPool(args.jobs)
+    builds = []
+    if tops:
+        builds.append((TOP_BUILD, tops, args.jobs))
+    builds += [(job.build_name, [job], args.build_jobs) for job in units]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(builds))) as executor:
+        futures = [executor.submit(build_task, name, jobs, compile_jobs, args, pool)
+                   for name, jobs, compile_jobs in builds]
+        concurrent.futures.wait(futures)
+    lines = []
+    for name, jobs, _ in builds:
+        job = jobs[0]
+        result = "fail" if job.reason else "pass"
+        print(f"{result.upper():5s} build {name:28s} {job.build_seconds:7.1f} s  {job.reason}",
+              flush=True)
+        lines.append(f"{name} {job.build_seconds:.1f} {result}\n")
+    with open(os.path.join(args.build, BUILD_TIMES), "w", encoding="utf-8") as handle:
+        handle.writelines(lines)
+    return all(not jobs[0].reason for _, jobs, _ in builds)
+
+
+def run_stage(units, tops, args, known):
+    """Run every job whose build passed in the build stage, longest first."""
+    builds = {}
+    path = os.path.join(args.build, BUILD_TIMES)
+    if os.path.exists(path):
+        for line in open(path, encoding="utf-8"):
+            words = line.split()
+            if len(words) == 3:
+                builds[words[0]] = (float(words[1]), words[2] == "pass")
+    runnable = []
+    for job in units + tops:
+        seconds, ok = builds.get(job.build_name, (0.0, False))
+        job.build_seconds = seconds
+        if not ok:
+            job.ok, job.reason = False, f"no passing build {job.build_name} in the build stage"
+            report([job], known)
+        else:
+            runnable.append(job)
+    last = last_seconds(args.build)
+    runnable.sort(key=lambda job: -last.get(job.label, (0.0, 60.0))[1])
+    pool = JobPool(args.jobs)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs) + 1) as executor:
+        futures = [executor.submit(run_task, [job], args, pool) for job in runnable]
+        for future in concurrent.futures.as_completed(futures):
+            report(future.result(), known)
+
+
+# -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
 def main():
@@ -514,6 +606,11 @@ def main():
                         help="also write the timing table here, such as " + RUN_TIMES)
     parser.add_argument("--regress", action="store_true",
                         help="full length of the long tests (+regress)")
+    parser.add_argument("--all", action="store_true",
+                        help="every unit bench and top-level test, not only " + COVERAGE_RUNS)
+    parser.add_argument("--runs", default=COVERAGE_RUNS, help="coverage run list")
+    parser.add_argument("--stage", choices=("all", "build", "run"), default="all",
+                        help="build only, run the builds of an earlier build stage, or both")
     parser.add_argument("names", nargs="*", help="only these tests or unit_<bench> names")
     args = parser.parse_args()
 
@@ -535,14 +632,25 @@ def main():
 
     # Source snapshot of the tracked files, with fresh time stamps, because an
     # object left by an earlier run can be newer than a changed source that
-    # keeps its old time.
+    # keeps its old time. The run stage works on the snapshot of the build.
     args.source = os.path.abspath(os.path.join(args.build, "src"))
-    shutil.rmtree(args.source, ignore_errors=True)
-    copy_tracked(ROOT, args.source, SNAPSHOT_DIRS)
+    if args.stage == "run":
+        if not os.path.isdir(args.source):
+            sys.exit(f"no source snapshot {args.source}: the build stage has not run")
+    else:
+        shutil.rmtree(args.source, ignore_errors=True)
+        copy_tracked(ROOT, args.source, SNAPSHOT_DIRS)
+        build_times = os.path.join(args.build, BUILD_TIMES)
+        if os.path.exists(build_times):
+            os.remove(build_times)
     os.chdir(args.source)
 
     units = unit_jobs(sorted(glob.glob(args.units)))
     tests = read_list(args.list)
+    if not args.all:
+        if not os.path.exists(args.runs):
+            sys.exit(f"missing coverage run list {args.runs}")
+        tests, units = read_runs(args.runs, tests, units)
     if args.names:
         units = [job for job in units if job.label in args.names]
         tests = [test for test in tests if test.name in args.names]
@@ -550,11 +658,17 @@ def main():
         sys.exit("no benches or tests to run")
     tops = []
     if tests:
-        rewrite_tests(tests)
+        if args.stage != "run":
+            rewrite_tests(tests)
         tops = top_jobs(tests, args.list, args.regress)
     jobs = units + tops
 
-    schedule(units, tops, args, known)
+    if args.stage == "build":
+        return 0 if build_stage(units, tops, args) else 1
+    if args.stage == "run":
+        run_stage(units, tops, args, known)
+    else:
+        schedule(units, tops, args, known)
 
     # timing table for CI planning
     lines = [
