@@ -808,16 +808,25 @@ add no cover property and few lines, and each takes a Verilator build of
 its own, so none is among the coverage runs. Every coverage run stays below
 1,100,000 cycles, except refresh_double seed 1 (1,940,000 cycles), which is
 the shortest run that reaches c_refresh_uncorrectable and c_refresh_dropped.
-The following table gives the runs and their figures.
+The following table gives the runs and what they reached on a run of ``make
+coverage``.
 
 =====================================  ============================================
 Item                                   Value
 =====================================  ============================================
 coverage runs                          25 top-level runs of 25 tests
-simulated cycles                       @CYCLES@
-RTL lines and branches                 @FIGURES@
-test plan cover properties             @PLAN@
+simulated cycles                       9,464,451
+CPU time of the runs                   735 s, of which 140 s in refresh_double
+RTL lines                              97.8% (4,011 of 4,101)
+RTL branches                           97.2% (1,367 of 1,406)
+test plan points with cover            21 of 21
+properties
 =====================================  ============================================
+
+The last coverage run over the whole list and every unit bench reached
+99.2% of the lines and 98.5% of the branches. Most of the difference lies in the
+repair engine, the patrol and the bank sequencer, whose remaining lines are
+reached by the long repair and patrol runs or only by the unit benches.
 
 ``make coverage-all`` builds every unit bench and every test, as the
 coverage target did before the subset, and is not part of ``make ci``. A run
@@ -896,43 +905,43 @@ repair_double_error   preloaded sectors written in lines 0 to     all 512 lines 
 ====================  ==========================================  ===========================
 
 Each top-level run should stay within 1,000,000 simulated cycles at its CI
-length (the ``cycles=`` line of its log), and the whole list within about
-50,000,000 cycles. The coverage simulator runs about 10,000 cycles a second on
-one core and the simulator of record several times faster, so the coverage
-runs set the length of CI.
+length (the ``cycles=`` line of its log). The list holds 113,984,959 cycles
+in 202 runs, and 34 runs are above 1,000,000 cycles. The coverage simulator
+runs 10,000 to 14,000 cycles a second on one core, which is why the coverage
+runs are a short subset (section 6.1).
 
 7.2 Run time
 ------------
 
-The aims are half an hour for ``make ci`` on an 8-core machine and 100 minutes
-when it is pinned to two cores (``taskset -c 0,1 make ci``), each from a fresh
-clone with an empty HOME. Neither has been met by a measured run. One run
-pinned to two cores was started from a fresh clone of an earlier state of
-these changes (before the unit bench builds moved to -O1, the top-level
-coverage build was given the first slot and the repair tests got their CI
-lengths). The following table gives the parts it had measured when this
-section was written.
+The limits are half an hour for ``make ci`` on an 8-core machine and 100
+minutes when it is pinned to two cores (``taskset -c 0,1 make ci``), each
+from a fresh clone with an empty HOME. The following table gives the CPU
+time (user and system) of each part, measured one part at a time with one
+slot (``JOBS=1``) on a shared 8-core machine. The coverage build was measured
+with 28 tests and the coverage runs are those of section 6.1.
 
-=====================================  ===========================================
-Part                                   Measured on two cores
-=====================================  ===========================================
-formal, CI list                        25 minutes, one proof at a time, of which
-                                       1,233 s in ``cbr_disturb:bmc``
-coverage, unit bench builds at -Os     2,394 s of one slot for 13 of the 14
-                                       benches, 785 s of it for the record
-                                       store bench
-coverage, top-level testbench,         6 minutes on one slot
-Verilator step before the compile
-coverage, top-level testbench,         each of its six groups about 8 minutes
-C++ compile                            on one slot
-=====================================  ===========================================
+=========================================  ===============
+Part                                       CPU time
+=========================================  ===============
+coverage build, Verilator step             64 s
+coverage build, C++ compile                about 880 s
+coverage runs                              735 s
+test, top-level list                       3,856 s
+test, unit benches                         203 s
+mutants                                    718 s
+formal, CI list                            443 s
+lint and elab                              under 10 s
+total                                      about 6,900 s
+=========================================  ===============
 
-The CI lengths of section 7.1 bring the top-level list from 247,000,000 to
-130,000,000 simulated cycles, counted on the ``cycles=`` lines of single runs
-in the simulator of record. Of these, 42,000,000 are in refresh_meets,
-refresh_reset, refresh_hv_timeout, patrol_relocate and rec_compact, which have
-no CI length yet, and 21 other runs are still above 1,000,000 cycles.
-
+The simulator runs on one thread per run, yet a run still takes about 1.5
+times its wall time in CPU time, so two runs on two cores slow each other.
+The compile of a short test is 1 to 3 s, and sharing compiled work between
+runs through the simulator's cache made three short runs slower, so it is
+not used. The top-level list is the largest part. Its longest runs are
+repair_reset seed 31 (92 s) and seed 1 (64 s), refresh_random (46 to 53 s per
+seed), refresh_compact and repair_during_reads (43 to 52 s), and a shorter
+CI length for them is the next step if the limits get tight.
 
 8 Not run
 =========
