@@ -934,6 +934,12 @@ lint and elab                              under 10 s
 total                                      about 6,900 s
 =========================================  ===============
 
+A run of ``make ci`` pinned to two cores, from a fresh clone with an empty
+HOME, took 3,527 s (59 minutes) of wall time and 6,900 s of CPU time. On 8
+cores the same CPU time gives an estimate of about 17 minutes, with the
+Verilator step of the coverage build on one core. No 8-core run of this
+state has been measured.
+
 The simulator runs on one thread per run, yet a run still takes about 1.5
 times its wall time in CPU time, so two runs on two cores slow each other.
 The compile of a short test is 1 to 3 s, and sharing compiled work between
