@@ -243,6 +243,8 @@ line makes cycle RD_WAIT + 2 the first ERROR cycle and cycle RD_WAIT + 3 the
 second. Otherwise ``hreadyout`` rises in cycle RD_WAIT + 3 with OKAY.
 An RD_WAIT of 0 acts as 1 here and in every other timing of this
 specification, so a miss then takes 4 cycles.
+A bank in BCH mode reads a pair for every miss and follows the schedule and
+bounds of section 17.4.
 
 The CAM lookup is made from ``haddr`` in the address phase and its result is
 always used, so remapped and unremapped reads take exactly the same number of
@@ -493,6 +495,7 @@ Code   Name             Meaning
 3      HV_TIMEOUT       high voltage not ready in time
 4      SETTLE_TIMEOUT   a verify code did not settle in time
 5      ABORTED          ended by a reset or a higher-priority abort
+6      ODD_LINE         program of an odd line in BCH mode, no pulse (section 17.5)
 =====  ===============  ===================================================
 
 A command is taken only while the engine is idle. Busy is high until the
@@ -696,7 +699,7 @@ its 128 bits, which are stored as the data of one line.
 ===========  ==========================================================
 Bits         Field
 ===========  ==========================================================
-127:124      record type, 0xA
+127:124      record type, 0xA for SECDED or 0xB for BCH (section 17.3)
 123:112      sequence number
 111:32       spare i at bits [32+10*i+9 : 32+10*i], i = 0 to 7
 31:0         CRC-32 of bits 127:32
@@ -706,8 +709,8 @@ Each spare field holds the state in its upper two bits (0 free, 1 mapped,
 2 retired, 3 home, section 16.3) and the logical sector in its lower eight. The CRC is the CRC-32 of
 zlib (reflected polynomial 0xEDB88320, initial value and final XOR 0xFFFFFFFF)
 over twelve bytes, sent most significant first, so the first byte is bits
-127:120. A record is accepted when its type and CRC match and no two spares in
-state 1 or 3 name the same logical sector.
+127:120. A record is accepted when its type is 0xA or 0xB, its CRC matches and
+no two spares in state 1 or 3 name the same logical sector.
 
 10.2 Information block
 ----------------------
@@ -1054,6 +1057,8 @@ address or resource.
 Requests                                       Outcome
 =============================================  ===========================================================
 host read and any client read, one bank        host first, the client read follows
+host read and another client's pair, one bank  the pair completes first (BCH mode, section 17.4)
+code change between two reads of a host pair   second line read at the new code after its settle (section 17.4)
 host read and client code change               code returns to nominal first, client settles again later
 host read and erase pulse                      pulse suspended, read served, pulse resumed
 host read and program pulse                    read waits for the end of the pulse
@@ -1072,6 +1077,7 @@ two banks                                      independent, no ordering between 
 APB and bridge access, one cycle               APB first, the bridge registered in the next cycle free of an APB setup phase
 APB and bridge access, one register            the bridge access sees the result of the APB access
 REC_TABLE write, record start next cycle       start checked against the written table
+REC_MODE write and record start, one edge      the record carries the earlier mode (section 17.3)
 counter clear and its event, one cycle         count restarts at 1
 bridge command refused                         bridge status REFUSED, where APB gets PSLVERR
 register scan start and patrol scan            patrol scan aborted, register scan runs next, patrol retries the sector
@@ -1846,8 +1852,9 @@ A bank can be formatted for a binary BCH code that corrects two errors in a
 pair of lines. The macro is unchanged, so the codeword of this code spans lines
 2k and 2k + 1 of one main or spare sector and uses the nine check cells of
 each. The information sectors 264 and 265 keep the SECDED code of section 5
-per line. This section defines the code and its decoder outcome. The bank mode
-that selects it is not part of this release, and every bank runs SECDED.
+per line. A bank selects the code by its mode (section 17.3). The mode is not
+built in this release, so every bank runs SECDED, and the registers of
+section 17.7 are not yet in the document Registers.
 
 17.1 Code
 ---------
@@ -1910,3 +1917,355 @@ more errors give either uncorrectable or a miscorrection to the codeword within
 distance 2 of the pattern read, because the outcome depends on the syndromes
 alone. A corrected pair is returned with its check bits corrected too, in their
 stored form.
+
+17.3 Mode
+---------
+
+Each bank runs in one of two modes, SECDED or BCH. In BCH mode every read
+through the code, every program and every copy of a main or spare sector works
+on pairs of lines with the code of section 17.1. The information sectors use
+SECDED per line in both modes, so the boot load, the records and the trim areas
+never depend on the mode. Sections 4 to 16 hold unchanged in SECDED mode.
+
+The mode of a bank is carried in every record as its type (bits 127:124,
+section 10.1). The following table gives the two record types.
+
+======  ======
+Type    Mode
+======  ======
+0xA     SECDED
+0xB     BCH
+======  ======
+
+Records of release 1.0 carry type 0xA, so those parts boot in SECDED mode. The
+trim word carries no mode, because a trim area cut by reset is not settled by
+any rewrite.
+
+The boot load takes the mode of a bank from the type of the chosen record of
+the active sector (step 3 of section 10.4). A boot rewrite in step 5 writes
+the same type, so the mode taken is the one that the rewritten record gives on
+every later boot. A
+bank with no accepted record runs SECDED. The mode is fixed before
+``bank_ready`` rises and does not change until the next reset, so no read,
+program, copy or scan of a main or spare sector ever meets a mode change.
+REC_MODE.USE shows the mode in use.
+
+Every record that a bank writes carries the mode held in REC_MODE.STORE. This
+covers record writes from the registers, relocation and refresh records, boot
+rewrites, compactions and stores. The boot load sets REC_MODE.STORE to the
+mode in use when it chooses the record, so a bank keeps its mode until
+software writes the field in test mode. A record write takes REC_MODE.STORE in
+the cycle after the clock edge of its start, together with its table, and
+keeps it to its end. A REC_MODE write on the edge before the start is
+therefore taken, and one on the start edge reaches the next record. A new mode
+takes effect at the next boot after a record that carries it commits. Note
+that a relocation or refresh record written while REC_MODE.STORE differs from
+REC_MODE.USE changes the mode at the next boot as well.
+
+Data programmed under one mode is undefined when it is read under the other.
+An erased sector reads as erased in both modes, because an erased pair and an
+erased line are codewords of all-ones data (sections 17.1 and 5). Software
+changes the mode of a bank in the following steps.
+
+1. Write the new mode to REC_MODE.STORE in test mode.
+2. Commit a record, by a record write of the current spare table or by a
+   store.
+3. Erase every logical sector of the bank.
+4. Reset the system. The bank boots in the new mode.
+
+Steps 3 and 4 can come in either order, because an erase is the same in both
+modes. Free spares are erased before their next use, retired spares are never
+read, and a main sector left by a spare in state 3 is erased by the refresh
+that uses it again, so none of them needs an erase here.
+
+The following table gives the mode after a reset in each phase of a record
+write that changes it. It follows the mapping of section 10.7. Old is the mode
+in REC_MODE.USE and new the mode in REC_MODE.STORE when the write started.
+
+===================================  ===================================================
+Reset during                         Mode at the next boot
+===================================  ===================================================
+copy 0 of an appended record         old
+copy 1 or copy 2, appended           old or new, made final by the boot rewrite
+copy 1 or copy 2, appended in the    old or new. When the chosen record is not whole,
+last slot                            the bank becomes ready with the record error and a
+                                     later boot can take the other mode
+CAM swap after the commit, or any    new
+time before the next boot
+compaction or store erase            old
+compaction or store trim area,       old, whichever trim word is loaded
+any copy
+copy 0 of the compaction record      old
+copy 1 of the compaction record      old or new, made final by the boot rewrite
+copy 2 of the compaction record      new
+===================================  ===================================================
+
+A reset during a boot rewrite comes before ``bank_ready`` rises, so nothing is
+written under the mode of that boot, and the next boot chooses again by the
+same rules. On a boot that becomes ready with the record error the bank takes
+no user program or erase (section 10.5), so no data is written under a mode
+that a later boot can reverse.
+
+17.4 Reads
+----------
+
+In BCH mode a read through the code reads a pair. The bank reads line 2k and
+then line 2k + 1 of one physical sector, each with its own strobe, at the code
+of the request. With 3 or 5 votes the bank reads line 2k that many times, then
+line 2k + 1 as many times, and takes the per-bit majority of each line before
+the decode. The decoder returns both lines with one outcome (section 17.2).
+Pairs are read by host misses, by the golden pass of a margin scan and by the
+source reads and read-backs of relocations and refreshes. All other reads of a
+main or spare sector are single raw lines that never use the decoder. These
+are the search passes of a scan, the blank-check and verify reads of program
+and erase commands, and raw test reads. Reads of the information sectors are
+single lines decoded with SECDED.
+
+A pair is one arbitration unit. From the first strobe of a pair until the
+capture of its last read, the bank strobes no read of any other request, the
+host's included. Single-line reads are arbitrated as in SECDED mode. Every
+strobe counts in the read-disturb counter of its sector (section 16.1), so a
+pair with V votes counts 2V reads.
+
+A raw test read of a main or spare sector returns the voted codeword in
+RAW_DATA and its data bits as read in RAW_CORR, with SINGLE, DOUBLE and
+SYNDROME of RAW_STATUS at 0.
+
+A host miss reads the pair that holds its line. The following table gives the
+schedule of a miss with the bank idle at the nominal code, numbered as in
+section 4.2, with R for RD_WAIT.
+
+==========  ======================================================================
+Cycle       Action
+==========  ======================================================================
+0           address phase, CAM lookup
+1           first strobe, ``fm_addr`` holds the physical line 2k
+R           data of line 2k captured at the end of the cycle
+R + 2       second strobe, ``fm_addr`` holds the physical line 2k + 1
+2R + 1      data of line 2k + 1 captured at the end of the cycle
+2R + 2      syndromes S1 and S3 of the pair formed
+2R + 3      roots and correction, the requested line written into the return
+            register and the line buffer, or the first ERROR cycle
+2R + 4      ``hreadyout`` high with OKAY, or the second ERROR cycle
+==========  ======================================================================
+
+The following table gives the data-phase length in BCH mode.
+
+=========================================================  ============
+Case                                                       Cycles
+=========================================================  ============
+Line-buffer hit, remapped or not                           1
+Miss, remapped or not, 0, 1 or 2 bits corrected or         2 x R + 4
+uncorrectable
+=========================================================  ============
+
+Target 4 holds in BCH mode with the macro access of a pair, its two accesses
+and the strobe cycle between them (2R + 1 cycles), in place of one access. An
+RD_WAIT of 0 acts as 1, so a miss then takes 6 cycles. The CAM result is
+always used, so remapped and unremapped reads take exactly the same number of
+cycles.
+
+Only the requested line is filled, by the rule of section 4.3, and the other
+line of the pair is not. An uncorrectable pair returns the two-cycle ERROR
+response for a read of either of its lines, and nothing is filled. An
+invalidation of the bank between the first strobe and the fill leaves the line
+unfilled, and the data is still returned. A held read is looked up in the CAM
+until its first strobe (section 4.4), and its second read goes to the physical
+sector of the first.
+
+A miss whose pair decodes with 1 or 2 corrected bits returns OKAY and counts
+once in ECC_CORR_COUNT, whichever line held the errors. ECC_CORR_ADDR keeps
+the host byte address of the word read and the number of corrected bits. An
+uncorrectable pair counts in ECC_UNCORR_COUNT, and ECC_UNCORR_ADDR and
+ECC_UNCORR_SYND keep the address and the syndromes S1 and S3. The ECC_CORR and
+ECC_UNCORR bits of IRQ_RAW are set as in SECDED mode. A pair with three or more
+errors can be miscorrected and returned with OKAY (section 17.2).
+
+When the bank is busy, the first strobe of a host pair comes W1 cycles later
+than the schedule gives and the second W1 + W2 cycles later, so the data phase
+lasts 2R + 4 + W1 + W2 cycles. W1 follows the rows of section 4.2, except for a
+bank busy with another client's pair and for a preempted client, where the
+following table replaces them. V is the vote count of the other client's pair,
+and E is the settle span of section 4.2. A pair is in flight from its first
+strobe until the capture of its last read.
+
+=============================================  ===============================
+Bank state at the address phase                Extra wait W1, at most
+=============================================  ===============================
+another client's pair in flight                2V(R + 1)
+reference not nominal, pair in flight          2V(R + 1) + E + 1
+code change pending, pair in flight            2V(R + 1) + E + 2
+client preempted PREEMPT_LIMIT times, whose    2E + 2V(R + 1) + R + 3
+next request is a pair
+=============================================  ===============================
+
+W2 is 0 unless a change of the nominal code (a NOMINAL_REF write or a band
+change, section 15.4) falls between the two strobes. Each line of a host pair
+is read at the effective nominal code in force at its strobe. A second strobe
+that would come in the cycle after the change edge E0 or later waits until the
+sequencer has settled at the new code, and W2 is then at most E + 2. A second
+strobe in the cycle that ends on E0 is made at the old code. The two lines of
+a pair can thus be read at different nominal codes, and the pair is decoded as
+read.
+
+An erase pulse in progress is suspended once for both reads of a host pair.
+The first strobe waits as the erase rows of section 4.2 give, the pulse is not
+resumed before the second line is captured, and W2 is 0. No program pulse
+starts between the two reads of a pair.
+
+When the nominal code does not settle within SETTLE_TIMEOUT cycles while a
+host pair waits for it before its first or its second strobe, the read ends with the two-cycle
+ERROR response and the settle error of section 11.2, and nothing is filled. On
+a bank with no other client active the data phase of such a read lasts at most
+SETTLE_TIMEOUT + 2R + 4 cycles.
+
+These bounds hold with one change of the nominal code in the data phase.
+TRIM_DWELL is at least 256 cycles and exceeds E + 2R + 4, which is 154 cycles
+with the 200 ns settle of the macro, SETTLE_MIN at most 87 and RD_WAIT at
+most 31. No host read in BCH mode therefore meets a second band change of its
+bank (section 15.5). With a larger SETTLE_MIN the bound holds while
+E + 2R + 4 stays below TRIM_DWELL.
+
+Verification measures the data phase of every host miss in BCH mode against
+the latency table above, exactly, for every decode outcome, remapped and not.
+The rows for another client's pair, a code change between the two strobes and
+a suspended erase pulse are checked as upper bounds on every read that meets
+them. The row of a preempted client and the settle time-out bound are not
+measured in BCH mode.
+
+17.5 Program and erase
+----------------------
+
+In BCH mode the program unit of a main or spare sector is the pair. A program
+command names line 2k, the first line of a pair, and carries 256 data bits.
+PE_DATA0 to PE_DATA3 hold D[127:0], which is written to line 2k, and
+PE_DATA_HI0 to PE_DATA_HI3 hold D[255:128], which is written to line 2k + 1.
+The pair is encoded as section 17.1 gives. A command that names an odd line of
+a main or spare sector ends at once with status ODD_LINE (section 7.3), with
+no read and no pulse, and makes no repair candidate.
+
+A pair program runs in the following steps.
+
+1. Both lines are read at the blank-check code (section 7.1). A cell of either
+   line that must stay 1 and reads 0 ends the command with NOT_BLANK and no
+   pulse, so a refused command never leaves a pair half written.
+2. Line 2k runs the program loop of section 7.1. Cells that must become 0 and
+   read 1 at the program-verify code are pulsed and verified again, up to
+   PROG_MAX_PULSES pulses. A line with no cell to program gets no pulse.
+3. Line 2k + 1 runs the same loop with its own pulse count, whether line 2k
+   verified or reached its limit.
+4. The command ends OK when both lines verified, and EXHAUSTED when either line
+   reached PROG_MAX_PULSES with cells still failing.
+
+Line 2k + 1 is programmed after an exhausted line 2k because a pair with one
+line left erased is far from every codeword, while one or two unverified cells
+are corrected on read. PE_STATUS.PULSES gives the pulses of line 2k, and
+PE_RESULT gives the pulses of line 2k + 1 and the unverified cells of each
+line. An EXHAUSTED command on a logical sector makes a repair candidate of kind
+PROGRAM whose line is 2k and whose data is the 256 bits of the pair.
+
+An HV or settle time-out in either line ends the command at once with its
+status, and line 2k + 1 is not programmed after a time-out in line 2k. A
+program cut by such a time-out or by a reset, between the two lines or within
+one, leaves a pair that is undefined until the sector is erased, as a torn
+program is in SECDED mode.
+
+Erase commands are the same in both modes, and erase verify reads single raw
+lines. Programs of the information sectors are single lines with SECDED in
+both modes, whatever line they name.
+
+17.6 Margin scan, relocation and refresh
+----------------------------------------
+
+In BCH mode the golden pass of a scan reads the 256 pairs of the sector at the
+scan's nominal code through the decoder and keeps the corrected data of every
+line. The expected value of the cells of line 2k is D[127:0] and C[8:0] of the
+corrected pair, and that of line 2k + 1 is D[255:128] and C[17:9], with C in
+its stored form. F_P and F_E are counted against these values on the voted
+reads, as section 8.1 gives. The search passes read single raw lines and count
+fail bits over the 137 cells of each line as in SECDED mode, so targets 1 to 3
+hold in BCH mode and are measured in both modes. An uncorrectable pair in the
+golden pass ends the scan UNCORRECTABLE.
+
+A relocation or refresh copy reads the source pair by pair through the decoder
+at the nominal code and programs each corrected pair into the same lines of
+the destination with a pair program (section 17.5). A pair whose corrected data
+is all ones is not programmed, because the erase verify of the destination has
+proved it blank. A PATCH command takes the pair that holds its line from the
+command data, and the source pair that it replaces never ends the copy
+UNCORRECTABLE. The data of a program candidate is a pair. A PATCH start from
+REPAIR_CTRL with an odd LINE for a bank in BCH mode is refused.
+
+A refresh read-back reads every destination pair through the decoder and
+compares its corrected 256 data bits with those of the source pair read again
+in the same way. The destination fails when its pair is uncorrectable or its
+data differs.
+
+An uncorrectable source pair, or source pair read again, takes the place of
+the double error of SECDED mode in every outcome table. These are the end of a
+scan (section 8.4), the results of a relocation (section 9.3), the end of a
+patrol scan (section 14.2), the end of a refresh (section 16.4) and the
+requests that meet (section 12). REPAIR_STATUS.FAIL_LINE then gives line 2k of
+the failing pair.
+
+17.7 Registers
+--------------
+
+The mode adds the registers and fields below, at offsets that are free in the
+register map, and every other field keeps its place. ECC_CORR, ECC_UNCORR and
+the other interrupt bits are unchanged, and ODD_LINE sets PE_ERROR as every
+status other than OK does.
+
+The following table lists the new registers.
+
+===========================  ===================  ======  =========  =========================================
+Offset                       Name                 Access  Test mode  Description
+===========================  ===================  ======  =========  =========================================
+0x120 + 0x40 x bank + 4 x n  PE_DATA_HI0..3       RW      no         Program data of line 2k + 1, word n
+                                                                     holds D[128+32n+31 : 128+32n]
+0x130 + 0x40 x bank          PE_RESULT            RO      no         Per-line result of the last program
+0x368 + 0x80 x bank          REC_MODE             RO/RW   write      Mode in use and mode of later records
+0x820 + 4 x n                REPAIR_DATA_HI0..3   RW      no         Patch data of line 2k + 1, word n
+                                                                     holds D[128+32n+31 : 128+32n]
+===========================  ===================  ======  =========  =========================================
+
+PE_DATA_HI and REPAIR_DATA_HI reset to 0. They are used only by programs and
+PATCH commands of main or spare sectors in BCH mode and are ignored otherwise.
+
+The following table gives the fields of PE_RESULT, which are cleared at a
+start together with PE_STATUS.
+
+=====  =================  ======  =====  ==========================================================
+Bits   Field              Access  Reset  Description
+=====  =================  ======  =====  ==========================================================
+31:24  PULSES_SECOND      RO      0x0    Pulses applied to line 2k + 1 by a pair program, else 0
+23:16  UNVERIFIED_SECOND  RO      0x0    Cells of line 2k + 1 still failing program verify at the
+                                         end of an EXHAUSTED command, else 0
+7:0    UNVERIFIED_FIRST   RO      0x0    Cells of the named line still failing program verify at
+                                         the end of an EXHAUSTED command, else 0
+=====  =================  ======  =====  ==========================================================
+
+The following table gives the fields of REC_MODE. A write to it is refused
+while test mode is off and while the bank is not ready.
+
+=====  =====  ======  =====  ==================================================================
+Bits   Field  Access  Reset  Description
+=====  =====  ======  =====  ==================================================================
+8      USE    RO      input  Mode in use (0 SECDED, 1 BCH), taken by the boot load
+0      STORE  RW      0x0    Mode of every later record (0 SECDED, 1 BCH), set to USE when the
+                             boot load chooses its record
+=====  =====  ======  =====  ==================================================================
+
+The following table gives the new fields of existing registers.
+
+================  =====  =====  ======  =====  =====================================================
+Register          Bits   Field  Access  Reset  Description
+================  =====  =====  ======  =====  =====================================================
+ECC_CORR_ADDR     25:24  BITS   RO      0x0    Bits corrected by the last corrected read, 1 or 2
+ECC_UNCORR_SYND   17:9   S3     RO      0x0    S3 of the last uncorrectable pair, 0 after a line
+================  =====  =====  ======  =====  =====================================================
+
+In BCH mode ECC_UNCORR_SYND.SYNDROME holds S1 of the last uncorrectable pair.
+Both syndromes are taken after the mask is removed (section 17.2). PE_STATUS
+gives status 6 ODD_LINE, PE_CAND.LINE and REPAIR_CMD.LINE give line 2k of a
+pair, and the data of a program candidate is its 256 bits.
