@@ -544,3 +544,86 @@ rule it adopts.
      - The specification states that RD_WAIT 0 acts as 1, and the checker
        and the reference model follow it.
      - host_rd_wait (RD_WAIT 0 added)
+
+8 Findings of the review of the BCH mode
+========================================
+
+The section of the plan on the BCH read code and the one-edge code-load rule
+was reviewed in the same way before the design of the bank mode. The following
+table lists the findings, the fixes with the sections of the interface
+specification that carry them, and the tests that will cover them. The BCH
+tests are planned with the mode and do not exist yet. The trim-area tear that
+this review noted beside LB-1 is entry R-6.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LB-1
+     - A store to BCH mode is cut by reset in copy 2 of its trim area with
+       copy 3 blank. The vote passes its CRC on one boot and fails on the
+       next, so one boot runs BCH and another SECDED, and BCH data is
+       decoded with the wrong code and partly "corrected" with OKAY.
+     - serious
+     - The mode is the type of every record (0xA SECDED, 0xB BCH), taken
+       from the record chosen at boot after any rewrite. The trim word
+       carries no mode, and a new mode takes effect only at the next boot
+       (sections 10.1 and 17.3 of the interface specification).
+     - bch_mode_store_cut (planned: a store and a record write that change
+       the mode, cut by reset in each copy of the trim area and of the
+       record, booted several times with read noise, the mode of every
+       boot allowed by the interface specification and the same on every
+       later boot without the record error)
+   * - LB-2
+     - One cell of line 2k never verifies, the pair program ends EXHAUSTED
+       and line 2k + 1 stays erased. Both lines then read ERROR or wrong data
+       with OKAY, and the relocation copy of the candidate meets an
+       uncorrectable source.
+     - serious
+     - Line 2k + 1 runs its own program loop whatever the outcome of line
+       2k, and the command ends EXHAUSTED afterwards with the unverified
+       cells of each line in PE_RESULT (sections 17.5 and 17.7 of the
+       interface specification).
+     - bch_pair_stuck (planned: a stuck cell in line 2k, both lines read
+       correctly through the decoder, PE_RESULT checked, and the PATCH
+       relocation of the candidate)
+   * - LB-3
+     - A host miss preempts a golden pass between the two lines of a pair,
+       and the decoder pairs the BIST line 2k with the host line 2m. The
+       host gets ERROR or wrong data and the golden RAM wrong values.
+     - serious
+     - A pair is one arbitration unit, and no other read is strobed between
+       its first strobe and the capture of its last read. The host wait
+       bounds behind another client's pair are restated (section 17.4 of
+       the interface specification).
+     - bch_host_miss_every_cycle (planned: a host miss in every cycle of a
+       golden pass pair, a relocation source pair and a refresh read-back
+       pair, with the data compared with the model and the wait bound
+       checked)
+   * - LB-4
+     - NOMINAL_REF moves on edge E0 and the effective code loads on E1. A
+       miss whose address phase ends on E1 sees the bank idle and settled
+       and strobes at the old code.
+     - serious
+     - A change-pending flag set on E0 takes the fast path away until the
+       sequencer settles at the new code (entry R-1, section 15.4 of the
+       interface specification). The second read of a host pair waits for
+       the new code in the same way (section 17.4 of the interface
+       specification).
+     - host_code_change
+   * - LB-5
+     - The plan gave the BCH miss as at most 2 x RD_WAIT + 8 cycles and
+       measured only targets 1 to 3 in BCH mode, a figure of its own beside
+       target 4.
+     - serious
+     - Target 4 is measured in both modes. The macro access of a pair is two
+       accesses and the strobe cycle between them, so every BCH miss takes
+       2 x RD_WAIT + 4 cycles, remapped or not, for every decode outcome
+       (section 17.4 of the interface specification).
+     - bch_latency (planned: hit and miss latency, remapped and not, for
+       0, 1 and 2 corrected bits and an uncorrectable pair, in both modes)
