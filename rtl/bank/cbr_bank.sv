@@ -15,6 +15,7 @@ module cbr_bank
     input logic swap_invalidate,
     input logic rec_hold,
     input logic repair_hold,
+    input ecc_mode_e mode,
 
     cbr_macro_if.seq macro,
     cbr_host_if.bank host,
@@ -68,6 +69,7 @@ module cbr_bank
         pe_cmd.cmd_op          = rec_pe.cmd_op;
         pe_cmd.cmd_addr        = rec_pe.cmd_addr;
         pe_cmd.cmd_data        = rec_pe.cmd_data;
+        pe_cmd.cmd_data_hi     = rec_pe.cmd_data_hi;
         pe_cmd.cmd_lsect_valid = rec_pe.cmd_lsect_valid;
         pe_cmd.cmd_lsect       = rec_pe.cmd_lsect;
       end
@@ -76,6 +78,7 @@ module cbr_bank
         pe_cmd.cmd_op          = repair_pe.cmd_op;
         pe_cmd.cmd_addr        = repair_pe.cmd_addr;
         pe_cmd.cmd_data        = repair_pe.cmd_data;
+        pe_cmd.cmd_data_hi     = repair_pe.cmd_data_hi;
         pe_cmd.cmd_lsect_valid = repair_pe.cmd_lsect_valid;
         pe_cmd.cmd_lsect       = repair_pe.cmd_lsect;
       end
@@ -84,6 +87,7 @@ module cbr_bank
         pe_cmd.cmd_op          = user_pe.cmd_op;
         pe_cmd.cmd_addr        = user_pe.cmd_addr;
         pe_cmd.cmd_data        = user_pe.cmd_data;
+        pe_cmd.cmd_data_hi     = user_pe.cmd_data_hi;
         pe_cmd.cmd_lsect_valid = user_pe.cmd_lsect_valid;
         pe_cmd.cmd_lsect       = user_pe.cmd_lsect;
       end
@@ -99,24 +103,33 @@ module cbr_bank
   end
 
   // handshake to the selected issuer, results to the accepted one
-  assign rec_pe.cmd_ready    = pe_cmd.cmd_ready & (pe_select == PE_FROM_REC);
-  assign repair_pe.cmd_ready = pe_cmd.cmd_ready & (pe_select == PE_FROM_REPAIR);
-  assign user_pe.cmd_ready   = pe_cmd.cmd_ready & (pe_select == PE_FROM_USER);
+  assign rec_pe.cmd_ready        = pe_cmd.cmd_ready & (pe_select == PE_FROM_REC);
+  assign repair_pe.cmd_ready     = pe_cmd.cmd_ready & (pe_select == PE_FROM_REPAIR);
+  assign user_pe.cmd_ready       = pe_cmd.cmd_ready & (pe_select == PE_FROM_USER);
 
-  assign rec_pe.busy         = pe_cmd.busy & (pe_owner_q == PE_FROM_REC);
-  assign rec_pe.done         = pe_cmd.done & (pe_owner_q == PE_FROM_REC);
-  assign rec_pe.status       = pe_cmd.status;
-  assign rec_pe.pulses       = pe_cmd.pulses;
+  assign rec_pe.busy             = pe_cmd.busy & (pe_owner_q == PE_FROM_REC);
+  assign rec_pe.done             = pe_cmd.done & (pe_owner_q == PE_FROM_REC);
+  assign rec_pe.status           = pe_cmd.status;
+  assign rec_pe.pulses           = pe_cmd.pulses;
+  assign rec_pe.pulses_hi        = pe_cmd.pulses_hi;
+  assign rec_pe.unverified       = pe_cmd.unverified;
+  assign rec_pe.unverified_hi    = pe_cmd.unverified_hi;
 
-  assign repair_pe.busy      = pe_cmd.busy & (pe_owner_q == PE_FROM_REPAIR);
-  assign repair_pe.done      = pe_cmd.done & (pe_owner_q == PE_FROM_REPAIR);
-  assign repair_pe.status    = pe_cmd.status;
-  assign repair_pe.pulses    = pe_cmd.pulses;
+  assign repair_pe.busy          = pe_cmd.busy & (pe_owner_q == PE_FROM_REPAIR);
+  assign repair_pe.done          = pe_cmd.done & (pe_owner_q == PE_FROM_REPAIR);
+  assign repair_pe.status        = pe_cmd.status;
+  assign repair_pe.pulses        = pe_cmd.pulses;
+  assign repair_pe.pulses_hi     = pe_cmd.pulses_hi;
+  assign repair_pe.unverified    = pe_cmd.unverified;
+  assign repair_pe.unverified_hi = pe_cmd.unverified_hi;
 
-  assign user_pe.busy        = pe_cmd.busy & (pe_owner_q == PE_FROM_USER);
-  assign user_pe.done        = pe_cmd.done & (pe_owner_q == PE_FROM_USER);
-  assign user_pe.status      = pe_cmd.status;
-  assign user_pe.pulses      = pe_cmd.pulses;
+  assign user_pe.busy            = pe_cmd.busy & (pe_owner_q == PE_FROM_USER);
+  assign user_pe.done            = pe_cmd.done & (pe_owner_q == PE_FROM_USER);
+  assign user_pe.status          = pe_cmd.status;
+  assign user_pe.pulses          = pe_cmd.pulses;
+  assign user_pe.pulses_hi       = pe_cmd.pulses_hi;
+  assign user_pe.unverified      = pe_cmd.unverified;
+  assign user_pe.unverified_hi   = pe_cmd.unverified_hi;
 
   // ---------------------------------------------------------------------------
   // Codes of record writes and relocations
@@ -137,8 +150,11 @@ module cbr_bank
   op_codes_t live_codes;
   cfg_t      pe_cfg;
 
-  assign live_codes = '{nominal_ref: cfg.nominal_ref, pv_offset: cfg.pv_offset,
-                        ev_offset: cfg.ev_offset};
+  assign live_codes = '{
+          nominal_ref: cfg.nominal_ref,
+          pv_offset: cfg.pv_offset,
+          ev_offset: cfg.ev_offset
+      };
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -537,6 +537,8 @@ module cbr_bank_arb
   assign host.flag_single   = dec_s1_single;
   assign host.flag_double   = dec_s1_double;
   assign host.flag_syndrome = dec_s1_syndrome;
+  assign host.flag_bits     = {1'b0, dec_s1_single};
+  assign host.flag_s3       = '0;
   assign host.data_valid    = dec_out_valid & out_tag.host;
   assign host.data          = dec_out_data;
   assign host.invalidate    = invalidate;
@@ -570,6 +572,12 @@ module cbr_bank_arb
   assign pe_rd.rsp_single       = rsp_single;
   assign pe_rd.rsp_double       = rsp_double;
   assign pe_rd.rsp_syndrome     = dec_out_syndrome;
+  assign pe_rd.rsp_code         = dec_out_code;
+  assign pe_rd.rsp_voted_hi     = '0;
+  assign pe_rd.rsp_data_hi      = '0;
+  assign pe_rd.rsp_code_hi      = '0;
+  assign pe_rd.rsp_bits         = {1'b0, rsp_single};
+  assign pe_rd.rsp_s3           = '0;
 
   assign rec_rd.req_ready       = lo_ready[CL_REC];
   assign rec_rd.rsp_valid       = rsp_valid[CL_REC];
@@ -580,6 +588,12 @@ module cbr_bank_arb
   assign rec_rd.rsp_single      = rsp_single;
   assign rec_rd.rsp_double      = rsp_double;
   assign rec_rd.rsp_syndrome    = dec_out_syndrome;
+  assign rec_rd.rsp_code        = dec_out_code;
+  assign rec_rd.rsp_voted_hi    = '0;
+  assign rec_rd.rsp_data_hi     = '0;
+  assign rec_rd.rsp_code_hi     = '0;
+  assign rec_rd.rsp_bits        = {1'b0, rsp_single};
+  assign rec_rd.rsp_s3          = '0;
 
   assign repair_rd.req_ready    = lo_ready[CL_REPAIR];
   assign repair_rd.rsp_valid    = rsp_valid[CL_REPAIR];
@@ -590,6 +604,12 @@ module cbr_bank_arb
   assign repair_rd.rsp_single   = rsp_single;
   assign repair_rd.rsp_double   = rsp_double;
   assign repair_rd.rsp_syndrome = dec_out_syndrome;
+  assign repair_rd.rsp_code     = dec_out_code;
+  assign repair_rd.rsp_voted_hi = '0;
+  assign repair_rd.rsp_data_hi  = '0;
+  assign repair_rd.rsp_code_hi  = '0;
+  assign repair_rd.rsp_bits     = {1'b0, rsp_single};
+  assign repair_rd.rsp_s3       = '0;
 
   assign bist_rd.req_ready      = lo_ready[CL_BIST];
   assign bist_rd.rsp_valid      = rsp_valid[CL_BIST];
@@ -600,6 +620,12 @@ module cbr_bank_arb
   assign bist_rd.rsp_single     = rsp_single;
   assign bist_rd.rsp_double     = rsp_double;
   assign bist_rd.rsp_syndrome   = dec_out_syndrome;
+  assign bist_rd.rsp_code       = dec_out_code;
+  assign bist_rd.rsp_voted_hi   = '0;
+  assign bist_rd.rsp_data_hi    = '0;
+  assign bist_rd.rsp_code_hi    = '0;
+  assign bist_rd.rsp_bits       = {1'b0, rsp_single};
+  assign bist_rd.rsp_s3         = '0;
 
   assign test_rd.req_ready      = lo_ready[CL_TEST];
   assign test_rd.rsp_valid      = rsp_valid[CL_TEST];
@@ -610,6 +636,12 @@ module cbr_bank_arb
   assign test_rd.rsp_single     = rsp_single;
   assign test_rd.rsp_double     = rsp_double;
   assign test_rd.rsp_syndrome   = dec_out_syndrome;
+  assign test_rd.rsp_code       = dec_out_code;
+  assign test_rd.rsp_voted_hi   = '0;
+  assign test_rd.rsp_data_hi    = '0;
+  assign test_rd.rsp_code_hi    = '0;
+  assign test_rd.rsp_bits       = {1'b0, rsp_single};
+  assign test_rd.rsp_s3         = '0;
 
   // host slot of the client arrays, request fields a reader does not use,
   // and configuration fields used elsewhere
@@ -619,6 +651,11 @@ module cbr_bank_arb
     rsp_valid[SLOTS-1:NUM_CLIENTS],
     lo_ready[CL_HOST],
     lo_ready[SLOTS-1:NUM_CLIENTS],
+    pe_rd.req_pair,
+    rec_rd.req_pair,
+    repair_rd.req_pair,
+    bist_rd.req_pair,
+    test_rd.req_pair,
     rec_rd.req_op,
     rec_rd.req_mask,
     repair_rd.req_op,

@@ -352,6 +352,9 @@ module cbr_pe_engine
   assign cmd.done = done;
   assign cmd.status = status;
   assign cmd.pulses = pulses;
+  assign cmd.pulses_hi = '0;
+  assign cmd.unverified = '0;
+  assign cmd.unverified_hi = '0;
 
   assign erase_ok = done && status == PE_OK && op == PE_ERASE;
   assign erase_psect = psect;
@@ -362,6 +365,7 @@ module cbr_pe_engine
   assign rd.req_ref = req_ref;
   assign rd.req_votes = VOTE_1;
   assign rd.req_mask = (req_op == OP_PROG) ? mask : '0;
+  assign rd.req_pair = 1'b0;
 
   // Configuration fields and responses this client has no use for
   assign unused_inputs = ^{

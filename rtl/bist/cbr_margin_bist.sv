@@ -11,6 +11,7 @@ module cbr_margin_bist
 
     // registered nominal code of each bank
     input ref_t [NUM_BANKS-1:0] bank_nominal,
+    input ecc_mode_e [NUM_BANKS-1:0] bank_mode,
 
     cbr_bist_if.engine cmd,
     cbr_cam_if.user    lk,
@@ -99,6 +100,7 @@ module cbr_margin_bist
   assign rd_0.req_ref = (bank == BANK_W'(0)) ? code : '0;
   assign rd_0.req_votes = (bank == BANK_W'(0)) ? votes : VOTE_1;
   assign rd_0.req_mask = '0;
+  assign rd_0.req_pair = 1'b0;
 
   assign rd_1.req_valid = req_valid & (bank == BANK_W'(1));
   assign rd_1.req_op = OP_READ;
@@ -106,6 +108,7 @@ module cbr_margin_bist
   assign rd_1.req_ref = (bank == BANK_W'(1)) ? code : '0;
   assign rd_1.req_votes = (bank == BANK_W'(1)) ? votes : VOTE_1;
   assign rd_1.req_mask = '0;
+  assign rd_1.req_pair = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Outstanding reads

@@ -369,6 +369,8 @@ module cbr_ahb_port
   assign log.uncorr_syndrome = uncorr_syndrome_q;
   assign log.settle_event    = settle_event_q;
   assign log.settle_addr     = settle_addr_q;
+  assign log.corr_bits       = 2'd1;
+  assign log.uncorr_s3       = '0;
 
   // ---------------------------------------------------------------------------
   // Unused inputs

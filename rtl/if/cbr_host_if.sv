@@ -6,31 +6,35 @@ interface cbr_host_if;
   import cbr_pkg::*;
 
   // bank state, registered in the bank
-  logic                ready;
-  logic                fast_ok;
+  logic                     ready;
+  logic                     fast_ok;
 
   // address-phase strobe, taken only while fast_ok is high
-  logic                fast_strobe;
-  maddr_t              fast_addr;
+  logic                     fast_strobe;
+  maddr_t                   fast_addr;
 
   // held read, accepted in the cycle its strobe issues
-  logic                req_valid;
-  logic                req_ready;
-  maddr_t              req_addr;
+  logic                     req_valid;
+  logic                     req_ready;
+  maddr_t                   req_addr;
 
   // held read ended by a settle time-out at the nominal code
-  logic                req_error;
+  logic                     req_error;
 
   // early flags, then corrected data one cycle later
-  logic                flag_valid;
-  logic                flag_single;
-  logic                flag_double;
-  logic   [SYND_W-1:0] flag_syndrome;
-  logic                data_valid;
-  line_t               data;
+  logic                     flag_valid;
+  logic                     flag_single;
+  logic                     flag_double;
+  logic   [     SYND_W-1:0] flag_syndrome;
+  // bits corrected (1 for a SECDED single, 1 or 2 for a BCH pair) and S3 of
+  // an uncorrectable BCH pair (flag_syndrome then holds S1), 0 otherwise
+  logic   [CORR_BITS_W-1:0] flag_bits;
+  logic   [     SYND_W-1:0] flag_s3;
+  logic                     data_valid;
+  line_t                    data;
 
   // line buffer invalidation: program or erase pulse start, CAM swap
-  logic                invalidate;
+  logic                     invalidate;
 
   modport host(
       input ready,
@@ -47,7 +51,9 @@ interface cbr_host_if;
       input flag_syndrome,
       input data_valid,
       input data,
-      input invalidate
+      input invalidate,
+      input flag_bits,
+      input flag_s3
   );
 
   modport bank(
@@ -65,7 +71,9 @@ interface cbr_host_if;
       output flag_syndrome,
       output data_valid,
       output data,
-      output invalidate
+      output invalidate,
+      output flag_bits,
+      output flag_s3
   );
 
   modport mon(
@@ -83,6 +91,8 @@ interface cbr_host_if;
       input flag_syndrome,
       input data_valid,
       input data,
-      input invalidate
+      input invalidate,
+      input flag_bits,
+      input flag_s3
   );
 endinterface

@@ -5,14 +5,18 @@
 interface cbr_hostlog_if;
   import cbr_pkg::*;
 
-  logic                 corr_event;
-  logic [  HADDR_W-1:0] corr_addr;
-  logic                 uncorr_event;
-  logic [  HADDR_W-1:0] uncorr_addr;
-  logic [   SYND_W-1:0] uncorr_syndrome;
-  logic [NUM_BANKS-1:0] access;
-  logic                 settle_event;
-  logic [  HADDR_W-1:0] settle_addr;
+  logic                   corr_event;
+  logic [    HADDR_W-1:0] corr_addr;
+  logic                   uncorr_event;
+  logic [    HADDR_W-1:0] uncorr_addr;
+  logic [     SYND_W-1:0] uncorr_syndrome;
+  // bits corrected by the last corrected read, S3 of the last uncorrectable
+  // BCH pair (0 after an uncorrectable SECDED line)
+  logic [CORR_BITS_W-1:0] corr_bits;
+  logic [     SYND_W-1:0] uncorr_s3;
+  logic [  NUM_BANKS-1:0] access;
+  logic                   settle_event;
+  logic [    HADDR_W-1:0] settle_addr;
 
   modport host(
       output corr_event,
@@ -22,7 +26,9 @@ interface cbr_hostlog_if;
       output uncorr_syndrome,
       output access,
       output settle_event,
-      output settle_addr
+      output settle_addr,
+      output corr_bits,
+      output uncorr_s3
   );
 
   modport regs(
@@ -33,6 +39,8 @@ interface cbr_hostlog_if;
       input uncorr_syndrome,
       input access,
       input settle_event,
-      input settle_addr
+      input settle_addr,
+      input corr_bits,
+      input uncorr_s3
   );
 endinterface

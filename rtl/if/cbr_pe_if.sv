@@ -10,6 +10,8 @@ interface cbr_pe_if;
   pe_op_e                       cmd_op;
   maddr_t                       cmd_addr;
   line_t                        cmd_data;
+  // data of line 2k + 1 of a pair program in BCH mode
+  line_t                        cmd_data_hi;
   logic                         cmd_lsect_valid;
   logic       [    LSECT_W-1:0] cmd_lsect;
 
@@ -17,6 +19,12 @@ interface cbr_pe_if;
   logic                         done;
   pe_status_e                   status;
   logic       [PULSE_CNT_W-1:0] pulses;
+  // result of a pair program: pulses of line 2k + 1, and cells of the named
+  // line and of line 2k + 1 still failing verify at the end of an EXHAUSTED
+  // command (section 17.5); 0 otherwise
+  logic       [PULSE_CNT_W-1:0] pulses_hi;
+  logic       [PULSE_CNT_W-1:0] unverified;
+  logic       [PULSE_CNT_W-1:0] unverified_hi;
 
   modport issuer(
       output cmd_valid,
@@ -29,7 +37,11 @@ interface cbr_pe_if;
       input busy,
       input done,
       input status,
-      input pulses
+      input pulses,
+      output cmd_data_hi,
+      input pulses_hi,
+      input unverified,
+      input unverified_hi
   );
 
   modport engine(
@@ -43,7 +55,11 @@ interface cbr_pe_if;
       output busy,
       output done,
       output status,
-      output pulses
+      output pulses,
+      input cmd_data_hi,
+      output pulses_hi,
+      output unverified,
+      output unverified_hi
   );
 
   modport mon(
@@ -57,6 +73,10 @@ interface cbr_pe_if;
       input busy,
       input done,
       input status,
-      input pulses
+      input pulses,
+      input cmd_data_hi,
+      input pulses_hi,
+      input unverified,
+      input unverified_hi
   );
 endinterface

@@ -24,6 +24,14 @@ interface cbr_rec_if;
   logic                     rec_error;
   logic                     active;
 
+  // Read code of the bank (section 17.3): the mode in use, taken by the boot
+  // load, and REC_MODE.STORE, the mode of every later record, which the boot
+  // load sets to the mode in use and a test-mode write changes.
+  ecc_mode_e                mode_use;
+  ecc_mode_e                mode_store;
+  logic                     mode_wr_valid;
+  ecc_mode_e                mode_wr_data;
+
   modport store(
       input cmd_valid,
       output cmd_ready,
@@ -39,7 +47,11 @@ interface cbr_rec_if;
       output next_slot,
       output boot_rewrite,
       output rec_error,
-      output active
+      output active,
+      output mode_use,
+      output mode_store,
+      input mode_wr_valid,
+      input mode_wr_data
   );
 
   modport issuer(
@@ -57,6 +69,10 @@ interface cbr_rec_if;
       input next_slot,
       input boot_rewrite,
       input rec_error,
-      input active
+      input active,
+      input mode_use,
+      input mode_store,
+      output mode_wr_valid,
+      output mode_wr_data
   );
 endinterface

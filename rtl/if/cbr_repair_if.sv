@@ -6,33 +6,35 @@ interface cbr_repair_if;
   import cbr_pkg::*;
 
   // command
-  logic                           cmd_valid;
-  logic                           cmd_ready;
-  logic           [   BANK_W-1:0] cmd_bank;
-  logic           [  LSECT_W-1:0] cmd_lsect;
-  repair_mode_e                   cmd_mode;
-  logic           [   LINE_W-1:0] cmd_line;
-  line_t                          cmd_data;
-  logic                           cmd_queued;
-  logic           [  PSECT_W-1:0] cmd_psect;
+  logic                                        cmd_valid;
+  logic                                        cmd_ready;
+  logic           [   BANK_W-1:0]              cmd_bank;
+  logic           [  LSECT_W-1:0]              cmd_lsect;
+  repair_mode_e                                cmd_mode;
+  logic           [   LINE_W-1:0]              cmd_line;
+  line_t                                       cmd_data;
+  // patch data of line 2k + 1 in BCH mode, cmd_data then holds line 2k
+  line_t                                       cmd_data_hi;
+  logic                                        cmd_queued;
+  logic           [  PSECT_W-1:0]              cmd_psect;
 
   // candidates of each bank, which a refresh never replaces
   logic           [NUM_BANKS-1:0]              cand_valid;
   logic           [NUM_BANKS-1:0][LSECT_W-1:0] cand_lsect;
 
   // state and result, held until the next command
-  logic                           busy;
-  logic                           done;
-  repair_status_e                 status;
-  logic           [  SPARE_W-1:0] spare;
-  logic           [    SPARE_W:0] retired;
-  logic           [   LINE_W-1:0] fail_line;
-  logic           [  LSECT_W-1:0] result_lsect;
-  logic           [  PSECT_W-1:0] result_source;
+  logic                                        busy;
+  logic                                        done;
+  repair_status_e                              status;
+  logic           [  SPARE_W-1:0]              spare;
+  logic           [    SPARE_W:0]              retired;
+  logic           [   LINE_W-1:0]              fail_line;
+  logic           [  LSECT_W-1:0]              result_lsect;
+  logic           [  PSECT_W-1:0]              result_source;
 
   // user commands to the relocated sector wait while this is high
-  logic           [NUM_BANKS-1:0] hold;
-  logic           [  LSECT_W-1:0] hold_lsect;
+  logic           [NUM_BANKS-1:0]              hold;
+  logic           [  LSECT_W-1:0]              hold_lsect;
 
   modport engine(
       input cmd_valid,
@@ -55,7 +57,8 @@ interface cbr_repair_if;
       output result_lsect,
       output result_source,
       output hold,
-      output hold_lsect
+      output hold_lsect,
+      input cmd_data_hi
   );
 
   modport issuer(
@@ -79,6 +82,7 @@ interface cbr_repair_if;
       input result_lsect,
       input result_source,
       input hold,
-      input hold_lsect
+      input hold_lsect,
+      output cmd_data_hi
   );
 endinterface

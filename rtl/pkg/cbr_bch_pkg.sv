@@ -26,7 +26,7 @@ package cbr_bch_pkg;
   // ---------------------------------------------------------------------------
   // Decoder outcome
   // ---------------------------------------------------------------------------
-  localparam int unsigned CORR_W = 2;
+  localparam int unsigned CORR_W = CORR_BITS_W;
   localparam int unsigned BCH_DEC_LATENCY = 1;
 
   typedef struct packed {

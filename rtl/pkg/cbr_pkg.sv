@@ -29,6 +29,15 @@ package cbr_pkg;
   localparam int unsigned CODE_W = 137;
   localparam int unsigned SYND_W = 9;
 
+  // bits corrected by one decode: 0 or 1 with SECDED, 0, 1 or 2 with BCH
+  localparam int unsigned CORR_BITS_W = 2;
+
+  // read code of a bank's main and spare sectors (section 17.3)
+  typedef enum logic {
+    MODE_SECDED = 1'b0,
+    MODE_BCH    = 1'b1
+  } ecc_mode_e;
+
   typedef logic [DATA_W-1:0] line_t;
   typedef logic [CHECK_W-1:0] check_t;
   typedef logic [CODE_W-1:0] codeword_t;  // [127:0] data, [136:128] check
@@ -119,7 +128,8 @@ package cbr_pkg;
     PE_EXHAUSTED      = 3'd2,
     PE_HV_TIMEOUT     = 3'd3,
     PE_SETTLE_TIMEOUT = 3'd4,
-    PE_ABORTED        = 3'd5
+    PE_ABORTED        = 3'd5,
+    PE_ODD_LINE       = 3'd6
   } pe_status_e;
 
   localparam int unsigned PULSE_CNT_W = 8;
@@ -162,8 +172,11 @@ package cbr_pkg;
     ok = 1'b1;
     for (int first = 0; first < SPARES; first++) begin
       for (int second = first + 1; second < SPARES; second++) begin
-        if (spare_in_use(table_in[first].state) && spare_in_use(table_in[second].state) &&
-            table_in[first].lsect == table_in[second].lsect)
+        if (spare_in_use(
+                table_in[first].state
+            ) && spare_in_use(
+                table_in[second].state
+            ) && table_in[first].lsect == table_in[second].lsect)
           ok = 1'b0;
       end
     end
@@ -177,7 +190,8 @@ package cbr_pkg;
   localparam int unsigned LOG_SLOTS = 64;
   localparam int unsigned SLOT_W = 6;
   localparam int unsigned RECORD_COPIES = 3;
-  localparam logic [3:0] RECORD_TYPE = 4'hA;
+  localparam logic [3:0] RECORD_TYPE = 4'hA;  // record of a bank in SECDED mode
+  localparam logic [3:0] RECORD_TYPE_BCH = 4'hB;  // record of a bank in BCH mode
 
   typedef struct packed {
     logic [3:0]       rtype;
@@ -454,11 +468,11 @@ package cbr_pkg;
   function automatic eff_codes_t eff_codes(input ref_t nominal_ref, input ref_t pv_offset,
                                            input ref_t ev_offset, input logic trimmed,
                                            input trim_entry_t entry, output logic clamped);
-    eff_codes_t codes;
-    logic [9:0] nominal_sum;
-    ref_t       pv_raw;
-    ref_t       ev_raw;
-    ref_t       gap;
+    eff_codes_t       codes;
+    logic       [9:0] nominal_sum;
+    ref_t             pv_raw;
+    ref_t             ev_raw;
+    ref_t             gap;
     clamped = 1'b0;
     codes.trimmed = trimmed;
     if (!trimmed) begin
@@ -482,13 +496,13 @@ package cbr_pkg;
       ev_raw = code_sat(code_sum(nominal_ref, ev_offset, 1'b1, entry.ev));
       if (pv_raw < codes.nominal + REF_W'(PV_GAP_MIN)) begin
         codes.pv = codes.nominal + REF_W'(PV_GAP_MIN);
-        clamped = 1'b1;
+        clamped  = 1'b1;
       end else begin
         codes.pv = pv_raw;
       end
       if (ev_raw > codes.nominal - REF_W'(EV_GAP_MIN)) begin
         codes.ev = codes.nominal - REF_W'(EV_GAP_MIN);
-        clamped = 1'b1;
+        clamped  = 1'b1;
       end else begin
         codes.ev = ev_raw;
       end
@@ -507,8 +521,8 @@ package cbr_pkg;
     result = cfg;
     if (codes.trimmed) begin
       result.nominal_ref = codes.nominal;
-      result.pv_offset = codes.pv - codes.nominal;
-      result.ev_offset = codes.nominal - codes.ev;
+      result.pv_offset   = codes.pv - codes.nominal;
+      result.ev_offset   = codes.nominal - codes.ev;
     end
     return result;
   endfunction

@@ -263,6 +263,7 @@ module cbr_record_store
   assign rd.req_ref   = !trim_req_valid ? log_req_ref : trim_req_blank ? blank_q : nominal_q;
   assign rd.req_votes = VOTE_1;
   assign rd.req_mask  = '0;
+  assign rd.req_pair  = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Writer
@@ -324,6 +325,7 @@ module cbr_record_store
 
   assign pe.cmd_lsect_valid = 1'b0;
   assign pe.cmd_lsect       = '0;
+  assign pe.cmd_data_hi     = '0;
 
   // ---------------------------------------------------------------------------
   // Blank-check code
@@ -704,6 +706,11 @@ module cbr_record_store
   assign rec_repair.boot_rewrite = boot_rewrite_q;
   assign rec_repair.rec_error    = rec_error_q;
   assign rec_repair.active       = active_q;
+
+  assign rec_regs.mode_use       = MODE_SECDED;
+  assign rec_regs.mode_store     = MODE_SECDED;
+  assign rec_repair.mode_use     = MODE_SECDED;
+  assign rec_repair.mode_store   = MODE_SECDED;
 
   // the repair engine sends no store
   logic unused_store;

@@ -115,12 +115,14 @@ module cbr_reg_pe
   assign pe_0.cmd_data        = cmd_data[0];
   assign pe_0.cmd_lsect_valid = cmd_lsect_valid[0];
   assign pe_0.cmd_lsect       = cmd_lsect[0];
+  assign pe_0.cmd_data_hi     = '0;
   assign pe_1.cmd_valid       = cmd_valid[1] && !rec_busy[1] && !rec_flag_error[1] && !pe_held[1];
   assign pe_1.cmd_op          = cmd_op[1];
   assign pe_1.cmd_addr        = '{psect: live_psect[1], line: cmd_addr[1].line};
   assign pe_1.cmd_data        = cmd_data[1];
   assign pe_1.cmd_lsect_valid = cmd_lsect_valid[1];
   assign pe_1.cmd_lsect       = cmd_lsect[1];
+  assign pe_1.cmd_data_hi     = '0;
 
   // ---------------------------------------------------------------------------
   // Decode

@@ -106,12 +106,14 @@ module cbr_reg_raw
   assign raw_0.req_ref       = raw_req_ref;
   assign raw_0.req_votes     = raw_req_votes;
   assign raw_0.req_mask      = '0;
+  assign raw_0.req_pair      = 1'b0;
   assign raw_1.req_valid     = raw_req_valid[1];
   assign raw_1.req_op        = OP_READ;
   assign raw_1.req_addr      = raw_req_addr;
   assign raw_1.req_ref       = raw_req_ref;
   assign raw_1.req_votes     = raw_req_votes;
   assign raw_1.req_mask      = '0;
+  assign raw_1.req_pair      = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Decode

@@ -110,6 +110,10 @@ module cbr_reg_rec
   assign rec_1.cmd_table     = rec_write_table[1];
   assign rec_0.cmd_store     = rec_cmd_store[0];
   assign rec_1.cmd_store     = rec_cmd_store[1];
+  assign rec_0.mode_wr_valid = 1'b0;
+  assign rec_0.mode_wr_data  = MODE_SECDED;
+  assign rec_1.mode_wr_valid = 1'b0;
+  assign rec_1.mode_wr_data  = MODE_SECDED;
 
   // ---------------------------------------------------------------------------
   // Decode

@@ -476,6 +476,7 @@ module cbr_reg_repair
   assign repair.cmd_mode = slot_mode;
   assign repair.cmd_line = slot_line;
   assign repair.cmd_data = data_load_q ? line_t'(patch_data) : slot_data;
+  assign repair.cmd_data_hi = '0;
   assign repair.cmd_queued = slot_queued;
   assign repair.cmd_psect = slot_sect;
 

@@ -11,6 +11,7 @@ module cbr_repair
 
     // registered nominal code of each bank
     input ref_t [NUM_BANKS-1:0] bank_nominal,
+    input ecc_mode_e [NUM_BANKS-1:0] bank_mode,
 
     // bank whose codes the running command keeps
     output logic [NUM_BANKS-1:0] bank_hold,

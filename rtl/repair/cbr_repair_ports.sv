@@ -105,6 +105,7 @@ module cbr_repair_ports
   assign rd_0.req_ref         = port_on[0] ? req_ref : '0;
   assign rd_0.req_votes       = VOTE_1;
   assign rd_0.req_mask        = '0;
+  assign rd_0.req_pair        = 1'b0;
 
   assign rd_1.req_valid       = port_on[1] & req_valid;
   assign rd_1.req_op          = OP_READ;
@@ -112,6 +113,7 @@ module cbr_repair_ports
   assign rd_1.req_ref         = port_on[1] ? req_ref : '0;
   assign rd_1.req_votes       = VOTE_1;
   assign rd_1.req_mask        = '0;
+  assign rd_1.req_pair        = 1'b0;
 
   assign pe_0.cmd_valid       = port_on[0] & pe_valid;
   assign pe_0.cmd_op          = port_on[0] ? pe_op : PE_PROG;
@@ -119,6 +121,7 @@ module cbr_repair_ports
   assign pe_0.cmd_data        = port_on[0] ? pe_data : '0;
   assign pe_0.cmd_lsect_valid = 1'b0;
   assign pe_0.cmd_lsect       = '0;
+  assign pe_0.cmd_data_hi     = '0;
 
   assign pe_1.cmd_valid       = port_on[1] & pe_valid;
   assign pe_1.cmd_op          = port_on[1] ? pe_op : PE_PROG;
@@ -126,14 +129,19 @@ module cbr_repair_ports
   assign pe_1.cmd_data        = port_on[1] ? pe_data : '0;
   assign pe_1.cmd_lsect_valid = 1'b0;
   assign pe_1.cmd_lsect       = '0;
+  assign pe_1.cmd_data_hi     = '0;
 
   assign rec_0.cmd_valid      = port_on[0] & rec_valid;
   assign rec_0.cmd_table      = port_on[0] ? rec_table : '0;
   assign rec_0.cmd_store      = 1'b0;
+  assign rec_0.mode_wr_valid  = 1'b0;
+  assign rec_0.mode_wr_data   = MODE_SECDED;
 
   assign rec_1.cmd_valid      = port_on[1] & rec_valid;
   assign rec_1.cmd_table      = port_on[1] ? rec_table : '0;
   assign rec_1.cmd_store      = 1'b0;
+  assign rec_1.mode_wr_valid  = 1'b0;
+  assign rec_1.mode_wr_data   = MODE_SECDED;
 
   // responses and state this engine has no use for
   logic unused_responses;

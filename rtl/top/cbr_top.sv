@@ -135,6 +135,10 @@ module cbr_top
   logic [NUM_BANKS-1:0] rec_hold;
   logic [NUM_BANKS-1:0] erase_ok;
   logic [NUM_BANKS-1:0][PSECT_W-1:0] erase_psect;
+  ecc_mode_e [NUM_BANKS-1:0] bank_mode;
+
+  assign bank_mode[0] = rec_regs_0.mode_use;
+  assign bank_mode[1] = rec_regs_1.mode_use;
 
   // ---------------------------------------------------------------------------
   // Host read port and remap CAM
@@ -218,6 +222,7 @@ module cbr_top
       .swap_invalidate(cam_upd_0.swapped),
       .rec_hold       (rec_hold[0]),
       .repair_hold    (repair_hold[0]),
+      .mode           (bank_mode[0]),
       .macro          (macro_0),
       .host           (host_0),
       .rec_rd         (rec_rd_0),
@@ -242,6 +247,7 @@ module cbr_top
       .swap_invalidate(cam_upd_1.swapped),
       .rec_hold       (rec_hold[1]),
       .repair_hold    (repair_hold[1]),
+      .mode           (bank_mode[1]),
       .macro          (macro_1),
       .host           (host_1),
       .rec_rd         (rec_rd_1),
@@ -363,6 +369,7 @@ module cbr_top
       .rst_n       (rst_n),
       .cfg         (cfg),
       .bank_nominal(bank_nominal),
+      .bank_mode   (bank_mode),
       .cmd         (bist),
       .lk          (lk_bist),
       .rd_0        (bist_rd_0),
@@ -381,6 +388,7 @@ module cbr_top
       .rst_n       (rst_n),
       .cfg         (cfg),
       .bank_nominal(bank_nominal),
+      .bank_mode   (bank_mode),
       .bank_hold   (repair_hold),
       .cmd         (repair),
       .rd_0        (repair_rd_0),
