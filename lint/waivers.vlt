@@ -31,3 +31,4 @@ lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'cmd_data_hi'
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'corr_bits'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'uncorr_s3'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'flag_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/cbr_reg_repair.sv" -match "*pe_cand_data_hi*"

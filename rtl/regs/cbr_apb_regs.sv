@@ -225,6 +225,7 @@ module cbr_apb_regs
   logic   [NUM_BANKS-1:0][LSECT_W-1:0] pe_lsect;
   logic   [NUM_BANKS-1:0][ LINE_W-1:0] pe_cand_line;
   line_t  [NUM_BANKS-1:0]              pe_cand_data;
+  line_t  [NUM_BANKS-1:0]              pe_cand_data_hi;
 
   assign rec_flag_error[0] = rec_0.rec_error;
   assign rec_flag_error[1] = rec_1.rec_error;
@@ -270,6 +271,7 @@ module cbr_apb_regs
       .pe_lsect         (pe_lsect),
       .pe_cand_line     (pe_cand_line),
       .pe_cand_data     (pe_cand_data),
+      .pe_cand_data_hi  (pe_cand_data_hi),
       .repair_hold      (repair_hold),
       .repair_hold_lsect(repair_hold_lsect),
       .trim_table_valid (trim.table_valid),
@@ -377,6 +379,7 @@ module cbr_apb_regs
       .pe_lsect            (pe_lsect),
       .pe_cand_line        (pe_cand_line),
       .pe_cand_data        (pe_cand_data),
+      .pe_cand_data_hi     (pe_cand_data_hi),
       .scan_cand_event     (scan_cand_event),
       .scan_cand_weak      (scan_cand_weak),
       .scan_cand_lsect     (scan_cand_lsect),
@@ -509,12 +512,12 @@ module cbr_apb_regs
       .trim               (trim)
   );
 
-  assign trim.nominal_ref          = cfg.nominal_ref;
-  assign trim.pv_offset            = cfg.pv_offset;
-  assign trim.ev_offset            = cfg.ev_offset;
+  assign trim.nominal_ref = cfg.nominal_ref;
+  assign trim.pv_offset   = cfg.pv_offset;
+  assign trim.ev_offset   = cfg.ev_offset;
 
-  assign trim.wdata = master_wdata;
-  assign trim.wstrb = master_strb;
+  assign trim.wdata       = master_wdata;
+  assign trim.wstrb       = master_strb;
 
   // ---------------------------------------------------------------------------
   // Interrupts and host logs

@@ -55,6 +55,7 @@ module cbr_reg_cmd
     output pe_op_e [NUM_BANKS-1:0]              pe_cand_op,
     output logic   [NUM_BANKS-1:0][ LINE_W-1:0] pe_cand_line,
     output line_t  [NUM_BANKS-1:0]              pe_cand_data,
+    output line_t  [NUM_BANKS-1:0]              pe_cand_data_hi,
 
     // sector under relocation
     input logic [NUM_BANKS-1:0] repair_hold,
@@ -119,6 +120,7 @@ module cbr_reg_cmd
       .pe_cand_op       (pe_cand_op),
       .pe_cand_line     (pe_cand_line),
       .pe_cand_data     (pe_cand_data),
+      .pe_cand_data_hi  (pe_cand_data_hi),
       .repair_hold      (repair_hold),
       .repair_hold_lsect(repair_hold_lsect)
   );

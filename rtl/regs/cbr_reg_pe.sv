@@ -49,6 +49,7 @@ module cbr_reg_pe
     output pe_op_e [NUM_BANKS-1:0]              pe_cand_op,
     output logic   [NUM_BANKS-1:0][ LINE_W-1:0] pe_cand_line,
     output line_t  [NUM_BANKS-1:0]              pe_cand_data,
+    output line_t  [NUM_BANKS-1:0]              pe_cand_data_hi,
 
     // sector under relocation
     input logic [NUM_BANKS-1:0] repair_hold,
@@ -340,6 +341,7 @@ module cbr_reg_pe
     assign pe_lsect[bank] = cmd_lsect[bank];
     assign pe_cand_line[bank] = cmd_addr[bank].line;
     assign pe_cand_data[bank] = cmd_data[bank];
+    assign pe_cand_data_hi[bank] = '0;
 
     assign pe_done_event[bank] = pe_ended[bank] || pe_cancel[bank];
     assign pe_error_event[bank] = (pe_ended[bank] && pe_status[bank] != PE_OK) || pe_cancel[bank];

@@ -43,6 +43,7 @@ module cbr_reg_repair
     input pe_op_e [NUM_BANKS-1:0]              pe_cand_op,
     input logic   [NUM_BANKS-1:0][ LINE_W-1:0] pe_cand_line,
     input line_t  [NUM_BANKS-1:0]              pe_cand_data,
+    input line_t  [NUM_BANKS-1:0]              pe_cand_data_hi,
 
     // candidates from margin scans
     input logic [NUM_BANKS-1:0] scan_cand_event,
