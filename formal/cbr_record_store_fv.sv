@@ -33,6 +33,8 @@ module cbr_record_store_fv
     input logic         repair_cmd_valid,
     input spare_table_t repair_cmd_table,
     input logic         regs_cmd_store,
+    input logic         regs_mode_wr_valid,
+    input ecc_mode_e    regs_mode_wr_data,
 
     // trim unit
     input logic        boot_go,
@@ -114,6 +116,11 @@ module cbr_record_store_fv
   assign rec_repair.cmd_table = repair_cmd_table;
   assign rec_regs.cmd_store   = regs_cmd_store;
   assign rec_repair.cmd_store = 1'b0;
+
+  assign rec_regs.mode_wr_valid   = regs_mode_wr_valid;
+  assign rec_regs.mode_wr_data    = regs_mode_wr_data;
+  assign rec_repair.mode_wr_valid = 1'b0;
+  assign rec_repair.mode_wr_data  = MODE_SECDED;
 
   assign trim.boot_go         = boot_go;
   assign trim.use_valid       = use_valid;

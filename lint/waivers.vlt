@@ -25,7 +25,7 @@ lint_off -rule SYNCASYNCNET -file "*rtl/lib/cbr_reset_sync.sv" -match "*u_tck_re
 // Integration of the BCH bank mode: fields of the shared interfaces whose
 // consumers are being built. Removed before the mode is merged.
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'rsp_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'mode*'*"
+lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'mode'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'bank_mode'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'cmd_data_hi'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'corr_bits'*"

@@ -57,7 +57,10 @@ module cbr_record_store_chk
     input logic trim_report,
     input logic trim_taken,
     input logic trim_sector,
-    input ref_t blank_code
+    input ref_t blank_code,
+
+    input ecc_mode_e mode_use,
+    input ecc_mode_e mode_store
 );
 
   localparam int unsigned LOG_LINES = LOG_SLOTS * RECORD_COPIES;
@@ -71,6 +74,10 @@ module cbr_record_store_chk
 
   function automatic logic [PSECT_W-1:0] sector_psect(input logic sector);
     return FIRST_PSECT + PSECT_W'(sector);
+  endfunction
+
+  function automatic logic [3:0] type_of(input ecc_mode_e mode);
+    return (mode == MODE_BCH) ? RECORD_TYPE_BCH : RECORD_TYPE;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -94,6 +101,8 @@ module cbr_record_store_chk
   logic                     taken_q;
   logic                     taken_sector_q;
   logic                     pick_q;
+  logic                     chosen_q;
+  ecc_mode_e                write_mode;
 
   assign command_accept = (regs_cmd_valid && regs_cmd_ready) ||
                           (repair_cmd_valid && repair_cmd_ready);
@@ -117,6 +126,8 @@ module cbr_record_store_chk
       taken_q           <= 1'b0;
       taken_sector_q    <= 1'b0;
       pick_q            <= 1'b0;
+      chosen_q          <= 1'b0;
+      write_mode        <= MODE_SECDED;
     end else begin
       if (cam_swapped) swap_seen <= 1'b1;
       if (command_accept) swap_in_command <= 1'b0;
@@ -165,6 +176,12 @@ module cbr_record_store_chk
         taken_sector_q <= trim_sector;
       end
       if (choosing) pick_q <= pick;
+
+      // mode of a write's records: REC_MODE.STORE before the accepting edge,
+      // or the mode in use once the boot has chosen
+      chosen_q <= choosing;
+      if (command_accept) write_mode <= mode_store;
+      else if (chosen_q) write_mode <= mode_use;
     end
   end
 
@@ -308,6 +325,23 @@ module cbr_record_store_chk
   else $error("active sector changed without a committed record in it");
 
   // ---------------------------------------------------------------------------
+  // Record mode
+  // ---------------------------------------------------------------------------
+  a_record_type :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pe_cmd_valid && pe_cmd_op == PE_PROG && pe_cmd_addr.line < LINE_W'(LOG_LINES)
+      |-> pe_cmd_data[DATA_W-1-:4] == type_of(write_mode))
+  else $error("record written with a type other than the mode taken at its start");
+
+  a_mode_use_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n) ready |=> $stable(mode_use))
+  else $error("mode in use changed after the bank became ready");
+
+  a_mode_store_at_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(ready) |-> mode_store == mode_use)
+  else $error("REC_MODE.STORE differs from the mode in use when the bank became ready");
+
+  // ---------------------------------------------------------------------------
   // Handshakes
   // ---------------------------------------------------------------------------
   a_pe_held :
@@ -372,7 +406,9 @@ module cbr_record_store_chk
         repair_cmd_ready,
         regs_done,
         repair_done,
-        rec_error
+        rec_error,
+        mode_use,
+        mode_store
       }
   ))
   else $error("record store control output unknown");
@@ -426,5 +462,7 @@ bind cbr_record_store cbr_record_store_chk u_record_store_chk (
     .trim_report       (trim.load_valid),
     .trim_taken        (trim.load_found),
     .trim_sector       (trim_pick),
-    .blank_code        (blank_q)
+    .blank_code        (blank_q),
+    .mode_use          (rec_regs.mode_use),
+    .mode_store        (rec_regs.mode_store)
 );

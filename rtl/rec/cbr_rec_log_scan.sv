@@ -45,6 +45,7 @@ module cbr_rec_log_scan
     output logic                      best_whole,
     output spare_table_t              best_table,
     output logic         [ SEQ_W-1:0] best_seq,
+    output ecc_mode_e                 best_mode,
     output logic         [ SEQ_W-1:0] first_seq
 );
 
@@ -131,6 +132,7 @@ module cbr_rec_log_scan
   line_t voted;
   logic  vote_clean;
   logic  vote_whole;
+  logic  type_ok;
   logic  accept;
 
   assign voted = (copy_data_q[0] & copy_data_q[1]) | (copy_data_q[0] & copy_data_q[2]) |
@@ -143,8 +145,10 @@ module cbr_rec_log_scan
   assign vote_whole = !(|copy_fault_q) && (copy_data_q[0] == copy_data_q[1]) &&
                       (copy_data_q[0] == copy_data_q[2]);
 
-  assign accept = check_valid_q && crc_out_valid && (check_record_q.rtype == RECORD_TYPE) &&
-                  (check_record_q.crc == crc_out) && spare_table_ok(
+  assign type_ok = (check_record_q.rtype == RECORD_TYPE) ||
+                   (check_record_q.rtype == RECORD_TYPE_BCH);
+  assign accept = check_valid_q && crc_out_valid && type_ok && (check_record_q.crc == crc_out) &&
+                  spare_table_ok(
       check_record_q.table_
   );
 
@@ -182,6 +186,7 @@ module cbr_rec_log_scan
       best_whole      <= 1'b0;
       best_table      <= '0;
       best_seq        <= '0;
+      best_mode       <= MODE_SECDED;
       first_seq       <= '0;
       done            <= 1'b0;
     end else begin
@@ -212,6 +217,7 @@ module cbr_rec_log_scan
         best_whole <= check_whole_q;
         best_table <= check_record_q.table_;
         best_seq   <= check_record_q.seq;
+        best_mode  <= (check_record_q.rtype == RECORD_TYPE_BCH) ? MODE_BCH : MODE_SECDED;
       end
 
       unique case (state_q)
@@ -232,6 +238,7 @@ module cbr_rec_log_scan
             best_whole      <= 1'b0;
             best_table      <= '0;
             best_seq        <= '0;
+            best_mode       <= MODE_SECDED;
             first_seq       <= '0;
             state_q         <= SC_BLANK;
           end

@@ -20,6 +20,7 @@ module cbr_rec_writer
     input logic         [ SLOT_W:0] slot,
     input logic         [SEQ_W-1:0] seq,
     input spare_table_t             table_,
+    input ecc_mode_e                mode,
     input logic                     trim_valid,
     input trim_table_t              trim_table,
 
@@ -92,6 +93,7 @@ module cbr_rec_writer
   logic         [           COPY_W-1:0] copy_q;
   logic         [            SEQ_W-1:0] seq_q;
   spare_table_t                         table_q;
+  ecc_mode_e                            mode_q;
   logic         [            CRC_W-1:0] crc_q;
   logic                                 trim_valid_q;
   trim_table_t                          trim_table_q;
@@ -101,11 +103,13 @@ module cbr_rec_writer
   // ---------------------------------------------------------------------------
   // Record and trim words
   // ---------------------------------------------------------------------------
+  logic         [                  3:0] record_type;
   logic         [     DATA_W-CRC_W-1:0] record_body;
   logic         [TRIM_WORD_W-CRC_W-1:0] trim_word_body;
   logic         [      TRIM_WORD_W-1:0] trim_word;
 
-  assign record_body    = {RECORD_TYPE, seq_q, table_q};
+  assign record_type    = (mode_q == MODE_BCH) ? RECORD_TYPE_BCH : RECORD_TYPE;
+  assign record_body    = {record_type, seq_q, table_q};
   assign trim_word_body = trim_body(seq_q, trim_table_q);
   assign trim_word      = {trim_word_body, trim_crc_q};
 
@@ -173,6 +177,7 @@ module cbr_rec_writer
       copy_q        <= '0;
       seq_q         <= '0;
       table_q       <= '0;
+      mode_q        <= MODE_SECDED;
       crc_q         <= '0;
       trim_valid_q  <= 1'b0;
       trim_table_q  <= '0;
@@ -204,6 +209,7 @@ module cbr_rec_writer
             copy_q       <= '0;
             seq_q        <= seq;
             table_q      <= table_;
+            mode_q       <= mode;
             trim_valid_q <= trim_valid;
             trim_table_q <= trim_table;
             if (clear) begin

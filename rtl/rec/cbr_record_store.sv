@@ -94,6 +94,7 @@ module cbr_record_store
   spare_table_t [      SECTORS-1:0]             best_table_q;
   logic         [      SECTORS-1:0][ SEQ_W-1:0] best_seq_q;
   logic         [      SECTORS-1:0][ SEQ_W-1:0] first_seq_q;
+  ecc_mode_e    [      SECTORS-1:0]             best_mode_q;
 
   // record being written
   logic                                         write_compact_q;
@@ -104,6 +105,7 @@ module cbr_record_store
   logic                                         finish_q;
   logic         [        SEQ_W-1:0]             write_seq_q;
   spare_table_t                                 write_table_q;
+  ecc_mode_e                                    write_mode_q;
   logic         [         SLOT_W:0]             write_slot_q;
   logic                                         write_committed_q;
   logic         [      SPARE_W-1:0]             shadow_index_q;
@@ -116,6 +118,8 @@ module cbr_record_store
   logic         [         SLOT_W:0]             next_slot_q;
   logic                                         boot_rewrite_q;
   logic                                         rec_error_q;
+  ecc_mode_e                                    mode_use_q;
+  ecc_mode_e                                    mode_store_q;
 
   logic         [      ISSUERS-1:0]             done_q;
   logic         [      ISSUERS-1:0]             committed_q;
@@ -214,6 +218,7 @@ module cbr_record_store
   logic                      log_best_whole;
   spare_table_t              log_best_table;
   logic         [ SEQ_W-1:0] log_best_seq;
+  ecc_mode_e                 log_best_mode;
   logic         [ SEQ_W-1:0] log_first_seq;
 
   assign log_scan_start = (state_q == ST_LOG_START);
@@ -251,6 +256,7 @@ module cbr_record_store
       .best_whole    (log_best_whole),
       .best_table    (log_best_table),
       .best_seq      (log_best_seq),
+      .best_mode     (log_best_mode),
       .first_seq     (log_first_seq)
   );
 
@@ -296,6 +302,7 @@ module cbr_record_store
       .slot              (write_slot_q),
       .seq               (write_seq_q + SEQ_W'(finish_q)),
       .table_            (write_table_q),
+      .mode              (write_mode_q),
       .trim_valid        (trim.use_valid),
       .trim_table        (trim.use_table),
       .done              (write_done),
@@ -366,6 +373,7 @@ module cbr_record_store
   logic                     chosen_valid;
   spare_table_t             chosen_table;
   logic         [SEQ_W-1:0] chosen_seq;
+  ecc_mode_e                chosen_mode;
   logic         [ SLOT_W:0] log_end;
   logic                     rewrite_needed;
   logic                     clear_needed;
@@ -382,6 +390,7 @@ module cbr_record_store
   assign chosen_valid = best_valid_q[pick];
   assign chosen_table = chosen_valid ? best_table_q[pick] : '0;
   assign chosen_seq = chosen_valid ? best_seq_q[pick] : '0;
+  assign chosen_mode = chosen_valid ? best_mode_q[pick] : MODE_SECDED;
   assign log_end = any_nonblank_q[pick] ? (SLOT_W + 1)'(top_nonblank_q[pick]) + 1'b1 : '0;
   assign rewrite_needed = any_nonblank_q[pick] &&
                           (!chosen_valid || !best_clean_q[pick] ||
@@ -457,6 +466,7 @@ module cbr_record_store
       best_table_q      <= '0;
       best_seq_q        <= '0;
       first_seq_q       <= '0;
+      best_mode_q       <= {SECTORS{MODE_SECDED}};
       write_compact_q   <= 1'b0;
       rewrite_q         <= 1'b0;
       stable_q          <= 1'b0;
@@ -465,6 +475,7 @@ module cbr_record_store
       finish_q          <= 1'b0;
       write_seq_q       <= '0;
       write_table_q     <= '0;
+      write_mode_q      <= MODE_SECDED;
       write_slot_q      <= '0;
       write_committed_q <= 1'b0;
       shadow_index_q    <= '0;
@@ -475,6 +486,8 @@ module cbr_record_store
       next_slot_q       <= '0;
       boot_rewrite_q    <= 1'b0;
       rec_error_q       <= 1'b0;
+      mode_use_q        <= MODE_SECDED;
+      mode_store_q      <= MODE_SECDED;
       done_q            <= '0;
       committed_q       <= '0;
       error_q           <= '0;
@@ -482,6 +495,7 @@ module cbr_record_store
       done_q <= '0;
 
       if (write_abandon) next_slot_q <= write_abandon_next;
+      if (rec_regs.mode_wr_valid) mode_store_q <= rec_regs.mode_wr_data;
 
       unique case (state_q)
         // Trim areas of both sectors at the untrimmed codes, and once more at
@@ -539,6 +553,7 @@ module cbr_record_store
             best_whole_q[sector_q]     <= log_best_whole;
             best_table_q[sector_q]     <= log_best_table;
             best_seq_q[sector_q]       <= log_best_seq;
+            best_mode_q[sector_q]      <= log_best_mode;
             first_seq_q[sector_q]      <= log_first_seq;
             sector_q                   <= !sector_q;
             area_pass_q                <= sector_q;
@@ -547,7 +562,8 @@ module cbr_record_store
         end
 
         // A finished compaction takes the number plus two, as a compacting
-        // rewrite does, and its own erase replaces the clear.
+        // rewrite does, and its own erase replaces the clear. The mode is
+        // settled here, so every boot write carries the chosen record's type.
         ST_CHOOSE: begin
           area_pass_q       <= 1'b0;
           active_q          <= pick;
@@ -557,6 +573,9 @@ module cbr_record_store
           boot_rewrite_q    <= rewrite_needed || complete_needed;
           write_compact_q   <= complete_needed;
           write_table_q     <= chosen_table;
+          write_mode_q      <= chosen_mode;
+          mode_use_q        <= chosen_mode;
+          mode_store_q      <= chosen_mode;
           write_seq_q       <= chosen_seq + (complete_needed ? SEQ_W'(2) : SEQ_W'(1));
           write_slot_q      <= log_end;
           write_committed_q <= 1'b0;
@@ -650,13 +669,16 @@ module cbr_record_store
           end
         end
 
-        // A store compacts at once and keeps the current table.
+        // A store compacts at once and keeps the current table. The mode is
+        // taken before a REC_MODE write on the same edge, which goes to the
+        // next record.
         ST_IDLE: begin
           if (accept_repair || accept_regs) begin
             owner_q <= accept_repair ? 1'(ISSUER_REP) : 1'(ISSUER_REGS);
             write_table_q     <= accept_repair ? rec_repair.cmd_table :
                                  accept_store ? table_q : rec_regs.cmd_table;
             write_compact_q <= accept_store;
+            write_mode_q <= mode_store_q;
             write_seq_q <= seq_q + 1'b1;
             write_slot_q <= next_slot_q;
             write_committed_q <= 1'b0;
@@ -707,13 +729,13 @@ module cbr_record_store
   assign rec_repair.rec_error    = rec_error_q;
   assign rec_repair.active       = active_q;
 
-  assign rec_regs.mode_use       = MODE_SECDED;
-  assign rec_regs.mode_store     = MODE_SECDED;
-  assign rec_repair.mode_use     = MODE_SECDED;
-  assign rec_repair.mode_store   = MODE_SECDED;
+  assign rec_regs.mode_use       = mode_use_q;
+  assign rec_regs.mode_store     = mode_store_q;
+  assign rec_repair.mode_use     = mode_use_q;
+  assign rec_repair.mode_store   = mode_store_q;
 
-  // the repair engine sends no store
-  logic unused_store;
-  assign unused_store = rec_repair.cmd_store;
+  // the repair engine sends no store and no mode write
+  logic unused_repair;
+  assign unused_repair = ^{rec_repair.cmd_store, rec_repair.mode_wr_valid, rec_repair.mode_wr_data};
 
 endmodule
