@@ -582,6 +582,19 @@ package cbr_regs_pkg;
   localparam int unsigned REC_STATUS_ERROR_WIDTH = 1;
   localparam logic [31:0] REC_STATUS_ERROR_MASK = 32'h00000008;
 
+  localparam logic [REG_ADDR_W-1:0] REC_MODE_OFFSET = 12'h368;
+  localparam logic [31:0] REC_MODE_RESET = 32'h00000000;
+  localparam int unsigned REC_MODE_STORE_LSB = 0;
+  localparam int unsigned REC_MODE_STORE_WIDTH = 1;
+  localparam logic [31:0] REC_MODE_STORE_MASK = 32'h00000001;
+  localparam int unsigned REC_MODE_STORE_SECDED = 0;
+  localparam int unsigned REC_MODE_STORE_BCH = 1;
+  localparam int unsigned REC_MODE_USE_LSB = 8;
+  localparam int unsigned REC_MODE_USE_WIDTH = 1;
+  localparam logic [31:0] REC_MODE_USE_MASK = 32'h00000100;
+  localparam int unsigned REC_MODE_USE_SECDED = 0;
+  localparam int unsigned REC_MODE_USE_BCH = 1;
+
   // ---------------------------------------------------------------------------
   // Remap CAM
   // ---------------------------------------------------------------------------
@@ -1125,7 +1138,7 @@ package cbr_regs_pkg;
   // ---------------------------------------------------------------------------
   // Every register, banks and words expanded
   // ---------------------------------------------------------------------------
-  localparam int unsigned REG_COUNT = 306;
+  localparam int unsigned REG_COUNT = 308;
 
   localparam string REG_NAME[REG_COUNT] = '{
       "ID",
@@ -1203,6 +1216,7 @@ package cbr_regs_pkg;
       "REC_TABLE[0]7",
       "REC_CTRL[0]",
       "REC_STATUS[0]",
+      "REC_MODE[0]",
       "REC_STATE[1]",
       "REC_SPARE[1]0",
       "REC_SPARE[1]1",
@@ -1222,6 +1236,7 @@ package cbr_regs_pkg;
       "REC_TABLE[1]7",
       "REC_CTRL[1]",
       "REC_STATUS[1]",
+      "REC_MODE[1]",
       "CAM_ENTRY0",
       "CAM_ENTRY1",
       "CAM_ENTRY2",
@@ -1512,6 +1527,7 @@ package cbr_regs_pkg;
       12'h35C,
       12'h360,
       12'h364,
+      12'h368,
       12'h380,
       12'h384,
       12'h388,
@@ -1531,6 +1547,7 @@ package cbr_regs_pkg;
       12'h3DC,
       12'h3E0,
       12'h3E4,
+      12'h3E8,
       12'h400,
       12'h404,
       12'h408,
@@ -1792,6 +1809,8 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000080,
+      32'h00000000,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -2139,6 +2158,7 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
       32'h000003FF,
       32'h000003FF,
       32'h000003FF,
@@ -2149,6 +2169,7 @@ package cbr_regs_pkg;
       32'h000003FF,
       32'h00000003,
       32'h0000000F,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -2439,6 +2460,7 @@ package cbr_regs_pkg;
       32'h000003FF,
       32'h00000000,
       32'h00000000,
+      32'h00000001,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -2458,6 +2480,7 @@ package cbr_regs_pkg;
       32'h000003FF,
       32'h00000000,
       32'h00000000,
+      32'h00000001,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -2717,6 +2740,8 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h80000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -3074,7 +3099,9 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
       32'h00000003,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -3366,6 +3393,7 @@ package cbr_regs_pkg;
       1'b0,
       1'b0,
       1'b1,
+      1'b0,
       1'b1,
       1'b1,
       1'b1,
@@ -3385,6 +3413,7 @@ package cbr_regs_pkg;
       1'b0,
       1'b0,
       1'b1,
+      1'b0,
       1'b1,
       1'b1,
       1'b1,
@@ -3684,6 +3713,7 @@ package cbr_regs_pkg;
       1'b0,
       1'b0,
       1'b0,
+      1'b0,
       1'b1,
       1'b1,
       1'b1,
@@ -3694,6 +3724,7 @@ package cbr_regs_pkg;
       1'b1,
       1'b1,
       1'b1,
+      1'b0,
       1'b0,
       1'b0,
       1'b0,
@@ -3984,6 +4015,7 @@ package cbr_regs_pkg;
       1'b0,
       1'b0,
       1'b0,
+      1'b1,
       1'b0,
       1'b0,
       1'b0,
@@ -4003,6 +4035,7 @@ package cbr_regs_pkg;
       1'b0,
       1'b0,
       1'b0,
+      1'b1,
       1'b0,
       1'b0,
       1'b0,

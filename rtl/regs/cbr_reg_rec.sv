@@ -52,11 +52,14 @@ module cbr_reg_rec
   localparam logic [4:0] REC_TABLE_INDEX = 5'd16;
   localparam logic [4:0] REC_CTRL_INDEX = 5'd24;
   localparam logic [4:0] REC_STATUS_INDEX = 5'd25;
+  localparam logic [4:0] REC_MODE_INDEX = 5'd26;
 
   // field positions
   localparam int unsigned SPARE_STATE_LSB = LSECT_W;
   localparam int unsigned CTRL_STORE_BIT = 1;
   localparam int unsigned STATE_ACTIVE_BIT = 28;
+  localparam int unsigned MODE_STORE_BIT = 0;
+  localparam int unsigned MODE_USE_BIT = 8;
 
   function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
                                         input logic [3:0] strb);
@@ -80,6 +83,9 @@ module cbr_reg_rec
   logic         [NUM_BANKS-1:0][ SLOT_W:0] rec_next_slot;
   logic         [NUM_BANKS-1:0]            rec_boot_rewrite;
   logic         [NUM_BANKS-1:0]            rec_active;
+  ecc_mode_e    [NUM_BANKS-1:0]            rec_mode_use;
+  ecc_mode_e    [NUM_BANKS-1:0]            rec_mode_store;
+  logic         [NUM_BANKS-1:0]            mode_write;
 
   logic         [NUM_BANKS-1:0]            rec_cmd_valid;
   logic         [NUM_BANKS-1:0]            rec_cmd_store;
@@ -103,6 +109,10 @@ module cbr_reg_rec
   assign rec_boot_rewrite[1] = rec_1.boot_rewrite;
   assign rec_active[0]       = rec_0.active;
   assign rec_active[1]       = rec_1.active;
+  assign rec_mode_use[0]     = rec_0.mode_use;
+  assign rec_mode_use[1]     = rec_1.mode_use;
+  assign rec_mode_store[0]   = rec_0.mode_store;
+  assign rec_mode_store[1]   = rec_1.mode_store;
 
   assign rec_0.cmd_valid     = rec_cmd_valid[0];
   assign rec_0.cmd_table     = rec_write_table[0];
@@ -110,10 +120,10 @@ module cbr_reg_rec
   assign rec_1.cmd_table     = rec_write_table[1];
   assign rec_0.cmd_store     = rec_cmd_store[0];
   assign rec_1.cmd_store     = rec_cmd_store[1];
-  assign rec_0.mode_wr_valid = 1'b0;
-  assign rec_0.mode_wr_data  = MODE_SECDED;
-  assign rec_1.mode_wr_valid = 1'b0;
-  assign rec_1.mode_wr_data  = MODE_SECDED;
+  assign rec_0.mode_wr_valid = mode_write[0];
+  assign rec_0.mode_wr_data  = ecc_mode_e'(acc_wdata[MODE_STORE_BIT]);
+  assign rec_1.mode_wr_valid = mode_write[1];
+  assign rec_1.mode_wr_data  = ecc_mode_e'(acc_wdata[MODE_STORE_BIT]);
 
   // ---------------------------------------------------------------------------
   // Decode
@@ -146,6 +156,7 @@ module cbr_reg_rec
   logic [         31:0] rec_rdata;
   logic                 rec_read_only;
   logic                 rec_test_only;
+  logic                 rec_test_write;
   logic                 rec_start_request;
   logic                 store_request;
   logic                 rec_refuse;
@@ -154,10 +165,11 @@ module cbr_reg_rec
   assign rec_spare = SPARE_W'(rec_index);
 
   always_comb begin
-    rec_hit       = 1'b0;
-    rec_rdata     = '0;
-    rec_read_only = 1'b1;
-    rec_test_only = 1'b0;
+    rec_hit        = 1'b0;
+    rec_rdata      = '0;
+    rec_read_only  = 1'b1;
+    rec_test_only  = 1'b0;
+    rec_test_write = 1'b0;
     if (rec_window_hit) begin
       rec_hit = 1'b1;
       if (rec_index == REC_STATE_INDEX) begin
@@ -185,6 +197,11 @@ module cbr_reg_rec
         rec_rdata[2]  = rec_slot_committed[rec_bank];
         rec_rdata[3]  = rec_slot_error[rec_bank];
         rec_test_only = 1'b1;
+      end else if (rec_index == REC_MODE_INDEX) begin
+        rec_rdata[MODE_STORE_BIT] = rec_mode_store[rec_bank];
+        rec_rdata[MODE_USE_BIT]   = rec_mode_use[rec_bank];
+        rec_read_only             = 1'b0;
+        rec_test_write            = 1'b1;
       end else begin
         rec_hit = 1'b0;
       end
@@ -205,7 +222,8 @@ module cbr_reg_rec
                        (store_request &&
                         (!trim_table_valid[rec_bank] || !trim_rules_ok[rec_bank])) ||
                        (rec_index >= REC_TABLE_INDEX && rec_index < REC_TABLE_INDEX + 5'(SPARES) &&
-                        rec_slot_busy[rec_bank]));
+                        rec_slot_busy[rec_bank]) ||
+                       (rec_index == REC_MODE_INDEX && !bank_ready[rec_bank]));
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_rec
     logic        table_write;
@@ -229,6 +247,11 @@ module cbr_reg_rec
     assign store_start[bank] = store_request && !acc_error && rec_bank == BANK_W'(bank);
     assign rec_ended[bank] = rec_outstanding[bank] && rec_done[bank];
     assign rec_slot_busy[bank] = rec_cmd_valid[bank] || rec_outstanding[bank];
+
+    // REC_MODE.STORE goes straight to the record store, which holds it
+    assign mode_write[bank] = acc_valid && acc_write && rec_window_hit &&
+                              rec_bank == BANK_W'(bank) && rec_index == REC_MODE_INDEX &&
+                              acc_strb[0] && !acc_error;
 
     // The table check works on the stored table, so it settles early in the
     // cycle and never waits for the decode of the access.
@@ -291,7 +314,8 @@ module cbr_reg_rec
 
   // errors are decided before any store, so a refused access changes nothing
   assign acc_error = acc_valid && acc_hit &&
-                     ((rec_test_only && !test_mode) || (acc_write && rec_read_only) || rec_refuse);
+                     ((rec_test_only && !test_mode) || (acc_write && rec_test_write && !test_mode) ||
+                      (acc_write && rec_read_only) || rec_refuse);
 
   // Each master's hit and error are decoded again from its own address and
   // data, so the APB select meets only the response flops of the port.
@@ -304,6 +328,7 @@ module cbr_reg_rec
     logic              hit;
     logic              read_only;
     logic              test_only;
+    logic              test_write;
     logic              write;
     logic              start_request;
     logic              store_bit;
@@ -317,10 +342,11 @@ module cbr_reg_rec
     assign table_index = index >= REC_TABLE_INDEX && index < REC_TABLE_INDEX + 5'(SPARES);
     assign hit         = window_hit &&
                          (index == REC_STATE_INDEX || index == REC_CTRL_INDEX ||
-                          index == REC_STATUS_INDEX || table_index ||
+                          index == REC_STATUS_INDEX || index == REC_MODE_INDEX || table_index ||
                           (index >= REC_SPARE_INDEX && index < REC_SPARE_INDEX + 5'(SPARES)));
-    assign read_only = !(table_index || index == REC_CTRL_INDEX);
+    assign read_only = !(table_index || index == REC_CTRL_INDEX || index == REC_MODE_INDEX);
     assign test_only = table_index || index == REC_CTRL_INDEX || index == REC_STATUS_INDEX;
+    assign test_write = index == REC_MODE_INDEX;
 
     assign start_request = write && window_hit && index == REC_CTRL_INDEX &&
                            master_strb[master][0] && master_wdata[master][0];
@@ -332,10 +358,13 @@ module cbr_reg_rec
                               repair_hold[bank])) ||
                             (start_request && (table_bad[bank] || store_bit)) ||
                             (store_bit && (!trim_table_valid[bank] || !trim_rules_ok[bank])) ||
-                            (table_index && rec_slot_busy[bank]));
+                            (table_index && rec_slot_busy[bank]) ||
+                            (index == REC_MODE_INDEX && !bank_ready[bank]));
 
     assign master_hit[master] = hit;
-    assign master_error[master] = hit && ((test_only && !test_mode) || (write && read_only) || refuse);
+    assign master_error[master] = hit && ((test_only && !test_mode) ||
+                                          (write && test_write && !test_mode) ||
+                                          (write && read_only) || refuse);
   end
 
 endmodule

@@ -577,6 +577,19 @@
 #define CBR_REC_STATUS_ERROR_WIDTH 1u
 #define CBR_REC_STATUS_ERROR_MASK 0x00000008u
 
+#define CBR_REC_MODE_OFFSET(bank) (0x368u + 0x080u * (bank))
+#define CBR_REC_MODE_RESET 0x00000000u
+#define CBR_REC_MODE_STORE_SHIFT 0u
+#define CBR_REC_MODE_STORE_WIDTH 1u
+#define CBR_REC_MODE_STORE_MASK 0x00000001u
+#define CBR_REC_MODE_STORE_SECDED 0u
+#define CBR_REC_MODE_STORE_BCH 1u
+#define CBR_REC_MODE_USE_SHIFT 8u
+#define CBR_REC_MODE_USE_WIDTH 1u
+#define CBR_REC_MODE_USE_MASK 0x00000100u
+#define CBR_REC_MODE_USE_SECDED 0u
+#define CBR_REC_MODE_USE_BCH 1u
+
 // -----------------------------------------------------------------------------
 // Remap CAM
 // -----------------------------------------------------------------------------

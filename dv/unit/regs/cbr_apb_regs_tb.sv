@@ -150,6 +150,9 @@ module cbr_apb_regs_tb;
   logic         [NUM_BANKS-1:0] rec_active_value;
   logic                         seen_store         [NUM_BANKS];
   int                           rec_commands       [NUM_BANKS];
+  ecc_mode_e                    rec_use_value      [NUM_BANKS];
+  ecc_mode_e                    rec_store_value    [NUM_BANKS];
+  int                           mode_writes        [NUM_BANKS];
   spare_table_t                 seen_table         [NUM_BANKS];
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_stub
@@ -220,6 +223,18 @@ module cbr_apb_regs_tb;
     assign rec[bank].boot_rewrite = rec_rewrite_value[bank];
     assign rec[bank].rec_error = rec_error_flag[bank];
     assign rec[bank].active = rec_active_value[bank];
+    assign rec[bank].mode_use = rec_use_value[bank];
+    assign rec[bank].mode_store = rec_store_value[bank];
+
+    // REC_MODE.STORE kept as the store keeps it, set to USE by a reset
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        rec_store_value[bank] <= rec_use_value[bank];
+      end else if (rec[bank].mode_wr_valid) begin
+        rec_store_value[bank] <= rec[bank].mode_wr_data;
+        mode_writes[bank]     <= mode_writes[bank] + 1;
+      end
+    end
 
     always @(posedge clk) begin
       if (!rst_n) begin
@@ -1116,6 +1131,49 @@ module cbr_apb_regs_tb;
       expect_reg(rec_reg(REC_STATE_OFFSET, bank), REC_STATE_REC_ERROR_MASK,
                  REC_STATE_REC_ERROR_MASK);
       rec_error_flag[bank] = 1'b0;
+    end
+  endtask
+
+  // REC_MODE: read at any time, STORE written only in test mode while the
+  // bank is ready, USE never written
+  task automatic test_rec_mode();
+    logic [31:0] use_bit;
+    logic [31:0] store_bit;
+    int          writes;
+    int          other_writes;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      use_bit   = (bank == 1) ? 32'h100 : 32'h0;
+      store_bit = (bank == 1) ? 32'h1 : 32'h0;
+      writes       = mode_writes[bank];
+      other_writes = mode_writes[1-bank];
+      test_off();
+      expect_reg(rec_reg(REC_MODE_OFFSET, bank), use_bit | store_bit);
+      write_reg(rec_reg(REC_MODE_OFFSET, bank), ~store_bit, 1'b1);
+      expect_reg(rec_reg(REC_MODE_OFFSET, bank), use_bit | store_bit);
+
+      test_on();
+      write_reg(rec_reg(REC_MODE_OFFSET, bank), store_bit ^ 32'h1);
+      expect_reg(rec_reg(REC_MODE_OFFSET, bank), use_bit | (store_bit ^ 32'h1));
+      check(mode_writes[bank] == writes + 1, "REC_MODE write not passed to the store once");
+      check(rec_store_value[bank] == ecc_mode_e'(!store_bit[0]), "REC_MODE.STORE data");
+
+      // USE is read only and a write without byte 0 changes nothing
+      write_reg(rec_reg(REC_MODE_OFFSET, bank), (store_bit ^ 32'h1) | (use_bit ^ 32'h100));
+      write_reg(rec_reg(REC_MODE_OFFSET, bank), store_bit, 1'b0, 4'b1110);
+      expect_reg(rec_reg(REC_MODE_OFFSET, bank), use_bit | (store_bit ^ 32'h1));
+
+      // refused while the bank is not ready, taken while the store is busy
+      rec_ready_value[bank] = 1'b0;
+      write_reg(rec_reg(REC_MODE_OFFSET, bank), store_bit, 1'b1);
+      rec_ready_value[bank] = 1'b1;
+      expect_reg(rec_reg(REC_MODE_OFFSET, bank), use_bit | (store_bit ^ 32'h1));
+      rec_hold_busy[bank] = 1'b1;
+      write_reg(rec_reg(REC_MODE_OFFSET, bank), store_bit);
+      rec_hold_busy[bank] = 1'b0;
+      expect_reg(rec_reg(REC_MODE_OFFSET, bank), use_bit | store_bit);
+      check(mode_writes[bank] == writes + 3, "REC_MODE writes passed to the store");
+      check(mode_writes[1-bank] == other_writes, "REC_MODE write reached the other bank");
+      test_off();
     end
   endtask
 
@@ -3938,6 +3996,8 @@ module cbr_apb_regs_tb;
       engine_commands[bank] = 0;
       raw_requests[bank] = 0;
       rec_commands[bank] = 0;
+      mode_writes[bank] = 0;
+      rec_use_value[bank] = (bank == 1) ? MODE_BCH : MODE_SECDED;
       disturb_requests[bank] = 0;
       disturb_takes[bank] = 0;
       rec_table_value[bank] = '0;
@@ -3961,6 +4021,7 @@ module cbr_apb_regs_tb;
     test_pe_commands();
     test_raw_read();
     test_record_write();
+    test_rec_mode();
     test_ecc_and_interrupts();
     test_cam_view();
     test_scan_run();
