@@ -144,6 +144,12 @@ package cbr_ref_pkg;
     int active_sector[NUM_BANKS];
     int refresh_last_spare[NUM_BANKS];
 
+    // REC_MODE of each bank: the mode of the chosen record after a boot, and
+    // the mode of the next record, set with it at the boot and by the tests
+    // that write REC_MODE.STORE.
+    ecc_mode_e mode_use[NUM_BANKS];
+    ecc_mode_e mode_store[NUM_BANKS];
+
     // Information sector whose trim word the last boot took, -1 for none.
     // The testbench sets it from the trim model at every reset release.
     int trim_sector[NUM_BANKS];
@@ -188,6 +194,8 @@ package cbr_ref_pkg;
         active_sector[bank]        = int'(PSECT_INFO_BASE);
         refresh_last_spare[bank]   = SPARES - 1;
         trimmed[bank]              = 1'b0;
+        mode_use[bank]             = MODE_SECDED;
+        mode_store[bank]           = MODE_SECDED;
       end
       void'($value$plusargs("temp_ref=%f", temp_reference));
       void'($value$plusargs("temp_prog_coef=%f", temp_prog_coefficient));
@@ -371,11 +379,22 @@ package cbr_ref_pkg;
       return ~crc;
     endfunction
 
+    // Record type of a mode, 0xA for SECDED and 0xB for BCH
+    function logic [3:0] record_type(input ecc_mode_e mode);
+      return mode == MODE_BCH ? 4'hB : 4'hA;
+    endfunction
+
+    // Mode carried by an accepted record
+    function ecc_mode_e record_mode(input logic [127:0] record);
+      return record[127:124] == 4'hB ? MODE_BCH : MODE_SECDED;
+    endfunction
+
     // entries[i] is {state[1:0], lsect[7:0]} of spare i
     function logic [127:0] make_record(input int sequence_number,
-                                       input logic [9:0] entries[SPARES]);
+                                       input logic [9:0] entries[SPARES],
+                                       input ecc_mode_e mode = MODE_SECDED);
       logic [127:0] record;
-      record[127:124] = RECORD_TYPE;
+      record[127:124] = record_type(mode);
       record[123:112] = sequence_number[11:0];
       for (int spare = 0; spare < SPARES; spare++) record[32+10*spare+:10] = entries[spare];
       record[31:0] = crc32(record[127:32]);
@@ -386,7 +405,7 @@ package cbr_ref_pkg;
       logic [1:0] state_a;
       logic [1:0] state_b;
       if ($isunknown(record)) return 1'b0;
-      if (record[127:124] != RECORD_TYPE) return 1'b0;
+      if (record[127:124] != 4'hA && record[127:124] != 4'hB) return 1'b0;
       if (record[31:0] != crc32(record[127:32])) return 1'b0;
       for (int spare = 0; spare < SPARES; spare++) begin
         state_a = record[32+10*spare+8+:2];
@@ -403,8 +422,9 @@ package cbr_ref_pkg;
 
     // Codeword of a record line, ready for preload_line.
     function logic [CODE_W-1:0] record_codeword(input int sequence_number,
-                                                input logic [9:0] entries[SPARES]);
-      return encode(make_record(sequence_number, entries));
+                                                input logic [9:0] entries[SPARES],
+                                                input ecc_mode_e mode = MODE_SECDED);
+      return encode(make_record(sequence_number, entries, mode));
     endfunction
 
     // =========================================================================
@@ -464,7 +484,8 @@ package cbr_ref_pkg;
     function void sector_log(input int bank, input int psect, output int chosen,
                              output int seq_number, output int highest, output bit rewrite,
                              output logic [9:0] table_out[SPARES], output bit chosen_clean,
-                             output bit chosen_whole, output int first_seq);
+                             output bit chosen_whole, output int first_seq,
+                             output ecc_mode_e chosen_mode);
       slot_result_t result;
       bit           any_nonblank;
       first_seq    = -1;
@@ -474,6 +495,7 @@ package cbr_ref_pkg;
       any_nonblank = 1'b0;
       chosen_clean = 1'b1;
       chosen_whole = 1'b1;
+      chosen_mode  = MODE_SECDED;
       for (int spare = 0; spare < SPARES; spare++) table_out[spare] = '0;
       for (int slot = 0; slot < LOG_SLOTS; slot++) begin
         result = read_slot(bank, slot, psect);
@@ -486,6 +508,7 @@ package cbr_ref_pkg;
           seq_number   = int'(result.voted[123:112]);
           chosen_clean = result.clean;
           chosen_whole = result.whole;
+          chosen_mode  = record_mode(result.voted);
           for (int spare = 0; spare < SPARES; spare++) begin
             table_out[spare] = result.voted[32+10*spare+:10];
           end
@@ -514,6 +537,10 @@ package cbr_ref_pkg;
     // whole record unless the other sector has no accepted record. Without
     // either, the rewrite comes first and leaves a whole record, unless it
     // is itself a compaction, which is then refused.
+    //
+    // The mode in use is that of the chosen record of the active sector,
+    // SECDED without one. Every boot write carries it, so it is also the mode
+    // after any rewrite, and REC_MODE.STORE starts with it.
     function void boot_load(input int bank);
       int         chosen    [2];
       int         seq_number[2];
@@ -523,13 +550,14 @@ package cbr_ref_pkg;
       bit         clean     [2];
       bit         whole     [2];
       int         first_seq [2];
+      ecc_mode_e  modes     [2];
       bit         same_seq;
       bit         stable;
       int         winner;
       for (int index = 0; index < 2; index++) begin
         sector_log(bank, int'(PSECT_INFO_BASE) + index, chosen[index], seq_number[index],
                    highest[index], rewrite[index], tables[index], clean[index], whole[index],
-                   first_seq[index]);
+                   first_seq[index], modes[index]);
       end
       winner = 0;
       if (chosen[0] < 0 && chosen[1] >= 0) winner = 1;
@@ -540,6 +568,8 @@ package cbr_ref_pkg;
       active_sector[bank]        = int'(PSECT_INFO_BASE) + winner;
       boot_slot[bank]            = chosen[winner];
       boot_seq[bank]             = seq_number[winner];
+      mode_use[bank]             = modes[winner];
+      mode_store[bank]           = modes[winner];
       highest_nonblank[bank]     = highest[winner];
       boot_rewrite[bank]         = rewrite[winner];
       boot_compact[bank]         = rewrite[winner] && highest[winner] == LOG_SLOTS - 1;
