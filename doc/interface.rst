@@ -1954,10 +1954,13 @@ Every record that a bank writes carries the mode held in REC_MODE.STORE. This
 covers record writes from the registers, relocation and refresh records, boot
 rewrites, compactions and stores. The boot load sets REC_MODE.STORE to the
 mode in use when it chooses the record, so a bank keeps its mode until
-software writes the field in test mode. A record write takes REC_MODE.STORE in
-the cycle after the clock edge of its start, together with its table, and
-keeps it to its end. A REC_MODE write on the edge before the start is
-therefore taken, and one on the start edge reaches the next record. A new mode
+software writes the field in test mode. A record write starts on the clock
+edge on which the record store accepts it. For a start from REC_CTRL this is
+the edge after the write edge of the transfer, or later when a relocation or
+refresh record is accepted first. It takes the value that
+REC_MODE.STORE holds before that edge, together with its table, and keeps it
+to its end. A REC_MODE write on the edge before the start is therefore taken,
+and one on the start edge reaches the next record. A new mode
 takes effect at the next boot after a record that carries it commits. Note
 that a relocation or refresh record written while REC_MODE.STORE differs from
 REC_MODE.USE changes the mode at the next boot as well.

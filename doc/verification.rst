@@ -120,6 +120,17 @@ requires each pair ``BCH_DEC_LATENCY`` cycles after its second line and
 flips, the outcome and the tag. The encoder is checked on the data of every
 pair and on the vector set. A run takes 241,443 cycles in ``make test-unit``.
 
+The unit bench of the record store (``dv/unit/rec``) also runs logs of both
+record types. It boots logs whose top accepted record is BCH or SECDED, a
+record of another type with a good CRC above a BCH record, and a full sector
+of BCH records. It writes REC_MODE.STORE as the register block does and checks
+the type of every record that follows, from either issuer and from a store,
+and it meets a record start with a REC_MODE write on the accepting edge and on
+the edge before it. Record writes that change the mode are cut by reset in
+each copy, and compactions that change it at every step, and each is booted
+three times. The mode of every boot must be the one of the mapping it took
+and stay the same on later boots.
+
 The top-level JTAG master drives ``tck`` only while it scans, at a set period and with a
 random stretch of each half period, so that the phase of ``tck`` against
 ``clk`` wanders. It keeps its own model of the sixteen TAP states and of the

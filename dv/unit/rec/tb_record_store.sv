@@ -36,6 +36,7 @@ module tb_record_store;
     bit               finish_after;
     line_t            finish_record;
     bit               clear;
+    ecc_mode_e        mode;
   } boot_expect_t;
 
   // one sector's log as the boot sees it
@@ -49,6 +50,7 @@ module tb_record_store;
     spare_table_t     table_;
     logic [SEQ_W-1:0] seq;
     logic [SEQ_W-1:0] first_seq;
+    ecc_mode_e        mode;
   } sector_view_t;
 
   typedef struct {
@@ -83,6 +85,9 @@ module tb_record_store;
   int   cycle = 0;
   int   errors = 0;
   int   expect_sector = 0;
+
+  // REC_MODE.STORE as the bench last set it or saw the boot set it
+  ecc_mode_e expect_store = MODE_SECDED;
 
   // trim word vectors, good tables and bad words
   trim_table_t            trim_vectors_good     [$];
@@ -205,9 +210,23 @@ module tb_record_store;
     return table_out;
   endfunction
 
-  function automatic line_t make_record(input logic [SEQ_W-1:0] seq, input spare_table_t table_in);
+  // record types written out here rather than taken from the package
+  function automatic logic [3:0] mode_type(input ecc_mode_e mode);
+    return (mode == MODE_BCH) ? 4'hB : 4'hA;
+  endfunction
+
+  function automatic line_t make_record(input logic [SEQ_W-1:0] seq, input spare_table_t table_in,
+                                        input ecc_mode_e mode = MODE_SECDED);
     logic [95:0] body;
-    body = {RECORD_TYPE, seq, table_in};
+    body = {mode_type(mode), seq, table_in};
+    return {body, crc32_body(body)};
+  endfunction
+
+  // a record of any type with a good CRC
+  function automatic line_t make_typed(input logic [3:0] rtype, input logic [SEQ_W-1:0] seq,
+                                       input spare_table_t table_in);
+    logic [95:0] body;
+    body = {rtype, seq, table_in};
     return {body, crc32_body(body)};
   endfunction
 
@@ -596,7 +615,7 @@ module tb_record_store;
   function automatic bit record_ok(input line_t record);
     record_t fields;
     fields = record_t'(record);
-    if (fields.rtype != RECORD_TYPE) return 1'b0;
+    if (fields.rtype != 4'hA && fields.rtype != 4'hB) return 1'b0;
     if (crc32_body(record[DATA_W-1:32]) != fields.crc) return 1'b0;
     for (int first = 0; first < SPARES; first++) begin
       for (int second = first + 1; second < SPARES; second++)
@@ -622,6 +641,7 @@ module tb_record_store;
     view.table_          = '0;
     view.seq             = '0;
     view.first_seq       = '0;
+    view.mode            = MODE_SECDED;
     for (int slot = 0; slot < LOG_SLOTS; slot++) begin
       line_t data     [RECORD_COPIES];
       bit    error    [RECORD_COPIES];
@@ -661,6 +681,7 @@ module tb_record_store;
         view.uncertain_above = 1'b0;
         view.table_          = fields.table_;
         view.seq             = fields.seq;
+        view.mode            = (fields.rtype == 4'hB) ? MODE_BCH : MODE_SECDED;
         view.clean           = !error[0] && !error[1] && !error[2] && data[0] == voted &&
                                data[1] == voted && data[2] == voted;
         view.whole           = !fault[0] && !fault[1] && !fault[2] && data[0] == voted &&
@@ -747,6 +768,7 @@ module tb_record_store;
     expect_boot.active          = pick;
     expect_boot.table_          = active_view.table_;
     expect_boot.seq             = active_view.seq;
+    expect_boot.mode            = active_view.mode;
     expect_boot.rewrite         = active_view.top >= 0 &&
         (active_view.chosen < 0 || !active_view.clean || active_view.top != active_view.chosen);
     expect_boot.rec_error       = 1'b0;
@@ -770,7 +792,8 @@ module tb_record_store;
     if (elsewhere && (stable || views[!pick].chosen < 0)) begin
       expect_boot.clear           = 1'b0;
       expect_boot.rewrite         = 1'b1;
-      expect_boot.rewrite_record  = make_record(expect_boot.seq + 2'd2, expect_boot.table_);
+      expect_boot.rewrite_record  = make_record(expect_boot.seq + 2'd2, expect_boot.table_,
+                                                expect_boot.mode);
       expect_boot.seq             = expect_boot.seq + 2'd2;
       expect_boot.rewrite_compact = 1'b1;
       expect_boot.rewrite_slot    = 0;
@@ -780,14 +803,16 @@ module tb_record_store;
       if (active_view.top + 1 >= LOG_SLOTS && (active_view.chosen < 0 || !active_view.whole)) begin
         expect_boot.rec_error = 1'b1;
       end else if (active_view.top + 1 >= LOG_SLOTS) begin
-        expect_boot.rewrite_record  = make_record(expect_boot.seq + 2'd2, expect_boot.table_);
+        expect_boot.rewrite_record  = make_record(expect_boot.seq + 2'd2, expect_boot.table_,
+                                                  expect_boot.mode);
         expect_boot.seq             = expect_boot.seq + 2'd2;
         expect_boot.rewrite_compact = 1'b1;
         expect_boot.rewrite_slot    = 0;
         expect_boot.active          = !pick;
         expect_boot.next_slot       = 1;
       end else begin
-        expect_boot.rewrite_record = make_record(expect_boot.seq + 1'b1, expect_boot.table_);
+        expect_boot.rewrite_record = make_record(expect_boot.seq + 1'b1, expect_boot.table_,
+                                                 expect_boot.mode);
         expect_boot.seq            = expect_boot.seq + 1'b1;
         expect_boot.rewrite_slot = active_view.top + 1;
         expect_boot.next_slot    = active_view.top + 2;
@@ -795,7 +820,8 @@ module tb_record_store;
         // the rewrite leaves a whole record, so the finish follows it
         if (elsewhere) begin
           expect_boot.finish_after  = 1'b1;
-          expect_boot.finish_record = make_record(expect_boot.seq + 1'b1, expect_boot.table_);
+          expect_boot.finish_record = make_record(expect_boot.seq + 1'b1, expect_boot.table_,
+                                                  expect_boot.mode);
           expect_boot.seq           = expect_boot.seq + 1'b1;
           expect_boot.active        = !pick;
           expect_boot.next_slot     = 1;
@@ -969,7 +995,18 @@ module tb_record_store;
         fail($sformatf("%s: trim table %h, expected %h", name, load_table_seen,
                        expect_boot.trim_table));
     end
+
+    // both issuers see one REC_MODE, with STORE set to the mode in use
+    if (rec_regs.mode_store != rec_regs.mode_use)
+      fail($sformatf("%s: REC_MODE.STORE %0d differs from USE %0d after the boot", name,
+                     rec_regs.mode_store, rec_regs.mode_use));
+    if (rec_repair.mode_use != rec_regs.mode_use || rec_repair.mode_store != rec_regs.mode_store)
+      fail($sformatf("%s: the two issuers see different modes", name));
+    expect_store = expect_boot.exact ? expect_boot.mode : rec_regs.mode_use;
+
     if (!expect_boot.exact) return;
+    if (rec_regs.mode_use != expect_boot.mode)
+      fail($sformatf("%s: mode %0d, expected %0d", name, rec_regs.mode_use, expect_boot.mode));
     use_valid = use_forced ? forced_valid : expect_boot.trim_found;
     use_table = use_forced ? forced_table : expect_boot.trim_table;
     if (rec_regs.active != expect_boot.active)
@@ -1061,7 +1098,7 @@ module tb_record_store;
   task automatic check_after_write(input string name, input int first_log, input int slot,
                                    input logic [SEQ_W-1:0] seq, input spare_table_t table_in);
     line_t record;
-    record = make_record(seq, table_in);
+    record = make_record(seq, table_in, expect_store);
     check_record_writes(name, first_log, slot, record);
     @(negedge clk);
     if (rec_regs.table_ != table_in) fail($sformatf("%s: table not updated", name));
@@ -1076,8 +1113,8 @@ module tb_record_store;
   task automatic check_after_compaction(input string name, input int first_log,
                                         input logic [SEQ_W-1:0] seq, input spare_table_t table_in,
                                         input bit trim_valid, input trim_table_t trim_table);
-    check_compaction(name, first_log, !expect_sector, make_record(seq, table_in), trim_valid,
-                     trim_table);
+    check_compaction(name, first_log, !expect_sector, make_record(seq, table_in, expect_store),
+                     trim_valid, trim_table);
     @(negedge clk);
     expect_sector = !expect_sector;
     if (rec_regs.active != 1'(expect_sector))
@@ -1819,7 +1856,9 @@ module tb_record_store;
   // Power cut at every step of a compaction: erase, six trim lines, three
   // record copies. Sector 265 holds an older log, so a cut erase leaves
   // records in it.
-  task automatic case_compaction_reset(input int step);
+  // With change_mode the write carries BCH over a SECDED log, and the mode of
+  // every boot must follow its mapping.
+  task automatic case_compaction_reset(input int step, input bit change_mode = 1'b0);
     spare_table_t             chosen;
     spare_table_t             old_table;
     spare_table_t             new_table;
@@ -1831,7 +1870,7 @@ module tb_record_store;
     logic         [SEQ_W-1:0] old_seq;
     string                    name;
 
-    name = $sformatf("compaction cut at step %0d", step);
+    name = $sformatf("compaction cut at step %0d%s", step, change_mode ? " changing the mode" : "");
     erase_log();
     for (int slot = 0; slot < LOG_SLOTS; slot++)
     put_slot_in(1, slot, make_record(SEQ_W'(200 + slot), random_table()));
@@ -1843,6 +1882,7 @@ module tb_record_store;
     if (rec_regs.active != 1'b0) fail({name, ": setup not on 264"});
     for (int line = 0; line < LOG_LINES; line++) snapshot[line] = line_prog[line];
 
+    if (change_mode) write_mode(MODE_BCH);
     new_table = random_table();
     first_log = pe_log.size();
     tear_at   = pe_count + step;
@@ -1878,6 +1918,9 @@ module tb_record_store;
       end else if (chosen != first_choice) begin
         fail({name, ": mapping changed after the first boot"});
       end
+      if (rec_regs.mode_use != (change_mode && chosen == new_table ? MODE_BCH : MODE_SECDED))
+        fail($sformatf("%s boot %0d: mode %0d does not follow the mapping", name, boot,
+                       rec_regs.mode_use));
     end
 
     // the log goes on from there
@@ -2011,6 +2054,222 @@ module tb_record_store;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Record mode
+  // ---------------------------------------------------------------------------
+  // REC_MODE.STORE write in one cycle, as the register block makes it
+  task automatic write_mode(input ecc_mode_e mode);
+    @(negedge clk);
+    rec_regs.mode_wr_valid = 1'b1;
+    rec_regs.mode_wr_data  = mode;
+    @(negedge clk);
+    rec_regs.mode_wr_valid = 1'b0;
+    expect_store           = mode;
+    if (rec_regs.mode_store != mode || rec_repair.mode_store != mode)
+      fail($sformatf("REC_MODE.STORE %0d after a write of %0d", rec_regs.mode_store, mode));
+  endtask
+
+  // Record write whose start meets a REC_MODE write: on the edge before the
+  // accepting edge (before_start), or on that edge.
+  task automatic write_meeting_mode(input string name, input bit before_start,
+                                    input ecc_mode_e mode, input spare_table_t table_in);
+    int        first_log;
+    int        slot;
+    int        waited;
+    ecc_mode_e old_mode;
+    logic [SEQ_W-1:0] seq;
+    old_mode  = expect_store;
+    first_log = pe_log.size();
+    slot      = rec_regs.next_slot;
+    seq       = rec_regs.seq + 1'b1;
+    @(negedge clk);
+    rec_regs.mode_wr_valid = 1'b1;
+    rec_regs.mode_wr_data  = mode;
+    if (!before_start) begin
+      rec_regs.cmd_valid = 1'b1;
+      rec_regs.cmd_table = table_in;
+      if (!rec_regs.cmd_ready) fail({name, ": store not idle at the start"});
+    end
+    @(negedge clk);
+    rec_regs.mode_wr_valid = 1'b0;
+    if (before_start) begin
+      rec_regs.cmd_valid = 1'b1;
+      rec_regs.cmd_table = table_in;
+      if (!rec_regs.cmd_ready) fail({name, ": store not idle at the start"});
+      @(negedge clk);
+    end
+    rec_regs.cmd_valid = 1'b0;
+    if (!rec_regs.busy) fail({name, ": write not accepted on the expected edge"});
+    waited = 0;
+    while (!rec_regs.done && waited < WRITE_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!rec_regs.done || !rec_regs.committed) fail({name, ": write not committed"});
+    expect_store = before_start ? mode : old_mode;
+    check_after_write(name, first_log, slot, seq, table_in);
+    expect_store = mode;
+    if (rec_regs.mode_store != mode) fail({name, ": REC_MODE.STORE lost"});
+  endtask
+
+  // Both record types are accepted, the top accepted slot gives the mode,
+  // and any other type is rejected even with a good CRC.
+  task automatic case_record_types();
+    spare_table_t chosen;
+    spare_table_t upper;
+    logic [3:0]   others[4] = '{4'h0, 4'h9, 4'hC, 4'hF};
+
+    erase_log();
+    upper = random_table();
+    put_slot(0, make_record(SEQ_W'(40), random_table(), MODE_SECDED));
+    put_slot(1, make_record(SEQ_W'(41), random_table(), MODE_BCH));
+    put_slot(2, make_record(SEQ_W'(42), upper, MODE_BCH));
+    boot_and_check("BCH top record", chosen);
+    if (chosen != upper || rec_regs.mode_use != MODE_BCH) fail("BCH top record: not taken");
+
+    erase_log();
+    upper = random_table();
+    put_slot(0, make_record(SEQ_W'(7), random_table(), MODE_BCH));
+    put_slot(1, make_record(SEQ_W'(8), upper, MODE_SECDED));
+    boot_and_check("SECDED over BCH", chosen);
+    if (chosen != upper || rec_regs.mode_use != MODE_SECDED) fail("SECDED over BCH: not taken");
+
+    // a record of another type above a BCH record is rewritten as BCH
+    foreach (others[index]) begin
+      erase_log();
+      upper = random_table();
+      put_slot(0, make_record(SEQ_W'(60), random_table(), MODE_SECDED));
+      put_slot(1, make_record(SEQ_W'(61), upper, MODE_BCH));
+      put_slot(2, make_typed(others[index], SEQ_W'(62), random_table()));
+      boot_and_check($sformatf("type %h rejected", others[index]), chosen);
+      if (chosen != upper || rec_regs.mode_use != MODE_BCH || !rec_regs.boot_rewrite)
+        fail($sformatf("type %h rejected: not the BCH record below", others[index]));
+    end
+
+    // the newer sector gives the mode
+    erase_log();
+    fill_slots(0, 5, 100);
+    for (int slot = 0; slot < 2; slot++)
+    put_slot_in(1, slot, make_record(SEQ_W'(110 + slot), random_table(), MODE_BCH));
+    boot_and_check("BCH in 265", chosen);
+    if (rec_regs.active != 1'b1 || rec_regs.mode_use != MODE_BCH) fail("BCH in 265: not taken");
+
+    // a full sector of BCH records compacts with its own type
+    erase_log();
+    for (int slot = 0; slot < LOG_SLOTS; slot++)
+    put_slot(slot, make_record(SEQ_W'(900 + slot), random_table(), MODE_BCH));
+    line_prog[log_index(LOG_SLOTS - 1, 1)][30] = ~line_prog[log_index(LOG_SLOTS - 1, 1)][30];
+    boot_and_check("BCH full sector, unclean top", chosen);
+    if (rec_regs.active != 1'b1 || rec_regs.mode_use != MODE_BCH)
+      fail("BCH full sector: not compacted in BCH mode");
+  endtask
+
+  // REC_MODE.STORE writes, the records they reach and the next boot
+  task automatic case_mode_store();
+    spare_table_t             chosen;
+    spare_table_t             table_in;
+    spare_table_t             current;
+    trim_table_t              in_use;
+    int                       first_log;
+    bit                       committed;
+    bit                       error_flag;
+    logic         [SEQ_W-1:0] seq;
+
+    erase_log();
+    fill_slots(0, 4, 300);
+    boot_and_check("mode store setup", chosen);
+    if (rec_regs.mode_use != MODE_SECDED) fail("mode store setup: not SECDED");
+
+    // a BCH record from each issuer, with the mode in use kept
+    write_mode(MODE_BCH);
+    for (int issuer = 0; issuer < 2; issuer++) begin
+      table_in  = random_table();
+      first_log = pe_log.size();
+      seq       = rec_regs.seq + 1'b1;
+      write_record(1'(issuer), table_in, committed, error_flag);
+      if (!committed || error_flag) fail("mode store: write not committed");
+      check_after_write($sformatf("mode store, issuer %0d", issuer), first_log,
+                        rec_regs.next_slot - 1, seq, table_in);
+      if (rec_regs.mode_use != MODE_SECDED) fail("mode store: mode in use changed before a boot");
+    end
+    boot_and_check("mode store reboot", chosen);
+    if (chosen != table_in || rec_regs.mode_use != MODE_BCH || rec_regs.mode_store != MODE_BCH)
+      fail("mode store reboot: not in BCH mode");
+
+    // a mode write on the accepting edge reaches only the next record
+    write_meeting_mode("mode on the start edge", 1'b0, MODE_SECDED, random_table());
+    write_meeting_mode("mode before the start edge", 1'b1, MODE_BCH, random_table());
+    write_meeting_mode("mode on the start edge, back", 1'b0, MODE_SECDED, random_table());
+    if (rec_regs.mode_use != MODE_BCH) fail("mode meetings: mode in use changed");
+    boot_and_check("mode meetings reboot", chosen);
+    if (rec_regs.mode_use != MODE_BCH) fail("mode meetings reboot: not the mode of the top record");
+
+    // a store carries STORE into the new sector
+    write_mode(MODE_SECDED);
+    current      = rec_regs.table_;
+    in_use       = trim_vectors_good[3];
+    use_forced   = 1'b1;
+    forced_valid = 1'b1;
+    forced_table = in_use;
+    seq          = rec_regs.seq + 1'b1;
+    first_log    = pe_log.size();
+    write_command(1'b0, 1'b1, random_table(), committed, error_flag);
+    if (!committed || error_flag) fail("mode store: store not committed");
+    check_after_compaction("mode store, store", first_log, seq, current, 1'b1, in_use);
+    use_forced = 1'b0;
+    boot_and_check("mode store, store reboot", chosen);
+    if (rec_regs.mode_use != MODE_SECDED || chosen != current)
+      fail("mode store, store reboot: not back in SECDED mode");
+  endtask
+
+  // Power loss in copy tear_copy of a record that changes the mode, then
+  // several boots. The mode follows the mapping and never changes after the
+  // first boot.
+  task automatic case_torn_mode(input int tear_copy, input ecc_mode_e old_mode, input int trial);
+    spare_table_t             chosen;
+    spare_table_t             old_table;
+    spare_table_t             new_table;
+    ecc_mode_e                new_mode;
+    ecc_mode_e                first_mode;
+    bit                       committed;
+    bit                       error_flag;
+    string                    name;
+
+    new_mode = (old_mode == MODE_BCH) ? MODE_SECDED : MODE_BCH;
+    name = $sformatf("torn mode change copy %0d to %s trial %0d", tear_copy,
+                     new_mode == MODE_BCH ? "BCH" : "SECDED", trial);
+    erase_log();
+    for (int slot = 0; slot < 1 + $urandom_range(20); slot++)
+    put_slot(slot, make_record(SEQ_W'(1500 + slot), random_table(), old_mode));
+    boot_and_check({name, " setup"}, old_table);
+    if (rec_regs.mode_use != old_mode) fail({name, ": setup mode"});
+    write_mode(new_mode);
+    new_table = random_table();
+    tear_at   = pe_count + tear_copy;
+    write_record(1'($urandom_range(1)), new_table, committed, error_flag);
+    tear_at = -1;
+    if (!power_cut) fail({name, ": the write finished without the power cut"});
+
+    for (int boot = 0; boot < 3; boot++) begin
+      boot_and_check($sformatf("%s boot %0d", name, boot), chosen);
+      if (chosen != old_table && chosen != new_table)
+        fail({name, ": mapping is neither the old nor the new one"});
+      if (rec_regs.mode_use != (chosen == new_table ? new_mode : old_mode))
+        fail($sformatf("%s boot %0d: mode %0d does not follow the mapping", name, boot,
+                       rec_regs.mode_use));
+      if (tear_copy == 0 && rec_regs.mode_use != old_mode)
+        fail({name, ": torn first copy took effect"});
+      if (tear_copy == 2 && rec_regs.mode_use != new_mode)
+        fail({name, ": two good copies were lost"});
+      if (boot == 0) begin
+        first_mode = rec_regs.mode_use;
+        $display("%s: resolved to the %s mode", name, first_mode == new_mode ? "new" : "old");
+      end else if (rec_regs.mode_use != first_mode) begin
+        fail({name, ": mode changed after the first boot"});
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Trim word vectors, checked against the bench CRC and table rules
   // ---------------------------------------------------------------------------
 
@@ -2098,6 +2357,10 @@ module tb_record_store;
     rec_repair.cmd_valid = 1'b0;
     rec_repair.cmd_table = '0;
     rec_repair.cmd_store = 1'b0;
+    rec_regs.mode_wr_valid   = 1'b0;
+    rec_regs.mode_wr_data    = MODE_SECDED;
+    rec_repair.mode_wr_valid = 1'b0;
+    rec_repair.mode_wr_data  = MODE_SECDED;
     erase_log();
 
     check_crc_vectors();
@@ -2131,6 +2394,13 @@ module tb_record_store;
     for (int step = 0; step < 1 + AREA_LINES + RECORD_COPIES; step++)
     for (int trial = 0; trial < (step == AREA_LINES + 2 ? 4 : 1); trial++)
     case_compaction_reset(step);
+    for (int step = 0; step < 1 + AREA_LINES + RECORD_COPIES; step++)
+    case_compaction_reset(step, 1'b1);
+    case_record_types();
+    case_mode_store();
+    for (int tear_copy = 0; tear_copy < RECORD_COPIES; tear_copy++)
+    for (int trial = 0; trial < (tear_copy == 1 ? 4 : 2); trial++)
+    case_torn_mode(tear_copy, trial == 1 ? MODE_BCH : MODE_SECDED, trial);
 
     if (errors == 0) $display("PASS tb_record_store");
     else $display("FAIL tb_record_store: %0d errors", errors);
