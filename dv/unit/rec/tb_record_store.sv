@@ -1387,8 +1387,11 @@ module tb_record_store;
 
   // Full sector whose newest record was cut in one copy. By the record log
   // model the boot takes the old or the new mapping, compacts when the chosen
-  // record is whole and otherwise becomes ready with the record error.
-  task automatic case_full_torn(input int tear_copy, input int trial);
+  // record is whole and otherwise becomes ready with the record error. With
+  // change_mode the record carries BCH over a SECDED log, and the mode of
+  // every boot must follow its mapping.
+  task automatic case_full_torn(input int tear_copy, input int trial,
+                                input bit change_mode = 1'b0);
     spare_table_t             chosen;
     spare_table_t             old_table;
     spare_table_t             new_table;
@@ -1401,10 +1404,12 @@ module tb_record_store;
     string                    name;
     string                    outcomes;
 
-    name = $sformatf("full sector torn copy %0d trial %0d", tear_copy, trial);
+    name = $sformatf("full sector torn copy %0d trial %0d%s", tear_copy, trial,
+                     change_mode ? " changing the mode" : "");
     erase_log();
     fill_slots(0, LOG_SLOTS - 1, 1 + $urandom_range(3000));
     boot_and_check({name, " setup"}, old_table);
+    if (change_mode) write_mode(MODE_BCH);
     old_seq   = rec_regs.seq;
     new_table = random_table();
     tear_at   = pe_count + tear_copy;
@@ -1420,6 +1425,9 @@ module tb_record_store;
         fail({name, ": mapping is neither the old nor the new one"});
       if (tear_copy == 0 && chosen != old_table) fail({name, ": torn first copy took effect"});
       if (tear_copy == 2 && chosen != new_table) fail({name, ": two good copies were lost"});
+      if (rec_regs.mode_use != (change_mode && chosen == new_table ? MODE_BCH : MODE_SECDED))
+        fail($sformatf("%s boot %0d: mode %0d does not follow the mapping", name, boot,
+                       rec_regs.mode_use));
       if (compacted) begin
         if (chosen != final_table) fail({name, ": mapping changed after the compaction"});
         if (rec_regs.boot_rewrite || rec_regs.rec_error || !rec_regs.active)
@@ -2387,6 +2395,8 @@ module tb_record_store;
     for (int copy = 0; copy < RECORD_COPIES; copy++) case_full_drift(copy);
     for (int tear_copy = 0; tear_copy < RECORD_COPIES; tear_copy++)
     for (int trial = 0; trial < 3; trial++) case_full_torn(tear_copy, trial);
+    for (int tear_copy = 0; tear_copy < RECORD_COPIES; tear_copy++)
+    for (int trial = 0; trial < 2; trial++) case_full_torn(tear_copy, trial, 1'b1);
     for (int copy = 0; copy < RECORD_COPIES; copy++) case_trim_cut(copy);
     case_finish_after_rewrite();
     case_store();
