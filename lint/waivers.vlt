@@ -25,9 +25,9 @@ lint_off -rule SYNCASYNCNET -file "*rtl/lib/cbr_reset_sync.sv" -match "*u_tck_re
 // Integration of the BCH bank mode: fields of the shared interfaces whose
 // consumers are being built. Removed before the mode is merged.
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'rsp_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'mode*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cbr_rec_if.sv" -match "*Signal is not used: 'mode*'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'bank_mode'*"
-lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'cmd_data_hi'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cbr_repair_if.sv" -match "*Signal is not used: 'cmd_data_hi'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'corr_bits'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'uncorr_s3'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'flag_*'*"

@@ -4,22 +4,28 @@
 
 module cbr_pe_engine_props
   import cbr_pkg::*;
+  import cbr_bch_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic [PULSE_CNT_W-1:0] prog_max_pulses,
-    input logic [PULSE_CNT_W-1:0] erase_max_pulses,
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic      [PULSE_CNT_W-1:0] prog_max_pulses,
+    input logic      [PULSE_CNT_W-1:0] erase_max_pulses,
+    input ecc_mode_e                   mode,
 
     input logic                     cmd_valid,
     input logic                     cmd_ready,
     input pe_op_e                   cmd_op,
+    input maddr_t                   cmd_addr,
     input line_t                    cmd_data,
+    input line_t                    cmd_data_hi,
     input logic                     done,
     input logic   [PULSE_CNT_W-1:0] pulses,
+    input logic   [PULSE_CNT_W-1:0] pulses_hi,
 
     input logic      req_valid,
     input logic      req_ready,
     input bank_op_e  req_op,
+    input maddr_t    req_addr,
     input codeword_t req_mask
 );
 
@@ -43,33 +49,56 @@ module cbr_pe_engine_props
     return {check ^ 9'h188, data};
   endfunction
 
+  // Pair programs of main and spare sectors in BCH mode, line 2k + 1 is high
+  pair_code_t pair_code;
+  logic       cmd_pair;
+
+  cbr_bch_enc u_bch_enc (
+      .data({cmd_data_hi, cmd_data}),
+      .code(pair_code)
+  );
+
+  assign cmd_pair = mode == MODE_BCH && cmd_op == PE_PROG && cmd_addr.psect < PSECT_W'(PSECT_INFO_BASE);
+
   // ---------------------------------------------------------------------------
   // Command latched at acceptance
   // ---------------------------------------------------------------------------
   logic                        taken;
   logic                        active_q;
   codeword_t                   target_q;
+  codeword_t                   target_hi_q;
+  logic                        low_line_q;
   pe_op_e                      op_q;
   logic      [PULSE_CNT_W-1:0] limit_q;
   logic      [  PULSE_CNT_W:0] pulse_reqs_q;
+  logic      [  PULSE_CNT_W:0] pulse_reqs_hi_q;
+  logic                        req_high;
+
+  assign req_high = req_addr.line[0] != low_line_q;
 
   assign taken = cmd_valid & cmd_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active_q     <= 1'b0;
-      pulse_reqs_q <= '0;
+      active_q        <= 1'b0;
+      pulse_reqs_q    <= '0;
+      pulse_reqs_hi_q <= '0;
     end else begin
       if (taken) begin
-        active_q     <= 1'b1;
-        target_q     <= encode(cmd_data);
-        op_q         <= cmd_op;
-        limit_q      <= (cmd_op == PE_ERASE) ? erase_max_pulses : prog_max_pulses;
-        pulse_reqs_q <= '0;
+        active_q        <= 1'b1;
+        target_q        <= cmd_pair ? pair_code[0] : encode(cmd_data);
+        target_hi_q     <= pair_code[1];
+        low_line_q      <= cmd_addr.line[0];
+        op_q            <= cmd_op;
+        limit_q         <= (cmd_op == PE_ERASE) ? erase_max_pulses : prog_max_pulses;
+        pulse_reqs_q    <= '0;
+        pulse_reqs_hi_q <= '0;
       end else if (done) begin
         active_q <= 1'b0;
       end
-      if (!taken && req_valid && req_ready && req_op != OP_READ) begin
+      if (!taken && req_valid && req_ready && req_op == OP_PROG && req_high) begin
+        pulse_reqs_hi_q <= pulse_reqs_hi_q + 1'b1;
+      end else if (!taken && req_valid && req_ready && req_op != OP_READ) begin
         pulse_reqs_q <= pulse_reqs_q + 1'b1;
       end
     end
@@ -80,7 +109,7 @@ module cbr_pe_engine_props
   // ---------------------------------------------------------------------------
   p_mask_only_zero_targets :
   assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid && req_op == OP_PROG |-> (req_mask & target_q) == '0)
+      req_valid && req_op == OP_PROG |-> (req_mask & (req_high ? target_hi_q : target_q)) == '0)
   else $error("program mask holds a cell whose target is 1");
 
   p_prog_only_in_program :
@@ -94,11 +123,12 @@ module cbr_pe_engine_props
   else $error("erase pulse requested outside an erase command");
 
   p_pulse_count_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) active_q |-> pulses <= limit_q)
+  assert property (@(posedge clk) disable iff (!rst_n) active_q |-> pulses <= limit_q && pulses_hi <= limit_q)
   else $error("pulse count above the command limit");
 
   p_pulse_requests_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) active_q |-> pulse_reqs_q <= {1'b0, limit_q})
+  assert property (@(posedge clk) disable iff (!rst_n) active_q |->
+      pulse_reqs_q <= {1'b0, limit_q} && pulse_reqs_hi_q <= {1'b0, limit_q})
   else $error("more pulses requested than the command limit");
 
 endmodule
@@ -108,14 +138,19 @@ bind cbr_pe_engine cbr_pe_engine_props u_pe_engine_props (
     .rst_n           (rst_n),
     .prog_max_pulses (cfg.prog_max_pulses),
     .erase_max_pulses(cfg.erase_max_pulses),
+    .mode            (mode),
     .cmd_valid       (cmd.cmd_valid),
     .cmd_ready       (cmd.cmd_ready),
     .cmd_op          (cmd.cmd_op),
+    .cmd_addr        (cmd.cmd_addr),
     .cmd_data        (cmd.cmd_data),
+    .cmd_data_hi     (cmd.cmd_data_hi),
     .done            (cmd.done),
     .pulses          (cmd.pulses),
+    .pulses_hi       (cmd.pulses_hi),
     .req_valid       (rd.req_valid),
     .req_ready       (rd.req_ready),
     .req_op          (rd.req_op),
+    .req_addr        (rd.req_addr),
     .req_mask        (rd.req_mask)
 );

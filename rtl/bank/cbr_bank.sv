@@ -189,6 +189,7 @@ module cbr_bank
       .clk        (clk),
       .rst_n      (rst_n),
       .cfg        (pe_cfg),
+      .mode       (mode),
       .cmd        (pe_cmd),
       .rd         (pe_rd),
       .hv_hold    (hv_hold),

@@ -4,6 +4,7 @@
 
 module cbr_pe_engine
   import cbr_pkg::*;
+  import cbr_bch_pkg::*;
 #(
     // verilator lint_off UNUSEDPARAM
     // Both banks run the same engine. The parameter only tells the two
@@ -14,6 +15,7 @@ module cbr_pe_engine
     input logic clk,
     input logic rst_n,
     input cfg_t cfg,
+    input ecc_mode_e mode,
     cbr_pe_if.engine cmd,
     cbr_bank_if.client rd,
     output logic hv_hold,
@@ -31,6 +33,7 @@ module cbr_pe_engine
   localparam int unsigned INFLIGHT_MAX = 4;
   localparam int unsigned INFLIGHT_W = $clog2(INFLIGHT_MAX + 1);
   localparam logic [LINE_W-1:0] LAST_LINE = LINE_W'(LINES - 1);
+  localparam int unsigned CELL_CNT_W = $clog2(CODE_W + 1);
 
   typedef enum logic [2:0] {
     ST_IDLE  = 3'd0,
@@ -48,15 +51,28 @@ module cbr_pe_engine
   logic       [PULSE_CNT_W-1:0] max_pulses;
   logic       [PULSE_CNT_W-1:0] pulses;
   logic                         blank_phase;
+  logic                         pair;
+  logic                         second;
+  logic       [PULSE_CNT_W-1:0] pulses_first;
+  logic                         exhausted_first;
   logic                         retry;
   pe_status_e                   final_status;
   pe_status_e                   status;
   logic                         busy;
   logic                         done;
 
+  codeword_t                    line_code;
+  pair_code_t                   pair_code;
+  logic                         cmd_pair;
+  logic                         cmd_odd;
   codeword_t                    cmd_code;
+  codeword_t                    cmd_code_hi;
   codeword_t                    mask;
+  codeword_t                    mask_other;
   codeword_t                    mask_next;
+  logic       [ CELL_CNT_W-1:0] mask_cells;
+  logic       [ CELL_CNT_W-1:0] mask_other_cells;
+  logic                         report_cells;
 
   logic                         req_valid;
   bank_op_e                     req_op;
@@ -83,12 +99,24 @@ module cbr_pe_engine
   logic                         unused_inputs;
 
   // ---------------------------------------------------------------------------
-  // Target codeword
+  // Target codewords
   // ---------------------------------------------------------------------------
   cbr_secded_enc u_enc (
       .data(cmd.cmd_data),
-      .code(cmd_code)
+      .code(line_code)
   );
+
+  cbr_bch_enc u_bch_enc (
+      .data({cmd.cmd_data_hi, cmd.cmd_data}),
+      .code(pair_code)
+  );
+
+  // Only programs of main and spare sectors form pairs in BCH mode.
+  assign cmd_pair    = mode == MODE_BCH && cmd.cmd_op == PE_PROG &&
+                       cmd.cmd_addr.psect < PSECT_W'(PSECT_INFO_BASE);
+  assign cmd_odd = cmd_pair && cmd.cmd_addr.line[0];
+  assign cmd_code = cmd_pair ? pair_code[0] : line_code;
+  assign cmd_code_hi = pair_code[1];
 
   // ---------------------------------------------------------------------------
   // Margin reference codes
@@ -163,27 +191,31 @@ module cbr_pe_engine
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state        <= ST_IDLE;
-      op           <= PE_PROG;
-      psect        <= '0;
-      ev_code      <= '0;
-      pv_code      <= '0;
-      max_pulses   <= '0;
-      pulses       <= '0;
-      blank_phase  <= 1'b0;
-      retry        <= 1'b0;
-      final_status <= PE_OK;
-      status       <= PE_OK;
-      busy         <= 1'b0;
-      done         <= 1'b0;
-      hv_hold      <= 1'b0;
-      req_valid    <= 1'b0;
-      req_op       <= OP_READ;
-      req_addr     <= '0;
-      req_ref      <= '0;
-      issue_line   <= '0;
-      issue_end    <= 1'b0;
-      check_line   <= '0;
+      state           <= ST_IDLE;
+      op              <= PE_PROG;
+      psect           <= '0;
+      ev_code         <= '0;
+      pv_code         <= '0;
+      max_pulses      <= '0;
+      pulses          <= '0;
+      blank_phase     <= 1'b0;
+      pair            <= 1'b0;
+      second          <= 1'b0;
+      pulses_first    <= '0;
+      exhausted_first <= 1'b0;
+      retry           <= 1'b0;
+      final_status    <= PE_OK;
+      status          <= PE_OK;
+      busy            <= 1'b0;
+      done            <= 1'b0;
+      hv_hold         <= 1'b0;
+      req_valid       <= 1'b0;
+      req_op          <= OP_READ;
+      req_addr        <= '0;
+      req_ref         <= '0;
+      issue_line      <= '0;
+      issue_end       <= 1'b0;
+      check_line      <= '0;
     end else begin
       done <= 1'b0;
       if (req_accept) req_valid <= 1'b0;
@@ -193,15 +225,23 @@ module cbr_pe_engine
         // accept
         ST_IDLE: begin
           if (cmd.cmd_valid) begin
-            op          <= cmd.cmd_op;
-            psect       <= cmd.cmd_addr.psect;
-            ev_code     <= ref_below(cfg.nominal_ref, cfg.ev_offset);
-            pv_code     <= ref_above(cfg.nominal_ref, cfg.pv_offset);
-            pulses      <= '0;
-            busy        <= 1'b1;
-            check_line  <= '0;
-            blank_phase <= 1'b1;
-            if (cmd.cmd_op == PE_ERASE) begin
+            op              <= cmd.cmd_op;
+            psect           <= cmd.cmd_addr.psect;
+            ev_code         <= ref_below(cfg.nominal_ref, cfg.ev_offset);
+            pv_code         <= ref_above(cfg.nominal_ref, cfg.pv_offset);
+            pulses          <= '0;
+            pulses_first    <= '0;
+            exhausted_first <= 1'b0;
+            pair            <= cmd_pair;
+            second          <= 1'b0;
+            busy            <= 1'b1;
+            check_line      <= '0;
+            blank_phase     <= 1'b1;
+            if (cmd_odd) begin
+              retry        <= 1'b0;
+              final_status <= PE_ODD_LINE;
+              state        <= ST_DRAIN;
+            end else if (cmd.cmd_op == PE_ERASE) begin
               max_pulses   <= cfg.erase_max_pulses;
               retry        <= cfg.erase_max_pulses != '0;
               final_status <= PE_EXHAUSTED;
@@ -235,14 +275,30 @@ module cbr_pe_engine
                 done   <= 1'b1;
                 busy   <= 1'b0;
                 state  <= ST_IDLE;
+              end else if (pair && !second) begin
+                // blank check of line 2k + 1 before any pulse
+                second           <= 1'b1;
+                req_valid        <= 1'b1;
+                req_addr.line[0] <= 1'b1;
               end else begin
+                second      <= 1'b0;
                 blank_phase <= 1'b0;
                 req_valid   <= 1'b1;
                 req_ref     <= pv_code;
+                if (pair) req_addr.line[0] <= 1'b0;
               end
             end else begin
-              if (mask_clear || !pulses_left) begin
-                status  <= mask_clear ? PE_OK : PE_EXHAUSTED;
+              if ((mask_clear || !pulses_left) && pair && !second) begin
+                // line 2k + 1 runs its own loop whatever line 2k did
+                second           <= 1'b1;
+                pulses_first     <= pulses;
+                exhausted_first  <= !mask_clear;
+                pulses           <= '0;
+                req_valid        <= 1'b1;
+                req_op           <= OP_READ;
+                req_addr.line[0] <= 1'b1;
+              end else if (mask_clear || !pulses_left) begin
+                status  <= (mask_clear && !exhausted_first) ? PE_OK : PE_EXHAUSTED;
                 done    <= 1'b1;
                 busy    <= 1'b0;
                 hv_hold <= 1'b0;
@@ -338,11 +394,48 @@ module cbr_pe_engine
   end
 
   // Mask starts as the target-0 cells and only ever loses cells, so a cell
-  // that has verified is never pulsed again.
+  // that has verified is never pulsed again. A pair keeps the mask of its
+  // other line aside and swaps the two at every change of line, so at the end
+  // the other mask holds what is left of line 2k.
+  logic line_change;
+
+  assign line_change = state == ST_READ && cap_valid && !cap_error && pair &&
+      (blank_phase ? !blank_fail : (!second && (mask_clear || !pulses_left)));
+
   always_ff @(posedge clk) begin
-    if (state == ST_IDLE && cmd.cmd_valid) mask <= ~cmd_code;
-    else if (state == ST_READ && cap_valid && !blank_phase) mask <= mask_next;
+    if (state == ST_IDLE && cmd.cmd_valid) begin
+      mask       <= ~cmd_code;
+      mask_other <= ~cmd_code_hi;
+    end else if (line_change) begin
+      mask       <= mask_other;
+      mask_other <= blank_phase ? mask : mask_next;
+    end else if (state == ST_READ && cap_valid && !blank_phase) begin
+      mask <= mask_next;
+    end
   end
+
+  // ---------------------------------------------------------------------------
+  // Unverified cells
+  // ---------------------------------------------------------------------------
+  // adder tree over the cells, padded to a power of two
+  localparam int unsigned COUNT_LEAVES = 1 << $clog2(CODE_W);
+
+  function automatic logic [CELL_CNT_W-1:0] count_cells(input codeword_t cells);
+    logic [COUNT_LEAVES-1:0][CELL_CNT_W-1:0] partial;
+    for (int c = 0; c < COUNT_LEAVES; c++) begin
+      partial[c] = (c < CODE_W) ? CELL_CNT_W'(cells[c]) : '0;
+    end
+    for (int width = COUNT_LEAVES / 2; width > 0; width = width / 2) begin
+      for (int c = 0; c < width; c++) partial[c] = partial[2*c] + partial[2*c+1];
+    end
+    return partial[0];
+  endfunction
+
+  // The masks hold still from the last verify read until the next command is
+  // taken, so the counts are formed from them without a cycle of their own.
+  assign mask_cells = count_cells(mask);
+  assign mask_other_cells = count_cells(mask_other);
+  assign report_cells = !busy && op == PE_PROG && status == PE_EXHAUSTED;
 
   // ---------------------------------------------------------------------------
   // Outputs
@@ -351,10 +444,10 @@ module cbr_pe_engine
   assign cmd.busy = busy;
   assign cmd.done = done;
   assign cmd.status = status;
-  assign cmd.pulses = pulses;
-  assign cmd.pulses_hi = '0;
-  assign cmd.unverified = '0;
-  assign cmd.unverified_hi = '0;
+  assign cmd.pulses = second ? pulses_first : pulses;
+  assign cmd.pulses_hi = second ? pulses : '0;
+  assign cmd.unverified = !report_cells ? '0 : PULSE_CNT_W'(pair ? mask_other_cells : mask_cells);
+  assign cmd.unverified_hi = (report_cells && pair) ? PULSE_CNT_W'(mask_cells) : '0;
 
   assign erase_ok = done && status == PE_OK && op == PE_ERASE;
   assign erase_psect = psect;

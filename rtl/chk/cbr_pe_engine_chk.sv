@@ -4,24 +4,30 @@
 
 module cbr_pe_engine_chk
   import cbr_pkg::*;
+  import cbr_bch_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input ref_t                   nominal_ref,
-    input ref_t                   pv_offset,
-    input ref_t                   ev_offset,
-    input logic [PULSE_CNT_W-1:0] prog_max_pulses,
-    input logic [PULSE_CNT_W-1:0] erase_max_pulses,
+    input logic                        clk,
+    input logic                        rst_n,
+    input ref_t                        nominal_ref,
+    input ref_t                        pv_offset,
+    input ref_t                        ev_offset,
+    input logic      [PULSE_CNT_W-1:0] prog_max_pulses,
+    input logic      [PULSE_CNT_W-1:0] erase_max_pulses,
+    input ecc_mode_e                   mode,
 
     input logic                         cmd_valid,
     input logic                         cmd_ready,
     input pe_op_e                       cmd_op,
     input maddr_t                       cmd_addr,
     input line_t                        cmd_data,
+    input line_t                        cmd_data_hi,
     input logic                         busy,
     input logic                         done,
     input pe_status_e                   status,
     input logic       [PULSE_CNT_W-1:0] pulses,
+    input logic       [PULSE_CNT_W-1:0] pulses_hi,
+    input logic       [PULSE_CNT_W-1:0] unverified,
+    input logic       [PULSE_CNT_W-1:0] unverified_hi,
 
     input logic      req_valid,
     input logic      req_ready,
@@ -41,19 +47,24 @@ module cbr_pe_engine_chk
   // ---------------------------------------------------------------------------
   // Command shadow
   // ---------------------------------------------------------------------------
-  logic                          accept;
-  logic                          req_accept;
-  logic                          pulse_accept;
-  codeword_t                     code;
-  codeword_t                     target;
-  pe_op_e                        op;
-  maddr_t                        addr;
-  ref_t                          ev_code;
-  ref_t                          pv_code;
-  ref_t                          blank_code;
-  logic      [  PULSE_CNT_W-1:0] limit;
-  logic      [      COUNT_W-1:0] pulse_requests;
-  logic      [OUTSTANDING_W-1:0] outstanding;
+  logic                           accept;
+  logic                           req_accept;
+  logic                           pulse_accept;
+  codeword_t                      code;
+  pair_code_t                     pair_code;
+  logic                           cmd_pair;
+  codeword_t                      target;
+  codeword_t                      target_hi;
+  logic                           pair;
+  logic                           odd;
+  pe_op_e                         op;
+  maddr_t                         addr;
+  ref_t                           ev_code;
+  ref_t                           pv_code;
+  ref_t                           blank_code;
+  logic       [  PULSE_CNT_W-1:0] limit;
+  logic       [      COUNT_W-1:0] pulse_requests;
+  logic       [OUTSTANDING_W-1:0] outstanding;
 
   assign accept       = cmd_valid && cmd_ready;
   assign req_accept   = req_valid && req_ready;
@@ -64,11 +75,21 @@ module cbr_pe_engine_chk
       .code(code)
   );
 
+  cbr_bch_enc u_bch_enc (
+      .data({cmd_data_hi, cmd_data}),
+      .code(pair_code)
+  );
+
+  assign cmd_pair = mode == MODE_BCH && cmd_op == PE_PROG && cmd_addr.psect < PSECT_W'(PSECT_INFO_BASE);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       op             <= PE_PROG;
       addr           <= '0;
       target         <= '0;
+      target_hi      <= '0;
+      pair           <= 1'b0;
+      odd            <= 1'b0;
       ev_code        <= '0;
       pv_code        <= '0;
       blank_code     <= '0;
@@ -78,7 +99,10 @@ module cbr_pe_engine_chk
       if (accept) begin
         op             <= cmd_op;
         addr           <= cmd_addr;
-        target         <= code;
+        target         <= cmd_pair ? pair_code[0] : code;
+        target_hi      <= pair_code[1];
+        pair           <= cmd_pair;
+        odd            <= cmd_pair && cmd_addr.line[0];
         ev_code        <= (ev_offset > nominal_ref) ? '0 : nominal_ref - ev_offset;
         pv_code        <= (9'(nominal_ref) + 9'(pv_offset) > 9'd255) ? '1 : nominal_ref + pv_offset;
         blank_code     <= ((ev_offset >> 1) > nominal_ref) ? '0 : nominal_ref - (ev_offset >> 1);
@@ -93,6 +117,50 @@ module cbr_pe_engine_chk
   always_ff @(posedge clk) begin
     if (!rst_n) outstanding <= '0;
     else outstanding <= outstanding + OUTSTANDING_W'(req_accept) - OUTSTANDING_W'(rsp_valid);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pair program shadow
+  // ---------------------------------------------------------------------------
+  // Line 2k + 1 of a pair is "high". Its loop starts with the first verify
+  // read of that line, and the pulses of each line are counted apart.
+  logic               req_high;
+  logic               req_verify;
+  logic               any_request;
+  logic               blank_low;
+  logic               blank_high;
+  logic               high_loop;
+  logic [COUNT_W-1:0] pulses_low_seen;
+  logic [COUNT_W-1:0] pulses_high_seen;
+
+  assign req_high   = req_addr.line[0] != addr.line[0];
+  assign req_verify = req_op == OP_READ && req_ref == pv_code;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      any_request      <= 1'b0;
+      blank_low        <= 1'b0;
+      blank_high       <= 1'b0;
+      high_loop        <= 1'b0;
+      pulses_low_seen  <= '0;
+      pulses_high_seen <= '0;
+    end else if (accept) begin
+      any_request      <= 1'b0;
+      blank_low        <= 1'b0;
+      blank_high       <= 1'b0;
+      high_loop        <= 1'b0;
+      pulses_low_seen  <= '0;
+      pulses_high_seen <= '0;
+    end else if (req_accept) begin
+      any_request <= 1'b1;
+      if (req_op == OP_READ && req_ref == blank_code) begin
+        if (req_high) blank_high <= 1'b1;
+        else blank_low <= 1'b1;
+      end
+      if (req_verify && req_high && blank_high) high_loop <= 1'b1;
+      if (req_op == OP_PROG && req_high) pulses_high_seen <= pulses_high_seen + COUNT_W'(1);
+      if (req_op == OP_PROG && !req_high) pulses_low_seen <= pulses_low_seen + COUNT_W'(1);
+    end
   end
 
   // Every check also needs rst_n high in the previous cycle, because $past,
@@ -164,8 +232,13 @@ module cbr_pe_engine_chk
 
   a_addr_matches :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && req_valid |->
-      (op == PE_PROG) ? (req_addr == addr) : (req_addr.psect == addr.psect))
+      (op == PE_PROG && !pair) ? (req_addr == addr) : (req_addr.psect == addr.psect))
   else $error("bank request to an address outside the command");
+
+  a_pair_lines :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && req_valid && pair |->
+      req_addr.line[LINE_W-1:1] == addr.line[LINE_W-1:1])
+  else $error("pair program request outside its two lines");
 
   a_read_ref :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && req_valid && req_op == OP_READ |->
@@ -204,7 +277,7 @@ module cbr_pe_engine_chk
 
   a_mask_target :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && req_valid && req_op == OP_PROG |->
-      (req_mask & target) == '0)
+      (req_mask & (req_high ? target_hi : target)) == '0)
   else $error("program pulse on a cell whose target is 1");
 
   a_mask_nonempty :
@@ -213,18 +286,74 @@ module cbr_pe_engine_chk
   else $error("program pulse with an empty mask");
 
   a_pulse_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |-> pulse_requests <= COUNT_W'(limit))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q |->
+      pulses_low_seen <= COUNT_W'(limit) && pulses_high_seen <= COUNT_W'(limit) &&
+      (pair || pulse_requests <= COUNT_W'(limit)))
   else $error("more pulses than the command limit");
 
   a_pulses_counted :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && status inside {PE_OK, PE_NOT_BLANK,
-      PE_EXHAUSTED} |-> COUNT_W'(pulses) == pulse_requests)
+      PE_EXHAUSTED} |-> COUNT_W'(pulses) + COUNT_W'(pulses_hi) == pulse_requests &&
+      (!pair || (COUNT_W'(pulses) == pulses_low_seen && COUNT_W'(pulses_hi) == pulses_high_seen)))
   else $error("reported pulse count differs from the pulses requested");
 
   a_exhausted_limit :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && status == PE_EXHAUSTED |->
-      pulses == limit)
+      pulses == limit || (pair && pulses_hi == limit))
   else $error("exhausted before the pulse limit");
+
+  // ---------------------------------------------------------------------------
+  // Pair programs
+  // ---------------------------------------------------------------------------
+  a_odd_line_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && status == PE_ODD_LINE |->
+      odd && !any_request && pulses == '0 && pulses_hi == '0)
+  else $error("odd-line status on a command that is not an odd pair line, or after a request");
+
+  a_odd_line_status :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && odd |-> status == PE_ODD_LINE)
+  else $error("program of an odd pair line did not end with the odd-line status");
+
+  a_odd_line_no_request :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && req_valid |-> !odd)
+  else $error("bank request for a program of an odd pair line");
+
+  a_pair_blank_first :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && req_valid && req_op == OP_PROG && pair |->
+      blank_low && blank_high)
+  else $error("pair pulse before the blank check of both lines");
+
+  a_pair_low_before_high :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && req_valid && pair && high_loop |->
+      req_high)
+  else $error("line 2k request after the loop of line 2k + 1 began");
+
+  a_pair_high_loop :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && pair && status inside {PE_OK,
+      PE_EXHAUSTED} |-> high_loop)
+  else $error("pair program ended without the loop of line 2k + 1");
+
+  a_single_no_high :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && !pair |-> pulses_hi == '0 &&
+      unverified_hi == '0)
+  else $error("second-line result of a command that is not a pair");
+
+  a_unverified_exhausted :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && !(op == PE_PROG &&
+      status == PE_EXHAUSTED) |-> unverified == '0 && unverified_hi == '0)
+  else $error("unverified cells reported for a command that did not end exhausted");
+
+  a_unverified_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && done |->
+      unverified <= PULSE_CNT_W'(CODE_W) && unverified_hi <= PULSE_CNT_W'(CODE_W))
+  else $error("more unverified cells than a line holds");
+
+  a_unverified_exhausted_line :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && op == PE_PROG &&
+      status == PE_EXHAUSTED |-> (unverified != '0 || unverified_hi != '0) &&
+      (unverified == '0 || pulses == limit) && (unverified_hi == '0 || pulses_hi == limit))
+  else
+    $error("exhausted program without unverified cells, or with cells on a line below the limit");
 
   a_not_blank_no_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && status == PE_NOT_BLANK |->
@@ -263,6 +392,20 @@ module cbr_pe_engine_chk
   cover property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && status == PE_SETTLE_TIMEOUT);
   c_reads_overlap :
   cover property (@(posedge clk) disable iff (!rst_n) rst_n_q && outstanding > OUTSTANDING_W'(1));
+  c_pair_ok :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && pair && status == PE_OK &&
+      pulses != '0 && pulses_hi != '0);
+  c_pair_low_exhausted :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && pair && status == PE_EXHAUSTED &&
+      unverified != '0 && pulses_hi != '0);
+  c_pair_high_exhausted :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && pair && status == PE_EXHAUSTED &&
+      unverified == '0 && unverified_hi != '0);
+  c_pair_not_blank_high :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && pair && status == PE_NOT_BLANK &&
+      blank_high);
+  c_odd_line :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && status == PE_ODD_LINE);
 
 endmodule
 
@@ -274,15 +417,20 @@ bind cbr_pe_engine cbr_pe_engine_chk u_pe_engine_chk (
     .ev_offset       (cfg.ev_offset),
     .prog_max_pulses (cfg.prog_max_pulses),
     .erase_max_pulses(cfg.erase_max_pulses),
+    .mode            (mode),
     .cmd_valid       (cmd.cmd_valid),
     .cmd_ready       (cmd.cmd_ready),
     .cmd_op          (cmd.cmd_op),
     .cmd_addr        (cmd.cmd_addr),
     .cmd_data        (cmd.cmd_data),
+    .cmd_data_hi     (cmd.cmd_data_hi),
     .busy            (cmd.busy),
     .done            (cmd.done),
     .status          (cmd.status),
     .pulses          (cmd.pulses),
+    .pulses_hi       (cmd.pulses_hi),
+    .unverified      (cmd.unverified),
+    .unverified_hi   (cmd.unverified_hi),
     .req_valid       (rd.req_valid),
     .req_ready       (rd.req_ready),
     .req_op          (rd.req_op),

@@ -41,6 +41,7 @@ module cbr_pe_bank_stub
   int pulses;
   int max_outstanding;
   int pulse_lines[$];  // first read line after each pulse
+  int request_lines[$];  // line of every request, in order
   logic await_first_read;
 
   // ---------------------------------------------------------------------------
@@ -84,6 +85,7 @@ module cbr_pe_bank_stub
     pulses = 0;
     max_outstanding = 0;
     pulse_lines.delete();
+    request_lines.delete();
     await_first_read = 1'b0;
   endtask
 
@@ -96,6 +98,7 @@ module cbr_pe_bank_stub
     rsp.status = RSP_OK;
     rsp.cells  = '0;
     rsp.pulse  = rd.req_op != OP_READ;
+    request_lines.push_back(int'(rd.req_addr.line));
 
     if (rd.req_op == OP_READ) begin
       reads++;

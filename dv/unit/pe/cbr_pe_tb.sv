@@ -4,6 +4,7 @@
 
 module cbr_pe_tb;
   import cbr_pkg::*;
+  import cbr_bch_pkg::pair_data_t;
 
   localparam int FRAC = 16;
   localparam int SLOT_MAIN = 0;
@@ -11,10 +12,11 @@ module cbr_pe_tb;
   localparam int PSECT_MAIN = 5;
   localparam int WATCHDOG_CYCLES = 200000;
 
-  logic clk;
-  logic rst_n;
-  cfg_t cfg;
-  logic hv_hold;
+  logic      clk;
+  logic      rst_n;
+  cfg_t      cfg;
+  ecc_mode_e mode;
+  logic      hv_hold;
 
   cbr_pe_if pe ();
   cbr_bank_if bank ();
@@ -25,6 +27,7 @@ module cbr_pe_tb;
       .clk        (clk),
       .rst_n      (rst_n),
       .cfg        (cfg),
+      .mode       (mode),
       .cmd        (pe),
       .rd         (bank),
       .hv_hold    (hv_hold),
@@ -48,6 +51,11 @@ module cbr_pe_tb;
   int   errors;
   int   hv_rises;
   logic hv_last;
+
+  // results beside status and pulses, 0 unless a test sets them
+  int   expect_pulses_hi;
+  int   expect_unverified;
+  int   expect_unverified_hi;
 
   always @(posedge clk) begin
     if (hv_hold && !hv_last) hv_rises++;
@@ -106,23 +114,22 @@ module cbr_pe_tb;
   int model_thr[LINES][CODE_W];
   int model_resumes[$];
 
-  // Cell thresholds of one line after a program, with status and pulse count.
-  task automatic model_program(input int slot, input int line, input line_t data,
-                               input int hv_fail_pulse, output pe_status_e status,
-                               output int pulses);
-    codeword_t target;
-    codeword_t mask;
-    target = model_encode(data);
-    for (int c = 0; c < CODE_W; c++) model_thr[line][c] = u_stub.thr[slot][line][c];
-    pulses = 0;
-
+  function automatic logic model_blank(input int line, input codeword_t target);
     for (int c = 0; c < CODE_W; c++) begin
-      if (target[c] && !(model_thr[line][c] < blank_code() * FRAC)) begin
-        status = PE_NOT_BLANK;
-        return;
-      end
+      if (target[c] && !(model_thr[line][c] < blank_code() * FRAC)) return 1'b0;
     end
+    return 1'b1;
+  endfunction
 
+  // Program loop of one line on the model thresholds. Pulse numbers count from
+  // the start of the command, as the stub counts them for its HV time-out.
+  task automatic model_line_loop(input int slot, input int line, input codeword_t target,
+                                 input int hv_fail_pulse, inout int command_pulses,
+                                 output pe_status_e status, output int pulses,
+                                 output int unverified);
+    codeword_t mask;
+    pulses     = 0;
+    unverified = 0;
     for (int c = 0; c < CODE_W; c++)
       mask[c] = !target[c] && (model_thr[line][c] < pv_code() * FRAC);
     forever begin
@@ -131,10 +138,11 @@ module cbr_pe_tb;
         return;
       end
       if (pulses == int'(cfg.prog_max_pulses)) begin
-        status = PE_EXHAUSTED;
+        status     = PE_EXHAUSTED;
+        unverified = $countones(mask);
         return;
       end
-      if (pulses + 1 == hv_fail_pulse) begin
+      if (command_pulses + 1 == hv_fail_pulse) begin
         status = PE_HV_TIMEOUT;
         return;
       end
@@ -142,7 +150,74 @@ module cbr_pe_tb;
         if (mask[c]) model_thr[line][c] += u_stub.prog_step[slot][line][c];
       end
       pulses++;
+      command_pulses++;
       for (int c = 0; c < CODE_W; c++) mask[c] = mask[c] && (model_thr[line][c] < pv_code() * FRAC);
+    end
+  endtask
+
+  // Cell thresholds of one line after a program, with status and pulse count.
+  task automatic model_program(input int slot, input int line, input line_t data,
+                               input int hv_fail_pulse, output pe_status_e status,
+                               output int pulses, output int unverified);
+    codeword_t target;
+    int command_pulses;
+    target = model_encode(data);
+    for (int c = 0; c < CODE_W; c++) model_thr[line][c] = u_stub.thr[slot][line][c];
+    pulses = 0;
+    unverified = 0;
+    command_pulses = 0;
+    if (!model_blank(line, target)) begin
+      status = PE_NOT_BLANK;
+      return;
+    end
+    model_line_loop(slot, line, target, hv_fail_pulse, command_pulses, status, pulses, unverified);
+  endtask
+
+  // A pair program in BCH mode: both blank checks, then the loop of line 2k
+  // and the loop of line 2k + 1, which runs whatever line 2k ended with.
+  task automatic model_program_pair(input int slot, input int line, input pair_data_t data,
+                                    input int hv_fail_pulse, output pe_status_e status,
+                                    output int pulses, output int pulses_hi,
+                                    output int unverified, output int unverified_hi);
+    cbr_ref_bch_pkg::ref_pair_t target;
+    pe_status_e status_low;
+    pe_status_e status_high;
+    int unverified_low;
+    int unverified_high;
+    int command_pulses;
+    target = cbr_ref_bch_pkg::ref_bch_encode(data);
+    for (int l = line; l < line + 2; l++) begin
+      for (int c = 0; c < CODE_W; c++) model_thr[l][c] = u_stub.thr[slot][l][c];
+    end
+    pulses = 0;
+    pulses_hi = 0;
+    unverified = 0;
+    unverified_hi = 0;
+    command_pulses = 0;
+    if (!model_blank(line, target[0]) || !model_blank(line + 1, target[1])) begin
+      status = PE_NOT_BLANK;
+      return;
+    end
+
+    model_line_loop(slot, line, target[0], hv_fail_pulse, command_pulses, status_low, pulses,
+                    unverified_low);
+    if (status_low == PE_HV_TIMEOUT) begin
+      status = status_low;
+      return;
+    end
+    model_line_loop(slot, line + 1, target[1], hv_fail_pulse, command_pulses, status_high,
+                    pulses_hi, unverified_high);
+    if (status_high == PE_HV_TIMEOUT) begin
+      status = status_high;
+      return;
+    end
+
+    if (status_low == PE_OK && status_high == PE_OK) begin
+      status = PE_OK;
+    end else begin
+      status        = PE_EXHAUSTED;
+      unverified    = unverified_low;
+      unverified_hi = unverified_high;
     end
   endtask
 
@@ -225,6 +300,10 @@ module cbr_pe_tb;
     return {$urandom, $urandom, $urandom, $urandom};
   endfunction
 
+  function automatic pair_data_t random_pair();
+    return {random_line(), random_line()};
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Command driver
   // ---------------------------------------------------------------------------
@@ -268,20 +347,73 @@ module cbr_pe_tb;
           "%s: status %s, expected %s", name, status.name(), expected_status.name()));
     check(pulses == expected_pulses, $sformatf(
           "%s: %0d pulses, expected %0d", name, pulses, expected_pulses));
-    $display("%s: %s after %0d pulses", name, status.name(), pulses);
+    check(int'(pe.pulses_hi) == expect_pulses_hi, $sformatf(
+          "%s: %0d pulses on line 2k + 1, expected %0d", name, pe.pulses_hi, expect_pulses_hi));
+    check(int'(pe.unverified) == expect_unverified, $sformatf(
+          "%s: %0d unverified cells, expected %0d", name, pe.unverified, expect_unverified));
+    check(int'(pe.unverified_hi) == expect_unverified_hi, $sformatf(
+          "%s: %0d unverified cells on line 2k + 1, expected %0d", name, pe.unverified_hi,
+          expect_unverified_hi));
+    $display("%s: %s after %0d and %0d pulses, %0d and %0d unverified", name, status.name(),
+             pulses, pe.pulses_hi, pe.unverified, pe.unverified_hi);
+    expect_pulses_hi     = 0;
+    expect_unverified    = 0;
+    expect_unverified_hi = 0;
   endtask
 
   task automatic program_checked(input string name, input int slot, input int line,
                                  input line_t data, input int hv_fail_pulse);
     pe_status_e expected_status;
     int expected_pulses;
-    model_program(slot, line, data, hv_fail_pulse, expected_status, expected_pulses);
+    model_program(slot, line, data, hv_fail_pulse, expected_status, expected_pulses,
+                  expect_unverified);
     u_stub.hv_timeout_at_pulse = hv_fail_pulse;
     u_stub.clear_logs();
     run(name, PE_PROG, u_stub.slot_psect[slot], line, data, expected_status, expected_pulses);
     check(line_mismatches(slot, line) == 0, $sformatf(
           "%s: %0d cells differ from the model", name, line_mismatches(slot, line)));
     u_stub.hv_timeout_at_pulse = 0;
+  endtask
+
+  task automatic program_pair_checked(input string name, input int slot, input int line,
+                                      input pair_data_t data, input int hv_fail_pulse);
+    pe_status_e expected_status;
+    int expected_pulses;
+    model_program_pair(slot, line, data, hv_fail_pulse, expected_status, expected_pulses,
+                       expect_pulses_hi, expect_unverified, expect_unverified_hi);
+    u_stub.hv_timeout_at_pulse = hv_fail_pulse;
+    u_stub.clear_logs();
+    pe.cmd_data_hi = data[2*DATA_W-1:DATA_W];
+    run(name, PE_PROG, u_stub.slot_psect[slot], line, data[DATA_W-1:0], expected_status,
+        expected_pulses);
+    pe.cmd_data_hi = random_line();
+    for (int l = line; l < line + 2; l++) begin
+      check(line_mismatches(slot, l) == 0, $sformatf(
+            "%s: %0d cells of line %0d differ from the model", name, line_mismatches(slot, l), l));
+    end
+    u_stub.hv_timeout_at_pulse = 0;
+  endtask
+
+  // Requests of a pair: both blank checks, then line 2k only, then line
+  // 2k + 1 only when its loop is expected to run.
+  task automatic check_pair_order(input string name, input int line, input logic high_loop);
+    int position;
+    int requests;
+    requests = u_stub.request_lines.size();
+    check(requests >= 2 && u_stub.request_lines[0] == line && u_stub.request_lines[1] == line + 1,
+          $sformatf("%s: blank checks not on lines %0d and %0d: %p", name, line, line + 1,
+                    u_stub.request_lines));
+    position = 2;
+    while (position < requests && u_stub.request_lines[position] == line) position++;
+    check(position > 2, $sformatf("%s: no verify read of line %0d", name, line));
+    if (high_loop) begin
+      check(position < requests, $sformatf("%s: no request to line %0d", name, line + 1));
+    end else begin
+      check(position == requests, $sformatf("%s: line %0d requested after line %0d ended", name,
+                                            line + 1, line));
+    end
+    while (position < requests && u_stub.request_lines[position] == line + 1) position++;
+    check(position == requests, $sformatf("%s: request order %p", name, u_stub.request_lines));
   endtask
 
   task automatic erase_checked(input string name, input int slot, input int hv_fail_pulse);
@@ -512,12 +644,176 @@ module cbr_pe_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Pair programs in BCH mode
+  // ---------------------------------------------------------------------------
+  // Target-0 cells of the line that never move, so the line exhausts.
+  task automatic stick_cells(input int slot, input int line, input codeword_t target,
+                             input int count);
+    int stuck;
+    stuck = 0;
+    for (int c = $urandom_range(CODE_W - 1); c < 2 * CODE_W && stuck < count; c += 3) begin
+      if (!target[c%CODE_W] && u_stub.prog_step[slot][line][c%CODE_W] != 0) begin
+        u_stub.prog_step[slot][line][c%CODE_W] = 0;
+        stuck++;
+      end
+    end
+  endtask
+
+  task automatic test_pair_random();
+    cbr_ref_bch_pkg::ref_pair_t target;
+    pair_data_t data;
+    int line;
+    int both_pulsed;
+    int low_exhausted;
+    int high_exhausted;
+    both_pulsed = 0;
+    low_exhausted = 0;
+    high_exhausted = 0;
+    fill_erased(SLOT_MAIN);
+    for (int k = 0; k < 12; k++) begin
+      line   = 100 + 2 * k;
+      data   = random_pair();
+      target = cbr_ref_bch_pkg::ref_bch_encode(data);
+      if (k % 4 == 1 || k % 4 == 3) stick_cells(SLOT_MAIN, line, target[0], 1 + k / 4);
+      if (k % 4 == 2 || k % 4 == 3) stick_cells(SLOT_MAIN, line + 1, target[1], 2 + k);
+
+      // a few target-0 cells of line 2k + 1 already past program verify
+      if (k % 3 == 0) begin
+        for (int c = 0; c < CODE_W; c += 7) begin
+          if (!target[1][c]) u_stub.thr[SLOT_MAIN][line+1][c] = (pv_code() + 2) * FRAC;
+        end
+      end
+
+      program_pair_checked($sformatf("pair %0d", line), SLOT_MAIN, line, data, 0);
+      check_pair_order($sformatf("pair %0d", line), line, 1'b1);
+      if (pe.status == PE_OK && pe.pulses != '0 && pe.pulses_hi != '0) both_pulsed++;
+      if (pe.status == PE_EXHAUSTED && pe.unverified != '0 && pe.pulses_hi != '0) low_exhausted++;
+      if (pe.status == PE_EXHAUSTED && pe.unverified == '0 && pe.unverified_hi != '0)
+        high_exhausted++;
+    end
+    check(both_pulsed != 0, "pair random: no pair verified with pulses on both lines");
+    check(low_exhausted != 0, "pair random: no pair programmed line 2k + 1 after line 2k exhausted");
+    check(high_exhausted != 0, "pair random: no pair exhausted on line 2k + 1 alone");
+  endtask
+
+  task automatic test_pair_odd_line();
+    int rises;
+    fill_erased(SLOT_MAIN);
+    for (int l = 0; l < LINES; l++) begin
+      for (int c = 0; c < CODE_W; c++) model_thr[l][c] = u_stub.thr[SLOT_MAIN][l][c];
+    end
+    rises = hv_rises;
+    u_stub.clear_logs();
+    pe.cmd_data_hi = random_line();
+    run("pair odd line", PE_PROG, PSECT_MAIN, 131, random_line(), PE_ODD_LINE, 0);
+    check(u_stub.reads == 0 && u_stub.pulses == 0, "pair odd line: bank accessed");
+    check(hv_rises == rises, "pair odd line: hv_hold raised");
+    check(line_mismatches(SLOT_MAIN, 131) == 0 && line_mismatches(SLOT_MAIN, 130) == 0,
+          "pair odd line: cells changed");
+
+    // the last line of the sector is odd too
+    u_stub.clear_logs();
+    run("pair last line", PE_PROG, PSECT_MAIN, LINES - 1, '1, PE_ODD_LINE, 0);
+    check(u_stub.reads == 0 && u_stub.pulses == 0, "pair last line: bank accessed");
+
+    // the engine takes the next command at once
+    program_pair_checked("pair after odd line", SLOT_MAIN, 130, random_pair(), 0);
+  endtask
+
+  task automatic test_pair_not_blank();
+    cbr_ref_bch_pkg::ref_pair_t target;
+    pair_data_t data;
+    int rises;
+    fill_erased(SLOT_MAIN);
+    for (int high = 0; high < 2; high++) begin
+      data   = random_pair();
+      target = cbr_ref_bch_pkg::ref_bch_encode(data);
+      for (int c = 0; c < CODE_W; c++) begin
+        if (target[high][c]) begin
+          // reads 1 at nominal, 0 at the blank-check code
+          u_stub.thr[SLOT_MAIN][140+high][c] = blank_code() * FRAC + FRAC / 2;
+          break;
+        end
+      end
+      rises = hv_rises;
+      program_pair_checked($sformatf("pair not blank on line %0d", 140 + high), SLOT_MAIN, 140,
+                           data, 0);
+      check(pe.status == PE_NOT_BLANK, "pair not blank: model did not predict a refusal");
+      check(u_stub.pulses == 0 && u_stub.reads == 1 + high, $sformatf(
+            "pair not blank: %0d reads and %0d pulses", u_stub.reads, u_stub.pulses));
+      check(hv_rises == rises, "pair not blank: hv_hold raised");
+      fill_erased(SLOT_MAIN);
+    end
+  endtask
+
+  task automatic test_pair_all_ones();
+    int rises;
+    rises = hv_rises;
+    fill_erased(SLOT_MAIN);
+    program_pair_checked("pair all ones", SLOT_MAIN, 150, '1, 0);
+    check(pe.status == PE_OK && pe.pulses == '0 && pe.pulses_hi == '0,
+          "pair all ones: not OK without pulses");
+    check(u_stub.reads == 4, $sformatf("pair all ones: %0d reads, expected 4", u_stub.reads));
+    check(hv_rises == rises, "pair all ones: hv_hold raised");
+  endtask
+
+  task automatic test_pair_timeouts();
+    pair_data_t data;
+    pe_status_e status;
+    int pulses;
+    int pulses_hi;
+    int unverified;
+    int unverified_hi;
+
+    // HV time-out in line 2k ends the command before line 2k + 1
+    fill_erased(SLOT_MAIN);
+    data = random_pair();
+    program_pair_checked("pair hv timeout low", SLOT_MAIN, 160, data, 2);
+    check(pe.status == PE_HV_TIMEOUT, "pair hv timeout low: not reported");
+    check(!hv_hold, "pair hv timeout low: hv_hold still high");
+    check_pair_order("pair hv timeout low", 160, 1'b0);
+
+    // HV time-out at the first pulse of line 2k + 1
+    data = random_pair();
+    model_program_pair(SLOT_MAIN, 162, data, 0, status, pulses, pulses_hi, unverified,
+                       unverified_hi);
+    check(pulses_hi != 0, "pair hv timeout high: model needs no pulse on line 2k + 1");
+    program_pair_checked("pair hv timeout high", SLOT_MAIN, 162, data, pulses + 1);
+    check(pe.status == PE_HV_TIMEOUT && int'(pe.pulses) == pulses,
+          "pair hv timeout high: not reported after the pulses of line 2k");
+
+    // settle time-out on the blank check of line 2k + 1
+    u_stub.clear_logs();
+    u_stub.settle_timeout_at_read = 2;
+    pe.cmd_data_hi = random_line();
+    run("pair settle timeout", PE_PROG, PSECT_MAIN, 164, random_line(), PE_SETTLE_TIMEOUT, 0);
+    u_stub.settle_timeout_at_read = 0;
+    check(u_stub.pulses == 0 && u_stub.reads == 2, "pair settle timeout: bank accessed after it");
+  endtask
+
+  // Information sectors stay single lines with SECDED, and erase is the same.
+  task automatic test_pair_mode_info_and_erase();
+    fill_erased(SLOT_INFO);
+    program_checked("BCH mode info block odd line", SLOT_INFO, 301, random_line(), 0);
+    program_checked("BCH mode info block even line", SLOT_INFO, 302, random_line(), 0);
+    fill_programmed(SLOT_MAIN);
+    u_stub.thr[SLOT_MAIN][200][9] = 172 * FRAC;
+    u_stub.erase_step[SLOT_MAIN][200][9] = 25 * FRAC;
+    erase_checked("BCH mode erase", SLOT_MAIN, 0);
+    check(pe.status == PE_OK && pe.pulses > 1, "BCH mode erase: model needed no retry");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
     errors = 0;
     hv_rises = 0;
     hv_last = 1'b0;
+    expect_pulses_hi = 0;
+    expect_unverified = 0;
+    expect_unverified_hi = 0;
+    mode = MODE_SECDED;
     cfg = CFG_RESET;
     cfg.prog_max_pulses = 8'd16;
     cfg.erase_max_pulses = 8'd8;
@@ -525,6 +821,7 @@ module cbr_pe_tb;
     pe.cmd_op = PE_PROG;
     pe.cmd_addr = '0;
     pe.cmd_data = '0;
+    pe.cmd_data_hi = random_line();
     pe.cmd_lsect_valid = 1'b0;
     pe.cmd_lsect = '0;
     u_stub.slot_psect[SLOT_MAIN] = PSECT_MAIN;
@@ -562,6 +859,15 @@ module cbr_pe_tb;
     u_stub.read_lat_max = 5;
 
     test_reset_mid_erase();
+
+    mode = MODE_BCH;
+    test_pair_random();
+    test_pair_odd_line();
+    test_pair_not_blank();
+    test_pair_all_ones();
+    test_pair_timeouts();
+    test_pair_mode_info_and_erase();
+    mode = MODE_SECDED;
 
     repeat (5) @(negedge clk);
     if (errors == 0) $display("PASS pe");
