@@ -403,6 +403,7 @@ package cbr_regs_pkg;
   localparam int unsigned PE_STATUS_STATUS_HV_TIMEOUT = 3;
   localparam int unsigned PE_STATUS_STATUS_SETTLE_TIMEOUT = 4;
   localparam int unsigned PE_STATUS_STATUS_ABORTED = 5;
+  localparam int unsigned PE_STATUS_STATUS_ODD_LINE = 6;
   localparam int unsigned PE_STATUS_PULSES_LSB = 16;
   localparam int unsigned PE_STATUS_PULSES_WIDTH = 8;
   localparam logic [31:0] PE_STATUS_PULSES_MASK = 32'h00FF0000;
@@ -425,6 +426,26 @@ package cbr_regs_pkg;
   localparam int unsigned PE_CAND_VALID_LSB = 31;
   localparam int unsigned PE_CAND_VALID_WIDTH = 1;
   localparam logic [31:0] PE_CAND_VALID_MASK = 32'h80000000;
+
+  localparam logic [REG_ADDR_W-1:0] PE_DATA_HI_OFFSET = 12'h120;
+  localparam int unsigned PE_DATA_HI_COUNT = 4;
+  localparam int unsigned PE_DATA_HI_STEP = 4;
+  localparam logic [31:0] PE_DATA_HI_RESET = 32'h00000000;
+  localparam int unsigned PE_DATA_HI_VALUE_LSB = 0;
+  localparam int unsigned PE_DATA_HI_VALUE_WIDTH = 32;
+  localparam logic [31:0] PE_DATA_HI_VALUE_MASK = 32'hFFFFFFFF;
+
+  localparam logic [REG_ADDR_W-1:0] PE_RESULT_OFFSET = 12'h130;
+  localparam logic [31:0] PE_RESULT_RESET = 32'h00000000;
+  localparam int unsigned PE_RESULT_UNVERIFIED_FIRST_LSB = 0;
+  localparam int unsigned PE_RESULT_UNVERIFIED_FIRST_WIDTH = 8;
+  localparam logic [31:0] PE_RESULT_UNVERIFIED_FIRST_MASK = 32'h000000FF;
+  localparam int unsigned PE_RESULT_UNVERIFIED_SECOND_LSB = 16;
+  localparam int unsigned PE_RESULT_UNVERIFIED_SECOND_WIDTH = 8;
+  localparam logic [31:0] PE_RESULT_UNVERIFIED_SECOND_MASK = 32'h00FF0000;
+  localparam int unsigned PE_RESULT_PULSES_SECOND_LSB = 24;
+  localparam int unsigned PE_RESULT_PULSES_SECOND_WIDTH = 8;
+  localparam logic [31:0] PE_RESULT_PULSES_SECOND_MASK = 32'hFF000000;
 
   // ---------------------------------------------------------------------------
   // Raw reads
@@ -1125,7 +1146,7 @@ package cbr_regs_pkg;
   // ---------------------------------------------------------------------------
   // Every register, banks and words expanded
   // ---------------------------------------------------------------------------
-  localparam int unsigned REG_COUNT = 306;
+  localparam int unsigned REG_COUNT = 316;
 
   localparam string REG_NAME[REG_COUNT] = '{
       "ID",
@@ -1164,6 +1185,11 @@ package cbr_regs_pkg;
       "PE_CTRL[0]",
       "PE_STATUS[0]",
       "PE_CAND[0]",
+      "PE_DATA_HI[0]0",
+      "PE_DATA_HI[0]1",
+      "PE_DATA_HI[0]2",
+      "PE_DATA_HI[0]3",
+      "PE_RESULT[0]",
       "PE_ADDR[1]",
       "PE_DATA[1]0",
       "PE_DATA[1]1",
@@ -1172,6 +1198,11 @@ package cbr_regs_pkg;
       "PE_CTRL[1]",
       "PE_STATUS[1]",
       "PE_CAND[1]",
+      "PE_DATA_HI[1]0",
+      "PE_DATA_HI[1]1",
+      "PE_DATA_HI[1]2",
+      "PE_DATA_HI[1]3",
+      "PE_RESULT[1]",
       "RAW_ADDR",
       "RAW_CTRL",
       "RAW_STATUS",
@@ -1473,6 +1504,11 @@ package cbr_regs_pkg;
       12'h114,
       12'h118,
       12'h11C,
+      12'h120,
+      12'h124,
+      12'h128,
+      12'h12C,
+      12'h130,
       12'h140,
       12'h144,
       12'h148,
@@ -1481,6 +1517,11 @@ package cbr_regs_pkg;
       12'h154,
       12'h158,
       12'h15C,
+      12'h160,
+      12'h164,
+      12'h168,
+      12'h16C,
+      12'h170,
       12'h200,
       12'h204,
       12'h208,
@@ -1767,6 +1808,16 @@ package cbr_regs_pkg;
       32'h00001000,
       32'h00000010,
       32'h00000010,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -2091,6 +2142,11 @@ package cbr_regs_pkg;
       32'h00000101,
       32'h00FF0073,
       32'hB1FF00FF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFF00FF,
       32'h81FF01FF,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
@@ -2099,6 +2155,11 @@ package cbr_regs_pkg;
       32'h00000101,
       32'h00FF0073,
       32'hB1FF00FF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFF00FF,
       32'h11FF01FF,
       32'h000103FF,
       32'h01FF003F,
@@ -2400,6 +2461,11 @@ package cbr_regs_pkg;
       32'h00000001,
       32'h00000000,
       32'h00000000,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'h00000000,
       32'h81FF01FF,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
@@ -2407,6 +2473,11 @@ package cbr_regs_pkg;
       32'hFFFFFFFF,
       32'h00000001,
       32'h00000000,
+      32'h00000000,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
       32'h00000000,
       32'h11FF01FF,
       32'h000003FF,
@@ -2716,7 +2787,17 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h80000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -3023,7 +3104,17 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000100,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -3331,10 +3422,20 @@ package cbr_regs_pkg;
       1'b0,
       1'b0,
       1'b0,
+      1'b1,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
       1'b0,
       1'b0,
       1'b1,
       1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b1,
       1'b0,
       1'b0,
       1'b1,
@@ -3644,6 +3745,16 @@ package cbr_regs_pkg;
       1'b0,
       1'b0,
       1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
       1'b1,
       1'b1,
       1'b1,
@@ -3909,6 +4020,16 @@ package cbr_regs_pkg;
   };
 
   localparam bit REG_TEST_WRITE[REG_COUNT] = '{
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
       1'b0,
       1'b0,
       1'b0,

@@ -101,6 +101,11 @@ module cbr_test;
     cbr_tb.check_eq(status_code(status), cbr_pkg::PE_EXHAUSTED, "program stuck EXHAUSTED");
     cbr_tb.check_eq(pulse_field(status), limit, "program stuck PULSES");
     cbr_tb.check_eq(cbr_tb.u_flash.prog_pulses[0] - prog_before, limit, "program macro pulses");
+
+    // Only the stuck cell is left, and a single line has no second-line result
+    reg_read(pe_reg(cbr_regs_pkg::PE_RESULT_OFFSET, 0), status, "PE_RESULT");
+    cbr_tb.check_eq(status, 32'd1 << cbr_regs_pkg::PE_RESULT_UNVERIFIED_FIRST_LSB,
+                    "program stuck PE_RESULT");
     reg_read(pe_reg(cbr_regs_pkg::PE_CAND_OFFSET, 0), status, "PE_CAND");
     cbr_tb.check_eq(status,
                     cbr_regs_pkg::PE_CAND_VALID_MASK |
@@ -123,6 +128,8 @@ module cbr_test;
     cbr_tb.check_eq(status_code(status), cbr_pkg::PE_EXHAUSTED, "erase stuck EXHAUSTED");
     cbr_tb.check_eq(pulse_field(status), limit, "erase stuck PULSES");
     cbr_tb.check_eq(cbr_tb.u_flash.erase_pulses[0] - erase_before, limit, "erase macro pulses");
+    reg_read(pe_reg(cbr_regs_pkg::PE_RESULT_OFFSET, 0), status, "PE_RESULT");
+    cbr_tb.check_eq(status, 32'd0, "erase stuck PE_RESULT");
     reg_read(pe_reg(cbr_regs_pkg::PE_CAND_OFFSET, 0), status, "PE_CAND");
     cbr_tb.check_eq(status, cbr_regs_pkg::PE_CAND_VALID_MASK | 32'd31, "candidate sector 31");
     reg_read(cbr_regs_pkg::IRQ_RAW_OFFSET, status, "IRQ_RAW");

@@ -66,6 +66,8 @@ module cbr_reg_pe
   localparam logic [3:0] PE_DATA_INDEX = 4'd1;
   localparam logic [3:0] PE_CTRL_INDEX = 4'd5;
   localparam logic [3:0] PE_STATUS_INDEX = 4'd6;
+  localparam logic [3:0] PE_DATA_HI_INDEX = 4'd8;
+  localparam logic [3:0] PE_RESULT_INDEX = 4'd12;
 
   // field positions
   localparam int unsigned ADDR_SECT_LSB = 16;
@@ -88,12 +90,16 @@ module cbr_reg_pe
   logic       [NUM_BANKS-1:0]                  pe_done;
   pe_status_e [NUM_BANKS-1:0]                  pe_status;
   logic       [NUM_BANKS-1:0][PULSE_CNT_W-1:0] pe_pulses;
+  logic       [NUM_BANKS-1:0][PULSE_CNT_W-1:0] pe_pulses_hi;
+  logic       [NUM_BANKS-1:0][PULSE_CNT_W-1:0] pe_unverified;
+  logic       [NUM_BANKS-1:0][PULSE_CNT_W-1:0] pe_unverified_hi;
 
   logic       [NUM_BANKS-1:0]                  cmd_valid;
   pe_op_e     [NUM_BANKS-1:0]                  cmd_op;
   maddr_t     [NUM_BANKS-1:0]                  cmd_addr;
   logic       [NUM_BANKS-1:0][    PSECT_W-1:0] live_psect;
   line_t      [NUM_BANKS-1:0]                  cmd_data;
+  line_t      [NUM_BANKS-1:0]                  cmd_data_hi;
   logic       [NUM_BANKS-1:0]                  cmd_lsect_valid;
   logic       [NUM_BANKS-1:0][    LSECT_W-1:0] cmd_lsect;
   logic       [NUM_BANKS-1:0]                  pe_held;
@@ -109,6 +115,12 @@ module cbr_reg_pe
   assign pe_status[1]         = pe_1.status;
   assign pe_pulses[0]         = pe_0.pulses;
   assign pe_pulses[1]         = pe_1.pulses;
+  assign pe_pulses_hi[0]      = pe_0.pulses_hi;
+  assign pe_pulses_hi[1]      = pe_1.pulses_hi;
+  assign pe_unverified[0]     = pe_0.unverified;
+  assign pe_unverified[1]     = pe_1.unverified;
+  assign pe_unverified_hi[0]  = pe_0.unverified_hi;
+  assign pe_unverified_hi[1]  = pe_1.unverified_hi;
 
   assign pe_0.cmd_valid       = cmd_valid[0] && !rec_busy[0] && !rec_flag_error[0] && !pe_held[0];
   assign pe_0.cmd_op          = cmd_op[0];
@@ -116,14 +128,14 @@ module cbr_reg_pe
   assign pe_0.cmd_data        = cmd_data[0];
   assign pe_0.cmd_lsect_valid = cmd_lsect_valid[0];
   assign pe_0.cmd_lsect       = cmd_lsect[0];
-  assign pe_0.cmd_data_hi     = '0;
+  assign pe_0.cmd_data_hi     = cmd_data_hi[0];
   assign pe_1.cmd_valid       = cmd_valid[1] && !rec_busy[1] && !rec_flag_error[1] && !pe_held[1];
   assign pe_1.cmd_op          = cmd_op[1];
   assign pe_1.cmd_addr        = '{psect: live_psect[1], line: cmd_addr[1].line};
   assign pe_1.cmd_data        = cmd_data[1];
   assign pe_1.cmd_lsect_valid = cmd_lsect_valid[1];
   assign pe_1.cmd_lsect       = cmd_lsect[1];
-  assign pe_1.cmd_data_hi     = '0;
+  assign pe_1.cmd_data_hi     = cmd_data_hi[1];
 
   // ---------------------------------------------------------------------------
   // Decode
@@ -149,6 +161,7 @@ module cbr_reg_pe
   logic       [NUM_BANKS-1:0][    PSECT_W-1:0]       pe_sect;
   logic       [NUM_BANKS-1:0]                        pe_phys;
   logic       [NUM_BANKS-1:0][ DATA_WORDS-1:0][31:0] pe_data;
+  logic       [NUM_BANKS-1:0][ DATA_WORDS-1:0][31:0] pe_data_hi;
   logic       [NUM_BANKS-1:0]                        pe_op;
   logic       [NUM_BANKS-1:0]                        pe_translate;
   logic       [NUM_BANKS-1:0]                        pe_outstanding;
@@ -156,6 +169,9 @@ module cbr_reg_pe
   logic       [NUM_BANKS-1:0]                        pe_slot_done;
   pe_status_e [NUM_BANKS-1:0]                        pe_last_status;
   logic       [NUM_BANKS-1:0][PULSE_CNT_W-1:0]       pe_last_pulses;
+  logic       [NUM_BANKS-1:0][PULSE_CNT_W-1:0]       pe_last_pulses_hi;
+  logic       [NUM_BANKS-1:0][PULSE_CNT_W-1:0]       pe_last_unverified;
+  logic       [NUM_BANKS-1:0][PULSE_CNT_W-1:0]       pe_last_unverified_hi;
 
   logic       [         31:0]                        pe_rdata;
   logic                                              pe_start_request;
@@ -184,6 +200,14 @@ module cbr_reg_pe
           pe_rdata[2]     = engine_busy[pe_bank];
           pe_rdata[6:4]   = pe_last_status[pe_bank];
           pe_rdata[23:16] = pe_last_pulses[pe_bank];
+        end
+        PE_DATA_HI_INDEX, PE_DATA_HI_INDEX + 4'd1, PE_DATA_HI_INDEX + 4'd2, PE_DATA_HI_INDEX + 4'd3: begin
+          pe_rdata = pe_data_hi[pe_bank][2'(pe_index-PE_DATA_HI_INDEX)];
+        end
+        PE_RESULT_INDEX: begin
+          pe_rdata[31:24] = pe_last_pulses_hi[pe_bank];
+          pe_rdata[23:16] = pe_last_unverified_hi[pe_bank];
+          pe_rdata[7:0]   = pe_last_unverified[pe_bank];
         end
         default:       ;
       endcase
@@ -237,11 +261,12 @@ module cbr_reg_pe
     // registers
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        pe_line[bank] <= '0;
-        pe_sect[bank] <= '0;
-        pe_phys[bank] <= 1'b0;
-        pe_data[bank] <= '0;
-        pe_op[bank]   <= 1'b0;
+        pe_line[bank]    <= '0;
+        pe_sect[bank]    <= '0;
+        pe_phys[bank]    <= 1'b0;
+        pe_data[bank]    <= '0;
+        pe_data_hi[bank] <= '0;
+        pe_op[bank]      <= 1'b0;
       end else begin
         if (slot_write && pe_index == PE_CTRL_INDEX) begin
           pe_op[bank] <= next_op;
@@ -256,6 +281,9 @@ module cbr_reg_pe
           if (word_write && pe_index == PE_DATA_INDEX + 4'(word)) begin
             pe_data[bank][word] <= merge(pe_data[bank][word], acc_wdata, acc_strb);
           end
+          if (word_write && pe_index == PE_DATA_HI_INDEX + 4'(word)) begin
+            pe_data_hi[bank][word] <= merge(pe_data_hi[bank][word], acc_wdata, acc_strb);
+          end
         end
       end
     end
@@ -268,6 +296,7 @@ module cbr_reg_pe
         cmd_op[bank]          <= PE_PROG;
         cmd_addr[bank]        <= '0;
         cmd_data[bank]        <= '0;
+        cmd_data_hi[bank]     <= '0;
         cmd_lsect_valid[bank] <= 1'b0;
         cmd_lsect[bank]       <= '0;
         pe_outstanding[bank]  <= 1'b0;
@@ -283,6 +312,7 @@ module cbr_reg_pe
         if (!pe_slot_busy[bank]) begin
           cmd_addr[bank].psect  <= pe_sect[bank];
           cmd_data[bank]        <= pe_data[bank];
+          cmd_data_hi[bank]     <= pe_data_hi[bank];
           cmd_lsect_valid[bank] <= !pe_phys[bank];
           cmd_lsect[bank]       <= pe_sect[bank][LSECT_W-1:0];
         end
@@ -313,22 +343,34 @@ module cbr_reg_pe
     // result
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        pe_slot_done[bank]   <= 1'b0;
-        pe_last_status[bank] <= PE_OK;
-        pe_last_pulses[bank] <= '0;
+        pe_slot_done[bank]          <= 1'b0;
+        pe_last_status[bank]        <= PE_OK;
+        pe_last_pulses[bank]        <= '0;
+        pe_last_pulses_hi[bank]     <= '0;
+        pe_last_unverified[bank]    <= '0;
+        pe_last_unverified_hi[bank] <= '0;
       end else begin
         if (pe_start[bank]) begin
-          pe_slot_done[bank]   <= 1'b0;
-          pe_last_status[bank] <= PE_OK;
-          pe_last_pulses[bank] <= '0;
+          pe_slot_done[bank]          <= 1'b0;
+          pe_last_status[bank]        <= PE_OK;
+          pe_last_pulses[bank]        <= '0;
+          pe_last_pulses_hi[bank]     <= '0;
+          pe_last_unverified[bank]    <= '0;
+          pe_last_unverified_hi[bank] <= '0;
         end else if (pe_ended[bank]) begin
-          pe_slot_done[bank]   <= 1'b1;
-          pe_last_status[bank] <= pe_status[bank];
-          pe_last_pulses[bank] <= pe_pulses[bank];
+          pe_slot_done[bank]          <= 1'b1;
+          pe_last_status[bank]        <= pe_status[bank];
+          pe_last_pulses[bank]        <= pe_pulses[bank];
+          pe_last_pulses_hi[bank]     <= pe_pulses_hi[bank];
+          pe_last_unverified[bank]    <= pe_unverified[bank];
+          pe_last_unverified_hi[bank] <= pe_unverified_hi[bank];
         end else if (pe_cancel[bank]) begin
-          pe_slot_done[bank]   <= 1'b1;
-          pe_last_status[bank] <= PE_ABORTED;
-          pe_last_pulses[bank] <= '0;
+          pe_slot_done[bank]          <= 1'b1;
+          pe_last_status[bank]        <= PE_ABORTED;
+          pe_last_pulses[bank]        <= '0;
+          pe_last_pulses_hi[bank]     <= '0;
+          pe_last_unverified[bank]    <= '0;
+          pe_last_unverified_hi[bank] <= '0;
         end
       end
     end
@@ -341,7 +383,7 @@ module cbr_reg_pe
     assign pe_lsect[bank] = cmd_lsect[bank];
     assign pe_cand_line[bank] = cmd_addr[bank].line;
     assign pe_cand_data[bank] = cmd_data[bank];
-    assign pe_cand_data_hi[bank] = '0;
+    assign pe_cand_data_hi[bank] = cmd_data_hi[bank];
 
     assign pe_done_event[bank] = pe_ended[bank] || pe_cancel[bank];
     assign pe_error_event[bank] = (pe_ended[bank] && pe_status[bank] != PE_OK) || pe_cancel[bank];
@@ -381,8 +423,10 @@ module cbr_reg_pe
     assign index = addr[5:2];
     assign hit        = window_hit &&
                         (index == PE_ADDR_INDEX || index == PE_CTRL_INDEX || index == PE_STATUS_INDEX ||
-                         (index >= PE_DATA_INDEX && index <= PE_DATA_INDEX + 4'd3));
-    assign read_only = index == PE_STATUS_INDEX;
+                         (index >= PE_DATA_INDEX && index <= PE_DATA_INDEX + 4'd3) ||
+                         (index >= PE_DATA_HI_INDEX && index <= PE_DATA_HI_INDEX + 4'd3) ||
+                         index == PE_RESULT_INDEX);
+    assign read_only = index == PE_STATUS_INDEX || index == PE_RESULT_INDEX;
 
     assign start_request = master_write[master] && window_hit && index == PE_CTRL_INDEX &&
                            master_strb[master][1] && master_wdata[master][PE_START_BIT];
