@@ -53,10 +53,25 @@ module cbr_pe_engine_props
   pair_code_t pair_code;
   logic       cmd_pair;
 
-  cbr_bch_enc u_bch_enc (
-      .data({cmd_data_hi, cmd_data}),
-      .code(pair_code)
-  );
+
+  // Pair codewords by long division with g(x) = 0x495C9, stored check bits
+  // inverted by the all-ones mask 0x1FEDB
+  function automatic pair_code_t encode_pair(input pair_data_t data);
+    logic [PAIR_CODE_W-1:0] remainder;
+    logic [PAIR_CHECK_W-1:0] check;
+    pair_code_t code;
+    remainder = {data, PAIR_CHECK_W'(0)};
+    for (int degree = PAIR_CODE_W - 1; degree >= PAIR_CHECK_W; degree--) begin
+      if (remainder[degree])
+        remainder = remainder ^ (PAIR_CODE_W'(19'h495C9) << (degree - PAIR_CHECK_W));
+    end
+    check   = remainder[PAIR_CHECK_W-1:0] ^ 18'h1FEDB;
+    code[1] = {check[PAIR_CHECK_W-1:CHECK_W], data[PAIR_DATA_W-1:DATA_W]};
+    code[0] = {check[CHECK_W-1:0], data[DATA_W-1:0]};
+    return code;
+  endfunction
+
+  assign pair_code = encode_pair({cmd_data_hi, cmd_data});
 
   assign cmd_pair = mode == MODE_BCH && cmd_op == PE_PROG && cmd_addr.psect < PSECT_W'(PSECT_INFO_BASE);
 

@@ -111,9 +111,9 @@ module cbr_pe_engine
       .code(pair_code)
   );
 
-  // Only programs of main and spare sectors form pairs in BCH mode.
-  assign cmd_pair    = mode == MODE_BCH && cmd.cmd_op == PE_PROG &&
-                       cmd.cmd_addr.psect < PSECT_W'(PSECT_INFO_BASE);
+  // pairs: programs of main and spare sectors in BCH mode
+  assign cmd_pair = mode == MODE_BCH && cmd.cmd_op == PE_PROG &&
+      cmd.cmd_addr.psect < PSECT_W'(PSECT_INFO_BASE);
   assign cmd_odd = cmd_pair && cmd.cmd_addr.line[0];
   assign cmd_code = cmd_pair ? pair_code[0] : line_code;
   assign cmd_code_hi = pair_code[1];
@@ -238,6 +238,8 @@ module cbr_pe_engine
             check_line      <= '0;
             blank_phase     <= 1'b1;
             if (cmd_odd) begin
+              max_pulses   <= cfg.prog_max_pulses;
+              req_addr     <= cmd.cmd_addr;
               retry        <= 1'b0;
               final_status <= PE_ODD_LINE;
               state        <= ST_DRAIN;
