@@ -1,10 +1,12 @@
 rtl/pkg/cbr_pkg.sv
 rtl/pkg/cbr_ecc_pkg.sv
+rtl/pkg/cbr_bch_pkg.sv
 rtl/if/cbr_macro_if.sv
 rtl/if/cbr_bank_if.sv
 rtl/if/cbr_host_if.sv
 rtl/if/cbr_pe_if.sv
 rtl/ecc/cbr_secded_enc.sv
+rtl/ecc/cbr_bch_enc.sv
 rtl/ecc/cbr_secded_dec.sv
 rtl/bank/cbr_pe_engine.sv
 rtl/bank/cbr_sense_ref.sv

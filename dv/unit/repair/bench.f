@@ -1,5 +1,6 @@
 rtl/pkg/cbr_pkg.sv
 rtl/pkg/cbr_ecc_pkg.sv
+rtl/pkg/cbr_bch_pkg.sv
 rtl/if/cbr_macro_if.sv
 rtl/if/cbr_bank_if.sv
 rtl/if/cbr_host_if.sv
@@ -11,6 +12,7 @@ rtl/if/cbr_repair_if.sv
 rtl/if/cbr_trim_if.sv
 rtl/if/cbr_disturb_if.sv
 rtl/ecc/cbr_secded_enc.sv
+rtl/ecc/cbr_bch_enc.sv
 rtl/ecc/cbr_secded_dec.sv
 rtl/ecc/cbr_crc32.sv
 rtl/host/cbr_remap_cam.sv
