@@ -87,6 +87,24 @@ repeat or lack an update. It also checks IDCODE, BYPASS for every unused
 code, the IR capture value, ``tdo_en`` against its own TAP model, the BUSY
 bound of the REG_ACCESS register and the age bound of the STATUS register.
 
+The unit bench of the program and erase engine (``dv/unit/pe``) runs the
+engine against a bank of cell thresholds with random ready stalls and read
+latencies, and predicts every command with its own model of section 7 and
+section 17.5 of the interface specification. The pair targets of the model
+come from the reference package ``cbr_ref_bch_pkg``. In BCH mode the bench
+programs 12 pairs of a main sector with stuck cells on line 2k, on line
+2k + 1 or on both, odd lines, a cell of each line that fails the blank check,
+an all-ones pair, an HV time-out in each line and a settle time-out on the
+blank check of line 2k + 1. It compares the status, both pulse counts, both
+unverified counts and every cell threshold of the pair with the model, and
+checks the order of the requests (both blank checks, then line 2k, then line
+2k + 1). Programs of an information sector and an erase run in BCH mode too.
+The top-level tests run only in SECDED mode, because the record store gives
+SECDED as the mode in use of both banks until it reads the mode from the
+records. PE_DATA_HI and the second-line fields of PE_RESULT are therefore
+checked at the top level only by their register access and by the
+single-line result of pe_exhaust.
+
 The BCH code of a line pair (section 17 of the interface specification) has
 a Python reference, ``dv/unit/bch/bch_ref.py``. It builds the field and the
 generator from the minimal polynomials, encodes with the mask and decodes by
@@ -1094,6 +1112,13 @@ The jtag unit bench with its stalled TCK reset case passes in the simulator of
 record at seeds 1 to 6. With the fix of T-7 taken out of a copy of the tree,
 it fails at seeds 1 to 3 on that case: the new request is never carried out
 and the capture after it returns the result of the old one.
+
+The program and erase engine bench passes in the simulator of record at seed
+1. It was run once against a copy of the engine, in the build folder, that
+ends a pair program when line 2k reaches its pulse limit, which is the fault
+of finding LB-2 of the design review. The bench failed on the first pair with
+a stuck cell in line 2k (no pulse and no request on line 2k + 1), and so did
+the checker properties a_pair_high_loop and a_unverified_exhausted_line.
 
 The BCH pair bench passes in the simulator of record at seed 1. It was also
 run against five broken copies of the decoder, each a wrapper around the unit

@@ -659,6 +659,18 @@ module cbr_pe_tb;
     end
   endtask
 
+  // A pair left with at most two unverified cells reads back its data through
+  // the reference decoder at the nominal code.
+  task automatic check_pair_reads(input int line, input pair_data_t data);
+    cbr_ref_bch_pkg::ref_pair_t      cells;
+    cbr_ref_bch_pkg::ref_bch_result_t result;
+    for (int l = 0; l < 2; l++) cells[l] = u_stub.sense(SLOT_MAIN, line + l, cfg.nominal_ref);
+    result = cbr_ref_bch_pkg::ref_bch_decode(cells);
+    check(!result.uncorrectable && cbr_ref_bch_pkg::ref_bch_data(result.code) == data,
+          $sformatf("pair %0d: data not read back through the decoder (%0d bits corrected)", line,
+                    result.corrected));
+  endtask
+
   task automatic test_pair_random();
     cbr_ref_bch_pkg::ref_pair_t target;
     pair_data_t data;
@@ -686,6 +698,7 @@ module cbr_pe_tb;
 
       program_pair_checked($sformatf("pair %0d", line), SLOT_MAIN, line, data, 0);
       check_pair_order($sformatf("pair %0d", line), line, 1'b1);
+      if (pe.unverified + pe.unverified_hi <= 2) check_pair_reads(line, data);
       if (pe.status == PE_OK && pe.pulses != '0 && pe.pulses_hi != '0) both_pulsed++;
       if (pe.status == PE_EXHAUSTED && pe.unverified != '0 && pe.pulses_hi != '0) low_exhausted++;
       if (pe.status == PE_EXHAUSTED && pe.unverified == '0 && pe.unverified_hi != '0)
