@@ -8,6 +8,7 @@ module cbr_repair_chk
     input logic clk,
     input logic rst_n,
     input ref_t [NUM_BANKS-1:0] bank_nominal,
+    input ecc_mode_e [NUM_BANKS-1:0] bank_mode,
     input logic [NUM_BANKS-1:0] bank_hold,
 
     // command port
@@ -36,9 +37,11 @@ module cbr_repair_chk
     input maddr_t    [NUM_BANKS-1:0] rd_req_addr,
     input ref_t      [NUM_BANKS-1:0] rd_req_ref,
     input vote_e     [NUM_BANKS-1:0] rd_req_votes,
+    input logic      [NUM_BANKS-1:0] rd_req_pair,
     input logic      [NUM_BANKS-1:0] rd_rsp_valid,
     input bank_rsp_e [NUM_BANKS-1:0] rd_rsp_status,
     input line_t     [NUM_BANKS-1:0] rd_rsp_data,
+    input line_t     [NUM_BANKS-1:0] rd_rsp_data_hi,
     input logic      [NUM_BANKS-1:0] rd_rsp_double,
 
     input logic       [NUM_BANKS-1:0] pe_cmd_valid,
@@ -46,6 +49,7 @@ module cbr_repair_chk
     input pe_op_e     [NUM_BANKS-1:0] pe_cmd_op,
     input maddr_t     [NUM_BANKS-1:0] pe_cmd_addr,
     input line_t      [NUM_BANKS-1:0] pe_cmd_data,
+    input line_t      [NUM_BANKS-1:0] pe_cmd_data_hi,
     input logic       [NUM_BANKS-1:0] pe_cmd_lsect_valid,
     input logic       [NUM_BANKS-1:0] pe_done,
     input pe_status_e [NUM_BANKS-1:0] pe_status,
@@ -70,7 +74,8 @@ module cbr_repair_chk
     // a line that needs no program ends without a command
     input logic               skip_valid,
     input logic  [LINE_W-1:0] skip_line,
-    input line_t              skip_data
+    input line_t              skip_data,
+    input line_t              skip_data_hi
 );
 
   // ---------------------------------------------------------------------------
@@ -81,6 +86,7 @@ module cbr_repair_chk
   logic                       new_drop;
   logic                       active;
   logic         [ BANK_W-1:0] bank;
+  logic                       pair_mode;
   logic         [LSECT_W-1:0] lsect;
   repair_mode_e               mode;
   logic                       refresh;
@@ -120,12 +126,14 @@ module cbr_repair_chk
       .cand_valid      (cand_valid),
       .cand_lsect      (cand_lsect),
       .done            (done),
+      .bank_mode       (bank_mode),
       .rd_req_valid    (rd_req_valid),
       .rd_req_ready    (rd_req_ready),
       .rd_req_addr     (rd_req_addr),
       .rd_rsp_valid    (rd_rsp_valid),
       .rd_rsp_status   (rd_rsp_status),
       .rd_rsp_data     (rd_rsp_data),
+      .rd_rsp_data_hi  (rd_rsp_data_hi),
       .rd_rsp_double   (rd_rsp_double),
       .pe_cmd_valid    (pe_cmd_valid),
       .pe_cmd_ready    (pe_cmd_ready),
@@ -149,6 +157,7 @@ module cbr_repair_chk
       .new_drop        (new_drop),
       .active          (active),
       .bank            (bank),
+      .pair_mode       (pair_mode),
       .lsect           (lsect),
       .mode            (mode),
       .refresh         (refresh),
@@ -182,6 +191,8 @@ module cbr_repair_chk
   logic   [PSECT_W-1:0] sel_rd_psect;
   ref_t                 sel_rd_ref;
   vote_e                sel_rd_votes;
+  logic                 sel_rd_pair;
+  logic   [ LINE_W-1:0] sel_rd_line;
   logic                 sel_rsp_valid;
   logic                 sel_pe_valid;
   pe_op_e               sel_pe_op;
@@ -195,6 +206,8 @@ module cbr_repair_chk
   assign sel_rd_psect      = rd_req_addr[bank].psect;
   assign sel_rd_ref        = rd_req_ref[bank];
   assign sel_rd_votes      = rd_req_votes[bank];
+  assign sel_rd_pair       = rd_req_pair[bank];
+  assign sel_rd_line       = rd_req_addr[bank].line;
   assign sel_rsp_valid     = rd_rsp_valid[bank];
   assign sel_pe_valid      = pe_cmd_valid[bank];
   assign sel_pe_op         = pe_cmd_op[bank];
@@ -400,6 +413,8 @@ module cbr_repair_chk
         pe_cmd_addr[b]
     ) && $stable(
         pe_cmd_data[b]
+    ) && $stable(
+        pe_cmd_data_hi[b]
     ))
     else $error("program or erase command changed before it was taken");
 
@@ -429,8 +444,9 @@ module cbr_repair_chk
     a_idle_port :
     assert property (@(posedge clk) disable iff (!rst_n)
         rst_n_q && !(active && bank == BANK_W'(b)) && !(done && bank == BANK_W'(b)) |->
-        !rd_req_valid[b] && rd_req_addr[b] == '0 && rd_req_ref[b] == '0 &&
+        !rd_req_valid[b] && rd_req_addr[b] == '0 && rd_req_ref[b] == '0 && !rd_req_pair[b] &&
         !pe_cmd_valid[b] && pe_cmd_addr[b] == '0 && pe_cmd_data[b] == '0 &&
+        pe_cmd_data_hi[b] == '0 &&
         !rec_cmd_valid[b] && rec_cmd_table[b] == '0)
     else $error("bank port not constant while not in use");
 
@@ -464,8 +480,15 @@ module cbr_repair_chk
 
   a_skip_all_ones :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n_q && active && skip_valid |-> skip_data == '1 && dest_valid && erased_ok)
-  else $error("line left unprogrammed that is not all ones");
+      rst_n_q && active && skip_valid |-> skip_data == '1 && (!pair_mode || skip_data_hi == '1) &&
+      dest_valid && erased_ok)
+  else $error("line or pair left unprogrammed that is not all ones");
+
+  a_program_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_q && active && pair_mode && sel_pe_valid && sel_pe_op == PE_PROG |->
+      !sel_pe_addr.line[0])
+  else $error("pair program at an odd line");
 
   // ---------------------------------------------------------------------------
   // Source reads
@@ -494,6 +517,12 @@ module cbr_repair_chk
       rst_n_q && active && sel_rd_valid |-> sel_rd_votes == VOTE_1 && mode != REPAIR_NO_COPY &&
       (sel_rd_psect == copy_source || (refresh && dest_valid && sel_rd_psect == dest)))
   else $error("read not of the copy source or the refresh destination with one vote");
+
+  a_read_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_q && active && sel_rd_valid |-> sel_rd_pair == pair_mode &&
+      (!pair_mode || !sel_rd_line[0]))
+  else $error("read not by pairs in BCH mode, or by pairs in SECDED mode");
 
   a_read_copy_nominal :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -582,6 +611,7 @@ bind cbr_repair cbr_repair_chk u_repair_chk (
     .clk               (clk),
     .rst_n             (rst_n),
     .bank_nominal      (bank_nominal),
+    .bank_mode         (bank_mode),
     .bank_hold         (bank_hold),
     .cmd_valid         (cmd.cmd_valid),
     .cmd_ready         (cmd.cmd_ready),
@@ -606,15 +636,18 @@ bind cbr_repair cbr_repair_chk u_repair_chk (
     .rd_req_addr       ({rd_1.req_addr, rd_0.req_addr}),
     .rd_req_ref        ({rd_1.req_ref, rd_0.req_ref}),
     .rd_req_votes      ({rd_1.req_votes, rd_0.req_votes}),
+    .rd_req_pair       ({rd_1.req_pair, rd_0.req_pair}),
     .rd_rsp_valid      ({rd_1.rsp_valid, rd_0.rsp_valid}),
     .rd_rsp_status     ({rd_1.rsp_status, rd_0.rsp_status}),
     .rd_rsp_data       ({rd_1.rsp_data, rd_0.rsp_data}),
+    .rd_rsp_data_hi    ({rd_1.rsp_data_hi, rd_0.rsp_data_hi}),
     .rd_rsp_double     ({rd_1.rsp_double, rd_0.rsp_double}),
     .pe_cmd_valid      ({pe_1.cmd_valid, pe_0.cmd_valid}),
     .pe_cmd_ready      ({pe_1.cmd_ready, pe_0.cmd_ready}),
     .pe_cmd_op         ({pe_1.cmd_op, pe_0.cmd_op}),
     .pe_cmd_addr       ({pe_1.cmd_addr, pe_0.cmd_addr}),
     .pe_cmd_data       ({pe_1.cmd_data, pe_0.cmd_data}),
+    .pe_cmd_data_hi    ({pe_1.cmd_data_hi, pe_0.cmd_data_hi}),
     .pe_cmd_lsect_valid({pe_1.cmd_lsect_valid, pe_0.cmd_lsect_valid}),
     .pe_done           ({pe_1.done, pe_0.done}),
     .pe_status         ({pe_1.status, pe_0.status}),
@@ -634,5 +667,6 @@ bind cbr_repair cbr_repair_chk u_repair_chk (
     .events_settled    ({dist_1.events_settled, dist_0.events_settled}),
     .skip_valid        (state_q == ST_COPY && head_valid && !line_bad && line_ones),
     .skip_line         (line_q),
-    .skip_data         (line_data)
+    .skip_data         (line_data),
+    .skip_data_hi      (line_data_hi)
 );

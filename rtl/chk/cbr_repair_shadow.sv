@@ -19,6 +19,7 @@ module cbr_repair_shadow
     input logic         [NUM_BANKS-1:0]              cand_valid,
     input logic         [NUM_BANKS-1:0][LSECT_W-1:0] cand_lsect,
     input logic                                      done,
+    input ecc_mode_e    [NUM_BANKS-1:0]              bank_mode,
 
     // bank ports, both banks
     input logic      [NUM_BANKS-1:0] rd_req_valid,
@@ -27,6 +28,7 @@ module cbr_repair_shadow
     input logic      [NUM_BANKS-1:0] rd_rsp_valid,
     input bank_rsp_e [NUM_BANKS-1:0] rd_rsp_status,
     input line_t     [NUM_BANKS-1:0] rd_rsp_data,
+    input line_t     [NUM_BANKS-1:0] rd_rsp_data_hi,
     input logic      [NUM_BANKS-1:0] rd_rsp_double,
 
     input logic       [NUM_BANKS-1:0] pe_cmd_valid,
@@ -56,6 +58,7 @@ module cbr_repair_shadow
     output logic new_drop,
     output logic active,
     output logic [BANK_W-1:0] bank,
+    output logic pair_mode,
     output logic [LSECT_W-1:0] lsect,
     output repair_mode_e mode,
     output logic refresh,
@@ -190,7 +193,8 @@ module cbr_repair_shadow
   // A destination line counts as read back once its read without a double
   // error is followed by an equal read of another sector at that line. The
   // first pair that fails ends the read-back, and a spare whose own line
-  // failed with a clean source line is retired.
+  // failed with a clean source line is retired. In BCH mode a read covers
+  // the two lines of a pair and both count.
   maddr_t [TRACK_DEPTH-1:0] track_addr;
   logic   [    TRACK_W-1:0] track_write;
   logic   [    TRACK_W-1:0] track_read;
@@ -199,6 +203,8 @@ module cbr_repair_shadow
   logic                     dest_line_error;
   logic   [     LINE_W-1:0] dest_line;
   line_t                    dest_data;
+  line_t                    dest_data_hi;
+  logic                     rsp_equal;
   logic                     readback_stopped;
   logic                     readback_retire;
   maddr_t                   rsp_addr;
@@ -209,8 +215,10 @@ module cbr_repair_shadow
   assign pair_now        = active && sel_rsp_valid && !(dest_valid && rsp_addr.psect == dest) &&
                            dest_pending && !readback_stopped && rsp_addr.line == dest_line;
   assign source_clean = rd_rsp_status[bank] == RSP_OK && !rd_rsp_double[bank];
+  assign rsp_equal = rd_rsp_data[bank] == dest_data &&
+                     (!pair_mode || rd_rsp_data_hi[bank] == dest_data_hi);
   assign readback_retire = pair_now && source_clean && !dest_line_error &&
-                           (!dest_line_ok || rd_rsp_data[bank] != dest_data) &&
+                           (!dest_line_ok || !rsp_equal) &&
                            dest >= PSECT_W'(PSECT_SPARE_BASE);
 
   always_ff @(posedge clk) begin
@@ -224,6 +232,7 @@ module cbr_repair_shadow
       dest_line_error  <= 1'b0;
       dest_line        <= '0;
       dest_data        <= '0;
+      dest_data_hi     <= '0;
       readback_stopped <= 1'b0;
     end else begin
       if (active && sel_rd_valid && sel_rd_ready) begin
@@ -238,13 +247,15 @@ module cbr_repair_shadow
           dest_line_error <= rd_rsp_status[bank] != RSP_OK;
           dest_line       <= rsp_addr.line;
           dest_data       <= rd_rsp_data[bank];
+          dest_data_hi    <= rd_rsp_data_hi[bank];
         end else begin
           dest_pending <= 1'b0;
         end
       end
       if (pair_now) begin
-        if (source_clean && dest_line_ok && rd_rsp_data[bank] == dest_data) begin
+        if (source_clean && dest_line_ok && rsp_equal) begin
           verified[dest_line] <= 1'b1;
+          if (pair_mode) verified[dest_line|LINE_W'(1)] <= 1'b1;
         end else begin
           readback_stopped <= 1'b1;
         end
@@ -255,6 +266,7 @@ module cbr_repair_shadow
           readback_stopped <= 1'b0;
         end else begin
           verified[sel_pe_addr.line] <= 1'b0;
+          if (pair_mode) verified[sel_pe_addr.line|LINE_W'(1)] <= 1'b0;
         end
       end
       if (accept) begin
@@ -295,6 +307,7 @@ module cbr_repair_shadow
       dropped_q         <= 1'b0;
       dropped_queued_q  <= 1'b0;
       bank              <= '0;
+      pair_mode         <= 1'b0;
       lsect             <= '0;
       mode              <= REPAIR_COPY;
       refresh           <= 1'b0;
@@ -324,6 +337,7 @@ module cbr_repair_shadow
       if (accept && !refuse && !new_drop) begin
         active <= 1'b1;
         bank <= cmd_bank;
+        pair_mode <= bank_mode[cmd_bank] == MODE_BCH;
         lsect <= new_lsect;
         mode <= cmd_mode;
         refresh <= new_refresh;
@@ -359,7 +373,10 @@ module cbr_repair_shadow
         pe_outstanding <= 1'b0;
         if (sel_pe_status == PE_OK) begin
           if (pe_op_last == PE_ERASE) erased_ok <= 1'b1;
-          else lines_ok[pe_addr_last.line] <= 1'b1;
+          else begin
+            lines_ok[pe_addr_last.line] <= 1'b1;
+            if (pair_mode) lines_ok[pe_addr_last.line|LINE_W'(1)] <= 1'b1;
+          end
         end else if ((sel_pe_status == PE_EXHAUSTED || sel_pe_status == PE_NOT_BLANK) &&
                      pe_addr_last.psect >= PSECT_W'(PSECT_SPARE_BASE)) begin
           retired_set[pe_addr_last.psect[SPARE_W-1:0]] <= 1'b1;
@@ -367,7 +384,10 @@ module cbr_repair_shadow
         end
       end
       if (readback_retire) retired_set[dest[SPARE_W-1:0]] <= 1'b1;
-      if (active && skip_valid) lines_ok[skip_line] <= 1'b1;
+      if (active && skip_valid) begin
+        lines_ok[skip_line] <= 1'b1;
+        if (pair_mode) lines_ok[skip_line|LINE_W'(1)] <= 1'b1;
+      end
 
       if (active && sel_rec_valid && sel_rec_ready) begin
         record_written <= 1'b1;

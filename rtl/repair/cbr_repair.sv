@@ -34,6 +34,7 @@ module cbr_repair
   // Constants and states
   // ---------------------------------------------------------------------------
   localparam logic [LINE_W-1:0] LAST_LINE = LINE_W'(LINES - 1);
+  localparam logic [LINE_W-1:0] LAST_PAIR = LINE_W'(LINES - 2);
   localparam logic [SPARE_W-1:0] LAST_SPARE = SPARE_W'(SPARES - 1);
 
   typedef enum logic [3:0] {
@@ -68,8 +69,10 @@ module cbr_repair
   logic                                        place_main_q;
   logic                                        back_q;
   logic                                        more_q;
+  logic                                        pair_mode_q;
   logic           [   LINE_W-1:0]              patch_line_q;
   line_t                                       patch_data_q;
+  line_t                                       patch_data_hi_q;
   logic                                        patch_ones_q;
   spare_table_t                                table_q;
   spare_table_t                                committed_q;
@@ -94,6 +97,7 @@ module cbr_repair
   pe_op_e                                      pe_op_q;
   maddr_t                                      pe_addr_q;
   line_t                                       pe_data_q;
+  line_t                                       pe_data_hi_q;
 
   logic                                        rec_valid_q;
   spare_table_t                                rec_table_q;
@@ -122,6 +126,7 @@ module cbr_repair
   logic                                        rd_rsp_valid;
   bank_rsp_e                                   rd_rsp_status;
   line_t                                       rd_rsp_data;
+  line_t                                       rd_rsp_data_hi;
   logic                                        rd_rsp_double;
   logic                                        pe_ready;
   logic                                        pe_done;
@@ -132,6 +137,7 @@ module cbr_repair
   logic                                        port_req_valid;
   maddr_t                                      port_req_addr;
   ref_t                                        port_req_ref;
+  logic                                        port_req_pair;
 
   cbr_repair_ports u_ports (
       .busy         (busy_q),
@@ -145,15 +151,18 @@ module cbr_repair
       .req_valid    (port_req_valid),
       .req_addr     (port_req_addr),
       .req_ref      (port_req_ref),
+      .req_pair     (port_req_pair),
       .req_ready    (rd_req_ready),
       .rsp_valid    (rd_rsp_valid),
       .rsp_status   (rd_rsp_status),
       .rsp_data     (rd_rsp_data),
+      .rsp_data_hi  (rd_rsp_data_hi),
       .rsp_double   (rd_rsp_double),
       .pe_valid     (pe_valid_q),
       .pe_op        (pe_op_q),
       .pe_addr      (pe_addr_q),
       .pe_data      (pe_data_q),
+      .pe_data_hi   (pe_data_hi_q),
       .pe_ready     (pe_ready),
       .pe_done      (pe_done),
       .pe_status    (pe_status),
@@ -226,8 +235,10 @@ module cbr_repair
   logic                copy_req_valid;
   maddr_t              copy_req_addr;
   ref_t                copy_req_ref;
+  logic                copy_req_pair;
   logic                head_valid;
   line_t               head_data;
+  line_t               head_data_hi;
   logic                head_ones;
   logic                head_double;
   logic                head_error;
@@ -237,6 +248,7 @@ module cbr_repair
   logic                check_req_valid;
   maddr_t              check_req_addr;
   ref_t                check_req_ref;
+  logic                check_req_pair;
   logic                check_done;
   logic                check_dest_bad;
   logic                check_source_double;
@@ -246,32 +258,37 @@ module cbr_repair
 
 
   cbr_repair_copy u_copy (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .run        (run_q),
-      .source     (source_q),
-      .nominal_ref(copy_nominal_q),
-      .req_valid  (copy_req_valid),
-      .req_ready  (rd_req_ready & ~check_port_q),
-      .req_addr   (copy_req_addr),
-      .req_ref    (copy_req_ref),
-      .rsp_valid  (rd_rsp_valid & ~check_port_q),
-      .rsp_status (rd_rsp_status),
-      .rsp_data   (rd_rsp_data),
-      .rsp_double (rd_rsp_double),
-      .head_valid (head_valid),
-      .head_data  (head_data),
-      .head_ones  (head_ones),
-      .head_double(head_double),
-      .head_error (head_error),
-      .pop        (head_pop),
-      .quiet      (copy_quiet)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .run         (run_q),
+      .pair_mode   (pair_mode_q),
+      .source      (source_q),
+      .nominal_ref (copy_nominal_q),
+      .req_valid   (copy_req_valid),
+      .req_ready   (rd_req_ready & ~check_port_q),
+      .req_addr    (copy_req_addr),
+      .req_ref     (copy_req_ref),
+      .req_pair    (copy_req_pair),
+      .rsp_valid   (rd_rsp_valid & ~check_port_q),
+      .rsp_status  (rd_rsp_status),
+      .rsp_data    (rd_rsp_data),
+      .rsp_data_hi (rd_rsp_data_hi),
+      .rsp_double  (rd_rsp_double),
+      .head_valid  (head_valid),
+      .head_data   (head_data),
+      .head_data_hi(head_data_hi),
+      .head_ones   (head_ones),
+      .head_double (head_double),
+      .head_error  (head_error),
+      .pop         (head_pop),
+      .quiet       (copy_quiet)
   );
 
   cbr_repair_readback u_readback (
       .clk          (clk),
       .rst_n        (rst_n),
       .run          (check_run_q),
+      .pair_mode    (pair_mode_q),
       .dest         (dest_q),
       .source       (source_q),
       .nominal_ref  (copy_nominal_q),
@@ -279,9 +296,11 @@ module cbr_repair
       .req_ready    (rd_req_ready & check_port_q),
       .req_addr     (check_req_addr),
       .req_ref      (check_req_ref),
+      .req_pair     (check_req_pair),
       .rsp_valid    (rd_rsp_valid & check_port_q),
       .rsp_status   (rd_rsp_status),
       .rsp_data     (rd_rsp_data),
+      .rsp_data_hi  (rd_rsp_data_hi),
       .rsp_double   (rd_rsp_double),
       .done         (check_done),
       .dest_bad     (check_dest_bad),
@@ -296,6 +315,7 @@ module cbr_repair
   assign port_req_valid = check_port_q ? check_req_valid : copy_req_valid;
   assign port_req_addr  = check_port_q ? check_req_addr : copy_req_addr;
   assign port_req_ref   = check_port_q ? check_req_ref : copy_req_ref;
+  assign port_req_pair  = check_port_q ? check_req_pair : copy_req_pair;
 
   // ---------------------------------------------------------------------------
   // Disturb events
@@ -322,17 +342,27 @@ module cbr_repair
   // ---------------------------------------------------------------------------
   // Line decision
   // ---------------------------------------------------------------------------
-  logic  patch_now;
-  logic  line_bad;
-  line_t line_data;
-  logic  line_ones;
-  logic  pe_retire;
+  logic               patch_now;
+  logic               line_bad;
+  line_t              line_data;
+  line_t              line_data_hi;
+  logic               line_ones;
+  logic               last_step;
+  logic  [LINE_W-1:0] line_next;
+  logic               pe_retire;
 
-  assign patch_now = (mode_q == REPAIR_PATCH) && (line_q == patch_line_q);
-  assign line_bad  = ~patch_now & (head_error | head_double);
+  // In BCH mode the copy steps by pairs, and the patch replaces the whole
+  // pair that holds its line.
+  assign patch_now    = (mode_q == REPAIR_PATCH) &&
+                        (line_q[LINE_W-1:1] == patch_line_q[LINE_W-1:1]) &&
+                        (pair_mode_q || line_q[0] == patch_line_q[0]);
+  assign line_bad = ~patch_now & (head_error | head_double);
   assign line_data = patch_now ? patch_data_q : head_data;
+  assign line_data_hi = ~pair_mode_q ? '0 : patch_now ? patch_data_hi_q : head_data_hi;
   assign line_ones = patch_now ? patch_ones_q : head_ones;
-  assign head_pop  = (state_q == ST_COPY) & head_valid & ~line_bad;
+  assign last_step = line_q == (pair_mode_q ? LAST_PAIR : LAST_LINE);
+  assign line_next = line_q + (pair_mode_q ? LINE_W'(2) : LINE_W'(1));
+  assign head_pop = (state_q == ST_COPY) & head_valid & ~line_bad;
 
   // A freshly erased sector that refuses a program as not blank is as bad as
   // one that exhausts its pulses.
@@ -357,6 +387,7 @@ module cbr_repair
       lsect_q          <= '0;
       result_lsect_q   <= '0;
       mode_q           <= REPAIR_COPY;
+      pair_mode_q      <= 1'b0;
       refresh_q        <= 1'b0;
       place_main_q     <= 1'b0;
       back_q           <= 1'b0;
@@ -426,28 +457,30 @@ module cbr_repair
               status_q <= REPAIR_DROPPED;
               done_q   <= 1'b1;
             end else begin
-              busy_q          <= 1'b1;
-              copy_start_q    <= 1'b1;
-              bank_q          <= cmd.cmd_bank;
-              mode_q          <= cmd.cmd_mode;
-              refresh_q       <= cmd_refresh;
-              place_main_q    <= ~cmd_home_valid;
-              back_q          <= 1'b0;
-              more_q          <= 1'b0;
-              patch_line_q    <= cmd.cmd_line;
-              patch_ones_q    <= &cmd.cmd_data;
-              table_q         <= cmd_rec_table;
-              committed_q     <= cmd_rec_table;
-              home_valid_q    <= cmd_home_valid;
-              home_q          <= cmd_home;
-              source_q        <= cmd_source;
-              final_q         <= REPAIR_OK;
-              clears_sent_q   <= 1'b0;
+              busy_q <= 1'b1;
+              copy_start_q <= 1'b1;
+              bank_q <= cmd.cmd_bank;
+              mode_q <= cmd.cmd_mode;
+              refresh_q <= cmd_refresh;
+              place_main_q <= ~cmd_home_valid;
+              back_q <= 1'b0;
+              more_q <= 1'b0;
+              pair_mode_q <= bank_mode[cmd.cmd_bank] == MODE_BCH;
+              patch_line_q <= cmd.cmd_line;
+              patch_ones_q    <= &cmd.cmd_data &
+                                 ((bank_mode[cmd.cmd_bank] != MODE_BCH) | &cmd.cmd_data_hi);
+              table_q <= cmd_rec_table;
+              committed_q <= cmd_rec_table;
+              home_valid_q <= cmd_home_valid;
+              home_q <= cmd_home;
+              source_q <= cmd_source;
+              final_q <= REPAIR_OK;
+              clears_sent_q <= 1'b0;
 
               // relocation record: the new spare maps L and an old one retires
-              rec_new_q       <= 1'b1;
+              rec_new_q <= 1'b1;
               rec_new_state_q <= SPARE_MAPPED;
-              rec_old_q       <= cmd_home_valid;
+              rec_old_q <= cmd_home_valid;
               rec_old_state_q <= SPARE_RETIRED;
 
               // a sector on a spare in state 3 goes home without a free spare
@@ -538,12 +571,13 @@ module cbr_repair
               pe_op_q    <= PE_PROG;
               pe_addr_q  <= '{psect: dest_q, line: line_q};
               pe_data_q  <= line_data;
+              pe_data_hi_q <= line_data_hi;
               state_q    <= ST_PROGRAM;
-            end else if (line_q == LAST_LINE) begin
+            end else if (last_step) begin
               run_q   <= 1'b0;
               state_q <= refresh_q ? ST_CHECK : ST_RECORD;
             end else begin
-              line_q <= line_q + LINE_W'(1);
+              line_q <= line_next;
             end
           end
         end
@@ -559,11 +593,11 @@ module cbr_repair
         ST_PROGRAM_WAIT: begin
           if (pe_done) begin
             if (pe_status == PE_OK) begin
-              if (line_q == LAST_LINE) begin
+              if (last_step) begin
                 run_q   <= 1'b0;
                 state_q <= refresh_q ? ST_CHECK : ST_RECORD;
               end else begin
-                line_q  <= line_q + LINE_W'(1);
+                line_q  <= line_next;
                 state_q <= ST_COPY;
               end
             end else if (pe_retire && dest_main_q) begin
@@ -704,7 +738,10 @@ module cbr_repair
 
   // data registers, used only under their valid flags
   always_ff @(posedge clk) begin
-    if (state_q == ST_IDLE && cmd.cmd_valid) patch_data_q <= cmd.cmd_data;
+    if (state_q == ST_IDLE && cmd.cmd_valid) begin
+      patch_data_q    <= cmd.cmd_data;
+      patch_data_hi_q <= cmd.cmd_data_hi;
+    end
   end
 
   // ---------------------------------------------------------------------------

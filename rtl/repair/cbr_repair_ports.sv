@@ -20,15 +20,18 @@ module cbr_repair_ports
     input  logic         req_valid,
     input  maddr_t       req_addr,
     input  ref_t         req_ref,
+    input  logic         req_pair,
     output logic         req_ready,
     output logic         rsp_valid,
     output bank_rsp_e    rsp_status,
     output line_t        rsp_data,
+    output line_t        rsp_data_hi,
     output logic         rsp_double,
     input  logic         pe_valid,
     input  pe_op_e       pe_op,
     input  maddr_t       pe_addr,
     input  line_t        pe_data,
+    input  line_t        pe_data_hi,
     output logic         pe_ready,
     output logic         pe_done,
     output pe_status_e   pe_status,
@@ -74,6 +77,7 @@ module cbr_repair_ports
       rsp_valid     = rd_1.rsp_valid;
       rsp_status    = rd_1.rsp_status;
       rsp_data      = rd_1.rsp_data;
+      rsp_data_hi   = rd_1.rsp_data_hi;
       rsp_double    = rd_1.rsp_double;
       pe_ready      = pe_1.cmd_ready;
       pe_done       = pe_1.done;
@@ -86,6 +90,7 @@ module cbr_repair_ports
       rsp_valid     = rd_0.rsp_valid;
       rsp_status    = rd_0.rsp_status;
       rsp_data      = rd_0.rsp_data;
+      rsp_data_hi   = rd_0.rsp_data_hi;
       rsp_double    = rd_0.rsp_double;
       pe_ready      = pe_0.cmd_ready;
       pe_done       = pe_0.done;
@@ -105,7 +110,7 @@ module cbr_repair_ports
   assign rd_0.req_ref         = port_on[0] ? req_ref : '0;
   assign rd_0.req_votes       = VOTE_1;
   assign rd_0.req_mask        = '0;
-  assign rd_0.req_pair        = 1'b0;
+  assign rd_0.req_pair        = port_on[0] & req_pair;
 
   assign rd_1.req_valid       = port_on[1] & req_valid;
   assign rd_1.req_op          = OP_READ;
@@ -113,7 +118,7 @@ module cbr_repair_ports
   assign rd_1.req_ref         = port_on[1] ? req_ref : '0;
   assign rd_1.req_votes       = VOTE_1;
   assign rd_1.req_mask        = '0;
-  assign rd_1.req_pair        = 1'b0;
+  assign rd_1.req_pair        = port_on[1] & req_pair;
 
   assign pe_0.cmd_valid       = port_on[0] & pe_valid;
   assign pe_0.cmd_op          = port_on[0] ? pe_op : PE_PROG;
@@ -121,7 +126,7 @@ module cbr_repair_ports
   assign pe_0.cmd_data        = port_on[0] ? pe_data : '0;
   assign pe_0.cmd_lsect_valid = 1'b0;
   assign pe_0.cmd_lsect       = '0;
-  assign pe_0.cmd_data_hi     = '0;
+  assign pe_0.cmd_data_hi     = port_on[0] ? pe_data_hi : '0;
 
   assign pe_1.cmd_valid       = port_on[1] & pe_valid;
   assign pe_1.cmd_op          = port_on[1] ? pe_op : PE_PROG;
@@ -129,7 +134,7 @@ module cbr_repair_ports
   assign pe_1.cmd_data        = port_on[1] ? pe_data : '0;
   assign pe_1.cmd_lsect_valid = 1'b0;
   assign pe_1.cmd_lsect       = '0;
-  assign pe_1.cmd_data_hi     = '0;
+  assign pe_1.cmd_data_hi     = port_on[1] ? pe_data_hi : '0;
 
   assign rec_0.cmd_valid      = port_on[0] & rec_valid;
   assign rec_0.cmd_table      = port_on[0] ? rec_table : '0;
@@ -150,14 +155,30 @@ module cbr_repair_ports
     rd_0.rsp_voted,
     rd_0.rsp_single,
     rd_0.rsp_syndrome,
+    rd_0.rsp_code,
+    rd_0.rsp_voted_hi,
+    rd_0.rsp_code_hi,
+    rd_0.rsp_bits,
+    rd_0.rsp_s3,
     rd_1.rsp_raw,
     rd_1.rsp_voted,
     rd_1.rsp_single,
     rd_1.rsp_syndrome,
+    rd_1.rsp_code,
+    rd_1.rsp_voted_hi,
+    rd_1.rsp_code_hi,
+    rd_1.rsp_bits,
+    rd_1.rsp_s3,
     pe_0.busy,
     pe_0.pulses,
+    pe_0.pulses_hi,
+    pe_0.unverified,
+    pe_0.unverified_hi,
     pe_1.busy,
     pe_1.pulses,
+    pe_1.pulses_hi,
+    pe_1.unverified,
+    pe_1.unverified_hi,
     rec_0.error,
     rec_0.seq,
     rec_0.next_slot,
@@ -165,7 +186,11 @@ module cbr_repair_ports
     rec_1.error,
     rec_1.seq,
     rec_1.next_slot,
-    rec_1.boot_rewrite
+    rec_1.boot_rewrite,
+    rec_0.mode_use,
+    rec_0.mode_store,
+    rec_1.mode_use,
+    rec_1.mode_store
   };
 
 endmodule

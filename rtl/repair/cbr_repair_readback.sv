@@ -10,6 +10,7 @@ module cbr_repair_readback
 
     // read-back control
     input logic               run,
+    input logic               pair_mode,
     input logic [PSECT_W-1:0] dest,
     input logic [PSECT_W-1:0] source,
     input ref_t               nominal_ref,
@@ -19,9 +20,11 @@ module cbr_repair_readback
     input  logic      req_ready,
     output maddr_t    req_addr,
     output ref_t      req_ref,
+    output logic      req_pair,
     input  logic      rsp_valid,
     input  bank_rsp_e rsp_status,
     input  line_t     rsp_data,
+    input  line_t     rsp_data_hi,
     input  logic      rsp_double,
 
     // result, held while run stays high
@@ -42,6 +45,7 @@ module cbr_repair_readback
   localparam int unsigned DEPTH = 4;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam logic [LINE_W-1:0] LAST_LINE = LINE_W'(LINES - 1);
+  localparam logic [LINE_W-1:0] LAST_PAIR = LINE_W'(LINES - 2);
 
   // ---------------------------------------------------------------------------
   // Issue, destination and source line in turn
@@ -54,11 +58,18 @@ module cbr_repair_readback
   logic                 req_valid_q;
   maddr_t               req_addr_q;
   ref_t                 req_ref_q;
+  logic                 req_pair_q;
   logic   [COUNT_W-1:0] inflight_q;
 
   logic                 req_accept;
   logic                 issue;
   logic   [  COUNT_W:0] used;
+  logic   [ LINE_W-1:0] line_step;
+  logic   [ LINE_W-1:0] last_line;
+
+  // a pair is read and compared as one unit at its even line
+  assign line_step = pair_mode ? LINE_W'(2) : LINE_W'(1);
+  assign last_line = pair_mode ? LAST_PAIR : LAST_LINE;
 
   assign req_accept = req_valid_q & req_ready;
   assign used = (COUNT_W + 1)'(inflight_q) + (COUNT_W + 1)'(req_valid_q);
@@ -74,6 +85,7 @@ module cbr_repair_readback
       req_valid_q    <= 1'b0;
       req_addr_q     <= '0;
       req_ref_q      <= '0;
+      req_pair_q     <= 1'b0;
     end else begin
       if (req_accept) req_valid_q <= 1'b0;
 
@@ -89,10 +101,11 @@ module cbr_repair_readback
         req_valid_q    <= 1'b1;
         req_addr_q     <= '{psect: issue_source_q ? source : dest, line: issue_line_q};
         req_ref_q      <= nominal_ref;
+        req_pair_q     <= pair_mode;
         issue_source_q <= ~issue_source_q;
         if (issue_source_q) begin
-          issue_line_q <= issue_line_q + LINE_W'(1);
-          issue_end_q  <= issue_line_q == LAST_LINE;
+          issue_line_q <= issue_line_q + line_step;
+          issue_end_q  <= issue_line_q == last_line;
         end
       end
     end
@@ -114,6 +127,8 @@ module cbr_repair_readback
   logic               take;
   logic               rsp_source_q;
   line_t              dest_data_q;
+  line_t              dest_data_hi_q;
+  logic               data_differs;
   logic               dest_double_q;
   logic               dest_error_q;
 
@@ -125,6 +140,7 @@ module cbr_repair_readback
   logic  [LINE_W-1:0] rsp_line_q;
 
   assign take = rsp_valid & active_q & ~stop_q;
+  assign data_differs = (dest_data_q != rsp_data) | (pair_mode & (dest_data_hi_q != rsp_data_hi));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -152,9 +168,9 @@ module cbr_repair_readback
           pair_valid_q         <= 1'b1;
           pair_error_q         <= dest_error_q | (rsp_status != RSP_OK);
           pair_source_double_q <= rsp_double;
-          pair_dest_bad_q      <= dest_double_q | (dest_data_q != rsp_data);
+          pair_dest_bad_q      <= dest_double_q | data_differs;
           pair_line_q          <= rsp_line_q;
-          rsp_line_q           <= rsp_line_q + LINE_W'(1);
+          rsp_line_q           <= rsp_line_q + line_step;
         end
       end
     end
@@ -162,7 +178,10 @@ module cbr_repair_readback
 
   // destination data is read only under the pair flags
   always_ff @(posedge clk) begin
-    if (take && !rsp_source_q) dest_data_q <= rsp_data;
+    if (take && !rsp_source_q) begin
+      dest_data_q    <= rsp_data;
+      dest_data_hi_q <= rsp_data_hi;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -201,7 +220,7 @@ module cbr_repair_readback
         source_double_q <= ~pair_error_q & pair_source_double_q;
         dest_bad_q      <= ~pair_error_q & ~pair_source_double_q;
         fail_line_q     <= pair_line_q;
-      end else if (pair_line_q == LAST_LINE) begin
+      end else if (pair_line_q == last_line) begin
         done_q <= 1'b1;
       end
     end
@@ -213,6 +232,7 @@ module cbr_repair_readback
   assign req_valid     = req_valid_q;
   assign req_addr      = req_addr_q;
   assign req_ref       = req_ref_q;
+  assign req_pair      = req_pair_q;
   assign done          = done_q;
   assign dest_bad      = dest_bad_q;
   assign source_double = source_double_q;
