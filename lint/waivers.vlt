@@ -27,8 +27,6 @@ lint_off -rule SYNCASYNCNET -file "*rtl/lib/cbr_reset_sync.sv" -match "*u_tck_re
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'rsp_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'mode*'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'bank_mode'*"
-lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'cmd_data_hi'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'corr_bits'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'uncorr_s3'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'flag_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/cbr_reg_repair.sv" -match "*pe_cand_data_hi*"

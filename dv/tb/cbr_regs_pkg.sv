@@ -808,6 +808,14 @@ package cbr_regs_pkg;
   localparam int unsigned REPAIR_CMD_AUTO_WIDTH = 1;
   localparam logic [31:0] REPAIR_CMD_AUTO_MASK = 32'h80000000;
 
+  localparam logic [REG_ADDR_W-1:0] REPAIR_DATA_HI_OFFSET = 12'h820;
+  localparam int unsigned REPAIR_DATA_HI_COUNT = 4;
+  localparam int unsigned REPAIR_DATA_HI_STEP = 4;
+  localparam logic [31:0] REPAIR_DATA_HI_RESET = 32'h00000000;
+  localparam int unsigned REPAIR_DATA_HI_VALUE_LSB = 0;
+  localparam int unsigned REPAIR_DATA_HI_VALUE_WIDTH = 32;
+  localparam logic [31:0] REPAIR_DATA_HI_VALUE_MASK = 32'hFFFFFFFF;
+
   // ---------------------------------------------------------------------------
   // Patrol
   // ---------------------------------------------------------------------------
@@ -1125,7 +1133,7 @@ package cbr_regs_pkg;
   // ---------------------------------------------------------------------------
   // Every register, banks and words expanded
   // ---------------------------------------------------------------------------
-  localparam int unsigned REG_COUNT = 306;
+  localparam int unsigned REG_COUNT = 310;
 
   localparam string REG_NAME[REG_COUNT] = '{
       "ID",
@@ -1383,6 +1391,10 @@ package cbr_regs_pkg;
       "REPAIR_DATA3",
       "REPAIR_STATUS",
       "REPAIR_CMD",
+      "REPAIR_DATA_HI0",
+      "REPAIR_DATA_HI1",
+      "REPAIR_DATA_HI2",
+      "REPAIR_DATA_HI3",
       "PATROL_CTRL",
       "PATROL_IDLE",
       "PATROL_RANGE0",
@@ -1692,6 +1704,10 @@ package cbr_regs_pkg;
       12'h814,
       12'h818,
       12'h81C,
+      12'h820,
+      12'h824,
+      12'h828,
+      12'h82C,
       12'h900,
       12'h904,
       12'h908,
@@ -1859,6 +1875,10 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00800080,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -2310,6 +2330,10 @@ package cbr_regs_pkg;
       32'hFFFFFFFF,
       32'h01FF7F73,
       32'hD1FF31FF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
       32'h00000733,
       32'h000FFFFF,
       32'h00FF00FF,
@@ -2619,6 +2643,10 @@ package cbr_regs_pkg;
       32'hFFFFFFFF,
       32'h00000000,
       32'h00000000,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
       32'h00000733,
       32'h000FFFFF,
       32'h00FF00FF,
@@ -2785,6 +2813,10 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000002,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -3287,6 +3319,10 @@ package cbr_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000
   };
 
@@ -3546,6 +3582,10 @@ package cbr_regs_pkg;
       1'b0,
       1'b1,
       1'b1,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
       1'b0,
       1'b0,
       1'b0,
@@ -3905,10 +3945,18 @@ package cbr_regs_pkg;
       1'b0,
       1'b0,
       1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
       1'b0
   };
 
   localparam bit REG_TEST_WRITE[REG_COUNT] = '{
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
       1'b0,
       1'b0,
       1'b0,

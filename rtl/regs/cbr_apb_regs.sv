@@ -230,6 +230,12 @@ module cbr_apb_regs
   assign rec_flag_error[0] = rec_0.rec_error;
   assign rec_flag_error[1] = rec_1.rec_error;
 
+  // mode in use of each bank, fixed from boot to reset
+  ecc_mode_e [NUM_BANKS-1:0] bank_mode;
+
+  assign bank_mode[0] = rec_0.mode_use;
+  assign bank_mode[1] = rec_1.mode_use;
+
   cbr_reg_cmd #(
       .ADDR_W (ADDR_W),
       .MASTERS(MASTERS)
@@ -373,6 +379,7 @@ module cbr_apb_regs
       .bank_ready          (bank_ready),
       .rec_busy            (rec_busy),
       .rec_flag_error      (rec_flag_error),
+      .bank_mode           (bank_mode),
       .pe_cand_event       (pe_cand_event),
       .pe_cand_op          (pe_cand_op),
       .pe_active           (pe_active),

@@ -32,9 +32,10 @@ module cbr_reg_repair
     output logic [MASTERS-1:0] master_error,
 
     // bank state
-    input logic [NUM_BANKS-1:0] bank_ready,
-    input logic [NUM_BANKS-1:0] rec_busy,
-    input logic [NUM_BANKS-1:0] rec_flag_error,
+    input logic      [NUM_BANKS-1:0] bank_ready,
+    input logic      [NUM_BANKS-1:0] rec_busy,
+    input logic      [NUM_BANKS-1:0] rec_flag_error,
+    input ecc_mode_e [NUM_BANKS-1:0] bank_mode,
 
     // user commands and the candidates they make
     input logic   [NUM_BANKS-1:0]              pe_active,
@@ -94,6 +95,8 @@ module cbr_reg_repair
   localparam logic [3:0] REPAIR_DATA_INDEX = 4'd2;
   localparam logic [3:0] REPAIR_STATUS_INDEX = 4'd6;
   localparam logic [3:0] REPAIR_CMD_INDEX = 4'd7;
+  localparam logic [3:0] REPAIR_DATA_HI_INDEX = 4'd8;
+  localparam logic [3:0] REPAIR_WINDOW_END = 4'd12;
 
   // field positions
   localparam int unsigned CAND_LINE_LSB = 16;
@@ -124,6 +127,12 @@ module cbr_reg_repair
       result[8*lane+:8] = strb[lane] ? data[8*lane+:8] : old[8*lane+:8];
     end
     return result;
+  endfunction
+
+  // a patch in BCH mode names the even line of its pair
+  function automatic logic odd_patch(input logic [1:0] mode, input logic line_odd,
+                                     input ecc_mode_e bank_mode_in);
+    return mode == 2'(REPAIR_PATCH) && line_odd && bank_mode_in == MODE_BCH;
   endfunction
 
   function automatic repair_mode_e cand_mode(input cand_kind_e kind);
@@ -173,6 +182,7 @@ module cbr_reg_repair
   logic [      BANK_W-1:0]       ctrl_bank;
   logic                          auto_repair;
   logic [  DATA_WORDS-1:0][31:0] patch_data;
+  logic [  DATA_WORDS-1:0][31:0] patch_data_hi;
 
   logic [            31:0]       ctrl_word;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -183,6 +193,7 @@ module cbr_reg_repair
   logic [     PSECT_W-1:0]       next_sect;
   logic [      BANK_W-1:0]       next_bank;
   logic [DATA_INDEX_W-1:0]       data_index;
+  logic [DATA_INDEX_W-1:0]       data_hi_index;
 
   always_comb begin
     ctrl_word                         = '0;
@@ -193,22 +204,27 @@ module cbr_reg_repair
   end
 
   assign ctrl_merged = merge(ctrl_word, acc_wdata, acc_strb);
-  assign next_line   = ctrl_merged[LINE_W-1:0];
-  assign next_mode   = ctrl_merged[CTRL_MODE_LSB+:2];
-  assign next_sect   = ctrl_merged[CTRL_SECT_LSB+:PSECT_W];
-  assign next_bank   = ctrl_merged[CTRL_BANK_BIT];
-  assign data_index  = DATA_INDEX_W'(repair_index - REPAIR_DATA_INDEX);
+  assign next_line = ctrl_merged[LINE_W-1:0];
+  assign next_mode = ctrl_merged[CTRL_MODE_LSB+:2];
+  assign next_sect = ctrl_merged[CTRL_SECT_LSB+:PSECT_W];
+  assign next_bank = ctrl_merged[CTRL_BANK_BIT];
+  assign data_index = DATA_INDEX_W'(repair_index - REPAIR_DATA_INDEX);
+  assign data_hi_index = DATA_INDEX_W'(repair_index - REPAIR_DATA_HI_INDEX);
 
   // No refusal applies to REPAIR_CFG and REPAIR_DATA, so their stores are
   // decoded on their own, away from the start checks.
   logic cfg_write;
   logic data_write;
+  logic data_hi_write;
 
   assign cfg_write = acc_valid && acc_write && repair_window_hit &&
                      repair_index == REPAIR_CFG_INDEX;
   assign data_write = acc_valid && acc_write && repair_window_hit &&
                       repair_index >= REPAIR_DATA_INDEX &&
                       repair_index < REPAIR_DATA_INDEX + 4'(DATA_WORDS);
+  assign data_hi_write = acc_valid && acc_write && repair_window_hit &&
+                         repair_index >= REPAIR_DATA_HI_INDEX &&
+                         repair_index < REPAIR_DATA_HI_INDEX + 4'(DATA_WORDS);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -226,8 +242,9 @@ module cbr_reg_repair
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      auto_repair <= 1'b0;
-      patch_data  <= '0;
+      auto_repair   <= 1'b0;
+      patch_data    <= '0;
+      patch_data_hi <= '0;
     end else begin
       if (cfg_write && acc_strb[0]) begin
         auto_repair <= acc_wdata[0];
@@ -236,6 +253,9 @@ module cbr_reg_repair
       for (int word = 0; word < DATA_WORDS; word++) begin
         if (data_write && data_index == DATA_INDEX_W'(word)) begin
           patch_data[word] <= merge(patch_data[word], acc_wdata, acc_strb);
+        end
+        if (data_hi_write && data_hi_index == DATA_INDEX_W'(word)) begin
+          patch_data_hi[word] <= merge(patch_data_hi[word], acc_wdata, acc_strb);
         end
       end
     end
@@ -272,10 +292,12 @@ module cbr_reg_repair
   repair_mode_e                 user_mode;
   logic         [   LINE_W-1:0] user_line;
   line_t                        slot_data;
+  line_t                        slot_data_hi;
   logic                         data_load_q;
 
   logic                         start_request;
   logic                         start_refuse;
+  logic                         start_odd;
   logic                         start;
   logic                         slot_taken;
   logic                         user_active;
@@ -293,8 +315,9 @@ module cbr_reg_repair
 
   assign start_request = apb_write_access ? master_start[APB_MASTER] :
                                        bridge_write_access && master_start[BRIDGE_MASTER];
+  assign start_odd = odd_patch(next_mode, next_line[0], bank_mode[next_bank]);
   assign start_refuse = start_request &&
-                        (repair_busy || !bank_open[next_bank] || next_sect[PSECT_W-1]);
+                        (repair_busy || !bank_open[next_bank] || next_sect[PSECT_W-1] || start_odd);
   assign start = start_request && !acc_error;
   assign slot_taken = repair.cmd_valid && repair.cmd_ready;
   assign slot_ended = slot_outstanding && repair.done;
@@ -347,6 +370,7 @@ module cbr_reg_repair
   cand_kind_e [NUM_BANKS-1:0]             cand_kind;
   logic       [NUM_BANKS-1:0][LINE_W-1:0] cand_line;
   line_t      [NUM_BANKS-1:0]             cand_data;
+  line_t      [NUM_BANKS-1:0]             cand_data_hi;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -361,6 +385,7 @@ module cbr_reg_repair
       slot_mode_q      <= REPAIR_COPY;
       slot_line_q      <= '0;
       slot_data        <= '0;
+      slot_data_hi     <= '0;
       data_load_q      <= 1'b0;
       auto_last        <= '0;
       refresh_last     <= BANK_W'(1);
@@ -427,9 +452,11 @@ module cbr_reg_repair
       // nor the refusal reaches the enables of the 128 flops.
       data_load_q <= start_request && !repair_busy;
       if (auto_ready) begin
-        slot_data <= cand_data[auto_bank];
+        slot_data    <= cand_data[auto_bank];
+        slot_data_hi <= cand_data_hi[auto_bank];
       end else if (data_load_q) begin
-        slot_data <= patch_data;
+        slot_data    <= patch_data;
+        slot_data_hi <= patch_data_hi;
       end
 
       if (repair.cmd_valid) begin
@@ -477,7 +504,7 @@ module cbr_reg_repair
   assign repair.cmd_mode = slot_mode;
   assign repair.cmd_line = slot_line;
   assign repair.cmd_data = data_load_q ? line_t'(patch_data) : slot_data;
-  assign repair.cmd_data_hi = '0;
+  assign repair.cmd_data_hi = data_load_q ? line_t'(patch_data_hi) : slot_data_hi;
   assign repair.cmd_queued = slot_queued;
   assign repair.cmd_psect = slot_sect;
 
@@ -567,12 +594,13 @@ module cbr_reg_repair
     // a new candidate in the cycle of a clear wins
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        cand_valid[bank]  <= 1'b0;
+        cand_valid[bank] <= 1'b0;
         cand_issued[bank] <= 1'b0;
-        cand_kind[bank]   <= CAND_ERASE;
-        cand_lsect[bank]  <= '0;
-        cand_line[bank]   <= '0;
-        cand_data[bank]   <= '0;
+        cand_kind[bank] <= CAND_ERASE;
+        cand_lsect[bank] <= '0;
+        cand_line[bank] <= '0;
+        cand_data[bank] <= '0;
+        cand_data_hi[bank] <= '0;
       end else begin
         if (pe_cand_event[bank]) begin
           cand_valid[bank]  <= 1'b1;
@@ -582,6 +610,7 @@ module cbr_reg_repair
             cand_kind[bank] <= CAND_PROGRAM;
             cand_line[bank] <= pe_cand_line[bank];
             cand_data[bank] <= pe_cand_data[bank];
+            cand_data_hi[bank] <= pe_cand_data_hi[bank];
           end else begin
             cand_kind[bank] <= CAND_ERASE;
             cand_line[bank] <= '0;
@@ -635,6 +664,10 @@ module cbr_reg_repair
             REPAIR_DATA_INDEX + 4'd3: begin
           acc_rdata = patch_data[data_index];
         end
+        REPAIR_DATA_HI_INDEX, REPAIR_DATA_HI_INDEX + 4'd1, REPAIR_DATA_HI_INDEX + 4'd2,
+            REPAIR_DATA_HI_INDEX + 4'd3: begin
+          acc_rdata = patch_data_hi[data_hi_index];
+        end
         REPAIR_STATUS_INDEX: begin
           acc_rdata[0]                             = repair_busy;
           acc_rdata[1]                             = result_done;
@@ -671,10 +704,13 @@ module cbr_reg_repair
     logic               read_only_index;
     logic               refuse;
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [       31:0] merged;  // only the bank and the sector are checked
+    logic [       31:0] merged;  // only the command fields are checked
     /* verilator lint_on UNUSEDSIGNAL */
     logic [ BANK_W-1:0] bank;
     logic [PSECT_W-1:0] sect;
+    logic [        1:0] mode;
+    logic               line_odd;
+    logic               odd;
 
     assign addr = master_addr[master];
     assign index = addr[5:2];
@@ -685,9 +721,13 @@ module cbr_reg_repair
     assign merged = merge(ctrl_word, master_wdata[master], master_strb[master]);
     assign bank = merged[CTRL_BANK_BIT];
     assign sect = merged[CTRL_SECT_LSB+:PSECT_W];
-    assign refuse = master_start[master] && (repair_busy || !bank_open[bank] || sect[PSECT_W-1]);
+    assign mode = merged[CTRL_MODE_LSB+:2];
+    assign line_odd = merged[0];
+    assign odd = odd_patch(mode, line_odd, bank_mode[bank]);
+    assign refuse = master_start[master] &&
+                    (repair_busy || !bank_open[bank] || sect[PSECT_W-1] || odd);
 
-    assign master_hit[master] = cand_hit || (window_hit && (index <= REPAIR_CMD_INDEX));
+    assign master_hit[master] = cand_hit || (window_hit && (index < REPAIR_WINDOW_END));
     assign master_error[master] = master_hit[master] &&
                                   ((master_write[master] && read_only_index) || refuse);
   end

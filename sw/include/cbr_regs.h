@@ -798,6 +798,13 @@
 #define CBR_REPAIR_CMD_AUTO_WIDTH 1u
 #define CBR_REPAIR_CMD_AUTO_MASK 0x80000000u
 
+#define CBR_REPAIR_DATA_HI_OFFSET(n) (0x820u + 4u * (n))
+#define CBR_REPAIR_DATA_HI_COUNT 4u
+#define CBR_REPAIR_DATA_HI_RESET 0x00000000u
+#define CBR_REPAIR_DATA_HI_VALUE_SHIFT 0u
+#define CBR_REPAIR_DATA_HI_VALUE_WIDTH 32u
+#define CBR_REPAIR_DATA_HI_VALUE_MASK 0xFFFFFFFFu
+
 // -----------------------------------------------------------------------------
 // Patrol
 // -----------------------------------------------------------------------------

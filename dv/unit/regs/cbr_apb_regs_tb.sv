@@ -148,6 +148,7 @@ module cbr_apb_regs_tb;
   logic         [     SLOT_W:0] rec_slot_value     [NUM_BANKS];
   logic         [NUM_BANKS-1:0] rec_rewrite_value;
   logic         [NUM_BANKS-1:0] rec_active_value;
+  ecc_mode_e                    rec_mode_value     [NUM_BANKS];
   logic                         seen_store         [NUM_BANKS];
   int                           rec_commands       [NUM_BANKS];
   spare_table_t                 seen_table         [NUM_BANKS];
@@ -220,6 +221,8 @@ module cbr_apb_regs_tb;
     assign rec[bank].boot_rewrite = rec_rewrite_value[bank];
     assign rec[bank].rec_error = rec_error_flag[bank];
     assign rec[bank].active = rec_active_value[bank];
+    assign rec[bank].mode_use = rec_mode_value[bank];
+    assign rec[bank].mode_store = rec_mode_value[bank];
 
     always @(posedge clk) begin
       if (!rst_n) begin
@@ -490,6 +493,7 @@ module cbr_apb_regs_tb;
   repair_mode_e                 seen_repair_mode;
   logic           [ LINE_W-1:0] seen_repair_line;
   line_t                        seen_repair_data;
+  line_t                        seen_repair_data_hi;
   logic                         seen_repair_pe_busy;
   logic                         seen_repair_queued;
   logic           [PSECT_W-1:0] seen_repair_psect;
@@ -533,6 +537,7 @@ module cbr_apb_regs_tb;
         seen_repair_mode    <= repair.cmd_mode;
         seen_repair_line    <= repair.cmd_line;
         seen_repair_data    <= repair.cmd_data;
+        seen_repair_data_hi <= repair.cmd_data_hi;
         seen_repair_pe_busy <= pe[0].busy || pe[1].busy;
         seen_repair_queued  <= repair.cmd_queued;
         seen_repair_psect   <= repair.cmd_psect;
@@ -1549,6 +1554,12 @@ module cbr_apb_regs_tb;
     end
   endtask
 
+  task automatic write_patch_data_hi(input line_t data);
+    for (int word = 0; word < REPAIR_DATA_HI_COUNT; word++) begin
+      write_reg(REPAIR_DATA_HI_OFFSET + 12'(REPAIR_DATA_HI_STEP * word), data[32*word+:32]);
+    end
+  endtask
+
   task automatic write_pe_data(input int bank, input line_t data);
     for (int word = 0; word < PE_DATA_COUNT; word++) begin
       write_reg(pe_reg(PE_DATA_OFFSET, bank) + 12'(4 * word), data[32*word+:32]);
@@ -1654,6 +1665,71 @@ module cbr_apb_regs_tb;
     repair_status_value    = REPAIR_OK;
     repair_retired_value   = '0;
     repair_fail_line_value = '0;
+  endtask
+
+  // Bank 1 runs in BCH mode. A PATCH start with an odd LINE is refused there
+  // and taken in SECDED mode, and the pair data goes to the engine from
+  // REPAIR_DATA and REPAIR_DATA_HI or from a program candidate.
+  task automatic test_repair_bch();
+    line_t data;
+    line_t data_hi;
+    line_t cand_hi;
+    int    count_before;
+
+    rec_mode_value[1] = MODE_BCH;
+    data              = {$urandom, $urandom, $urandom, $urandom};
+    data_hi           = {$urandom, $urandom, $urandom, $urandom};
+    write_patch_data(data);
+    write_patch_data_hi(data_hi);
+    for (int word = 0; word < REPAIR_DATA_HI_COUNT; word++) begin
+      expect_reg(REPAIR_DATA_HI_OFFSET + 12'(REPAIR_DATA_HI_STEP * word), data_hi[32*word+:32]);
+    end
+
+    // odd line refused in BCH mode only
+    count_before = repair_commands;
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(1, 20, REPAIR_PATCH, 101) | REPAIR_CTRL_START_MASK,
+              1'b1);
+    wait_cycles(6);
+    check(repair_commands == count_before, "odd PATCH line in BCH mode issued a command");
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 20, REPAIR_PATCH, 101) | REPAIR_CTRL_START_MASK);
+    wait_repair_done();
+    check(repair_commands == count_before + 1 && seen_repair_bank == 1'b0 &&
+          seen_repair_line == 9'd101, "odd PATCH line in SECDED mode not issued");
+
+    // an odd line of another mode is no patch line
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(1, 21, REPAIR_COPY, 101) | REPAIR_CTRL_START_MASK);
+    wait_repair_done();
+    check(repair_commands == count_before + 2 && seen_repair_mode == REPAIR_COPY,
+          "COPY with an odd LINE in BCH mode not issued");
+
+    // even line, both halves of the pair passed
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(1, 22, REPAIR_PATCH, 100) | REPAIR_CTRL_START_MASK);
+    wait_repair_done();
+    check(repair_commands == count_before + 3 && seen_repair_bank == 1'b1 &&
+          seen_repair_mode == REPAIR_PATCH && seen_repair_line == 9'd100,
+          "even PATCH line in BCH mode not issued");
+    check(seen_repair_data == data && seen_repair_data_hi == data_hi, "patch pair data not passed");
+
+    // The program registers that give the second line of a candidate are
+    // not part of this block yet, so their output is forced here.
+    cand_hi = {$urandom, $urandom, $urandom, $urandom};
+    force u_dut.pe_cand_data_hi[1] = cand_hi;
+    write_reg(REPAIR_CFG_OFFSET, 32'h0);
+    write_pe_data(1, data);
+    run_pe(1, 1'b0, 93, 64, PE_EXHAUSTED);
+    release u_dut.pe_cand_data_hi[1];
+    write_patch_data_hi(~cand_hi);
+    count_before = repair_commands;
+    write_reg(REPAIR_CFG_OFFSET, REPAIR_CFG_AUTO_REPAIR_MASK);
+    wait_repair_commands(count_before + 1);
+    check(seen_repair_bank == 1'b1 && seen_repair_mode == REPAIR_PATCH && seen_repair_line == 9'd64,
+          "pair program candidate not issued as PATCH");
+    check(seen_repair_data == data && seen_repair_data_hi == cand_hi,
+          "pair program candidate data not kept");
+    wait_repair_done();
+    write_reg(REPAIR_CFG_OFFSET, 32'h0);
+    write_reg(IRQ_RAW_OFFSET, '1);
+    rec_mode_value[1] = MODE_SECDED;
   endtask
 
   task automatic test_repair_refusals();
@@ -3911,6 +3987,7 @@ module cbr_apb_regs_tb;
     rec_error_flag = '0;
     rec_rewrite_value = '0;
     rec_active_value = '0;
+    rec_mode_value = '{default: MODE_SECDED};
     trim_boot_table = '0;
     trim_boot_valid = '0;
     trim_boot_load = 1'b0;
@@ -3968,6 +4045,7 @@ module cbr_apb_regs_tb;
     test_scan_abort_and_candidate();
     test_repair_manual();
     test_repair_refusals();
+    test_repair_bch();
     test_auto_repair();
     test_auto_repair_order();
     test_repair_hold();
