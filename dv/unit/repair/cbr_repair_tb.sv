@@ -6,6 +6,7 @@ module cbr_repair_tb;
   import cbr_pkg::*;
   import cbr_flash_dpi_pkg::*;
   import cbr_ref_pkg::*;
+  import cbr_ref_bch_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Bench settings
@@ -92,6 +93,7 @@ module cbr_repair_tb;
       .rst_n(rst_n),
       .cfg(cfg),
       .bank_nominal(repair_nominal),
+      .bank_mode({MODE_BCH, MODE_SECDED}),
       .bank_hold(repair_hold),
       .cmd(cmd),
       .rd_0(repair_rd_0),
@@ -229,35 +231,16 @@ module cbr_repair_tb;
   assign fm_erase_en[1]            = 1'b0;
 
   // ---------------------------------------------------------------------------
-  // Bank 1 stand-ins: never ready, never answers
+  // Bank 1 in BCH mode: pair reads, pair programs and records, not ready
+  // until a BCH case opens it
   // ---------------------------------------------------------------------------
-  assign repair_rd_1.req_ready     = 1'b0;
-  assign repair_rd_1.rsp_valid     = 1'b0;
-  assign repair_rd_1.rsp_status    = RSP_OK;
-  assign repair_rd_1.rsp_raw       = '0;
-  assign repair_rd_1.rsp_voted     = '0;
-  assign repair_rd_1.rsp_data      = '0;
-  assign repair_rd_1.rsp_single    = 1'b0;
-  assign repair_rd_1.rsp_double    = 1'b0;
-  assign repair_rd_1.rsp_syndrome  = '0;
-
-  assign repair_pe_1.cmd_ready     = 1'b0;
-  assign repair_pe_1.busy          = 1'b0;
-  assign repair_pe_1.done          = 1'b0;
-  assign repair_pe_1.status        = PE_OK;
-  assign repair_pe_1.pulses        = '0;
-
-  assign rec_repair_1.cmd_ready    = 1'b0;
-  assign rec_repair_1.done         = 1'b0;
-  assign rec_repair_1.committed    = 1'b0;
-  assign rec_repair_1.error        = 1'b0;
-  assign rec_repair_1.ready        = 1'b0;
-  assign rec_repair_1.busy         = 1'b0;
-  assign rec_repair_1.table_       = '0;
-  assign rec_repair_1.seq          = '0;
-  assign rec_repair_1.next_slot    = '0;
-  assign rec_repair_1.boot_rewrite = 1'b0;
-  assign rec_repair_1.rec_error    = 1'b0;
+  cbr_pair_bank_stub u_pair_bank (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .rd   (repair_rd_1),
+      .pe   (repair_pe_1),
+      .rec  (rec_repair_1)
+  );
 
   assign cam_upd_1.sh_we           = 1'b0;
   assign cam_upd_1.sh_spare        = '0;
@@ -307,6 +290,7 @@ module cbr_repair_tb;
     cmd.cmd_mode      = REPAIR_COPY;
     cmd.cmd_line      = '0;
     cmd.cmd_data      = '0;
+    cmd.cmd_data_hi   = '0;
     cmd.cmd_queued    = 1'b0;
     cmd.cmd_psect     = '0;
     cmd.cand_valid    = '0;
@@ -619,14 +603,16 @@ module cbr_repair_tb;
   endtask
 
   task automatic issue(input int bank, input int lsect, input repair_mode_e mode,
-                       input int patch_line, input line_t patch_data);
+                       input int patch_line, input line_t patch_data,
+                       input line_t patch_data_hi = '0);
     @(negedge clk);
-    cmd.cmd_valid = 1'b1;
-    cmd.cmd_bank  = BANK_W'(bank);
-    cmd.cmd_lsect = LSECT_W'(lsect);
-    cmd.cmd_mode  = mode;
-    cmd.cmd_line  = LINE_W'(patch_line < 0 ? 0 : patch_line);
-    cmd.cmd_data  = patch_data;
+    cmd.cmd_valid   = 1'b1;
+    cmd.cmd_bank    = BANK_W'(bank);
+    cmd.cmd_lsect   = LSECT_W'(lsect);
+    cmd.cmd_mode    = mode;
+    cmd.cmd_line    = LINE_W'(patch_line < 0 ? 0 : patch_line);
+    cmd.cmd_data    = patch_data;
+    cmd.cmd_data_hi = patch_data_hi;
     #1ps;
     while (!cmd.cmd_ready) begin
       @(negedge clk);
@@ -1404,10 +1390,10 @@ module cbr_repair_tb;
   // ---------------------------------------------------------------------------
   // One refresh from issue to checks
   // ---------------------------------------------------------------------------
-  task automatic issue_refresh(input rplan_t plan);
+  task automatic issue_refresh(input rplan_t plan, input int refresh_bank = 0);
     @(negedge clk);
     cmd.cmd_valid     = 1'b1;
-    cmd.cmd_bank      = '0;
+    cmd.cmd_bank      = BANK_W'(refresh_bank);
     cmd.cmd_mode      = REPAIR_REFRESH;
     cmd.cmd_lsect     = LSECT_W'(plan.queued ? 0 : plan.lsect);
     cmd.cmd_queued    = plan.queued;
@@ -1896,6 +1882,246 @@ module cbr_repair_tb;
     disturb_0.threshold = '0;
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // BCH-mode cases on bank 1
+  // ---------------------------------------------------------------------------
+  // Source pairs are written into the pair bank stand-in as codewords of the
+  // reference encoder with cells flipped, and every destination pair must
+  // hold the reference codeword of the source data afterwards.
+  localparam int PAIRS = LINES / 2;
+  localparam int PAIR_CELLS = 2 * CODE_W;
+
+  cbr_bch_pkg::pair_data_t pair_source[PAIRS];
+
+  function automatic ref_pair_t flip_cells(input ref_pair_t code, input int count);
+    int  taken   [$];
+    int  position;
+    bit  repeated;
+    while (taken.size() < count) begin
+      position = $urandom_range(0, PAIR_CELLS - 1);
+      repeated = 1'b0;
+      foreach (taken[index]) if (taken[index] == position) repeated = 1'b1;
+      if (!repeated) taken.push_back(position);
+    end
+    foreach (taken[index]) code[taken[index]/CODE_W][taken[index]%CODE_W] ^= 1'b1;
+    return code;
+  endfunction
+
+  function automatic ref_pair_t uncorrectable_code(input cbr_bch_pkg::pair_data_t data);
+    ref_pair_t       code;
+    ref_bch_result_t result;
+    do begin
+      code   = flip_cells(ref_bch_encode(data), 3);
+      result = ref_bch_decode(code);
+    end while (!result.uncorrectable);
+    return code;
+  endfunction
+
+  // Pairs carry random data with the given density, the rest stay erased,
+  // and every pair gets the given number of flipped cells.
+  task automatic fill_pairs(input int psect, input int percent, input int flips);
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      if ($urandom_range(0, 99) < percent) pair_source[pair] = {random_line(), random_line()};
+      else pair_source[pair] = '1;
+      u_pair_bank.write_pair(psect, 2 * pair, flip_cells(ref_bch_encode(pair_source[pair]), flips));
+    end
+  endtask
+
+  task automatic make_uncorrectable_pair(input int psect, input int pair);
+    u_pair_bank.write_pair(psect, 2 * pair, uncorrectable_code(pair_source[pair]));
+  endtask
+
+  // a clean start of the engine, with bank 1 open and holding the given table
+  task automatic open_pair_bank(input string name, input spare_table_t start);
+    fresh_array();
+    u_pair_bank.store_ready = 1'b0;
+    boot(name);
+    u_pair_bank.clear();
+    u_pair_bank.table_q     = start;
+    u_pair_bank.store_ready = 1'b1;
+    watch_bank1             = 1'b0;
+  endtask
+
+  task automatic close_pair_bank(input string name);
+    check(u_pair_bank.errors == 0, $sformatf(
+          "%s: %0d faults seen by the pair bank", name, u_pair_bank.errors));
+    u_pair_bank.store_ready = 1'b0;
+  endtask
+
+  // Every destination pair against the reference codeword of its data, and
+  // one pair program for each pair of the destination that is not all ones.
+  task automatic check_pairs(input string name, input int psect, input int patch_pair,
+                             input cbr_bch_pkg::pair_data_t patch);
+    cbr_bch_pkg::pair_data_t want;
+    int                      wrong;
+    int                      programs;
+    int                      bad_programs;
+    int                      needed;
+    wrong        = 0;
+    programs     = 0;
+    bad_programs = 0;
+    needed       = 0;
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      want = (pair == patch_pair) ? patch : pair_source[pair];
+      if (want != '1) needed++;
+      if (u_pair_bank.read_pair(psect, 2 * pair) != ref_bch_encode(want)) begin
+        if (wrong == 0) $display("%s: pair %0d of sector %0d differs from the source", name, pair,
+                                 psect);
+        wrong++;
+      end
+    end
+    foreach (u_pair_bank.program_log[index]) begin
+      if (u_pair_bank.program_log[index].psect == psect) begin
+        programs++;
+        want = (u_pair_bank.program_log[index].line / 2 == patch_pair) ? patch :
+            pair_source[u_pair_bank.program_log[index].line/2];
+        if ({u_pair_bank.program_log[index].data_hi, u_pair_bank.program_log[index].data} != want ||
+            want == '1) begin
+          bad_programs++;
+        end
+      end
+    end
+    check(wrong == 0, $sformatf("%s: %0d pairs differ from the source", name, wrong));
+    check(programs == needed, $sformatf(
+          "%s: %0d pair programs, expected %0d", name, programs, needed));
+    check(bad_programs == 0, $sformatf(
+          "%s: %0d pair programs with other data than the corrected source", name, bad_programs));
+  endtask
+
+  task automatic check_pair_outcome(input string name, input repair_status_e status,
+                                    input int spare, input int retired, input int fail_line,
+                                    input bit record, input spare_table_t table_after,
+                                    input int records_before);
+    check(cmd.status == status, $sformatf(
+          "%s: status %s, expected %s", name, cmd.status.name(), status.name()));
+    check(int'(cmd.retired) == retired, $sformatf(
+          "%s: retired %0d, expected %0d", name, cmd.retired, retired));
+    if (status == REPAIR_OK) begin
+      check(int'(cmd.spare) == spare, $sformatf(
+            "%s: spare %0d, expected %0d", name, cmd.spare, spare));
+    end
+    if (status == REPAIR_UNCORRECTABLE) begin
+      check(int'(cmd.fail_line) == fail_line, $sformatf(
+            "%s: fail line %0d, expected %0d", name, cmd.fail_line, fail_line));
+    end
+    check(u_pair_bank.table_q == table_after, $sformatf("%s: spare table of bank 1", name));
+    check(u_pair_bank.records == records_before + int'(record), $sformatf(
+          "%s: %0d records, expected %0d", name, u_pair_bank.records - records_before,
+          int'(record)));
+  endtask
+
+  task automatic run_pair_repair(input string name, input plan_t plan, input int patch_line,
+                                 input cbr_bch_pkg::pair_data_t patch);
+    expect_t expected;
+    bit      finished;
+    int      records_before;
+    expected       = predict(plan);
+    records_before = u_pair_bank.records;
+    issue(1, plan.lsect, plan.mode, patch_line, patch[DATA_W-1:0], patch[2*DATA_W-1:DATA_W]);
+    wait_done(name, 1, plan.lsect, finished);
+    if (!finished) return;
+    check_pair_outcome(name, expected.status, expected.spare, expected.retired, expected.fail_line,
+                       expected.record, expected.table_, records_before);
+    if (expected.status == REPAIR_OK) begin
+      check_pairs(name, int'(spare_psect(SPARE_W'(expected.spare))),
+                  patch_line < 0 ? NONE : patch_line / 2, patch);
+      check(u_pair_bank.pair_reads == PAIRS, $sformatf(
+            "%s: %0d pair reads, expected %0d", name, u_pair_bank.pair_reads, PAIRS));
+    end
+    $display("%s: %s, spare %0d, retired %0d", name, cmd.status.name(), cmd.spare, cmd.retired);
+  endtask
+
+  // Two flipped cells in every pair, erased pairs included, are corrected
+  // and the corrected pairs are programmed. Pairs 5 and 6 have one line
+  // erased, so they still need a program.
+  task automatic case_pair_copy();
+    plan_t plan;
+    open_pair_bank("pair copy", '0);
+    fill_pairs(40, 70, 2);
+
+    // one line of the pair erased and the other written
+    pair_source[5] = {random_line(), {DATA_W{1'b1}}};
+    pair_source[6] = {{DATA_W{1'b1}}, random_line()};
+    for (int pair = 5; pair <= 6; pair++) begin
+      u_pair_bank.write_pair(40, 2 * pair, flip_cells(ref_bch_encode(pair_source[pair]), 2));
+    end
+    plan = new_plan('0, 40, REPAIR_COPY);
+    run_pair_repair("pair copy", plan, NONE, '0);
+    close_pair_bank("pair copy");
+  endtask
+
+  task automatic case_pair_uncorrectable();
+    plan_t        plan;
+    spare_table_t start;
+    start    = '0;
+    start[0] = entry(SPARE_RETIRED, 0);
+    open_pair_bank("pair uncorrectable", start);
+    fill_pairs(41, 70, 1);
+    pair_source[77] = {random_line(), random_line()};
+    make_uncorrectable_pair(41, 77);
+    plan             = new_plan(start, 41, REPAIR_COPY);
+    plan.double_line = 2 * 77;
+    run_pair_repair("pair uncorrectable", plan, NONE, '0);
+    foreach (u_pair_bank.program_log[index]) begin
+      check(u_pair_bank.program_log[index].line < 2 * 77, $sformatf(
+            "pair uncorrectable: program at line %0d after the failing pair",
+            u_pair_bank.program_log[index].line));
+    end
+    close_pair_bank("pair uncorrectable");
+  endtask
+
+  // The patch names the odd line of its pair, whose source is uncorrectable,
+  // and the whole pair comes from the command data.
+  task automatic case_pair_patch();
+    plan_t                   plan;
+    cbr_bch_pkg::pair_data_t patch;
+    open_pair_bank("pair patch", '0);
+    fill_pairs(42, 60, 2);
+    make_uncorrectable_pair(42, 50);
+    patch           = {random_line(), random_line()};
+    plan            = new_plan('0, 42, REPAIR_PATCH);
+    plan.patch_line = 2 * 50 + 1;
+    run_pair_repair("pair patch", plan, 2 * 50 + 1, patch);
+    close_pair_bank("pair patch");
+  endtask
+
+  // The refresh of a sector on spare 0 writes spare 1 next. Its pair 90 reads
+  // back as other data, so spare 1 retires and spare 2 takes the sector.
+  task automatic case_pair_refresh_readback();
+    rplan_t       plan;
+    rexpect_t     expected;
+    spare_table_t start;
+    bit           finished;
+    int           records_before;
+    start    = '0;
+    start[0] = entry(SPARE_MAPPED, 60);
+    open_pair_bank("pair refresh", start);
+    fill_pairs(int'(spare_psect(SPARE_W'(0))), 70, 2);
+    pair_source[90]                  = {random_line(), random_line()};
+    u_pair_bank.write_pair(int'(spare_psect(SPARE_W'(0))), 2 * 90,
+                           flip_cells(ref_bch_encode(pair_source[90]), 2));
+    u_pair_bank.decay_psect          = int'(spare_psect(SPARE_W'(1)));
+    u_pair_bank.decay_line           = 2 * 90;
+    plan                             = new_rplan(start, 60);
+    plan.readback_line[1]            = 2 * 90;
+    expected                         = predict_refresh(plan, SPARES - 1);
+    records_before                   = u_pair_bank.records;
+    issue_refresh(plan, 1);
+    wait_done("pair refresh", 1, 60, finished);
+    if (finished) begin
+      check_pair_outcome("pair refresh", expected.status, expected.spare, expected.retired,
+                         expected.fail_line, expected.records != 0, expected.table_,
+                         records_before);
+      if (expected.status == REPAIR_OK) begin
+        check_pairs("pair refresh", int'(spare_psect(SPARE_W'(expected.spare))), NONE, '0);
+      end
+      $display("pair refresh: %s, spare %0d, retired %0d", cmd.status.name(), cmd.spare,
+               cmd.retired);
+    end
+    close_pair_bank("pair refresh");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1940,6 +2166,10 @@ module cbr_repair_tb;
     case_refresh_double();
     case_refresh_record_error();
     case_refresh_queue_view();
+    case_pair_copy();
+    case_pair_uncorrectable();
+    case_pair_patch();
+    case_pair_refresh_readback();
 
     check(u_flash.protocol_errors == 0, "macro protocol errors");
     if (errors == 0) $display("PASS cbr_repair_tb: %0d checks", checks);
