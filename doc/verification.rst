@@ -120,6 +120,21 @@ requires each pair ``BCH_DEC_LATENCY`` cycles after its second line and
 flips, the outcome and the tag. The encoder is checked on the data of every
 pair and on the vector set. A run takes 241,443 cycles in ``make test-unit``.
 
+The repair unit bench (``dv/unit/repair``) runs its SECDED cases on a real
+bank 0 and its BCH cases on bank 1, where a stand-in answers pair reads with
+the decode of the reference model of the pair code and carries out erases,
+pair programs and record writes. Source pairs hold reference codewords with
+flipped cells. After a copy every destination pair must equal the reference
+codeword of its source data, and each pair that is not all ones must have
+exactly one pair program with that data. The cases are a copy with two
+flipped cells in every pair and two pairs with one line erased, an
+uncorrectable source pair that must end UNCORRECTABLE with FAIL_LINE at line
+2k and no record, a patch that names the odd line of a pair whose source is
+uncorrectable, and a refresh whose first destination reads one pair back as
+other data, so that this spare retires and the next one takes the sector. The
+stand-in counts every single-line read and every read or program at an odd
+line as an error. The real bank takes no part in the BCH cases.
+
 The top-level JTAG master drives ``tck`` only while it scans, at a set period and with a
 random stretch of each half period, so that the phase of ``tck`` against
 ``clk`` wanders. It keeps its own model of the sixteen TAP states and of the
