@@ -130,8 +130,10 @@ exactly one pair program with that data. The cases are a copy with two
 flipped cells in every pair and two pairs with one line erased, an
 uncorrectable source pair that must end UNCORRECTABLE with FAIL_LINE at line
 2k and no record, a patch that names the odd line of a pair whose source is
-uncorrectable, and a refresh whose first destination reads one pair back as
-other data, so that this spare retires and the next one takes the sector. The
+uncorrectable, a copy whose first spare fails its erase and whose second
+exhausts a pair program, a refresh whose first destination reads one pair back
+as other data, so that this spare retires and the next one takes the sector,
+and the refresh of a main sector through a spare in state 3 and back. The
 stand-in counts every single-line read and every read or program at an odd
 line as an error. The real bank takes no part in the BCH cases.
 

@@ -23,13 +23,16 @@ module cbr_pair_bank_stub
   // Array and faults
   // ---------------------------------------------------------------------------
   // Cells of a line not in the map are erased. The decay fault replaces a
-  // programmed pair by the codeword of other data, which then reads clean.
+  // programmed pair by the codeword of other data, which then reads clean,
+  // and the weak pair ends its program EXHAUSTED.
   codeword_t    cells          [int];
   bit           store_ready = 1'b0;
   spare_table_t table_q = '0;
   int           weak_erase_psect = -1;
   int           decay_psect = -1;
   int           decay_line = -1;
+  int           weak_psect = -1;
+  int           weak_line = -1;
 
   typedef struct {
     int    psect;
@@ -70,6 +73,8 @@ module cbr_pair_bank_stub
     weak_erase_psect = -1;
     decay_psect      = -1;
     decay_line       = -1;
+    weak_psect       = -1;
+    weak_line        = -1;
     pair_reads       = 0;
     errors           = 0;
   endfunction
@@ -170,6 +175,7 @@ module cbr_pair_bank_stub
     pair = ref_bch_encode({data_hi, data});
     old  = read_pair(psect, line);
     if ((~old & pair) != '0) return PE_NOT_BLANK;
+    if (psect == weak_psect && line == weak_line) return PE_EXHAUSTED;
     if (psect == decay_psect && line == decay_line) begin
       pair = ref_bch_encode({data_hi ^ line_t'(1), data});
     end

@@ -2026,8 +2026,11 @@ module cbr_repair_tb;
     if (expected.status == REPAIR_OK) begin
       check_pairs(name, int'(spare_psect(SPARE_W'(expected.spare))),
                   patch_line < 0 ? NONE : patch_line / 2, patch);
-      check(u_pair_bank.pair_reads == PAIRS, $sformatf(
-            "%s: %0d pair reads, expected %0d", name, u_pair_bank.pair_reads, PAIRS));
+      // a copy that starts over on another spare reads the source again
+      if (expected.retired == 0) begin
+        check(u_pair_bank.pair_reads == PAIRS, $sformatf(
+              "%s: %0d pair reads, expected %0d", name, u_pair_bank.pair_reads, PAIRS));
+      end
     end
     $display("%s: %s, spare %0d, retired %0d", name, cmd.status.name(), cmd.spare, cmd.retired);
   endtask
@@ -2122,6 +2125,49 @@ module cbr_repair_tb;
     close_pair_bank("pair refresh");
   endtask
 
+  // Spare 0 fails its erase and spare 1 exhausts the program of pair 30, so
+  // both retire and spare 2 takes the sector.
+  task automatic case_pair_weak_spares();
+    plan_t plan;
+    open_pair_bank("pair weak spares", '0);
+    fill_pairs(43, 70, 2);
+    pair_source[30] = {random_line(), random_line()};
+    u_pair_bank.write_pair(43, 2 * 30, flip_cells(ref_bch_encode(pair_source[30]), 1));
+    u_pair_bank.weak_erase_psect = int'(spare_psect(SPARE_W'(0)));
+    u_pair_bank.weak_psect       = int'(spare_psect(SPARE_W'(1)));
+    u_pair_bank.weak_line        = 2 * 30;
+    plan                         = new_plan('0, 43, REPAIR_COPY);
+    plan.weak_erase[0]           = 1'b1;
+    plan.weak_line[1]            = 2 * 30;
+    run_pair_repair("pair weak spares", plan, NONE, '0);
+    close_pair_bank("pair weak spares");
+  endtask
+
+  // A main sector goes to a spare in state 3 and back, by pairs both ways.
+  task automatic case_pair_refresh_main();
+    rplan_t   plan;
+    rexpect_t expected;
+    bit       finished;
+    int       records_before;
+    open_pair_bank("pair refresh main", '0);
+    fill_pairs(70, 70, 2);
+    plan           = new_rplan('0, 70);
+    expected       = predict_refresh(plan, SPARES - 1);
+    records_before = u_pair_bank.records;
+    issue_refresh(plan, 1);
+    wait_done("pair refresh main", 1, 70, finished);
+    if (finished) begin
+      check_pair_outcome("pair refresh main", expected.status, expected.spare, expected.retired,
+                         expected.fail_line, 1'b0, expected.table_,
+                         records_before + expected.records);
+      check(expected.data_psect == 70, "pair refresh main: model ends on the main sector");
+      if (expected.status == REPAIR_OK) check_pairs("pair refresh main", 70, NONE, '0);
+      $display("pair refresh main: %s, spare %0d, retired %0d, records %0d", cmd.status.name(),
+               cmd.spare, cmd.retired, u_pair_bank.records - records_before);
+    end
+    close_pair_bank("pair refresh main");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -2170,6 +2216,8 @@ module cbr_repair_tb;
     case_pair_uncorrectable();
     case_pair_patch();
     case_pair_refresh_readback();
+    case_pair_weak_spares();
+    case_pair_refresh_main();
 
     check(u_flash.protocol_errors == 0, "macro protocol errors");
     if (errors == 0) $display("PASS cbr_repair_tb: %0d checks", checks);
