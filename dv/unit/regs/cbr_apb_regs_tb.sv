@@ -1693,8 +1693,10 @@ module cbr_apb_regs_tb;
     check(repair_commands == count_before, "odd PATCH line in BCH mode issued a command");
     write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 20, REPAIR_PATCH, 101) | REPAIR_CTRL_START_MASK);
     wait_repair_done();
-    check(repair_commands == count_before + 1 && seen_repair_bank == 1'b0 &&
-          seen_repair_line == 9'd101, "odd PATCH line in SECDED mode not issued");
+    check(
+        repair_commands == count_before + 1 && seen_repair_bank == 1'b0 &&
+          seen_repair_line == 9'd101,
+        "odd PATCH line in SECDED mode not issued");
 
     // an odd line of another mode is no patch line
     write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(1, 21, REPAIR_COPY, 101) | REPAIR_CTRL_START_MASK);
@@ -1705,9 +1707,10 @@ module cbr_apb_regs_tb;
     // even line, both halves of the pair passed
     write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(1, 22, REPAIR_PATCH, 100) | REPAIR_CTRL_START_MASK);
     wait_repair_done();
-    check(repair_commands == count_before + 3 && seen_repair_bank == 1'b1 &&
+    check(
+        repair_commands == count_before + 3 && seen_repair_bank == 1'b1 &&
           seen_repair_mode == REPAIR_PATCH && seen_repair_line == 9'd100,
-          "even PATCH line in BCH mode not issued");
+        "even PATCH line in BCH mode not issued");
     check(seen_repair_data == data && seen_repair_data_hi == data_hi, "patch pair data not passed");
 
     // The program registers that give the second line of a candidate are

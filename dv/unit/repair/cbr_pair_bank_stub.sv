@@ -25,7 +25,7 @@ module cbr_pair_bank_stub
   // Cells of a line not in the map are erased. The decay fault replaces a
   // programmed pair by the codeword of other data, which then reads clean,
   // and the weak pair ends its program EXHAUSTED.
-  codeword_t    cells          [int];
+  codeword_t    cells                 [int];
   bit           store_ready = 1'b0;
   spare_table_t table_q = '0;
   int           weak_erase_psect = -1;
@@ -41,7 +41,7 @@ module cbr_pair_bank_stub
     line_t data_hi;
   } program_t;
 
-  program_t program_log   [$];
+  program_t program_log    [$];
   int       pair_reads = 0;
   int       errors = 0;
 
@@ -62,8 +62,8 @@ module cbr_pair_bank_stub
   endfunction
 
   function automatic void write_pair(input int psect, input int line, input ref_pair_t pair);
-    cells[key(psect, line)]     = pair[0];
-    cells[key(psect, line + 1)] = pair[1];
+    cells[key(psect, line)]   = pair[0];
+    cells[key(psect, line+1)] = pair[1];
   endfunction
 
   function automatic void clear();
@@ -93,7 +93,7 @@ module cbr_pair_bank_stub
   } answer_t;
 
   answer_t answers[$];
-  longint  cycle = 0;
+  longint cycle = 0;
 
   assign rd.req_ready = store_ready && answers.size() < READ_CREDIT;
 
@@ -126,9 +126,9 @@ module cbr_pair_bank_stub
         if (!rd.req_pair) fault($sformatf("single-line read of line %0d", rd.req_addr.line));
         if (rd.req_addr.line[0]) fault($sformatf("pair read at odd line %0d", rd.req_addr.line));
         if (rd.req_op != OP_READ) fault("request that is not a read");
-        answer.due    = cycle + READ_LATENCY;
-        answer.result = ref_bch_decode(read_pair(int'(rd.req_addr.psect),
-                                                 int'({rd.req_addr.line[LINE_W-1:1], 1'b0})));
+        answer.due = cycle + READ_LATENCY;
+        answer.result = ref_bch_decode(
+            read_pair(int'(rd.req_addr.psect), int'({rd.req_addr.line[LINE_W-1:1], 1'b0})));
         answers.push_back(answer);
         pair_reads++;
       end
@@ -148,8 +148,8 @@ module cbr_pair_bank_stub
   assign pe.unverified    = '0;
   assign pe.unverified_hi = '0;
 
-  function automatic pe_status_e run_command(input pe_op_e op, input maddr_t addr, input line_t data,
-                                             input line_t data_hi);
+  function automatic pe_status_e run_command(input pe_op_e op, input maddr_t addr,
+                                             input line_t data, input line_t data_hi);
     int        psect;
     int        line;
     ref_pair_t pair;
@@ -230,7 +230,7 @@ module cbr_pair_bank_stub
       if (record_left == 1) begin
         rec.done      <= 1'b1;
         rec.committed <= 1'b1;
-        table_q       = record_table;
+        table_q = record_table;
         records++;
       end
     end else if (rec.cmd_valid && rec.cmd_ready) begin
