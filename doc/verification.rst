@@ -133,7 +133,10 @@ uncorrectable source pair that must end UNCORRECTABLE with FAIL_LINE at line
 uncorrectable, a copy whose first spare fails its erase and whose second
 exhausts a pair program, a refresh whose first destination reads one pair back
 as other data, so that this spare retires and the next one takes the sector,
-and the refresh of a main sector through a spare in state 3 and back. The
+a refresh whose destination reads one pair back uncorrectable with its data
+cells intact, a refresh whose source pair turns uncorrectable between the copy
+and the read-back, and the refresh of a main sector through a spare in state 3
+and back. The
 stand-in counts every single-line read and every read or program at an odd
 line as an error. The real bank takes no part in the BCH cases.
 

@@ -24,8 +24,9 @@ module cbr_pair_bank_stub
   // ---------------------------------------------------------------------------
   // Cells of a line not in the map are erased. The decay fault replaces a
   // programmed pair by the codeword of other data, which then reads clean,
-  // and the weak pair ends its program EXHAUSTED.
-  codeword_t    cells                 [int];
+  // or by an uncorrectable pattern in its check cells, and the weak pair ends its program
+  // EXHAUSTED. The spoiled pair turns uncorrectable after its first read.
+  codeword_t    cells                      [int];
   bit           store_ready = 1'b0;
   spare_table_t table_q = '0;
   int           weak_erase_psect = -1;
@@ -33,6 +34,9 @@ module cbr_pair_bank_stub
   int           decay_line = -1;
   int           weak_psect = -1;
   int           weak_line = -1;
+  bit           decay_uncorrectable = 1'b0;
+  int           spoil_psect = -1;
+  int           spoil_line = -1;
 
   typedef struct {
     int    psect;
@@ -66,17 +70,36 @@ module cbr_pair_bank_stub
     cells[key(psect, line+1)] = pair[1];
   endfunction
 
+  // Three flipped cells that the decoder cannot correct, in the check cells
+  // only when asked, so that the data bits of the pair still read right.
+  function automatic ref_pair_t spoiled(input ref_pair_t pair, input bit checks_only);
+    ref_pair_t       code;
+    ref_bch_result_t result;
+    do begin
+      code = pair;
+      for (int flip = 0; flip < 3; flip++) begin
+        code[flip%2][checks_only?$urandom_range(DATA_W, CODE_W-1) : $urandom_range(0, CODE_W-1)] ^=
+            1'b1;
+      end
+      result = ref_bch_decode(code);
+    end while (!result.uncorrectable);
+    return code;
+  endfunction
+
   function automatic void clear();
     cells.delete();
     program_log.delete();
-    table_q          = '0;
-    weak_erase_psect = -1;
-    decay_psect      = -1;
-    decay_line       = -1;
-    weak_psect       = -1;
-    weak_line        = -1;
-    pair_reads       = 0;
-    errors           = 0;
+    table_q             = '0;
+    weak_erase_psect    = -1;
+    decay_psect         = -1;
+    decay_line          = -1;
+    weak_psect          = -1;
+    weak_line           = -1;
+    decay_uncorrectable = 1'b0;
+    spoil_psect         = -1;
+    spoil_line          = -1;
+    pair_reads          = 0;
+    errors              = 0;
   endfunction
 
   function automatic void fault(input string message);
@@ -131,6 +154,10 @@ module cbr_pair_bank_stub
             read_pair(int'(rd.req_addr.psect), int'({rd.req_addr.line[LINE_W-1:1], 1'b0})));
         answers.push_back(answer);
         pair_reads++;
+        if (int'(rd.req_addr.psect) == spoil_psect && int'(rd.req_addr.line) == spoil_line) begin
+          write_pair(spoil_psect, spoil_line, spoiled(read_pair(spoil_psect, spoil_line), 1'b0));
+          spoil_psect = -1;
+        end
       end
     end
   end
@@ -177,7 +204,8 @@ module cbr_pair_bank_stub
     if ((~old & pair) != '0) return PE_NOT_BLANK;
     if (psect == weak_psect && line == weak_line) return PE_EXHAUSTED;
     if (psect == decay_psect && line == decay_line) begin
-      pair = ref_bch_encode({data_hi ^ line_t'(1), data});
+      pair = decay_uncorrectable ? spoiled(pair, 1'b1) :
+          ref_bch_encode({data_hi ^ line_t'(1), data});
     end
     write_pair(psect, line, pair);
     return PE_OK;

@@ -2168,6 +2168,73 @@ module cbr_repair_tb;
     close_pair_bank("pair refresh main");
   endtask
 
+  // The destination pair 10 of spare 0 reads back uncorrectable, so spare 0
+  // retires and spare 1 takes the sector.
+  task automatic case_pair_refresh_destination();
+    rplan_t       plan;
+    rexpect_t     expected;
+    spare_table_t start;
+    bit           finished;
+    int           records_before;
+    start    = '0;
+    start[3] = entry(SPARE_MAPPED, 61);
+    open_pair_bank("pair refresh destination", start);
+    fill_pairs(int'(spare_psect(SPARE_W'(3))), 70, 2);
+    pair_source[10] = {random_line(), random_line()};
+    u_pair_bank.write_pair(int'(spare_psect(SPARE_W'(3))), 2 * 10,
+                           flip_cells(ref_bch_encode(pair_source[10]), 2));
+    u_pair_bank.decay_psect         = int'(spare_psect(SPARE_W'(0)));
+    u_pair_bank.decay_line          = 2 * 10;
+    u_pair_bank.decay_uncorrectable = 1'b1;
+    plan                            = new_rplan(start, 61);
+    plan.readback_line[0]           = 2 * 10;
+    expected                        = predict_refresh(plan, SPARES - 1);
+    records_before                  = u_pair_bank.records;
+    issue_refresh(plan, 1);
+    wait_done("pair refresh destination", 1, 61, finished);
+    if (finished) begin
+      check_pair_outcome("pair refresh destination", expected.status, expected.spare,
+                         expected.retired, expected.fail_line, expected.records != 0,
+                         expected.table_, records_before);
+      if (expected.status == REPAIR_OK) begin
+        check_pairs("pair refresh destination", int'(spare_psect(SPARE_W'(expected.spare))), NONE,
+                    '0);
+      end
+      $display("pair refresh destination: %s, spare %0d, retired %0d", cmd.status.name(), cmd.spare,
+               cmd.retired);
+    end
+    close_pair_bank("pair refresh destination");
+  endtask
+
+  // Source pair 100 turns uncorrectable after the copy read it, so the
+  // read-back meets it again and the refresh ends UNCORRECTABLE at line 200.
+  task automatic case_pair_refresh_reread();
+    rplan_t       plan;
+    rexpect_t     expected;
+    spare_table_t start;
+    bit           finished;
+    int           records_before;
+    start    = '0;
+    start[0] = entry(SPARE_MAPPED, 62);
+    open_pair_bank("pair refresh re-read", start);
+    fill_pairs(int'(spare_psect(SPARE_W'(0))), 70, 1);
+    u_pair_bank.spoil_psect = int'(spare_psect(SPARE_W'(0)));
+    u_pair_bank.spoil_line  = 2 * 100;
+    plan                    = new_rplan(start, 62);
+    plan.reread_line        = 2 * 100;
+    expected                = predict_refresh(plan, SPARES - 1);
+    records_before          = u_pair_bank.records;
+    issue_refresh(plan, 1);
+    wait_done("pair refresh re-read", 1, 62, finished);
+    if (finished) begin
+      check_pair_outcome("pair refresh re-read", expected.status, expected.spare,
+                         expected.retired, expected.fail_line, expected.records != 0,
+                         expected.table_, records_before);
+      $display("pair refresh re-read: %s, fail line %0d", cmd.status.name(), cmd.fail_line);
+    end
+    close_pair_bank("pair refresh re-read");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -2218,6 +2285,8 @@ module cbr_repair_tb;
     case_pair_refresh_readback();
     case_pair_weak_spares();
     case_pair_refresh_main();
+    case_pair_refresh_destination();
+    case_pair_refresh_reread();
 
     check(u_flash.protocol_errors == 0, "macro protocol errors");
     if (errors == 0) $display("PASS cbr_repair_tb: %0d checks", checks);
