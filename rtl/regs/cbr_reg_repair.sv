@@ -444,12 +444,12 @@ module cbr_reg_repair
       end
 
       // The data follows any start request of an idle slot, refused or not,
-      // one cycle late, and cmd_data reads through to REPAIR_DATA until then.
-      // REPAIR_DATA cannot change at the edge of the start, so the port sees
-      // the same words. The candidate data loads whenever an issue is ready,
+      // one cycle late, and cmd_data and cmd_data_hi read through to
+      // REPAIR_DATA and REPAIR_DATA_HI until then. Neither can change at the
+      // edge of the start, so the port sees the same words. The candidate data loads whenever an issue is ready,
       // also in a cycle whose start request holds the issue back, because the
       // read-through of the start covers that cycle. Neither the start decode
-      // nor the refusal reaches the enables of the 128 flops.
+      // nor the refusal reaches the enables of the 256 data flops.
       data_load_q <= start_request && !repair_busy;
       if (auto_ready) begin
         slot_data    <= cand_data[auto_bank];
