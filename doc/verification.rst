@@ -149,6 +149,26 @@ each copy, and compactions that change it at every step, and each is booted
 three times. The mode of every boot must be the one of the mapping it took
 and stay the same on later boots.
 
+The repair unit bench (``dv/unit/repair``) runs its SECDED cases on a real
+bank 0 and its BCH cases on bank 1, where a stand-in answers pair reads with
+the decode of the reference model of the pair code and carries out erases,
+pair programs and record writes. Source pairs hold reference codewords with
+flipped cells. After a copy every destination pair must equal the reference
+codeword of its source data, and each pair that is not all ones must have
+exactly one pair program with that data. The cases are a copy with two
+flipped cells in every pair and two pairs with one line erased, an
+uncorrectable source pair that must end UNCORRECTABLE with FAIL_LINE at line
+2k and no record, a patch that names the odd line of a pair whose source is
+uncorrectable, a copy whose first spare fails its erase and whose second
+exhausts a pair program, a refresh whose first destination reads one pair back
+as other data, so that this spare retires and the next one takes the sector,
+a refresh whose destination reads one pair back uncorrectable with its data
+cells intact, a refresh whose source pair turns uncorrectable between the copy
+and the read-back, and the refresh of a main sector through a spare in state 3
+and back. The
+stand-in counts every single-line read and every read or program at an odd
+line as an error. The real bank takes no part in the BCH cases.
+
 The top-level JTAG master drives ``tck`` only while it scans, at a set period and with a
 random stretch of each half period, so that the phase of ``tck`` against
 ``clk`` wanders. It keeps its own model of the sixteen TAP states and of the

@@ -505,6 +505,7 @@ module cbr_apb_regs_tb;
   repair_mode_e                 seen_repair_mode;
   logic           [ LINE_W-1:0] seen_repair_line;
   line_t                        seen_repair_data;
+  line_t                        seen_repair_data_hi;
   logic                         seen_repair_pe_busy;
   logic                         seen_repair_queued;
   logic           [PSECT_W-1:0] seen_repair_psect;
@@ -548,6 +549,7 @@ module cbr_apb_regs_tb;
         seen_repair_mode    <= repair.cmd_mode;
         seen_repair_line    <= repair.cmd_line;
         seen_repair_data    <= repair.cmd_data;
+        seen_repair_data_hi <= repair.cmd_data_hi;
         seen_repair_pe_busy <= pe[0].busy || pe[1].busy;
         seen_repair_queued  <= repair.cmd_queued;
         seen_repair_psect   <= repair.cmd_psect;
@@ -1141,6 +1143,8 @@ module cbr_apb_regs_tb;
     logic [31:0] store_bit;
     int          writes;
     int          other_writes;
+    rec_use_value[1]   = MODE_BCH;
+    rec_store_value[1] = MODE_BCH;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       use_bit   = (bank == 1) ? 32'h100 : 32'h0;
       store_bit = (bank == 1) ? 32'h1 : 32'h0;
@@ -1175,6 +1179,8 @@ module cbr_apb_regs_tb;
       check(mode_writes[1-bank] == other_writes, "REC_MODE write reached the other bank");
       test_off();
     end
+    rec_use_value[1]   = MODE_SECDED;
+    rec_store_value[1] = MODE_SECDED;
   endtask
 
   task automatic pulse_corr(input logic [HADDR_W-1:0] addr);
@@ -1607,6 +1613,12 @@ module cbr_apb_regs_tb;
     end
   endtask
 
+  task automatic write_patch_data_hi(input line_t data);
+    for (int word = 0; word < REPAIR_DATA_HI_COUNT; word++) begin
+      write_reg(REPAIR_DATA_HI_OFFSET + 12'(REPAIR_DATA_HI_STEP * word), data[32*word+:32]);
+    end
+  endtask
+
   task automatic write_pe_data(input int bank, input line_t data);
     for (int word = 0; word < PE_DATA_COUNT; word++) begin
       write_reg(pe_reg(PE_DATA_OFFSET, bank) + 12'(4 * word), data[32*word+:32]);
@@ -1712,6 +1724,74 @@ module cbr_apb_regs_tb;
     repair_status_value    = REPAIR_OK;
     repair_retired_value   = '0;
     repair_fail_line_value = '0;
+  endtask
+
+  // Bank 1 runs in BCH mode. A PATCH start with an odd LINE is refused there
+  // and taken in SECDED mode, and the pair data goes to the engine from
+  // REPAIR_DATA and REPAIR_DATA_HI or from a program candidate.
+  task automatic test_repair_bch();
+    line_t data;
+    line_t data_hi;
+    line_t cand_hi;
+    int    count_before;
+
+    rec_use_value[1] = MODE_BCH;
+    data              = {$urandom, $urandom, $urandom, $urandom};
+    data_hi           = {$urandom, $urandom, $urandom, $urandom};
+    write_patch_data(data);
+    write_patch_data_hi(data_hi);
+    for (int word = 0; word < REPAIR_DATA_HI_COUNT; word++) begin
+      expect_reg(REPAIR_DATA_HI_OFFSET + 12'(REPAIR_DATA_HI_STEP * word), data_hi[32*word+:32]);
+    end
+
+    // odd line refused in BCH mode only
+    count_before = repair_commands;
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(1, 20, REPAIR_PATCH, 101) | REPAIR_CTRL_START_MASK,
+              1'b1);
+    wait_cycles(6);
+    check(repair_commands == count_before, "odd PATCH line in BCH mode issued a command");
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 20, REPAIR_PATCH, 101) | REPAIR_CTRL_START_MASK);
+    wait_repair_done();
+    check(
+        repair_commands == count_before + 1 && seen_repair_bank == 1'b0 &&
+          seen_repair_line == 9'd101,
+        "odd PATCH line in SECDED mode not issued");
+
+    // an odd line of another mode is no patch line
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(1, 21, REPAIR_COPY, 101) | REPAIR_CTRL_START_MASK);
+    wait_repair_done();
+    check(repair_commands == count_before + 2 && seen_repair_mode == REPAIR_COPY,
+          "COPY with an odd LINE in BCH mode not issued");
+
+    // even line, both halves of the pair passed
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(1, 22, REPAIR_PATCH, 100) | REPAIR_CTRL_START_MASK);
+    wait_repair_done();
+    check(
+        repair_commands == count_before + 3 && seen_repair_bank == 1'b1 &&
+          seen_repair_mode == REPAIR_PATCH && seen_repair_line == 9'd100,
+        "even PATCH line in BCH mode not issued");
+    check(seen_repair_data == data && seen_repair_data_hi == data_hi, "patch pair data not passed");
+
+    // The program registers that give the second line of a candidate are
+    // not part of this block yet, so their output is forced here.
+    cand_hi = {$urandom, $urandom, $urandom, $urandom};
+    force u_dut.pe_cand_data_hi[1] = cand_hi;
+    write_reg(REPAIR_CFG_OFFSET, 32'h0);
+    write_pe_data(1, data);
+    run_pe(1, 1'b0, 93, 64, PE_EXHAUSTED);
+    release u_dut.pe_cand_data_hi[1];
+    write_patch_data_hi(~cand_hi);
+    count_before = repair_commands;
+    write_reg(REPAIR_CFG_OFFSET, REPAIR_CFG_AUTO_REPAIR_MASK);
+    wait_repair_commands(count_before + 1);
+    check(seen_repair_bank == 1'b1 && seen_repair_mode == REPAIR_PATCH && seen_repair_line == 9'd64,
+          "pair program candidate not issued as PATCH");
+    check(seen_repair_data == data && seen_repair_data_hi == cand_hi,
+          "pair program candidate data not kept");
+    wait_repair_done();
+    write_reg(REPAIR_CFG_OFFSET, 32'h0);
+    write_reg(IRQ_RAW_OFFSET, '1);
+    rec_use_value[1] = MODE_SECDED;
   endtask
 
   task automatic test_repair_refusals();
@@ -3997,7 +4077,7 @@ module cbr_apb_regs_tb;
       raw_requests[bank] = 0;
       rec_commands[bank] = 0;
       mode_writes[bank] = 0;
-      rec_use_value[bank] = (bank == 1) ? MODE_BCH : MODE_SECDED;
+      rec_use_value[bank] = MODE_SECDED;
       disturb_requests[bank] = 0;
       disturb_takes[bank] = 0;
       rec_table_value[bank] = '0;
@@ -4029,6 +4109,7 @@ module cbr_apb_regs_tb;
     test_scan_abort_and_candidate();
     test_repair_manual();
     test_repair_refusals();
+    test_repair_bch();
     test_auto_repair();
     test_auto_repair_order();
     test_repair_hold();

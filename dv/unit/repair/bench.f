@@ -48,5 +48,7 @@ rtl/chk/cbr_disturb_chk.sv
 dv/model/cbr_flash_model.sv
 dv/model/cbr_flash_model.c
 dv/ref/cbr_ref_pkg.sv
+dv/ref/cbr_ref_bch.sv
+dv/unit/repair/cbr_pair_bank_stub.sv
 dv/unit/repair/cbr_repair_tb.sv
 --top cbr_repair_tb
