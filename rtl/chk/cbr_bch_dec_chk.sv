@@ -21,6 +21,8 @@ module cbr_bch_dec_chk
     input pair_code_t              out_flip,
     input logic       [CORR_W-1:0] out_corrected,
     input logic                    out_uncorrectable,
+    input gf_t                     out_s1,
+    input gf_t                     out_s3,
     input logic       [ TAG_W-1:0] out_tag
 );
 
@@ -117,6 +119,23 @@ module cbr_bch_dec_chk
       out_valid |-> out_code == (expect_pair[BCH_DEC_LATENCY-1] ^ out_flip))
   else $error("out_code is not the pair read XOR out_flip");
 
+  // ---------------------------------------------------------------------------
+  // Syndromes
+  // ---------------------------------------------------------------------------
+  a_syndromes_known :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown({out_s1, out_s3}))
+  else $error("decoder syndromes unknown");
+
+  a_clean_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> (out_s1 == '0 && out_s3 == '0) == (out_corrected == '0 && !out_uncorrectable))
+  else $error("zero syndromes and a clean outcome disagree");
+
+  a_s1_zero_s3_not :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && out_s1 == '0 && out_s3 != '0 |-> out_uncorrectable)
+  else $error("S1 zero with S3 nonzero is not uncorrectable");
+
 endmodule
 
 bind cbr_bch_dec cbr_bch_dec_chk #(
@@ -133,5 +152,7 @@ bind cbr_bch_dec cbr_bch_dec_chk #(
     .out_flip         (out_flip),
     .out_corrected    (out_corrected),
     .out_uncorrectable(out_uncorrectable),
+    .out_s1           (out_s1),
+    .out_s3           (out_s3),
     .out_tag          (out_tag)
 );

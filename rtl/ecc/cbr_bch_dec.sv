@@ -21,6 +21,8 @@ module cbr_bch_dec
     output pair_code_t              out_flip,
     output logic       [CORR_W-1:0] out_corrected,
     output logic                    out_uncorrectable,
+    output gf_t                     out_s1,
+    output gf_t                     out_s3,
     output logic       [ TAG_W-1:0] out_tag
 );
 
@@ -67,6 +69,7 @@ module cbr_bch_dec
   logic      [TAG_W-1:0] tag_q;
   codeword_t             second_code_q;
   gf_t                   s1_q;
+  gf_t                   s3_q;
   gf_t                   cube_sum_q;
 
   always_ff @(posedge clk) begin
@@ -83,6 +86,7 @@ module cbr_bch_dec
     if (pair_capture) begin
       second_code_q <= in_code;
       s1_q          <= syndrome.s1;
+      s3_q          <= syndrome.s3;
       cube_sum_q    <= cube_sum;
     end
   end
@@ -146,5 +150,7 @@ module cbr_bch_dec
   assign out_code[1]       = second_code_q ^ flip[1];
   assign out_corrected     = double_fix ? CORR_W'(2) : (single_fix ? CORR_W'(1) : CORR_W'(0));
   assign out_uncorrectable = !(no_error || fix);
+  assign out_s1            = s1_q;
+  assign out_s3            = s3_q;
 
 endmodule

@@ -45,6 +45,8 @@ module tb_bch;
   pair_code_t              out_flip;
   logic       [CORR_W-1:0] out_corrected;
   logic                    out_uncorrectable;
+  gf_t                     out_s1;
+  gf_t                     out_s3;
   logic       [ TAG_W-1:0] out_tag;
 
   cbr_bch_enc u_enc (
@@ -66,6 +68,8 @@ module tb_bch;
       .out_flip         (out_flip),
       .out_corrected    (out_corrected),
       .out_uncorrectable(out_uncorrectable),
+      .out_s1           (out_s1),
+      .out_s3           (out_s3),
       .out_tag          (out_tag)
   );
 
@@ -130,6 +134,15 @@ module tb_bch;
            describe(
                expected.result
            )
+           ));
+    if (out_s1 !== expected.result.s1 || out_s3 !== expected.result.s3)
+      fail($sformatf(
+           "read %h: S1 %h S3 %h, expected %h %h",
+           expected.read,
+           out_s1,
+           out_s3,
+           expected.result.s1,
+           expected.result.s3
            ));
     if (out_tag !== expected.tag) fail($sformatf("tag %h, expected %h", out_tag, expected.tag));
   endtask
