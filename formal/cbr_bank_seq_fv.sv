@@ -57,10 +57,11 @@ module cbr_bank_seq_fv
     input logic                   dec_out_single,
     input logic                   dec_out_double,
     input logic      [SYND_W-1:0] dec_out_syndrome,
-    input logic      [       6:0] dec_out_tag
+    input logic      [       7:0] dec_out_tag
 );
 
-  localparam int unsigned TAG_W = 7;
+  localparam int unsigned TAG_W = 8;
+  localparam int unsigned PAIR_TAG_W = 5;
   localparam int unsigned LOWER = 5;
   localparam int unsigned LIVE_CLIENT = 1;  // record store
 
@@ -127,6 +128,7 @@ module cbr_bank_seq_fv
   assign pe_rd.req_ref       = lo_ref[0];
   assign pe_rd.req_votes     = lo_votes[0];
   assign pe_rd.req_mask      = pe_mask;
+  assign pe_rd.req_pair      = 1'b0;
   assign lo_ready[0]         = pe_rd.req_ready;
 
   assign rec_rd.req_valid    = lo_valid[1];
@@ -135,6 +137,7 @@ module cbr_bank_seq_fv
   assign rec_rd.req_ref      = lo_ref[1];
   assign rec_rd.req_votes    = lo_votes[1];
   assign rec_rd.req_mask     = '0;
+  assign rec_rd.req_pair     = 1'b0;
   assign lo_ready[1]         = rec_rd.req_ready;
 
   assign repair_rd.req_valid = lo_valid[2];
@@ -143,6 +146,7 @@ module cbr_bank_seq_fv
   assign repair_rd.req_ref   = lo_ref[2];
   assign repair_rd.req_votes = lo_votes[2];
   assign repair_rd.req_mask  = '0;
+  assign repair_rd.req_pair  = 1'b0;
   assign lo_ready[2]         = repair_rd.req_ready;
 
   assign bist_rd.req_valid   = lo_valid[3];
@@ -151,6 +155,7 @@ module cbr_bank_seq_fv
   assign bist_rd.req_ref     = lo_ref[3];
   assign bist_rd.req_votes   = lo_votes[3];
   assign bist_rd.req_mask    = '0;
+  assign bist_rd.req_pair    = 1'b0;
   assign lo_ready[3]         = bist_rd.req_ready;
 
   assign test_rd.req_valid   = lo_valid[4];
@@ -159,101 +164,129 @@ module cbr_bank_seq_fv
   assign test_rd.req_ref     = lo_ref[4];
   assign test_rd.req_votes   = lo_votes[4];
   assign test_rd.req_mask    = '0;
+  assign test_rd.req_pair    = 1'b0;
   assign lo_ready[4]         = test_rd.req_ready;
 
   assign macro.rdata         = rdata;
   assign macro.settle_done   = settle_done;
   assign macro.hv_ready      = hv_ready;
 
-  ref_t                  ref_code;
-  logic                  settled;
-  logic                  settled_next;
-  logic                  settling;
-  logic                  settle_timeout;
-  logic                  settle_done_seq;
-  logic                  code_change;
-  ref_t                  code_next;
-  logic                  rd_busy;
-  logic                  rd_busy_next;
-  logic                  cap_valid;
-  codeword_t             capture;
-  logic                  pulse_idle;
-  logic                  pulse_idle_next;
-  logic                  suspended;
-  logic                  hv_up;
-  logic                  hv_fail;
-  logic                  pulse_done;
-  bank_rsp_e             pulse_status;
-  logic                  pulse_began;
-  logic                  rd_issue;
-  maddr_t                rd_addr;
-  logic                  pulse_start;
-  logic                  pulse_erase;
-  maddr_t                pulse_addr;
-  codeword_t             pulse_mask;
-  logic                  host_pending;
-  logic                  hv_want;
-  logic                  hv_want_erase;
-  logic                  dec_in_valid;
-  codeword_t             dec_in_code;
-  logic      [TAG_W-1:0] dec_in_tag;
+  ref_t                       ref_code;
+  logic                       settled;
+  logic                       settled_next;
+  logic                       settling;
+  logic                       settle_timeout;
+  logic                       settle_done_seq;
+  logic                       code_change;
+  ref_t                       code_next;
+  logic                       rd_busy;
+  logic                       rd_busy_next;
+  logic                       cap_valid;
+  codeword_t                  capture;
+  logic                       pulse_idle;
+  logic                       pulse_idle_next;
+  logic                       suspended;
+  logic                       hv_up;
+  logic                       hv_fail;
+  logic                       pulse_done;
+  bank_rsp_e                  pulse_status;
+  logic                       pulse_began;
+  logic                       rd_issue;
+  maddr_t                     rd_addr;
+  logic                       pulse_start;
+  logic                       pulse_erase;
+  maddr_t                     pulse_addr;
+  codeword_t                  pulse_mask;
+  logic                       host_pending;
+  logic                       pair_busy;
+  maddr_t                     seq_fast_addr;
+  logic                       capture_now;
+  logic                       pair_in_valid;
+  logic                       pair_in_second;
+  logic      [PAIR_TAG_W-1:0] pair_in_tag;
+  logic                       hv_want;
+  logic                       hv_want_erase;
+  logic                       dec_in_valid;
+  codeword_t                  dec_in_code;
+  logic      [     TAG_W-1:0] dec_in_tag;
 
   cbr_bank_arb #(
       .TAG_W(TAG_W)
   ) u_arb (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cfg             (cfg),
-      .ready           (ready),
-      .code_pending    (code_pending),
-      .host            (host),
-      .pe_rd           (pe_rd),
-      .rec_rd          (rec_rd),
-      .repair_rd       (repair_rd),
-      .bist_rd         (bist_rd),
-      .test_rd         (test_rd),
-      .invalidate      (pulse_began),
-      .ref_code        (ref_code),
-      .settled         (settled),
-      .settled_next    (settled_next),
-      .settling        (settling),
-      .settle_timeout  (settle_timeout),
-      .code_change     (code_change),
-      .code_next       (code_next),
-      .rd_busy         (rd_busy),
-      .rd_busy_next    (rd_busy_next),
-      .cap_valid       (cap_valid),
-      .capture         (capture),
-      .pulse_idle      (pulse_idle),
-      .pulse_idle_next (pulse_idle_next),
-      .suspended       (suspended),
-      .hv_up           (hv_up),
-      .hv_fail         (hv_fail),
-      .pulse_done      (pulse_done),
-      .pulse_status    (pulse_status),
-      .rd_issue        (rd_issue),
-      .rd_addr         (rd_addr),
-      .pulse_start     (pulse_start),
-      .pulse_erase     (pulse_erase),
-      .pulse_addr      (pulse_addr),
-      .pulse_mask      (pulse_mask),
-      .host_pending    (host_pending),
-      .hv_want         (hv_want),
-      .hv_want_erase   (hv_want_erase),
-      .dec_in_valid    (dec_in_valid),
-      .dec_in_code     (dec_in_code),
-      .dec_in_tag      (dec_in_tag),
-      .dec_s1_syndrome (dec_s1_syndrome),
-      .dec_s1_single   (dec_s1_single),
-      .dec_s1_double   (dec_s1_double),
-      .dec_out_valid   (dec_out_valid),
-      .dec_out_data    (dec_out_data),
-      .dec_out_code    (dec_out_code),
-      .dec_out_flip    (dec_out_flip),
-      .dec_out_single  (dec_out_single),
-      .dec_out_double  (dec_out_double),
-      .dec_out_syndrome(dec_out_syndrome),
-      .dec_out_tag     (dec_out_tag)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cfg                   (cfg),
+      .ready                 (ready),
+      .code_pending          (code_pending),
+      .mode                  (MODE_SECDED),
+      .host                  (host),
+      .pe_rd                 (pe_rd),
+      .rec_rd                (rec_rd),
+      .repair_rd             (repair_rd),
+      .bist_rd               (bist_rd),
+      .test_rd               (test_rd),
+      .invalidate            (pulse_began),
+      .ref_code              (ref_code),
+      .settled               (settled),
+      .settled_next          (settled_next),
+      .settling              (settling),
+      .settle_timeout        (settle_timeout),
+      .code_change           (code_change),
+      .code_next             (code_next),
+      .rd_busy               (rd_busy),
+      .rd_busy_next          (rd_busy_next),
+      .capture_now           (capture_now),
+      .cap_valid             (cap_valid),
+      .capture               (capture),
+      .pulse_idle            (pulse_idle),
+      .pulse_idle_next       (pulse_idle_next),
+      .suspended             (suspended),
+      .hv_up                 (hv_up),
+      .hv_fail               (hv_fail),
+      .pulse_done            (pulse_done),
+      .pulse_status          (pulse_status),
+      .rd_issue              (rd_issue),
+      .rd_addr               (rd_addr),
+      .pulse_start           (pulse_start),
+      .pulse_erase           (pulse_erase),
+      .pulse_addr            (pulse_addr),
+      .pulse_mask            (pulse_mask),
+      .host_pending          (host_pending),
+      .pair_busy             (pair_busy),
+      .fast_addr             (seq_fast_addr),
+      .hv_want               (hv_want),
+      .hv_want_erase         (hv_want_erase),
+      .dec_in_valid          (dec_in_valid),
+      .dec_in_code           (dec_in_code),
+      .dec_in_tag            (dec_in_tag),
+      .dec_s1_syndrome       (dec_s1_syndrome),
+      .dec_s1_single         (dec_s1_single),
+      .dec_s1_double         (dec_s1_double),
+      .dec_out_valid         (dec_out_valid),
+      .dec_out_data          (dec_out_data),
+      .dec_out_code          (dec_out_code),
+      .dec_out_flip          (dec_out_flip),
+      .dec_out_single        (dec_out_single),
+      .dec_out_double        (dec_out_double),
+      .dec_out_syndrome      (dec_out_syndrome),
+      .dec_out_tag           (dec_out_tag),
+      .pair_in_valid         (pair_in_valid),
+      .pair_in_second        (pair_in_second),
+      .pair_in_tag           (pair_in_tag),
+      .pair_out_valid        (1'b0),
+      .pair_out_tag          ('0),
+      .pair_out_bits         ('0),
+      .pair_out_uncorrectable(1'b0),
+      .pair_out_s1           ('0),
+      .pair_out_s3           ('0),
+      .pair_rsp_valid        (1'b0),
+      .pair_rsp_tag          ('0),
+      .pair_rsp_code         ('0),
+      .pair_rsp_flip         ('0),
+      .pair_rsp_bits         ('0),
+      .pair_rsp_uncorrectable(1'b0),
+      .pair_rsp_s1           ('0),
+      .pair_rsp_s3           ('0)
   );
 
   cbr_sense_ref u_sense_ref (
@@ -278,19 +311,20 @@ module cbr_bank_seq_fv
       .ref_code       (ref_code),
       .settle_done    (settle_done_seq),
       .fast_strobe    (fast_strobe),
-      .fast_addr      (fast_addr),
+      .fast_addr      (seq_fast_addr),
       .rd_issue       (rd_issue),
       .rd_addr        (rd_addr),
       .pulse_start    (pulse_start),
       .pulse_erase    (pulse_erase),
       .pulse_addr     (pulse_addr),
       .pulse_mask     (pulse_mask),
-      .host_pending   (host_pending),
+      .host_pending   (host_pending | pair_busy),
       .hv_hold        (hv_hold),
       .hv_want        (hv_want),
       .hv_want_erase  (hv_want_erase),
       .rd_busy        (rd_busy),
       .rd_busy_next   (rd_busy_next),
+      .capture_now    (capture_now),
       .cap_valid      (cap_valid),
       .capture        (capture),
       .pulse_idle     (pulse_idle),
@@ -472,7 +506,8 @@ module cbr_bank_seq_fv
 
       a_no_pulse_over_host : assert (!pulse_start || !host_pending);
 
-      a_host_error_alone : assert (!host.req_error || (!host.req_ready && !rd_issue && !fast_strobe));
+      a_host_error_alone :
+      assert (!host.req_error || (!host.req_ready && !rd_issue && !fast_strobe));
 
       a_host_error_at_nominal :
       assert (!host.req_error || (host_req_valid && macro.ref_code == cfg.nominal_ref && !settled));
@@ -564,10 +599,12 @@ module cbr_bank_seq_fv
     end
 
     always_comb begin
-      if (!HOST_CHANGE) assume (nominal_ref == cfg_q.nominal_ref);
-      else if (nominal_moved_q) assume (nominal_ref == nominal_last_q);
-      if (!HOST_CHANGE) assume (!code_pending);
-      else if (pending_seen_q) assume (!code_pending);
+      if (!HOST_CHANGE)
+        assume (nominal_ref == cfg_q.nominal_ref);
+        else if (nominal_moved_q) assume (nominal_ref == nominal_last_q);
+      if (!HOST_CHANGE)
+        assume (!code_pending);
+        else if (pending_seen_q) assume (!code_pending);
     end
 
     always_ff @(posedge clk) nominal_last_q <= nominal_ref;
@@ -600,6 +637,11 @@ module cbr_bank_seq_fv
       dec_in_valid,
       dec_in_code,
       dec_in_tag,
+      pair_in_valid,
+      pair_in_second,
+      pair_in_tag,
+      host.flag_bits,
+      host.flag_s3,
       host.data,
       host.data_valid,
       macro.addr,

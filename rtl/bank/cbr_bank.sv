@@ -4,6 +4,7 @@
 
 module cbr_bank
   import cbr_pkg::*;
+  import cbr_bch_pkg::*;
 #(
     parameter int unsigned BANK_ID = 0
 ) (
@@ -34,7 +35,8 @@ module cbr_bank
     output logic [PSECT_W-1:0] erase_psect
 );
 
-  localparam int unsigned TAG_W = 7;
+  localparam int unsigned TAG_W = 8;
+  localparam int unsigned PAIR_TAG_W = 5;
 
   // ---------------------------------------------------------------------------
   // Program and erase command mux
@@ -199,52 +201,76 @@ module cbr_bank
   // ---------------------------------------------------------------------------
   // Arbiter, sense reference and macro sequencer
   // ---------------------------------------------------------------------------
-  ref_t                   ref_code;
-  logic                   settled;
-  logic                   settled_next;
-  logic                   settling;
-  logic                   settle_timeout;
-  logic                   settle_done;
-  logic                   code_change;
-  ref_t                   code_next;
+  ref_t                         ref_code;
+  logic                         settled;
+  logic                         settled_next;
+  logic                         settling;
+  logic                         settle_timeout;
+  logic                         settle_done;
+  logic                         code_change;
+  ref_t                         code_next;
 
-  logic                   rd_busy;
-  logic                   rd_busy_next;
-  logic                   cap_valid;
-  codeword_t              capture;
-  logic                   pulse_idle;
-  logic                   pulse_idle_next;
-  logic                   suspended;
-  logic                   hv_up;
-  logic                   hv_fail;
-  logic                   pulse_done;
-  bank_rsp_e              pulse_status;
-  logic                   pulse_began;
-  logic                   rd_issue;
-  maddr_t                 rd_addr;
-  logic                   pulse_start;
-  logic                   pulse_erase;
-  maddr_t                 pulse_addr;
-  codeword_t              pulse_mask;
-  logic                   host_pending;
-  logic                   hv_want;
-  logic                   hv_want_erase;
-  logic                   invalidate;
+  logic                         rd_busy;
+  logic                         rd_busy_next;
+  logic                         capture_now;
+  logic                         cap_valid;
+  codeword_t                    capture;
+  logic                         pulse_idle;
+  logic                         pulse_idle_next;
+  logic                         suspended;
+  logic                         hv_up;
+  logic                         hv_fail;
+  logic                         pulse_done;
+  bank_rsp_e                    pulse_status;
+  logic                         pulse_began;
+  logic                         rd_issue;
+  maddr_t                       rd_addr;
+  logic                         pulse_start;
+  logic                         pulse_erase;
+  maddr_t                       pulse_addr;
+  codeword_t                    pulse_mask;
+  logic                         host_pending;
+  logic                         pair_busy;
+  maddr_t                       fast_addr;
+  logic                         hv_want;
+  logic                         hv_want_erase;
+  logic                         invalidate;
 
-  logic                   dec_in_valid;
-  codeword_t              dec_in_code;
-  logic      [ TAG_W-1:0] dec_in_tag;
-  logic      [SYND_W-1:0] dec_s1_syndrome;
-  logic                   dec_s1_single;
-  logic                   dec_s1_double;
-  logic                   dec_out_valid;
-  line_t                  dec_out_data;
-  codeword_t              dec_out_code;
-  codeword_t              dec_out_flip;
-  logic                   dec_out_single;
-  logic                   dec_out_double;
-  logic      [SYND_W-1:0] dec_out_syndrome;
-  logic      [ TAG_W-1:0] dec_out_tag;
+  logic                         dec_in_valid;
+  codeword_t                    dec_in_code;
+  logic       [      TAG_W-1:0] dec_in_tag;
+  logic       [     SYND_W-1:0] dec_s1_syndrome;
+  logic                         dec_s1_single;
+  logic                         dec_s1_double;
+  logic                         dec_out_valid;
+  line_t                        dec_out_data;
+  codeword_t                    dec_out_code;
+  codeword_t                    dec_out_flip;
+  logic                         dec_out_single;
+  logic                         dec_out_double;
+  logic       [     SYND_W-1:0] dec_out_syndrome;
+  logic       [      TAG_W-1:0] dec_out_tag;
+
+  logic                         pair_in_valid;
+  logic                         pair_in_second;
+  logic       [ PAIR_TAG_W-1:0] pair_in_tag;
+  logic                         pair_out_valid;
+  pair_code_t                   pair_out_code;
+  pair_code_t                   pair_out_flip;
+  logic       [CORR_BITS_W-1:0] pair_out_bits;
+  logic                         pair_out_uncorrectable;
+  gf_t                          pair_out_s1;
+  gf_t                          pair_out_s3;
+  logic       [ PAIR_TAG_W-1:0] pair_out_tag;
+
+  logic                         pair_rsp_valid_q;
+  logic       [ PAIR_TAG_W-1:0] pair_rsp_tag_q;
+  pair_code_t                   pair_rsp_code_q;
+  pair_code_t                   pair_rsp_flip_q;
+  logic       [CORR_BITS_W-1:0] pair_rsp_bits_q;
+  logic                         pair_rsp_uncorrectable_q;
+  gf_t                          pair_rsp_s1_q;
+  gf_t                          pair_rsp_s3_q;
 
   // the line buffers drop on every pulse start and resume, and on a CAM swap
   assign invalidate = pulse_began | swap_invalidate;
@@ -252,59 +278,80 @@ module cbr_bank
   cbr_bank_arb #(
       .TAG_W(TAG_W)
   ) u_bank_arb (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cfg             (cfg),
-      .ready           (ready),
-      .code_pending    (code_pending),
-      .host            (host),
-      .pe_rd           (pe_rd),
-      .rec_rd          (rec_rd),
-      .repair_rd       (repair_rd),
-      .bist_rd         (bist_rd),
-      .test_rd         (test_rd),
-      .invalidate      (invalidate),
-      .ref_code        (ref_code),
-      .settled         (settled),
-      .settled_next    (settled_next),
-      .settling        (settling),
-      .settle_timeout  (settle_timeout),
-      .code_change     (code_change),
-      .code_next       (code_next),
-      .rd_busy         (rd_busy),
-      .rd_busy_next    (rd_busy_next),
-      .cap_valid       (cap_valid),
-      .capture         (capture),
-      .pulse_idle      (pulse_idle),
-      .pulse_idle_next (pulse_idle_next),
-      .suspended       (suspended),
-      .hv_up           (hv_up),
-      .hv_fail         (hv_fail),
-      .pulse_done      (pulse_done),
-      .pulse_status    (pulse_status),
-      .rd_issue        (rd_issue),
-      .rd_addr         (rd_addr),
-      .pulse_start     (pulse_start),
-      .pulse_erase     (pulse_erase),
-      .pulse_addr      (pulse_addr),
-      .pulse_mask      (pulse_mask),
-      .host_pending    (host_pending),
-      .hv_want         (hv_want),
-      .hv_want_erase   (hv_want_erase),
-      .dec_in_valid    (dec_in_valid),
-      .dec_in_code     (dec_in_code),
-      .dec_in_tag      (dec_in_tag),
-      .dec_s1_syndrome (dec_s1_syndrome),
-      .dec_s1_single   (dec_s1_single),
-      .dec_s1_double   (dec_s1_double),
-      .dec_out_valid   (dec_out_valid),
-      .dec_out_data    (dec_out_data),
-      .dec_out_code    (dec_out_code),
-      .dec_out_flip    (dec_out_flip),
-      .dec_out_single  (dec_out_single),
-      .dec_out_double  (dec_out_double),
-      .dec_out_syndrome(dec_out_syndrome),
-      .dec_out_tag     (dec_out_tag)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cfg                   (cfg),
+      .ready                 (ready),
+      .code_pending          (code_pending),
+      .mode                  (mode),
+      .host                  (host),
+      .pe_rd                 (pe_rd),
+      .rec_rd                (rec_rd),
+      .repair_rd             (repair_rd),
+      .bist_rd               (bist_rd),
+      .test_rd               (test_rd),
+      .invalidate            (invalidate),
+      .ref_code              (ref_code),
+      .settled               (settled),
+      .settled_next          (settled_next),
+      .settling              (settling),
+      .settle_timeout        (settle_timeout),
+      .code_change           (code_change),
+      .code_next             (code_next),
+      .rd_busy               (rd_busy),
+      .rd_busy_next          (rd_busy_next),
+      .capture_now           (capture_now),
+      .cap_valid             (cap_valid),
+      .capture               (capture),
+      .pulse_idle            (pulse_idle),
+      .pulse_idle_next       (pulse_idle_next),
+      .suspended             (suspended),
+      .hv_up                 (hv_up),
+      .hv_fail               (hv_fail),
+      .pulse_done            (pulse_done),
+      .pulse_status          (pulse_status),
+      .rd_issue              (rd_issue),
+      .rd_addr               (rd_addr),
+      .pulse_start           (pulse_start),
+      .pulse_erase           (pulse_erase),
+      .pulse_addr            (pulse_addr),
+      .pulse_mask            (pulse_mask),
+      .host_pending          (host_pending),
+      .pair_busy             (pair_busy),
+      .fast_addr             (fast_addr),
+      .hv_want               (hv_want),
+      .hv_want_erase         (hv_want_erase),
+      .dec_in_valid          (dec_in_valid),
+      .dec_in_code           (dec_in_code),
+      .dec_in_tag            (dec_in_tag),
+      .dec_s1_syndrome       (dec_s1_syndrome),
+      .dec_s1_single         (dec_s1_single),
+      .dec_s1_double         (dec_s1_double),
+      .dec_out_valid         (dec_out_valid),
+      .dec_out_data          (dec_out_data),
+      .dec_out_code          (dec_out_code),
+      .dec_out_flip          (dec_out_flip),
+      .dec_out_single        (dec_out_single),
+      .dec_out_double        (dec_out_double),
+      .dec_out_syndrome      (dec_out_syndrome),
+      .dec_out_tag           (dec_out_tag),
+      .pair_in_valid         (pair_in_valid),
+      .pair_in_second        (pair_in_second),
+      .pair_in_tag           (pair_in_tag),
+      .pair_out_valid        (pair_out_valid),
+      .pair_out_tag          (pair_out_tag),
+      .pair_out_bits         (pair_out_bits),
+      .pair_out_uncorrectable(pair_out_uncorrectable),
+      .pair_out_s1           (pair_out_s1),
+      .pair_out_s3           (pair_out_s3),
+      .pair_rsp_valid        (pair_rsp_valid_q),
+      .pair_rsp_tag          (pair_rsp_tag_q),
+      .pair_rsp_code         (pair_rsp_code_q),
+      .pair_rsp_flip         (pair_rsp_flip_q),
+      .pair_rsp_bits         (pair_rsp_bits_q),
+      .pair_rsp_uncorrectable(pair_rsp_uncorrectable_q),
+      .pair_rsp_s1           (pair_rsp_s1_q),
+      .pair_rsp_s3           (pair_rsp_s3_q)
   );
 
   cbr_sense_ref u_sense_ref (
@@ -329,19 +376,20 @@ module cbr_bank
       .ref_code       (ref_code),
       .settle_done    (settle_done),
       .fast_strobe    (host.fast_strobe),
-      .fast_addr      (host.fast_addr),
+      .fast_addr      (fast_addr),
       .rd_issue       (rd_issue),
       .rd_addr        (rd_addr),
       .pulse_start    (pulse_start),
       .pulse_erase    (pulse_erase),
       .pulse_addr     (pulse_addr),
       .pulse_mask     (pulse_mask),
-      .host_pending   (host_pending),
+      .host_pending   (host_pending | pair_busy),
       .hv_hold        (hv_hold),
       .hv_want        (hv_want),
       .hv_want_erase  (hv_want_erase),
       .rd_busy        (rd_busy),
       .rd_busy_next   (rd_busy_next),
+      .capture_now    (capture_now),
       .cap_valid      (cap_valid),
       .capture        (capture),
       .pulse_idle     (pulse_idle),
@@ -377,5 +425,51 @@ module cbr_bank
       .out_syndrome(dec_out_syndrome),
       .out_tag     (dec_out_tag)
   );
+
+  // ---------------------------------------------------------------------------
+  // BCH pair decoder and pair response register
+  // ---------------------------------------------------------------------------
+  cbr_bch_dec #(
+      .TAG_W(PAIR_TAG_W)
+  ) u_bch_dec (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .in_valid         (pair_in_valid),
+      .in_second        (pair_in_second),
+      .in_code          (dec_in_code),
+      .in_tag           (pair_in_tag),
+      .out_valid        (pair_out_valid),
+      .out_code         (pair_out_code),
+      .out_flip         (pair_out_flip),
+      .out_corrected    (pair_out_bits),
+      .out_uncorrectable(pair_out_uncorrectable),
+      .out_s1           (pair_out_s1),
+      .out_s3           (pair_out_s3),
+      .out_tag          (pair_out_tag)
+  );
+
+  // The second decoder stage fills most of a cycle, so its outcome is
+  // registered here before it reaches the host port or a client.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pair_rsp_valid_q <= 1'b0;
+      pair_rsp_tag_q   <= '0;
+    end else begin
+      pair_rsp_valid_q <= pair_out_valid;
+      if (pair_out_valid) pair_rsp_tag_q <= pair_out_tag;
+    end
+  end
+
+  // data fields, qualified by the valid flag
+  always_ff @(posedge clk) begin
+    if (pair_out_valid) begin
+      pair_rsp_code_q          <= pair_out_code;
+      pair_rsp_flip_q          <= pair_out_flip;
+      pair_rsp_bits_q          <= pair_out_bits;
+      pair_rsp_uncorrectable_q <= pair_out_uncorrectable;
+      pair_rsp_s1_q            <= pair_out_s1;
+      pair_rsp_s3_q            <= pair_out_s3;
+    end
+  end
 
 endmodule

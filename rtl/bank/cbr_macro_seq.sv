@@ -29,7 +29,7 @@ module cbr_macro_seq
     input maddr_t    pulse_addr,
     input codeword_t pulse_mask,
 
-    // erase suspend request, a host read waiting
+    // erase suspend request, a host read waiting or a pair in flight
     input logic host_pending,
 
     // HV hold from the program and erase engine
@@ -37,9 +37,10 @@ module cbr_macro_seq
     input logic hv_want,
     input logic hv_want_erase,
 
-    // read state
+    // read state, and the capture cycle, in which the next read may issue
     output logic      rd_busy,
     output logic      rd_busy_next,
+    output logic      capture_now,
     output logic      cap_valid,
     output codeword_t capture,
 
@@ -79,7 +80,6 @@ module cbr_macro_seq
   codeword_t                 capture_q;
 
   logic                      issue_any;
-  logic                      capture_now;
   logic                      resume_now;
   maddr_t                    pulse_addr_q;
   maddr_t                    addr_other;

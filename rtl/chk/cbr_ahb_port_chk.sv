@@ -27,6 +27,7 @@ module cbr_ahb_port_chk
     input logic [NUM_BANKS-1:0] flag_valid,
     input logic [NUM_BANKS-1:0] flag_single,
     input logic [NUM_BANKS-1:0] flag_double,
+    input logic [NUM_BANKS-1:0][CORR_BITS_W-1:0] flag_bits,
     input logic [NUM_BANKS-1:0] data_valid,
     input logic [NUM_BANKS-1:0] invalidate,
 
@@ -78,7 +79,8 @@ module cbr_ahb_port_chk
     if (!rst_n) begin
       outstanding_q <= '0;
     end else begin
-      outstanding_q <= (outstanding_q | fast_strobe | (req_valid & req_ready)) & ~data_valid;
+      outstanding_q <= (outstanding_q | fast_strobe | (req_valid & req_ready)) & ~data_valid
+                     & ~req_error;
     end
   end
 
@@ -117,6 +119,18 @@ module cbr_ahb_port_chk
         flag_valid[bank]
     ));
 
+    // a pair read ended by a settle time-out between its two strobes
+    a_error_ends_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        outstanding_q[bank] && req_error[bank] |=> hresp && !hreadyout);
+
+    a_bits_match_flags :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        flag_valid[bank] |-> (flag_bits[bank] != '0) == flag_single[bank]);
+
+    a_fill_correctable :
+    assert property (@(posedge clk) disable iff (!rst_n) fill[bank] |-> !$past(flag_double[bank]));
+
     a_no_hit_on_invalidate :
     assert property (@(posedge clk) disable iff (!rst_n) buffer_hit[bank] |-> !invalidate[bank]);
 
@@ -148,6 +162,7 @@ bind cbr_ahb_port cbr_ahb_port_chk u_ahb_port_chk (
     .flag_valid   (flag_valid),
     .flag_single  (flag_single),
     .flag_double  (flag_double),
+    .flag_bits    (flag_bits),
     .data_valid   (data_valid),
     .invalidate   (invalidate),
     .buffer_hit   (buffer_hit),

@@ -33,6 +33,17 @@ module cbr_bank_arb_chk
     input logic flag_valid,
     input logic data_valid,
 
+    // pairs
+    input logic code_pending,
+    input logic capture_now,
+    input logic pair_in_flight,
+    input logic pair_host,
+    input logic pair_issued,
+    input logic host_pair_start,
+    input logic host_pair_next,
+    input logic pair_out_valid,
+    input logic pair_out_host,
+
     // lower clients, PE first
     input logic [LOWER-1:0]            req_valid,
     input logic [LOWER-1:0]            req_ready,
@@ -53,24 +64,31 @@ module cbr_bank_arb_chk
   // ---------------------------------------------------------------------------
   logic                    host_issue;
   logic                    host_track_q;
+  logic                    host_pair_q;
   logic [HOST_COUNT_W-1:0] host_count_q;
   logic [HOST_COUNT_W-1:0] flag_cycle;
+  logic [HOST_COUNT_W-1:0] host_flag_cycle;
 
-  assign host_issue = fast_strobe || host_req_ready;
+  // The flags of a pair come from the second read, one cycle later than a
+  // single line's because of the second decoder stage.
+  assign host_issue      = ((fast_strobe || host_req_ready) && !host_pair_start) || host_pair_next;
   // RD_WAIT 0 captures like RD_WAIT 1
-  assign flag_cycle = (rd_wait == '0) ? HOST_COUNT_W'(2) : HOST_COUNT_W'(rd_wait) + 1'b1;
+  assign flag_cycle      = (rd_wait == '0) ? HOST_COUNT_W'(2) : HOST_COUNT_W'(rd_wait) + 1'b1;
+  assign host_flag_cycle = host_pair_q ? flag_cycle + 1'b1 : flag_cycle;
 
   // cycle 1 is the strobe cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       host_track_q <= 1'b0;
+      host_pair_q  <= 1'b0;
       host_count_q <= '0;
     end else if (host_issue) begin
       host_track_q <= 1'b1;
+      host_pair_q  <= host_pair_next;
       host_count_q <= HOST_COUNT_W'(1);
     end else if (host_track_q) begin
       host_count_q <= host_count_q + 1'b1;
-      if (host_count_q > flag_cycle) begin
+      if (host_count_q > host_flag_cycle) begin
         host_track_q <= 1'b0;
       end
     end
@@ -91,7 +109,8 @@ module cbr_bank_arb_chk
 
   a_host_error_on_timeout :
   assert property (@(posedge clk) disable iff (!rst_n)
-      host_req_error |-> host_req_valid && !host_req_ready && ref_code == nominal_ref && !settled);
+      host_req_error |-> (host_req_valid && !host_req_ready || pair_in_flight && pair_host && !pair_issued)
+      && ref_code == nominal_ref && !settled);
 
   a_fast_ok_at_nominal :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -102,11 +121,41 @@ module cbr_bank_arb_chk
 
   a_flag_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flag_valid == (host_track_q && host_count_q == flag_cycle));
+      flag_valid == (host_track_q && host_count_q == host_flag_cycle));
 
   a_data_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      data_valid == (host_track_q && host_count_q == flag_cycle + 1'b1));
+      data_valid == (host_track_q && host_count_q == host_flag_cycle + 1'b1));
+
+  // ---------------------------------------------------------------------------
+  // Pairs
+  // ---------------------------------------------------------------------------
+  a_pair_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pair_in_flight |-> !fast_strobe && !host_req_ready && !pulse_start);
+
+  a_host_pair_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pair_in_flight && pair_host && rd_issue |-> host_pair_next);
+
+  a_pair_chained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pair_in_flight && !pair_issued && capture_now && rd_wait > RD_WAIT_W'(1)
+      && (!pair_host || !code_pending && ref_code == nominal_ref) |-> rd_issue);
+
+  a_pair_client_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pair_out_valid && !pair_out_host |=> $countones(
+      rsp_valid
+  ) == 1);
+
+  c_host_pair_chained :
+  cover property (@(posedge clk) disable iff (!rst_n) host_pair_next && capture_now);
+  c_client_pair_chained :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pair_in_flight && !pair_host && rd_issue && capture_now);
+  c_host_pair_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) host_pair_next && !capture_now);
 
   // ---------------------------------------------------------------------------
   // Nothing else acts while the host may strobe
@@ -179,6 +228,15 @@ bind cbr_bank_arb cbr_bank_arb_chk u_bank_arb_chk (
     .host_req_ready(host.req_ready),
     .flag_valid(host.flag_valid),
     .data_valid(host.data_valid),
+    .code_pending(code_pending),
+    .capture_now(capture_now),
+    .pair_in_flight(pair_q),
+    .pair_host(pair_host_q),
+    .pair_issued(pair_issued_q),
+    .host_pair_start(pair_start && !lo_issue),
+    .host_pair_next(host_next_issue),
+    .pair_out_valid(pair_out_valid),
+    .pair_out_host(pair_flag_tag.host),
     .req_valid({
       test_rd.req_valid, bist_rd.req_valid, repair_rd.req_valid, rec_rd.req_valid, pe_rd.req_valid
     }),

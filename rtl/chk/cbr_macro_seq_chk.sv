@@ -12,12 +12,13 @@ module cbr_macro_seq_chk
     input logic [  PULSE_W-1:0] prog_pulse,
 
     // pins
-    input logic rd_strobe,
-    input ref_t ref_code,
-    input logic hv_req,
-    input logic hv_ready,
-    input logic prog_en,
-    input logic erase_en,
+    input logic   rd_strobe,
+    input maddr_t addr,
+    input ref_t   ref_code,
+    input logic   hv_req,
+    input logic   hv_ready,
+    input logic   prog_en,
+    input logic   erase_en,
 
     // bank state
     input logic settled,
@@ -62,8 +63,8 @@ module cbr_macro_seq_chk
 
   // a program pulse that ends in this cycle, not cut by a reset
   always_ff @(posedge clk) begin
-    prog_q     <= prog_en;
-    rst_q      <= rst_n;
+    prog_q <= prog_en;
+    rst_q  <= rst_n;
   end
 
   assign prog_end    = rst_q && prog_q && !prog_en;
@@ -89,8 +90,9 @@ module cbr_macro_seq_chk
   // The effective codes load one edge after the change they follow, so the
   // nominal code in force at a strobe is the one registered after it.
   a_host_at_code_in_force :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      host_strobe |=> nominal_ref == $past(ref_code));
+  assert property (@(posedge clk) disable iff (!rst_n) host_strobe |=> nominal_ref == $past(
+      ref_code
+  ));
 
   a_host_strobe_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -106,6 +108,11 @@ module cbr_macro_seq_chk
       ref_code
   ) && !code_change);
 
+  // a read issued in the capture cycle of the one before moves the address
+  // only on the capture edge
+  a_addr_held_in_read :
+  assert property (@(posedge clk) disable iff (!rst_n) window_q |-> $stable(addr));
+
   a_strobe_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) rd_strobe |-> !window_q);
 
@@ -117,7 +124,9 @@ module cbr_macro_seq_chk
   // ---------------------------------------------------------------------------
   a_enable_with_hv :
   assert property (@(posedge clk) disable iff (!rst_n) (prog_en || erase_en) |->
-      hv_req && hv_ready && $past(hv_ready));
+      hv_req && hv_ready && $past(
+      hv_ready
+  ));
 
   a_one_enable :
   assert property (@(posedge clk) disable iff (!rst_n) !(prog_en && erase_en));
@@ -158,6 +167,7 @@ bind cbr_bank cbr_macro_seq_chk u_macro_seq_chk (
     .nominal_ref(cfg.nominal_ref),
     .prog_pulse (cfg.prog_pulse),
     .rd_strobe  (macro.rd_strobe),
+    .addr       (macro.addr),
     .ref_code   (macro.ref_code),
     .hv_req     (macro.hv_req),
     .hv_ready   (macro.hv_ready),

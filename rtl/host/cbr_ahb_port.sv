@@ -54,37 +54,41 @@ module cbr_ahb_port
     ST_READ
   } state_e;
 
-  state_e                             state_q;
-  logic                               hreadyout_q;
-  logic                               hresp_q;
-  logic   [   WORD_W-1:0]             hrdata_q;
+  state_e                                    state_q;
+  logic                                      hreadyout_q;
+  logic                                      hresp_q;
+  logic   [     WORD_W-1:0]                  hrdata_q;
 
   // transfer in its data phase
-  lline_t                             line_q;
-  logic   [          1:0]             word_q;
-  logic                               kill_q;
-  logic                               single_q;
-  logic                               double_q;
-  logic   [   SYND_W-1:0]             syndrome_q;
+  lline_t                                    line_q;
+  logic   [            1:0]                  word_q;
+  logic                                      kill_q;
+  logic                                      single_q;
+  logic                                      double_q;
+  logic   [     SYND_W-1:0]                  syndrome_q;
+  logic   [CORR_BITS_W-1:0]                  bits_q;
+  logic   [     SYND_W-1:0]                  s3_q;
 
   // ---------------------------------------------------------------------------
   // Bank interfaces as arrays
   // ---------------------------------------------------------------------------
-  logic   [NUM_BANKS-1:0]             fast_ok;
-  logic   [NUM_BANKS-1:0]             fast_strobe;
-  logic   [NUM_BANKS-1:0]             req_valid;
-  logic   [NUM_BANKS-1:0]             req_ready;
-  logic   [NUM_BANKS-1:0]             req_error;
-  logic   [NUM_BANKS-1:0]             flag_valid;
-  logic   [NUM_BANKS-1:0]             flag_single;
-  logic   [NUM_BANKS-1:0]             flag_double;
-  logic   [NUM_BANKS-1:0]             data_valid;
-  logic   [NUM_BANKS-1:0]             invalidate;
-  logic   [NUM_BANKS-1:0]             bank_ready;
-  logic   [NUM_BANKS-1:0][SYND_W-1:0] flag_syndrome;
-  line_t  [NUM_BANKS-1:0]             bank_data;
-  maddr_t                             fast_addr;
-  maddr_t                             req_addr;
+  logic   [  NUM_BANKS-1:0]                  fast_ok;
+  logic   [  NUM_BANKS-1:0]                  fast_strobe;
+  logic   [  NUM_BANKS-1:0]                  req_valid;
+  logic   [  NUM_BANKS-1:0]                  req_ready;
+  logic   [  NUM_BANKS-1:0]                  req_error;
+  logic   [  NUM_BANKS-1:0]                  flag_valid;
+  logic   [  NUM_BANKS-1:0]                  flag_single;
+  logic   [  NUM_BANKS-1:0]                  flag_double;
+  logic   [  NUM_BANKS-1:0]                  data_valid;
+  logic   [  NUM_BANKS-1:0]                  invalidate;
+  logic   [  NUM_BANKS-1:0]                  bank_ready;
+  logic   [  NUM_BANKS-1:0][     SYND_W-1:0] flag_syndrome;
+  logic   [  NUM_BANKS-1:0][     SYND_W-1:0] flag_s3;
+  logic   [  NUM_BANKS-1:0][CORR_BITS_W-1:0] flag_bits;
+  line_t  [  NUM_BANKS-1:0]                  bank_data;
+  maddr_t                                    fast_addr;
+  maddr_t                                    req_addr;
 
   assign fast_ok[0]         = bank_0.fast_ok;
   assign req_ready[0]       = bank_0.req_ready;
@@ -93,6 +97,8 @@ module cbr_ahb_port
   assign flag_single[0]     = bank_0.flag_single;
   assign flag_double[0]     = bank_0.flag_double;
   assign flag_syndrome[0]   = bank_0.flag_syndrome;
+  assign flag_bits[0]       = bank_0.flag_bits;
+  assign flag_s3[0]         = bank_0.flag_s3;
   assign data_valid[0]      = bank_0.data_valid;
   assign bank_data[0]       = bank_0.data;
   assign invalidate[0]      = bank_0.invalidate;
@@ -105,6 +111,8 @@ module cbr_ahb_port
   assign flag_single[1]     = bank_1.flag_single;
   assign flag_double[1]     = bank_1.flag_double;
   assign flag_syndrome[1]   = bank_1.flag_syndrome;
+  assign flag_bits[1]       = bank_1.flag_bits;
+  assign flag_s3[1]         = bank_1.flag_s3;
   assign data_valid[1]      = bank_1.data_valid;
   assign bank_data[1]       = bank_1.data;
   assign invalidate[1]      = bank_1.invalidate;
@@ -241,6 +249,8 @@ module cbr_ahb_port
       single_q    <= 1'b0;
       double_q    <= 1'b0;
       syndrome_q  <= '0;
+      bits_q      <= '0;
+      s3_q        <= '0;
     end else begin
       unique case (state_q)
         ST_IDLE: begin
@@ -285,17 +295,24 @@ module cbr_ahb_port
           end
         end
 
+        // A pair whose second read meets a settle time-out ends here
+        // without data.
         ST_READ: begin
           kill_q <= kill_q | sel_invalidate;
           if (sel_flag_valid) begin
             single_q   <= flag_single[line_q.bank];
             double_q   <= flag_double[line_q.bank];
             syndrome_q <= flag_syndrome[line_q.bank];
+            bits_q     <= flag_bits[line_q.bank];
+            s3_q       <= flag_s3[line_q.bank];
             if (flag_double[line_q.bank]) begin
               hresp_q <= HRESP_ERROR;
             end
           end
-          if (sel_data_valid) begin
+          if (sel_req_error) begin
+            state_q <= ST_ERROR;
+            hresp_q <= HRESP_ERROR;
+          end else if (sel_data_valid) begin
             state_q     <= ST_IDLE;
             hreadyout_q <= 1'b1;
             hrdata_q    <= double_q ? '0 : read_word;
@@ -319,19 +336,21 @@ module cbr_ahb_port
   // ---------------------------------------------------------------------------
   // Event log
   // ---------------------------------------------------------------------------
-  logic [NUM_BANKS-1:0] access_q;
-  logic                 corr_event_q;
-  logic                 uncorr_event_q;
-  logic [  HADDR_W-1:0] corr_addr_q;
-  logic [  HADDR_W-1:0] uncorr_addr_q;
-  logic [   SYND_W-1:0] uncorr_syndrome_q;
-  logic                 settle_event_q;
-  logic [  HADDR_W-1:0] settle_addr_q;
-  logic                 settle_error;
-  logic [  HADDR_W-1:0] word_addr;
+  logic [  NUM_BANKS-1:0] access_q;
+  logic                   corr_event_q;
+  logic                   uncorr_event_q;
+  logic [    HADDR_W-1:0] corr_addr_q;
+  logic [    HADDR_W-1:0] uncorr_addr_q;
+  logic [     SYND_W-1:0] uncorr_syndrome_q;
+  logic [CORR_BITS_W-1:0] corr_bits_q;
+  logic [     SYND_W-1:0] uncorr_s3_q;
+  logic                   settle_event_q;
+  logic [    HADDR_W-1:0] settle_addr_q;
+  logic                   settle_error;
+  logic [    HADDR_W-1:0] word_addr;
 
   assign word_addr    = {line_q, word_q, 2'b00};
-  assign settle_error = (state_q == ST_HELD) & sel_req_error;
+  assign settle_error = ((state_q == ST_HELD) | (state_q == ST_READ)) & sel_req_error;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -341,6 +360,8 @@ module cbr_ahb_port
       corr_addr_q       <= '0;
       uncorr_addr_q     <= '0;
       uncorr_syndrome_q <= '0;
+      corr_bits_q       <= '0;
+      uncorr_s3_q       <= '0;
       settle_event_q    <= 1'b0;
       settle_addr_q     <= '0;
     end else begin
@@ -349,10 +370,12 @@ module cbr_ahb_port
       uncorr_event_q <= read_done & double_q;
       if (read_done && single_q) begin
         corr_addr_q <= word_addr;
+        corr_bits_q <= bits_q;
       end
       if (read_done && double_q) begin
         uncorr_addr_q     <= word_addr;
         uncorr_syndrome_q <= syndrome_q;
+        uncorr_s3_q       <= s3_q;
       end
       settle_event_q <= settle_error;
       if (settle_error) begin
@@ -369,8 +392,8 @@ module cbr_ahb_port
   assign log.uncorr_syndrome = uncorr_syndrome_q;
   assign log.settle_event    = settle_event_q;
   assign log.settle_addr     = settle_addr_q;
-  assign log.corr_bits       = 2'd1;
-  assign log.uncorr_s3       = '0;
+  assign log.corr_bits       = corr_bits_q;
+  assign log.uncorr_s3       = uncorr_s3_q;
 
   // ---------------------------------------------------------------------------
   // Unused inputs

@@ -29,10 +29,17 @@ module cbr_bank_client_bfm
     port.req_ref   = '0;
     port.req_votes = VOTE_1;
     port.req_mask  = '0;
+    port.req_pair  = 1'b0;
   end
 
   task automatic send(input maddr_t addr, input ref_t code, input vote_e votes, input expect_t exp);
-    requests.push_back('{addr: addr, code: code, votes: votes});
+    requests.push_back('{addr: addr, code: code, votes: votes, pair: 1'b0});
+    expects.push_back(exp);
+  endtask
+
+  task automatic send_pair(input maddr_t addr, input ref_t code, input vote_e votes,
+                           input expect_t exp);
+    requests.push_back('{addr: addr, code: code, votes: votes, pair: 1'b1});
     expects.push_back(exp);
   endtask
 
@@ -85,6 +92,28 @@ module cbr_bank_client_bfm
               $error("%s: corrected data differs from the model", NAME);
               errors++;
             end
+            if (exp.raw_line && (port.rsp_data !== exp.voted[DATA_W-1:0] ||
+                                 port.rsp_syndrome !== '0 || port.rsp_single !== 1'b0 ||
+                                 port.rsp_double !== 1'b0)) begin
+              $error("%s: raw line data %h syndrome %h flags %b%b, expected the voted bits",
+                     NAME, port.rsp_data, port.rsp_syndrome, port.rsp_single, port.rsp_double);
+              errors++;
+            end
+            if (exp.check_pair && (port.rsp_code !== exp.code || port.rsp_code_hi !== exp.code_hi ||
+                                   port.rsp_voted_hi !== exp.voted_hi ||
+                                   port.rsp_data !== exp.data || port.rsp_data_hi !== exp.data_hi)) begin
+              $error("%s: pair codewords differ from the reference decode", NAME);
+              errors++;
+            end
+            if (exp.check_pair && (port.rsp_bits !== exp.bits || port.rsp_syndrome !== exp.s1 ||
+                                   port.rsp_s3 !== exp.s3 ||
+                                   port.rsp_single !== (exp.bits != 0) ||
+                                   port.rsp_double !== exp.double_error)) begin
+              $error("%s: pair outcome bits %0d S1 %h S3 %h single %b double %b, expected %0d %h %h %b",
+                     NAME, port.rsp_bits, port.rsp_syndrome, port.rsp_s3, port.rsp_single,
+                     port.rsp_double, exp.bits, exp.s1, exp.s3, exp.double_error);
+              errors++;
+            end
           end
         end
       end
@@ -96,6 +125,7 @@ module cbr_bank_client_bfm
         port.req_ref   <= requests[0].code;
         port.req_votes <= requests[0].votes;
         port.req_mask  <= '0;
+        port.req_pair  <= requests[0].pair;
       end
     end
   end

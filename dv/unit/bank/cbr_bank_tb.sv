@@ -18,6 +18,7 @@ module cbr_bank_tb;
   logic            ready = 1'b1;
   logic            code_pending = 1'b0;
   logic            swap_invalidate = 1'b0;
+  ecc_mode_e       mode = MODE_SECDED;
   cfg_t            cfg;
   longint unsigned cycle = 0;
   int unsigned     errors = 0;
@@ -57,6 +58,7 @@ module cbr_bank_tb;
       .swap_invalidate(swap_invalidate),
       .rec_hold       (1'b0),
       .repair_hold    (1'b0),
+      .mode           (mode),
       .macro          (macro),
       .host           (host),
       .rec_rd         (rec_rd),
@@ -356,6 +358,8 @@ module cbr_bank_tb;
     exp.data         = u_stub.cells(addr) [DATA_W-1:0];
     exp.single       = (errors_left == 1);
     exp.double_error = (errors_left == 2);
+    exp.check_pair   = 1'b0;
+    exp.raw_line     = 1'b0;
     return exp;
   endfunction
 
@@ -369,6 +373,8 @@ module cbr_bank_tb;
     exp.data         = '0;
     exp.single       = 1'b0;
     exp.double_error = 1'b0;
+    exp.check_pair   = 1'b0;
+    exp.raw_line     = 1'b0;
     return exp;
   endfunction
 

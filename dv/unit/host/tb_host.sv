@@ -93,29 +93,29 @@ module tb_host;
   tb_host_bank #(
       .BANK(0)
   ) u_bank_0 (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .host      (host_0),
-      .rd_wait   (rd_wait),
-      .ready     (bank_ready[0]),
-      .busy      (bank_busy[0]),
-      .slow      (bank_slow[0]),
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .host       (host_0),
+      .rd_wait    (rd_wait),
+      .ready      (bank_ready[0]),
+      .busy       (bank_busy[0]),
+      .slow       (bank_slow[0]),
       .settle_fail(bank_settle_fail[0]),
-      .invalidate(invalidate[0])
+      .invalidate (invalidate[0])
   );
 
   tb_host_bank #(
       .BANK(1)
   ) u_bank_1 (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .host      (host_1),
-      .rd_wait   (rd_wait),
-      .ready     (bank_ready[1]),
-      .busy      (bank_busy[1]),
-      .slow      (bank_slow[1]),
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .host       (host_1),
+      .rd_wait    (rd_wait),
+      .ready      (bank_ready[1]),
+      .busy       (bank_busy[1]),
+      .slow       (bank_slow[1]),
       .settle_fail(bank_settle_fail[1]),
-      .invalidate(invalidate[1])
+      .invalidate (invalidate[1])
   );
 
   cbr_ahb_port u_dut (
@@ -200,21 +200,23 @@ module tb_host;
 
   // transfer in its data phase
   typedef struct packed {
-    bit                active;
-    class_e            kind;
-    int unsigned       bank;
-    lline_t            line;
-    logic [1:0]        word;
-    int                start;
-    bit                issued;
-    int                issue_cycle;
-    int                ready_cycle;
-    bit                killed;
-    bit                settle_error;
-    bit                remapped;
-    line_t             data;
-    err_e              error;
-    logic [SYND_W-1:0] syndrome;
+    bit                     active;
+    class_e                 kind;
+    int unsigned            bank;
+    lline_t                 line;
+    logic [1:0]             word;
+    int                     start;
+    bit                     issued;
+    int                     issue_cycle;
+    int                     ready_cycle;
+    bit                     killed;
+    bit                     settle_error;
+    bit                     remapped;
+    line_t                  data;
+    err_e                   error;
+    logic [SYND_W-1:0]      syndrome;
+    logic [CORR_BITS_W-1:0] bits;
+    logic [SYND_W-1:0]      s3;
   } phase_t;
 
   phase_t                 phase;
@@ -255,6 +257,8 @@ module tb_host;
     phase.data        = content(bank, 32'(psect), 32'(phase.line.line));
     phase.error       = error_of(key);
     phase.syndrome    = syndrome_of(key);
+    phase.bits        = bits_of(key);
+    phase.s3          = s3_of(key);
   endfunction
 
   function automatic void model_reset();
@@ -375,11 +379,15 @@ module tb_host;
       if (expect_corr && hostlog.corr_addr != {phase.line, phase.word, 2'b00}) begin
         fail($sformatf("corr_addr %06h", hostlog.corr_addr));
       end
+      if (expect_corr && hostlog.corr_bits != phase.bits) begin
+        fail($sformatf("corr_bits %0d, expected %0d", hostlog.corr_bits, phase.bits));
+      end
       if (expect_uncorr) begin
         if (hostlog.uncorr_addr != {phase.line, phase.word, 2'b00}) begin
           fail($sformatf("uncorr_addr %06h", hostlog.uncorr_addr));
         end
         if (hostlog.uncorr_syndrome != phase.syndrome) fail("uncorr_syndrome mismatch");
+        if (hostlog.uncorr_s3 != phase.s3) fail("uncorr_s3 mismatch");
       end
       if (hostlog.settle_event != expect_settle) fail("settle_event mismatch");
       if (expect_settle && hostlog.settle_addr != {phase.line, phase.word, 2'b00}) begin
@@ -554,15 +562,15 @@ module tb_host;
   endtask
 
   task automatic apply_reset(int unsigned cycles);
-    rst_n      = 1'b0;
-    hsel       = 1'b0;
-    htrans     = HTRANS_IDLE;
-    bank_ready = '0;
-    bank_busy  = '0;
-    bank_slow  = '0;
+    rst_n            = 1'b0;
+    hsel             = 1'b0;
+    htrans           = HTRANS_IDLE;
+    bank_ready       = '0;
+    bank_busy        = '0;
+    bank_slow        = '0;
     bank_settle_fail = '0;
-    invalidate = '0;
-    map_valid  = '0;
+    invalidate       = '0;
+    map_valid        = '0;
     repeat (cycles) step();
   endtask
 

@@ -21,15 +21,17 @@ module tb_host_bank
     input logic        invalidate
 );
 
-  logic                     issue_ok_q;
-  logic                     inflight_q;
-  int unsigned              age_q;
-  line_t                    data_q;
-  err_e                     error_q;
-  logic        [SYND_W-1:0] syndrome_q;
-  logic                     issue;
-  maddr_t                   issue_addr;
-  logic                     last_cycle;
+  logic                          issue_ok_q;
+  logic                          inflight_q;
+  int unsigned                   age_q;
+  line_t                         data_q;
+  err_e                          error_q;
+  logic        [     SYND_W-1:0] syndrome_q;
+  logic        [CORR_BITS_W-1:0] bits_q;
+  logic        [     SYND_W-1:0] s3_q;
+  logic                          issue;
+  maddr_t                        issue_addr;
+  logic                          last_cycle;
 
   // A held read is taken only while the stub could also take a fast one.
   // The slow input models a bank off the nominal code: no fast path, held
@@ -49,6 +51,8 @@ module tb_host_bank
   assign host.flag_single   = host.flag_valid ? error_q == ERR_SINGLE : 1'bx;
   assign host.flag_double   = host.flag_valid ? error_q == ERR_DOUBLE : 1'bx;
   assign host.flag_syndrome = host.flag_valid ? (error_q == ERR_NONE ? '0 : syndrome_q) : 'x;
+  assign host.flag_bits     = host.flag_valid ? (error_q == ERR_SINGLE ? bits_q : '0) : 'x;
+  assign host.flag_s3       = host.flag_valid ? (error_q == ERR_DOUBLE ? s3_q : '0) : 'x;
   assign host.data_valid    = last_cycle;
   assign host.data          = last_cycle ? data_q : 'x;
 
@@ -61,6 +65,8 @@ module tb_host_bank
       data_q       <= '0;
       error_q      <= ERR_NONE;
       syndrome_q   <= '0;
+      bits_q       <= '0;
+      s3_q         <= '0;
     end else begin
       if (host.fast_strobe && !host.fast_ok) begin
         $error("bank %0d: fast_strobe without fast_ok", BANK);
@@ -76,6 +82,8 @@ module tb_host_bank
         age_q      <= 1;
         error_q    <= error_of(key);
         syndrome_q <= syndrome_of(key);
+        bits_q     <= bits_of(key);
+        s3_q       <= s3_of(key);
         data_q     <= content(BANK, 32'(issue_addr.psect), 32'(issue_addr.line));
         if (error_of(key) == ERR_DOUBLE) begin
           data_q <= ~content(BANK, 32'(issue_addr.psect), 32'(issue_addr.line));

@@ -52,6 +52,16 @@ package tb_host_pkg;
     return SYND_W'(mix(key ^ 32'h5bd1e995) | 1);
   endfunction
 
+  // The port needs no mode knowledge, so the stub gives every corrected
+  // line 1 or 2 bits and every uncorrectable line an S3, as a BCH pair would.
+  function automatic logic [CORR_BITS_W-1:0] bits_of(int unsigned key);
+    return CORR_BITS_W'(1 + (mix(key ^ 32'h2545f491) & 1));
+  endfunction
+
+  function automatic logic [SYND_W-1:0] s3_of(int unsigned key);
+    return SYND_W'(mix(key ^ 32'h68e31da4));
+  endfunction
+
   function automatic void program_line(int unsigned bank, int unsigned psect, int unsigned line);
     int unsigned key;
     key = line_key(bank, psect, line);
