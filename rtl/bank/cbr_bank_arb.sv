@@ -348,7 +348,7 @@ module cbr_bank_arb
   logic want_nominal;
   logic want_moves;
 
-  assign want_nominal = settle_timeout | pulse_busy | host_wins | ~cand_read | pair_host_q;
+  assign want_nominal = settle_timeout | pulse_busy | host_wins | ~cand_read | (pair_q & pair_host_q);
   assign want_code    = want_nominal ? cfg.nominal_ref : cand_ref;
   assign want_moves   = want_nominal ? ~at_nominal : ~cand_at_code;
 

@@ -95,11 +95,12 @@ module cbr_bank_client_bfm
             if (exp.raw_line && (port.rsp_data !== exp.voted[DATA_W-1:0] ||
                                  port.rsp_syndrome !== '0 || port.rsp_single !== 1'b0 ||
                                  port.rsp_double !== 1'b0)) begin
-              $error("%s: raw line data %h syndrome %h flags %b%b, expected the voted bits",
-                     NAME, port.rsp_data, port.rsp_syndrome, port.rsp_single, port.rsp_double);
+              $error("%s: raw line data %h syndrome %h flags %b%b, expected the voted bits", NAME,
+                     port.rsp_data, port.rsp_syndrome, port.rsp_single, port.rsp_double);
               errors++;
             end
             if (exp.check_pair && (port.rsp_code !== exp.code || port.rsp_code_hi !== exp.code_hi ||
+                                   port.rsp_voted !== exp.voted ||
                                    port.rsp_voted_hi !== exp.voted_hi ||
                                    port.rsp_data !== exp.data || port.rsp_data_hi !== exp.data_hi)) begin
               $error("%s: pair codewords differ from the reference decode", NAME);
@@ -109,9 +110,10 @@ module cbr_bank_client_bfm
                                    port.rsp_s3 !== exp.s3 ||
                                    port.rsp_single !== (exp.bits != 0) ||
                                    port.rsp_double !== exp.double_error)) begin
-              $error("%s: pair outcome bits %0d S1 %h S3 %h single %b double %b, expected %0d %h %h %b",
-                     NAME, port.rsp_bits, port.rsp_syndrome, port.rsp_s3, port.rsp_single,
-                     port.rsp_double, exp.bits, exp.s1, exp.s3, exp.double_error);
+              $error(
+                  "%s: pair outcome bits %0d S1 %h S3 %h single %b double %b, expected %0d %h %h %b",
+                  NAME, port.rsp_bits, port.rsp_syndrome, port.rsp_s3, port.rsp_single,
+                  port.rsp_double, exp.bits, exp.s1, exp.s3, exp.double_error);
               errors++;
             end
           end

@@ -25,6 +25,8 @@ module cbr_bank_macro_stub
   int unsigned     blip_cycle = 0;  // one high in this cycle of a new code
   maddr_t          noise_addr = '0;
   codeword_t       noise_masks                                              [$];
+  maddr_t          noise_addr_hi = '0;
+  codeword_t       noise_masks_hi                                           [$];
 
   // ---------------------------------------------------------------------------
   // State seen by the bench
@@ -232,6 +234,8 @@ module cbr_bank_macro_stub
       strobe_value = read_value(pins.addr, pins.ref_code);
       if (pins.addr == noise_addr && noise_masks.size() != 0) begin
         strobe_value ^= noise_masks.pop_front();
+      end else if (pins.addr == noise_addr_hi && noise_masks_hi.size() != 0) begin
+        strobe_value ^= noise_masks_hi.pop_front();
       end
       strobes++;
       read_count = 1;

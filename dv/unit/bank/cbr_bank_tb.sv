@@ -238,6 +238,7 @@ module cbr_bank_tb;
   // Pin monitors
   // ---------------------------------------------------------------------------
   longint unsigned strobe_cycles          [$];
+  maddr_t          strobe_addrs           [$];
   int unsigned     erase_segments         [$];
   int unsigned     erase_gaps             [$];
   int unsigned     erase_length = 0;
@@ -258,6 +259,7 @@ module cbr_bank_tb;
   always @(posedge clk) begin
     if (macro.rd_strobe) begin
       strobe_cycles.push_back(cycle);
+      strobe_addrs.push_back(macro.addr);
     end
 
     if (macro.erase_en && int'(macro.addr.psect) != erase_psect) begin
@@ -547,6 +549,8 @@ module cbr_bank_tb;
   // Tests
   // ---------------------------------------------------------------------------
   host_result_t r;
+  bit debug_on = 0;
+  always @(posedge clk) if (debug_on && cycle % 1 == 0) $display("DBG %0d rdi %b lo_i %b hi %b hni %b pq %b ph %b pi %b busy %b cap %b lov %b pick %0d atc %b set %b chg %b fok %b hw %b ref %0d bv %b br %b rsp %b gc %0d", cycle, dut.u_bank_arb.rd_issue, dut.u_bank_arb.lo_issue, dut.u_bank_arb.host_issue, dut.u_bank_arb.host_next_issue, dut.u_bank_arb.pair_q, dut.u_bank_arb.pair_host_q, dut.u_bank_arb.pair_issued_q, dut.u_bank_arb.rd_busy, dut.u_bank_arb.capture_now, dut.u_bank_arb.lo_valid, dut.u_bank_arb.pick, dut.u_bank_arb.cand_at_code, dut.u_bank_arb.settled, dut.u_bank_arb.change_now, dut.u_bank_arb.fast_ok_q, dut.u_bank_arb.host_wins, dut.u_bank_arb.ref_code, bist_rd.req_valid, bist_rd.req_ready, bist_rd.rsp_valid, dut.u_bank_arb.group_count_q);
 
   task automatic test_fast_path();
     codeword_t cells;
@@ -1162,6 +1166,490 @@ module cbr_bank_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // BCH mode: pair helpers
+  // ---------------------------------------------------------------------------
+  typedef cbr_bch_pkg::pair_code_t pair_code_t;
+  typedef cbr_bch_pkg::pair_data_t pair_data_t;
+  typedef cbr_ref_bch_pkg::ref_bch_result_t bch_result_t;
+
+  function automatic maddr_t even_line(input maddr_t addr);
+    maddr_t even;
+    even         = addr;
+    even.line[0] = 1'b0;
+    return even;
+  endfunction
+
+  function automatic maddr_t odd_line(input maddr_t addr);
+    maddr_t odd;
+    odd         = addr;
+    odd.line[0] = 1'b1;
+    return odd;
+  endfunction
+
+  function automatic pair_data_t pair_data(input maddr_t addr);
+    pair_data_t data;
+    for (int w = 0; w < 8; w++) begin
+      data[w*32+:32] = (32'(addr) + 32'(w)) * 32'h9E37_79B1 ^ 32'hC3A5_5A3C;
+    end
+    return data;
+  endfunction
+
+  // n cells flipped, spread over both lines of the pair
+  function automatic pair_code_t error_pattern(input int unsigned count, input int unsigned salt);
+    pair_code_t pattern;
+    pattern = '0;
+    for (int i = 0; i < int'(count); i++) begin
+      pattern[i%2][(salt*7+i*53)%CODE_W] = 1'b1;
+    end
+    return pattern;
+  endfunction
+
+  // stores the pair of line 2k at addr, encoded by the reference, with errors
+  task automatic store_pair(input maddr_t addr, input pair_code_t errors);
+    pair_code_t code;
+    code = cbr_ref_bch_pkg::ref_bch_encode(pair_data(even_line(addr))) ^ errors;
+    u_stub.programmed[int'(even_line(addr))] = code[0];
+    u_stub.programmed[int'(odd_line(addr))] = code[1];
+  endtask
+
+  function automatic pair_code_t stored_pair(input maddr_t addr);
+    pair_code_t pair;
+    pair[0] = u_stub.cells(even_line(addr));
+    pair[1] = u_stub.cells(odd_line(addr));
+    return pair;
+  endfunction
+
+  // expected client response of a pair, votes taken per line by the bench
+  function automatic expect_t expect_pair(input maddr_t addr, input codeword_t noise_lo[$],
+                                          input codeword_t noise_hi[$]);
+    expect_t     exp;
+    pair_code_t  voted;
+    bch_result_t ref_result;
+    for (int line = 0; line < 2; line++) begin
+      codeword_t cells;
+      cells = line == 0 ? u_stub.cells(even_line(addr)) : u_stub.cells(odd_line(addr));
+      for (int b = 0; b < CODE_W; b++) begin
+        int unsigned count = 0;
+        int unsigned reads;
+        reads = (line == 0) ? noise_lo.size() : noise_hi.size();
+        for (int i = 0; i < int'(reads); i++) begin
+          count += int'(cells[b] ^ (line == 0 ? noise_lo[i][b] : noise_hi[i][b]));
+        end
+        voted[line][b] = (2 * count > reads);
+      end
+    end
+    ref_result       = cbr_ref_bch_pkg::ref_bch_decode(voted);
+    exp.status       = RSP_OK;
+    exp.check_cells  = 1'b0;
+    exp.raw          = '0;
+    exp.voted        = voted[0];
+    exp.check_data   = 1'b0;
+    exp.data         = ref_result.code[0][DATA_W-1:0];
+    exp.single       = ref_result.corrected != 0;
+    exp.double_error = ref_result.uncorrectable;
+    exp.check_pair   = 1'b1;
+    exp.raw_line     = 1'b0;
+    exp.code         = ref_result.code[0];
+    exp.voted_hi     = voted[1];
+    exp.code_hi      = ref_result.code[1];
+    exp.data_hi      = ref_result.code[1][DATA_W-1:0];
+    exp.bits         = ref_result.corrected;
+    exp.s1           = ref_result.s1;
+    exp.s3           = ref_result.s3;
+    return exp;
+  endfunction
+
+  typedef struct {
+    bit         fast;
+    int         issue;
+    int         strobe_at[$];
+    maddr_t     strobe_addr[$];
+    ref_t       strobe_code[$];
+    int         flag_at;
+    int         data_at;
+    int         length;
+    bit         single;
+    bit         double_error;
+    logic [1:0] bits;
+    logic [8:0] s1;
+    logic [8:0] s3;
+    line_t      data;
+    bit         req_error;
+  } pair_result_t;
+
+  // cycles from the strobe to the capture, RD_WAIT 0 acting as 1
+  function automatic int read_span();
+    return (cfg.rd_wait == 0) ? 1 : int'(cfg.rd_wait);
+  endfunction
+
+  // Strobe spacing of the reads of a pair. With RD_WAIT below 2 the capture
+  // is in the strobe cycle and the next strobe needs a low cycle first.
+  function automatic int pair_spacing();
+    return (read_span() < 2) ? 2 : read_span();
+  endfunction
+
+  // One host transfer in BCH mode, with every strobe of the data phase. The
+  // held read is given move_psect after its issue, as the port's CAM lookup
+  // would after a swap, so the second strobe shows which sector it used.
+  task automatic host_pair_read(input maddr_t addr, input int move_psect,
+                                output pair_result_t result);
+    int issue;
+    addr_phase <= 1'b1;
+    phase_addr <= addr;
+    @(posedge clk);
+    result.fast      = host.fast_ok;
+    result.flag_at   = -1;
+    result.data_at   = -1;
+    result.req_error = 1'b0;
+    result.strobe_at.delete();
+    result.strobe_addr.delete();
+    result.strobe_code.delete();
+    addr_phase <= 1'b0;
+    issue = result.fast ? 0 : -1;
+    if (!result.fast) begin
+      host.req_valid <= 1'b1;
+      host.req_addr  <= addr;
+    end
+    for (int k = 1; k < READ_LIMIT; k++) begin
+      @(posedge clk);
+      if (issue < 0 && host.req_valid && host.req_ready) begin
+        issue = k;
+        host.req_valid <= 1'b0;
+        if (move_psect >= 0) host.req_addr <= line_addr(move_psect, addr.line);
+      end
+      if (macro.rd_strobe && issue >= 0 && k > issue) begin
+        result.strobe_at.push_back(k);
+        result.strobe_addr.push_back(macro.addr);
+        result.strobe_code.push_back(macro.ref_code);
+      end
+      if (issue >= 0 && host.req_error) begin
+        result.req_error = 1'b1;
+        result.length    = k + 2;
+        break;
+      end
+      if (host.flag_valid) begin
+        result.flag_at      = k;
+        result.single       = host.flag_single;
+        result.double_error = host.flag_double;
+        result.bits         = host.flag_bits;
+        result.s1           = host.flag_syndrome;
+        result.s3           = host.flag_s3;
+      end
+      if (host.data_valid) begin
+        result.data_at = k;
+        result.data    = host.data;
+        break;
+      end
+    end
+    result.issue = issue;
+    if (!result.req_error) result.length = result.data_at + 1;
+    check(issue >= 0 && (result.data_at > 0 || result.req_error), "host pair read not served");
+  endtask
+
+  // Checks a served host pair: two strobes on lines 2k and 2k + 1 of one
+  // sector, flags one cycle ahead of the data, outcome of the reference.
+  task automatic check_host_pair(input maddr_t addr, input pair_result_t r, input int psect,
+                                 input pair_code_t pair, input string what);
+    bch_result_t ref_result;
+    ref_result = cbr_ref_bch_pkg::ref_bch_decode(pair);
+    check(r.strobe_at.size() == 2, $sformatf(
+          "%s: %0d strobes in the data phase, expected 2", what, r.strobe_at.size()));
+    if (r.strobe_at.size() != 2) return;
+    check(r.strobe_at[0] == r.issue + 1, $sformatf(
+          "%s: first strobe in cycle %0d after issue %0d", what, r.strobe_at[0], r.issue));
+    check(r.strobe_addr[0] == line_addr(psect, addr.line & ~9'd1) && r.strobe_addr[1] == line_addr(
+          psect, addr.line | 9'd1), $sformatf(
+          "%s: strobes at %h and %h", what, r.strobe_addr[0], r.strobe_addr[1]));
+    check(r.strobe_at[1] - r.strobe_at[0] >= pair_spacing(), $sformatf(
+          "%s: second strobe %0d cycles after the first", what, r.strobe_at[1] - r.strobe_at[0]));
+    check(r.flag_at == r.strobe_at[1] + read_span() + 1, $sformatf(
+          "%s: flags in cycle %0d, second strobe in %0d", what, r.flag_at, r.strobe_at[1]));
+    check(r.data_at == r.flag_at + 1, $sformatf(
+          "%s: data in cycle %0d, flags in %0d", what, r.data_at, r.flag_at));
+    check(
+        r.double_error == ref_result.uncorrectable && r.bits == ref_result.corrected &&
+          r.single == (ref_result.corrected != 0) && r.s1 == ref_result.s1 &&
+          r.s3 == ref_result.s3,
+        $sformatf(
+        "%s: flags double %b bits %0d S1 %h S3 %h, reference %b %0d %h %h",
+        what,
+        r.double_error,
+        r.bits,
+        r.s1,
+        r.s3,
+        ref_result.uncorrectable,
+        ref_result.corrected,
+        ref_result.s1,
+        ref_result.s3
+        ));
+    if (!ref_result.uncorrectable) begin
+      check(r.data == ref_result.code[addr.line[0]][DATA_W-1:0], $sformatf(
+            "%s: data of line %0d differs from the reference decode", what, addr.line));
+    end
+  endtask
+
+  task automatic enter_mode(input ecc_mode_e new_mode);
+    apply_reset(5);
+    mode <= new_mode;
+    wait_cycles(1);
+    host_wait_fast_ok(400);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // BCH mode tests
+  // ---------------------------------------------------------------------------
+  pair_result_t pr;
+  int           PAIR_WAITS[5] = '{11, 4, 2, 1, 0};
+  int           CHANGE_AT [8] = '{2, 8, 9, 10, 11, 12, 13, 16};
+
+  task automatic test_pair_host_timing();
+    maddr_t addr;
+    int     expected;
+    $display("test: host pair miss schedule and outcomes");
+    foreach (PAIR_WAITS[w]) begin
+      cfg.rd_wait = PAIR_WAITS[w];
+      for (int errors_in = 0; errors_in <= 3; errors_in++) begin
+        for (int line = 0; line < 2; line++) begin
+          addr = line_addr(70 + errors_in, 20 + line);
+          store_pair(addr, error_pattern(errors_in, 3 * w + line));
+          host_wait_fast_ok(400);
+          host_pair_read(addr, -1, pr);
+          check(pr.fast, "idle bank did not take the host pair on the fast path");
+          check_host_pair(addr, pr, 70 + errors_in, stored_pair(addr), $sformatf(
+                          "RD_WAIT %0d, %0d errors, line %0d", cfg.rd_wait, errors_in, line));
+          expected = (read_span() < 2) ? 7 : 2 * read_span() + 4;
+          check(pr.strobe_at.size() == 2 && pr.strobe_at[1] == 1 + pair_spacing(), $sformatf(
+                "RD_WAIT %0d: second strobe not in the capture cycle's successor", cfg.rd_wait));
+          check(pr.length == expected, $sformatf(
+                "RD_WAIT %0d, %0d errors: data phase %0d cycles, expected %0d",
+                cfg.rd_wait,
+                errors_in,
+                pr.length,
+                expected
+                ));
+          wait_cycles(1);
+        end
+      end
+    end
+    cfg.rd_wait = RD_WAIT_RESET;
+
+    // a held pair keeps the sector of its first strobe
+    client_read("bist", line_addr(PSECT_INFO_BASE, 3), 8'd40, VOTE_1);
+    addr = line_addr(74, 41);
+    store_pair(addr, error_pattern(1, 5));
+    wait_cycles(2);
+    host_pair_read(addr, 75, pr);
+    check(!pr.fast, "held pair took the fast path");
+    check_host_pair(addr, pr, 74, stored_pair(addr), "held pair, CAM moved after issue");
+    wait_clients_idle(4000);
+
+    // an information sector stays SECDED in BCH mode
+    host_wait_fast_ok(400);
+    host_read_check(line_addr(PSECT_INFO_BASE, 7), 1'b1, r);
+  endtask
+
+  task automatic test_pair_client_votes();
+    maddr_t    addr;
+    codeword_t noise_lo[$];
+    codeword_t noise_hi[$];
+    int unsigned first;
+    $display("test: client pairs with 1 and 3 votes");
+    for (int votes = 0; votes < 2; votes++) begin
+      for (int errors_in = 0; errors_in <= 3; errors_in++) begin
+        addr = line_addr(80 + errors_in, 60 + 2 * votes);
+        store_pair(addr, error_pattern(errors_in, 11 + votes));
+        noise_lo.delete();
+        noise_hi.delete();
+        for (int i = 0; i < (votes ? 3 : 1); i++) begin
+          // one read of each line is disturbed, which three votes outvote
+          noise_lo.push_back((votes && i == 1) ? (codeword_t'(1) << (errors_in + 40)) : '0);
+          noise_hi.push_back((votes && i == 2) ? (codeword_t'(1) << (errors_in + 90)) : '0);
+        end
+        u_stub.noise_addr     = even_line(addr);
+        u_stub.noise_addr_hi  = odd_line(addr);
+        u_stub.noise_masks    = noise_lo;
+        u_stub.noise_masks_hi = noise_hi;
+        first                 = strobe_cycles.size();
+        u_bist.send_pair(addr, cfg.nominal_ref, votes ? VOTE_3 : VOTE_1, expect_pair(
+                         addr, noise_lo, noise_hi));
+        wait_clients_idle(4000);
+        check(
+            strobe_cycles.size() - first == (votes ? 6 : 2), $sformatf(
+            "client pair of %0d votes made %0d strobes", votes ? 3 : 1, strobe_cycles.size() - first
+            ));
+        for (int i = first + 1; i < strobe_cycles.size(); i++) begin
+          check(strobe_cycles[i] - strobe_cycles[i-1] == longint'(pair_spacing()), $sformatf(
+                "client pair strobes %0d cycles apart", strobe_cycles[i] - strobe_cycles[i-1]));
+        end
+        for (int i = first; i < strobe_cycles.size(); i++) begin
+          check(strobe_addrs[i] == ((i - first < (votes ? 3 : 1)) ? even_line(addr) : odd_line(addr
+                )), "client pair read the wrong line");
+        end
+      end
+    end
+    u_stub.noise_masks.delete();
+    u_stub.noise_masks_hi.delete();
+
+    // single raw line of a main sector, and an information sector line
+    addr = line_addr(86, 9);
+    u_stub.programmed[int'(addr)] = ecc_encode(base_line(addr)) ^ (codeword_t'(1) << 17);
+    u_bist.send(addr, cfg.nominal_ref, VOTE_1, expect_raw(addr));
+    client_read("bist", line_addr(PSECT_INFO_BASE + 1, 5), cfg.nominal_ref, VOTE_1);
+    wait_clients_idle(4000);
+  endtask
+
+  function automatic line_t base_line(input maddr_t addr);
+    return u_stub.base_data(addr);
+  endfunction
+
+  function automatic expect_t expect_raw(input maddr_t addr);
+    expect_t exp;
+    exp             = expect_status(RSP_OK);
+    exp.check_cells = 1'b1;
+    exp.raw         = u_stub.cells(addr);
+    exp.voted       = u_stub.cells(addr);
+    exp.raw_line    = 1'b1;
+    return exp;
+  endfunction
+
+  // A host miss in every cycle of another client's pair waits for the whole
+  // pair and never strobes inside it.
+  task automatic test_pair_host_in_client_pair();
+    maddr_t      addr;
+    maddr_t      host_addr;
+    int unsigned first;
+    int          span;
+    int          worst;
+    int          bound;
+    int          pair_first;
+    int          pair_last;
+    codeword_t   clean      [$];
+    $display("test: host pair miss in every cycle of a client pair");
+    for (int votes = 0; votes < 2; votes++) begin
+      worst = 0;
+      span  = 2 * (votes ? 3 : 1) * pair_spacing();
+      bound = 2 * (votes ? 3 : 1) * (int'(cfg.rd_wait) + 1);
+      for (int offset = 0; offset <= span + 1; offset++) begin
+        addr      = line_addr(100 + votes, 2 * offset);
+        host_addr = line_addr(102, 2 * offset + 1);
+        store_pair(addr, error_pattern(offset % 3, offset));
+        store_pair(host_addr, error_pattern(1, offset));
+        first = strobe_cycles.size();
+        clean.delete();
+        for (int i = 0; i < (votes ? 3 : 1); i++) clean.push_back('0);
+        u_bist.send_pair(addr, cfg.nominal_ref, votes ? VOTE_3 : VOTE_1, expect_pair(
+                         addr, clean, clean));
+        while (strobe_cycles.size() == first) @(posedge clk);
+        wait_cycles(offset);
+        host_pair_read(host_addr, -1, pr);
+        check_host_pair(host_addr, pr, 102, stored_pair(host_addr), $sformatf(
+                        "host in client pair, offset %0d", offset));
+        wait_clients_idle(4000);
+        pair_first = int'(strobe_cycles[first]);
+        pair_last  = int'(strobe_cycles[first+(votes?5 : 1)]);
+        for (int i = first; i < strobe_cycles.size(); i++) begin
+          if (strobe_addrs[i].psect == PSECT_W'(102) && strobe_addrs[i].line[0] == 1'b0) begin
+            check(
+                int'(strobe_cycles[i]) < pair_first ||
+                  int'(strobe_cycles[i]) > pair_last + read_span() - 1,
+                $sformatf(
+                "host strobe in cycle %0d inside the client pair %0d..%0d",
+                strobe_cycles[i],
+                pair_first,
+                pair_last + read_span() - 1
+                ));
+          end
+        end
+        if (pr.issue > worst) worst = pr.issue;
+        check(pr.issue <= bound, $sformatf(
+              "host waited %0d cycles behind a client pair, bound %0d", pr.issue, bound));
+      end
+      $display("wait: client pair of %0d votes in flight, worst %0d, bound %0d", votes ? 3 : 1,
+               worst, bound);
+    end
+  endtask
+
+  // A nominal code change between the two reads of a host pair: the second
+  // strobe waits for the settle at the new code when the change is seen at
+  // the capture of line 2k, else it is made at the old code.
+  task automatic test_pair_code_change();
+    maddr_t addr;
+    ref_t   old_nominal;
+    ref_t   new_nominal;
+    int     w2;
+    int     bound;
+    $display("test: nominal code change between the reads of a host pair");
+    old_nominal = cfg.nominal_ref;
+    foreach (CHANGE_AT[i]) begin
+      new_nominal = (i % 2 == 0) ? old_nominal - 8'd3 : old_nominal;
+      addr        = line_addr(110, 2 * i);
+      store_pair(addr, error_pattern(i % 3, i));
+      host_wait_fast_ok(400);
+      fork
+        host_pair_read(addr, -1, pr);
+        begin
+          wait_cycles(CHANGE_AT[i]);
+          code_pending <= 1'b1;
+          @(posedge clk);
+          code_pending    <= 1'b0;
+          cfg.nominal_ref <= new_nominal;
+        end
+      join
+      check_host_pair(addr, pr, 110, stored_pair(addr), $sformatf(
+                      "code change in cycle %0d", CHANGE_AT[i]));
+      if (pr.strobe_at.size() == 2) begin
+        w2    = pr.strobe_at[1] - pr.strobe_at[0] - pair_spacing();
+        bound = settle_span() + 2;
+        check(w2 <= bound, $sformatf("second strobe waited %0d cycles, bound %0d", w2, bound));
+        if (w2 > 0) begin
+          check(pr.strobe_code[1] == new_nominal, "second strobe after a wait not at the new code");
+        end
+        $display("wait: code change in cycle %0d, second strobe waited %0d, bound %0d",
+                 CHANGE_AT[i], w2, bound);
+      end
+      // back to the nominal of the sequence for the next case
+      host_wait_fast_ok(400);
+    end
+    cfg.nominal_ref = old_nominal;
+    wait_cycles(2);
+    host_wait_fast_ok(400);
+  endtask
+
+  // The nominal code that the second read waits for never settles.
+  task automatic test_pair_settle_timeout();
+    maddr_t addr;
+    ref_t   old_nominal;
+    $display("test: settle time-out before the second read of a host pair");
+    old_nominal        = cfg.nominal_ref;
+    cfg.settle_timeout = 16'd300;
+    u_stub.stuck_code  = int'(old_nominal) - 5;
+    addr               = line_addr(112, 4);
+    store_pair(addr, '0);
+    host_wait_fast_ok(400);
+    fork
+      host_pair_read(addr, -1, pr);
+      begin
+        wait_cycles(2);
+        code_pending <= 1'b1;
+        @(posedge clk);
+        code_pending    <= 1'b0;
+        cfg.nominal_ref <= old_nominal - 8'd5;
+      end
+    join
+    check(pr.req_error, "second read of a host pair did not end by settle time-out");
+    check(pr.strobe_at.size() == 1 && pr.flag_at < 0 && pr.data_at < 0,
+          "host pair ended by time-out showed a second strobe, flags or data");
+    u_stub.stuck_code  = -1;
+    cfg.nominal_ref    = old_nominal;
+    cfg.settle_timeout = CFG_RESET.settle_timeout;
+    wait_cycles(4);
+    host_wait_fast_ok(2000);
+    store_pair(addr, error_pattern(2, 9));
+    host_pair_read(addr, -1, pr);
+    check_host_pair(addr, pr, 112, stored_pair(addr), "host pair after the settle time-out");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -1187,6 +1675,13 @@ module cbr_bank_tb;
     test_nominal_change();
     test_settle_blip();
     test_reset_and_ready();
+
+    enter_mode(MODE_BCH);
+    test_pair_host_timing();
+    test_pair_client_votes();
+    test_pair_host_in_client_pair();
+    test_pair_code_change();
+    test_pair_settle_timeout();
 
     wait_cycles(20);
     errors += u_stub.errors + u_bist.errors + u_test.errors + u_rec.errors + u_repair.errors;
