@@ -204,9 +204,11 @@ package cbr_ref_jtag_pkg;
         ECC_CORR_COUNT_OFFSET: data = 32'(host.corr_count > 32'hFFFF ? 32'hFFFF : host.corr_count);
         ECC_UNCORR_COUNT_OFFSET:
         data = 32'(host.uncorr_count > 32'hFFFF ? 32'hFFFF : host.uncorr_count);
-        ECC_CORR_ADDR_OFFSET: data = 32'(host.corr_addr);
+        ECC_CORR_ADDR_OFFSET:
+        data = 32'(host.corr_addr) | (32'(host.corr_bits) << ECC_CORR_ADDR_BITS_LSB);
         ECC_UNCORR_ADDR_OFFSET: data = 32'(host.uncorr_addr);
-        ECC_UNCORR_SYND_OFFSET: data = 32'(host.uncorr_syndrome);
+        ECC_UNCORR_SYND_OFFSET:
+        data = 32'(host.uncorr_syndrome) | (32'(host.uncorr_s3) << ECC_UNCORR_SYND_S3_LSB);
         default: begin
           if (!known[index]) return 1'b0;
           data = value[index] & ~REG_START_MASK[index];

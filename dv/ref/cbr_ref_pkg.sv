@@ -164,6 +164,8 @@ package cbr_ref_pkg;
     int uncorr_count;
     logic [HADDR_W-1:0] uncorr_addr;
     logic [SYND_W-1:0] uncorr_syndrome;
+    logic [CORR_BITS_W-1:0] corr_bits;
+    logic [SYND_W-1:0] uncorr_s3;
 
     int unsigned seed;
 
@@ -658,6 +660,8 @@ package cbr_ref_pkg;
       uncorr_count    = 0;
       uncorr_addr     = '0;
       uncorr_syndrome = '0;
+      corr_bits       = '0;
+      uncorr_s3       = '0;
     endfunction
 
     function int line_tag(input logic [31:0] addr);
@@ -716,12 +720,14 @@ package cbr_ref_pkg;
         uncorr_count++;
         uncorr_addr     = {addr[21:2], 2'b00};
         uncorr_syndrome = line.syndrome;
+        uncorr_s3       = '0;
         return result;
       end
       result.resp = 1'b0;
       if (line.single) begin
         corr_count++;
         corr_addr = {addr[21:2], 2'b00};
+        corr_bits = CORR_BITS_W'(1);
       end
       if (!buf_valid[bank][0]) entry = 0;
       else if (!buf_valid[bank][1]) entry = 1;

@@ -315,6 +315,9 @@ package cbr_regs_pkg;
   localparam int unsigned ECC_CORR_ADDR_ADDR_LSB = 0;
   localparam int unsigned ECC_CORR_ADDR_ADDR_WIDTH = 22;
   localparam logic [31:0] ECC_CORR_ADDR_ADDR_MASK = 32'h003FFFFF;
+  localparam int unsigned ECC_CORR_ADDR_BITS_LSB = 24;
+  localparam int unsigned ECC_CORR_ADDR_BITS_WIDTH = 2;
+  localparam logic [31:0] ECC_CORR_ADDR_BITS_MASK = 32'h03000000;
 
   localparam logic [REG_ADDR_W-1:0] ECC_UNCORR_COUNT_OFFSET = 12'h088;
   localparam logic [31:0] ECC_UNCORR_COUNT_RESET = 32'h00000000;
@@ -333,6 +336,9 @@ package cbr_regs_pkg;
   localparam int unsigned ECC_UNCORR_SYND_SYNDROME_LSB = 0;
   localparam int unsigned ECC_UNCORR_SYND_SYNDROME_WIDTH = 9;
   localparam logic [31:0] ECC_UNCORR_SYND_SYNDROME_MASK = 32'h000001FF;
+  localparam int unsigned ECC_UNCORR_SYND_S3_LSB = 9;
+  localparam int unsigned ECC_UNCORR_SYND_S3_WIDTH = 9;
+  localparam logic [31:0] ECC_UNCORR_SYND_S3_MASK = 32'h0003FE00;
 
   localparam logic [REG_ADDR_W-1:0] SETTLE_ERR_COUNT_OFFSET = 12'h094;
   localparam logic [31:0] SETTLE_ERR_COUNT_RESET = 32'h00000000;
@@ -2077,10 +2083,10 @@ package cbr_regs_pkg;
       32'h000000FF,
       32'h000000FF,
       32'h0000FFFF,
-      32'h003FFFFF,
+      32'h033FFFFF,
       32'h0000FFFF,
       32'h003FFFFF,
-      32'h000001FF,
+      32'h0003FFFF,
       32'h0000FFFF,
       32'h003FFFFF,
       32'h81FF01FF,

@@ -503,14 +503,18 @@ module cbr_tb;
     apb_check(cbr_regs_pkg::ECC_CORR_COUNT_OFFSET, 32'(corr), {tag, " ECC_CORR_COUNT"});
     apb_check(cbr_regs_pkg::ECC_UNCORR_COUNT_OFFSET, 32'(uncorr), {tag, " ECC_UNCORR_COUNT"});
     if (corr != 0) begin
-      apb_check(cbr_regs_pkg::ECC_CORR_ADDR_OFFSET, 32'(ref_model.corr_addr), {tag, " ECC_CORR_ADDR"
-                });
+      apb_check(cbr_regs_pkg::ECC_CORR_ADDR_OFFSET,
+                32'(ref_model.corr_addr) |
+                    (32'(ref_model.corr_bits) << cbr_regs_pkg::ECC_CORR_ADDR_BITS_LSB),
+                {tag, " ECC_CORR_ADDR"});
     end
     if (uncorr != 0) begin
       apb_check(cbr_regs_pkg::ECC_UNCORR_ADDR_OFFSET, 32'(ref_model.uncorr_addr), {
                 tag, " ECC_UNCORR_ADDR"});
-      apb_check(cbr_regs_pkg::ECC_UNCORR_SYND_OFFSET, 32'(ref_model.uncorr_syndrome), {
-                tag, " ECC_UNCORR_SYND"});
+      apb_check(cbr_regs_pkg::ECC_UNCORR_SYND_OFFSET,
+                32'(ref_model.uncorr_syndrome) |
+                    (32'(ref_model.uncorr_s3) << cbr_regs_pkg::ECC_UNCORR_SYND_S3_LSB),
+                {tag, " ECC_UNCORR_SYND"});
     end
   endtask
 

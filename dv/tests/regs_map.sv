@@ -230,11 +230,16 @@ module cbr_test;
     // WC counters
     reg_write(ECC_CORR_COUNT_OFFSET, 32'h0, "ECC_CORR_COUNT clear");
     reg_expect(ECC_CORR_COUNT_OFFSET, 32'd0, "ECC_CORR_COUNT cleared");
-    reg_expect(ECC_CORR_ADDR_OFFSET, 32'(cbr_tb.ref_model.corr_addr), "ECC_CORR_ADDR kept");
+    reg_expect(ECC_CORR_ADDR_OFFSET,
+               32'(cbr_tb.ref_model.corr_addr) |
+                   (32'(cbr_tb.ref_model.corr_bits) << ECC_CORR_ADDR_BITS_LSB),
+               "ECC_CORR_ADDR kept");
     reg_expect(ECC_UNCORR_COUNT_OFFSET, 32'd1, "ECC_UNCORR_COUNT not cleared by the other");
     reg_write(ECC_UNCORR_COUNT_OFFSET, 32'h1234, "ECC_UNCORR_COUNT clear");
     reg_expect(ECC_UNCORR_COUNT_OFFSET, 32'd0, "ECC_UNCORR_COUNT cleared");
-    reg_expect(ECC_UNCORR_SYND_OFFSET, 32'(cbr_tb.ref_model.uncorr_syndrome),
+    reg_expect(ECC_UNCORR_SYND_OFFSET,
+               32'(cbr_tb.ref_model.uncorr_syndrome) |
+                   (32'(cbr_tb.ref_model.uncorr_s3) << ECC_UNCORR_SYND_S3_LSB),
                "ECC_UNCORR_SYND kept");
 
     // PE_CAND: VALID is W1C, LSECT read only

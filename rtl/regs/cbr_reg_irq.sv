@@ -54,6 +54,8 @@ module cbr_reg_irq
   localparam logic [2:0] SETTLE_ERR_ADDR_INDEX = 3'd6;
 
   localparam int unsigned ECC_COUNT_W = 16;
+  localparam int unsigned CORR_BITS_LSB = 24;
+  localparam int unsigned UNCORR_S3_LSB = 9;
 
   function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
                                         input logic [3:0] strb);
@@ -118,6 +120,8 @@ module cbr_reg_irq
   logic [ECC_COUNT_W-1:0] uncorr_count;
   logic [    HADDR_W-1:0] uncorr_addr;
   logic [     SYND_W-1:0] uncorr_syndrome;
+  logic [CORR_BITS_W-1:0] corr_bits;
+  logic [     SYND_W-1:0] uncorr_s3;
   logic [ECC_COUNT_W-1:0] settle_count;
   logic [    HADDR_W-1:0] settle_addr;
   logic                   corr_clear;
@@ -135,6 +139,8 @@ module cbr_reg_irq
       uncorr_count    <= '0;
       uncorr_addr     <= '0;
       uncorr_syndrome <= '0;
+      corr_bits       <= '0;
+      uncorr_s3       <= '0;
       settle_count    <= '0;
       settle_addr     <= '0;
     end else begin
@@ -145,6 +151,7 @@ module cbr_reg_irq
       end
       if (hostlog.corr_event) begin
         corr_addr <= hostlog.corr_addr;
+        corr_bits <= hostlog.corr_bits;
       end
 
       if (uncorr_clear) begin
@@ -155,6 +162,7 @@ module cbr_reg_irq
       if (hostlog.uncorr_event) begin
         uncorr_addr     <= hostlog.uncorr_addr;
         uncorr_syndrome <= hostlog.uncorr_syndrome;
+        uncorr_s3       <= hostlog.uncorr_s3;
       end
 
       if (settle_clear) begin
@@ -234,13 +242,19 @@ module cbr_reg_irq
             local_rdata[master][ECC_COUNT_W-1:0] = corr_count;
             read_only                            = 1'b0;
           end
-          ECC_CORR_ADDR_INDEX:   local_rdata[master][HADDR_W-1:0] = corr_addr;
+          ECC_CORR_ADDR_INDEX: begin
+            local_rdata[master][HADDR_W-1:0]                = corr_addr;
+            local_rdata[master][CORR_BITS_LSB+:CORR_BITS_W] = corr_bits;
+          end
           ECC_UNCORR_COUNT_INDEX: begin
             local_rdata[master][ECC_COUNT_W-1:0] = uncorr_count;
             read_only                            = 1'b0;
           end
           ECC_UNCORR_ADDR_INDEX: local_rdata[master][HADDR_W-1:0] = uncorr_addr;
-          ECC_UNCORR_SYND_INDEX: local_rdata[master][SYND_W-1:0] = uncorr_syndrome;
+          ECC_UNCORR_SYND_INDEX: begin
+            local_rdata[master][SYND_W-1:0]            = uncorr_syndrome;
+            local_rdata[master][UNCORR_S3_LSB+:SYND_W] = uncorr_s3;
+          end
           SETTLE_ERR_COUNT_INDEX: begin
             local_rdata[master][ECC_COUNT_W-1:0] = settle_count;
             read_only                            = 1'b0;
