@@ -622,8 +622,8 @@ this review noted beside LB-1 is entry R-6.
        target 4.
      - serious
      - Target 4 is measured in both modes. The macro access of a pair is two
-       accesses and the strobe cycle between them, so every BCH miss takes
-       2 x RD_WAIT + 4 cycles, remapped or not, for every decode outcome
-       (section 17.4 of the interface specification).
+       accesses run back to back, so every BCH miss takes 2 x RD_WAIT + 4
+       cycles (7 with RD_WAIT of 0 or 1), remapped or not, for every decode
+       outcome (section 17.4 of the interface specification).
      - bch_latency (planned: hit and miss latency, remapped and not, for
        0, 1 and 2 corrected bits and an uncorrectable pair, in both modes)

@@ -2018,52 +2018,66 @@ Pairs are read by host misses, by the golden pass of a margin scan and by the
 source reads and read-backs of relocations and refreshes. All other reads of a
 main or spare sector are single raw lines that never use the decoder. These
 are the search passes of a scan, the blank-check and verify reads of program
-and erase commands, and raw test reads. Reads of the information sectors are
+and erase commands, and raw test reads. Such a line returns its voted data bits
+with no correction and no error flags. Reads of the information sectors are
 single lines decoded with SECDED.
 
 A pair is one arbitration unit. From the first strobe of a pair until the
 capture of its last read, the bank strobes no read of any other request, the
-host's included. Single-line reads are arbitrated as in SECDED mode. Every
-strobe counts in the read-disturb counter of its sector (section 16.1), so a
-pair with V votes counts 2V reads.
+host's included, starts no program or erase pulse and resumes no suspended
+erase pulse. Every read of a pair after the first is issued in the capture
+cycle of the read before it, so the reads of a pair run back to back with
+their strobes S cycles apart. S is RD_WAIT, or 2 when RD_WAIT is 0 or 1,
+because the capture then falls in the strobe cycle and ``fm_rd_strobe`` must
+be low for a cycle between two strobes (section 6.3). Single-line reads are
+arbitrated as in SECDED mode. Every strobe counts in the read-disturb counter
+of its sector (section 16.1), so a pair with V votes counts 2V reads.
 
 A raw test read of a main or spare sector returns the voted codeword in
 RAW_DATA and its data bits as read in RAW_CORR, with SINGLE, DOUBLE and
 SYNDROME of RAW_STATUS at 0.
 
-A host miss reads the pair that holds its line. The following table gives the
-schedule of a miss with the bank idle at the nominal code, numbered as in
-section 4.2, with R for RD_WAIT.
+A host miss reads the pair that holds its line, with bit 0 of the line
+cleared for the first strobe. The following table gives the schedule of a
+miss with the bank idle at the nominal code, numbered as in section 4.2, with
+R for RD_WAIT of 2 or more.
 
 ==========  ======================================================================
 Cycle       Action
 ==========  ======================================================================
 0           address phase, CAM lookup
 1           first strobe, ``fm_addr`` holds the physical line 2k
-R           data of line 2k captured at the end of the cycle
-R + 2       second strobe, ``fm_addr`` holds the physical line 2k + 1
-2R + 1      data of line 2k + 1 captured at the end of the cycle
-2R + 2      syndromes S1 and S3 of the pair formed
-2R + 3      roots and correction, the requested line written into the return
-            register and the line buffer, or the first ERROR cycle
+R           data of line 2k captured at the end of the cycle, second read issued
+R + 1       second strobe, ``fm_addr`` holds the physical line 2k + 1
+2R          data of line 2k + 1 captured at the end of the cycle
+2R + 1      syndromes S1 and S3 of the pair formed
+2R + 2      roots, outcome and correction, registered at the end of the cycle
+            together with the error flags of the host port
+2R + 3      the requested line written into the return register and the line
+            buffer, or the first ERROR cycle
 2R + 4      ``hreadyout`` high with OKAY, or the second ERROR cycle
 ==========  ======================================================================
 
-The following table gives the data-phase length in BCH mode.
+The pair's two accesses run back to back, so its macro access is 2R cycles
+and the miss is 2R + 4 cycles, 26 with the reset value of RD_WAIT. Target 4
+holds in BCH mode with the macro access of a pair in place of one access.
+With RD_WAIT of 0 or 1 the second strobe comes in cycle 3 and line 2k + 1 is
+captured at the end of cycle 3, so a miss takes 7 cycles. The following table
+gives the data-phase length in BCH mode.
 
 =========================================================  ============
 Case                                                       Cycles
 =========================================================  ============
 Line-buffer hit, remapped or not                           1
 Miss, remapped or not, 0, 1 or 2 bits corrected or         2 x R + 4
-uncorrectable
+uncorrectable, RD_WAIT of 2 or more
+Miss, the same cases, RD_WAIT of 0 or 1                    7
 =========================================================  ============
 
-Target 4 holds in BCH mode with the macro access of a pair, its two accesses
-and the strobe cycle between them (2R + 1 cycles), in place of one access. An
-RD_WAIT of 0 acts as 1, so a miss then takes 6 cycles. The CAM result is
-always used, so remapped and unremapped reads take exactly the same number of
-cycles.
+The CAM result is always used, so remapped and unremapped reads take exactly
+the same number of cycles. A client's pair response is registered behind the
+decoder and reaches the client three cycles after the capture of its last
+read.
 
 Only the requested line is filled, by the rule of section 4.3, and the other
 line of the pair is not. An uncorrectable pair returns the two-cycle ERROR
@@ -2086,27 +2100,31 @@ than the schedule gives and the second W1 + W2 cycles later, so the data phase
 lasts 2R + 4 + W1 + W2 cycles. W1 follows the rows of section 4.2, except for a
 bank busy with another client's pair and for a preempted client, where the
 following table replaces them. V is the vote count of the other client's pair,
-and E is the settle span of section 4.2. A pair is in flight from its first
-strobe until the capture of its last read.
+S the strobe spacing of a pair given above, and E the settle span of section
+4.2. A pair is in flight from its first strobe until the capture of its last
+read.
 
 =============================================  ===============================
 Bank state at the address phase                Extra wait W1, at most
 =============================================  ===============================
-another client's pair in flight                2V(R + 1)
-reference not nominal, pair in flight          2V(R + 1) + E + 1
-code change pending, pair in flight            2V(R + 1) + E + 2
-client preempted PREEMPT_LIMIT times, whose    2E + 2V(R + 1) + R + 3
+another client's pair in flight                2VS
+reference not nominal, pair in flight          2VS + E + 1
+code change pending, pair in flight            2VS + E + 2
+client preempted PREEMPT_LIMIT times, whose    2E + 2VS + R + 3
 next request is a pair
 =============================================  ===============================
 
 W2 is 0 unless a change of the nominal code (a NOMINAL_REF write or a band
-change, section 15.4) falls between the two strobes. Each line of a host pair
-is read at the effective nominal code in force at its strobe. A second strobe
-that would come in the cycle after the change edge E0 or later waits until the
-sequencer has settled at the new code, and W2 is then at most E + 2. A second
-strobe in the cycle that ends on E0 is made at the old code. The two lines of
-a pair can thus be read at different nominal codes, and the pair is decoded as
-read.
+change, section 15.4) comes before the second read of a host pair issues. The
+second read issues in the capture cycle of line 2k at the effective nominal
+code in force, and only while the change-pending flag is low and the applied
+code equals that nominal code. A change whose edge E0 ends that capture cycle
+or comes later leaves the second strobe at the old code, as a host read whose
+address phase ends on E0 is strobed at the old code. A change whose edge E0
+comes earlier makes the second read wait until the sequencer has settled at
+the new code, with no other request or pulse resume in between, and W2 is then
+at most E + 2. The two lines of a pair can thus be read at different nominal
+codes, and the pair is decoded as read.
 
 An erase pulse in progress is suspended once for both reads of a host pair.
 The first strobe waits as the erase rows of section 4.2 give, the pulse is not
@@ -2114,10 +2132,10 @@ resumed before the second line is captured, and W2 is 0. No program pulse
 starts between the two reads of a pair.
 
 When the nominal code does not settle within SETTLE_TIMEOUT cycles while a
-host pair waits for it before its first or its second strobe, the read ends with the two-cycle
-ERROR response and the settle error of section 11.2, and nothing is filled. On
-a bank with no other client active the data phase of such a read lasts at most
-SETTLE_TIMEOUT + 2R + 4 cycles.
+host pair waits for it before its first or its second strobe, the read ends
+with the two-cycle ERROR response and the settle error of section 11.2, and
+nothing is filled. On a bank with no other client active the data phase of
+such a read lasts at most SETTLE_TIMEOUT + 2R + 4 cycles.
 
 These bounds hold with one change of the nominal code in the data phase.
 TRIM_DWELL is at least 256 cycles and exceeds E + 2R + 4, which is 154 cycles
