@@ -7,9 +7,8 @@
 // testbench, so some constants are not yet read by the RTL.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/cbr_pkg.sv"
 
-// The BCH pair units are not instantiated under cbr_top yet, so that run
-// reads none of their package. The encoder alone does not read the decoder's
-// constants either.
+// The decoder latency is read only by the decoder's checker and bench, and
+// the encoder alone does not read the decoder's constants.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/cbr_bch_pkg.sv"
 
 
@@ -28,7 +27,4 @@ lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'rsp_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'mode*'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'bank_mode'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'cmd_data_hi'*"
-lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'corr_bits'*"
-lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'uncorr_s3'*"
-lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'flag_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/cbr_reg_repair.sv" -match "*pe_cand_data_hi*"
