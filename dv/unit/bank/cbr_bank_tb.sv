@@ -550,7 +550,33 @@ module cbr_bank_tb;
   // ---------------------------------------------------------------------------
   host_result_t r;
   bit debug_on = 0;
-  always @(posedge clk) if (debug_on && cycle % 1 == 0) $display("DBG %0d rdi %b lo_i %b hi %b hni %b pq %b ph %b pi %b busy %b cap %b lov %b pick %0d atc %b set %b chg %b fok %b hw %b ref %0d bv %b br %b rsp %b gc %0d", cycle, dut.u_bank_arb.rd_issue, dut.u_bank_arb.lo_issue, dut.u_bank_arb.host_issue, dut.u_bank_arb.host_next_issue, dut.u_bank_arb.pair_q, dut.u_bank_arb.pair_host_q, dut.u_bank_arb.pair_issued_q, dut.u_bank_arb.rd_busy, dut.u_bank_arb.capture_now, dut.u_bank_arb.lo_valid, dut.u_bank_arb.pick, dut.u_bank_arb.cand_at_code, dut.u_bank_arb.settled, dut.u_bank_arb.change_now, dut.u_bank_arb.fast_ok_q, dut.u_bank_arb.host_wins, dut.u_bank_arb.ref_code, bist_rd.req_valid, bist_rd.req_ready, bist_rd.rsp_valid, dut.u_bank_arb.group_count_q);
+  always @(posedge clk)
+    if (debug_on && cycle % 1 == 0)
+      $display(
+          "DBG %0d rdi %b lo_i %b hi %b hni %b pq %b ph %b pi %b busy %b cap %b lov %b pick %0d atc %b set %b chg %b fok %b hw %b ref %0d bv %b br %b rsp %b gc %0d",
+          cycle,
+          dut.u_bank_arb.rd_issue,
+          dut.u_bank_arb.lo_issue,
+          dut.u_bank_arb.host_issue,
+          dut.u_bank_arb.host_next_issue,
+          dut.u_bank_arb.pair_q,
+          dut.u_bank_arb.pair_host_q,
+          dut.u_bank_arb.pair_issued_q,
+          dut.u_bank_arb.rd_busy,
+          dut.u_bank_arb.capture_now,
+          dut.u_bank_arb.lo_valid,
+          dut.u_bank_arb.pick,
+          dut.u_bank_arb.cand_at_code,
+          dut.u_bank_arb.settled,
+          dut.u_bank_arb.change_now,
+          dut.u_bank_arb.fast_ok_q,
+          dut.u_bank_arb.host_wins,
+          dut.u_bank_arb.ref_code,
+          bist_rd.req_valid,
+          bist_rd.req_ready,
+          bist_rd.rsp_valid,
+          dut.u_bank_arb.group_count_q
+      );
 
   task automatic test_fast_path();
     codeword_t cells;
@@ -1275,6 +1301,7 @@ module cbr_bank_tb;
     logic [8:0] s3;
     line_t      data;
     bit         req_error;
+    int         pulse_at;
   } pair_result_t;
 
   // cycles from the strobe to the capture, RD_WAIT 0 acting as 1
@@ -1301,6 +1328,7 @@ module cbr_bank_tb;
     result.flag_at   = -1;
     result.data_at   = -1;
     result.req_error = 1'b0;
+    result.pulse_at  = -1;
     result.strobe_at.delete();
     result.strobe_addr.delete();
     result.strobe_code.delete();
@@ -1321,6 +1349,9 @@ module cbr_bank_tb;
         result.strobe_at.push_back(k);
         result.strobe_addr.push_back(macro.addr);
         result.strobe_code.push_back(macro.ref_code);
+      end
+      if (result.strobe_at.size() != 0 && result.pulse_at < 0 && (macro.erase_en || macro.prog_en)) begin
+        result.pulse_at = k;
       end
       if (issue >= 0 && host.req_error) begin
         result.req_error = 1'b1;
@@ -1615,6 +1646,48 @@ module cbr_bank_tb;
     host_wait_fast_ok(400);
   endtask
 
+  // An erase pulse is suspended once for both reads of a host pair.
+  task automatic test_pair_erase_suspend();
+    pe_status_e status;
+    maddr_t     addr;
+    $display("test: host pair in an erase suspend");
+    cfg.erase_pulse      = 20'd3000;
+    cfg.resume_min       = 20'd400;
+    cfg.suspend_cycles   = 8'd16;
+    cfg.erase_max_pulses = 8'd2;
+    erase_total          = 0;
+    erase_psect          = 23;
+    erase_wrong_addr     = 0;
+    addr                 = line_addr(24, 7);
+    store_pair(addr, error_pattern(2, 4));
+    fork
+      pe_issue(ISSUER_USER, PE_ERASE, line_addr(23, 0), '0, 60000, status);
+      begin
+        wait (macro.erase_en);
+        wait_cycles(300);
+        host_pair_read(addr, -1, pr);
+        check_host_pair(addr, pr, 24, stored_pair(addr), "host pair in an erase suspend");
+        check(pr.strobe_at.size() == 2 && pr.strobe_at[1] - pr.strobe_at[0] == pair_spacing(),
+              "second read of a pair in a suspend did not follow the first at once");
+        check(
+            pr.strobe_at.size() == 2 &&
+              (pr.pulse_at < 0 || pr.pulse_at > pr.strobe_at[1] + read_span() - 1),
+            $sformatf(
+            "erase pulse resumed in cycle %0d, before the capture of line 2k + 1", pr.pulse_at));
+        check(pr.issue <= int'(cfg.suspend_cycles) + 3, $sformatf(
+              "host pair waited %0d cycles for the suspend, bound %0d",
+              pr.issue,
+              cfg.suspend_cycles + 3
+              ));
+        $display("wait: erase suspend, host pair %0d, bound %0d", pr.issue, cfg.suspend_cycles + 3);
+      end
+    join
+    check(status == PE_OK, $sformatf("erase ended %s", status.name()));
+    check(erase_total == cfg.erase_pulse, $sformatf(
+          "erase enable %0d cycles, expected %0d", erase_total, cfg.erase_pulse));
+    check(erase_wrong_addr == 0, "erase enable with a wrong sector address");
+  endtask
+
   // The nominal code that the second read waits for never settles.
   task automatic test_pair_settle_timeout();
     maddr_t addr;
@@ -1681,6 +1754,7 @@ module cbr_bank_tb;
     test_pair_client_votes();
     test_pair_host_in_client_pair();
     test_pair_code_change();
+    test_pair_erase_suspend();
     test_pair_settle_timeout();
 
     wait_cycles(20);
