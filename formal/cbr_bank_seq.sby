@@ -29,15 +29,16 @@ host: abc bmc3
 host_change: smtbmc yices
 
 [script]
-safety: read_slang --top cbr_bank_seq_fv cbr_pkg.sv cbr_bank_if.sv cbr_host_if.sv cbr_macro_if.sv cbr_bank_arb.sv cbr_sense_ref.sv cbr_macro_seq.sv cbr_bank_seq_fv.sv
-preempt: read_slang --top cbr_bank_seq_fv -G PREEMPT=1 cbr_pkg.sv cbr_bank_if.sv cbr_host_if.sv cbr_macro_if.sv cbr_bank_arb.sv cbr_sense_ref.sv cbr_macro_seq.sv cbr_bank_seq_fv.sv
-accept: read_slang --top cbr_bank_seq_fv -G LIVE=1 cbr_pkg.sv cbr_bank_if.sv cbr_host_if.sv cbr_macro_if.sv cbr_bank_arb.sv cbr_sense_ref.sv cbr_macro_seq.sv cbr_bank_seq_fv.sv
-host: read_slang --top cbr_bank_seq_fv -G HOST_END=1 cbr_pkg.sv cbr_bank_if.sv cbr_host_if.sv cbr_macro_if.sv cbr_bank_arb.sv cbr_sense_ref.sv cbr_macro_seq.sv cbr_bank_seq_fv.sv
-host_change: read_slang --top cbr_bank_seq_fv -G HOST_END=1 -G HOST_CHANGE=1 cbr_pkg.sv cbr_bank_if.sv cbr_host_if.sv cbr_macro_if.sv cbr_bank_arb.sv cbr_sense_ref.sv cbr_macro_seq.sv cbr_bank_seq_fv.sv
+safety: read_slang --top cbr_bank_seq_fv cbr_pkg.sv cbr_bch_pkg.sv cbr_bank_if.sv cbr_host_if.sv cbr_macro_if.sv cbr_bank_arb.sv cbr_sense_ref.sv cbr_macro_seq.sv cbr_bank_seq_fv.sv
+preempt: read_slang --top cbr_bank_seq_fv -G PREEMPT=1 cbr_pkg.sv cbr_bch_pkg.sv cbr_bank_if.sv cbr_host_if.sv cbr_macro_if.sv cbr_bank_arb.sv cbr_sense_ref.sv cbr_macro_seq.sv cbr_bank_seq_fv.sv
+accept: read_slang --top cbr_bank_seq_fv -G LIVE=1 cbr_pkg.sv cbr_bch_pkg.sv cbr_bank_if.sv cbr_host_if.sv cbr_macro_if.sv cbr_bank_arb.sv cbr_sense_ref.sv cbr_macro_seq.sv cbr_bank_seq_fv.sv
+host: read_slang --top cbr_bank_seq_fv -G HOST_END=1 cbr_pkg.sv cbr_bch_pkg.sv cbr_bank_if.sv cbr_host_if.sv cbr_macro_if.sv cbr_bank_arb.sv cbr_sense_ref.sv cbr_macro_seq.sv cbr_bank_seq_fv.sv
+host_change: read_slang --top cbr_bank_seq_fv -G HOST_END=1 -G HOST_CHANGE=1 cbr_pkg.sv cbr_bch_pkg.sv cbr_bank_if.sv cbr_host_if.sv cbr_macro_if.sv cbr_bank_arb.sv cbr_sense_ref.sv cbr_macro_seq.sv cbr_bank_seq_fv.sv
 prep -top cbr_bank_seq_fv
 
 [files]
 ../rtl/pkg/cbr_pkg.sv
+../rtl/pkg/cbr_bch_pkg.sv
 ../rtl/if/cbr_bank_if.sv
 ../rtl/if/cbr_host_if.sv
 ../rtl/if/cbr_macro_if.sv

@@ -257,6 +257,9 @@ module cbr_bank
   logic                         pair_out_valid;
   pair_code_t                   pair_out_code;
   pair_code_t                   pair_out_flip;
+  pair_code_t                   pair_out_read;
+  pair_code_t                   pair_out_roots;
+  logic                         pair_out_fix;
   logic       [CORR_BITS_W-1:0] pair_out_bits;
   logic                         pair_out_uncorrectable;
   gf_t                          pair_out_s1;
@@ -265,8 +268,9 @@ module cbr_bank
 
   logic                         pair_rsp_valid_q;
   logic       [ PAIR_TAG_W-1:0] pair_rsp_tag_q;
-  pair_code_t                   pair_rsp_code_q;
-  pair_code_t                   pair_rsp_flip_q;
+  pair_code_t                   pair_rsp_read_q;
+  pair_code_t                   pair_rsp_roots_q;
+  logic                         pair_rsp_fix_q;
   logic       [CORR_BITS_W-1:0] pair_rsp_bits_q;
   logic                         pair_rsp_uncorrectable_q;
   gf_t                          pair_rsp_s1_q;
@@ -346,8 +350,9 @@ module cbr_bank
       .pair_out_s3           (pair_out_s3),
       .pair_rsp_valid        (pair_rsp_valid_q),
       .pair_rsp_tag          (pair_rsp_tag_q),
-      .pair_rsp_code         (pair_rsp_code_q),
-      .pair_rsp_flip         (pair_rsp_flip_q),
+      .pair_rsp_read         (pair_rsp_read_q),
+      .pair_rsp_roots        (pair_rsp_roots_q),
+      .pair_rsp_fix          (pair_rsp_fix_q),
       .pair_rsp_bits         (pair_rsp_bits_q),
       .pair_rsp_uncorrectable(pair_rsp_uncorrectable_q),
       .pair_rsp_s1           (pair_rsp_s1_q),
@@ -443,13 +448,18 @@ module cbr_bank
       .out_flip         (pair_out_flip),
       .out_corrected    (pair_out_bits),
       .out_uncorrectable(pair_out_uncorrectable),
+      .out_read         (pair_out_read),
+      .out_roots        (pair_out_roots),
+      .out_fix          (pair_out_fix),
       .out_s1           (pair_out_s1),
       .out_s3           (pair_out_s3),
       .out_tag          (pair_out_tag)
   );
 
   // The second decoder stage fills most of a cycle, so its outcome is
-  // registered here before it reaches the host port or a client.
+  // registered here before it reaches the host port or a client. The roots
+  // and the fix flag are taken apart and gated after the register, because
+  // the fan-out of the fix flag to every cell did not fit in the cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pair_rsp_valid_q <= 1'b0;
@@ -463,13 +473,18 @@ module cbr_bank
   // data fields, qualified by the valid flag
   always_ff @(posedge clk) begin
     if (pair_out_valid) begin
-      pair_rsp_code_q          <= pair_out_code;
-      pair_rsp_flip_q          <= pair_out_flip;
+      pair_rsp_read_q          <= pair_out_read;
+      pair_rsp_roots_q         <= pair_out_roots;
+      pair_rsp_fix_q           <= pair_out_fix;
       pair_rsp_bits_q          <= pair_out_bits;
       pair_rsp_uncorrectable_q <= pair_out_uncorrectable;
       pair_rsp_s1_q            <= pair_out_s1;
       pair_rsp_s3_q            <= pair_out_s3;
     end
   end
+
+  // the combined outputs serve the decoder's checker and bench
+  logic unused_pair_outputs;
+  assign unused_pair_outputs = ^{pair_out_code, pair_out_flip};
 
 endmodule

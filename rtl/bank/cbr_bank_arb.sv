@@ -89,8 +89,9 @@ module cbr_bank_arb
     // pair response register
     input logic                                      pair_rsp_valid,
     input logic                    [ PAIR_TAG_W-1:0] pair_rsp_tag,
-    input cbr_bch_pkg::pair_code_t                   pair_rsp_code,
-    input cbr_bch_pkg::pair_code_t                   pair_rsp_flip,
+    input cbr_bch_pkg::pair_code_t                   pair_rsp_read,
+    input cbr_bch_pkg::pair_code_t                   pair_rsp_roots,
+    input logic                                      pair_rsp_fix,
     input logic                    [CORR_BITS_W-1:0] pair_rsp_bits,
     input logic                                      pair_rsp_uncorrectable,
     input cbr_bch_pkg::gf_t                          pair_rsp_s1,
@@ -349,15 +350,15 @@ module cbr_bank_arb
   logic want_moves;
 
   assign want_nominal = settle_timeout | pulse_busy | host_wins | ~cand_read | (pair_q & pair_host_q);
-  assign want_code    = want_nominal ? cfg.nominal_ref : cand_ref;
-  assign want_moves   = want_nominal ? ~at_nominal : ~cand_at_code;
+  assign want_code = want_nominal ? cfg.nominal_ref : cand_ref;
+  assign want_moves = want_nominal ? ~at_nominal : ~cand_at_code;
 
   // A code already applied but neither settled nor settling, as after reset
   // or a time-out, is driven again to restart the settle.
-  assign change_now  = ~fast_ok_q & ~rd_busy & (want_moves | (~settled & ~settling));
+  assign change_now = ~fast_ok_q & ~rd_busy & (want_moves | (~settled & ~settling));
 
   assign code_change = change_now;
-  assign code_next   = want_code;
+  assign code_next = want_code;
 
   // ---------------------------------------------------------------------------
   // Issue
@@ -771,9 +772,14 @@ module cbr_bank_arb
   // ---------------------------------------------------------------------------
   // Pair flags come from the decoder's second stage, a cycle before the
   // response register, so the port can start ERROR with the return register.
-  logic  host_pair_flag;
-  logic  host_pair_data;
-  line_t host_pair_line;
+  logic                    host_pair_flag;
+  logic                    host_pair_data;
+  line_t                   host_pair_line;
+  cbr_bch_pkg::pair_code_t pair_rsp_flip;
+  cbr_bch_pkg::pair_code_t pair_rsp_code;
+
+  assign pair_rsp_flip      = pair_rsp_fix ? pair_rsp_roots : '0;
+  assign pair_rsp_code      = pair_rsp_read ^ pair_rsp_flip;
 
   assign host_pair_flag     = pair_out_valid & pair_flag_tag.host;
   assign host_pair_data     = pair_rsp_valid & pair_out_tag_s.host;
@@ -836,13 +842,13 @@ module cbr_bank_arb
   always_comb begin
     if (pair_rsp_valid) begin
       rsp_status   = RSP_OK;
-      rsp_voted    = pair_rsp_code[0] ^ pair_rsp_flip[0];
+      rsp_voted    = pair_rsp_read[0];
       rsp_data     = pair_rsp_code[0][DATA_W-1:0];
       rsp_code     = pair_rsp_code[0];
       rsp_single   = (pair_rsp_bits != '0);
       rsp_double   = pair_rsp_uncorrectable;
       rsp_syndrome = SYND_W'(pair_rsp_s1);
-      rsp_voted_hi = pair_rsp_code[1] ^ pair_rsp_flip[1];
+      rsp_voted_hi = pair_rsp_read[1];
       rsp_data_hi  = pair_rsp_code[1][DATA_W-1:0];
       rsp_code_hi  = pair_rsp_code[1];
       rsp_bits     = pair_rsp_bits;

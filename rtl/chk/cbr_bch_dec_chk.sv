@@ -21,6 +21,9 @@ module cbr_bch_dec_chk
     input pair_code_t              out_flip,
     input logic       [CORR_W-1:0] out_corrected,
     input logic                    out_uncorrectable,
+    input pair_code_t              out_read,
+    input pair_code_t              out_roots,
+    input logic                    out_fix,
     input gf_t                     out_s1,
     input gf_t                     out_s3,
     input logic       [ TAG_W-1:0] out_tag
@@ -119,6 +122,16 @@ module cbr_bch_dec_chk
       out_valid |-> out_code == (expect_pair[BCH_DEC_LATENCY-1] ^ out_flip))
   else $error("out_code is not the pair read XOR out_flip");
 
+  a_read_is_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> out_read == expect_pair[BCH_DEC_LATENCY-1])
+  else $error("out_read is not the pair read");
+
+  a_flip_from_roots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> out_flip == (out_fix ? out_roots : '0) && out_fix == (out_corrected != '0))
+  else $error("out_flip is not the roots gated by out_fix");
+
   // ---------------------------------------------------------------------------
   // Syndromes
   // ---------------------------------------------------------------------------
@@ -152,6 +165,9 @@ bind cbr_bch_dec cbr_bch_dec_chk #(
     .out_flip         (out_flip),
     .out_corrected    (out_corrected),
     .out_uncorrectable(out_uncorrectable),
+    .out_read         (out_read),
+    .out_roots        (out_roots),
+    .out_fix          (out_fix),
     .out_s1           (out_s1),
     .out_s3           (out_s3),
     .out_tag          (out_tag)

@@ -21,6 +21,9 @@ module cbr_bch_dec
     output pair_code_t              out_flip,
     output logic       [CORR_W-1:0] out_corrected,
     output logic                    out_uncorrectable,
+    output pair_code_t              out_read,
+    output pair_code_t              out_roots,
+    output logic                    out_fix,
     output gf_t                     out_s1,
     output gf_t                     out_s3,
     output logic       [ TAG_W-1:0] out_tag
@@ -105,29 +108,54 @@ module cbr_bch_dec
   // ---------------------------------------------------------------------------
   // Stage 2: outcome
   // ---------------------------------------------------------------------------
-  logic s1_zero;
-  logic cube_sum_zero;
-  logic any_root;
-  logic odd_roots;
-  logic no_error;
-  logic single_fix;
-  logic double_fix;
+  localparam int unsigned COUNT_LEVELS = $clog2(PAIR_CODE_W);
+  localparam int unsigned COUNT_LEAVES = 1 << COUNT_LEVELS;
+
+  logic                                    s1_zero;
+  logic                                    cube_sum_zero;
+  logic                                    any_root;
+  logic                                    two_roots;
+  logic                                    no_error;
+  logic                                    single_fix;
+  logic                                    double_fix;
+  logic [COUNT_LEVELS:0][COUNT_LEAVES-1:0] one_or_more;
+  logic [COUNT_LEVELS:0][COUNT_LEAVES-1:0] two_or_more;
 
   assign s1_zero       = (s1_q == '0);
   assign cube_sum_zero = (cube_sum_q == '0);
-  assign any_root      = |root;
-  assign odd_roots     = ^root;
+
+  // Roots counted up to two by a tree of OR and AND-OR nodes. A parity tree
+  // over the 274 roots was the slowest path of the stage.
+  always_comb begin
+    one_or_more = '0;
+    two_or_more = '0;
+    for (int unsigned j = 0; j < PAIR_CODE_W; j++) begin
+      one_or_more[0][j] = root[j];
+    end
+    for (int unsigned level = 0; level < COUNT_LEVELS; level++) begin
+      for (int unsigned node = 0; node < (COUNT_LEAVES >> (level + 1)); node++) begin
+        one_or_more[level+1][node] = one_or_more[level][2*node] | one_or_more[level][2*node+1];
+        two_or_more[level+1][node] = two_or_more[level][2*node]
+                                   | two_or_more[level][2*node+1]
+                                   | (one_or_more[level][2*node] & one_or_more[level][2*node+1]);
+      end
+    end
+  end
+
+  assign any_root   = one_or_more[COUNT_LEVELS][0];
+  assign two_roots  = two_or_more[COUNT_LEVELS][0];
 
   // With S1 nonzero the locator has at most two roots, and only X = S1 when
-  // S3 = S1^3, so any_root and the parity of the roots give the count.
-  assign no_error      = s1_zero && cube_sum_zero;
-  assign single_fix    = !s1_zero && cube_sum_zero && any_root;
-  assign double_fix    = !s1_zero && !cube_sum_zero && any_root && !odd_roots;
+  // S3 = S1^3, so one or two roots give the count.
+  assign no_error   = s1_zero && cube_sum_zero;
+  assign single_fix = !s1_zero && cube_sum_zero && any_root;
+  assign double_fix = !s1_zero && !cube_sum_zero && two_roots;
 
   // ---------------------------------------------------------------------------
   // Stage 2: correction
   // ---------------------------------------------------------------------------
   logic       fix;
+  pair_code_t roots;
   pair_code_t flip;
 
   assign fix = single_fix || double_fix;
@@ -135,14 +163,17 @@ module cbr_bch_dec
   always_comb begin
     for (int unsigned line_index = 0; line_index < 2; line_index++) begin
       for (int unsigned cell_index = 0; cell_index < CODE_W; cell_index++) begin
-        flip[line_index][cell_index] = fix && root[cell_position(line_index, cell_index)];
+        roots[line_index][cell_index] = root[cell_position(line_index, cell_index)];
+        flip[line_index][cell_index]  = fix && roots[line_index][cell_index];
       end
     end
   end
 
   // The first line is read from its capture register. A new first line can
   // be written there only at the end of the output cycle, so it is still the
-  // one paired with the second line while out_valid is high.
+  // one paired with the second line while out_valid is high. The roots and
+  // fix are given apart as well, so that a reader can register them before
+  // the wide gating of the correction.
   assign out_valid         = valid_q;
   assign out_tag           = tag_q;
   assign out_flip          = flip;
@@ -150,6 +181,10 @@ module cbr_bch_dec
   assign out_code[1]       = second_code_q ^ flip[1];
   assign out_corrected     = double_fix ? CORR_W'(2) : (single_fix ? CORR_W'(1) : CORR_W'(0));
   assign out_uncorrectable = !(no_error || fix);
+  assign out_read[0]       = first_code_q;
+  assign out_read[1]       = second_code_q;
+  assign out_roots         = roots;
+  assign out_fix           = fix;
   assign out_s1            = s1_q;
   assign out_s3            = s3_q;
 

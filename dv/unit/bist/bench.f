@@ -1,4 +1,5 @@
 rtl/pkg/cbr_pkg.sv
+rtl/pkg/cbr_bch_pkg.sv
 rtl/pkg/cbr_ecc_pkg.sv
 rtl/if/cbr_macro_if.sv
 rtl/if/cbr_bank_if.sv
@@ -13,6 +14,7 @@ rtl/bank/cbr_pe_engine.sv
 rtl/bank/cbr_sense_ref.sv
 rtl/bank/cbr_macro_seq.sv
 rtl/bank/cbr_bank_arb.sv
+rtl/ecc/cbr_bch_dec.sv
 rtl/bank/cbr_bank.sv
 rtl/bist/cbr_failbit_stats.sv
 rtl/bist/cbr_bist_search.sv
@@ -20,6 +22,7 @@ rtl/bist/cbr_margin_bist.sv
 rtl/chk/cbr_sense_ref_chk.sv
 rtl/chk/cbr_macro_seq_chk.sv
 rtl/chk/cbr_bank_arb_chk.sv
+rtl/chk/cbr_bch_dec_chk.sv
 rtl/chk/cbr_pe_engine_chk.sv
 rtl/chk/cbr_failbit_stats_chk.sv
 rtl/chk/cbr_margin_bist_chk.sv

@@ -1,4 +1,5 @@
 rtl/pkg/cbr_pkg.sv
+rtl/pkg/cbr_bch_pkg.sv
 rtl/pkg/cbr_ecc_pkg.sv
 rtl/if/cbr_macro_if.sv
 rtl/if/cbr_bank_if.sv
@@ -18,6 +19,7 @@ rtl/bank/cbr_pe_engine.sv
 rtl/bank/cbr_sense_ref.sv
 rtl/bank/cbr_macro_seq.sv
 rtl/bank/cbr_bank_arb.sv
+rtl/ecc/cbr_bch_dec.sv
 rtl/bank/cbr_bank.sv
 rtl/rec/cbr_rec_log_scan.sv
 rtl/rec/cbr_rec_trim_scan.sv
@@ -35,6 +37,7 @@ rtl/repair/cbr_repair.sv
 rtl/chk/cbr_sense_ref_chk.sv
 rtl/chk/cbr_macro_seq_chk.sv
 rtl/chk/cbr_bank_arb_chk.sv
+rtl/chk/cbr_bch_dec_chk.sv
 rtl/chk/cbr_pe_engine_chk.sv
 rtl/chk/cbr_secded_dec_chk.sv
 rtl/chk/cbr_remap_cam_chk.sv
