@@ -75,6 +75,22 @@ module cbr_bch_dec
   gf_t                   s3_q;
   gf_t                   cube_sum_q;
 
+  // Each group of positions of the root search reads its own copies of S1
+  // and the cube sum. One register of each drove over a thousand loads, and
+  // its buffer tree took half of the second stage. A copy holds its value
+  // XOR an offset of its own, so that synthesis does not merge the copies
+  // back, and the offset cancels in the compare because the locator term is
+  // linear in S1.
+  localparam int unsigned ROOT_GROUPS = 16;
+
+  // nonzero, so that no copy equals the main registers either
+  function automatic gf_t group_offset(input int unsigned group);
+    return gf_t'(group + 1);
+  endfunction
+
+  gf_t [ROOT_GROUPS-1:0] s1_group_q;
+  gf_t [ROOT_GROUPS-1:0] cube_sum_group_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_q <= 1'b0;
@@ -91,6 +107,10 @@ module cbr_bch_dec
       s1_q          <= syndrome.s1;
       s3_q          <= syndrome.s3;
       cube_sum_q    <= cube_sum;
+      for (int unsigned group = 0; group < ROOT_GROUPS; group++) begin
+        s1_group_q[group]       <= syndrome.s1 ^ group_offset(group);
+        cube_sum_group_q[group] <= cube_sum ^ group_offset(group);
+      end
     end
   end
 
@@ -101,7 +121,9 @@ module cbr_bch_dec
 
   always_comb begin
     for (int unsigned j = 0; j < PAIR_CODE_W; j++) begin
-      root[j] = (bch_locator_term(j, s1_q) == cube_sum_q);
+      root[j] = (bch_locator_term(j, s1_group_q[j%ROOT_GROUPS]) ^
+                 bch_locator_term(j, group_offset(j % ROOT_GROUPS))) ==
+          (cube_sum_group_q[j%ROOT_GROUPS] ^ group_offset(j % ROOT_GROUPS));
     end
   end
 
