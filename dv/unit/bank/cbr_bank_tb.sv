@@ -1192,7 +1192,7 @@ module cbr_bank_tb;
   endtask
 
   // ---------------------------------------------------------------------------
-  // BCH mode: pair helpers
+  // BCH mode: pair stores and expected values
   // ---------------------------------------------------------------------------
   typedef cbr_bch_pkg::pair_code_t pair_code_t;
   typedef cbr_bch_pkg::pair_data_t pair_data_t;
