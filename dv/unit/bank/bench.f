@@ -8,6 +8,7 @@ rtl/if/cbr_pe_if.sv
 rtl/ecc/cbr_secded_enc.sv
 rtl/ecc/cbr_bch_enc.sv
 rtl/ecc/cbr_secded_dec.sv
+rtl/ecc/cbr_bch_dec.sv
 rtl/bank/cbr_pe_engine.sv
 rtl/bank/cbr_sense_ref.sv
 rtl/bank/cbr_macro_seq.sv
@@ -17,6 +18,8 @@ rtl/chk/cbr_sense_ref_chk.sv
 rtl/chk/cbr_macro_seq_chk.sv
 rtl/chk/cbr_bank_arb_chk.sv
 rtl/chk/cbr_pe_engine_chk.sv
+rtl/chk/cbr_bch_dec_chk.sv
+dv/ref/cbr_ref_bch.sv
 dv/unit/bank/cbr_bank_tb_pkg.sv
 dv/unit/bank/cbr_bank_macro_stub.sv
 dv/unit/bank/cbr_bank_client_bfm.sv
