@@ -386,7 +386,7 @@ package cbr_ref_pkg;
       logic [1:0] state_a;
       logic [1:0] state_b;
       if ($isunknown(record)) return 1'b0;
-      if (record[127:124] != RECORD_TYPE) return 1'b0;
+      if (record[127:124] != RECORD_TYPE && record[127:124] != RECORD_TYPE_BCH) return 1'b0;
       if (record[31:0] != crc32(record[127:32])) return 1'b0;
       for (int spare = 0; spare < SPARES; spare++) begin
         state_a = record[32+10*spare+8+:2];

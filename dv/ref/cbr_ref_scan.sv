@@ -79,7 +79,8 @@ package cbr_ref_scan_pkg;
     int                                     psect;
     int                                     nominal;
 
-    // golden pass
+    // golden pass, by pairs in BCH mode
+    bit                                     pairs;
     logic                      [CODE_W-1:0] expected          [     LINES];
     bit                                     uncorrectable;
     int                                     double_lines;
@@ -114,6 +115,10 @@ package cbr_ref_scan_pkg;
       double_lines      = 0;
       single_lines      = 0;
       first_double_line = -1;
+      if (pairs && psect < int'(PSECT_INFO_BASE)) begin
+        golden_pairs();
+        return;
+      end
       for (int line = 0; line < LINES; line++) begin
         line_result    = model.decode(model.read_cells(bank, psect, line, nominal));
         expected[line] = model.encode(line_result.data);
@@ -124,6 +129,31 @@ package cbr_ref_scan_pkg;
           uncorrectable = 1'b1;
         end
         fm_scan_expect(line, expected[line]);
+      end
+      fm_scan_profile(bank, psect);
+      for (int code = 0; code < SCAN_CODES; code++) begin
+        fail_program[code] = fm_scan_fail_program(code);
+        fail_erase[code]   = fm_scan_fail_erase(code);
+      end
+    endfunction
+
+    // Expected cells of both lines of a pair are the corrected pair in its
+    // stored form. An uncorrectable pair counts once in double_lines.
+    function void golden_pairs();
+      cbr_ref_bch_pkg::ref_pair_t       pair;
+      cbr_ref_bch_pkg::ref_bch_result_t pair_result;
+      for (int line = 0; line < LINES; line += 2) begin
+        pair[0]     = model.read_cells(bank, psect, line, nominal);
+        pair[1]     = model.read_cells(bank, psect, line + 1, nominal);
+        pair_result = cbr_ref_bch_pkg::ref_bch_decode(pair);
+        for (int half = 0; half < 2; half++) expected[line+half] = pair_result.code[half];
+        if (pair_result.corrected != 0) single_lines++;
+        if (pair_result.uncorrectable) begin
+          double_lines++;
+          if (first_double_line < 0) first_double_line = line;
+          uncorrectable = 1'b1;
+        end
+        for (int half = 0; half < 2; half++) fm_scan_expect(line + half, expected[line+half]);
       end
       fm_scan_profile(bank, psect);
       for (int code = 0; code < SCAN_CODES; code++) begin
