@@ -335,3 +335,66 @@
       end
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Relocation
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int status;
+    int spare;
+    int retired;
+    int fail_line;
+  } bch_repair_seen_t;
+
+  task automatic bch_repair_start(input int bank, input int lsect, input repair_mode_e mode,
+                                  input int line, input bch_data_t data, input bit expect_refused,
+                                  input string tag);
+    logic        slverr;
+    logic [31:0] word;
+    for (int index = 0; index < 4; index++) begin
+      reg_write(cbr_regs_pkg::REPAIR_DATA_OFFSET + 12'(4 * index), data[32*index+:32], tag);
+      reg_write(BCH_REPAIR_DATA_HI_OFFSET + 12'(4 * index), data[128+32*index+:32], tag);
+    end
+    word = cbr_regs_pkg::REPAIR_CTRL_START_MASK
+         | (32'(bank) << cbr_regs_pkg::REPAIR_CTRL_BANK_LSB)
+         | (32'(lsect) << cbr_regs_pkg::REPAIR_CTRL_SECT_LSB)
+         | (32'(mode) << cbr_regs_pkg::REPAIR_CTRL_MODE_LSB)
+         | (32'(line) << cbr_regs_pkg::REPAIR_CTRL_LINE_LSB);
+    cbr_tb.u_apb.write(cbr_regs_pkg::REPAIR_CTRL_OFFSET, word, 4'hF, slverr);
+    cbr_tb.check_eq(slverr, expect_refused, {tag, expect_refused ? " start refused" : " start"});
+  endtask
+
+  task automatic bch_repair_wait(input int timeout, output bch_repair_seen_t seen,
+                                 input string tag);
+    logic [31:0] value;
+    cbr_tb.disturb_repair_wait(value, tag, timeout);
+    seen.status = field(value, cbr_regs_pkg::REPAIR_STATUS_STATUS_MASK,
+                        cbr_regs_pkg::REPAIR_STATUS_STATUS_LSB);
+    seen.spare = field(value, cbr_regs_pkg::REPAIR_STATUS_SPARE_MASK,
+                       cbr_regs_pkg::REPAIR_STATUS_SPARE_LSB);
+    seen.retired = field(value, cbr_regs_pkg::REPAIR_STATUS_RETIRED_MASK,
+                         cbr_regs_pkg::REPAIR_STATUS_RETIRED_LSB);
+    seen.fail_line = field(value, cbr_regs_pkg::REPAIR_STATUS_FAIL_LINE_MASK,
+                           cbr_regs_pkg::REPAIR_STATUS_FAIL_LINE_LSB);
+  endtask
+
+  // The model learns of a commit by booting the record log from the cells
+  function automatic void bch_model_commit(input int bank);
+    cbr_tb.ref_model.boot_load(bank);
+    cbr_tb.ref_model.buffer_invalidate(bank);
+  endfunction
+
+  // The written pairs of a logical sector and every eighth pair through the
+  // host, against the model and the data written (erased elsewhere)
+  task automatic bch_host_sector(input int bank, input int lsect, input bch_data_t written[int],
+                                 input string tag);
+    for (int pair = 0; pair < LINES / 2; pair++) begin
+      if (!written.exists(pair) && pair % 8 != 0) continue;
+      bch_host_line(bank, lsect, 2 * pair + (pair & 1), 1'b1,
+                    written.exists(pair) ? written[pair] : {256{1'b1}}, tag);
+      if (pair % 8 == 0) begin
+        bch_host_line(bank, lsect, 2 * pair + 1 - (pair & 1), 1'b1,
+                      written.exists(pair) ? written[pair] : {256{1'b1}}, tag);
+      end
+    end
+  endtask
