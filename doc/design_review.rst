@@ -574,11 +574,14 @@ this review noted beside LB-1 is entry R-6.
        from the record chosen at boot after any rewrite. The trim word
        carries no mode, and a new mode takes effect only at the next boot
        (sections 10.1 and 17.3 of the interface specification).
-     - bch_mode_store_cut (planned: a store and a record write that change
-       the mode, cut by reset in each copy of the trim area and of the
-       record, booted several times with read noise, the mode of every
-       boot allowed by the interface specification and the same on every
-       later boot without the record error)
+     - bch_mode_cut (a record write and a store that change the mode in
+       either direction, cut by reset in each copy of the record and in
+       each copy of the trim area of the store, each cut followed by boots
+       with read noise. Every boot must show the mode of the record that
+       the reference model chooses, a mode that the table of section 17.3
+       of the interface specification allows, and the mode of the first
+       boot unless the model has the record error. The cut in the last
+       slot of a full log is not covered.)
    * - LB-2
      - One cell of line 2k never verifies, the pair program ends EXHAUSTED
        and line 2k + 1 stays erased. Both lines then read ERROR or wrong data
@@ -589,9 +592,12 @@ this review noted beside LB-1 is entry R-6.
        2k, and the command ends EXHAUSTED afterwards with the unverified
        cells of each line in PE_RESULT (sections 17.5 and 17.7 of the
        interface specification).
-     - bch_pair_stuck (planned: a stuck cell in line 2k, both lines read
-       correctly through the decoder, PE_RESULT checked, and the PATCH
-       relocation of the candidate)
+     - bch_pe_stuck (a stuck cell in line 2k: EXHAUSTED, PE_STATUS and
+       PE_RESULT against the model, the pulses of each line counted at the
+       macro pins, both lines read through the decoder with one corrected
+       bit, and a COPY relocation of the candidate's sector read again
+       before and after a reboot). The PATCH of a pair is checked by
+       bch_relocate on an uncorrectable pair, not on this candidate.
    * - LB-3
      - A host miss preempts a golden pass between the two lines of a pair,
        and the decoder pairs the BIST line 2k with the host line 2m. The
