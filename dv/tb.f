@@ -1,4 +1,5 @@
 dv/model/cbr_flash_model.sv
+dv/ref/cbr_ref_bch.sv
 dv/ref/cbr_ref_pkg.sv
 dv/ref/cbr_ref_trim.sv
 dv/model/cbr_flash_scan_dpi.sv

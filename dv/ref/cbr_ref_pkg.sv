@@ -15,6 +15,8 @@ package cbr_ref_pkg;
     bit                single;
     bit                double_error;
     logic [SYND_W-1:0] syndrome;
+    int                bits;
+    logic [SYND_W-1:0] s3;
   } decode_t;
 
   typedef struct {
@@ -24,6 +26,8 @@ package cbr_ref_pkg;
     bit                single;
     bit                double_error;
     logic [SYND_W-1:0] syndrome;
+    int                bits;
+    logic [SYND_W-1:0] s3;
     int                latency;
     int                psect;
   } host_result_t;
@@ -144,6 +148,13 @@ package cbr_ref_pkg;
     int active_sector[NUM_BANKS];
     int refresh_last_spare[NUM_BANKS];
 
+    // -------------------------------------------------------------------------
+    // Code mode: taken at boot from the type of the chosen record
+    // -------------------------------------------------------------------------
+    bit bch_mode[NUM_BANKS];
+    bit mode_store[NUM_BANKS];
+    logic [3:0] chosen_type[NUM_BANKS][2];
+
     // Information sector whose trim word the last boot took, -1 for none.
     // The testbench sets it from the trim model at every reset release.
     int trim_sector[NUM_BANKS];
@@ -164,6 +175,8 @@ package cbr_ref_pkg;
     int uncorr_count;
     logic [HADDR_W-1:0] uncorr_addr;
     logic [SYND_W-1:0] uncorr_syndrome;
+    int corr_bits;
+    logic [SYND_W-1:0] uncorr_s3;
 
     int unsigned seed;
 
@@ -188,6 +201,9 @@ package cbr_ref_pkg;
         active_sector[bank]        = int'(PSECT_INFO_BASE);
         refresh_last_spare[bank]   = SPARES - 1;
         trimmed[bank]              = 1'b0;
+        bch_mode[bank]             = 1'b0;
+        mode_store[bank]           = 1'b0;
+        chosen_type[bank]          = '{RECORD_TYPE, RECORD_TYPE};
       end
       void'($value$plusargs("temp_ref=%f", temp_reference));
       void'($value$plusargs("temp_prog_coef=%f", temp_prog_coefficient));
@@ -305,6 +321,7 @@ package cbr_ref_pkg;
       result.corrected    = codeword;
       result.single       = 1'b0;
       result.double_error = 1'b0;
+      result.s3           = '0;
       if (parity) begin
         if (accumulated == 0) begin
           result.corrected[CODE_W-1] = ~codeword[CODE_W-1];
@@ -319,6 +336,7 @@ package cbr_ref_pkg;
         result.double_error = 1'b1;
       end
       result.data = result.corrected[DATA_W-1:0];
+      result.bits = int'(result.single);
       return result;
     endfunction
 
@@ -373,9 +391,9 @@ package cbr_ref_pkg;
 
     // entries[i] is {state[1:0], lsect[7:0]} of spare i
     function logic [127:0] make_record(input int sequence_number,
-                                       input logic [9:0] entries[SPARES]);
+                                       input logic [9:0] entries[SPARES], input bit bch = 1'b0);
       logic [127:0] record;
-      record[127:124] = RECORD_TYPE;
+      record[127:124] = bch ? RECORD_TYPE_BCH : RECORD_TYPE;
       record[123:112] = sequence_number[11:0];
       for (int spare = 0; spare < SPARES; spare++) record[32+10*spare+:10] = entries[spare];
       record[31:0] = crc32(record[127:32]);
@@ -386,7 +404,7 @@ package cbr_ref_pkg;
       logic [1:0] state_a;
       logic [1:0] state_b;
       if ($isunknown(record)) return 1'b0;
-      if (record[127:124] != RECORD_TYPE) return 1'b0;
+      if (record[127:124] != RECORD_TYPE && record[127:124] != RECORD_TYPE_BCH) return 1'b0;
       if (record[31:0] != crc32(record[127:32])) return 1'b0;
       for (int spare = 0; spare < SPARES; spare++) begin
         state_a = record[32+10*spare+8+:2];
@@ -403,8 +421,9 @@ package cbr_ref_pkg;
 
     // Codeword of a record line, ready for preload_line.
     function logic [CODE_W-1:0] record_codeword(input int sequence_number,
-                                                input logic [9:0] entries[SPARES]);
-      return encode(make_record(sequence_number, entries));
+                                                input logic [9:0] entries[SPARES],
+                                                input bit bch = 1'b0);
+      return encode(make_record(sequence_number, entries, bch));
     endfunction
 
     // =========================================================================
@@ -475,6 +494,7 @@ package cbr_ref_pkg;
       chosen_clean = 1'b1;
       chosen_whole = 1'b1;
       for (int spare = 0; spare < SPARES; spare++) table_out[spare] = '0;
+      chosen_type[bank][psect-int'(PSECT_INFO_BASE)] = RECORD_TYPE;
       for (int slot = 0; slot < LOG_SLOTS; slot++) begin
         result = read_slot(bank, slot, psect);
         if (result.blank) continue;
@@ -486,6 +506,7 @@ package cbr_ref_pkg;
           seq_number   = int'(result.voted[123:112]);
           chosen_clean = result.clean;
           chosen_whole = result.whole;
+          chosen_type[bank][psect-int'(PSECT_INFO_BASE)] = result.voted[127:124];
           for (int spare = 0; spare < SPARES; spare++) begin
             table_out[spare] = result.voted[32+10*spare+:10];
           end
@@ -538,6 +559,8 @@ package cbr_ref_pkg;
       same_seq = chosen[0] >= 0 && chosen[1] >= 0 && seq_number[1] == seq_number[0];
       if (same_seq && sequence_newer(first_seq[1], first_seq[0])) winner = 1;
       active_sector[bank]        = int'(PSECT_INFO_BASE) + winner;
+      bch_mode[bank]             = chosen[winner] >= 0 && chosen_type[bank][winner] == RECORD_TYPE_BCH;
+      mode_store[bank]           = bch_mode[bank];
       boot_slot[bank]            = chosen[winner];
       boot_seq[bank]             = seq_number[winner];
       highest_nonblank[bank]     = highest[winner];
@@ -658,6 +681,8 @@ package cbr_ref_pkg;
       uncorr_count    = 0;
       uncorr_addr     = '0;
       uncorr_syndrome = '0;
+      corr_bits       = 0;
+      uncorr_s3       = '0;
     endfunction
 
     function int line_tag(input logic [31:0] addr);
@@ -670,7 +695,59 @@ package cbr_ref_pkg;
       int psect;
       bank  = int'(addr[21]);
       psect = phys_of[bank][addr[20:13]];
+      if (bch_mode[bank]) begin
+        return pair_line(bank, psect, int'(addr[12:4]), nominal_code(bank), nominal_code(bank));
+      end
       return decode(read_cells(bank, psect, int'(addr[12:4]), nominal_code(bank)));
+    endfunction
+
+    // =========================================================================
+    // BCH pairs
+    // =========================================================================
+    // The pair holding a line, each of its lines read at its own code and
+    // decoded by the reference of the pair code
+    function cbr_ref_bch_pkg::ref_bch_result_t pair_decode(input int bank, input int psect,
+                                                           input int line, input int code_even,
+                                                           input int code_odd);
+      cbr_ref_bch_pkg::ref_pair_t pair;
+      int first;
+      first   = line & ~1;
+      pair[0] = read_cells(bank, psect, first, code_even);
+      pair[1] = read_cells(bank, psect, first + 1, code_odd);
+      return cbr_ref_bch_pkg::ref_bch_decode(pair);
+    endfunction
+
+    // Requested line of a pair decode, in the form of a line decode: single
+    // stands for 1 or 2 bits corrected, syndrome for S1
+    function decode_t pair_line(input int bank, input int psect, input int line,
+                                input int code_even, input int code_odd);
+      cbr_ref_bch_pkg::ref_bch_result_t pair_result;
+      decode_t result;
+      pair_result         = pair_decode(bank, psect, line, code_even, code_odd);
+      result.corrected    = pair_result.code[line&1];
+      result.data         = result.corrected[DATA_W-1:0];
+      result.bits         = int'(pair_result.corrected);
+      result.single       = !pair_result.uncorrectable && pair_result.corrected != 0;
+      result.double_error = pair_result.uncorrectable;
+      result.syndrome     = pair_result.s1;
+      result.s3           = pair_result.s3;
+      return result;
+    endfunction
+
+    // Data-phase length of a miss with the bank idle
+    function int miss_latency(input int bank);
+      int wait_cycles;
+      wait_cycles = (rd_wait == 0) ? 1 : rd_wait;
+      return bch_mode[bank] ? 2 * wait_cycles + 4 : wait_cycles + 3;
+    endfunction
+
+    // ECC_CORR_ADDR and ECC_UNCORR_SYND with every field
+    function logic [31:0] corr_addr_word();
+      return {6'd0, 2'(corr_bits), corr_addr};
+    endfunction
+
+    function logic [31:0] uncorr_synd_word();
+      return {14'd0, uncorr_s3, uncorr_syndrome};
     endfunction
 
     function logic [31:0] host_word(input logic [31:0] addr);
@@ -700,28 +777,34 @@ package cbr_ref_pkg;
       result.single       = line.single;
       result.double_error = line.double_error;
       result.syndrome     = line.syndrome;
+      result.bits         = line.bits;
+      result.s3           = line.s3;
       if (entry >= 0) begin
         result.data         = buf_data[bank][entry][32*addr[3:2]+:32];
         result.hit          = 1'b1;
         result.resp         = 1'b0;
         result.single       = 1'b0;
         result.double_error = 1'b0;
+        result.bits         = 0;
+        result.s3           = '0;
         result.latency      = 1;
         buf_lru[bank]       = 1 - entry;
         return result;
       end
-      result.latency = ((rd_wait == 0) ? 1 : rd_wait) + 3;
+      result.latency = miss_latency(bank);
       if (line.double_error) begin
         result.resp = 1'b1;
         uncorr_count++;
         uncorr_addr     = {addr[21:2], 2'b00};
         uncorr_syndrome = line.syndrome;
+        uncorr_s3       = line.s3;
         return result;
       end
       result.resp = 1'b0;
       if (line.single) begin
         corr_count++;
         corr_addr = {addr[21:2], 2'b00};
+        corr_bits = line.bits;
       end
       if (!buf_valid[bank][0]) entry = 0;
       else if (!buf_valid[bank][1]) entry = 1;

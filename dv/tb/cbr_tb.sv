@@ -494,23 +494,33 @@ module cbr_tb;
     check_eq(data, expected, tag);
   endtask
 
-  // Host ECC log registers against the model
-  task automatic check_ecc_log(input string tag);
-    int corr;
-    int uncorr;
-    corr   = ref_model.corr_count > 32'hFFFF ? 32'hFFFF : ref_model.corr_count;
-    uncorr = ref_model.uncorr_count > 32'hFFFF ? 32'hFFFF : ref_model.uncorr_count;
+  // Host ECC log registers against the model. Without every_field only the
+  // address and S1 fields are compared, as before the BCH fields BITS and S3.
+  task automatic check_ecc_log(input string tag, input bit every_field = 1'b0);
+    int          corr;
+    int          uncorr;
+    logic [31:0] data;
+    logic        slverr;
+    logic [31:0] addr_mask;
+    logic [31:0] synd_mask;
+    corr      = ref_model.corr_count > 32'hFFFF ? 32'hFFFF : ref_model.corr_count;
+    uncorr    = ref_model.uncorr_count > 32'hFFFF ? 32'hFFFF : ref_model.uncorr_count;
+    addr_mask = every_field ? 32'hFFFF_FFFF : cbr_regs_pkg::ECC_CORR_ADDR_ADDR_MASK;
+    synd_mask = every_field ? 32'hFFFF_FFFF : cbr_regs_pkg::ECC_UNCORR_SYND_SYNDROME_MASK;
     apb_check(cbr_regs_pkg::ECC_CORR_COUNT_OFFSET, 32'(corr), {tag, " ECC_CORR_COUNT"});
     apb_check(cbr_regs_pkg::ECC_UNCORR_COUNT_OFFSET, 32'(uncorr), {tag, " ECC_UNCORR_COUNT"});
     if (corr != 0) begin
-      apb_check(cbr_regs_pkg::ECC_CORR_ADDR_OFFSET, 32'(ref_model.corr_addr), {tag, " ECC_CORR_ADDR"
-                });
+      u_apb.read(cbr_regs_pkg::ECC_CORR_ADDR_OFFSET, data, slverr);
+      check_eq(slverr, 1'b0, {tag, " ECC_CORR_ADDR pslverr"});
+      check_eq(data & addr_mask, ref_model.corr_addr_word() & addr_mask, {tag, " ECC_CORR_ADDR"});
     end
     if (uncorr != 0) begin
       apb_check(cbr_regs_pkg::ECC_UNCORR_ADDR_OFFSET, 32'(ref_model.uncorr_addr), {
                 tag, " ECC_UNCORR_ADDR"});
-      apb_check(cbr_regs_pkg::ECC_UNCORR_SYND_OFFSET, 32'(ref_model.uncorr_syndrome), {
-                tag, " ECC_UNCORR_SYND"});
+      u_apb.read(cbr_regs_pkg::ECC_UNCORR_SYND_OFFSET, data, slverr);
+      check_eq(slverr, 1'b0, {tag, " ECC_UNCORR_SYND pslverr"});
+      check_eq(data & synd_mask, ref_model.uncorr_synd_word() & synd_mask, {
+               tag, " ECC_UNCORR_SYND"});
     end
   endtask
 
@@ -535,9 +545,9 @@ module cbr_tb;
   // Writes the three copies of a record into a log slot of the information
   // block, as a committed record write would leave them.
   function automatic void preload_record(input int bank, input int slot, input int sequence_number,
-                                         input logic [9:0] entries[SPARES]);
+                                         input logic [9:0] entries[SPARES], input bit bch = 1'b0);
     logic [CODE_W-1:0] codeword;
-    codeword = ref_model.record_codeword(sequence_number, entries);
+    codeword = ref_model.record_codeword(sequence_number, entries, bch);
     for (int copy = 0; copy < RECORD_COPIES; copy++) begin
       u_flash.preload_line(bank, PSECT_INFO_BASE, LOG_SLOTS * copy + slot, codeword);
     end
@@ -1377,9 +1387,10 @@ module cbr_tb;
 
   function automatic void preload_log_record(input int bank, input int psect, input int slot,
                                              input int sequence_number,
-                                             input logic [9:0] entries[SPARES]);
+                                             input logic [9:0] entries[SPARES],
+                                             input bit bch = 1'b0);
     logic [CODE_W-1:0] codeword;
-    codeword = ref_model.record_codeword(sequence_number, entries);
+    codeword = ref_model.record_codeword(sequence_number, entries, bch);
     for (int copy = 0; copy < RECORD_COPIES; copy++) begin
       u_flash.preload_line(bank, psect, LOG_SLOTS * copy + slot, codeword);
     end
@@ -2275,6 +2286,144 @@ module cbr_tb;
       host_read_check({10'd0, 1'(bank), 8'(lsect), 9'(line), 4'd0}, tag, 1'b0, 3'd2, cycles);
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // BCH mode
+  // ---------------------------------------------------------------------------
+  // REC_MODE is not yet in the generated register package, so its place and
+  // fields are set here from the register table of the BCH mode.
+  localparam logic [11:0] BCH_REC_MODE_OFFSET = 12'h368;
+  localparam int unsigned BCH_REC_MODE_USE_LSB = 8;
+  localparam int unsigned BCH_REC_MODE_STORE_LSB = 0;
+
+  function automatic logic [11:0] bch_rec_mode_addr(input int bank);
+    return BCH_REC_MODE_OFFSET + 12'(bank) * cbr_regs_pkg::REC_STRIDE;
+  endfunction
+
+  function automatic logic [31:0] bch_rec_mode_word(input bit use_bch, input bit store_bch);
+    return (32'(use_bch) << BCH_REC_MODE_USE_LSB) | (32'(store_bch) << BCH_REC_MODE_STORE_LSB);
+  endfunction
+
+  task automatic bch_check_mode_reg(input int bank, input bit use_bch, input bit store_bch,
+                                    input string tag);
+    logic [31:0] data;
+    logic        slverr;
+    u_apb.read(bch_rec_mode_addr(bank), data, slverr);
+    check_eq(slverr, 1'b0, $sformatf("%s REC_MODE bank %0d read accepted", tag, bank));
+    check_eq(data, bch_rec_mode_word(use_bch, store_bch), $sformatf(
+             "%s REC_MODE bank %0d", tag, bank));
+  endtask
+
+  // Stops the test at once when a bank does not run the mode it needs, so
+  // that no later check passes against the other code
+  task automatic bch_require_mode(input int bank, input bit bch, input string tag);
+    logic [31:0] data;
+    logic        slverr;
+    u_apb.read(bch_rec_mode_addr(bank), data, slverr);
+    if (ref_model.bch_mode[bank] !== bch || slverr !== 1'b0
+        || data[BCH_REC_MODE_USE_LSB] !== bch) begin
+      check(1'b0, $sformatf(
+            "%s: bank %0d must run %s, model reads %s from the cells, REC_MODE %h pslverr %b",
+            tag, bank, bch ? "BCH" : "SECDED", ref_model.bch_mode[bank] ? "BCH" : "SECDED",
+            data, slverr));
+      finish();
+    end
+  endtask
+
+  // Fast path: a record of the given type in slot 0 of sector 264, written
+  // before reset as a committed record write leaves it
+  function automatic void bch_preload_mode(input int bank, input bit bch,
+                                           input logic [9:0] entries[SPARES]);
+    preload_record(bank, 0, 1, entries, bch);
+  endfunction
+
+  // Real path: REC_MODE.STORE in test mode, a record write of the table in
+  // use, then reset. The model takes the mode from the record in the cells.
+  task automatic bch_set_mode(input int bank, input bit bch, input string tag,
+                              input bit reset_after = 1'b1);
+    logic [31:0] status;
+    logic [ 9:0] entries[SPARES];
+    test_mode_on();
+    trim_write(bch_rec_mode_addr(bank), 32'(bch), 1'b0, {tag, " REC_MODE.STORE"});
+    bch_check_mode_reg(bank, ref_model.bch_mode[bank], bch, {tag, " stored"});
+    entries = ref_model.spare_table[bank];
+    rec_write_start(bank, entries);
+    rec_wait_done(bank, status);
+    check_eq(status & 32'hF, cbr_regs_pkg::REC_STATUS_DONE_MASK
+             | cbr_regs_pkg::REC_STATUS_COMMITTED_MASK, {tag, " record committed"});
+    test_mode_off();
+    if (!reset_after) return;
+    reset_dut();
+    wait_bank_ready();
+    check_eq(ref_model.bch_mode[bank], bch, $sformatf(
+             "%s: type of the record committed in bank %0d", tag, bank));
+    bch_check_mode_reg(bank, bch, bch, {tag, " after reset"});
+  endtask
+
+  // Pair backdoor: both lines of pair p (lines 2p and 2p + 1) as the pair
+  // code of the reference encodes the 256 data bits
+  function automatic void bch_preload_pair(input int bank, input int psect, input int pair,
+                                           input cbr_bch_pkg::pair_data_t data);
+    cbr_ref_bch_pkg::ref_pair_t code;
+    code = cbr_ref_bch_pkg::ref_bch_encode(data);
+    u_flash.preload_line(bank, psect, 2 * pair, code[0]);
+    u_flash.preload_line(bank, psect, 2 * pair + 1, code[1]);
+  endfunction
+
+  function automatic cbr_bch_pkg::pair_data_t bch_random_data(inout int unsigned state);
+    cbr_bch_pkg::pair_data_t data;
+    for (int word = 0; word < 2 * DATA_W / 32; word++) begin
+      state             = state * 32'd1664525 + 32'd1013904223;
+      data[32*word+:32] = state ^ (state >> 13);
+    end
+    return data;
+  endfunction
+
+  // Every pair of a sector with seeded random data
+  function automatic void bch_preload_sector_random(input int bank, input int psect,
+                                                    input int unsigned pattern_seed);
+    int unsigned state;
+    state = pattern_seed ^ (32'(bank) << 20) ^ (32'(psect) << 8) ^ 32'h2545f491;
+    for (int pair = 0; pair < LINES / 2; pair++) begin
+      bch_preload_pair(bank, psect, pair, bch_random_data(state));
+    end
+  endfunction
+
+  // Moves one cell across the nominal code, so it reads the other value.
+  // The new thresholds lie 42 codes from the reset nominal, clear of a
+  // nominal that a test moves by a few codes.
+  function automatic void bch_flip_cell(input int bank, input int psect, input int line,
+                                        input int bit_index);
+    real threshold;
+    threshold = u_flash.peek_threshold(bank, psect, line, bit_index);
+    u_flash.force_threshold(bank, psect, line, bit_index,
+                            threshold < real'(ref_model.nominal_code(bank)) ? 170.0 : 86.0);
+  endfunction
+
+  // Errors in count distinct cells of a pair. lines[0] allows line 2p and
+  // lines[1] line 2p + 1; kinds[0] allows data cells and kinds[1] check
+  // cells. Returns the cells as "line.cell" for messages.
+  function automatic string bch_inject(input int bank, input int psect, input int pair,
+                                       input int count, input bit [1:0] lines,
+                                       input bit [1:0] kinds);
+    bit    taken[2][CODE_W];
+    int    line;
+    int    index;
+    string text;
+    text = "";
+    for (int error = 0; error < count; error++) begin
+      do begin
+        line = lines == 2'b11 ? int'($urandom_range(1, 0)) : (lines[1] ? 1 : 0);
+        if (kinds == 2'b11) index = int'($urandom_range(CODE_W - 1, 0));
+        else if (kinds[1]) index = DATA_W + int'($urandom_range(CHECK_W - 1, 0));
+        else index = int'($urandom_range(DATA_W - 1, 0));
+      end while (taken[line][index]);
+      taken[line][index] = 1'b1;
+      bch_flip_cell(bank, psect, 2 * pair + line, index);
+      text = {text, $sformatf(" %0d.%0d", line, index)};
+    end
+    return text;
+  endfunction
 
   function automatic void check(input bit condition, input string message);
     if (!condition) begin

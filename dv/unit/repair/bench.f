@@ -1,5 +1,6 @@
 rtl/pkg/cbr_pkg.sv
 rtl/pkg/cbr_ecc_pkg.sv
+rtl/pkg/cbr_bch_pkg.sv
 rtl/if/cbr_macro_if.sv
 rtl/if/cbr_bank_if.sv
 rtl/if/cbr_host_if.sv
@@ -45,6 +46,7 @@ rtl/chk/cbr_repair_record_chk.sv
 rtl/chk/cbr_disturb_chk.sv
 dv/model/cbr_flash_model.sv
 dv/model/cbr_flash_model.c
+dv/ref/cbr_ref_bch.sv
 dv/ref/cbr_ref_pkg.sv
 dv/unit/repair/cbr_repair_tb.sv
 --top cbr_repair_tb

@@ -1,5 +1,6 @@
 rtl/pkg/cbr_pkg.sv
 rtl/pkg/cbr_ecc_pkg.sv
+rtl/pkg/cbr_bch_pkg.sv
 rtl/if/cbr_macro_if.sv
 rtl/if/cbr_bank_if.sv
 rtl/if/cbr_host_if.sv
@@ -25,6 +26,7 @@ rtl/chk/cbr_failbit_stats_chk.sv
 rtl/chk/cbr_margin_bist_chk.sv
 dv/model/cbr_flash_model.sv
 dv/model/cbr_flash_scan_dpi.sv
+dv/ref/cbr_ref_bch.sv
 dv/ref/cbr_ref_pkg.sv
 dv/ref/cbr_ref_scan.sv
 dv/unit/scanbench/cbr_scan_tb.sv
