@@ -743,7 +743,7 @@ package cbr_ref_pkg;
 
     // ECC_CORR_ADDR and ECC_UNCORR_SYND with every field
     function logic [31:0] corr_addr_word();
-      return {6'd0, 2'(corr_bits), corr_addr};
+      return {6'd0, 2'(corr_bits), 2'd0, corr_addr};
     endfunction
 
     function logic [31:0] uncorr_synd_word();

@@ -2351,6 +2351,7 @@ module cbr_tb;
     rec_wait_done(bank, status);
     check_eq(status & 32'hF, cbr_regs_pkg::REC_STATUS_DONE_MASK
              | cbr_regs_pkg::REC_STATUS_COMMITTED_MASK, {tag, " record committed"});
+    ref_model.buffer_invalidate(bank);
     test_mode_off();
     if (!reset_after) return;
     reset_dut();
