@@ -124,11 +124,7 @@
   // SECDED without one. A boot rewrite copies the type, so this holds after
   // any rewrite too.
   function automatic bit bch_model_mode(input int bank);
-    cbr_ref_pkg::slot_result_t slot;
-    if (cbr_tb.ref_model.boot_slot[bank] < 0) return 1'b0;
-    slot = cbr_tb.ref_model.read_slot(bank, cbr_tb.ref_model.boot_slot[bank],
-                                      cbr_tb.ref_model.active_sector[bank]);
-    return slot.accepted && slot.voted[127:124] == RECORD_TYPE_BCH;
+    return cbr_tb.ref_model.bch_mode[bank];
   endfunction
 
   // Type of the record in a slot of an information sector, as voted
