@@ -41,12 +41,36 @@ module cbr_test;
     endcase
   endfunction
 
+  // A cell of the cut record line within six sigma of the blank-check or
+  // the nominal code can read either way on the first noisy boot, whose
+  // rewrite then settles it
+  function automatic bit record_line_marginal(input int psect, input int line);
+    real threshold;
+    real margin;
+    if (line >= AREA_LINE) return 1'b0;
+    margin = 6.0 * NOISE;
+    for (int index = 0; index < CODE_W; index++) begin
+      threshold = cbr_tb.ref_model.read_threshold(BANK, psect, line, index);
+      if ((threshold - real'(cbr_tb.ref_model.blank_code(BANK)) < margin &&
+           real'(cbr_tb.ref_model.blank_code(BANK)) - threshold < margin) ||
+          (threshold - real'(cbr_tb.ref_model.nominal_code(BANK)) < margin &&
+           real'(cbr_tb.ref_model.nominal_code(BANK)) - threshold < margin)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Boots with read noise. Every boot must show the mode of the model's
   // record choice, one that the table allows, and the mode of the first boot
   // unless the model has the record error on that boot. The trim, log and
-  // mapping checks follow the other record tests.
+  // mapping checks follow the other record tests. While the cut record line
+  // is marginal, the log state is not compared, because a torn slot may read
+  // blank on one boot and not on the next, and the mode of the first boot is
+  // held only to the table, because its rewrite may settle the other way
+  // than the model's noise-free reads.
   task automatic noisy_boots(input int boots, input allow_e allow, input bit old_mode,
-                             input string tag);
+                             input int psect, input int line, input string tag);
     logic [31:0] value;
     bit          other;
     bit          first_mode;
@@ -54,6 +78,7 @@ module cbr_test;
     bit          use_bch;
     bit          store_bch;
     string       boot_tag;
+    bit          marginal;
     cbr_tb.u_flash.set_noise(NOISE);
     cbr_tb.trim_model.noise_margin = 6.0 * NOISE;
     for (int boot = 0; boot < boots; boot++) begin
@@ -72,14 +97,20 @@ module cbr_test;
           cbr_tb.ref_model.apply_trim_sector(BANK, cbr_tb.trim_model.boot_sector[BANK]);
         end
       end
+      marginal = record_line_marginal(psect, line);
+      if (marginal) cbr_tb.note({boot_tag, ": cut record line within read noise"});
       cbr_tb.trim_check_table(BANK, boot_tag);
-      cbr_tb.rec_check_boot_state(BANK, boot_tag);
-      cbr_tb.refresh_check_table(BANK, cbr_tb.ref_model.spare_table[BANK], boot_tag);
       model_mode = bch_model_mode(BANK);
       cbr_tb.check(allowed(allow, old_mode, model_mode), $sformatf(
                    "%s model mode %0d allowed by the table", boot_tag, model_mode));
       bch_read_mode(BANK, use_bch, store_bch, boot_tag);
-      cbr_tb.check_eq(use_bch, model_mode, {boot_tag, " REC_MODE.USE as the model's record"});
+      if (!marginal) begin
+        cbr_tb.rec_check_boot_state(BANK, boot_tag);
+        cbr_tb.refresh_check_table(BANK, cbr_tb.ref_model.spare_table[BANK], boot_tag);
+      end
+      if (!marginal || boot > 0) begin
+        cbr_tb.check_eq(use_bch, model_mode, {boot_tag, " REC_MODE.USE as the model's record"});
+      end
       cbr_tb.check_eq(store_bch, use_bch, {boot_tag, " REC_MODE.STORE set to USE"});
       cbr_tb.check(allowed(allow, old_mode, use_bch), $sformatf(
                    "%s mode %0d allowed by the table", boot_tag, use_bch));
@@ -123,7 +154,7 @@ module cbr_test;
     end
     cbr_tb.rec_wait_info_pulse(BANK, line, line, TIMEOUT, reached, 32);
     cbr_tb.note($sformatf("%s: reset in line %0d of sector %0d", tag, line, psect));
-    noisy_boots(boots, allow, old_mode, tag);
+    noisy_boots(boots, allow, old_mode, psect, line, tag);
   endtask
 
   // ---------------------------------------------------------------------------
