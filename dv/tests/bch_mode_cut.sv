@@ -51,10 +51,15 @@ module cbr_test;
     margin = 6.0 * NOISE;
     for (int index = 0; index < CODE_W; index++) begin
       threshold = cbr_tb.ref_model.read_threshold(BANK, psect, line, index);
-      if ((threshold - real'(cbr_tb.ref_model.blank_code(BANK)) < margin &&
-           real'(cbr_tb.ref_model.blank_code(BANK)) - threshold < margin) ||
-          (threshold - real'(cbr_tb.ref_model.nominal_code(BANK)) < margin &&
-           real'(cbr_tb.ref_model.nominal_code(BANK)) - threshold < margin)) begin
+      if ((threshold - real'(cbr_tb.ref_model.blank_code(
+              BANK
+          )) < margin && real'(cbr_tb.ref_model.blank_code(
+              BANK
+          )) - threshold < margin) || (threshold - real'(cbr_tb.ref_model.nominal_code(
+              BANK
+          )) < margin && real'(cbr_tb.ref_model.nominal_code(
+              BANK
+          )) - threshold < margin)) begin
         return 1'b1;
       end
     end
@@ -71,14 +76,14 @@ module cbr_test;
   // than the model's noise-free reads.
   task automatic noisy_boots(input int boots, input allow_e allow, input bit old_mode,
                              input int psect, input int line, input string tag);
-    logic [31:0] value;
-    bit          other;
-    bit          first_mode;
-    bit          model_mode;
-    bit          use_bch;
-    bit          store_bch;
-    string       boot_tag;
-    bit          marginal;
+    logic  [31:0] value;
+    bit           other;
+    bit           first_mode;
+    bit           model_mode;
+    bit           use_bch;
+    bit           store_bch;
+    string        boot_tag;
+    bit           marginal;
     cbr_tb.u_flash.set_noise(NOISE);
     cbr_tb.trim_model.noise_margin = 6.0 * NOISE;
     for (int boot = 0; boot < boots; boot++) begin
@@ -129,7 +134,7 @@ module cbr_test;
   // mode store started and cut in one information line of the given sector
   task automatic cut_case(input bit old_mode, input bit store, input int psect, input int line,
                           input allow_e allow, input int boots, input string tag);
-    logic [9:0] entries[SPARES];
+    logic [9:0] entries [SPARES];
     bit         reached;
     bch_empty_table(entries);
     entries[2] = {2'd1, 8'd17};
@@ -143,8 +148,8 @@ module cbr_test;
     cbr_tb.check_eq(bch_model_mode(BANK), old_mode, {tag, " model: old mode before the store"});
     bch_check_mode(BANK, old_mode, old_mode, {tag, " before the store"});
     cbr_tb.test_mode_on();
-    reg_write(BCH_REC_MODE_OFFSET + 12'(BANK) * cbr_regs_pkg::REC_STRIDE, 32'(!old_mode),
-              {tag, " REC_MODE.STORE"});
+    reg_write(BCH_REC_MODE_OFFSET + 12'(BANK) * cbr_regs_pkg::REC_STRIDE, 32'(!old_mode), {
+              tag, " REC_MODE.STORE"});
     bch_check_mode(BANK, old_mode, !old_mode, {tag, " after the REC_MODE write"});
     if (store) begin
       cbr_tb.trim_write_table(BANK, stored_table());
@@ -169,23 +174,23 @@ module cbr_test;
     // Record write appended in slot 3 of sector 264
     for (int copy = 0; copy < RECORD_COPIES; copy++) begin
       cut_case(1'b0, 1'b0, INFO_SECTOR_0, LOG_SLOTS * copy + LOG_RECORDS,
-               copy == 0 ? ALLOW_OLD : ALLOW_EITHER, boots,
-               $sformatf("to BCH, record write copy %0d", copy));
+               copy == 0 ? ALLOW_OLD : ALLOW_EITHER, boots, $sformatf(
+               "to BCH, record write copy %0d", copy));
     end
 
     // Store into sector 265: each trim copy, then each record copy of slot 0
     for (int copy = 0; copy < 3; copy++) begin
-      cut_case(1'b0, 1'b1, INFO_SECTOR_1, AREA_LINE + 2 * copy, ALLOW_OLD, boots,
-               $sformatf("to BCH, store trim copy %0d", copy));
+      cut_case(1'b0, 1'b1, INFO_SECTOR_1, AREA_LINE + 2 * copy, ALLOW_OLD, boots, $sformatf(
+               "to BCH, store trim copy %0d", copy));
       if (cbr_tb.tb_regress()) begin
-        cut_case(1'b0, 1'b1, INFO_SECTOR_1, AREA_LINE + 2 * copy + 1, ALLOW_OLD, boots,
-                 $sformatf("to BCH, store trim copy %0d second line", copy));
+        cut_case(1'b0, 1'b1, INFO_SECTOR_1, AREA_LINE + 2 * copy + 1, ALLOW_OLD, boots, $sformatf(
+                 "to BCH, store trim copy %0d second line", copy));
       end
     end
     for (int copy = 0; copy < RECORD_COPIES; copy++) begin
       cut_case(1'b0, 1'b1, INFO_SECTOR_1, LOG_SLOTS * copy,
-               copy == 0 ? ALLOW_OLD : copy == 1 ? ALLOW_EITHER : ALLOW_NEW, boots,
-               $sformatf("to BCH, store record copy %0d", copy));
+               copy == 0 ? ALLOW_OLD : copy == 1 ? ALLOW_EITHER : ALLOW_NEW, boots, $sformatf(
+               "to BCH, store record copy %0d", copy));
     end
 
     // Back to SECDED

@@ -44,16 +44,24 @@ module cbr_test;
         CUT_FIRST_LINE:  reached = bch_pulses_at(BANK, SECTOR, LINE) > 0;
         CUT_SECOND_LINE: reached = bch_pulses_at(BANK, SECTOR, LINE + 1) > 0;
         default: begin
-          reached = bch_pulses_at(BANK, SECTOR, LINE) > 0 && cbr_tb.fm_rd_strobe[BANK] === 1'b1
-                 && int'(cbr_tb.fm_addr[BANK]) == key_second;
+          reached = bch_pulses_at(BANK, SECTOR, LINE) > 0 && cbr_tb.fm_rd_strobe[BANK] === 1'b1 &&
+              int'(cbr_tb.fm_addr[BANK]) == key_second;
         end
       endcase
     end
-    cbr_tb.check(reached, $sformatf("%s: point of the cut reached within %0d cycles", tag,
-                                    TIMEOUT));
+    cbr_tb.check(reached, $sformatf("%s: point of the cut reached within %0d cycles", tag, TIMEOUT
+                 ));
     cbr_tb.wait_cycles(into);
-    cbr_tb.note($sformatf("%s: reset after %0d pulses of line 2k and %0d of line 2k + 1", tag,
-                          bch_pulses_at(BANK, SECTOR, LINE), bch_pulses_at(BANK, SECTOR, LINE + 1)));
+    cbr_tb.note($sformatf(
+                "%s: reset after %0d pulses of line 2k and %0d of line 2k + 1",
+                tag,
+                bch_pulses_at(
+                    BANK, SECTOR, LINE
+                ),
+                bch_pulses_at(
+                    BANK, SECTOR, LINE + 1
+                )
+                ));
   endtask
 
   // Boots with read noise: ready, BCH mode, record state as the model says
@@ -75,9 +83,12 @@ module cbr_test;
   task automatic check_sector(input bch_data_t written[int], input string tag);
     ref_bch_result_t cut_pair;
     cut_pair = bch_model_pair(BANK, SECTOR, LINE);
-    cbr_tb.note($sformatf("%s: cut pair %s, %0d bits corrected", tag,
-                          cut_pair.uncorrectable ? "uncorrectable" : "correctable",
-                          cut_pair.corrected));
+    cbr_tb.note($sformatf(
+                "%s: cut pair %s, %0d bits corrected",
+                tag,
+                cut_pair.uncorrectable ? "uncorrectable" : "correctable",
+                cut_pair.corrected
+                ));
     foreach (written[pair]) begin
       bch_host_line(BANK, SECTOR, 2 * pair, 1'b1, written[pair], tag);
       bch_host_line(BANK, SECTOR, 2 * pair + 1, 1'b1, written[pair], tag);
@@ -112,10 +123,10 @@ module cbr_test;
   // ---------------------------------------------------------------------------
   initial begin
     logic      [9:0] entries[SPARES];
-    bch_data_t       written[   int];
+    bch_data_t       written[int];
     bch_data_t       data;
     int              boots;
-    int              into  [     $];
+    int              into   [     $];
     string           tag;
 
     cbr_tb.begin_test("bch_pe_cut");
@@ -132,8 +143,12 @@ module cbr_test;
 
     foreach (into[index]) begin
       for (int cut = CUT_FIRST_LINE; cut <= CUT_SECOND_LINE; cut++) begin
-        tag = $sformatf("%s into %0d", cut_e'(cut) == CUT_FIRST_LINE ? "line 2k" :
-                        cut_e'(cut) == CUT_BETWEEN ? "between lines" : "line 2k + 1", into[index]);
+        tag = $sformatf(
+            "%s into %0d",
+            cut_e'(cut) == CUT_FIRST_LINE ? "line 2k" :
+                        cut_e'(cut) == CUT_BETWEEN ? "between lines" : "line 2k + 1",
+            into[index]
+        );
         written.delete();
         data = bch_random_data();
 

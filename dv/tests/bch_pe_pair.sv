@@ -20,15 +20,15 @@ module cbr_test;
     int           psect;
     psect  = cbr_tb.ref_model.phys_sector(BANK, sector);
     target = ref_bch_encode(data);
-    cbr_tb.check(bch_blank_ok(BANK, psect, line, target[0]) &&
-                 bch_blank_ok(BANK, psect, line + 1, target[1]), {tag, " pair blank in the model"});
+    cbr_tb.check(bch_blank_ok(BANK, psect, line, target[0]) && bch_blank_ok(
+                 BANK, psect, line + 1, target[1]), {tag, " pair blank in the model"});
     expected.status            = int'(PE_OK);
     expected.pulses            = bch_predict_pulses(BANK, psect, line, target[0], '0, 255);
     expected.pulses_second     = bch_predict_pulses(BANK, psect, line + 1, target[1], '0, 255);
     expected.unverified_first  = 0;
     expected.unverified_second = 0;
-    cbr_tb.note($sformatf("%s expects %0d and %0d pulses", tag, expected.pulses,
-                          expected.pulses_second));
+    cbr_tb.note($sformatf(
+                "%s expects %0d and %0d pulses", tag, expected.pulses, expected.pulses_second));
     bch_clear_pulses();
     bch_program_start(BANK, sector, line, data, tag);
     bch_pe_wait(BANK, TIMEOUT, seen, tag);
@@ -36,9 +36,8 @@ module cbr_test;
     cbr_tb.check_eq(bch_pulses_at(BANK, psect, line), expected.pulses, {tag, " pulses on line 2k"});
     cbr_tb.check_eq(bch_pulses_at(BANK, psect, line + 1), expected.pulses_second, {
                     tag, " pulses on line 2k + 1"});
-    cbr_tb.check_eq(bch_unverified(BANK, psect, line, target[0]) +
-                        bch_unverified(BANK, psect, line + 1, target[1]), 0, {
-                    tag, " cells pass program verify"});
+    cbr_tb.check_eq(bch_unverified(BANK, psect, line, target[0]) + bch_unverified(
+                    BANK, psect, line + 1, target[1]), 0, {tag, " cells pass program verify"});
     bch_host_line(BANK, sector, line, 1'b1, data, tag);
     bch_host_line(BANK, sector, line + 1, 1'b1, data, tag);
   endtask
@@ -83,8 +82,8 @@ module cbr_test;
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
-    logic         [ 9:0] entries  [SPARES];
-    bch_data_t           data     [     4];
+    logic         [ 9:0] entries         [SPARES];
+    bch_data_t           data            [     4];
     bch_data_t           written;
     ref_pair_t           target;
     bch_pe_seen_t        seen;
@@ -111,7 +110,8 @@ module cbr_test;
 
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
-    cbr_tb.check(bch_model_mode(BANK) && !bch_model_mode(OTHER), "model: bank 0 BCH, bank 1 SECDED");
+    cbr_tb.check(bch_model_mode(BANK) && !bch_model_mode(OTHER),
+                 "model: bank 0 BCH, bank 1 SECDED");
     bch_check_mode(BANK, 1'b1, 1'b1, "boot");
     bch_check_mode(OTHER, 1'b0, 1'b0, "boot");
 

@@ -24,9 +24,9 @@ module cbr_test;
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
-    logic             [       9:0] entries  [SPARES];
-    logic             [       9:0] expected [SPARES];
-    bch_data_t                     written  [   int];
+    logic             [       9:0] entries         [SPARES];
+    logic             [       9:0] expected        [SPARES];
+    bch_data_t                     written         [int];
     bch_data_t                     data;
     ref_pair_t                     target;
     ref_bch_result_t               decoded;
@@ -106,8 +106,8 @@ module cbr_test;
 
     // Relocation of the candidate's sector by COPY
     written[PAIR] = data;
-    repair_expected = cbr_tb.ref_model.repair_predict(BANK, SECTOR, REPAIR_COPY, '0, 1'b0,
-                                                      expected, spare, record_written);
+    repair_expected = cbr_tb.ref_model.repair_predict(BANK, SECTOR, REPAIR_COPY, '0, 1'b0, expected,
+                                                      spare, record_written);
     cbr_tb.check_eq(repair_expected, REPAIR_OK, "model: copy succeeds");
     bch_repair_start(BANK, SECTOR, REPAIR_COPY, 0, '0, 1'b0, "copy");
     bch_repair_wait(REPAIR_TIMEOUT, repair, "copy");
@@ -116,12 +116,12 @@ module cbr_test;
     bch_model_commit(BANK);
     cbr_tb.check_eq(cbr_tb.ref_model.phys_sector(BANK, SECTOR), int'(PSECT_SPARE_BASE) + spare,
                     "model boots the new mapping");
-    cbr_tb.check_eq(bch_slot_type(BANK, cbr_tb.ref_model.active_sector[BANK],
-                                  cbr_tb.ref_model.boot_slot[BANK]), RECORD_TYPE_BCH,
-                    "relocation record carries type 0xB");
+    cbr_tb.check_eq(bch_slot_type(
+                    BANK, cbr_tb.ref_model.active_sector[BANK], cbr_tb.ref_model.boot_slot[BANK]),
+                    RECORD_TYPE_BCH, "relocation record carries type 0xB");
     decoded = bch_model_pair(BANK, int'(PSECT_SPARE_BASE) + spare, LINE);
-    cbr_tb.check(!decoded.uncorrectable && decoded.corrected == 0 &&
-                 ref_bch_data(decoded.code) == data, "spare holds the corrected pair");
+    cbr_tb.check(!decoded.uncorrectable && decoded.corrected == 0 && ref_bch_data(decoded.code
+                 ) == data, "spare holds the corrected pair");
     cbr_tb.check_eq(bch_pulses_at(BANK, int'(PSECT_SPARE_BASE) + spare, LINE + 1) > 0, 1'b1,
                     "line 2k + 1 programmed on the spare");
     bch_host_sector(BANK, SECTOR, written, "after the copy");

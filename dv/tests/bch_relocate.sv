@@ -33,7 +33,7 @@ module cbr_test;
   function automatic void flip_uncorrectable(input int psect, input int pair);
     ref_pair_t       cells;
     ref_bch_result_t result;
-    int              flips[$];
+    int              flips  [$];
     cells[0] = cbr_tb.u_flash.read_ideal(BANK, psect, 2 * pair, int'(NOMINAL_REF_RESET));
     cells[1] = cbr_tb.u_flash.read_ideal(BANK, psect, 2 * pair + 1, int'(NOMINAL_REF_RESET));
     for (int first = 3; first < CODE_W; first += 5) begin
@@ -51,10 +51,16 @@ module cbr_test;
                                        input bit uncorrectable, input string tag);
     ref_bch_result_t result;
     result = bch_model_pair(BANK, psect, 2 * pair);
-    cbr_tb.check(result.uncorrectable == uncorrectable &&
-                 (uncorrectable || result.corrected == corrected), $sformatf(
-                 "model: %s pair %0d of sector %0d decodes with %0d bits (uncorrectable %0d)",
-                 tag, pair, psect, result.corrected, result.uncorrectable));
+    cbr_tb.check(
+        result.uncorrectable == uncorrectable && (uncorrectable || result.corrected == corrected),
+        $sformatf(
+        "model: %s pair %0d of sector %0d decodes with %0d bits (uncorrectable %0d)",
+        tag,
+        pair,
+        psect,
+        result.corrected,
+        result.uncorrectable
+        ));
   endfunction
 
   // Every written pair of a physical sector decodes with no correction
@@ -65,7 +71,9 @@ module cbr_test;
     unclean = 0;
     foreach (written[pair]) begin
       result = bch_model_pair(BANK, psect, 2 * pair);
-      if (result.uncorrectable || result.corrected != 0 || ref_bch_data(result.code) != written[pair])
+      if (result.uncorrectable || result.corrected != 0 || ref_bch_data(
+              result.code
+          ) != written[pair])
         unclean++;
     end
     cbr_tb.check_eq(unclean, 0, $sformatf("%s pairs of sector %0d not clean", tag, psect));
@@ -75,20 +83,20 @@ module cbr_test;
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
-    logic                          [9:0] entries       [SPARES];
-    logic                          [9:0] expected      [SPARES];
-    bch_data_t                           copy_data     [   int];
-    bch_data_t                           refresh_data  [   int];
-    bch_data_t                           bad_data      [   int];
-    bch_data_t                           bad_refresh   [   int];
-    bch_data_t                           patch;
-    bch_repair_seen_t                    repair;
-    cbr_ref_pkg::refresh_predict_t       refresh;
-    cbr_ref_pkg::refresh_faults_t        faults;
-    repair_status_e                      predicted;
-    logic                         [31:0] status;
-    int                                  spare;
-    bit                                  record_written;
+    logic                          [ 9:0] entries        [SPARES];
+    logic                          [ 9:0] expected       [SPARES];
+    bch_data_t                            copy_data      [int];
+    bch_data_t                            refresh_data   [int];
+    bch_data_t                            bad_data       [int];
+    bch_data_t                            bad_refresh    [int];
+    bch_data_t                            patch;
+    bch_repair_seen_t                     repair;
+    cbr_ref_pkg::refresh_predict_t        refresh;
+    cbr_ref_pkg::refresh_faults_t         faults;
+    repair_status_e                       predicted;
+    logic                          [31:0] status;
+    int                                   spare;
+    bit                                   record_written;
 
     cbr_tb.begin_test("bch_relocate");
     patch = bch_random_data();
@@ -138,16 +146,16 @@ module cbr_test;
     bch_model_commit(BANK);
     cbr_tb.check_eq(cbr_tb.ref_model.phys_sector(BANK, COPY_SECTOR), int'(PSECT_SPARE_BASE) + spare,
                     "copy mapped");
-    cbr_tb.check_eq(bch_slot_type(BANK, cbr_tb.ref_model.active_sector[BANK],
-                                  cbr_tb.ref_model.boot_slot[BANK]), RECORD_TYPE_BCH,
-                    "copy record carries type 0xB");
+    cbr_tb.check_eq(bch_slot_type(
+                    BANK, cbr_tb.ref_model.active_sector[BANK], cbr_tb.ref_model.boot_slot[BANK]),
+                    RECORD_TYPE_BCH, "copy record carries type 0xB");
     check_clean(int'(PSECT_SPARE_BASE) + spare, copy_data, "copy");
     bch_host_sector(BANK, COPY_SECTOR, copy_data, "after the copy");
 
     // Refresh of a sector on its main sector, with two errors in pairs
     cbr_tb.refresh_setup(0, 1'b0);
-    refresh = cbr_tb.ref_model.refresh_predict(BANK, REFRESH_SECTOR, 1'b0,
-                                               cbr_tb.ref_model.no_faults());
+    refresh =
+        cbr_tb.ref_model.refresh_predict(BANK, REFRESH_SECTOR, 1'b0, cbr_tb.ref_model.no_faults());
     cbr_tb.check_eq(refresh.status, cbr_ref_pkg::REFRESH_OK, "model: refresh succeeds");
     cbr_tb.refresh_start(BANK, REFRESH_SECTOR);
     cbr_tb.refresh_wait(status, "refresh");
@@ -156,9 +164,9 @@ module cbr_test;
     cbr_tb.refresh_check_table(BANK, refresh.final_table, "refresh");
     cbr_tb.check_eq(cbr_tb.ref_model.phys_sector(BANK, REFRESH_SECTOR), REFRESH_SECTOR,
                     "refresh ends home");
-    cbr_tb.check_eq(bch_slot_type(BANK, cbr_tb.ref_model.active_sector[BANK],
-                                  cbr_tb.ref_model.boot_slot[BANK]), RECORD_TYPE_BCH,
-                    "refresh record carries type 0xB");
+    cbr_tb.check_eq(bch_slot_type(
+                    BANK, cbr_tb.ref_model.active_sector[BANK], cbr_tb.ref_model.boot_slot[BANK]),
+                    RECORD_TYPE_BCH, "refresh record carries type 0xB");
     check_clean(REFRESH_SECTOR, refresh_data, "refresh");
     bch_host_sector(BANK, REFRESH_SECTOR, refresh_data, "after the refresh");
 
@@ -180,9 +188,10 @@ module cbr_test;
     bch_repair_start(BANK, BAD_SECTOR, REPAIR_PATCH, 2 * BAD_PAIR + 1, patch, 1'b1, "odd PATCH");
     reg_read(cbr_regs_pkg::REPAIR_STATUS_OFFSET, status, "REPAIR_STATUS after the odd PATCH");
     cbr_tb.check_eq(status[cbr_regs_pkg::REPAIR_STATUS_BUSY_LSB], 1'b0, "odd PATCH not running");
-    cbr_tb.check_eq(field(status, cbr_regs_pkg::REPAIR_STATUS_STATUS_MASK,
-                          cbr_regs_pkg::REPAIR_STATUS_STATUS_LSB), int'(REPAIR_UNCORRECTABLE),
-                    "odd PATCH leaves the last status");
+    cbr_tb.check_eq(
+        field(
+        status, cbr_regs_pkg::REPAIR_STATUS_STATUS_MASK, cbr_regs_pkg::REPAIR_STATUS_STATUS_LSB),
+        int'(REPAIR_UNCORRECTABLE), "odd PATCH leaves the last status");
     predicted = cbr_tb.ref_model.repair_predict(BANK, BAD_SECTOR, REPAIR_PATCH, '0, 1'b0, expected,
                                                 spare, record_written);
     cbr_tb.check_eq(predicted, REPAIR_OK, "model: patch succeeds");

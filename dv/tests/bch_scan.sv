@@ -76,13 +76,15 @@ module cbr_test;
     cbr_tb.u_apb.write(cbr_regs_pkg::BIST_CTRL_OFFSET, ctrl_word(sector, votes), 4'hF, slverr);
     cbr_tb.check_eq(slverr, 1'b0, $sformatf("scan start %0d accepted", sector));
     seen.done = 1'b0;
-    while (cbr_tb.irq !== 1'b1 && cbr_tb.cycle - start < SCAN_TIMEOUT * vote_count(votes)) begin
+    while (cbr_tb.irq !== 1'b1 && cbr_tb.cycle - start < SCAN_TIMEOUT * vote_count(
+        votes
+    )) begin
       @(posedge cbr_tb.clk);
     end
     seen.cycles = int'(cbr_tb.cycle - start);
     cbr_tb.to_low_phase();
-    cbr_tb.check(cbr_tb.irq === 1'b1, $sformatf("scan %0d ended within %0d cycles", sector,
-                                                SCAN_TIMEOUT * vote_count(votes)));
+    cbr_tb.check(cbr_tb.irq === 1'b1, $sformatf(
+                 "scan %0d ended within %0d cycles", sector, SCAN_TIMEOUT * vote_count(votes)));
     if (cbr_tb.irq !== 1'b1) return;
     read_scan(seen);
   endtask
@@ -152,7 +154,8 @@ module cbr_test;
       cbr_tb.check_eq(seen.log_fe[index], entry.fail_erase, $sformatf(
                       "%s log %0d F_E at %0d", tag, index, entry.code));
     end
-    cbr_tb.check_eq(seen.nominal_fp, expected.fail_program[expected.nominal], {tag, " F_P nominal"});
+    cbr_tb.check_eq(seen.nominal_fp, expected.fail_program[expected.nominal], {tag, " F_P nominal"
+                    });
     cbr_tb.check_eq(seen.nominal_fe, expected.fail_erase[expected.nominal], {tag, " F_E nominal"});
     for (int index = 0; index < SCAN_EDGES; index++) begin
       scan_edge_t edge_ref;
@@ -201,18 +204,18 @@ module cbr_test;
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
-    logic        [ 9:0] entries [SPARES];
-    bch_data_t          data    [   int];
-    scan_case_t         cases   [     $];
-    scan_seen_t         seen;
-    cbr_scan_ref        expected;
-    int                 psect;
-    int                 worst_cycles;
-    int                 noise_sectors;
-    int                 noise_within;
-    int                 distance;
-    int                 worst_distance;
-    bit                 in_step;
+    logic        [9:0] entries        [SPARES];
+    bch_data_t         data           [int];
+    scan_case_t        cases          [     $];
+    scan_seen_t        seen;
+    cbr_scan_ref       expected;
+    int                psect;
+    int                worst_cycles;
+    int                noise_sectors;
+    int                noise_within;
+    int                distance;
+    int                worst_distance;
+    bit                in_step;
 
     cbr_tb.begin_test("bch_scan");
     noise_sectors = cbr_tb.tb_length(3, 50);
@@ -263,9 +266,9 @@ module cbr_test;
       compare(cases[index].tag, seen, expected);
       cbr_tb.measure($sformatf("bch_scan_%s_cycles", cases[index].tag), seen.cycles);
       if (cases[index].votes == VOTE_1) begin
-        cbr_tb.check(seen.cycles <= CYCLE_TARGET, $sformatf(
-                     "%s scan within %0d cycles (seen %0d)", cases[index].tag, CYCLE_TARGET,
-                     seen.cycles));
+        cbr_tb.check(
+            seen.cycles <= CYCLE_TARGET, $sformatf(
+            "%s scan within %0d cycles (seen %0d)", cases[index].tag, CYCLE_TARGET, seen.cycles));
         if (seen.cycles > worst_cycles) worst_cycles = seen.cycles;
       end
     end
@@ -284,8 +287,12 @@ module cbr_test;
                    "noisy scan of sector %0d ends OK", 60 + index));
       in_step = seen.done && seen.status == SCAN_OK;
       for (int edge_index = 0; edge_index < SCAN_EDGES; edge_index++) begin
-        if (!edge_within(seen.found[edge_index], seen.position[edge_index],
-                         expected.edges[edge_index], NOISE_TOLERANCE)) begin
+        if (!edge_within(
+                seen.found[edge_index],
+                seen.position[edge_index],
+                expected.edges[edge_index],
+                NOISE_TOLERANCE
+            )) begin
           in_step = 1'b0;
         end
         distance = seen.position[edge_index] - expected.edges[edge_index].position;
@@ -300,7 +307,10 @@ module cbr_test;
     cbr_tb.measure("bch_scan_noise_worst_offset_sixteenths", worst_distance);
     cbr_tb.check(real'(noise_within) >= NOISE_TARGET * real'(noise_sectors), $sformatf(
                  "%0d of %0d noisy sectors within one step, at least %0.0f%% required",
-                 noise_within, noise_sectors, 100.0 * NOISE_TARGET));
+                 noise_within,
+                 noise_sectors,
+                 100.0 * NOISE_TARGET
+                 ));
 
     cbr_tb.finish();
   end
