@@ -575,14 +575,13 @@ this review noted beside LB-1 is entry R-6.
        carries no mode, and a new mode takes effect only at the next boot
        (sections 10.1 and 17.3 of the interface specification).
      - bch_mode_cut (a record write and a store that change the mode in
-       either direction, cut by reset in each copy of the record and in
-       each copy of the trim area of the store, each cut followed by boots
-       with read noise. Every boot must show a mode that the table of
-       section 17.3 of the interface specification allows and the mode of
-       the first boot unless the model has the record error, and every
-       boot after the first the mode of the record that the reference
-       model chooses. The cut in the last slot of a full log is not
-       covered.)
+       either direction, cut by reset in each copy of the record, in copy
+       1 of a record in the last slot and in each copy of the trim area of
+       the store, each cut followed by boots with read noise. Every boot
+       must show a mode that the table of section 17.3 of the interface
+       specification allows and the mode of the boot before unless that
+       boot became ready with the record error, and every boot after the
+       first the mode of the record that the reference model chooses.)
    * - LB-2
      - One cell of line 2k never verifies, the pair program ends EXHAUSTED
        and line 2k + 1 stays erased. Both lines then read ERROR or wrong data

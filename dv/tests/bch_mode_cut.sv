@@ -67,8 +67,8 @@ module cbr_test;
   endfunction
 
   // Boots with read noise. Every boot must show the mode of the model's
-  // record choice, one that the table allows, and the mode of the first boot
-  // unless the model has the record error on that boot. The trim, log and
+  // record choice, one that the table allows, and the mode of the boot
+  // before unless that boot became ready with the record error. The trim, log and
   // mapping checks follow the other record tests. While the cut record line
   // is marginal, the log state is not compared, because a torn slot may read
   // blank on one boot and not on the next, and the mode of the first boot is
@@ -78,7 +78,8 @@ module cbr_test;
                              input int psect, input int line, input string tag);
     logic  [31:0] value;
     bit           other;
-    bit           first_mode;
+    bit           last_mode;
+    bit           last_error;
     bit           model_mode;
     bit           use_bch;
     bit           store_bch;
@@ -119,28 +120,35 @@ module cbr_test;
       cbr_tb.check_eq(store_bch, use_bch, {boot_tag, " REC_MODE.STORE set to USE"});
       cbr_tb.check(allowed(allow, old_mode, use_bch), $sformatf(
                    "%s mode %0d allowed by the table", boot_tag, use_bch));
-      if (boot == 0) begin
-        first_mode = use_bch;
-      end else if (!cbr_tb.ref_model.boot_compact_refused[BANK]) begin
-        cbr_tb.check_eq(use_bch, first_mode, {boot_tag, " mode as on the first boot"});
+      if (boot > 0 && !last_error) begin
+        cbr_tb.check_eq(use_bch, last_mode, {boot_tag, " mode as on the boot before"});
       end
+      cbr_tb.trim_read(cbr_tb.rec_register(cbr_regs_pkg::REC_STATE_OFFSET, BANK), value, boot_tag);
+      last_mode  = use_bch;
+      last_error = value[cbr_regs_pkg::REC_STATE_REC_ERROR_LSB];
+      cbr_tb.note($sformatf(
+                  "%s: mode %s%s",
+                  boot_tag,
+                  use_bch ? "BCH" : "SECDED",
+                  last_error ? " with the record error" : ""
+                  ));
     end
     cbr_tb.u_flash.set_noise(0.0);
     cbr_tb.trim_model.noise_margin = 0.0;
-    cbr_tb.note($sformatf("%s: mode %s on every boot", tag, first_mode ? "BCH" : "SECDED"));
   endtask
 
-  // A log of three records of one mode and a trim area in sector 264, the
-  // mode store started and cut in one information line of the given sector
+  // A log of records of one mode and a trim area in sector 264, the mode
+  // store started and cut in one information line of the given sector
   task automatic cut_case(input bit old_mode, input bit store, input int psect, input int line,
-                          input allow_e allow, input int boots, input string tag);
+                          input allow_e allow, input int boots, input string tag,
+                          input int records = LOG_RECORDS);
     logic [9:0] entries [SPARES];
     bit         reached;
     bch_empty_table(entries);
     entries[2] = {2'd1, 8'd17};
     cbr_tb.u_flash.preload_sector_erased(BANK, INFO_SECTOR_0);
     cbr_tb.u_flash.preload_sector_erased(BANK, INFO_SECTOR_1);
-    for (int slot = 0; slot < LOG_RECORDS; slot++) begin
+    for (int slot = 0; slot < records; slot++) begin
       bch_preload_record(BANK, INFO_SECTOR_0, slot, FIRST_SEQ + slot, entries, old_mode);
     end
     cbr_tb.preload_trim_area(BANK, INFO_SECTOR_0, FIRST_SEQ, old_table());
@@ -192,6 +200,12 @@ module cbr_test;
                copy == 0 ? ALLOW_OLD : copy == 1 ? ALLOW_EITHER : ALLOW_NEW, boots, $sformatf(
                "to BCH, store record copy %0d", copy));
     end
+
+    // Record write appended in the last slot, cut in copy 1: the bank may
+    // become ready with the record error, and only then may a later boot
+    // take the other mode
+    cut_case(1'b0, 1'b0, INFO_SECTOR_0, LOG_SLOTS + LOG_SLOTS - 1, ALLOW_EITHER, boots,
+             "to BCH, record write copy 1 in the last slot", LOG_SLOTS - 1);
 
     // Back to SECDED
     cut_case(1'b1, 1'b0, INFO_SECTOR_0, LOG_SLOTS + LOG_RECORDS, ALLOW_EITHER, boots,
