@@ -15,38 +15,8 @@ module cbr_test;
   localparam int REPAIR_TIMEOUT = 4_000_000;
 
   // ---------------------------------------------------------------------------
-  // Errors in the cells
+  // Pairs in the model
   // ---------------------------------------------------------------------------
-  // Flips cells of a preloaded pair. Each flip is half * CODE_W + bit.
-  function automatic void flip_pair(input int psect, input int pair, input int flips[$]);
-    ref_pair_t cells;
-    cells[0] = cbr_tb.u_flash.read_ideal(BANK, psect, 2 * pair, int'(NOMINAL_REF_RESET));
-    cells[1] = cbr_tb.u_flash.read_ideal(BANK, psect, 2 * pair + 1, int'(NOMINAL_REF_RESET));
-    foreach (flips[index]) begin
-      cells[flips[index]/CODE_W][flips[index]%CODE_W] ^= 1'b1;
-    end
-    cbr_tb.u_flash.preload_line(BANK, psect, 2 * pair, cells[0]);
-    cbr_tb.u_flash.preload_line(BANK, psect, 2 * pair + 1, cells[1]);
-  endfunction
-
-  // Three flips in line 2k that the decoder cannot resolve
-  function automatic void flip_uncorrectable(input int psect, input int pair);
-    ref_pair_t       cells;
-    ref_bch_result_t result;
-    int              flips  [$];
-    cells[0] = cbr_tb.u_flash.read_ideal(BANK, psect, 2 * pair, int'(NOMINAL_REF_RESET));
-    cells[1] = cbr_tb.u_flash.read_ideal(BANK, psect, 2 * pair + 1, int'(NOMINAL_REF_RESET));
-    for (int first = 3; first < CODE_W; first += 5) begin
-      flips = '{first, (first + 41) % CODE_W, (first + 97) % CODE_W};
-      foreach (flips[index]) cells[0][flips[index]] ^= 1'b1;
-      result = ref_bch_decode(cells);
-      foreach (flips[index]) cells[0][flips[index]] ^= 1'b1;
-      if (result.uncorrectable) break;
-    end
-    cbr_tb.check(result.uncorrectable, "uncorrectable pattern found");
-    flip_pair(psect, pair, flips);
-  endfunction
-
   function automatic void check_errors(input int psect, input int pair, input int corrected,
                                        input bit uncorrectable, input string tag);
     ref_bch_result_t result;
@@ -111,15 +81,15 @@ module cbr_test;
 
     // two errors in some pairs: one per line, both in line 2k + 1 with a
     // check cell, both in line 2k; one error in another
-    flip_pair(COPY_SECTOR, 2, '{5, CODE_W + 77});
-    flip_pair(COPY_SECTOR, 5, '{CODE_W + 12, CODE_W + 130});
-    flip_pair(COPY_SECTOR, 9, '{0, 136});
-    flip_pair(COPY_SECTOR, 11, '{64});
-    flip_pair(REFRESH_SECTOR, 3, '{100, CODE_W + 3});
-    flip_pair(REFRESH_SECTOR, 7, '{CODE_W + 128, CODE_W + 136});
-    flip_pair(BAD_SECTOR, 1, '{20, 21});
-    flip_uncorrectable(BAD_SECTOR, BAD_PAIR);
-    flip_uncorrectable(BAD_REFRESH_SECTOR, BAD_PAIR);
+    bch_flip_cells(BANK, COPY_SECTOR, 2, '{5, CODE_W + 77});
+    bch_flip_cells(BANK, COPY_SECTOR, 5, '{CODE_W + 12, CODE_W + 130});
+    bch_flip_cells(BANK, COPY_SECTOR, 9, '{0, 136});
+    bch_flip_cells(BANK, COPY_SECTOR, 11, '{64});
+    bch_flip_cells(BANK, REFRESH_SECTOR, 3, '{100, CODE_W + 3});
+    bch_flip_cells(BANK, REFRESH_SECTOR, 7, '{CODE_W + 128, CODE_W + 136});
+    bch_flip_cells(BANK, BAD_SECTOR, 1, '{20, 21});
+    bch_flip_uncorrectable(BANK, BAD_SECTOR, BAD_PAIR);
+    bch_flip_uncorrectable(BANK, BAD_REFRESH_SECTOR, BAD_PAIR);
 
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();

@@ -13,6 +13,7 @@ module cbr_test;
   localparam real NOISE_SIGMA = 0.5;
   localparam int NOISE_TOLERANCE = 16;
   localparam real NOISE_TARGET = 0.98;
+  localparam int UNCORRECTABLE_SECTOR = 8;
 
   // ---------------------------------------------------------------------------
   // Scan registers
@@ -177,21 +178,8 @@ module cbr_test;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Sector setup
+  // Cases
   // ---------------------------------------------------------------------------
-  // Two flipped cells in each of a few pairs. The golden pass corrects them,
-  // so they count as fail bits at nominal.
-  function automatic void flip_two(input int psect, input int pair, input int first,
-                                   input int second);
-    logic [CODE_W-1:0] cells[2];
-    cells[0] = cbr_tb.u_flash.read_ideal(BANK, psect, 2 * pair, int'(NOMINAL_REF_RESET));
-    cells[1] = cbr_tb.u_flash.read_ideal(BANK, psect, 2 * pair + 1, int'(NOMINAL_REF_RESET));
-    cells[first/CODE_W][first%CODE_W] ^= 1'b1;
-    cells[second/CODE_W][second%CODE_W] ^= 1'b1;
-    cbr_tb.u_flash.preload_line(BANK, psect, 2 * pair, cells[0]);
-    cbr_tb.u_flash.preload_line(BANK, psect, 2 * pair + 1, cells[1]);
-  endfunction
-
   typedef struct {
     int    sector;
     int    limit_program;
@@ -204,18 +192,19 @@ module cbr_test;
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
-    logic        [9:0] entries        [SPARES];
-    bch_data_t         data           [int];
-    scan_case_t        cases          [     $];
-    scan_seen_t        seen;
-    cbr_scan_ref       expected;
-    int                psect;
-    int                worst_cycles;
-    int                noise_sectors;
-    int                noise_within;
-    int                distance;
-    int                worst_distance;
-    bit                in_step;
+    logic        [ 9:0] entries        [SPARES];
+    bch_data_t          data           [int];
+    scan_case_t         cases          [     $];
+    scan_seen_t         seen;
+    cbr_scan_ref        expected;
+    int                 psect;
+    int                 worst_cycles;
+    int                 noise_sectors;
+    int                 noise_within;
+    int                 distance;
+    int                 worst_distance;
+    bit                 in_step;
+    logic        [31:0] value;
 
     cbr_tb.begin_test("bch_scan");
     noise_sectors = cbr_tb.tb_length(3, 50);
@@ -228,9 +217,11 @@ module cbr_test;
     bch_preload_pairs(BANK, int'(PSECT_SPARE_BASE), 0, LINES / 2, 32'h5CB2, data);
     bch_preload_pairs(BANK, 100, 0, LINES / 2, 32'h5CB3, data);
     bch_preload_pairs(BANK, 7, 0, LINES / 2, 32'h5CB4, data);
-    flip_two(7, 10, 3, CODE_W + 90);
-    flip_two(7, 40, CODE_W + 130, CODE_W + 131);
-    flip_two(7, 200, 128, 40);
+    bch_flip_cells(BANK, 7, 10, '{3, CODE_W + 90});
+    bch_flip_cells(BANK, 7, 40, '{CODE_W + 130, CODE_W + 131});
+    bch_flip_cells(BANK, 7, 200, '{128, 40});
+    bch_preload_pairs(BANK, UNCORRECTABLE_SECTOR, 0, 32, 32'h5CB5, data);
+    bch_flip_uncorrectable(BANK, UNCORRECTABLE_SECTOR, 17);
     for (int index = 0; index < noise_sectors; index++) begin
       bch_preload_pairs(BANK, 60 + index, 0, LINES / 2, 32'h5CC0 + index, data);
     end
@@ -273,6 +264,24 @@ module cbr_test;
       end
     end
     cbr_tb.measure("bch_scan_single_read_worst_cycles", worst_cycles);
+
+    // An uncorrectable pair ends the scan and makes a candidate
+    expected.predict(BANK, UNCORRECTABLE_SECTOR, cbr_tb.ref_model.nominal_ref);
+    cbr_tb.check(expected.uncorrectable && expected.first_double_line == 34,
+                 "model: golden pass meets the uncorrectable pair at line 34");
+    run_scan(UNCORRECTABLE_SECTOR, VOTE_1, seen);
+    cbr_tb.check_eq(seen.done, 1'b1, "uncorrectable scan done");
+    cbr_tb.check_eq(seen.status, SCAN_UNCORRECTABLE, "uncorrectable scan status");
+    for (int index = 0; index < SCAN_EDGES; index++) begin
+      cbr_tb.check_eq(seen.found[index], 1'b0, $sformatf(
+                      "uncorrectable scan reports no %s", edge_name(index)));
+    end
+    reg_read(pe_reg(cbr_regs_pkg::PE_CAND_OFFSET, BANK), value, "PE_CAND");
+    cbr_tb.check_eq(value,
+                    cbr_regs_pkg::PE_CAND_VALID_MASK |
+                        (32'(cbr_regs_pkg::PE_CAND_KIND_SCAN_UNCORRECTABLE)
+                         << cbr_regs_pkg::PE_CAND_KIND_LSB) | 32'(UNCORRECTABLE_SECTOR),
+                    "uncorrectable scan makes a candidate");
 
     // Target 2: majority of five under read noise of half a step
     set_limits(128, 128);

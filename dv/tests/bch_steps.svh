@@ -93,6 +93,36 @@
     end
   endfunction
 
+  // Flips cells of a written pair. Each flip is half * CODE_W + bit.
+  function automatic void bch_flip_cells(input int bank, input int psect, input int pair,
+                                         input int flips[$]);
+    ref_pair_t cells;
+    cells[0] = cbr_tb.u_flash.read_ideal(bank, psect, 2 * pair, int'(NOMINAL_REF_RESET));
+    cells[1] = cbr_tb.u_flash.read_ideal(bank, psect, 2 * pair + 1, int'(NOMINAL_REF_RESET));
+    foreach (flips[index]) cells[flips[index]/CODE_W][flips[index]%CODE_W] ^= 1'b1;
+    cbr_tb.u_flash.preload_line(bank, psect, 2 * pair, cells[0]);
+    cbr_tb.u_flash.preload_line(bank, psect, 2 * pair + 1, cells[1]);
+  endfunction
+
+  // Three flips in line 2k that the decoder cannot resolve
+  function automatic void bch_flip_uncorrectable(input int bank, input int psect, input int pair);
+    ref_pair_t       cells;
+    ref_bch_result_t result;
+    int              flips  [$];
+    cells[0] = cbr_tb.u_flash.read_ideal(bank, psect, 2 * pair, int'(NOMINAL_REF_RESET));
+    cells[1] = cbr_tb.u_flash.read_ideal(bank, psect, 2 * pair + 1, int'(NOMINAL_REF_RESET));
+    for (int first = 3; first < CODE_W; first += 5) begin
+      flips = '{first, (first + 41) % CODE_W, (first + 97) % CODE_W};
+      foreach (flips[index]) cells[0][flips[index]] ^= 1'b1;
+      result = ref_bch_decode(cells);
+      foreach (flips[index]) cells[0][flips[index]] ^= 1'b1;
+      if (result.uncorrectable) break;
+    end
+    cbr_tb.check(result.uncorrectable, $sformatf(
+                 "uncorrectable pattern found for pair %0d of sector %0d", pair, psect));
+    bch_flip_cells(bank, psect, pair, flips);
+  endfunction
+
   // Record line of a given type, for the information block
   function automatic logic [127:0] bch_record(input int sequence_number,
                                               input logic [9:0] entries[SPARES], input bit bch);
