@@ -596,7 +596,8 @@ this review noted beside LB-1 is entry R-6.
        PE_RESULT against the model, the pulses of each line counted at the
        macro pins, both lines read through the decoder with one corrected
        bit, and a COPY relocation of the candidate's sector read again
-       before and after a reboot). The PATCH of a pair is checked by
+       before and after a reboot, then a stuck cell in line 2k + 1 of
+       another pair). The PATCH of a pair is checked by
        bch_relocate on an uncorrectable pair, not on this candidate.
    * - LB-3
      - A host miss preempts a golden pass between the two lines of a pair,

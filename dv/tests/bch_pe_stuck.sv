@@ -11,6 +11,8 @@ module cbr_test;
   localparam int LINE = 2 * PAIR;
   localparam int TIMEOUT = 200_000;
   localparam int REPAIR_TIMEOUT = 4_000_000;
+  localparam int SECOND_SECTOR = 21;
+  localparam int SECOND_LINE = 6;
 
   // ECC_CORR_COUNT and ECC_CORR_ADDR
   task automatic read_corr(output int count, output logic [31:0] addr, input string tag);
@@ -43,6 +45,10 @@ module cbr_test;
     int                            corr_after;
     int                            spare;
     bit                            record_written;
+    bch_data_t                     second;
+    ref_pair_t                     second_pair;
+    logic             [CODE_W-1:0] second_stuck;
+    int                            second_bit;
 
     cbr_tb.begin_test("bch_pe_stuck");
     cbr_tb.u_flash.set_steps(BCH_PROG_STEP, 0.0, BCH_ERASE_STEP, 0.0);
@@ -60,6 +66,15 @@ module cbr_test;
     stuck            = '0;
     stuck[stuck_bit] = 1'b1;
     cbr_tb.u_flash.stick_cell(BANK, SECTOR, LINE, stuck_bit, 100.0);
+
+    // a second pair whose stuck cell is in line 2k + 1
+    second      = bch_random_data();
+    second_pair = ref_bch_encode(second);
+    second_bit  = 0;
+    while (second_pair[1][second_bit]) second_bit++;
+    second_stuck             = '0;
+    second_stuck[second_bit] = 1'b1;
+    cbr_tb.u_flash.stick_cell(BANK, SECOND_SECTOR, SECOND_LINE + 1, second_bit, 100.0);
 
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
@@ -135,6 +150,33 @@ module cbr_test;
                     "mapping after the reboot");
     bch_host_line(BANK, SECTOR, LINE, 1'b1, data, "reboot line 2k");
     bch_host_line(BANK, SECTOR, LINE + 1, 1'b1, data, "reboot line 2k + 1");
+
+    // Stuck cell in line 2k + 1: line 2k verified, the command still EXHAUSTED
+    predicted.status = int'(PE_EXHAUSTED);
+    predicted.pulses =
+        bch_predict_pulses(BANK, SECOND_SECTOR, SECOND_LINE, second_pair[0], '0, limit);
+    predicted.pulses_second = bch_predict_pulses(BANK, SECOND_SECTOR, SECOND_LINE + 1,
+                                                 second_pair[1], second_stuck, limit);
+    predicted.unverified_first = 0;
+    predicted.unverified_second = 1;
+    cbr_tb.check(predicted.pulses > 0 && predicted.pulses < limit,
+                 "model: line 2k of the second pair verifies");
+    bch_clear_pulses();
+    bch_program_start(BANK, SECOND_SECTOR, SECOND_LINE, second, "second stuck pair");
+    bch_pe_wait(BANK, TIMEOUT, seen, "second stuck pair");
+    bch_check_pe(seen, predicted, "second stuck pair");
+    cbr_tb.check_eq(bch_pulses_at(BANK, SECOND_SECTOR, SECOND_LINE), predicted.pulses,
+                    "second pair pulses on line 2k at the macro");
+    cbr_tb.check_eq(bch_pulses_at(BANK, SECOND_SECTOR, SECOND_LINE + 1), limit,
+                    "second pair pulses on line 2k + 1 at the macro");
+    reg_read(pe_reg(cbr_regs_pkg::PE_CAND_OFFSET, BANK), value, "PE_CAND");
+    cbr_tb.check_eq(value,
+                    cbr_regs_pkg::PE_CAND_VALID_MASK |
+                        (32'(cbr_regs_pkg::PE_CAND_KIND_PROGRAM) << cbr_regs_pkg::PE_CAND_KIND_LSB) |
+                        (32'(SECOND_LINE) << cbr_regs_pkg::PE_CAND_LINE_LSB) | 32'(SECOND_SECTOR),
+                    "second candidate names line 2k");
+    bch_host_line(BANK, SECOND_SECTOR, SECOND_LINE, 1'b1, second, "second pair line 2k");
+    bch_host_line(BANK, SECOND_SECTOR, SECOND_LINE + 1, 1'b1, second, "second pair line 2k + 1");
 
     cbr_tb.finish();
   end
