@@ -551,8 +551,8 @@ rule it adopts.
 The section of the plan on the BCH read code and the one-edge code-load rule
 was reviewed in the same way before the design of the bank mode. The following
 table lists the findings, the fixes with the sections of the interface
-specification that carry them, and the tests that will cover them. The BCH
-tests are planned with the mode and do not exist yet. The trim-area tear that
+specification that carry them, and the tests that cover them. A test marked
+planned does not exist yet. The trim-area tear that
 this review noted beside LB-1 is entry R-6.
 
 .. list-table::
@@ -574,11 +574,13 @@ this review noted beside LB-1 is entry R-6.
        from the record chosen at boot after any rewrite. The trim word
        carries no mode, and a new mode takes effect only at the next boot
        (sections 10.1 and 17.3 of the interface specification).
-     - bch_mode_store_cut (planned: a store and a record write that change
-       the mode, cut by reset in each copy of the trim area and of the
-       record, booted several times with read noise, the mode of every
-       boot allowed by the interface specification and the same on every
-       later boot without the record error)
+     - bch_mode_store (a mode change of each bank by REC_MODE.STORE, a
+       record write and a reset, not cut), and bch_mode_store_cut (planned:
+       a store and a record write that change the mode, cut by reset in
+       each copy of the trim area and of the record, booted several times
+       with read noise, the mode of every boot allowed by the interface
+       specification and the same on every later boot without the record
+       error)
    * - LB-2
      - One cell of line 2k never verifies, the pair program ends EXHAUSTED
        and line 2k + 1 stays erased. Both lines then read ERROR or wrong data
@@ -601,10 +603,10 @@ this review noted beside LB-1 is entry R-6.
        its first strobe and the capture of its last read. The host wait
        bounds behind another client's pair are restated (section 17.4 of
        the interface specification).
-     - bch_host_miss_every_cycle (planned: a host miss in every cycle of a
-       golden pass pair, a relocation source pair and a refresh read-back
-       pair, with the data compared with the model and the wait bound
-       checked)
+     - bch_host_other_pair (a host miss in every cycle of a golden pass
+       pair with 1 and 3 votes, with the pairs checked unbroken at the
+       pins, the data compared with the model and the wait bound checked).
+       A relocation source pair and a refresh read-back pair are planned.
    * - LB-4
      - NOMINAL_REF moves on edge E0 and the effective code loads on E1. A
        miss whose address phase ends on E1 sees the bank idle and settled
@@ -615,7 +617,7 @@ this review noted beside LB-1 is entry R-6.
        interface specification). The second read of a host pair waits for
        the new code in the same way (section 17.4 of the interface
        specification).
-     - host_code_change
+     - host_code_change, bch_code_change
    * - LB-5
      - The plan gave the BCH miss as at most 2 x RD_WAIT + 8 cycles and
        measured only targets 1 to 3 in BCH mode, a figure of its own beside
@@ -625,5 +627,6 @@ this review noted beside LB-1 is entry R-6.
        accesses and the strobe cycle between them, so every BCH miss takes
        2 x RD_WAIT + 4 cycles, remapped or not, for every decode outcome
        (section 17.4 of the interface specification).
-     - bch_latency (planned: hit and miss latency, remapped and not, for
-       0, 1 and 2 corrected bits and an uncorrectable pair, in both modes)
+     - bch_latency (hit and miss latency, remapped and not, for 0, 1 and 2
+       corrected bits and an uncorrectable pair, at RD_WAIT 11, 3 and 0,
+       with a SECDED bank beside the BCH bank)

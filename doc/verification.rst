@@ -620,6 +620,71 @@ refresh_hv_timeout   The spare erase of a main-sector refresh waits for HV ready
                      reboot.
 ===================  ==========================================================================
 
+The BCH mode tests run banks in the pair code of section 17 of the
+interface specification. The reference model takes the mode of each bank from
+the type of the record that its boot load chooses from the cells, and decodes
+a host read of a BCH bank as the pair that holds the line, each line read from
+the cells at its code, through the pair code reference ``cbr_ref_bch_pkg``. It
+predicts a miss of 2 x RD_WAIT + 4 cycles, fills only the requested line of a
+correctable pair, and keeps BITS of ECC_CORR_ADDR and S1 and S3 of
+ECC_UNCORR_SYND. The testbench puts a bank in BCH mode either by a type 0xB
+record placed in the log before reset or through REC_MODE.STORE, a record
+write and a reset. It places pairs in the macro model encoded by the
+reference and moves chosen data or check cells of either line across the
+nominal code. Each test first reads REC_MODE.USE and the model's mode of every
+bank it uses, and stops with a failure when either differs from the mode
+placed, so no later check passes against the other code. The tests compare
+the ECC log registers with every field. The older tests compare only the
+address and syndrome fields, because BITS of a SECDED correction reads 1 only
+once the BCH fields are built. The following table gives these tests.
+
+====================  ==========================================================================
+Test                  Checks
+====================  ==========================================================================
+bch_host_errors       192 pairs of a BCH bank with 0, 1, 2 and 3 errors in data and check cells
+                      of either line, one line or the check cells only. Each pair is read as
+                      the requested line twice and the other line twice, with data, response
+                      and length against the reference decode, so the second read of a
+                      correctable line hits and the first read of the other line misses. The
+                      ECC log and the ECC interrupt bits follow every pair. Each error count
+                      must give its outcome, and three errors at least one uncorrectable pair.
+bch_host_erased       Untouched sectors, pairs of all-ones data through the encoder, a sector
+                      erased in the macro model and one erased by an erase command of the BCH
+                      bank read all ones with OKAY, no log entry and no interrupt, beside an
+                      erased sector of a SECDED bank.
+bch_latency           At RD_WAIT 11, 3 and 0, a miss and a second read of pairs of each decode
+                      outcome, either line, remapped and not, in a BCH bank, and of lines of a
+                      SECDED bank beside it. Every data phase equals the model's length
+                      (2 x RD_WAIT + 4 and RD_WAIT + 3, 1 for a hit), the first strobe comes in
+                      cycle 1, and a pair miss strobes lines 2k and 2k + 1 of the mapped sector
+                      in order. The longest miss, the first strobe cycle and the strobe spacing
+                      are printed.
+bch_code_change       Both banks in BCH mode. NOMINAL_REF writes, TRIM_TABLE writes and band
+                      changes with their edge scanned from 4 cycles before the address phase
+                      of a pair miss to past its end (2 x RD_WAIT + 5 cycles after it). Data
+                      and response against the model, two strobes per miss, each at the code
+                      in force, and the extra wait at most E + 3 in the cycle after the edge
+                      and E + 2 otherwise.
+bch_suspend           Pair misses of a BCH bank during erase pulses of another sector. The two
+                      strobes of each pair follow each other, the pulse is suspended at most
+                      once in the data phase and exactly once when the read met a pulse, and
+                      it is not resumed between the strobes. The erase still ends OK.
+bch_host_other_pair   Margin scans of a BCH bank with 1 and 3 votes. A host pair miss of another
+                      sector starts in every cycle of a golden-pass pair, from its first strobe
+                      to 2V(RD_WAIT + 1) cycles on. No strobe of the host or of another sector
+                      falls inside a scan pair, no scan strobe inside a host pair, the data
+                      phase stays within 2 x RD_WAIT + 4 + 2V(RD_WAIT + 1) and the data and
+                      response follow the model.
+bch_mode_store        Both banks boot SECDED from a blank part, and a REC_MODE write out of test
+                      mode is refused. Bank 0 goes to BCH through REC_MODE.STORE and a record
+                      write, whose record must carry type 0xB, and keeps SECDED until the
+                      reset. After it, a later record keeps the type, then bank 0 returns to
+                      SECDED and bank 1 goes to BCH in one reset, and a plain reset keeps the
+                      modes. REC_MODE of both banks is checked at every step, with random host
+                      reads of both banks and every field of the ECC log, BITS of a SECDED
+                      correction included.
+====================  ==========================================================================
+
 3 Cover points
 ==============
 
@@ -1094,6 +1159,14 @@ The jtag unit bench with its stalled TCK reset case passes in the simulator of
 record at seeds 1 to 6. With the fix of T-7 taken out of a copy of the tree,
 it fails at seeds 1 to 3 on that case: the new request is never carried out
 and the capture after it returns the result of the old one.
+
+The BCH mode tests of section 2 were written before the mode was built, and
+on the design with the mode tied off each stops at its mode check. Copies of
+the tests without that check, run once in the build folder on the same design,
+failed on the data, response and length of pair reads, on the strobes of a
+pair and on the record type, as they must on a SECDED bank. The relocation
+copy and the refresh read-back are not used as the other client's pair in
+bch_host_other_pair, and no BCH test cuts a mode change by reset.
 
 The BCH pair bench passes in the simulator of record at seed 1. It was also
 run against five broken copies of the decoder, each a wrapper around the unit
