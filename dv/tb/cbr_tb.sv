@@ -57,6 +57,9 @@
 //   host_read_check, apb_check, check_ecc_log, preload_sector_random,
 //   preload_record, check, check_eq, measure ("MEASURE <name> <value>"),
 //   note, finish
+//   BCH mode: bch_preload_mode, bch_set_mode, bch_require_mode,
+//   bch_check_mode_reg, bch_preload_pair, bch_preload_sector_random,
+//   bch_flip_cell, bch_inject
 //
 // Plusargs: +test=<name> (default name), +seed=<n> (stimulus and model seed),
 // +flash_seed=<n> (threshold seed, defaults to +seed), +max_cycles=<n> (cycle
