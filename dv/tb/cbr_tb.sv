@@ -2348,7 +2348,9 @@ module cbr_tb;
     logic [ 9:0] entries[SPARES];
     test_mode_on();
     trim_write(bch_rec_mode_addr(bank), 32'(bch), 1'b0, {tag, " REC_MODE.STORE"});
-    bch_check_mode_reg(bank, ref_model.bch_mode[bank], bch, {tag, " stored"});
+    ref_model.mode_store[bank] = bch;
+    bch_check_mode_reg(bank, ref_model.bch_mode[bank], ref_model.mode_store[bank], {
+                       tag, " stored"});
     entries = ref_model.spare_table[bank];
     rec_write_start(bank, entries);
     rec_wait_done(bank, status);
