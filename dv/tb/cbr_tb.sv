@@ -57,6 +57,9 @@
 //   host_read_check, apb_check, check_ecc_log, preload_sector_random,
 //   preload_record, check, check_eq, measure ("MEASURE <name> <value>"),
 //   note, finish
+//   BCH mode: bch_preload_mode, bch_set_mode, bch_require_mode,
+//   bch_check_mode_reg, bch_preload_pair, bch_preload_sector_random,
+//   bch_flip_cell, bch_inject
 //
 // Plusargs: +test=<name> (default name), +seed=<n> (stimulus and model seed),
 // +flash_seed=<n> (threshold seed, defaults to +seed), +max_cycles=<n> (cycle
@@ -2345,7 +2348,9 @@ module cbr_tb;
     logic [ 9:0] entries[SPARES];
     test_mode_on();
     trim_write(bch_rec_mode_addr(bank), 32'(bch), 1'b0, {tag, " REC_MODE.STORE"});
-    bch_check_mode_reg(bank, ref_model.bch_mode[bank], bch, {tag, " stored"});
+    ref_model.mode_store[bank] = bch;
+    bch_check_mode_reg(bank, ref_model.bch_mode[bank], ref_model.mode_store[bank], {
+                       tag, " stored"});
     entries = ref_model.spare_table[bank];
     rec_write_start(bank, entries);
     rec_wait_done(bank, status);
