@@ -683,6 +683,50 @@ bch_mode_store        Both banks boot SECDED from a blank part, and a REC_MODE w
                       modes. REC_MODE of both banks is checked at every step, with random host
                       reads of both banks and every field of the ECC log, BITS of a SECDED
                       correction included.
+bch_pe_pair           Pair programs of a BCH bank at the first, an inner and the last pair of a
+                      sector. PE_STATUS.PULSES and PE_RESULT against the pulses that the macro
+                      model's thresholds need for each line, the pulses of each line counted at
+                      the pins, and both lines read back through the host. An odd line ends
+                      ODD_LINE with no read strobe, no HV request, no pulse and no candidate. A
+                      cell that must stay 1 and reads 0 in either line ends NOT_BLANK with no
+                      pulse on either line. An odd line of a SECDED bank beside it programs as
+                      one line.
+bch_pe_stuck          A stuck target-0 cell in line 2k. Line 2k takes the pulse limit, line
+                      2k + 1 still runs its own loop, the command ends EXHAUSTED with the
+                      unverified cells of each line in PE_RESULT and a program candidate on
+                      line 2k, and both lines read the data with one corrected bit and one
+                      ECC_CORR_COUNT per pair miss. A COPY of the sector programs the corrected
+                      pair on the spare with a record of type 0xB, read again after a reboot.
+                      Then a stuck cell in line 2k + 1 after a verified line 2k.
+bch_relocate          A COPY and a refresh of BCH sectors with two errors in some pairs leave
+                      every pair clean on the destination. A COPY and a refresh that meet an
+                      uncorrectable pair end UNCORRECTABLE with FAIL_LINE 2k and the mapping
+                      unchanged, the refresh with a scan candidate. A PATCH with an odd LINE is
+                      refused, and one with LINE 2k replaces the uncorrectable pair by the
+                      256 bits of REPAIR_DATA and REPAIR_DATA_HI.
+bch_scan              Scans of BCH sectors against the scan reference with its golden pass by
+                      pairs, which takes the expected cells of both lines from the corrected
+                      pair. Exact fail counts, log and edges (target 1) of random sectors, a
+                      spare, a sector with two errors in some pairs and one with 3 votes, each
+                      scan with single reads within 230,000 cycles (target 3), and at least
+                      98% of noisy sectors with every edge within one step under a noise of
+                      0.5 step and 5 votes (target 2), on 3 sectors at the CI length and 50
+                      under +regress. A golden pass that meets an uncorrectable pair ends
+                      UNCORRECTABLE with a candidate. The figures are printed.
+bch_pe_cut            A pair program cut by reset within line 2k, between the two lines and
+                      within line 2k + 1, then boots with read noise. The bank boots in BCH
+                      mode, the other pairs read their data, the cut pair reads as the model
+                      decodes its cells, and an erase and a new program of the pair succeed.
+bch_mode_cut          Record writes and stores that change the mode in either direction, cut
+                      by reset in each copy of the record, in copy 1 of a record in the last
+                      slot and in each copy of the trim area, each followed by boots with read
+                      noise, checked as the other record tests check their boots. Every boot
+                      must show a mode that the table of section 17.3 of the interface
+                      specification allows and the mode of the boot before unless that boot
+                      became ready with the record error, and the mode of the record that the
+                      model chooses, except on a first boot whose cut record line lies within
+                      six sigma of the blank-check or nominal code. This test checks the mode
+                      itself, so it does not stop at a mode check.
 ====================  ==========================================================================
 
 3 Cover points
@@ -1161,12 +1205,17 @@ it fails at seeds 1 to 3 on that case: the new request is never carried out
 and the capture after it returns the result of the old one.
 
 The BCH mode tests of section 2 were written before the mode was built, and
-on the design with the mode tied off each stops at its mode check. Copies of
+on the design with the mode tied off each test but bch_mode_cut stops at its
+mode check. Copies of
 the tests without that check, run once in the build folder on the same design,
 failed on the data, response and length of pair reads, on the strobes of a
 pair and on the record type, as they must on a SECDED bank. The relocation
 copy and the refresh read-back are not used as the other client's pair in
-bch_host_other_pair, and no BCH test cuts a mode change by reset.
+bch_host_other_pair. On that design bch_mode_cut fails at every REC_MODE access
+and wherever the table of section 17.3 of the interface specification requires
+the new mode. The program, scan and copy tests were run once before their mode stop was
+added, and failed on the pair program results, the pair reads, the scan status
+and the copy status, as they must on a SECDED bank.
 
 The BCH pair bench passes in the simulator of record at seed 1. It was also
 run against five broken copies of the decoder, each a wrapper around the unit

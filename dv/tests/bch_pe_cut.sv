@@ -139,6 +139,7 @@ module cbr_test;
     bch_preload_record(BANK, int'(PSECT_INFO_BASE), 0, 1, entries, 1'b1);
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
+    cbr_tb.bch_require_mode(BANK, 1'b1, "boot");
     bch_check_mode(BANK, 1'b1, 1'b1, "boot");
 
     foreach (into[index]) begin

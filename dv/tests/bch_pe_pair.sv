@@ -112,7 +112,9 @@ module cbr_test;
     cbr_tb.wait_bank_ready();
     cbr_tb.check(bch_model_mode(BANK) && !bch_model_mode(OTHER),
                  "model: bank 0 BCH, bank 1 SECDED");
+    cbr_tb.bch_require_mode(BANK, 1'b1, "boot");
     bch_check_mode(BANK, 1'b1, 1'b1, "boot");
+    cbr_tb.bch_require_mode(OTHER, 1'b0, "boot");
     bch_check_mode(OTHER, 1'b0, 1'b0, "boot");
 
     // PE_DATA_HI holds its words

@@ -79,6 +79,7 @@ module cbr_test;
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
     cbr_tb.check(bch_model_mode(BANK), "model: bank 0 in BCH mode");
+    cbr_tb.bch_require_mode(BANK, 1'b1, "boot");
     bch_check_mode(BANK, 1'b1, 1'b1, "boot");
 
     // Pair program: line 2k exhausts, line 2k + 1 still runs its loop

@@ -94,6 +94,7 @@ module cbr_test;
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
     cbr_tb.check(bch_model_mode(BANK), "model: bank 0 in BCH mode");
+    cbr_tb.bch_require_mode(BANK, 1'b1, "boot");
     bch_check_mode(BANK, 1'b1, 1'b1, "boot");
     check_errors(COPY_SECTOR, 2, 2, 1'b0, "copy");
     check_errors(COPY_SECTOR, 5, 2, 1'b0, "copy");

@@ -235,6 +235,7 @@ module cbr_test;
     cbr_tb.reset_dut();
     cbr_tb.wait_bank_ready();
     cbr_tb.check(bch_model_mode(BANK), "model: bank 0 in BCH mode");
+    cbr_tb.bch_require_mode(BANK, 1'b1, "boot");
     bch_check_mode(BANK, 1'b1, 1'b1, "boot");
     cbr_tb.check_eq(cbr_tb.ref_model.phys_sector(BANK, 5), int'(PSECT_SPARE_BASE),
                     "model maps sector 5 to spare 0");
