@@ -21,7 +21,7 @@ module cbr_test;
   } allow_e;
 
   // ---------------------------------------------------------------------------
-  // Helpers
+  // Tables and checks
   // ---------------------------------------------------------------------------
   // Both tables raise the erase-verify code by a few steps, so that the
   // erase of the other sector at boot passes under read noise.
