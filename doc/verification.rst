@@ -707,7 +707,8 @@ bch_relocate          A COPY and a refresh of BCH sectors with two errors in som
 bch_scan              Scans of BCH sectors against the scan reference with its golden pass by
                       pairs, which takes the expected cells of both lines from the corrected
                       pair. Exact fail counts, log and edges (target 1) of random sectors, a
-                      spare, a sector with two errors in some pairs and one with 3 votes, each
+                      spare, a sector with two errors in some pairs, the widest search of
+                      scan_cycles built from pairs and one with 3 votes, each
                       scan with single reads within 230,000 cycles (target 3), and at least
                       98% of noisy sectors with every edge within one step under a noise of
                       0.5 step and 5 votes (target 2), on 3 sectors at the CI length and 50

@@ -14,6 +14,7 @@ module cbr_test;
   localparam int NOISE_TOLERANCE = 16;
   localparam real NOISE_TARGET = 0.98;
   localparam int UNCORRECTABLE_SECTOR = 8;
+  localparam int WIDEST_SECTOR = 31;
 
   // ---------------------------------------------------------------------------
   // Scan registers
@@ -180,6 +181,38 @@ module cbr_test;
   // ---------------------------------------------------------------------------
   // Cases
   // ---------------------------------------------------------------------------
+  // The widest search: an erased sector with a few written pairs whose
+  // programmed cells sit at 129.5, at 200 and above, and at 250.5, so P1 and
+  // P16 part at the first pass and each needs a search of its own. One
+  // erased cell at 127.4 does the same on the erase side.
+  function automatic void shape_widest(input int psect);
+    ref_pair_t pair;
+    int        cumulative;
+    int        zeros;
+    int        index;
+    real       threshold;
+    cumulative = 0;
+    index      = 0;
+    while (cumulative < 16) begin
+      pair  = ref_bch_encode(~(bch_data_t'(1) << ((5 * index) % 256)));
+      zeros = 2 * CODE_W - $countones(pair[0]) - $countones(pair[1]);
+      if (index == 0) threshold = 129.5;
+      else if (cumulative + zeros < 16) threshold = 200.0 + real'(index);
+      else threshold = 250.5;
+      for (int half = 0; half < 2; half++) begin
+        cbr_tb.u_flash.preload_line(BANK, psect, 2 * index + half, pair[half]);
+        for (int bit_index = 0; bit_index < CODE_W; bit_index++) begin
+          if (!pair[half][bit_index]) begin
+            cbr_tb.u_flash.force_threshold(BANK, psect, 2 * index + half, bit_index, threshold);
+          end
+        end
+      end
+      cumulative += zeros;
+      index++;
+    end
+    cbr_tb.u_flash.force_threshold(BANK, psect, 300, 40, 127.4);
+  endfunction
+
   typedef struct {
     int    sector;
     int    limit_program;
@@ -221,6 +254,7 @@ module cbr_test;
     bch_flip_cells(BANK, 7, 40, '{CODE_W + 130, CODE_W + 131});
     bch_flip_cells(BANK, 7, 200, '{128, 40});
     bch_preload_pairs(BANK, UNCORRECTABLE_SECTOR, 0, 32, 32'h5CB5, data);
+    shape_widest(WIDEST_SECTOR);
     bch_flip_uncorrectable(BANK, UNCORRECTABLE_SECTOR, 17);
     for (int index = 0; index < noise_sectors; index++) begin
       bch_preload_pairs(BANK, 60 + index, 0, LINES / 2, 32'h5CC0 + index, data);
@@ -230,6 +264,7 @@ module cbr_test;
     cases.push_back('{5, 128, 128, VOTE_1, "l5_spare0"});
     cases.push_back('{100, 40, 300, VOTE_1, "l100_limits"});
     cases.push_back('{7, 128, 128, VOTE_1, "l7_two_errors"});
+    cases.push_back('{WIDEST_SECTOR, 128, 128, VOTE_1, "widest"});
     cases.push_back('{3, 128, 128, VOTE_3, "l3_votes3"});
 
     cbr_tb.reset_dut();
