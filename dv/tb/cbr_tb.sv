@@ -550,7 +550,7 @@ module cbr_tb;
   function automatic void preload_record(input int bank, input int slot, input int sequence_number,
                                          input logic [9:0] entries[SPARES], input bit bch = 1'b0);
     logic [CODE_W-1:0] codeword;
-    codeword = ref_model.record_codeword(sequence_number, entries, bch);
+    codeword = ref_model.record_codeword(sequence_number, entries, bch ? MODE_BCH : MODE_SECDED);
     for (int copy = 0; copy < RECORD_COPIES; copy++) begin
       u_flash.preload_line(bank, PSECT_INFO_BASE, LOG_SLOTS * copy + slot, codeword);
     end
@@ -1393,7 +1393,7 @@ module cbr_tb;
                                              input logic [9:0] entries[SPARES],
                                              input bit bch = 1'b0);
     logic [CODE_W-1:0] codeword;
-    codeword = ref_model.record_codeword(sequence_number, entries, bch);
+    codeword = ref_model.record_codeword(sequence_number, entries, bch ? MODE_BCH : MODE_SECDED);
     for (int copy = 0; copy < RECORD_COPIES; copy++) begin
       u_flash.preload_line(bank, psect, LOG_SLOTS * copy + slot, codeword);
     end
@@ -2348,7 +2348,7 @@ module cbr_tb;
     logic [ 9:0] entries[SPARES];
     test_mode_on();
     trim_write(bch_rec_mode_addr(bank), 32'(bch), 1'b0, {tag, " REC_MODE.STORE"});
-    ref_model.mode_store[bank] = bch;
+    ref_model.mode_store[bank] = bch ? MODE_BCH : MODE_SECDED;
     bch_check_mode_reg(bank, ref_model.bch_mode[bank], ref_model.mode_store[bank], {
                        tag, " stored"});
     entries = ref_model.spare_table[bank];
