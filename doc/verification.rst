@@ -1223,11 +1223,13 @@ the tests without that check, run once in the build folder on the same design,
 failed on the data, response and length of pair reads, on the strobes of a
 pair and on the record type, as they must on a SECDED bank. The relocation
 copy and the refresh read-back are not used as the other client's pair in
-bch_host_other_pair. On that design bch_mode_cut fails at every REC_MODE access
-and wherever the table of section 17.3 of the interface specification requires
-the new mode. The program, scan and copy tests were run once before their mode stop was
-added, and failed on the pair program results, the pair reads, the scan status
-and the copy status, as they must on a SECDED bank.
+bch_host_other_pair. On that design bch_mode_cut failed at every REC_MODE
+access and wherever the table of section 17.3 of the interface specification
+requires the new mode. With the record store that carries the mode and
+REC_MODE added, and the bank datapath still in SECDED, bch_mode_cut passes at
+seeds 1 and 2, and the program, scan and copy tests pass their mode check and
+fail on PE_DATA_HI, the pair program results, the pair reads, the scan status
+and the copy status, as they must on a bank that reads and programs lines.
 
 The BCH pair bench passes in the simulator of record at seed 1. It was also
 run against five broken copies of the decoder, each a wrapper around the unit
