@@ -8,16 +8,18 @@
   // ---------------------------------------------------------------------------
   // Registers of the BCH mode
   // ---------------------------------------------------------------------------
+  // The program and repair registers are not yet in the generated register
+  // package, so their places come from the register table of the BCH mode.
   localparam logic [11:0] BCH_PE_DATA_HI_OFFSET     = 12'h120;
   localparam logic [11:0] BCH_PE_RESULT_OFFSET      = 12'h130;
-  localparam logic [11:0] BCH_REC_MODE_OFFSET       = 12'h368;
+  localparam logic [11:0] BCH_REC_MODE_OFFSET       = cbr_regs_pkg::REC_MODE_OFFSET;
   localparam logic [11:0] BCH_REPAIR_DATA_HI_OFFSET = 12'h820;
 
   localparam int BCH_RESULT_PULSES_SECOND_LSB     = 24;
   localparam int BCH_RESULT_UNVERIFIED_SECOND_LSB = 16;
   localparam int BCH_RESULT_UNVERIFIED_FIRST_LSB  = 0;
-  localparam int BCH_REC_MODE_USE_LSB             = 8;
-  localparam int BCH_REC_MODE_STORE_LSB           = 0;
+  localparam int BCH_REC_MODE_USE_LSB             = cbr_regs_pkg::REC_MODE_USE_LSB;
+  localparam int BCH_REC_MODE_STORE_LSB           = cbr_regs_pkg::REC_MODE_STORE_LSB;
   localparam int BCH_CORR_BITS_LSB                = 24;
 
   localparam real BCH_PROG_STEP  = 24.0;
