@@ -551,8 +551,8 @@ rule it adopts.
 The section of the plan on the BCH read code and the one-edge code-load rule
 was reviewed in the same way before the design of the bank mode. The following
 table lists the findings, the fixes with the sections of the interface
-specification that carry them, and the tests that will cover them. The BCH
-tests are planned with the mode and do not exist yet. The trim-area tear that
+specification that carry them, and the tests that cover them. A test marked
+planned does not exist yet. The trim-area tear that
 this review noted beside LB-1 is entry R-6.
 
 .. list-table::
@@ -574,11 +574,16 @@ this review noted beside LB-1 is entry R-6.
        from the record chosen at boot after any rewrite. The trim word
        carries no mode, and a new mode takes effect only at the next boot
        (sections 10.1 and 17.3 of the interface specification).
-     - bch_mode_store_cut (planned: a store and a record write that change
-       the mode, cut by reset in each copy of the trim area and of the
-       record, booted several times with read noise, the mode of every
-       boot allowed by the interface specification and the same on every
-       later boot without the record error)
+     - bch_mode_store (a mode change of each bank by REC_MODE.STORE, a
+       record write and a reset, not cut), and bch_mode_cut (a record write
+       and a store that change the mode in either direction, cut by reset
+       in each copy of the record, in copy 1 of a record in the last slot
+       and in each copy of the trim area of the store, each cut followed by
+       boots with read noise. Every boot must show a mode that the table of
+       section 17.3 of the interface specification allows and the mode of
+       the boot before unless that boot became ready with the record error,
+       and every boot after the first the mode of the record that the
+       reference model chooses.)
    * - LB-2
      - One cell of line 2k never verifies, the pair program ends EXHAUSTED
        and line 2k + 1 stays erased. Both lines then read ERROR or wrong data
@@ -589,9 +594,13 @@ this review noted beside LB-1 is entry R-6.
        2k, and the command ends EXHAUSTED afterwards with the unverified
        cells of each line in PE_RESULT (sections 17.5 and 17.7 of the
        interface specification).
-     - bch_pair_stuck (planned: a stuck cell in line 2k, both lines read
-       correctly through the decoder, PE_RESULT checked, and the PATCH
-       relocation of the candidate)
+     - bch_pe_stuck (a stuck cell in line 2k: EXHAUSTED, PE_STATUS and
+       PE_RESULT against the model, the pulses of each line counted at the
+       macro pins, both lines read through the decoder with one corrected
+       bit, and a COPY relocation of the candidate's sector read again
+       before and after a reboot, then a stuck cell in line 2k + 1 of
+       another pair). The PATCH of a pair is checked by
+       bch_relocate on an uncorrectable pair, not on this candidate.
    * - LB-3
      - A host miss preempts a golden pass between the two lines of a pair,
        and the decoder pairs the BIST line 2k with the host line 2m. The
@@ -601,10 +610,10 @@ this review noted beside LB-1 is entry R-6.
        its first strobe and the capture of its last read. The host wait
        bounds behind another client's pair are restated (section 17.4 of
        the interface specification).
-     - bch_host_miss_every_cycle (planned: a host miss in every cycle of a
-       golden pass pair, a relocation source pair and a refresh read-back
-       pair, with the data compared with the model and the wait bound
-       checked)
+     - bch_host_other_pair (a host miss in every cycle of a golden pass
+       pair with 1 and 3 votes, with the pairs checked unbroken at the
+       pins, the data compared with the model and the wait bound checked).
+       A relocation source pair and a refresh read-back pair are planned.
    * - LB-4
      - NOMINAL_REF moves on edge E0 and the effective code loads on E1. A
        miss whose address phase ends on E1 sees the bank idle and settled
@@ -615,7 +624,7 @@ this review noted beside LB-1 is entry R-6.
        interface specification). The second read of a host pair waits for
        the new code in the same way (section 17.4 of the interface
        specification).
-     - host_code_change
+     - host_code_change, bch_code_change
    * - LB-5
      - The plan gave the BCH miss as at most 2 x RD_WAIT + 8 cycles and
        measured only targets 1 to 3 in BCH mode, a figure of its own beside
@@ -625,5 +634,6 @@ this review noted beside LB-1 is entry R-6.
        accesses run back to back, so every BCH miss takes 2 x RD_WAIT + 4
        cycles (7 with RD_WAIT of 0 or 1), remapped or not, for every decode
        outcome (section 17.4 of the interface specification).
-     - bch_latency (planned: hit and miss latency, remapped and not, for
-       0, 1 and 2 corrected bits and an uncorrectable pair, in both modes)
+     - bch_latency (hit and miss latency, remapped and not, for 0, 1 and 2
+       corrected bits and an uncorrectable pair, at RD_WAIT 11, 3 and 0,
+       with a SECDED bank beside the BCH bank)

@@ -15,6 +15,8 @@ package cbr_ref_pkg;
     bit                single;
     bit                double_error;
     logic [SYND_W-1:0] syndrome;
+    int                bits;
+    logic [SYND_W-1:0] s3;
   } decode_t;
 
   typedef struct {
@@ -24,6 +26,8 @@ package cbr_ref_pkg;
     bit                single;
     bit                double_error;
     logic [SYND_W-1:0] syndrome;
+    int                bits;
+    logic [SYND_W-1:0] s3;
     int                latency;
     int                psect;
   } host_result_t;
@@ -150,6 +154,9 @@ package cbr_ref_pkg;
     ecc_mode_e mode_use[NUM_BANKS];
     ecc_mode_e mode_store[NUM_BANKS];
 
+    // The mode in use as a flag, read by the host-read model
+    bit bch_mode[NUM_BANKS];
+
     // Information sector whose trim word the last boot took, -1 for none.
     // The testbench sets it from the trim model at every reset release.
     int trim_sector[NUM_BANKS];
@@ -170,7 +177,7 @@ package cbr_ref_pkg;
     int uncorr_count;
     logic [HADDR_W-1:0] uncorr_addr;
     logic [SYND_W-1:0] uncorr_syndrome;
-    logic [CORR_BITS_W-1:0] corr_bits;
+    int corr_bits;
     logic [SYND_W-1:0] uncorr_s3;
 
     int unsigned seed;
@@ -198,6 +205,7 @@ package cbr_ref_pkg;
         trimmed[bank]              = 1'b0;
         mode_use[bank]             = MODE_SECDED;
         mode_store[bank]           = MODE_SECDED;
+        bch_mode[bank]             = 1'b0;
       end
       void'($value$plusargs("temp_ref=%f", temp_reference));
       void'($value$plusargs("temp_prog_coef=%f", temp_prog_coefficient));
@@ -315,6 +323,7 @@ package cbr_ref_pkg;
       result.corrected    = codeword;
       result.single       = 1'b0;
       result.double_error = 1'b0;
+      result.s3           = '0;
       if (parity) begin
         if (accumulated == 0) begin
           result.corrected[CODE_W-1] = ~codeword[CODE_W-1];
@@ -329,6 +338,7 @@ package cbr_ref_pkg;
         result.double_error = 1'b1;
       end
       result.data = result.corrected[DATA_W-1:0];
+      result.bits = int'(result.single);
       return result;
     endfunction
 
@@ -572,6 +582,7 @@ package cbr_ref_pkg;
       boot_seq[bank]             = seq_number[winner];
       mode_use[bank]             = modes[winner];
       mode_store[bank]           = modes[winner];
+      bch_mode[bank]             = modes[winner] == MODE_BCH;
       highest_nonblank[bank]     = highest[winner];
       boot_rewrite[bank]         = rewrite[winner];
       boot_compact[bank]         = rewrite[winner] && highest[winner] == LOG_SLOTS - 1;
@@ -690,7 +701,7 @@ package cbr_ref_pkg;
       uncorr_count    = 0;
       uncorr_addr     = '0;
       uncorr_syndrome = '0;
-      corr_bits       = '0;
+      corr_bits       = 0;
       uncorr_s3       = '0;
     endfunction
 
@@ -704,7 +715,59 @@ package cbr_ref_pkg;
       int psect;
       bank  = int'(addr[21]);
       psect = phys_of[bank][addr[20:13]];
+      if (bch_mode[bank]) begin
+        return pair_line(bank, psect, int'(addr[12:4]), nominal_code(bank), nominal_code(bank));
+      end
       return decode(read_cells(bank, psect, int'(addr[12:4]), nominal_code(bank)));
+    endfunction
+
+    // =========================================================================
+    // BCH pairs
+    // =========================================================================
+    // The pair holding a line, each of its lines read at its own code and
+    // decoded by the reference of the pair code
+    function cbr_ref_bch_pkg::ref_bch_result_t pair_decode(input int bank, input int psect,
+                                                           input int line, input int code_even,
+                                                           input int code_odd);
+      cbr_ref_bch_pkg::ref_pair_t pair;
+      int first;
+      first   = line & ~1;
+      pair[0] = read_cells(bank, psect, first, code_even);
+      pair[1] = read_cells(bank, psect, first + 1, code_odd);
+      return cbr_ref_bch_pkg::ref_bch_decode(pair);
+    endfunction
+
+    // Requested line of a pair decode, in the form of a line decode: single
+    // stands for 1 or 2 bits corrected, syndrome for S1
+    function decode_t pair_line(input int bank, input int psect, input int line,
+                                input int code_even, input int code_odd);
+      cbr_ref_bch_pkg::ref_bch_result_t pair_result;
+      decode_t result;
+      pair_result         = pair_decode(bank, psect, line, code_even, code_odd);
+      result.corrected    = pair_result.code[line&1];
+      result.data         = result.corrected[DATA_W-1:0];
+      result.bits         = int'(pair_result.corrected);
+      result.single       = !pair_result.uncorrectable && pair_result.corrected != 0;
+      result.double_error = pair_result.uncorrectable;
+      result.syndrome     = pair_result.s1;
+      result.s3           = pair_result.s3;
+      return result;
+    endfunction
+
+    // Data-phase length of a miss with the bank idle
+    function int miss_latency(input int bank);
+      int wait_cycles;
+      wait_cycles = (rd_wait == 0) ? 1 : rd_wait;
+      return bch_mode[bank] ? 2 * wait_cycles + 4 : wait_cycles + 3;
+    endfunction
+
+    // ECC_CORR_ADDR and ECC_UNCORR_SYND with every field
+    function logic [31:0] corr_addr_word();
+      return {6'd0, 2'(corr_bits), 2'd0, corr_addr};
+    endfunction
+
+    function logic [31:0] uncorr_synd_word();
+      return {14'd0, uncorr_s3, uncorr_syndrome};
     endfunction
 
     function logic [31:0] host_word(input logic [31:0] addr);
@@ -734,30 +797,34 @@ package cbr_ref_pkg;
       result.single       = line.single;
       result.double_error = line.double_error;
       result.syndrome     = line.syndrome;
+      result.bits         = line.bits;
+      result.s3           = line.s3;
       if (entry >= 0) begin
         result.data         = buf_data[bank][entry][32*addr[3:2]+:32];
         result.hit          = 1'b1;
         result.resp         = 1'b0;
         result.single       = 1'b0;
         result.double_error = 1'b0;
+        result.bits         = 0;
+        result.s3           = '0;
         result.latency      = 1;
         buf_lru[bank]       = 1 - entry;
         return result;
       end
-      result.latency = ((rd_wait == 0) ? 1 : rd_wait) + 3;
+      result.latency = miss_latency(bank);
       if (line.double_error) begin
         result.resp = 1'b1;
         uncorr_count++;
         uncorr_addr     = {addr[21:2], 2'b00};
         uncorr_syndrome = line.syndrome;
-        uncorr_s3       = '0;
+        uncorr_s3       = line.s3;
         return result;
       end
       result.resp = 1'b0;
       if (line.single) begin
         corr_count++;
         corr_addr = {addr[21:2], 2'b00};
-        corr_bits = CORR_BITS_W'(1);
+        corr_bits = line.bits;
       end
       if (!buf_valid[bank][0]) entry = 0;
       else if (!buf_valid[bank][1]) entry = 1;

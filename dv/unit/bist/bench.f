@@ -30,6 +30,7 @@ rtl/chk/cbr_failbit_stats_chk.sv
 rtl/chk/cbr_margin_bist_chk.sv
 dv/model/cbr_flash_model.sv
 dv/model/cbr_flash_model.c
+dv/ref/cbr_ref_bch.sv
 dv/ref/cbr_ref_pkg.sv
 dv/unit/bist/cbr_margin_bist_tb.sv
 --top cbr_margin_bist_tb

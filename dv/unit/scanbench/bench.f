@@ -30,6 +30,7 @@ rtl/chk/cbr_failbit_stats_chk.sv
 rtl/chk/cbr_margin_bist_chk.sv
 dv/model/cbr_flash_model.sv
 dv/model/cbr_flash_scan_dpi.sv
+dv/ref/cbr_ref_bch.sv
 dv/ref/cbr_ref_pkg.sv
 dv/ref/cbr_ref_scan.sv
 dv/unit/scanbench/cbr_scan_tb.sv
