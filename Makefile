@@ -74,7 +74,7 @@ tools-check:
 # -----------------------------------------------------------------------------
 lint: lint-verilator lint-slang
 
-# The BCH pair units are not instantiated under cbr_top yet, so each is also
+# The BCH decoder is not instantiated under cbr_top yet, so each pair unit is also
 # linted as its own top, from the files it needs.
 BCH_LINT_FILES := rtl/pkg/cbr_pkg.sv rtl/pkg/cbr_bch_pkg.sv rtl/ecc/cbr_bch_enc.sv rtl/ecc/cbr_bch_dec.sv
 

@@ -7,9 +7,9 @@
 // testbench, so some constants are not yet read by the RTL.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/cbr_pkg.sv"
 
-// The BCH pair units are not instantiated under cbr_top yet, so that run
-// reads none of their package. The encoder alone does not read the decoder's
-// constants either.
+// The BCH decoder is not instantiated under cbr_top yet, so that run reads
+// only the encoder's part of the package. The encoder alone does not read the
+// decoder's constants either.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/cbr_bch_pkg.sv"
 
 
@@ -24,9 +24,8 @@ lint_off -rule SYNCASYNCNET -file "*rtl/lib/cbr_reset_sync.sv" -match "*u_tck_re
 
 // Integration of the BCH bank mode: fields of the shared interfaces whose
 // consumers are being built. Removed before the mode is merged.
-lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'rsp_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'mode*'*"
-lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'bank_mode'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/repair/cbr_repair.sv" -match "*Signal is not used: 'bank_mode'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'cmd_data_hi'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'corr_bits'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Signal is not used: 'uncorr_s3'*"

@@ -14,7 +14,7 @@ module cbr_failbit_stats
     // one line per cycle
     input logic      in_valid,
     input codeword_t in_voted,
-    input line_t     in_golden,
+    input codeword_t in_expected,
 
     // per-pass accumulators
     input  logic        count_clear,
@@ -57,17 +57,11 @@ module cbr_failbit_stats
   typedef logic [BLOCKS-1:0][BLOCK_COUNT_W-1:0] block_counts_t;
 
   // ---------------------------------------------------------------------------
-  // Stage 1: expected codeword and fail bits
+  // Stage 1: fail bits
   // ---------------------------------------------------------------------------
-  codeword_t expected;
   logic      fail_valid;
   codeword_t fail_program_bits;
   codeword_t fail_erase_bits;
-
-  cbr_secded_enc u_enc (
-      .data(in_golden),
-      .code(expected)
-  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) fail_valid <= 1'b0;
@@ -76,8 +70,8 @@ module cbr_failbit_stats
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      fail_program_bits <= in_voted & ~expected;
-      fail_erase_bits   <= ~in_voted & expected;
+      fail_program_bits <= in_voted & ~in_expected;
+      fail_erase_bits   <= ~in_voted & in_expected;
     end
   end
 

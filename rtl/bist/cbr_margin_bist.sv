@@ -35,6 +35,9 @@ module cbr_margin_bist
   localparam int unsigned INFLIGHT_W = $clog2(INFLIGHT_MAX + 1);
   localparam int unsigned RSP_COUNT_W = LINE_W + 1;
   localparam logic [LINE_W-1:0] LAST_LINE = LINE_W'(LINES - 1);
+  localparam logic [LINE_W-1:0] LAST_PAIR_LINE = LINE_W'(LINES - 2);
+  localparam int unsigned HALF_WORDS = LINES / 2;
+  localparam int unsigned HALF_ADDR_W = LINE_W - 1;
   localparam logic [RSP_COUNT_W-1:0] PASS_LINES = RSP_COUNT_W'(LINES);
   localparam int unsigned QUOTIENT_W = FRAC_W + 1;
   localparam int unsigned NUMERATOR_W = 2 * FRAC_W + 1;
@@ -59,6 +62,8 @@ module cbr_margin_bist
   vote_e                      votes;
   ref_t                       code;
   logic                       golden;
+  logic                       bch;
+  logic                       pairs;
   fail_count_t                nominal_fp;
   fail_count_t                nominal_fe;
   logic                       stop;
@@ -83,6 +88,9 @@ module cbr_margin_bist
   codeword_t                  rsp_voted;
   line_t                      rsp_data;
   logic                       rsp_double;
+  codeword_t                  rsp_code;
+  codeword_t                  rsp_voted_hi;
+  codeword_t                  rsp_code_hi;
 
   assign req_ready = (bank == BANK_W'(1)) ? rd_1.req_ready : rd_0.req_ready;
   assign rsp_valid = (bank == BANK_W'(1)) ? rd_1.rsp_valid : rd_0.rsp_valid;
@@ -90,6 +98,9 @@ module cbr_margin_bist
   assign rsp_voted = (bank == BANK_W'(1)) ? rd_1.rsp_voted : rd_0.rsp_voted;
   assign rsp_data = (bank == BANK_W'(1)) ? rd_1.rsp_data : rd_0.rsp_data;
   assign rsp_double = (bank == BANK_W'(1)) ? rd_1.rsp_double : rd_0.rsp_double;
+  assign rsp_code = (bank == BANK_W'(1)) ? rd_1.rsp_code : rd_0.rsp_code;
+  assign rsp_voted_hi = (bank == BANK_W'(1)) ? rd_1.rsp_voted_hi : rd_0.rsp_voted_hi;
+  assign rsp_code_hi = (bank == BANK_W'(1)) ? rd_1.rsp_code_hi : rd_0.rsp_code_hi;
 
   assign req_accept = req_valid & req_ready;
 
@@ -100,7 +111,7 @@ module cbr_margin_bist
   assign rd_0.req_ref = (bank == BANK_W'(0)) ? code : '0;
   assign rd_0.req_votes = (bank == BANK_W'(0)) ? votes : VOTE_1;
   assign rd_0.req_mask = '0;
-  assign rd_0.req_pair = 1'b0;
+  assign rd_0.req_pair = (bank == BANK_W'(0)) && pairs;
 
   assign rd_1.req_valid = req_valid & (bank == BANK_W'(1));
   assign rd_1.req_op = OP_READ;
@@ -108,7 +119,7 @@ module cbr_margin_bist
   assign rd_1.req_ref = (bank == BANK_W'(1)) ? code : '0;
   assign rd_1.req_votes = (bank == BANK_W'(1)) ? votes : VOTE_1;
   assign rd_1.req_mask = '0;
-  assign rd_1.req_pair = 1'b0;
+  assign rd_1.req_pair = (bank == BANK_W'(1)) && pairs;
 
   // ---------------------------------------------------------------------------
   // Outstanding reads
@@ -173,61 +184,157 @@ module cbr_margin_bist
   // Response stage and golden RAM
   // ---------------------------------------------------------------------------
   // The RAM is read in the response cycle, so the golden data of a line meets
-  // its registered response one cycle later without stalling the bank.
-  logic      stage_valid;
-  logic      stage_golden;
-  codeword_t stage_voted;
-  line_t     stage_data;
-  line_t     ram_rdata;
-  logic      ram_ce;
-  line_t     golden_line;
+  // its registered response one cycle later without stalling the bank. Even
+  // and odd lines sit in separate halves, so a pair is written in one cycle
+  // and a search read gets both lines of its pair.
+  logic                        stage_valid;
+  logic                        stage_golden;
+  logic                        stage_pair;
+  logic                        stage_odd;
+  codeword_t                   stage_voted;
+  line_t                       stage_data;
+  check_t                      stage_check;
+  codeword_t                   stage_voted_hi;
+  codeword_t                   stage_code_hi;
+  logic                        second_valid;
+  logic                        rsp_pair;
+  logic                        rsp_odd;
+  logic      [HALF_ADDR_W-1:0] ram_addr;
+  logic                        ram_ce;
+  logic                        ram_ce_even;
+  logic                        ram_ce_odd;
+  line_t                       ram_wdata_even;
+  line_t                       ram_wdata_odd;
+  line_t                       ram_rdata_even;
+  line_t                       ram_rdata_odd;
+  line_t                       golden_line;
+  line_t                       golden_other;
 
   assign ram_ce = (state == ST_PASS) && rsp_valid;
+  assign rsp_pair = pairs;
+  assign rsp_odd = rsp_count[0];
+  assign ram_addr = rsp_count[LINE_W-1:1];
+
+  // a BCH search read fetches the other line of its pair as well
+  assign ram_ce_even = ram_ce && (rsp_pair || bch || !rsp_odd);
+  assign ram_ce_odd = ram_ce && (rsp_pair || bch || rsp_odd);
+  assign ram_wdata_even = rsp_pair ? rsp_code[DATA_W-1:0] : rsp_data;
+  assign ram_wdata_odd = rsp_pair ? rsp_code_hi[DATA_W-1:0] : rsp_data;
 
   cbr_ram_sp #(
-      .WORDS(LINES),
+      .WORDS(HALF_WORDS),
       .WIDTH(DATA_W)
-  ) u_golden_ram (
+  ) u_golden_ram_even (
       .clk  (clk),
-      .ce   (ram_ce),
+      .ce   (ram_ce_even),
       .we   (golden),
-      .addr (rsp_count[LINE_W-1:0]),
-      .wdata(rsp_data),
-      .rdata(ram_rdata)
+      .addr (ram_addr),
+      .wdata(ram_wdata_even),
+      .rdata(ram_rdata_even)
+  );
+
+  cbr_ram_sp #(
+      .WORDS(HALF_WORDS),
+      .WIDTH(DATA_W)
+  ) u_golden_ram_odd (
+      .clk  (clk),
+      .ce   (ram_ce_odd),
+      .we   (golden),
+      .addr (ram_addr),
+      .wdata(ram_wdata_odd),
+      .rdata(ram_rdata_odd)
   );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) stage_valid <= 1'b0;
-    else stage_valid <= ram_ce;
-  end
-
-  always_ff @(posedge clk) begin
-    if (ram_ce) begin
-      stage_golden <= golden;
-      stage_voted  <= rsp_voted;
-      stage_data   <= rsp_data;
+    if (!rst_n) begin
+      stage_valid  <= 1'b0;
+      second_valid <= 1'b0;
+    end else begin
+      stage_valid  <= ram_ce;
+      second_valid <= stage_valid && stage_pair;
     end
   end
 
-  assign golden_line = stage_golden ? stage_data : ram_rdata;
+  // The line 2k + 1 fields of a pair stay in the stage for the cycle after
+  // it, because a pair response is never followed by a response at once.
+  always_ff @(posedge clk) begin
+    if (ram_ce) begin
+      stage_golden   <= golden;
+      stage_pair     <= rsp_pair;
+      stage_odd      <= rsp_odd;
+      stage_voted    <= rsp_voted;
+      stage_data     <= rsp_pair ? rsp_code[DATA_W-1:0] : rsp_data;
+      stage_check    <= rsp_code[CODE_W-1:DATA_W];
+      stage_voted_hi <= rsp_voted_hi;
+      stage_code_hi  <= rsp_code_hi;
+    end
+  end
+
+  assign golden_line  = stage_golden ? stage_data : stage_odd ? ram_rdata_odd : ram_rdata_even;
+  assign golden_other = stage_odd ? ram_rdata_even : ram_rdata_odd;
 
   // The golden line is registered once more before its encode. The select
   // fans out to all 128 bits, and with the RAM output and the encode in the
   // same cycle the layout estimate left under 20 ps.
   logic      expect_valid;
+  logic      expect_given;
+  logic      expect_odd;
   codeword_t expect_voted;
   line_t     expect_data;
+  line_t     expect_other;
+  check_t    expect_check;
 
   always_ff @(posedge clk) begin
     if (!rst_n) expect_valid <= 1'b0;
-    else expect_valid <= stage_valid;
+    else expect_valid <= stage_valid || second_valid;
   end
 
   always_ff @(posedge clk) begin
-    if (stage_valid) begin
+    if (second_valid) begin
+      expect_given <= 1'b1;
+      expect_odd   <= 1'b1;
+      expect_voted <= stage_voted_hi;
+      expect_data  <= stage_code_hi[DATA_W-1:0];
+      expect_check <= stage_code_hi[CODE_W-1:DATA_W];
+    end else if (stage_valid) begin
+      expect_given <= stage_pair;
+      expect_odd   <= stage_odd;
       expect_voted <= stage_voted;
       expect_data  <= golden_line;
+      expect_check <= stage_check;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid && bch && !stage_golden) expect_other <= golden_other;
+  end
+
+  // Expected cells. A search pass of a BCH sector takes the check cells from
+  // the encode of the pair, which gives those of the corrected golden pair.
+  cbr_bch_pkg::pair_data_t expect_pair;
+  cbr_bch_pkg::pair_code_t pair_code;
+  codeword_t               line_code;
+  check_t                  pair_check;
+  codeword_t               expected;
+
+  assign expect_pair = expect_odd ? {expect_data, expect_other} : {expect_other, expect_data};
+
+  cbr_bch_enc u_pair_enc (
+      .data(expect_pair),
+      .code(pair_code)
+  );
+
+  cbr_secded_enc u_line_enc (
+      .data(expect_data),
+      .code(line_code)
+  );
+
+  assign pair_check = expect_odd ? pair_code[1][CODE_W-1:DATA_W] : pair_code[0][CODE_W-1:DATA_W];
+
+  always_comb begin
+    expected = line_code;
+    if (expect_given) expected[CODE_W-1:DATA_W] = expect_check;
+    else if (bch) expected[CODE_W-1:DATA_W] = pair_check;
   end
 
   // ---------------------------------------------------------------------------
@@ -254,7 +361,7 @@ module cbr_margin_bist
       .rst_n          (rst_n),
       .in_valid       (expect_valid),
       .in_voted       (expect_voted),
-      .in_golden      (expect_data),
+      .in_expected    (expected),
       .count_clear    (count_clear),
       .busy           (stats_busy),
       .count_program  (count_program),
@@ -308,12 +415,16 @@ module cbr_margin_bist
   logic               pass_complete;
   logic               drained;
   logic [PSECT_W-1:0] scan_psect;
+  logic               scan_bch;
 
   assign accept = (state == ST_IDLE) && cmd.cmd_valid;
   assign start_nominal = bank_nominal[bank];
   assign scan_psect = cmd.cmd_phys ? cmd.cmd_sect : lk.psect;
-  assign pass_complete = (rsp_count == PASS_LINES) && !stage_valid && !expect_valid && !stats_busy;
-  assign drained = !req_valid && (inflight == '0) && !stage_valid && !expect_valid && !stats_busy;
+  assign scan_bch = (bank_mode[cmd.cmd_bank] == MODE_BCH) && (scan_psect < PSECT_W'(PSECT_INFO_BASE));
+  assign pass_complete = (rsp_count == PASS_LINES) && !stage_valid && !second_valid &&
+      !expect_valid && !stats_busy;
+  assign drained = !req_valid && (inflight == '0) && !stage_valid && !second_valid &&
+      !expect_valid && !stats_busy;
   assign result_valid = (state == ST_FLUSH) && pass_complete;
   assign log_write = result_valid;
   assign search_cancel = (state == ST_DRAIN) && drained;
@@ -332,6 +443,8 @@ module cbr_margin_bist
       votes       <= VOTE_1;
       code        <= '0;
       golden      <= 1'b0;
+      bch         <= 1'b0;
+      pairs       <= 1'b0;
       nominal_fp  <= '0;
       nominal_fe  <= '0;
       stop        <= 1'b0;
@@ -353,10 +466,10 @@ module cbr_margin_bist
       if (issue) begin
         req_valid     <= 1'b1;
         req_addr.line <= issue_line;
-        issue_line    <= issue_line + 1'b1;
-        issue_end     <= issue_line == LAST_LINE;
+        issue_line    <= issue_line + (pairs ? LINE_W'(2) : LINE_W'(1));
+        issue_end     <= issue_line == (pairs ? LAST_PAIR_LINE : LAST_LINE);
       end
-      if (ram_ce) rsp_count <= rsp_count + 1'b1;
+      if (ram_ce) rsp_count <= rsp_count + (rsp_pair ? RSP_COUNT_W'(2) : RSP_COUNT_W'(1));
 
       // The nominal code after the start edge is the registered code of the
       // next cycle. No read is requested before the code is taken here.
@@ -387,6 +500,8 @@ module cbr_margin_bist
             lsect_valid <= !cmd.cmd_phys;
             votes       <= cmd.cmd_votes;
             golden      <= 1'b1;
+            bch         <= scan_bch;
+            pairs       <= scan_bch;
             nominal_fp  <= '0;
             nominal_fe  <= '0;
             stop        <= !bank_ready[cmd.cmd_bank];
@@ -431,6 +546,7 @@ module cbr_margin_bist
             if (next_pass) begin
               code        <= next_code;
               golden      <= 1'b0;
+              pairs       <= 1'b0;
               issue_line  <= '0;
               issue_end   <= 1'b0;
               rsp_count   <= '0;
@@ -500,9 +616,15 @@ module cbr_margin_bist
     rd_0.rsp_raw,
     rd_0.rsp_single,
     rd_0.rsp_syndrome,
+    rd_0.rsp_data_hi,
+    rd_0.rsp_bits,
+    rd_0.rsp_s3,
     rd_1.rsp_raw,
     rd_1.rsp_single,
     rd_1.rsp_syndrome,
+    rd_1.rsp_data_hi,
+    rd_1.rsp_bits,
+    rd_1.rsp_s3,
     div_busy,
     side_passes
   };

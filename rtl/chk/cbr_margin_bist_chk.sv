@@ -5,9 +5,10 @@
 module cbr_margin_bist_chk
   import cbr_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    input ref_t [NUM_BANKS-1:0] bank_nominal,
+    input logic                      clk,
+    input logic                      rst_n,
+    input ref_t      [NUM_BANKS-1:0] bank_nominal,
+    input ecc_mode_e [NUM_BANKS-1:0] bank_mode,
 
     // command and results
     input logic                          cmd_valid,
@@ -34,6 +35,7 @@ module cbr_margin_bist_chk
     input ref_t      [NUM_BANKS-1:0] req_ref,
     input vote_e     [NUM_BANKS-1:0] req_votes,
     input codeword_t [NUM_BANKS-1:0] req_mask,
+    input logic      [NUM_BANKS-1:0] req_pair,
     input logic      [NUM_BANKS-1:0] rsp_valid,
 
     // search steps
@@ -59,6 +61,8 @@ module cbr_margin_bist_chk
   logic        [PASS_COUNT_W-1:0]                    program_passes;
   logic        [PASS_COUNT_W-1:0]                    erase_passes;
   logic                                              search_step;
+  logic                                              golden_pass;
+  logic                                              pair_sector;
   logic signed [      EDGE_W+1:0]                    nominal_position;
 
   assign accept      = cmd_valid && cmd_ready;
@@ -94,6 +98,15 @@ module cbr_margin_bist_chk
       else erase_passes <= erase_passes + 1'b1;
     end
   end
+
+  // The golden pass runs from the start to the first search step.
+  always_ff @(posedge clk) begin
+    if (!rst_n) golden_pass <= 1'b0;
+    else if (accept) golden_pass <= 1'b1;
+    else if (search_step) golden_pass <= 1'b0;
+  end
+
+  assign pair_sector = (bank_mode[bank] == MODE_BCH) && (psect < PSECT_W'(PSECT_INFO_BASE));
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_outstanding
     always_ff @(posedge clk) begin
@@ -173,6 +186,8 @@ module cbr_margin_bist_chk
         req_ref[b]
     ) && $stable(
         req_votes[b]
+    ) && $stable(
+        req_pair[b]
     ))
     else $error("bank %0d request dropped or changed before it was accepted", b);
 
@@ -183,7 +198,7 @@ module cbr_margin_bist_chk
     a_idle_port_constant :
     assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && bank != BANK_W'(b) |-> !req_valid[b] &&
         req_op[b] == OP_READ && req_addr[b] == '0 && req_ref[b] == '0 && req_votes[b] == VOTE_1 &&
-        req_mask[b] == '0)
+        req_mask[b] == '0 && !req_pair[b])
     else $error("port of bank %0d not idle while the other bank is scanned", b);
 
     a_req_busy :
@@ -194,6 +209,27 @@ module cbr_margin_bist_chk
     assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && req_valid[b] |->
         req_op[b] == OP_READ && req_mask[b] == '0 && req_addr[b].psect == psect)
     else $error("bank %0d request other than a read of the scanned sector", b);
+
+    a_pair_allowed :
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && req_valid[b] && req_pair[b] |->
+        bank_mode[b] == MODE_BCH && req_addr[b].psect < PSECT_W'(PSECT_INFO_BASE) &&
+        !req_addr[b].line[0])
+    else
+      $error(
+          "bank %0d pair request outside BCH mode, off a main or spare sector or on an odd line", b
+      );
+
+    a_pair_golden :
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && req_valid[b] && pair_sector |->
+        req_pair[b] == golden_pass)
+    else $error("bank %0d BCH sector read as a pair outside the golden pass or as a line in it", b);
+
+    // The engine keeps line 2k + 1 of a pair in its response stage for one
+    // more cycle, so it relies on this spacing of the bank.
+    a_pair_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && rsp_valid[b] && golden_pass &&
+        pair_sector |=> !rsp_valid[b])
+    else $error("bank %0d response in the cycle after a pair response", b);
 
     a_rsp_expected :
     assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && rsp_valid[b] |-> outstanding[b] != '0)
@@ -293,6 +329,12 @@ module cbr_margin_bist_chk
   c_not_found :
   cover property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && status == SCAN_OK &&
       edge_found != '1);
+  c_pair_read :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n_q && req_valid[bank] && req_ready[bank] &&
+      req_pair[bank]);
+  c_pair_uncorrectable :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n_q && done && pair_sector &&
+      status == SCAN_UNCORRECTABLE);
   c_reads_overlap :
   cover property (@(posedge clk) disable iff (!rst_n) rst_n_q && outstanding[bank] > OUTSTANDING_W'(1));
 
@@ -302,6 +344,7 @@ bind cbr_margin_bist cbr_margin_bist_chk u_margin_bist_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .bank_nominal   (bank_nominal),
+    .bank_mode      (bank_mode),
     .cmd_valid      (cmd.cmd_valid),
     .cmd_ready      (cmd.cmd_ready),
     .cmd_bank       (cmd.cmd_bank),
@@ -324,6 +367,7 @@ bind cbr_margin_bist cbr_margin_bist_chk u_margin_bist_chk (
     .req_ref        ({rd_1.req_ref, rd_0.req_ref}),
     .req_votes      ({rd_1.req_votes, rd_0.req_votes}),
     .req_mask       ({rd_1.req_mask, rd_0.req_mask}),
+    .req_pair       ({rd_1.req_pair, rd_0.req_pair}),
     .rsp_valid      ({rd_1.rsp_valid, rd_0.rsp_valid}),
     .next_valid     (next_valid),
     .next_pass      (next_pass),
