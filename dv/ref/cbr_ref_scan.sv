@@ -78,6 +78,7 @@ package cbr_ref_scan_pkg;
     int                                     bank;
     int                                     psect;
     int                                     nominal;
+    ecc_mode_e                              mode                            = MODE_SECDED;
 
     // golden pass
     logic                      [CODE_W-1:0] expected          [     LINES];
@@ -104,9 +105,14 @@ package cbr_ref_scan_pkg;
     // Golden pass and counts
     // =========================================================================
     // Expected cells are the noise-free nominal read of each line, decoded and
-    // encoded again. A double error anywhere ends the scan.
+    // encoded again. A double error anywhere ends the scan. A main or spare
+    // sector in BCH mode is decoded by pairs instead, each line expecting its
+    // half of the corrected pair, and an uncorrectable pair counts once, at
+    // line 2k.
     function void golden(input int bank_index, input int psect_index, input int nominal_code);
-      cbr_ref_pkg::decode_t line_result;
+      cbr_ref_pkg::decode_t             line_result;
+      cbr_ref_bch_pkg::ref_pair_t       pair;
+      cbr_ref_bch_pkg::ref_bch_result_t pair_result;
       bank              = bank_index;
       psect             = psect_index;
       nominal           = nominal_code;
@@ -114,16 +120,34 @@ package cbr_ref_scan_pkg;
       double_lines      = 0;
       single_lines      = 0;
       first_double_line = -1;
-      for (int line = 0; line < LINES; line++) begin
-        line_result    = model.decode(model.read_cells(bank, psect, line, nominal));
-        expected[line] = model.encode(line_result.data);
-        if (line_result.single) single_lines++;
-        if (line_result.double_error) begin
-          double_lines++;
-          if (first_double_line < 0) first_double_line = line;
-          uncorrectable = 1'b1;
+      if (mode == MODE_BCH && psect < int'(PSECT_INFO_BASE)) begin
+        for (int line = 0; line < LINES; line += 2) begin
+          pair[0]          = model.read_cells(bank, psect, line, nominal);
+          pair[1]          = model.read_cells(bank, psect, line + 1, nominal);
+          pair_result      = cbr_ref_bch_pkg::ref_bch_decode(pair);
+          expected[line]   = pair_result.code[0];
+          expected[line+1] = pair_result.code[1];
+          if (pair_result.corrected != '0) single_lines++;
+          if (pair_result.uncorrectable) begin
+            double_lines++;
+            if (first_double_line < 0) first_double_line = line;
+            uncorrectable = 1'b1;
+          end
+          fm_scan_expect(line, expected[line]);
+          fm_scan_expect(line + 1, expected[line+1]);
         end
-        fm_scan_expect(line, expected[line]);
+      end else begin
+        for (int line = 0; line < LINES; line++) begin
+          line_result    = model.decode(model.read_cells(bank, psect, line, nominal));
+          expected[line] = model.encode(line_result.data);
+          if (line_result.single) single_lines++;
+          if (line_result.double_error) begin
+            double_lines++;
+            if (first_double_line < 0) first_double_line = line;
+            uncorrectable = 1'b1;
+          end
+          fm_scan_expect(line, expected[line]);
+        end
       end
       fm_scan_profile(bank, psect);
       for (int code = 0; code < SCAN_CODES; code++) begin

@@ -6,6 +6,7 @@ module cbr_margin_bist_tb;
   import cbr_pkg::*;
   import cbr_flash_dpi_pkg::*;
   import cbr_ref_pkg::*;
+  import cbr_ref_bch_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Bench settings
@@ -21,6 +22,11 @@ module cbr_margin_bist_tb;
   localparam int SECTOR_OTHER = 9;
   localparam int SECTOR_SPARE = 258;
   localparam int SECTOR_DOUBLE = 11;
+  localparam int SECTOR_PAIRS = 20;
+  localparam int SECTOR_PAIRS_SPARE = 260;
+  localparam int SECTOR_PAIRS_ERRORS = 21;
+  localparam int SECTOR_PAIRS_WRONG = 22;
+  localparam int SECTOR_INFO = 264;
   localparam int ERASED_LINE = 511;
   localparam int FAST_RD_WAIT = 3;
 
@@ -48,6 +54,8 @@ module cbr_margin_bist_tb;
   // ---------------------------------------------------------------------------
   cbr_bist_if scan ();
   cbr_cam_if lk ();
+  cbr_bank_if bist_pair_0 ();
+  cbr_bank_if bist_pair_1 ();
   cbr_bank_if bist_rd_0 ();
   cbr_bank_if bist_rd_1 ();
   cbr_macro_if macro_0 ();
@@ -77,19 +85,41 @@ module cbr_margin_bist_tb;
 
   assign bist_nominal = nominal_override ? nominal_forced : {cfg.nominal_ref, cfg.nominal_ref};
 
+  // mode of each bank, changed only between scans
+  ecc_mode_e [NUM_BANKS-1:0] bank_mode;
+
   cbr_margin_bist u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
       .cfg         (cfg),
       .bank_nominal(bist_nominal),
+      .bank_mode   (bank_mode),
       .cmd         (scan),
       .lk          (lk),
-      .rd_0        (bist_rd_0),
-      .rd_1        (bist_rd_1),
+      .rd_0        (bist_pair_0),
+      .rd_1        (bist_pair_1),
       .macro_0     (macro_0),
       .macro_1     (macro_1),
       .bank_ready  (bank_ready),
       .cam_swapped (cam_swapped)
+  );
+
+  // The banks read single lines only, so pairs are split and decoded in
+  // front of their scan ports.
+  cbr_pair_read_stub u_pair_0 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .mode  (bank_mode[0]),
+      .client(bist_pair_0),
+      .bank  (bist_rd_0)
+  );
+
+  cbr_pair_read_stub u_pair_1 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .mode  (bank_mode[1]),
+      .client(bist_pair_1),
+      .bank  (bist_rd_1)
   );
 
   cbr_bank #(
@@ -98,6 +128,7 @@ module cbr_margin_bist_tb;
       .clk            (clk),
       .rst_n          (rst_n),
       .cfg            (cfg),
+      .mode           (MODE_SECDED),
       .ready          (bank_ready[0]),
       .code_pending   (1'b0),
       .swap_invalidate(cam_swapped[0]),
@@ -122,6 +153,7 @@ module cbr_margin_bist_tb;
       .clk            (clk),
       .rst_n          (rst_n),
       .cfg            (cfg),
+      .mode           (MODE_SECDED),
       .ready          (bank_ready[1]),
       .code_pending   (1'b0),
       .swap_invalidate(cam_swapped[1]),
@@ -292,6 +324,7 @@ module cbr_margin_bist_tb;
   // Reference model and cell thresholds of the scanned sector
   // ---------------------------------------------------------------------------
   cbr_ref_model ref_model;
+  int           nominal;
 
   real              threshold       [LINES][CODE_W];
   logic [CODE_W-1:0] expected_line  [LINES];
@@ -340,6 +373,37 @@ module cbr_margin_bist_tb;
       expected_line[line] = ref_model.encode(decoded.data);
     end
   endtask
+
+  // In BCH mode the golden pair is the noise-free nominal read of both lines,
+  // decoded by the reference BCH decoder, and each line expects its half of
+  // the corrected pair.
+  task automatic load_sector_pairs(input int bank, input int psect, input int nominal);
+    ref_pair_t       cells;
+    ref_bch_result_t decoded;
+    golden_double      = 1'b0;
+    golden_double_line = -1;
+    for (int line = 0; line < LINES; line++) begin
+      for (int index = 0; index < CODE_W; index++) begin
+        threshold[line][index] = fm_threshold(bank, psect, line, index);
+        cells[line%2][index]   = threshold[line][index] < real'(nominal);
+      end
+      if (line % 2 == 1) begin
+        decoded = ref_bch_decode(cells);
+        if (decoded.uncorrectable && !golden_double) begin
+          golden_double      = 1'b1;
+          golden_double_line = line - 1;
+        end
+        expected_line[line-1] = decoded.code[0];
+        expected_line[line]   = decoded.code[1];
+      end
+    end
+  endtask
+
+  // noise-free cells of one pair at a code
+  function automatic ref_pair_t read_pair(input int bank, input int psect, input int line,
+                                          input int code);
+    return {u_flash.read_ideal(bank, psect, line + 1, code), u_flash.read_ideal(bank, psect, line, code)};
+  endfunction
 
   function automatic step_t count_at(input int code);
     step_t step;
@@ -609,6 +673,46 @@ module cbr_margin_bist_tb;
     scan_cycles = cycle - start_cycle;
   endtask
 
+  // A scan checked against the model, with the number of pair reads that the
+  // stub of the scanned bank split
+  task automatic run_pair_scan(input string name, input int bank, input int sector, input bit phys,
+                               input vote_e votes, input int pairs);
+    int pairs_before;
+    pairs_before = (bank == 1) ? u_pair_1.pairs_issued : u_pair_0.pairs_issued;
+    run_scan(bank, sector, phys, votes);
+    check_scan(name, nominal);
+    check(((bank == 1) ? u_pair_1.pairs_issued : u_pair_0.pairs_issued) - pairs_before == pairs,
+          $sformatf("%s: %0d pair reads, expected %0d", name, ((bank == 1) ? u_pair_1.pairs_issued :
+          u_pair_0.pairs_issued) - pairs_before, pairs));
+  endtask
+
+  // Moves three cells of the pair at line so that the reference decoder finds
+  // the pair uncorrectable, or miscorrects it to another codeword.
+  function automatic bit flip_three(input int bank, input int psect, input int line,
+                                    input bit uncorrectable);
+    ref_pair_t       cells;
+    ref_pair_t       flipped;
+    ref_bch_result_t decoded;
+    int              where[3];
+    cells = read_pair(bank, psect, line, nominal);
+    for (int attempt = 0; attempt < 1000; attempt++) begin
+      flipped = cells;
+      for (int i = 0; i < 3; i++) begin
+        do where[i] = $urandom_range(0, 2 * CODE_W - 1);
+        while ((i > 0 && where[i] == where[0]) || (i > 1 && where[i] == where[1]));
+        flipped[where[i]/CODE_W][where[i]%CODE_W] = !flipped[where[i]/CODE_W][where[i]%CODE_W];
+      end
+      decoded = ref_bch_decode(flipped);
+      if (decoded.uncorrectable == uncorrectable) begin
+        for (int i = 0; i < 3; i++) begin
+          flip_cell(bank, psect, line + where[i] / CODE_W, where[i] % CODE_W, nominal);
+        end
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic reset_bench(input int cycles);
     @(negedge clk);
     rst_n = 1'b0;
@@ -647,6 +751,29 @@ module cbr_margin_bist_tb;
     end
   endtask
 
+  function automatic cbr_bch_pkg::pair_data_t random_pair();
+    return {random_line(), random_line()};
+  endfunction
+
+  task automatic fill_sector_pairs(input int bank, input int psect);
+    ref_pair_t pair;
+    for (int line = 0; line < LINES; line += 2) begin
+      pair = (line == ERASED_LINE - 1) ? '1 : ref_bch_encode(random_pair());
+      u_flash.preload_line(bank, psect, line, pair[0]);
+      u_flash.preload_line(bank, psect, line + 1, pair[1]);
+    end
+  endtask
+
+  // Moves a cell of a line across the nominal code, so that it reads the
+  // other state there.
+  function automatic void flip_cell(input int bank, input int psect, input int line, input int index,
+                           input int nominal);
+    logic [CODE_W-1:0] cells;
+    cells = u_flash.read_ideal(bank, psect, line, nominal);
+    u_flash.force_threshold(bank, psect, line, index, cells[index] ? real'(nominal) + 6.5 :
+                                                                     real'(nominal) - 7.5);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Host reads during a scan
   // ---------------------------------------------------------------------------
@@ -677,8 +804,6 @@ module cbr_margin_bist_tb;
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
-  int nominal;
-
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -691,6 +816,7 @@ module cbr_margin_bist_tb;
     nominal            = int'(cfg.nominal_ref);
     rst_n              = 1'b0;
     bank_ready         = '1;
+    bank_mode          = {MODE_SECDED, MODE_SECDED};
     cam_swapped        = '0;
     scan.cmd_valid     = 1'b0;
     scan.cmd_bank      = '0;
@@ -931,6 +1057,104 @@ module cbr_margin_bist_tb;
     load_sector(0, SECTOR_MAIN, nominal);
     model_scan(nominal, 128, 128);
     check_scan("scan after reset", nominal);
+
+    // -------------------------------------------------------------------------
+    // BCH mode
+    // -------------------------------------------------------------------------
+    check(ref_bch_self_check() == "", "reference BCH code inconsistent");
+    bank_mode = {MODE_SECDED, MODE_BCH};
+
+    // full scan by pairs at the reset timing, cycle budget
+    fill_sector_pairs(0, SECTOR_PAIRS);
+    set_timing(int'(RD_WAIT_RESET), 25ns, 200ns);
+    load_sector_pairs(0, SECTOR_PAIRS, nominal);
+    model_scan(nominal, 128, 128);
+    run_pair_scan("pairs full scan", 0, SECTOR_PAIRS, 1'b0, VOTE_1, LINES / 2);
+    check(scan.psect == PSECT_W'(SECTOR_PAIRS) && scan.lsect_valid, "pairs full scan: sector fields");
+    $display("full scan, pairs, RD_WAIT %0d: %0d cycles (limit %0d)", cfg.rd_wait, scan_cycles,
+             SCAN_CYCLE_LIMIT);
+    check(scan_cycles <= SCAN_CYCLE_LIMIT, "full scan by pairs over the cycle limit");
+    set_timing(FAST_RD_WAIT, 5ns, 20ns);
+
+    // corrected pairs: one bit, two bits across the lines with a check cell,
+    // two bits in line 2k + 1, and three bits that the code miscorrects
+    fill_sector_pairs(0, SECTOR_PAIRS_ERRORS);
+    flip_cell(0, SECTOR_PAIRS_ERRORS, 10, 5, nominal);
+    flip_cell(0, SECTOR_PAIRS_ERRORS, 40, 130, nominal);
+    flip_cell(0, SECTOR_PAIRS_ERRORS, 41, 17, nominal);
+    flip_cell(0, SECTOR_PAIRS_ERRORS, 101, 133, nominal);
+    flip_cell(0, SECTOR_PAIRS_ERRORS, 101, 2, nominal);
+    check(flip_three(0, SECTOR_PAIRS_ERRORS, 300, 1'b0), "no miscorrected pattern found");
+    load_sector_pairs(0, SECTOR_PAIRS_ERRORS, nominal);
+    check(!golden_double, "corrected pairs: uncorrectable pair in the setup");
+    model_scan(nominal, 128, 128);
+    run_pair_scan("pairs corrected", 0, SECTOR_PAIRS_ERRORS, 1'b1, VOTE_1, LINES / 2);
+
+    // uncorrectable pair in the golden pass
+    fill_sector_pairs(0, SECTOR_PAIRS_WRONG);
+    check(flip_three(0, SECTOR_PAIRS_WRONG, 200, 1'b1), "no uncorrectable pattern found");
+    load_sector_pairs(0, SECTOR_PAIRS_WRONG, nominal);
+    check(golden_double && golden_double_line == 200, "uncorrectable pair not set up");
+    run_scan(0, SECTOR_PAIRS_WRONG, 1'b1, VOTE_1);
+    check(scan.status == SCAN_UNCORRECTABLE, $sformatf("uncorrectable pair: status %s",
+                                                       scan.status.name()));
+    check(scan.log_count == '0 && scan.edge_found == '0 && !scan.weak_sector,
+          "uncorrectable pair: results left");
+
+    // remapped to a spare, three votes, host reads between the reads
+    fill_sector_pairs(0, SECTOR_PAIRS_SPARE);
+    remap_on     = 1'b1;
+    remap_lsect  = SECTOR_PAIRS;
+    remap_psect  = SECTOR_PAIRS_SPARE;
+    host_traffic = 1'b1;
+    host_reads   = 0;
+    load_sector_pairs(0, SECTOR_PAIRS_SPARE, nominal);
+    model_scan(nominal, 128, 128);
+    run_pair_scan("pairs votes 3 remapped", 0, SECTOR_PAIRS, 1'b0, VOTE_3, LINES / 2);
+    check(scan.psect == PSECT_W'(SECTOR_PAIRS_SPARE), "pairs remapped scan on the wrong sector");
+    check(host_reads > 0, "no host read served during the pair scan");
+    host_traffic = 1'b0;
+    remap_on     = 1'b0;
+    while (host.req_valid) @(negedge clk);
+
+    // information sector of a BCH bank: single lines with SECDED
+    fill_sector(0, SECTOR_INFO);
+    load_sector(0, SECTOR_INFO, nominal);
+    model_scan(nominal, 128, 128);
+    run_pair_scan("information sector in BCH mode", 0, SECTOR_INFO, 1'b1, VOTE_1, 0);
+
+    // SECDED bank 1 beside the BCH bank 0, then bank 1 in BCH mode, five votes
+    load_sector(1, SECTOR_MAIN, nominal);
+    model_scan(nominal, 128, 128);
+    run_pair_scan("bank 1 SECDED beside BCH", 1, SECTOR_MAIN, 1'b0, VOTE_1, 0);
+    bank_mode = {MODE_BCH, MODE_BCH};
+    fill_sector_pairs(1, SECTOR_PAIRS);
+    load_sector_pairs(1, SECTOR_PAIRS, nominal);
+    model_scan(nominal, 128, 128);
+    run_pair_scan("pairs bank 1 votes 5", 1, SECTOR_PAIRS, 1'b0, VOTE_5, LINES / 2);
+
+    // register abort in the golden pass, with pairs in flight
+    fork
+      run_scan(0, SECTOR_PAIRS, 1'b1, VOTE_1);
+      begin
+        repeat (400) @(negedge clk);
+        scan.abort = 1'b1;
+        @(negedge clk);
+        scan.abort = 1'b0;
+      end
+    join
+    check(scan.status == SCAN_ABORTED && scan.log_count == '0, $sformatf(
+          "pairs register abort: status %s, %0d log entries", scan.status.name(), scan.log_count));
+
+    // a search code that never settles after a whole pair pass
+    u_flash.set_settle_time(5us);
+    run_scan(0, SECTOR_PAIRS, 1'b1, VOTE_1);
+    check(scan.status == SCAN_SETTLE_TIMEOUT, $sformatf("pairs settle: status %s",
+                                                        scan.status.name()));
+    check(scan.log_count == 1, "pairs settle: golden pass not logged");
+    u_flash.set_settle_time(20ns);
+    repeat (3000) @(negedge clk);
+    bank_mode = {MODE_SECDED, MODE_SECDED};
 
     check(u_flash.protocol_errors == 0, "macro protocol errors");
     if (errors == 0) begin

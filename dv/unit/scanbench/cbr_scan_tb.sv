@@ -16,6 +16,7 @@ module cbr_scan_tb;
   localparam real NOISE_SIGMA = 0.5;
   localparam int EXACT_SECTORS = 2;
   localparam int NOISY_SECTORS = 200;
+  localparam int PAIR_SECTORS = 50;
   localparam int TOLERANCE = 16;
   localparam real TARGET_FRACTION = 0.98;
   localparam int SCAN_TIMEOUT = 600_000;
@@ -23,6 +24,9 @@ module cbr_scan_tb;
 
   // logical sectors at and above this one sit in spares
   localparam int REMAP_FIRST = 250;
+
+  // first logical sector of the BCH part
+  localparam int PAIR_FIRST = 200;
 
   // ---------------------------------------------------------------------------
   // Clock and reset
@@ -58,6 +62,7 @@ module cbr_scan_tb;
   cbr_host_if host ();
   cbr_bank_if rec_rd ();
   cbr_bank_if repair_rd ();
+  cbr_bank_if bist_pair_0 ();
   cbr_bank_if bist_rd_0 ();
   cbr_bank_if bist_rd_1 ();
   cbr_bank_if test_rd ();
@@ -67,12 +72,25 @@ module cbr_scan_tb;
   cbr_bist_if bist ();
   cbr_cam_if lookup ();
 
+  ecc_mode_e bank_mode = MODE_SECDED;
+
+  // The bank reads single lines only, so pairs are split and decoded in
+  // front of its scan port.
+  cbr_pair_read_stub u_pair (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .mode  (bank_mode),
+      .client(bist_pair_0),
+      .bank  (bist_rd_0)
+  );
+
   cbr_bank #(
       .BANK_ID(0)
   ) u_bank (
       .clk            (clk),
       .rst_n          (rst_n),
       .cfg            (cfg),
+      .mode           (MODE_SECDED),
       .ready          (1'b1),
       .code_pending   (1'b0),
       .swap_invalidate(1'b0),
@@ -96,9 +114,10 @@ module cbr_scan_tb;
       .rst_n       (rst_n),
       .cfg         (cfg),
       .bank_nominal({cfg.nominal_ref, cfg.nominal_ref}),
+      .bank_mode   ({MODE_SECDED, bank_mode}),
       .cmd         (bist),
       .lk          (lookup),
-      .rd_0        (bist_rd_0),
+      .rd_0        (bist_pair_0),
       .rd_1        (bist_rd_1),
       .macro_0     (macro_0),
       .macro_1     (macro_1),
@@ -168,6 +187,12 @@ module cbr_scan_tb;
     bist_rd_1.rsp_single   = 1'b0;
     bist_rd_1.rsp_double   = 1'b0;
     bist_rd_1.rsp_syndrome = '0;
+    bist_rd_1.rsp_code     = '0;
+    bist_rd_1.rsp_voted_hi = '0;
+    bist_rd_1.rsp_data_hi  = '0;
+    bist_rd_1.rsp_code_hi  = '0;
+    bist_rd_1.rsp_bits     = '0;
+    bist_rd_1.rsp_s3       = '0;
     macro_1.rd_strobe      = 1'b0;
     macro_1.addr           = '0;
     macro_1.rdata          = '0;
@@ -403,51 +428,43 @@ module cbr_scan_tb;
     end
   endfunction
 
+  function automatic void fill_sector_pairs(input int psect);
+    logic                       [2*DATA_W-1:0] data;
+    cbr_ref_bch_pkg::ref_pair_t                pair;
+    for (int line = 0; line < LINES; line += 2) begin
+      for (int word = 0; word < 2 * DATA_W / 32; word++) data[32*word+:32] = $urandom();
+      pair = cbr_ref_bch_pkg::ref_bch_encode(data);
+      u_flash.preload_line(0, psect, line, pair[0]);
+      u_flash.preload_line(0, psect, line + 1, pair[1]);
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
-  // Sequence
+  // Scan sets
   // ---------------------------------------------------------------------------
-  initial begin
-    cbr_ref_pkg::cbr_ref_model model;
-    cbr_scan_ref               expected;
-    scan_seen_t                seen;
-    int                        sectors       [$];
-    int                        close_sectors;
-    int                        scanned;
-    int                        worst;
-    int                        distance;
-    bit                        sector_ok;
-    real                       fraction;
-
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    u_flash.init(seed);
-    u_flash.set_access_time(ACCESS_TIME);
-    model    = new(seed);
-    expected = new(model);
-
-    for (int sector = 0; sector < NOISY_SECTORS - 2; sector++) sectors.push_back(sector);
-    sectors.push_back(REMAP_FIRST);
-    sectors.push_back(REMAP_FIRST + 1);
-    foreach (sectors[index]) fill_sector(model, psect_of(sectors[index]));
-
-    repeat (8) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
-    repeat (20) @(posedge clk);
-
-    // noise off, single reads
-    for (int index = 0; index < EXACT_SECTORS; index++) begin
+  // noise off, single reads, every result exact
+  task automatic scan_exact(input string mode_name, input int sectors[$], input int count,
+                            input cbr_scan_ref expected);
+    scan_seen_t seen;
+    for (int index = 0; index < count; index++) begin
       expected.predict(0, psect_of(sectors[index]), int'(NOMINAL_REF_RESET), LIMIT, LIMIT);
       run_scan(sectors[index], VOTE_1, seen);
       if (!seen.done) continue;
       check(seen.psect == psect_of(sectors[index]), $sformatf(
             "sector %0d psect %0d", sectors[index], seen.psect));
-      check_exact($sformatf("exact sector %0d", sectors[index]), seen, expected);
-      $display("exact sector %0d: %0d cycles, %s", sectors[index], seen.cycles, expected.summary());
+      check_exact($sformatf("%s exact sector %0d", mode_name, sectors[index]), seen, expected);
+      $display("%s exact sector %0d: %0d cycles, %s", mode_name, sectors[index], seen.cycles,
+               expected.summary());
     end
+  endtask
 
-    // noise on, majority of five
-    u_flash.set_noise(NOISE_SIGMA);
+  // Noise on, majority of five. Each found edge must lie within one step of
+  // the noise-free edge.
+  task automatic scan_noisy(input int sectors[$], input cbr_scan_ref expected, output int scanned,
+                            output int close_sectors, output int worst);
+    scan_seen_t seen;
+    int         distance;
+    bit         sector_ok;
     close_sectors = 0;
     scanned = 0;
     worst = 0;
@@ -479,7 +496,50 @@ module cbr_scan_tb;
       end
       if (sector_ok) close_sectors++;
     end
+  endtask
 
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    cbr_ref_pkg::cbr_ref_model model;
+    cbr_scan_ref               expected;
+    int                        sectors       [$];
+    int                        pair_sectors  [$];
+    int                        close_sectors;
+    int                        scanned;
+    int                        worst;
+    real                       fraction;
+    int                        pairs_before;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    u_flash.init(seed);
+    u_flash.set_access_time(ACCESS_TIME);
+    model    = new(seed);
+    expected = new(model);
+
+    for (int sector = 0; sector < NOISY_SECTORS - 2; sector++) sectors.push_back(sector);
+    sectors.push_back(REMAP_FIRST);
+    sectors.push_back(REMAP_FIRST + 1);
+    foreach (sectors[index]) fill_sector(model, psect_of(sectors[index]));
+
+    for (int sector = PAIR_FIRST; sector < PAIR_FIRST + PAIR_SECTORS - 2; sector++) begin
+      pair_sectors.push_back(sector);
+    end
+    pair_sectors.push_back(REMAP_FIRST + 2);
+    pair_sectors.push_back(REMAP_FIRST + 3);
+    foreach (pair_sectors[index]) fill_sector_pairs(psect_of(pair_sectors[index]));
+
+    repeat (8) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (20) @(posedge clk);
+
+    // SECDED mode
+    scan_exact("SECDED", sectors, EXACT_SECTORS, expected);
+    u_flash.set_noise(NOISE_SIGMA);
+    scan_noisy(sectors, expected, scanned, close_sectors, worst);
     fraction = scanned == 0 ? 0.0 : real'(close_sectors) / real'(NOISY_SECTORS);
     $display("MEASURE target2_sectors %0d", scanned);
     $display("MEASURE target2_fraction %0.4f", fraction);
@@ -488,6 +548,26 @@ module cbr_scan_tb;
           ));
     check(fraction >= TARGET_FRACTION, $sformatf(
           "fraction within one step %0.4f below %0.2f", fraction, TARGET_FRACTION));
+
+    // BCH mode, the golden pass by pairs, one exact sector in a spare
+    u_flash.set_noise(0.0);
+    bank_mode     = MODE_BCH;
+    expected.mode = MODE_BCH;
+    pairs_before  = u_pair.pairs_issued;
+    scan_exact("BCH", {pair_sectors[0], pair_sectors[PAIR_SECTORS-1]}, 2, expected);
+    check(u_pair.pairs_issued - pairs_before == 2 * LINES / 2, $sformatf(
+          "BCH exact: %0d pair reads, expected %0d", u_pair.pairs_issued - pairs_before, LINES));
+    u_flash.set_noise(NOISE_SIGMA);
+    scan_noisy(pair_sectors, expected, scanned, close_sectors, worst);
+    fraction = scanned == 0 ? 0.0 : real'(close_sectors) / real'(PAIR_SECTORS);
+    $display("MEASURE target2_bch_sectors %0d", scanned);
+    $display("MEASURE target2_bch_fraction %0.4f", fraction);
+    $display("MEASURE target2_bch_worst_within_sixteenths %0d", worst);
+    check(scanned == PAIR_SECTORS, $sformatf("%0d of %0d BCH sectors scanned", scanned, PAIR_SECTORS
+          ));
+    check(fraction >= TARGET_FRACTION, $sformatf(
+          "BCH fraction within one step %0.4f below %0.2f", fraction, TARGET_FRACTION));
+
     check(u_flash.protocol_errors == 0, $sformatf(
           "%0d macro protocol errors", u_flash.protocol_errors));
     $display("cycles=%0d macro reads=%0d", cycle, u_flash.reads[0]);
