@@ -2178,14 +2178,25 @@ both modes, whatever line they name.
 ----------------------------------------
 
 In BCH mode the golden pass of a scan reads the 256 pairs of the sector at the
-scan's nominal code through the decoder and keeps the corrected data of every
-line. The expected value of the cells of line 2k is D[127:0] and C[8:0] of the
-corrected pair, and that of line 2k + 1 is D[255:128] and C[17:9], with C in
-its stored form. F_P and F_E are counted against these values on the voted
-reads, as section 8.1 gives. The search passes read single raw lines and count
-fail bits over the 137 cells of each line as in SECDED mode, so targets 1 to 3
-hold in BCH mode and are measured in both modes. An uncorrectable pair in the
-golden pass ends the scan UNCORRECTABLE.
+scan's nominal code through the decoder. The expected value of the cells of
+line 2k is D[127:0] and C[8:0] of the corrected pair, and that of line 2k + 1
+is D[255:128] and C[17:9], with C in its stored form. F_P and F_E are counted
+against these values on the voted reads, as section 8.1 gives. The search
+passes read single raw lines and count fail bits over the 137 cells of each
+line as in SECDED mode, so targets 1 to 3 hold in BCH mode and are measured in
+both modes. An uncorrectable pair in the golden pass ends the scan
+UNCORRECTABLE. The information sectors of a BCH bank are scanned by single
+lines with SECDED, as in SECDED mode.
+
+The golden RAM holds the corrected data of a pair at one address, line 2k in
+its even half and line 2k + 1 in its odd half. A search pass reads both halves
+for every line and takes the expected check cells of the line from the encode
+of the pair data (section 17.1). These equal C of the corrected pair, because
+the decoder returns a codeword. The engine counts line 2k of a pair response
+in the cycle after the response and line 2k + 1 in the cycle after that, so
+the bank must not answer another read of the engine in the cycle that follows
+a pair response. Pair reads are issued back to back with up to four in
+flight, as single reads are.
 
 A relocation or refresh copy reads the source pair by pair through the decoder
 at the nominal code and programs each corrected pair into the same lines of

@@ -120,6 +120,24 @@ requires each pair ``BCH_DEC_LATENCY`` cycles after its second line and
 flips, the outcome and the tag. The encoder is checked on the data of every
 pair and on the vector set. A run takes 241,443 cycles in ``make test-unit``.
 
+The margin BIST unit benches (``dv/unit/bist`` and ``dv/unit/scanbench``) scan
+BCH sectors through a pair stub in front of the scan port of each bank,
+because the bank does not answer pair reads yet. The stub passes single reads
+to the bank, strips the SECDED correction from single reads of a main or
+spare sector in BCH mode, and splits a pair read into reads of line 2k and
+line 2k + 1 at the code and votes of the request. Its one response decodes the
+two voted lines with ``cbr_ref_bch_pkg``. The expected cells and counts come
+from the same reference decoder applied to the noise-free cells at nominal.
+The stub does not hold the pair as one arbitration unit and reads the two
+lines with the timing of single reads, so neither the pair timing of the bank
+nor LB-3 is tested by these benches. The BIST bench scans BCH sectors with one,
+three and five votes, remapped to a spare, with host reads, pairs of one and
+two corrected bits, a pair of three errors that the code miscorrects, an
+uncorrectable pair, an information sector of a BCH bank, a SECDED bank beside
+a BCH bank, a register abort in the golden pass and a search code that does
+not settle. The noise bench adds 50 BCH sectors to its 200 SECDED sectors and
+reports the fraction within one step of each mode.
+
 The top-level JTAG master drives ``tck`` only while it scans, at a set period and with a
 random stretch of each half period, so that the phase of ``tck`` against
 ``clk`` wanders. It keeps its own model of the sixteen TAP states and of the
