@@ -2192,10 +2192,10 @@ The golden RAM holds the corrected data of a pair at one address, line 2k in
 its even half and line 2k + 1 in its odd half. A search pass reads both halves
 for every line and takes the expected check cells of the line from the encode
 of the pair data (section 17.1). These equal C of the corrected pair, because
-the decoder returns a codeword. The engine counts line 2k of a pair response
-in the cycle after the response and line 2k + 1 in the cycle after that, so
-the bank must not answer another read of the engine in the cycle that follows
-a pair response. Pair reads are issued back to back with up to four in
+the decoder returns a codeword. The response stage of the engine passes on
+line 2k of a pair in the cycle after the response and line 2k + 1 in the
+cycle after that, so the bank must not answer another read of the engine in
+the cycle that follows a pair response. Pair reads are issued back to back with up to four in
 flight, as single reads are.
 
 A relocation or refresh copy reads the source pair by pair through the decoder

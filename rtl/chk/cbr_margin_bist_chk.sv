@@ -214,10 +214,7 @@ module cbr_margin_bist_chk
     assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && req_valid[b] && req_pair[b] |->
         bank_mode[b] == MODE_BCH && req_addr[b].psect < PSECT_W'(PSECT_INFO_BASE) &&
         !req_addr[b].line[0])
-    else
-      $error(
-          "bank %0d pair request outside BCH mode, off a main or spare sector or on an odd line", b
-      );
+    else $error("bank %0d pair request off an even line of a BCH main or spare sector", b);
 
     a_pair_golden :
     assert property (@(posedge clk) disable iff (!rst_n) rst_n_q && req_valid[b] && pair_sector |->

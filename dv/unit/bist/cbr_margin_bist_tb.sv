@@ -402,7 +402,8 @@ module cbr_margin_bist_tb;
   // noise-free cells of one pair at a code
   function automatic ref_pair_t read_pair(input int bank, input int psect, input int line,
                                           input int code);
-    return {u_flash.read_ideal(bank, psect, line + 1, code), u_flash.read_ideal(bank, psect, line, code)};
+    return {u_flash.read_ideal(bank, psect, line + 1, code),
+            u_flash.read_ideal(bank, psect, line, code)};
   endfunction
 
   function automatic step_t count_at(input int code);
@@ -678,12 +679,13 @@ module cbr_margin_bist_tb;
   task automatic run_pair_scan(input string name, input int bank, input int sector, input bit phys,
                                input vote_e votes, input int pairs);
     int pairs_before;
+    int pairs_seen;
     pairs_before = (bank == 1) ? u_pair_1.pairs_issued : u_pair_0.pairs_issued;
     run_scan(bank, sector, phys, votes);
     check_scan(name, nominal);
-    check(((bank == 1) ? u_pair_1.pairs_issued : u_pair_0.pairs_issued) - pairs_before == pairs,
-          $sformatf("%s: %0d pair reads, expected %0d", name, ((bank == 1) ? u_pair_1.pairs_issued :
-          u_pair_0.pairs_issued) - pairs_before, pairs));
+    pairs_seen = ((bank == 1) ? u_pair_1.pairs_issued : u_pair_0.pairs_issued) - pairs_before;
+    check(pairs_seen == pairs, $sformatf("%s: %0d pair reads, expected %0d", name, pairs_seen,
+                                         pairs));
   endtask
 
   // Moves three cells of the pair at line so that the reference decoder finds
@@ -766,8 +768,8 @@ module cbr_margin_bist_tb;
 
   // Moves a cell of a line across the nominal code, so that it reads the
   // other state there.
-  function automatic void flip_cell(input int bank, input int psect, input int line, input int index,
-                           input int nominal);
+  function automatic void flip_cell(input int bank, input int psect, input int line,
+                                    input int index, input int nominal);
     logic [CODE_W-1:0] cells;
     cells = u_flash.read_ideal(bank, psect, line, nominal);
     u_flash.force_threshold(bank, psect, line, index, cells[index] ? real'(nominal) + 6.5 :
@@ -1070,7 +1072,8 @@ module cbr_margin_bist_tb;
     load_sector_pairs(0, SECTOR_PAIRS, nominal);
     model_scan(nominal, 128, 128);
     run_pair_scan("pairs full scan", 0, SECTOR_PAIRS, 1'b0, VOTE_1, LINES / 2);
-    check(scan.psect == PSECT_W'(SECTOR_PAIRS) && scan.lsect_valid, "pairs full scan: sector fields");
+    check(scan.psect == PSECT_W'(SECTOR_PAIRS) && scan.lsect_valid,
+          "pairs full scan: sector fields");
     $display("full scan, pairs, RD_WAIT %0d: %0d cycles (limit %0d)", cfg.rd_wait, scan_cycles,
              SCAN_CYCLE_LIMIT);
     check(scan_cycles <= SCAN_CYCLE_LIMIT, "full scan by pairs over the cycle limit");
