@@ -130,7 +130,8 @@ two voted lines with ``cbr_ref_bch_pkg``. The expected cells and counts come
 from the same reference decoder applied to the noise-free cells at nominal.
 The stub does not hold the pair as one arbitration unit and reads the two
 lines with the timing of single reads, so neither the pair timing of the bank
-nor LB-3 is tested by these benches. The BIST bench scans BCH sectors with one,
+nor the arbitration rule of finding LB-3 (section 8 of the design review) is
+tested by these benches. The BIST bench scans BCH sectors with one,
 three and five votes, remapped to a spare, with host reads, pairs of one and
 two corrected bits, a pair of three errors that the code miscorrects, an
 uncorrectable pair, an information sector of a BCH bank, a SECDED bank beside
