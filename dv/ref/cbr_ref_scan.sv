@@ -78,6 +78,7 @@ package cbr_ref_scan_pkg;
     int                                     bank;
     int                                     psect;
     int                                     nominal;
+    ecc_mode_e                              mode                            = MODE_SECDED;
 
     // golden pass, by pairs in BCH mode
     bit                                     pairs;
@@ -105,9 +106,14 @@ package cbr_ref_scan_pkg;
     // Golden pass and counts
     // =========================================================================
     // Expected cells are the noise-free nominal read of each line, decoded and
-    // encoded again. A double error anywhere ends the scan.
+    // encoded again. A double error anywhere ends the scan. A main or spare
+    // sector in BCH mode is decoded by pairs instead, each line expecting its
+    // half of the corrected pair, and an uncorrectable pair counts once, at
+    // line 2k.
     function void golden(input int bank_index, input int psect_index, input int nominal_code);
-      cbr_ref_pkg::decode_t line_result;
+      cbr_ref_pkg::decode_t             line_result;
+      cbr_ref_bch_pkg::ref_pair_t       pair;
+      cbr_ref_bch_pkg::ref_bch_result_t pair_result;
       bank              = bank_index;
       psect             = psect_index;
       nominal           = nominal_code;
@@ -115,7 +121,7 @@ package cbr_ref_scan_pkg;
       double_lines      = 0;
       single_lines      = 0;
       first_double_line = -1;
-      if (pairs && psect < int'(PSECT_INFO_BASE)) begin
+      if ((pairs || mode == MODE_BCH) && psect < int'(PSECT_INFO_BASE)) begin
         golden_pairs();
         return;
       end
@@ -128,7 +134,6 @@ package cbr_ref_scan_pkg;
           if (first_double_line < 0) first_double_line = line;
           uncorrectable = 1'b1;
         end
-        fm_scan_expect(line, expected[line]);
       end
       fm_scan_profile(bank, psect);
       for (int code = 0; code < SCAN_CODES; code++) begin

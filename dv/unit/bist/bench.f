@@ -11,6 +11,7 @@ rtl/if/cbr_bist_if.sv
 rtl/ecc/cbr_secded_enc.sv
 rtl/ecc/cbr_bch_enc.sv
 rtl/ecc/cbr_secded_dec.sv
+rtl/ecc/cbr_bch_enc.sv
 rtl/lib/cbr_ram_sp.sv
 rtl/bank/cbr_pe_engine.sv
 rtl/bank/cbr_sense_ref.sv
@@ -29,8 +30,10 @@ rtl/chk/cbr_pe_engine_chk.sv
 rtl/chk/cbr_failbit_stats_chk.sv
 rtl/chk/cbr_margin_bist_chk.sv
 dv/model/cbr_flash_model.sv
+dv/model/cbr_pair_read_stub.sv
 dv/model/cbr_flash_model.c
 dv/ref/cbr_ref_bch.sv
 dv/ref/cbr_ref_pkg.sv
+dv/ref/cbr_ref_bch.sv
 dv/unit/bist/cbr_margin_bist_tb.sv
 --top cbr_margin_bist_tb
