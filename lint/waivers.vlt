@@ -20,6 +20,3 @@ lint_off -rule SYMRSVDWORD -file "*rtl/if/cbr_patrol_if.sv" -match "*'abort'*"
 // The synchronized TCK reset is also read as data. The bridge gates its
 // update with it and passes it to the system half through a synchronizer.
 lint_off -rule SYNCASYNCNET -file "*rtl/lib/cbr_reset_sync.sv" -match "*u_tck_reset_sync.stage*"
-
-// Integration of the BCH bank mode: fields of the shared interfaces whose
-// consumers are being built. Removed before the mode is merged.
