@@ -37,6 +37,7 @@ module cbr_bank_props
     input logic          rd_issue,
     input logic          pulse_start,
     input logic          lo_issue,
+    input logic          pair_busy,
     input client_e       lo_client,
     input logic    [4:0] lo_valid,
     input logic    [4:0] lo_ready
@@ -231,9 +232,10 @@ module cbr_bank_props
   assert property (@(posedge clk) disable iff (!rst_n) pulse_start |-> !host_pending)
   else $error("pulse started over a pending host read");
 
+  // the later reads of a BCH pair keep the bank, the host's included
   p_lower_read_over_host :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lo_issue && host_pending |-> served_issuer >= preempt_limit)
+      lo_issue && host_pending && !pair_busy |-> served_issuer >= preempt_limit)
   else $error("lower read ahead of a host read before PREEMPT_LIMIT preemptions");
 
 endmodule
@@ -267,6 +269,7 @@ bind cbr_bank cbr_bank_props u_bank_props (
     .rd_issue(rd_issue),
     .pulse_start(pulse_start),
     .lo_issue(u_bank_arb.lo_issue),
+    .pair_busy(u_bank_arb.pair_busy),
     .lo_client(u_bank_arb.pick),
     .lo_valid({
       test_rd.req_valid, bist_rd.req_valid, repair_rd.req_valid, rec_rd.req_valid, pe_rd.req_valid
