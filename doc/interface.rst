@@ -1852,10 +1852,8 @@ A bank can be formatted for a binary BCH code that corrects two errors in a
 pair of lines. The macro is unchanged, so the codeword of this code spans lines
 2k and 2k + 1 of one main or spare sector and uses the nine check cells of
 each. The information sectors 264 and 265 keep the SECDED code of section 5
-per line. A bank selects the code by its mode (section 17.3). The mode is not
-built in this release, so every bank runs SECDED. Of the registers and fields
-of section 17.7, the document Registers so far holds only ECC_CORR_ADDR.BITS
-and ECC_UNCORR_SYND.S3.
+per line. A bank selects the code by its mode (section 17.3), and a bank
+without a record in BCH mode runs SECDED.
 
 17.1 Code
 ---------

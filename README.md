@@ -59,6 +59,18 @@ counters with refresh.
   they are strobed.
 - (137,128) SECDED, affine so that an erased line is a codeword, with a
   pipelined decoder, host error logging and interrupts.
+- BCH bank mode: a bank can run a two-error-correcting BCH code over the
+  pair of lines 2k and 2k + 1 of its main and spare sectors (274 bits, 256
+  data and 18 check, affine so that an erased pair is a codeword). The mode is
+  carried in every record as its type and taken by the boot, and REC_MODE
+  chooses the mode of later records in test mode. A pair is read as one
+  arbitration unit with its two strobes back to back and decoded by a
+  pipelined bounded-distance decoder (per-position root test), so a host miss
+  takes 2 x RD_WAIT + 4 cycles for every outcome, remapped or not, and fills
+  only the requested line. Programs write pairs (PE_DATA_HI, PE_RESULT,
+  ODD_LINE), the golden pass of a scan reads pairs, and relocation and
+  refresh copy and read back pairs (REPAIR_DATA_HI). The information sectors
+  keep SECDED in both modes.
 - Per-bank arbiter, sense-reference sequencer with its own settled flag and
   1, 3 or 5 votes, macro sequencer with registered settle-done and HV ready
   inputs, HV handshake and erase suspend, and a program and erase engine with
@@ -184,7 +196,12 @@ The following table gives each figure with the make target that measured it.
 
 ## Known issues
 
-No test of the list fails.
+The following tests of the list fail.
+
+- ``bch_latency``: with RD_WAIT 0 or 1 a BCH miss takes 7 cycles against
+  the 6 of target 4 (2 x RD_WAIT + 4), because the strobe must go low between
+  the two reads of a pair, so the second strobe comes one cycle late. At
+  RD_WAIT 3 and 11 every miss takes exactly 2 x RD_WAIT + 4 cycles.
 
 Open items:
 
@@ -269,14 +286,7 @@ Open items:
   `make formal-regress`, ids 0 to 7 and 256 to 263, thresholds below 16). An
   unbounded attempt before the counter register file proved four of its
   properties but left the exact count undecided after 25 minutes.
-- Not built yet: two bits per cell, page-granular remapping and the BCH
-  bank mode. The BCH pair code is specified (section 17 of the interface
-  specification) and its encoder and one-cycle decoder are built with a
-  checker, a unit bench and a vector check against the galois package, but
-  no bank instantiates them, so every bank runs SECDED. Their timing has been
-  measured only by a synthesis of the decoder alone outside the make targets
-  (+254 ps at 2.353 ns between input and output registers), and must be
-  measured again under `make synth` once the bank holds them.
+- Not built yet: two bits per cell and page-granular remapping.
 - The patrol takes a repair hold to last one cycle past its release, because
   the register block makes a refresh's UNCORRECTABLE sector the repair
   candidate in the cycle after the engine releases it (section 14.1 of the
