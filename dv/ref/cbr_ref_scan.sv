@@ -111,9 +111,7 @@ package cbr_ref_scan_pkg;
     // half of the corrected pair, and an uncorrectable pair counts once, at
     // line 2k.
     function void golden(input int bank_index, input int psect_index, input int nominal_code);
-      cbr_ref_pkg::decode_t             line_result;
-      cbr_ref_bch_pkg::ref_pair_t       pair;
-      cbr_ref_bch_pkg::ref_bch_result_t pair_result;
+      cbr_ref_pkg::decode_t line_result;
       bank              = bank_index;
       psect             = psect_index;
       nominal           = nominal_code;
@@ -134,6 +132,7 @@ package cbr_ref_scan_pkg;
           if (first_double_line < 0) first_double_line = line;
           uncorrectable = 1'b1;
         end
+        fm_scan_expect(line, expected[line]);
       end
       fm_scan_profile(bank, psect);
       for (int code = 0; code < SCAN_CODES; code++) begin
