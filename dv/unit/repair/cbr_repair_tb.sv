@@ -112,7 +112,6 @@ module cbr_repair_tb;
       .clk            (clk),
       .rst_n          (rst_n),
       .cfg            (cfg),
-      .mode           (MODE_SECDED),
       .ready          (rec_regs.ready),
       .code_pending   (1'b0),
       .swap_invalidate(cam_upd_0.swapped),

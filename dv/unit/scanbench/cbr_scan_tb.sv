@@ -90,7 +90,6 @@ module cbr_scan_tb;
       .clk            (clk),
       .rst_n          (rst_n),
       .cfg            (cfg),
-      .mode           (MODE_SECDED),
       .ready          (1'b1),
       .code_pending   (1'b0),
       .swap_invalidate(1'b0),
