@@ -1049,6 +1049,15 @@ and the reset cleared the stage. The case of a last erased line now starts the
 second relocation without a reset, and the mutant fails it on the cycle limit
 of the bench.
 
+M53 let the command fields of the register block follow PE_ADDR, PE_DATA and
+PE_DATA_HI while the slot was busy instead of while it was idle. The register
+bench never rewrote them while a command waited, so it passed. In a new case
+the engine stub holds a program off while all three are rewritten, and the
+command that the engine takes and the pair candidate of an exhausted BCH
+program must carry the values of the start (section 6 of the register map).
+The mutant fails these checks and the command assertion of the register
+block's checker.
+
 6 Formal proofs and coverage
 ============================
 

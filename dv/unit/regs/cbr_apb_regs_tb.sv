@@ -129,6 +129,7 @@ module cbr_apb_regs_tb;
   pe_op_e                       seen_op            [NUM_BANKS];
   maddr_t                       seen_addr          [NUM_BANKS];
   line_t                        seen_data          [NUM_BANKS];
+  line_t                        seen_data_hi       [NUM_BANKS];
   logic                         seen_lsect_valid   [NUM_BANKS];
   logic         [  LSECT_W-1:0] seen_lsect         [NUM_BANKS];
 
@@ -184,6 +185,7 @@ module cbr_apb_regs_tb;
           seen_op[bank]          <= pe[bank].cmd_op;
           seen_addr[bank]        <= pe[bank].cmd_addr;
           seen_data[bank]        <= pe[bank].cmd_data;
+          seen_data_hi[bank]     <= pe[bank].cmd_data_hi;
           seen_lsect_valid[bank] <= pe[bank].cmd_lsect_valid;
           seen_lsect[bank]       <= pe[bank].cmd_lsect;
         end
@@ -1797,6 +1799,87 @@ module cbr_apb_regs_tb;
           "pair program candidate not issued as PATCH");
     check(seen_repair_data == data && seen_repair_data_hi == cand_hi,
           "pair program candidate data not kept");
+    wait_repair_done();
+    write_reg(REPAIR_CFG_OFFSET, 32'h0);
+    write_reg(IRQ_RAW_OFFSET, '1);
+    rec_use_value[1] = MODE_SECDED;
+  endtask
+
+  task automatic write_pe_data_hi(input int bank, input line_t data);
+    for (int word = 0; word < PE_DATA_HI_COUNT; word++) begin
+      write_reg(pe_reg(PE_DATA_HI_OFFSET, bank) + 12'(PE_DATA_HI_STEP * word), data[32*word+:32]);
+    end
+  endtask
+
+  // A command keeps the address and data of its start. The engine holds off
+  // the command while PE_ADDR, PE_DATA and PE_DATA_HI are rewritten, and the
+  // command it takes, the pair candidate included, must carry the old values.
+  task automatic test_pe_start_capture();
+    line_t data;
+    line_t data_hi;
+    line_t late_data;
+    line_t late_hi;
+    int    count_before;
+
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      data      = {$urandom, $urandom, $urandom, $urandom};
+      data_hi   = {$urandom, $urandom, $urandom, $urandom};
+      late_data = ~data;
+      late_hi   = ~data_hi;
+      write_pe_data(bank, data);
+      write_pe_data_hi(bank, data_hi);
+      write_reg(pe_reg(PE_ADDR_OFFSET, bank), pe_address(0, 40 + bank, 10));
+      count_before            = engine_commands[bank];
+      engine_hold_ready[bank] = 1'b1;
+      write_reg(pe_reg(PE_CTRL_OFFSET, bank), PE_CTRL_START_MASK | PE_CTRL_OP_PROGRAM);
+      expect_reg(pe_reg(PE_STATUS_OFFSET, bank), PE_STATUS_BUSY_MASK, PE_STATUS_BUSY_MASK);
+
+      // rewrite the slot while the command waits
+      write_pe_data(bank, late_data);
+      write_pe_data_hi(bank, late_hi);
+      write_reg(pe_reg(PE_ADDR_OFFSET, bank), pe_address(0, 50 + bank, 12));
+      wait_cycles(3);
+      check(engine_commands[bank] == count_before, "command taken while the engine held it off");
+      engine_hold_ready[bank] = 1'b0;
+      wait_pe_done(bank);
+      check(engine_commands[bank] == count_before + 1, "waiting program not issued once");
+      check(seen_addr[bank].psect == 9'(40 + bank) && seen_addr[bank].line == 9'd10,
+            "program address changed after its start");
+      check(seen_lsect_valid[bank] && seen_lsect[bank] == 8'(40 + bank),
+            "logical sector changed after its start");
+      check(seen_data[bank] == data, "program data changed after its start");
+      check(seen_data_hi[bank] == data_hi, "pair program data changed after its start");
+    end
+
+    // exhausted pair program of bank 1 in BCH mode, repaired from its candidate
+    rec_use_value[1] = MODE_BCH;
+    write_reg(REPAIR_CFG_OFFSET, 32'h0);
+    write_pe_data(1, data);
+    write_pe_data_hi(1, data_hi);
+    write_reg(pe_reg(PE_ADDR_OFFSET, 1), pe_address(0, 95, 66));
+    engine_status[1]     = PE_EXHAUSTED;
+    engine_hold_ready[1] = 1'b1;
+    write_reg(pe_reg(PE_CTRL_OFFSET, 1), PE_CTRL_START_MASK | PE_CTRL_OP_PROGRAM);
+    write_pe_data(1, late_data);
+    write_pe_data_hi(1, late_hi);
+    engine_hold_ready[1] = 1'b0;
+    wait_pe_done(1);
+    engine_status[1] = PE_OK;
+    expect_reg(
+        pe_reg(PE_CAND_OFFSET, 1),
+        PE_CAND_VALID_MASK | (32'd1 << PE_CAND_KIND_LSB) | (32'd66 << PE_CAND_LINE_LSB) | 32'd95,
+        PE_CAND_VALID_MASK | PE_CAND_KIND_MASK | PE_CAND_LINE_MASK | PE_CAND_LSECT_MASK);
+    write_patch_data(late_data);
+    write_patch_data_hi(late_hi);
+    count_before = repair_commands;
+    write_reg(REPAIR_CFG_OFFSET, REPAIR_CFG_AUTO_REPAIR_MASK);
+    wait_repair_commands(count_before + 1);
+    check(
+        seen_repair_bank == 1'b1 && seen_repair_mode == REPAIR_PATCH &&
+          seen_repair_lsect == 8'd95 && seen_repair_line == 9'd66,
+        "pair program candidate not issued as PATCH");
+    check(seen_repair_data == data && seen_repair_data_hi == data_hi,
+          "pair program candidate data not the data of its start");
     wait_repair_done();
     write_reg(REPAIR_CFG_OFFSET, 32'h0);
     write_reg(IRQ_RAW_OFFSET, '1);
@@ -4121,6 +4204,7 @@ module cbr_apb_regs_tb;
     test_repair_manual();
     test_repair_refusals();
     test_repair_bch();
+    test_pe_start_capture();
     test_auto_repair();
     test_auto_repair_order();
     test_repair_hold();
