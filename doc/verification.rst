@@ -743,6 +743,18 @@ bch_host_other_pair   Margin scans of a BCH bank with 1 and 3 votes. A host pair
                       falls inside a scan pair, no scan strobe inside a host pair, the data
                       phase stays within 2 x RD_WAIT + 4 + 2V(RD_WAIT + 1) and the data and
                       response follow the model.
+bch_host_copy_pair    A COPY relocation and a main-sector refresh of a BCH bank. A host pair
+                      miss of another sector has its address phase in every cycle from 1 to
+                      2(RD_WAIT + 1) + 1 cycles after the first strobe of a source pair of the
+                      copy and of a read-back pair of the refresh spare, all read-back misses
+                      before the erase of the main sector. No strobe falls inside a pair of
+                      another owner. The bank state of each address phase is kept from the
+                      pins (pair in flight, read in flight, code not nominal or settling,
+                      program or erase pulse), and the data phase must stay within
+                      2 x RD_WAIT + 4 plus the extra wait of its row in sections 4.2 and
+                      17.4 of the interface specification, 2VS for a pair in flight and none
+                      for an idle bank. Data and response follow the model, and both copied
+                      sectors read their data afterwards.
 bch_mode_store        Both banks boot SECDED from a blank part, and a REC_MODE write out of test
                       mode is refused. Bank 0 goes to BCH through REC_MODE.STORE and a record
                       write, whose record must carry type 0xB, and keeps SECDED until the
@@ -796,6 +808,19 @@ bch_mode_cut          Record writes and stores that change the mode in either di
                       model chooses, except on a first boot whose cut record line lies within
                       six sigma of the blank-check or nominal code. This test checks the mode
                       itself, so it does not stop at a mode check.
+bch_random            Bank 0 in BCH mode beside bank 1 in SECDED, then bank 1 changed to BCH
+                      by erases of its sectors, REC_MODE.STORE, a record write and a reset,
+                      then both in BCH. In each phase, host reads and streams, pair programs
+                      (lines on the SECDED bank), odd-line programs that must end ODD_LINE,
+                      erases, raw reads in test mode, register scans and releases, COPY
+                      relocations and refreshes of four sectors per bank, each engine start
+                      taken at least once. The invariants are checked as in refresh_random:
+                      after every step no two CAM entries of a bank name one sector and the
+                      CAM changes since boot do not outnumber the copy 2 record writes at the
+                      pins, every read returns the latest programmed data, and every strobe
+                      of a host-only sector comes at the settled nominal code. Raw reads
+                      follow the model's cells, with no correction and no flags on the BCH
+                      bank.
 ====================  ==========================================================================
 
 3 Cover points
@@ -1198,6 +1223,8 @@ repair_copy           preloaded sectors written in lines 0 to     all 512 lines 
                       among them
 repair_double_error   preloaded sectors written in lines 0 to     all 512 lines written
                       255
+bch_random            200,000 cycles of traffic in each of the    1,500,000 cycles in each
+                      two phases                                  phase
 ====================  ==========================================  ===========================
 
 Each top-level run should stay within 1,000,000 simulated cycles at its CI
@@ -1285,15 +1312,24 @@ on the design with the mode tied off each test but bch_mode_cut stops at its
 mode check. Copies of
 the tests without that check, run once in the build folder on the same design,
 failed on the data, response and length of pair reads, on the strobes of a
-pair and on the record type, as they must on a SECDED bank. The relocation
-copy and the refresh read-back are not used as the other client's pair in
-bch_host_other_pair. On that design bch_mode_cut failed at every REC_MODE
-access and wherever the table of section 17.3 of the interface specification
+pair and on the record type, as they must on a SECDED bank. On that design
+bch_mode_cut failed at every REC_MODE access and wherever the table of section 17.3 of the interface specification
 requires the new mode. With the record store that carries the mode and
 REC_MODE added, and the bank datapath still in SECDED, bch_mode_cut passes at
 seeds 1 and 2, and the program, scan and copy tests pass their mode check and
 fail on PE_DATA_HI, the pair program results, the pair reads, the scan status
 and the copy status, as they must on a bank that reads and programs lines.
+
+bch_host_copy_pair and bch_random were written on the design with the bank
+mode built. bch_host_copy_pair runs at the reset value of RD_WAIT only, and
+it places no address phase in the cycle of a pair's first strobe, because
+the test learns of that cycle only from the strobe itself. It fails at seeds 1
+and 2 on the miss whose address phase follows the capture of the pair's last
+read. bch_random starts its relocations and refreshes without a prediction of
+the model, so their status, the spares they take, the ECC log and the scan
+results are not compared. It checks the invariants, the data, and the results
+of programs, erases and raw reads, and it has no reset during traffic. Its
+full length under +regress has not been run.
 
 The BCH pair bench passes in the simulator of record at seed 1. It was also
 run against five broken copies of the decoder, each a wrapper around the unit
