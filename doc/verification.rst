@@ -1325,11 +1325,15 @@ mode built. bch_host_copy_pair runs at the reset value of RD_WAIT only, and
 it places no address phase in the cycle of a pair's first strobe, because
 the test learns of that cycle only from the strobe itself. It fails at seeds 1
 and 2 on the miss whose address phase follows the capture of the pair's last
-read. bch_random starts its relocations and refreshes without a prediction of
+read. A run of bch_host_other_pair at seed 1 with +verbose shows the same miss
+after a golden-pass pair with 1 vote, 49 cycles against the 26 of an idle
+bank, which its bound of 2 x RD_WAIT + 4 + 2V(RD_WAIT + 1) lets pass.
+bch_random starts its relocations and refreshes without a prediction of
 the model, so their status, the spares they take, the ECC log and the scan
 results are not compared. It checks the invariants, the data, and the results
-of programs, erases and raw reads, and it has no reset during traffic. Its
-full length under +regress has not been run.
+of programs, erases and raw reads, and it has no reset during traffic. At
+its full length (+regress) it passes at seeds 1 and 2 in about 3,270,000
+cycles a run.
 
 The BCH pair bench passes in the simulator of record at seed 1. It was also
 run against five broken copies of the decoder, each a wrapper around the unit
