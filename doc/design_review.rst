@@ -615,12 +615,11 @@ this review noted beside LB-1 is entry R-6.
        pins, the data compared with the model and the wait bound checked),
        and bch_host_copy_pair (the same for a source pair of a COPY
        relocation and a read-back pair of a refresh, with the wait bound
-       taken from the bank state of each address phase). The pairs stay
-       unbroken and the data follows the model, but bch_host_copy_pair
-       fails its wait bound on a miss whose address phase falls in the
-       cycle after the capture of a pair's last read, and is listed among
-       the known issues. bch_random runs relocations and
-       refreshes of BCH sectors among random host reads.
+       taken from the bank state of each address phase and of the cycle
+       after it, since a client request pending in the address phase can
+       issue in it, section 4.2 of the interface specification).
+       bch_random runs relocations and refreshes of BCH sectors among
+       random host reads.
    * - LB-4
      - NOMINAL_REF moves on edge E0 and the effective code loads on E1. A
        miss whose address phase ends on E1 sees the bank idle and settled

@@ -262,6 +262,13 @@ rises in the cycle after the registered high, and a read issues in the cycle
 after that. A code change is pending in the cycle after a clock edge that can
 move the nominal code of the bank (section 15.4).
 
+The fast path is off while a lower client has a request pending (section 6.1),
+so such a request can issue in the address phase of a miss at an idle bank.
+The bank state of the following table then counts that request as started in
+the address phase. A read issued in the address phase is a read in flight, a
+code change for it makes the reference not nominal, and a pulse started then
+is a program or erase pulse, so the rows below bound the wait.
+
 =========================================  ==================================================
 Bank state at the address phase            Extra wait W, at most
 =========================================  ==================================================
@@ -2104,15 +2111,16 @@ bank busy with another client's pair and for a preempted client, where the
 following table replaces them. V is the vote count of the other client's pair,
 S the strobe spacing of a pair given above, and E the settle span of section
 4.2. A pair is in flight from its first strobe until the capture of its last
-read.
+read, and a pair issued in the address phase counts as in flight (section
+4.2), which adds the one cycle of each row.
 
 =============================================  ===============================
 Bank state at the address phase                Extra wait W1, at most
 =============================================  ===============================
-another client's pair in flight                2VS
-reference not nominal, pair in flight          2VS + E + 1
-code change pending, pair in flight            2VS + E + 2
-client preempted PREEMPT_LIMIT times, whose    2E + 2VS + R + 3
+another client's pair in flight                2VS + 1
+reference not nominal, pair in flight          2VS + E + 2
+code change pending, pair in flight            2VS + E + 3
+client preempted PREEMPT_LIMIT times, whose    2E + 2VS + R + 4
 next request is a pair
 =============================================  ===============================
 

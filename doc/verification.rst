@@ -741,8 +741,8 @@ bch_host_other_pair   Margin scans of a BCH bank with 1 and 3 votes. A host pair
                       sector starts in every cycle of a golden-pass pair, from its first strobe
                       to 2V(RD_WAIT + 1) cycles on. No strobe of the host or of another sector
                       falls inside a scan pair, no scan strobe inside a host pair, the data
-                      phase stays within 2 x RD_WAIT + 4 + 2V(RD_WAIT + 1) and the data and
-                      response follow the model.
+                      phase stays within 2 x RD_WAIT + 4 + 2VS + 1 and the data and response
+                      follow the model.
 bch_host_copy_pair    A COPY relocation and a main-sector refresh of a BCH bank. A host pair
                       miss of another sector has its address phase in every cycle from 1 to
                       2(RD_WAIT + 1) + 1 cycles after the first strobe of a source pair of the
@@ -752,8 +752,10 @@ bch_host_copy_pair    A COPY relocation and a main-sector refresh of a BCH bank.
                       pins (pair in flight, read in flight, code not nominal or settling,
                       program or erase pulse), and the data phase must stay within
                       2 x RD_WAIT + 4 plus the extra wait of its row in sections 4.2 and
-                      17.4 of the interface specification, 2VS for a pair in flight and none
-                      for an idle bank. Data and response follow the model, and both copied
+                      17.4 of the interface specification, 2VS + 1 for a pair in flight and
+                      none for an idle bank. A client request pending in the address phase can
+                      issue in it (section 4.2), so the row of the cycle after the address
+                      phase counts too. Data and response follow the model, and both copied
                       sectors read their data afterwards.
 bch_mode_store        Both banks boot SECDED from a blank part, and a REC_MODE write out of test
                       mode is refused. Bank 0 goes to BCH through REC_MODE.STORE and a record
@@ -1332,11 +1334,18 @@ and the copy status, as they must on a bank that reads and programs lines.
 bch_host_copy_pair and bch_random were written on the design with the bank
 mode built. bch_host_copy_pair runs at the reset value of RD_WAIT only, and
 it places no address phase in the cycle of a pair's first strobe, because
-the test learns of that cycle only from the strobe itself. It fails at seeds 1
-and 2 on the miss whose address phase follows the capture of the pair's last
-read. A run of bch_host_other_pair at seed 1 with +verbose shows the same miss
-after a golden-pass pair with 1 vote, 49 cycles against the 26 of an idle
-bank, which its bound of 2 x RD_WAIT + 4 + 2V(RD_WAIT + 1) lets pass.
+the test learns of that cycle only from the strobe itself. Its first version
+failed at seeds 1 and 2 on a miss whose address phase followed the capture of
+the last read of a pair, with the bank idle at the pins: the copy's next
+request issued in that address phase (its next pair, 49 cycles against the 26
+of an idle bank, or the code change of a program, 115 cycles). The fast path
+is off while a lower request is pending, which the SECDED rows of section 4.2
+of the interface specification already count as a read in flight. That
+section now states the rule and the pair rows of section 17.4 carry the cycle
+of such an issue (2VS + 1), and the test takes the row of the cycle after the
+address phase as well. It then passes at seeds 1 and 2, with the longest miss
+behind a pair at exactly its bound. bch_host_other_pair checks the same bound
+(it measured 49 cycles with 1 vote and 93 with 3, each equal to it).
 bch_random starts its relocations and refreshes without a prediction of
 the model, so their status, the spares they take, the ECC log and the scan
 results are not compared. It checks the invariants, the data, and the results

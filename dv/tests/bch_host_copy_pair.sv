@@ -180,7 +180,7 @@ module cbr_test;
     bound = 0;
     kind  = "idle";
     if (state.in_pair) begin
-      bound = 2 * VOTES * strobe_spacing + (state.nominal ? 0 : settle_span + 1);
+      bound = 2 * VOTES * strobe_spacing + 1 + (state.nominal ? 0 : settle_span + 1);
       kind  = "pair in flight";
     end else if (!state.nominal) begin
       bound = state.read_open ? read_wait + 2 + settle_span : settle_span + 2;
@@ -212,8 +212,10 @@ module cbr_test;
 
   task automatic sweep(input int target, input string name, output int offsets_done);
     bank_state_t state;
+    bank_state_t next_state;
     string       tag;
     string       kind;
+    string       next_kind;
     longint      address_phase;
     int          cycles;
     int          bound;
@@ -254,9 +256,18 @@ module cbr_test;
       );
       cbr_tb.host_read_check(host_addr(BANK, READ_SECTOR, read_line, offset % 4), tag, 1'b0, 3'd2,
                              cycles);
+      // A client request pending in the address phase may issue in it, and
+      // shows at the pins in the next cycle (section 4.2).
       state = history[address_phase%HISTORY];
       cbr_tb.check_eq(state.cycle, address_phase, {tag, ": state of the address phase kept"});
-      bound = cbr_tb.ref_model.miss_latency(BANK) + wait_bound(state, kind);
+      next_state = history[(address_phase+1)%HISTORY];
+      cbr_tb.check_eq(next_state.cycle, address_phase + 1, {tag, ": state after the address phase kept"});
+      bound = wait_bound(state, kind);
+      if (wait_bound(next_state, next_kind) > bound) begin
+        bound = wait_bound(next_state, next_kind);
+        kind  = {next_kind, " from the address phase"};
+      end
+      bound = cbr_tb.ref_model.miss_latency(BANK) + bound;
       cbr_tb.check(cycles <= bound, $sformatf(
                    "%s: data phase %0d cycles, bound %0d (%s)", tag, cycles, bound, kind));
       if (cycles > bound) begin

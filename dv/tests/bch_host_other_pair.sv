@@ -120,7 +120,9 @@ module cbr_test;
 
     for (int setting = 0; setting < VOTE_SETTINGS; setting++) begin
       votes   = vote_counts[setting];
-      bound   = cbr_tb.ref_model.miss_latency(BANK) + 2 * votes * (read_wait + 1);
+      // another client's pair in flight or issued in the address phase,
+      // strobes RD_WAIT apart (2 below RD_WAIT 2), section 17.4
+      bound   = cbr_tb.ref_model.miss_latency(BANK) + 2 * votes * (read_wait < 2 ? 2 : read_wait) + 1;
       longest = 0;
       offset  = 0;
       scans   = 0;
