@@ -13,6 +13,13 @@ module cbr_bank_seq_fv
     parameter bit HOST_END = 1'b0,
     // 1 lets the nominal code change once in the host end check
     parameter bit HOST_CHANGE = 1'b0,
+    // 1 runs the bank in BCH mode and checks the pair rules
+    parameter bit BCH = 1'b0,
+    // 1 checks the response cycles of a host pair on an idle bank (BCH only)
+    parameter bit PAIR_END = 1'b0,
+    // 1 holds the nominal code, keeps the change-pending flag low and sets
+    // RD_WAIT to 2 or more (BCH only)
+    parameter bit STEADY = 1'b0,
     parameter int unsigned ACCEPT_BOUND = 64,
     // wait cycles beyond the specified bound that fail it
     parameter int unsigned HOST_END_MARGIN = 1
@@ -38,6 +45,7 @@ module cbr_bank_seq_fv
     input maddr_t    [4:0] lo_addr,
     input ref_t      [4:0] lo_ref,
     input vote_e     [4:0] lo_votes,
+    input logic      [4:0] lo_ask_pair,
     input codeword_t       pe_mask,
     input logic            hv_hold,
 
@@ -128,7 +136,7 @@ module cbr_bank_seq_fv
   assign pe_rd.req_ref       = lo_ref[0];
   assign pe_rd.req_votes     = lo_votes[0];
   assign pe_rd.req_mask      = pe_mask;
-  assign pe_rd.req_pair      = 1'b0;
+  assign pe_rd.req_pair      = BCH & lo_ask_pair[0];
   assign lo_ready[0]         = pe_rd.req_ready;
 
   assign rec_rd.req_valid    = lo_valid[1];
@@ -137,7 +145,7 @@ module cbr_bank_seq_fv
   assign rec_rd.req_ref      = lo_ref[1];
   assign rec_rd.req_votes    = lo_votes[1];
   assign rec_rd.req_mask     = '0;
-  assign rec_rd.req_pair     = 1'b0;
+  assign rec_rd.req_pair     = BCH & lo_ask_pair[1];
   assign lo_ready[1]         = rec_rd.req_ready;
 
   assign repair_rd.req_valid = lo_valid[2];
@@ -146,7 +154,7 @@ module cbr_bank_seq_fv
   assign repair_rd.req_ref   = lo_ref[2];
   assign repair_rd.req_votes = lo_votes[2];
   assign repair_rd.req_mask  = '0;
-  assign repair_rd.req_pair  = 1'b0;
+  assign repair_rd.req_pair  = BCH & lo_ask_pair[2];
   assign lo_ready[2]         = repair_rd.req_ready;
 
   assign bist_rd.req_valid   = lo_valid[3];
@@ -155,7 +163,7 @@ module cbr_bank_seq_fv
   assign bist_rd.req_ref     = lo_ref[3];
   assign bist_rd.req_votes   = lo_votes[3];
   assign bist_rd.req_mask    = '0;
-  assign bist_rd.req_pair    = 1'b0;
+  assign bist_rd.req_pair    = BCH & lo_ask_pair[3];
   assign lo_ready[3]         = bist_rd.req_ready;
 
   assign test_rd.req_valid   = lo_valid[4];
@@ -164,7 +172,7 @@ module cbr_bank_seq_fv
   assign test_rd.req_ref     = lo_ref[4];
   assign test_rd.req_votes   = lo_votes[4];
   assign test_rd.req_mask    = '0;
-  assign test_rd.req_pair    = 1'b0;
+  assign test_rd.req_pair    = BCH & lo_ask_pair[4];
   assign lo_ready[4]         = test_rd.req_ready;
 
   assign macro.rdata         = rdata;
@@ -210,6 +218,98 @@ module cbr_bank_seq_fv
   codeword_t                  dec_in_code;
   logic      [     TAG_W-1:0] dec_in_tag;
 
+  ecc_mode_e                  mode;
+
+  assign mode = BCH ? MODE_BCH : MODE_SECDED;
+
+  // pair decoder and its response register, as in the bank
+  logic                                      pair_out_valid;
+  logic                    [ PAIR_TAG_W-1:0] pair_out_tag;
+  logic                    [CORR_BITS_W-1:0] pair_out_bits;
+  logic                                      pair_out_uncorrectable;
+  cbr_bch_pkg::gf_t                          pair_out_s1;
+  cbr_bch_pkg::gf_t                          pair_out_s3;
+  logic                                      pair_rsp_valid_q;
+  logic                    [ PAIR_TAG_W-1:0] pair_rsp_tag_q;
+  cbr_bch_pkg::pair_code_t                   pair_rsp_read_q;
+  cbr_bch_pkg::pair_code_t                   pair_rsp_roots_q;
+  logic                                      pair_rsp_fix_q;
+  logic                    [CORR_BITS_W-1:0] pair_rsp_bits_q;
+  logic                                      pair_rsp_uncorrectable_q;
+  cbr_bch_pkg::gf_t                          pair_rsp_s1_q;
+  cbr_bch_pkg::gf_t                          pair_rsp_s3_q;
+
+  if (BCH) begin : g_pair_dec
+    cbr_bch_pkg::pair_code_t pair_out_read;
+    cbr_bch_pkg::pair_code_t pair_out_roots;
+    cbr_bch_pkg::pair_code_t pair_out_code;
+    cbr_bch_pkg::pair_code_t pair_out_flip;
+    logic                    pair_out_fix;
+
+    cbr_bch_dec #(
+        .TAG_W(PAIR_TAG_W)
+    ) u_bch_dec (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .in_valid         (pair_in_valid),
+        .in_second        (pair_in_second),
+        .in_code          (dec_in_code),
+        .in_tag           (pair_in_tag),
+        .out_valid        (pair_out_valid),
+        .out_code         (pair_out_code),
+        .out_flip         (pair_out_flip),
+        .out_corrected    (pair_out_bits),
+        .out_uncorrectable(pair_out_uncorrectable),
+        .out_read         (pair_out_read),
+        .out_roots        (pair_out_roots),
+        .out_fix          (pair_out_fix),
+        .out_s1           (pair_out_s1),
+        .out_s3           (pair_out_s3),
+        .out_tag          (pair_out_tag)
+    );
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        pair_rsp_valid_q <= 1'b0;
+        pair_rsp_tag_q   <= '0;
+      end else begin
+        pair_rsp_valid_q <= pair_out_valid;
+        if (pair_out_valid) pair_rsp_tag_q <= pair_out_tag;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (pair_out_valid) begin
+        pair_rsp_read_q          <= pair_out_read;
+        pair_rsp_roots_q         <= pair_out_roots;
+        pair_rsp_fix_q           <= pair_out_fix;
+        pair_rsp_bits_q          <= pair_out_bits;
+        pair_rsp_uncorrectable_q <= pair_out_uncorrectable;
+        pair_rsp_s1_q            <= pair_out_s1;
+        pair_rsp_s3_q            <= pair_out_s3;
+      end
+    end
+
+    logic unused_pair_outputs;
+    assign unused_pair_outputs = ^{pair_out_code, pair_out_flip};
+  end else begin : g_no_pair_dec
+    assign pair_out_valid           = 1'b0;
+    assign pair_out_tag             = '0;
+    assign pair_out_bits            = '0;
+    assign pair_out_uncorrectable   = 1'b0;
+    assign pair_out_s1              = '0;
+    assign pair_out_s3              = '0;
+    assign pair_rsp_valid_q         = 1'b0;
+    assign pair_rsp_tag_q           = '0;
+    assign pair_rsp_read_q          = '0;
+    assign pair_rsp_roots_q         = '0;
+    assign pair_rsp_fix_q           = 1'b0;
+    assign pair_rsp_bits_q          = '0;
+    assign pair_rsp_uncorrectable_q = 1'b0;
+    assign pair_rsp_s1_q            = '0;
+    assign pair_rsp_s3_q            = '0;
+  end
+
   cbr_bank_arb #(
       .TAG_W(TAG_W)
   ) u_arb (
@@ -218,7 +318,7 @@ module cbr_bank_seq_fv
       .cfg                   (cfg),
       .ready                 (ready),
       .code_pending          (code_pending),
-      .mode                  (MODE_SECDED),
+      .mode                  (mode),
       .host                  (host),
       .pe_rd                 (pe_rd),
       .rec_rd                (rec_rd),
@@ -273,21 +373,21 @@ module cbr_bank_seq_fv
       .pair_in_valid         (pair_in_valid),
       .pair_in_second        (pair_in_second),
       .pair_in_tag           (pair_in_tag),
-      .pair_out_valid        (1'b0),
-      .pair_out_tag          ('0),
-      .pair_out_bits         ('0),
-      .pair_out_uncorrectable(1'b0),
-      .pair_out_s1           ('0),
-      .pair_out_s3           ('0),
-      .pair_rsp_valid        (1'b0),
-      .pair_rsp_tag          ('0),
-      .pair_rsp_read         ('0),
-      .pair_rsp_roots        ('0),
-      .pair_rsp_fix          (1'b0),
-      .pair_rsp_bits         ('0),
-      .pair_rsp_uncorrectable(1'b0),
-      .pair_rsp_s1           ('0),
-      .pair_rsp_s3           ('0)
+      .pair_out_valid        (pair_out_valid),
+      .pair_out_tag          (pair_out_tag),
+      .pair_out_bits         (pair_out_bits),
+      .pair_out_uncorrectable(pair_out_uncorrectable),
+      .pair_out_s1           (pair_out_s1),
+      .pair_out_s3           (pair_out_s3),
+      .pair_rsp_valid        (pair_rsp_valid_q),
+      .pair_rsp_tag          (pair_rsp_tag_q),
+      .pair_rsp_read         (pair_rsp_read_q),
+      .pair_rsp_roots        (pair_rsp_roots_q),
+      .pair_rsp_fix          (pair_rsp_fix_q),
+      .pair_rsp_bits         (pair_rsp_bits_q),
+      .pair_rsp_uncorrectable(pair_rsp_uncorrectable_q),
+      .pair_rsp_s1           (pair_rsp_s1_q),
+      .pair_rsp_s3           (pair_rsp_s3_q)
   );
 
   cbr_sense_ref u_sense_ref (
@@ -341,15 +441,15 @@ module cbr_bank_seq_fv
   // ---------------------------------------------------------------------------
   // Previous cycle
   // ---------------------------------------------------------------------------
-  logic                                                                      rst_q;
-  logic                                                                      host_valid_q;
-  logic                                                                      host_ready_q;
-  logic                                                                      host_error_q;
-  logic [LOWER-1:0]                                                          lo_valid_q;
-  logic [LOWER-1:0]                                                          lo_ready_q;
-  logic [LOWER-1:0][$bits(bank_op_e)+$bits(maddr_t)+REF_W+$bits(vote_e)-1:0] lo_fields_q;
-  ref_t                                                                      ref_code_q;
-  logic                                                                      hv_ready_q;
+  logic                                                                    rst_q;
+  logic                                                                    host_valid_q;
+  logic                                                                    host_ready_q;
+  logic                                                                    host_error_q;
+  logic [LOWER-1:0]                                                        lo_valid_q;
+  logic [LOWER-1:0]                                                        lo_ready_q;
+  logic [LOWER-1:0][$bits(bank_op_e)+$bits(maddr_t)+REF_W+$bits(vote_e):0] lo_fields_q;
+  ref_t                                                                    ref_code_q;
+  logic                                                                    hv_ready_q;
 
   always_ff @(posedge clk) begin
     rst_q        <= rst_n;
@@ -361,7 +461,7 @@ module cbr_bank_seq_fv
     ref_code_q   <= macro.ref_code;
     hv_ready_q   <= hv_ready;
     for (int c = 0; c < LOWER; c++) begin
-      lo_fields_q[c] <= {lo_op[c], lo_addr[c], lo_ref[c], lo_votes[c]};
+      lo_fields_q[c] <= {lo_op[c], lo_addr[c], lo_ref[c], lo_votes[c], lo_ask_pair[c]};
     end
   end
 
@@ -383,7 +483,7 @@ module cbr_bank_seq_fv
       for (int c = 0; c < LOWER; c++) begin
         if (lo_valid_q[c] && !lo_ready_q[c]) begin
           assume (lo_valid[c]);
-          assume ({lo_op[c], lo_addr[c], lo_ref[c], lo_votes[c]} == lo_fields_q[c]);
+          assume ({lo_op[c], lo_addr[c], lo_ref[c], lo_votes[c], lo_ask_pair[c]} == lo_fields_q[c]);
         end
       end
     end
@@ -470,6 +570,245 @@ module cbr_bank_seq_fv
   end
 
   // ---------------------------------------------------------------------------
+  // Pairs in BCH mode
+  // ---------------------------------------------------------------------------
+  // Each client reads only sectors whose three low bits give its client
+  // number (the host 0), so the sector of every strobe names its request. The
+  // arbiter looks at an address only to tell main and spare sectors from
+  // information sectors, so no grant order is lost by this.
+  logic host_pair_wait;
+
+  if (BCH) begin : g_pair
+    localparam int unsigned SECT_ID_W = 3;
+    localparam int unsigned COUNT_W = 4;
+
+    function automatic logic pair_sector(input maddr_t addr);
+      return addr.psect < PSECT_W'(PSECT_INFO_BASE);
+    endfunction
+
+    function automatic logic [COUNT_W-1:0] votes_of(input vote_e votes);
+      unique case (votes)
+        VOTE_3:  return COUNT_W'(3);
+        VOTE_5:  return COUNT_W'(5);
+        default: return COUNT_W'(1);
+      endcase
+    endfunction
+
+    always_comb begin
+      if (STEADY) begin
+        assume (cfg.rd_wait >= RD_WAIT_W'(2));
+        assume (!code_pending);
+        assume (nominal_ref == cfg_q.nominal_ref);
+      end
+      assume (host_req_addr.psect[SECT_ID_W-1:0] == SECT_ID_W'(CL_HOST));
+      assume (fast_addr.psect[SECT_ID_W-1:0] == SECT_ID_W'(CL_HOST));
+      for (int c = 0; c < LOWER; c++) begin
+        assume (lo_addr[c].psect[SECT_ID_W-1:0] == SECT_ID_W'(c + 1));
+      end
+    end
+
+    // host issue of the previous cycle, whose strobe is in this cycle
+    logic   host_issue_pair_q;
+    maddr_t host_issue_addr_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        host_issue_pair_q <= 1'b0;
+        host_issue_addr_q <= '0;
+      end else begin
+        host_issue_pair_q <= 1'b0;
+        if (fast_strobe) begin
+          host_issue_pair_q <= pair_sector(fast_addr);
+          host_issue_addr_q <= fast_addr;
+        end else if (host.req_ready) begin
+          host_issue_pair_q <= pair_sector(host_req_addr);
+          host_issue_addr_q <= host_req_addr;
+        end
+      end
+    end
+
+    // First strobe of a pair. A lower client's pair is still held at its
+    // first strobe, because it is accepted with its last read. A strobe in
+    // flight belongs to the pair in flight.
+    logic                   flight_q;
+    logic   [SECT_ID_W-1:0] strobe_id;
+    logic   [    LOWER-1:0] lo_pair_start;
+    logic                   host_pair_start;
+    logic                   pair_start;
+    maddr_t                 start_addr;
+    logic   [  COUNT_W-1:0] start_votes;
+
+    assign strobe_id = macro.addr.psect[SECT_ID_W-1:0];
+    assign host_pair_start = macro.rd_strobe & ~flight_q & host_strobe_q & host_issue_pair_q;
+
+    always_comb begin
+      for (int c = 0; c < LOWER; c++) begin
+        lo_pair_start[c] = macro.rd_strobe & ~flight_q & ~host_strobe_q
+                         & (strobe_id == SECT_ID_W'(c + 1))
+                         & lo_valid[c] & lo_ask_pair[c] & (lo_op[c] == OP_READ)
+                         & pair_sector(lo_addr[c]) & ~(rst_q && lo_ready_q[c]);
+      end
+    end
+
+    always_comb begin
+      start_addr  = host_issue_addr_q;
+      start_votes = COUNT_W'(1);
+      for (int c = 0; c < LOWER; c++) begin
+        if (lo_pair_start[c]) begin
+          start_addr  = lo_addr[c];
+          start_votes = votes_of(lo_votes[c]);
+        end
+      end
+    end
+
+    // Pair in flight from the cycle after its first strobe to the capture of
+    // its last read
+    logic                   flight_host_q;
+    maddr_t                 flight_addr_q;
+    logic   [  COUNT_W-1:0] flight_votes_q;
+    logic   [  COUNT_W-1:0] strobes_q;
+    logic   [  COUNT_W-1:0] strobes_now;
+    logic   [RD_WAIT_W-1:0] gap_q;
+    logic   [RD_WAIT_W-1:0] spacing;
+    logic                   chain_cond_q;
+    logic                   pin_capture;
+    logic                   pair_strobe;
+    logic                   pair_last_capture;
+    logic                   pair_abort;
+    logic                   flight_d_q;
+    logic                   in_flight;
+
+    assign pair_start = host_pair_start | (|lo_pair_start);
+    assign in_flight = pair_start | flight_q;
+    assign pair_strobe = macro.rd_strobe & in_flight;
+    assign strobes_now = pair_start ? COUNT_W'(1) : strobes_q + COUNT_W'(pair_strobe);
+    assign pin_capture = (macro.rd_strobe && cfg.rd_wait <= RD_WAIT_W'(1))
+                       || (window_q && window_count_q >= cfg.rd_wait);
+    assign spacing = (cfg.rd_wait < RD_WAIT_W'(2)) ? RD_WAIT_W'(2) : cfg.rd_wait;
+    assign pair_last_capture = in_flight && pin_capture
+                            && strobes_now == (pair_start ? start_votes : flight_votes_q) << 1;
+    assign pair_abort = flight_q && flight_host_q && host.req_error;
+    assign host_pair_wait = flight_q && flight_host_q && strobes_q == COUNT_W'(1);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        flight_q       <= 1'b0;
+        flight_host_q  <= 1'b0;
+        flight_addr_q  <= '0;
+        flight_votes_q <= '0;
+        strobes_q      <= '0;
+        gap_q          <= '0;
+        chain_cond_q   <= 1'b0;
+        flight_d_q     <= 1'b0;
+      end else begin
+        flight_d_q   <= in_flight;
+        chain_cond_q <= !code_pending && macro.ref_code == cfg.nominal_ref;
+        if (pair_start) begin
+          flight_host_q  <= host_pair_start;
+          flight_addr_q  <= start_addr;
+          flight_votes_q <= start_votes;
+        end
+        flight_q  <= in_flight && !pair_last_capture && !pair_abort;
+        strobes_q <= strobes_now;
+        if (pair_strobe) gap_q <= RD_WAIT_W'(1);
+        else if (gap_q != '1) gap_q <= gap_q + 1'b1;
+      end
+    end
+
+    // line of the next strobe of the pair in flight
+    maddr_t expect_addr;
+
+    always_comb begin
+      expect_addr = pair_start ? start_addr : flight_addr_q;
+      expect_addr.line[0] = !pair_start && strobes_q >= flight_votes_q;
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        a_pair_first_line : assert (!pair_start || macro.addr == expect_addr);
+
+        a_pair_unit :
+        assert (!(flight_q && macro.rd_strobe) ||
+                (strobes_q < flight_votes_q << 1 && macro.addr == expect_addr));
+
+        a_pair_no_pulse : assert (!in_flight || (!macro.prog_en && !macro.erase_en));
+
+        a_pair_no_pulse_start : assert (!flight_d_q || !pulse_began);
+
+        // the pair's own code stays applied, and a host pair moves on when the
+        // nominal code in force is applied with no change pending
+        a_pair_chain :
+        assert (!(flight_q && gap_q == spacing && strobes_q < flight_votes_q << 1 &&
+                  (!flight_host_q || chain_cond_q)) || macro.rd_strobe);
+
+        a_pair_error_on_wait :
+        assert (!(flight_q && flight_host_q && host.req_error) || host_pair_wait);
+      end
+    end
+
+    // -------------------------------------------------------------------------
+    // Response cycles of a host pair on an idle bank
+    // -------------------------------------------------------------------------
+    // The flags come two cycles and the data three cycles after the capture
+    // of line 2k + 1, and nothing else reaches the host in between.
+    if (PAIR_END) begin : g_pair_end
+      logic [2:0] after_q;
+      logic       window_host_q;
+      logic       host_pair_end;
+
+      assign host_pair_end = pair_last_capture && (pair_start ? host_pair_start : flight_host_q);
+
+      always_comb begin
+        assume (cfg.rd_wait <= RD_WAIT_W'(8));
+        assume (cfg.settle_min <= SETTLE_W'(4));
+        assume (lo_valid == '0);
+        assume (ready);
+        assume (!code_pending);
+        assume (nominal_ref == cfg_q.nominal_ref);
+        if (rst_n && (flight_q || after_q[1:0] != '0)) assume (!fast_strobe && !host_req_valid);
+      end
+
+      // the SECDED decoder answers in the next cycle with the tag it took
+      logic             dec_valid_q;
+      logic [TAG_W-1:0] dec_tag_q;
+
+      always_ff @(posedge clk) begin
+        dec_valid_q <= rst_n && dec_in_valid;
+        dec_tag_q   <= dec_in_tag;
+      end
+
+      always_comb begin
+        if (rst_q) begin
+          assume (dec_out_valid == dec_valid_q);
+          if (dec_valid_q) assume (dec_out_tag == dec_tag_q);
+        end else begin
+          assume (!dec_out_valid);
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          after_q       <= '0;
+          window_host_q <= 1'b0;
+        end else begin
+          after_q       <= {after_q[1:0], host_pair_end};
+          window_host_q <= (host_pair_start || window_host_q) && !after_q[2];
+        end
+      end
+
+      always_comb begin
+        if (rst_n && window_host_q) begin
+          a_pair_flag_cycle : assert (host.flag_valid == after_q[1]);
+          a_pair_data_cycle : assert (host.data_valid == after_q[2]);
+          a_pair_no_error : assert (!host.req_error);
+        end
+      end
+    end
+  end else begin : g_no_pair
+    assign host_pair_wait = 1'b0;
+  end
+
+  // ---------------------------------------------------------------------------
   // Safety assertions
   // ---------------------------------------------------------------------------
   logic lo_read_issue;
@@ -511,7 +850,8 @@ module cbr_bank_seq_fv
       assert (!host.req_error || (!host.req_ready && !rd_issue && !fast_strobe));
 
       a_host_error_at_nominal :
-      assert (!host.req_error || (host_req_valid && macro.ref_code == cfg.nominal_ref && !settled));
+      assert (!host.req_error ||
+              ((host_req_valid || host_pair_wait) && macro.ref_code == cfg.nominal_ref && !settled));
     end
 
     if (rst_n && PREEMPT) begin
