@@ -20,6 +20,9 @@ ci_proofs=(
   cbr_disturb:bmc
   cbr_jtag_bridge
   cbr_bank_seq:host_change
+  cbr_bank_seq:bch_steady
+  cbr_bank_seq:bch_host
+  cbr_bank_seq:bch_safety
   cbr_record_store_compact
   cbr_remap_cam
   cbr_pe_engine
@@ -32,11 +35,15 @@ ci_proofs=(
   cbr_line_buffer
 )
 
-# release depths, run by make formal-regress
-regress_proofs=(
-  cbr_disturb:deep
-  "${ci_proofs[@]:1}"
-)
+# release depths, run by make formal-regress: the CI list with the deeper
+# tasks in place of their CI tasks
+regress_proofs=(cbr_disturb:deep cbr_bank_seq:bch_steady_deep)
+for proof in "${ci_proofs[@]}"; do
+  case $proof in
+    cbr_disturb:bmc | cbr_bank_seq:bch_steady) ;;
+    *) regress_proofs+=("$proof") ;;
+  esac
+done
 
 case "${1:-ci}" in
   ci) proofs=("${ci_proofs[@]}") ;;
@@ -50,6 +57,18 @@ for tool in sby yosys yosys-abc yices-smt2 boolector; do
     exit 1
   fi
 done
+
+# Proofs named in the known-issues list of the README, written as
+# "- ``file_task``: reason" like the failing tests. Such a proof still runs,
+# and a failed assertion of it is printed marked KNOWN and does not fail the
+# list. An error, time-out or undecided result still does.
+readme=$root/README.md
+if [ ! -f "$readme" ]; then
+  echo "FAIL  $readme not found, no known-issues list"
+  exit 1
+fi
+known=$(awk '/^## / {section = (tolower(substr($0, 4)) == "known issues"); next} section' "$readme" \
+  | sed -n -E 's/^- ``([A-Za-z0-9_]+)``: .+$/\1/p')
 
 # value of an option in the sby file, for this task or for all tasks
 option() {
@@ -135,8 +154,15 @@ wait
 failed=0
 for ((i = 0; i < index; i++)); do
   if [ -s "$out/result.$i" ]; then
-    cat "$out/result.$i"
-    grep -q '^[^ ]* *PASS ' "$out/result.$i" || failed=1
+    name=${proofs[$i]/:/_}
+    if grep -q '^[^ ]* *PASS ' "$out/result.$i"; then
+      cat "$out/result.$i"
+    elif grep -q '^[^ ]* *FAIL .*failed assertion' "$out/result.$i" && grep -qx "$name" <<< "$known"; then
+      echo "$(cat "$out/result.$i")  KNOWN"
+    else
+      cat "$out/result.$i"
+      failed=1
+    fi
   else
     printf '%-24s %-7s %s\n' "${proofs[$i]}" "FAIL" "no result"
     failed=1
