@@ -1055,13 +1055,20 @@ of the bench.
 ``make formal`` proves the CAM, line-buffer, sense-reference, program and
 erase engine and record store properties by k-induction, the bank sequencing
 properties with bounded runs of depth 24 to 72, and the register bridge with a
-bounded run of depth 56 in which both clocks are free. The proofs are listed
+bounded run of depth 56 in which both clocks are free. Three bounded tasks of
+the bank proof run in BCH mode and check the pair rules of section 17.4 of the
+interface specification: a pair as one arbitration unit, the sector and line
+of each read, the chaining of the reads and the response cycles of a host
+pair on an idle bank. The task with the configuration and the code changes
+free fails on two open faults of the arbiter, given in section 6 of the
+formal folder's README, which let a lower client's read issue between the two
+reads of a host pair. The proofs are listed
 with their assumptions in the formal folder's README. The bounded proof of the
 bank found a fault in the preemption count, and the proof of the bridge found
 a fault of overlapping resets (T-7 of the design review). Both were fixed.
 The bridge proof at depth 56 no longer reaches T-7, and the jtag unit bench
 covers it.
-Each proved property also has a concurrent twin, listed in ``rtl/cbr_chk.f``,
+Each property of the SECDED tasks also has a concurrent twin, listed in ``rtl/cbr_chk.f``,
 that runs in every top-level simulation of ``make test`` and
 ``make coverage``.
 
