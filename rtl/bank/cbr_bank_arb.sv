@@ -244,58 +244,79 @@ module cbr_bank_arb
   // ---------------------------------------------------------------------------
   // Candidate among the lower clients
   // ---------------------------------------------------------------------------
-  logic       fast_ok_q;
-  logic       ready_q;
-  group_cnt_t group_count_q;
-  client_e    group_client_q;
+  logic                   fast_ok_q;
+  logic                   ready_q;
+  group_cnt_t             group_count_q;
+  client_e                group_client_q;
 
-  logic       group_active;
-  logic       pick_valid;
-  client_e    pick;
-  bank_op_e   cand_op;
-  ref_t       cand_ref;
-  vote_e      cand_votes;
-  logic       cand_read;
-  logic       cand_pulse;
-  logic       cand_pair;
+  logic                   group_active;
+  client_e                pick;
+  logic                   pick_taken;
+  logic       [SLOTS-1:0] pick_sel;
+  bank_op_e               cand_op;
+  ref_t                   cand_ref;
+  vote_e                  cand_votes;
+  logic                   cand_read;
+  logic                   cand_pair;
 
   assign group_active = (group_count_q != '0);
 
   // A started vote group keeps the bank until its last read so that its
   // partial counts are never mixed with another client's reads.
   always_comb begin
-    pick_valid = 1'b0;
-    pick       = CL_PE;
+    pick = CL_PE;
     for (int c = NUM_CLIENTS - 1; c > int'(CL_HOST); c--) begin
       if (lo_valid[c]) begin
-        pick_valid = 1'b1;
-        pick       = client_e'(c);
+        pick = client_e'(c);
       end
     end
     if (group_active) begin
-      pick_valid = lo_valid[group_client_q];
-      pick       = group_client_q;
+      pick = group_client_q;
     end
   end
 
-  // Each client's code is compared with the applied one ahead of the pick, so
-  // the compare sits beside the priority logic instead of after its mux.
+  // The same pick as a one-hot select, taken from the requests directly. The
+  // issue terms are computed per client and selected last, which keeps one
+  // client's request off the path to another client's ready.
+  always_comb begin
+    pick_sel   = '0;
+    pick_taken = 1'b0;
+    for (int c = int'(CL_PE); c < NUM_CLIENTS; c++) begin
+      pick_sel[c] = lo_valid[c] & ~pick_taken;
+      pick_taken  = pick_taken | lo_valid[c];
+    end
+    if (!pick_taken) begin
+      pick_sel[CL_PE] = 1'b1;
+    end
+    if (group_active) begin
+      for (int c = 0; c < SLOTS; c++) begin
+        pick_sel[c] = (group_client_q == client_e'(c));
+      end
+    end
+  end
+
+  // per-client request kind and code compare
+  logic [SLOTS-1:0] lo_read;
+  logic [SLOTS-1:0] lo_pulse;
+  logic [SLOTS-1:0] lo_read_pair;
   logic [SLOTS-1:0] lo_at_code;
   logic             cand_at_code;
 
   always_comb begin
     for (int c = 0; c < SLOTS; c++) begin
-      lo_at_code[c] = (lo_ref[c] == ref_code);
+      lo_read[c]      = lo_valid[c] & (lo_op[c] == OP_READ);
+      lo_pulse[c]     = lo_valid[c] & (lo_op[c] != OP_READ);
+      lo_read_pair[c] = lo_pair[c] & (lo_op[c] == OP_READ);
+      lo_at_code[c]   = (lo_ref[c] == ref_code);
     end
   end
 
-  assign cand_at_code = lo_at_code[pick];
   assign cand_op      = lo_op[pick];
   assign cand_ref     = lo_ref[pick];
   assign cand_votes   = lo_votes[pick];
-  assign cand_read    = pick_valid & (cand_op == OP_READ);
-  assign cand_pulse   = pick_valid & (cand_op != OP_READ);
-  assign cand_pair    = lo_pair[pick] & (cand_op == OP_READ);
+  assign cand_read    = |(pick_sel & lo_read);
+  assign cand_pair    = |(pick_sel & lo_read_pair);
+  assign cand_at_code = |(pick_sel & lo_at_code);
 
   // ---------------------------------------------------------------------------
   // Pair in flight
@@ -326,7 +347,8 @@ module cbr_bank_arb
   logic                               preempt_armed_q;
   client_e                            preempt_client_q;
   logic                               pulse_busy;
-  logic                               protect;
+  logic    [SLOTS-1:0]                lo_protect;
+  logic    [SLOTS-1:0]                lo_host_wins;
   logic                               host_wins;
 
   assign pulse_busy   = ~pulse_idle;
@@ -334,54 +356,74 @@ module cbr_bank_arb
 
   // A client preempted preempt_limit times in a row goes ahead of the host
   // for one read or vote group. Pulses leave the macro to the host alone.
-  assign protect      = cand_read & ~pulse_busy & (preempt_q[pick] >= cfg.preempt_limit);
-  assign host_wins    = host_pending & ~protect & ~pair_q;
+  always_comb begin
+    for (int c = 0; c < SLOTS; c++) begin
+      lo_protect[c]   = lo_read[c] & ~pulse_busy & (preempt_q[c] >= cfg.preempt_limit);
+      lo_host_wins[c] = host_pending & ~lo_protect[c] & ~pair_q;
+    end
+  end
+
+  assign host_wins = |(pick_sel & lo_host_wins);
 
   // ---------------------------------------------------------------------------
   // Reference code
   // ---------------------------------------------------------------------------
-  ref_t want_code;
-  logic change_now;
-  logic at_nominal;
+  logic             at_nominal;
+  logic             nominal_forced;
+  logic [SLOTS-1:0] lo_want_nominal;
+  logic [SLOTS-1:0] lo_want_moves;
+  logic [SLOTS-1:0] lo_change_now;
+  logic             want_nominal;
+  logic             change_now;
 
   assign at_nominal = (ref_code == cfg.nominal_ref);
-
-  logic want_nominal;
-  logic want_moves;
-
-  assign want_nominal = settle_timeout | pulse_busy | host_wins | ~cand_read | (pair_q & pair_host_q);
-  assign want_code = want_nominal ? cfg.nominal_ref : cand_ref;
-  assign want_moves = want_nominal ? ~at_nominal : ~cand_at_code;
+  assign nominal_forced = settle_timeout | pulse_busy | (pair_q & pair_host_q);
 
   // A code already applied but neither settled nor settling, as after reset
   // or a time-out, is driven again to restart the settle.
-  assign change_now = ~fast_ok_q & ~rd_busy & (want_moves | (~settled & ~settling));
+  always_comb begin
+    for (int c = 0; c < SLOTS; c++) begin
+      lo_want_nominal[c] = nominal_forced | lo_host_wins[c] | ~lo_read[c];
+      lo_want_moves[c]   = lo_want_nominal[c] ? ~at_nominal : ~lo_at_code[c];
+      lo_change_now[c]   = ~fast_ok_q & ~rd_busy & (lo_want_moves[c] | (~settled & ~settling));
+    end
+  end
 
-  assign code_change = change_now;
-  assign code_next = want_code;
+  assign want_nominal = |(pick_sel & lo_want_nominal);
+  assign change_now   = |(pick_sel & lo_change_now);
+
+  assign code_change  = change_now;
+  assign code_next    = want_nominal ? cfg.nominal_ref : cand_ref;
 
   // ---------------------------------------------------------------------------
   // Issue
   // ---------------------------------------------------------------------------
-  logic       host_issue;
-  logic       host_next_issue;
-  logic       lo_issue;
-  logic       lo_chain;
-  logic       timeout_accept;
-  logic       hv_reject;
-  logic       preempt_hit;
-  logic       host_settle_error;
-  logic       pair_settle_error;
-  group_cnt_t group_next;
-  group_cnt_t group_total;
-  group_cnt_t line_votes;
-  logic       group_last;
-  logic       line_second;
-  logic       line_first;
-  logic       line_last;
-  maddr_t     sector_addr;
-  maddr_t     host_first_addr;
-  maddr_t     lo_line_addr;
+  logic                   host_issue;
+  logic                   host_next_issue;
+  logic                   lo_issue;
+  logic                   lo_chain;
+  logic                   timeout_accept;
+  logic                   hv_reject;
+  logic                   preempt_hit;
+  logic                   host_settle_error;
+  logic                   pair_settle_error;
+  group_cnt_t             group_next;
+  group_cnt_t             line_votes;
+  logic                   group_last;
+  logic                   line_second;
+  logic                   line_first;
+  logic                   line_last;
+  maddr_t                 sector_addr;
+  maddr_t                 host_first_addr;
+  maddr_t                 lo_line_addr;
+  logic       [SLOTS-1:0] lo_issue_ok;
+  logic       [SLOTS-1:0] lo_pulse_ok;
+  logic       [SLOTS-1:0] lo_hv_reject;
+  logic       [SLOTS-1:0] lo_timeout;
+  group_cnt_t [SLOTS-1:0] lo_line_votes;
+  group_cnt_t [SLOTS-1:0] lo_group_total;
+  logic       [SLOTS-1:0] lo_group_last;
+  logic       [SLOTS-1:0] lo_done;
 
   assign host_issue = host_wins
                     & ~code_pending
@@ -403,30 +445,49 @@ module cbr_bank_arb
 
   assign lo_chain = pair_q & ~pair_host_q & ~pair_issued_q & chain_ok;
 
+  // reads of a pair: line 2k V times, then line 2k + 1 V times
+  assign group_next = group_count_q + 1'b1;
+
   // Lower clients never act while fast_ok is high, because the host may
   // strobe in that cycle and fast_strobe is too late to gate them. A lower
   // request clears fast_ok for the next cycle.
-  assign lo_issue = ~fast_ok_q
-                  & ~host_wins
-                  & cand_read
-                  & (~rd_busy | lo_chain)
-                  & pulse_idle
-                  & settled
-                  & cand_at_code
-                  & ~change_now;
+  always_comb begin
+    for (int c = 0; c < SLOTS; c++) begin
+      lo_issue_ok[c] = ~fast_ok_q
+                     & ~lo_host_wins[c]
+                     & lo_read[c]
+                     & (~rd_busy | lo_chain)
+                     & pulse_idle
+                     & settled
+                     & lo_at_code[c]
+                     & ~lo_change_now[c];
 
-  assign pulse_start = ~fast_ok_q
-                     & ~host_wins
+      lo_pulse_ok[c] = ~fast_ok_q
+                     & ~lo_host_wins[c]
                      & ~pair_q
-                     & cand_pulse
+                     & lo_pulse[c]
                      & ~rd_busy
                      & pulse_idle
                      & hv_up
                      & ~hv_fail;
 
-  assign hv_reject = ~fast_ok_q & cand_pulse & pulse_idle & hv_fail;
+      lo_hv_reject[c] = ~fast_ok_q & lo_pulse[c] & pulse_idle & hv_fail;
+      lo_timeout[c] = settle_timeout & lo_read[c] & lo_at_code[c];
 
-  assign timeout_accept = settle_timeout & cand_read & cand_at_code;
+      lo_line_votes[c] = group_cnt_t'(vote_total(lo_votes[c]));
+      lo_group_total[c] = lo_read_pair[c] ? lo_line_votes[c] << 1 : lo_line_votes[c];
+      lo_group_last[c] = (group_next >= lo_group_total[c]);
+
+      lo_done[c] = (lo_issue_ok[c] & lo_group_last[c]) | lo_timeout[c] | lo_pulse_ok[c] | lo_hv_reject[c];
+    end
+  end
+
+  assign lo_issue = |(pick_sel & lo_issue_ok);
+  assign pulse_start = |(pick_sel & lo_pulse_ok);
+  assign hv_reject = |(pick_sel & lo_hv_reject);
+  assign timeout_accept = |(pick_sel & lo_timeout);
+  assign group_last = |(pick_sel & lo_group_last);
+  assign line_votes = lo_line_votes[pick];
 
   // A request that ends by settle time-out in this cycle is not preempted.
   assign preempt_hit = change_now
@@ -442,11 +503,6 @@ module cbr_bank_arb
   assign host_settle_error = host_pending & settle_timeout & at_nominal;
   assign pair_settle_error = pair_q & pair_host_q & ~pair_issued_q & settle_timeout & at_nominal;
 
-  // reads of a pair: line 2k V times, then line 2k + 1 V times
-  assign line_votes = group_cnt_t'(vote_total(cand_votes));
-  assign group_total = cand_pair ? line_votes << 1 : line_votes;
-  assign group_next = group_count_q + 1'b1;
-  assign group_last = (group_next >= group_total);
   assign line_second = cand_pair & (group_count_q >= line_votes);
   assign line_first = ~group_active | (cand_pair & (group_count_q == line_votes));
   assign line_last = group_last | (cand_pair & (group_next == line_votes));
@@ -474,12 +530,8 @@ module cbr_bank_arb
   assign hv_want = pe_rd.req_valid & (pe_rd.req_op != OP_READ);
   assign hv_want_erase = (pe_rd.req_op == OP_ERASE);
 
-  always_comb begin
-    lo_ready = '0;
-    if ((lo_issue && group_last) || timeout_accept || pulse_start || hv_reject) begin
-      lo_ready[pick] = 1'b1;
-    end
-  end
+  // A client's ready is its own done term under the one-hot pick.
+  assign lo_ready = pick_sel & lo_done;
 
   // ---------------------------------------------------------------------------
   // Pair state

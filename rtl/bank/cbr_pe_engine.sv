@@ -82,6 +82,8 @@ module cbr_pe_engine
 
   logic       [ INFLIGHT_W-1:0] inflight;
   logic       [ INFLIGHT_W-1:0] inflight_next;
+  logic       [ INFLIGHT_W-1:0] inflight_held;
+  logic       [ INFLIGHT_W-1:0] inflight_taken;
   logic       [     LINE_W-1:0] issue_line;
   logic                         issue_end;
   logic       [     LINE_W-1:0] check_line;
@@ -170,11 +172,10 @@ module cbr_pe_engine
   // ---------------------------------------------------------------------------
   assign req_accept  = req_valid & rd.req_ready;
 
-  always_comb begin
-    inflight_next = inflight;
-    if (req_accept) inflight_next = inflight_next + INFLIGHT_W'(1);
-    if (rd.rsp_valid) inflight_next = inflight_next - INFLIGHT_W'(1);
-  end
+  // Both counts are formed ahead of the bank's ready, which only selects.
+  assign inflight_held  = rd.rsp_valid ? inflight - INFLIGHT_W'(1) : inflight;
+  assign inflight_taken = rd.rsp_valid ? inflight : inflight + INFLIGHT_W'(1);
+  assign inflight_next  = req_accept ? inflight_taken : inflight_held;
 
   always_ff @(posedge clk) begin
     if (!rst_n) inflight <= '0;
@@ -183,8 +184,9 @@ module cbr_pe_engine
 
   // Verify reads are issued without waiting for earlier responses. A read
   // issued in the cycle a failure is seen is simply drained.
-  assign sweep_issue = (state == ST_SWEEP) && !issue_end && (!req_valid || rd.req_ready) &&
-      (inflight_next < INFLIGHT_W'(INFLIGHT_MAX));
+  assign sweep_issue = (state == ST_SWEEP) && !issue_end &&
+      (req_valid ? rd.req_ready && (inflight_taken < INFLIGHT_W'(INFLIGHT_MAX)) :
+                   (inflight_held < INFLIGHT_W'(INFLIGHT_MAX)));
 
   // ---------------------------------------------------------------------------
   // Command sequence

@@ -126,16 +126,17 @@ module cbr_margin_bist
   // ---------------------------------------------------------------------------
   logic [ INFLIGHT_W-1:0] inflight;
   logic [ INFLIGHT_W-1:0] inflight_next;
+  logic [ INFLIGHT_W-1:0] inflight_held;
+  logic [ INFLIGHT_W-1:0] inflight_taken;
   logic [     LINE_W-1:0] issue_line;
   logic                   issue_end;
   logic [RSP_COUNT_W-1:0] rsp_count;
   logic                   issue;
 
-  always_comb begin
-    inflight_next = inflight;
-    if (req_accept) inflight_next = inflight_next + INFLIGHT_W'(1);
-    if (rsp_valid) inflight_next = inflight_next - INFLIGHT_W'(1);
-  end
+  // Both counts are formed ahead of the bank's ready, which only selects.
+  assign inflight_held  = rsp_valid ? inflight - INFLIGHT_W'(1) : inflight;
+  assign inflight_taken = rsp_valid ? inflight : inflight + INFLIGHT_W'(1);
+  assign inflight_next  = req_accept ? inflight_taken : inflight_held;
 
   always_ff @(posedge clk) begin
     if (!rst_n) inflight <= '0;
@@ -143,8 +144,9 @@ module cbr_margin_bist
   end
 
   // The next line is requested in the cycle the previous one is taken.
-  assign issue = (state == ST_PASS) && !stop && !issue_end && (!req_valid || req_ready) &&
-      (inflight_next < INFLIGHT_W'(INFLIGHT_MAX));
+  assign issue = (state == ST_PASS) && !stop && !issue_end &&
+      (req_valid ? req_ready && (inflight_taken < INFLIGHT_W'(INFLIGHT_MAX)) :
+                   (inflight_held < INFLIGHT_W'(INFLIGHT_MAX)));
 
   // ---------------------------------------------------------------------------
   // Abort sources
