@@ -77,19 +77,13 @@ module cbr_bch_dec
 
   // Each group of positions of the root search reads its own copies of S1
   // and the cube sum. One register of each drove over a thousand loads, and
-  // its buffer tree took half of the second stage. A copy holds its value
-  // XOR an offset of its own, so that synthesis does not merge the copies
-  // back, and the offset cancels in the compare because the locator term is
-  // linear in S1.
+  // its buffer tree took half of the second stage. The copies are kept as
+  // flops of their own, because synthesis joins equal register bits, and
+  // would do so bit by bit even for copies that differ by a constant.
   localparam int unsigned ROOT_GROUPS = 16;
 
-  // nonzero, so that no copy equals the main registers either
-  function automatic gf_t group_offset(input int unsigned group);
-    return gf_t'(group + 1);
-  endfunction
-
-  gf_t [ROOT_GROUPS-1:0] s1_group_q;
-  gf_t [ROOT_GROUPS-1:0] cube_sum_group_q;
+  (* keep *) gf_t [ROOT_GROUPS-1:0] s1_group_q;
+  (* keep *) gf_t [ROOT_GROUPS-1:0] cube_sum_group_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -108,8 +102,8 @@ module cbr_bch_dec
       s3_q          <= syndrome.s3;
       cube_sum_q    <= cube_sum;
       for (int unsigned group = 0; group < ROOT_GROUPS; group++) begin
-        s1_group_q[group]       <= syndrome.s1 ^ group_offset(group);
-        cube_sum_group_q[group] <= cube_sum ^ group_offset(group);
+        s1_group_q[group]       <= syndrome.s1;
+        cube_sum_group_q[group] <= cube_sum;
       end
     end
   end
@@ -121,9 +115,7 @@ module cbr_bch_dec
 
   always_comb begin
     for (int unsigned j = 0; j < PAIR_CODE_W; j++) begin
-      root[j] = (bch_locator_term(j, s1_group_q[j%ROOT_GROUPS]) ^
-                 bch_locator_term(j, group_offset(j % ROOT_GROUPS))) ==
-          (cube_sum_group_q[j%ROOT_GROUPS] ^ group_offset(j % ROOT_GROUPS));
+      root[j] = (bch_locator_term(j, s1_group_q[j%ROOT_GROUPS]) == cube_sum_group_q[j%ROOT_GROUPS]);
     end
   end
 
