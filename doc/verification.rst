@@ -1096,9 +1096,9 @@ the bank proof run in BCH mode and check the pair rules of section 17.4 of the
 interface specification: a pair as one arbitration unit, the sector and line
 of each read, the chaining of the reads and the response cycles of a host
 pair on an idle bank. The task with the configuration and the code changes
-free fails on two open faults of the arbiter, given in section 6 of the
-formal folder's README, which let a lower client's read issue between the two
-reads of a host pair. The proofs are listed
+free found two faults of the arbiter, given in section 6.1 of the formal
+folder's README, which let a lower client's read issue between the two reads
+of a host pair. Both were fixed. The proofs are listed
 with their assumptions in the formal folder's README. The bounded proof of the
 bank found a fault in the preemption count, and the proof of the bridge found
 a fault of overlapping resets (T-7 of the design review). Both were fixed.

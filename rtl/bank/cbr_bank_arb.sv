@@ -450,11 +450,13 @@ module cbr_bank_arb
 
   // Lower clients never act while fast_ok is high, because the host may
   // strobe in that cycle and fast_strobe is too late to gate them. A lower
-  // request clears fast_ok for the next cycle.
+  // request clears fast_ok for the next cycle. A host pair keeps the bank
+  // while its second read waits for a settle or for RD_WAIT below 2.
   always_comb begin
     for (int c = 0; c < SLOTS; c++) begin
       lo_issue_ok[c] = ~fast_ok_q
                      & ~lo_host_wins[c]
+                     & ~(pair_q & pair_host_q)
                      & lo_read[c]
                      & (~rd_busy | lo_chain)
                      & pulse_idle
