@@ -100,25 +100,25 @@ module cbr_disturb
   // A set zero flag means the RAM word of that main sector is stale and its
   // count is 0. Clears and the reset only set flags, so they never need a RAM
   // write. A write of the word drops the flag.
-  logic   [  MAIN_COUNT-1:0] zero_q;
+  logic   [   MAIN_COUNT-1:0] zero_q;
 
-  logic   [  CACHE_WAYS-1:0] way_valid_q;
-  main_t  [  CACHE_WAYS-1:0] way_sector_q;
-  count_t [  CACHE_WAYS-1:0] way_count_q;
-  way_t   [  CACHE_WAYS-1:0] way_age_q;
+  logic   [   CACHE_WAYS-1:0] way_valid_q;
+  main_t  [   CACHE_WAYS-1:0] way_sector_q;
+  count_t [   CACHE_WAYS-1:0] way_count_q;
+  way_t   [   CACHE_WAYS-1:0] way_age_q;
 
-  logic                      writeback_valid_q;
-  main_t                     writeback_sector_q;
-  count_t                    writeback_count_q;
+  logic                       writeback_valid_q;
+  main_t                      writeback_sector_q;
+  count_t                     writeback_count_q;
 
-  count_t [ SPARE_COUNT-1:0] spare_count_q;
+  count_t [  SPARE_COUNT-1:0] spare_count_q;
 
-  logic                      look_valid_q;
-  logic                      look_strobe_q;
+  logic                       look_valid_q;
+  logic                       look_strobe_q;
 
-  logic                      sweep_active_q;
-  main_t                     sweep_sector_q;
-  logic                      cleared_q;
+  logic                       sweep_active_q;
+  main_t                      sweep_sector_q;
+  logic                       cleared_q;
 
   // ---------------------------------------------------------------------------
   // Refresh queue state
@@ -170,23 +170,23 @@ module cbr_disturb
   // never meets a strobe in the tap. The write-back owns the write port, and
   // the reset sweep takes what is left of it. The write address and data do
   // not wait for the zero flag of the sweep, which is on a long path.
-  logic   check_want;
-  logic   check_busy;
-  logic   probe_is_read;
+  logic check_want;
+  logic check_busy;
+  logic probe_is_read;
   psect_t probe_psect;
-  logic   probe_main;
-  logic   probe_go;
-  logic   read_take;
+  logic probe_main;
+  logic probe_go;
+  logic read_take;
 
-  logic   ram_re;
-  main_t  ram_raddr;
-  logic   ram_we;
-  main_t  ram_waddr;
+  logic ram_re;
+  main_t ram_raddr;
+  logic ram_we;
+  main_t ram_waddr;
   logic [RAM_W-1:0] ram_wdata;
   logic [RAM_W-1:0] ram_rdata;
-  logic   writeback_write;
-  logic   sweep_step;
-  logic   sweep_write;
+  logic writeback_write;
+  logic sweep_step;
+  logic sweep_write;
 
   assign read_take     = read_pending_q && !read_delay_q && !counters.read_req;
   assign probe_is_read = read_take;
@@ -280,23 +280,23 @@ module cbr_disturb
     look_psect_q    <= tap_strobe_q ? tap_strobe_psect_q : probe_psect;
   end
 
-  logic                  look_main;
-  logic                  look_spare;
-  main_t                 look_sector;
-  spare_idx_t            look_spare_index;
-  logic [CACHE_WAYS-1:0] look_hit;
-  way_t                  look_way;
-  logic                  look_writeback_hit;
-  count_t                look_count;
-  count_t                look_next;
-  logic                  look_update;
-  logic                  look_alloc;
-  way_t                  victim_way;
-  logic                  victim_found;
-  logic                  evict;
+  logic                        look_main;
+  logic                        look_spare;
+  main_t                       look_sector;
+  spare_idx_t                  look_spare_index;
+  logic       [CACHE_WAYS-1:0] look_hit;
+  way_t                        look_way;
+  logic                        look_writeback_hit;
+  count_t                      look_count;
+  count_t                      look_next;
+  logic                        look_update;
+  logic                        look_alloc;
+  way_t                        victim_way;
+  logic                        victim_found;
+  logic                        evict;
 
-  assign look_main   = is_main(look_psect_q);
-  assign look_spare  = is_spare(look_psect_q);
+  assign look_main = is_main(look_psect_q);
+  assign look_spare = is_spare(look_psect_q);
   assign look_sector = look_psect_q[MAIN_W-1:0];
 
   // the spare base is a multiple of 256
@@ -326,7 +326,38 @@ module cbr_disturb
     else look_count = ram_rdata[COUNT_W-1:0];
   end
 
-  assign look_next = (look_count == COUNT_MAX) ? look_count : look_count + 1'b1;
+  // Each source is incremented ahead of the source select, so the carry
+  // chain runs in parallel with the sector decode instead of after it.
+  function automatic count_t count_up(input count_t count);
+    return (count == COUNT_MAX) ? count : count + 1'b1;
+  endfunction
+
+  count_t [SPARE_COUNT-1:0] spare_up;
+  count_t [ CACHE_WAYS-1:0] way_up;
+  count_t                   writeback_up;
+  count_t                   bypass_up;
+  count_t                   ram_up;
+
+  always_comb begin
+    for (int spare = 0; spare < SPARE_COUNT; spare++)
+    spare_up[spare] = count_up(spare_count_q[spare]);
+    for (int way = 0; way < CACHE_WAYS; way++) way_up[way] = count_up(way_count_q[way]);
+  end
+
+  assign writeback_up = count_up(writeback_count_q);
+  assign bypass_up    = count_up(bypass_count_q);
+  assign ram_up       = count_up(ram_rdata[COUNT_W-1:0]);
+
+  // same order as the count source above; a zero count goes to one
+  always_comb begin
+    if (look_spare) look_next = spare_up[look_spare_index];
+    else if (!look_main) look_next = count_t'(1);
+    else if (|look_hit) look_next = way_up[look_way];
+    else if (look_writeback_hit) look_next = writeback_up;
+    else if (zero_q[look_sector]) look_next = count_t'(1);
+    else if (bypass_q) look_next = bypass_up;
+    else look_next = ram_up;
+  end
 
   // A clear from the tap is a later event and wins over this increment. The
   // compares are written out here, because a continuous assignment is not
@@ -423,7 +454,7 @@ module cbr_disturb
         if (cleared_now(PSECT_W'(PSECT_SPARE_BASE + spare))) begin
           spare_count_q[spare] <= '0;
         end else if (look_update && look_spare && look_spare_index == SPARE_IDX_W'(spare)) begin
-          spare_count_q[spare] <= look_next;
+          spare_count_q[spare] <= spare_up[spare];
         end
       end
     end
@@ -582,10 +613,10 @@ module cbr_disturb
   // the 31-bit comparison on the way to the queue update.
   assign strobe_at_threshold = widen(queue_strobe_count_q) >= counters.threshold;
   assign lookup_at_threshold = widen(check_count_q) >= counters.threshold;
-  assign check_done  = check_look_q && check_live_q && !threshold_moved;
+  assign check_done = check_look_q && check_live_q && !threshold_moved;
   assign check_pass  = (queue_strobe_q && queue_strobe_psect_q == queue_psect_q[0])
                      ? strobe_at_threshold : lookup_at_threshold;
-  assign drop_head   = check_done && !check_pass;
+  assign drop_head = check_done && !check_pass;
 
   // ---------------------------------------------------------------------------
   // Queue update
@@ -646,7 +677,7 @@ module cbr_disturb
       if (queue_keep[entry]) begin
         queue_valid_next[queue_kept[QUEUE_INDEX_W-1:0]] = 1'b1;
         queue_psect_next[queue_kept[QUEUE_INDEX_W-1:0]] = queue_psect_q[entry];
-        queue_kept                        = queue_kept + 1'b1;
+        queue_kept                                      = queue_kept + 1'b1;
         if (queue_psect_q[entry] == queue_strobe_psect_q) queue_member = 1'b1;
       end
     end
@@ -693,12 +724,12 @@ module cbr_disturb
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign counters.cleared     = cleared_q;
-  assign counters.read_valid  = read_valid_q;
-  assign counters.read_word   = read_word_q;
+  assign counters.cleared = cleared_q;
+  assign counters.read_valid = read_valid_q;
+  assign counters.read_word = read_word_q;
   assign counters.queue_valid = queue_valid_q;
   assign counters.queue_psect = queue_psect_q;
-  assign counters.head_ok     = head_ok_q && !threshold_moved && !take_q;
+  assign counters.head_ok = head_ok_q && !threshold_moved && !take_q;
 
   // no release or clear of the engine left between the pins and the queue
   assign counters.events_settled = !(tap_release_q || tap_clear_q || mid_release_q || mid_clear_q
