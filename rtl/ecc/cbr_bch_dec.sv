@@ -113,9 +113,15 @@ module cbr_bch_dec
   // ---------------------------------------------------------------------------
   logic [PAIR_CODE_W-1:0] root;
 
+  // The roots are formed only in the cycle of a pair. Between pairs the
+  // 274 compares are held at zero, which saves their toggling and keeps
+  // cycle-based simulation from evaluating them every cycle.
   always_comb begin
-    for (int unsigned j = 0; j < PAIR_CODE_W; j++) begin
-      root[j] = (bch_locator_term(j, s1_group_q[j%ROOT_GROUPS]) == cube_sum_group_q[j%ROOT_GROUPS]);
+    root = '0;
+    if (valid_q) begin
+      for (int unsigned j = 0; j < PAIR_CODE_W; j++) begin
+        root[j] = (bch_locator_term(j, s1_group_q[j%ROOT_GROUPS]) == cube_sum_group_q[j%ROOT_GROUPS]);
+      end
     end
   end
 
