@@ -916,6 +916,17 @@ refresh ending KEPT_ON_SPARE, DROPPED and RECORD_ERROR      refresh_keep, refres
 refresh from the main sector, a spare in state 3 and 1      refresh_main, refresh_home,           cbr_refresh_plan_cov.c_sequence_main,
                                                             refresh_spare                         cbr_refresh_plan_cov.c_sequence_home,
                                                                                                   cbr_refresh_plan_cov.c_sequence_mapped
+boot in BCH mode                                            bch_mode_store, bch_pe_cut            cbr_bch_plan_cov.c_boot_bch
+host pair miss, fast and held, and uncorrectable            bch_host_errors,                      cbr_bch_plan_cov.c_host_pair_fast,
+                                                            bch_host_other_pair                   cbr_bch_plan_cov.c_host_pair_held,
+                                                                                                  cbr_bch_plan_cov.c_host_pair_uncorrectable
+client pair read with 3 or 5 votes                          bch_host_other_pair, bch_scan         cbr_bch_plan_cov.c_client_pair_votes
+golden pass by pairs                                        bch_host_other_pair, bch_scan         cbr_bch_plan_cov.c_golden_pair
+uncorrectable pair in a golden pass                         bch_scan                              test:bch_scan
+pair program with pulses on both lines                      bch_pe_pair, bch_pe_stuck             cbr_bch_plan_cov.c_pair_program_both
+pair copy read and program, uncorrectable source pair       bch_relocate, bch_pe_stuck            cbr_bch_plan_cov.c_copy_pair_read,
+                                                                                                  cbr_bch_plan_cov.c_copy_pair_program,
+                                                                                                  cbr_bch_plan_cov.c_copy_pair_uncorrectable
 ==========================================================  ====================================  ==============================================
 
 The refresh cover module also holds three cover statements of same-cycle
@@ -938,6 +949,18 @@ queue view with no take, release, clear or erase-OK of its sector in the two
 cycles before.
 The coverage target fails for the refresh points until the refresh tests
 named in the table exist and reach them.
+
+The BCH cover points are bound to ``cbr_bank``, and both banks count toward
+one point. A boot in BCH mode is the rise of the bank's ready input with the
+mode at BCH. A host pair miss is counted at the strobe of line 2k, from the
+fast path or from the held read, and its outcome at the host flag. A pair
+of a lower client starts with the first read of its vote group, and the
+golden pass and the pair copy are the pairs of the scan client and of the
+repair engine. A pair program counts when it ends OK with pulses on both
+lines, and the copy's program when a pair program that the repair engine
+issued ends OK. The module also holds c_golden_pair_uncorrectable, an
+uncorrectable pair in a golden pass, which is reported but not required
+because no run of the coverage list reaches it.
 
 A new cover point is added as a row of this table. Its cover property goes into
 the checker module of its unit, or into a bound module under ``dv/coverage``
@@ -1119,6 +1142,18 @@ test plan points with cover            21 of 21
 properties
 =====================================  ============================================
 
+The runs of the BCH tests were added later, chosen by
+``dv/coverage/choose_runs.py`` from the coverage files of seed 1 of every
+BCH test with only the BCH rows of the cover point table as the plan. The
+runs of bch_pe_pair and bch_mode_store were named first, because no other
+BCH run reaches the ODD_LINE end of a pair program or the write of
+REC_MODE.STORE. The five runs (bch_relocate, bch_mode_store, bch_pe_stuck,
+bch_host_other_pair and bch_pe_pair, seed 1) take 495,389 cycles. The
+figures of the table above are those of the list without them, and make
+coverage has not been run on the extended list. The uncorrectable pair of a
+golden pass is reached only by bch_scan, whose run of about 3,000,000
+cycles is kept out of the list, so that point is tied to the test.
+
 The last coverage run over the whole list and every unit bench reached
 99.2% of the lines and 98.5% of the branches. Most of the difference lies in the
 repair engine, the patrol and the bank sequencer, whose remaining lines are
@@ -1203,8 +1238,13 @@ repair_double_error   preloaded sectors written in lines 0 to     all 512 lines 
 Each top-level run should stay within 1,000,000 simulated cycles at its CI
 length (the ``cycles=`` line of its log). The list holds 113,984,959 cycles
 in 202 runs, and 34 runs are above 1,000,000 cycles. The coverage simulator
-runs 10,000 to 14,000 cycles a second on one core, which is why the coverage
-runs are a short subset (section 6.1).
+ran 10,000 to 14,000 cycles a second on one core before the BCH pair
+decoder was added, which is why the coverage runs are a short subset
+(section 6.1). With the decoder it ran regs_map seed 1 at about 1,400 cycles
+a second on a loaded machine. A profile of that run put 77% of the time in
+one evaluation function of the sequential logic, which holds the root
+search loop of the pair decoder (274 positions) of both banks, so the
+coverage runs now take several times the CPU time given in section 7.2.
 
 7.2 Run time
 ------------
