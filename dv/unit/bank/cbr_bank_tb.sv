@@ -53,7 +53,6 @@ module cbr_bank_tb;
       .clk            (clk),
       .rst_n          (rst_n),
       .cfg            (cfg),
-      .mode           (MODE_SECDED),
       .ready          (ready),
       .code_pending   (code_pending),
       .swap_invalidate(swap_invalidate),
