@@ -1150,9 +1150,12 @@ BCH run reaches the ODD_LINE end of a pair program or the write of
 REC_MODE.STORE. The five runs (bch_relocate, bch_mode_store, bch_pe_stuck,
 bch_host_other_pair and bch_pe_pair, seed 1) take 495,389 cycles. The
 figures of the table above are those of the list without them, and make
-coverage has not been run on the extended list. The uncorrectable pair of a
-golden pass is reached only by bch_scan, whose run of about 3,000,000
-cycles is kept out of the list, so that point is tied to the test.
+coverage has not been run on the extended list. Only bch_scan reaches the
+uncorrectable pair of a golden pass and the statement of the margin scan
+that keeps the golden cells of the other line of a pair in a search pass of
+a BCH sector. Its run of 3,238,313 cycles took 2,332 s in the coverage
+simulator and is kept out of the list, so that point is tied to the test
+and the statement stays uncovered in make coverage.
 
 The last coverage run over the whole list and every unit bench reached
 99.2% of the lines and 98.5% of the branches. Most of the difference lies in the
