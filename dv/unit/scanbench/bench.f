@@ -1,7 +1,6 @@
 rtl/pkg/cbr_pkg.sv
 rtl/pkg/cbr_bch_pkg.sv
 rtl/pkg/cbr_ecc_pkg.sv
-rtl/pkg/cbr_bch_pkg.sv
 rtl/if/cbr_macro_if.sv
 rtl/if/cbr_bank_if.sv
 rtl/if/cbr_host_if.sv
@@ -11,7 +10,6 @@ rtl/if/cbr_bist_if.sv
 rtl/ecc/cbr_secded_enc.sv
 rtl/ecc/cbr_bch_enc.sv
 rtl/ecc/cbr_secded_dec.sv
-rtl/ecc/cbr_bch_enc.sv
 rtl/bank/cbr_pe_engine.sv
 rtl/bank/cbr_sense_ref.sv
 rtl/bank/cbr_macro_seq.sv
@@ -30,11 +28,10 @@ rtl/chk/cbr_pe_engine_chk.sv
 rtl/chk/cbr_failbit_stats_chk.sv
 rtl/chk/cbr_margin_bist_chk.sv
 dv/model/cbr_flash_model.sv
+dv/ref/cbr_ref_bch.sv
 dv/model/cbr_pair_read_stub.sv
 dv/model/cbr_flash_scan_dpi.sv
-dv/ref/cbr_ref_bch.sv
 dv/ref/cbr_ref_pkg.sv
-dv/ref/cbr_ref_bch.sv
 dv/ref/cbr_ref_scan.sv
 dv/unit/scanbench/cbr_scan_tb.sv
 dv/model/cbr_flash_model.c
