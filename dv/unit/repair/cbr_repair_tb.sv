@@ -117,6 +117,7 @@ module cbr_repair_tb;
       .swap_invalidate(cam_upd_0.swapped),
       .rec_hold       (rec_regs.busy & rec_regs.ready),
       .repair_hold    (repair_hold[0]),
+      .mode           (MODE_SECDED),
       .macro          (macro),
       .host           (host),
       .rec_rd         (rec_rd),

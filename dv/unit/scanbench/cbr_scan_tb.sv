@@ -95,6 +95,7 @@ module cbr_scan_tb;
       .swap_invalidate(1'b0),
       .rec_hold       (1'b0),
       .repair_hold    (1'b0),
+      .mode           (MODE_SECDED),
       .macro          (macro_0),
       .host           (host),
       .rec_rd         (rec_rd),

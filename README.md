@@ -174,6 +174,11 @@ The following table gives each figure with the make target that measured it.
 | Full two-state, two-criterion scan, single reads (target 3) | at most 230,000 cycles | 162,327 cycles | `test` (scan_cycles) |
 | Line-buffer hit, remapped and plain (target 4) | 1 cycle | 1 cycle | `test` (host_remap) |
 | Miss, good or uncorrectable, remapped and plain (target 4) | RD_WAIT + 3 | 14 cycles at RD_WAIT 11, equal for all four cases | `test` (host_remap) |
+| Fail counts, edges and margins in BCH mode, noise off (target 1, BCH) | equal to the reference model, edge within 1/16 step of its exact value | equal in the six scans of bch_scan (a main sector, a remapped sector, limits of 100, a sector with corrected pairs, the widest search and 3 votes) at seeds 1 and 2, every edge within 1/16 step | `test` (bch_scan) |
+| Edge within one step in BCH mode, noise 0.5 step, majority of 5 (target 2, BCH) | at least 98% of sectors | 100% of 3 sectors at each seed of bch_scan (50 under `+regress`) and of 50 BCH sectors of the scan noise bench, worst offset exactly 1 step | `test` (bch_scan, scan noise bench) |
+| Full scan in BCH mode, single reads (target 3, BCH) | at most 230,000 cycles | 162,073 cycles for the widest search, 143,387 for a main sector | `test` (bch_scan) |
+| BCH miss, remapped and plain, 0, 1 and 2 corrected bits and uncorrectable (target 4, BCH) | 2 x RD_WAIT + 4 | 26 cycles at RD_WAIT 11 and 10 at RD_WAIT 3 for all cases; 7 at RD_WAIT 0 against 6 (known issue); hit 1 cycle | `test` (bch_latency) |
+| Host miss behind another client's BCH pair | within 2 x RD_WAIT + 4 + 2VS + 1 (section 17.4 of the interface specification) | 49 cycles with 1 vote and 93 with 3 at RD_WAIT 11, each equal to the bound; pairs unbroken at the pins | `test` (bch_host_other_pair, bch_host_copy_pair) |
 | BCH pair decoder against its reference (unit bench) | every pattern of up to two errors corrected, outcome equal to the reference | 81,185 pairs in 241,443 cycles at seed 1 with no mismatch, among them all 37,676 patterns of weight 0 to 2 at full rate and again with gaps, abandoned first lines and stray second lines, and 4,000 patterns of weight 3 to 6 | `test` (unit bch) |
 | Host miss wait around a code change | within the bounds of section 4.2 of the interface specification | longest extra wait 89 cycles, against 91 (address phase in the cycle after the change edge) and 90 (later) | `test` (host_code_change) |
 | Counter read and head drop under host thrash at the top level | VALID within 16 cycles of the DISTURB_SEL write, a head below the threshold dropped within 16 cycles | VALID by APB poll offset 9 (17 allowed), bridge reads with VALID clear over at most 4 cycles of polls, no queue count shown over 6 cycles, over 473,252 cycles | `test` (disturb_thrash_reads) |
@@ -287,6 +292,34 @@ Open items:
   unbounded attempt before the counter register file proved four of its
   properties but left the exact count undecided after 25 minutes.
 - Not built yet: two bits per cell and page-granular remapping.
+- Target 4 in BCH mode is taken as 2 x RD_WAIT + 4, the figure of the
+  plan: the two accesses of a pair with a strobe cycle between them, plus
+  3. The two reads of a pair run back to back here, the second strobe in
+  the cycle after the first capture, so the pair's own macro access is
+  2 x RD_WAIT cycles and the miss is that access plus 4. The fourth cycle
+  holds the locator, roots and correction of the pair (section 17.4 of the
+  interface specification).
+- Of the BCH wait rows of section 17.4, only the row of another client's
+  pair is measured (bch_host_other_pair, bch_host_copy_pair). The rows with
+  a settle, the preempted client and the settle time-out bound are derived
+  and not measured in BCH mode.
+- In both modes the fast path is off while a lower client has a request
+  pending, so that request can issue in the address phase of a miss at an
+  idle bank and the miss waits for it (section 4.2 of the interface
+  specification). bch_host_copy_pair first failed on such a miss after a
+  copy pair (49 and 115 cycles against the 26 of an idle bank) before the
+  specification stated the rule.
+- The BCH cases of the scan and repair unit benches run on stand-ins that
+  answer pair reads with the reference decoder; the real bank's pairs are
+  tested by the top-level BCH tests. bch_random does not compare the status
+  of its relocations and refreshes, the spares they take, the ECC log or
+  scan results, and has no reset during traffic. A time-out during a BCH
+  copy and a PATCH of an all-ones pair are not tested.
+- The record log model has no record type, so the mode outcomes of section
+  17.3 are checked by the record store unit bench, its checker and
+  bch_mode_cut, not by the model.
+- `cbr_bank_arb.sv` holds about 790 lines of logic with the pair rules,
+  past the 600-line split rule of the house style.
 - The patrol takes a repair hold to last one cycle past its release, because
   the register block makes a refresh's UNCORRECTABLE sector the repair
   candidate in the cycle after the engine releases it (section 14.1 of the
