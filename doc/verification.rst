@@ -170,8 +170,9 @@ stand-in counts every single-line read and every read or program at an odd
 line as an error. The real bank takes no part in the BCH cases.
 
 The margin BIST unit benches (``dv/unit/bist`` and ``dv/unit/scanbench``) scan
-BCH sectors through a pair stub in front of the scan port of each bank,
-because the bank does not answer pair reads yet. The stub passes single reads
+BCH sectors through a pair stub in front of the scan port of each bank, so
+that these benches do not depend on the pair logic of the bank, which the
+top-level BCH tests run. The stub passes single reads
 to the bank, strips the SECDED correction from single reads of a main or
 spare sector in BCH mode, and splits a pair read into reads of line 2k and
 line 2k + 1 at the code and votes of the request. Its one response decodes the
@@ -1368,18 +1369,16 @@ of finding LB-2 of the design review. The bench failed on the first pair with
 a stuck cell in line 2k (no pulse and no request on line 2k + 1), and so did
 the checker properties a_pair_high_loop and a_unverified_exhausted_line.
 
-The BCH mode tests of section 2 were written before the mode was built, and
-on the design with the mode tied off each test but bch_mode_cut stops at its
-mode check. Copies of
-the tests without that check, run once in the build folder on the same design,
-failed on the data, response and length of pair reads, on the strobes of a
-pair and on the record type, as they must on a SECDED bank. On that design
-bch_mode_cut failed at every REC_MODE access and wherever the table of section 17.3 of the interface specification
-requires the new mode. With the record store that carries the mode and
-REC_MODE added, and the bank datapath still in SECDED, bch_mode_cut passes at
-seeds 1 and 2, and the program, scan and copy tests pass their mode check and
-fail on PE_DATA_HI, the pair program results, the pair reads, the scan status
-and the copy status, as they must on a bank that reads and programs lines.
+The BCH mode tests of section 2 were written from the specification before
+the mode was built. Copies of them without their mode check, run once in the
+build folder on the design with the mode tied off, failed on the data,
+response and length of pair reads, on the strobes of a pair and on the record
+type, as they must on a SECDED bank. On the design with the mode built every
+BCH test passes at seeds 1 and 2 except bch_latency, whose RD_WAIT 0 case
+takes 7 cycles against 6 (a known issue of the README). The BCH task of the bank
+proof found two faults of the arbiter that let a lower read
+in between the two reads of a host pair (section 6.1 of the formal folder's
+README), both fixed.
 
 bch_host_copy_pair and bch_random were written on the design with the bank
 mode built. bch_host_copy_pair runs at the reset value of RD_WAIT only, and

@@ -189,13 +189,13 @@ The following table gives each figure with the make target that measured it.
 | Formal proofs, CI depths | every proof passes | 13 of 13 pass (6 unbounded by k-induction, 7 bounded at depth 19 to 72) | `formal` |
 | Release run: full-length top-level tests, unit benches and release proof depths | all pass | 15 unit benches pass; 13 of 13 proofs pass (cbr_disturb at depth 28 in 514 s); 210 of 210 full-length top-level runs pass; scan check on the full-length dumps: 77 edges, largest difference 0.050 step; 23 minutes with 4 jobs | `regress` |
 | Whole CI run from a fresh clone with an empty HOME | under 30 minutes on 8 cores, under 100 minutes pinned to two cores | met: 62 minutes (3,719 s) pinned to two cores (`taskset -c 0,1 make ci`), and 22 minutes (1,337 s) for `.ci/run` pinned to six cores (`taskset -c 2-7`), the two runs side by side on this 8-core machine; both ended with the coverage part failing on three moved exclusions, since corrected, and all other parts passing | `ci` (`.ci/run`) |
-| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | met: worst slack +149.9 ps, 0 endpoints negative, 1 within 150 ps (spare counters of the disturb unit of bank 1); 103,179 cells, 17,927 um2 | `synth` |
-| TCK after synthesis | no negative slack at 20 ns | worst slack +2,125.6 ps, set by the bound of one clk period on the crossings | `synth` |
-| Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 116,440 of 116,440 signal nets routed, 0 violations, 0 antenna nets; 115,056 cells, 19,139 um2, die 193.7 um square, RAM macros at fixed places | `pnr` (`pnr-check`) |
-| Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +233.9 ps, hold +42.1 ps; BC setup +322.9 ps, hold +7.4 ps | `pnr` (`pnr-check`) |
-| Layout, TCK setup and hold slack at WC and BC | no negative slack at 20 ns | WC setup +2,146.6 ps, hold +43.6 ps; BC setup +2,255.7 ps, hold +8.7 ps | `pnr` (`pnr-check`) |
-| RAM macros and port delays after layout | two golden-RAM macros and two counter register files with halo, minimum and maximum delay on every port | 2 fakeram_256x128 and 2 fakeregfile_128x64 macros placed, no cell in the 2 um halo of any; 844 of 844 ports have both delays | `pnr` (`pnr-check`) |
-| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent (74 s and 71 s), with the four macros compared at their pins, glitches and crossings not checked, and an x of the RTL (a constant and an index finding) taken as any value | `equiv` |
+| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | met: worst slack +166.6 ps, 0 endpoints negative, 0 within 150 ps (repair engine start path); 144,364 cells, 23,551 um2 | `synth` |
+| TCK after synthesis | no negative slack at 20 ns | worst slack +2,125.7 ps, set by the bound of one clk period on the crossings | `synth` |
+| Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 165,015 of 165,015 signal nets routed, 0 violations, 0 antenna nets; 163,122 cells, 25,335 um2, die 221.3 um square, RAM macros at fixed places | `pnr` (`pnr-check`) |
+| Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +49.4 ps, hold +40.2 ps; BC setup +224.6 ps, hold +7.7 ps | `pnr` (`pnr-check`) |
+| Layout, TCK setup and hold slack at WC and BC | no negative slack at 20 ns | WC setup +2,148.7 ps, hold +43.7 ps; BC setup +2,254.3 ps, hold +8.9 ps | `pnr` (`pnr-check`) |
+| RAM macros and port delays after layout | two golden-RAM macros and two counter register files with halo, minimum and maximum delay on every port | 2 fakeram_256x128 (golden RAM halves of even and odd lines) and 2 fakeregfile_128x64 macros placed, no cell in the 2 um halo of any; 844 of 844 ports have both delays | `pnr` (`pnr-check`) |
+| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent (113 s and 115 s), with the four macros compared at their pins, glitches and crossings not checked, and an x of the RTL (a constant and an index finding) taken as any value | `equiv` |
 | Gate-level host and remap test (host_remap, seed 1) on the synthesized netlist | passes | passes | `gate-host` |
 | Gate-level reset from X, control outputs, tdo and tdo_en | every control output known | known in all 63 checked cycles | `gate-reset` |
 
