@@ -544,3 +544,102 @@ rule it adopts.
      - The specification states that RD_WAIT 0 acts as 1, and the checker
        and the reference model follow it.
      - host_rd_wait (RD_WAIT 0 added)
+
+8 Findings of the review of the BCH mode
+========================================
+
+The section of the plan on the BCH read code and the one-edge code-load rule
+was reviewed in the same way before the design of the bank mode. The following
+table lists the findings, the fixes with the sections of the interface
+specification that carry them, and the tests that cover them. A test marked
+planned does not exist yet. The trim-area tear that
+this review noted beside LB-1 is entry R-6.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LB-1
+     - A store to BCH mode is cut by reset in copy 2 of its trim area with
+       copy 3 blank. The vote passes its CRC on one boot and fails on the
+       next, so one boot runs BCH and another SECDED, and BCH data is
+       decoded with the wrong code and partly "corrected" with OKAY.
+     - serious
+     - The mode is the type of every record (0xA SECDED, 0xB BCH), taken
+       from the record chosen at boot after any rewrite. The trim word
+       carries no mode, and a new mode takes effect only at the next boot
+       (sections 10.1 and 17.3 of the interface specification).
+     - bch_mode_store (a mode change of each bank by REC_MODE.STORE, a
+       record write and a reset, not cut), and bch_mode_cut (a record write
+       and a store that change the mode in either direction, cut by reset
+       in each copy of the record, in copy 1 of a record in the last slot
+       and in each copy of the trim area of the store, each cut followed by
+       boots with read noise. Every boot must show a mode that the table of
+       section 17.3 of the interface specification allows and the mode of
+       the boot before unless that boot became ready with the record error,
+       and every boot after the first the mode of the record that the
+       reference model chooses.)
+   * - LB-2
+     - One cell of line 2k never verifies, the pair program ends EXHAUSTED
+       and line 2k + 1 stays erased. Both lines then read ERROR or wrong data
+       with OKAY, and the relocation copy of the candidate meets an
+       uncorrectable source.
+     - serious
+     - Line 2k + 1 runs its own program loop whatever the outcome of line
+       2k, and the command ends EXHAUSTED afterwards with the unverified
+       cells of each line in PE_RESULT (sections 17.5 and 17.7 of the
+       interface specification).
+     - bch_pe_stuck (a stuck cell in line 2k: EXHAUSTED, PE_STATUS and
+       PE_RESULT against the model, the pulses of each line counted at the
+       macro pins, both lines read through the decoder with one corrected
+       bit, and a COPY relocation of the candidate's sector read again
+       before and after a reboot, then a stuck cell in line 2k + 1 of
+       another pair). The PATCH of a pair is checked by
+       bch_relocate on an uncorrectable pair, not on this candidate.
+   * - LB-3
+     - A host miss preempts a golden pass between the two lines of a pair,
+       and the decoder pairs the BIST line 2k with the host line 2m. The
+       host gets ERROR or wrong data and the golden RAM wrong values.
+     - serious
+     - A pair is one arbitration unit, and no other read is strobed between
+       its first strobe and the capture of its last read. The host wait
+       bounds behind another client's pair are restated (section 17.4 of
+       the interface specification).
+     - bch_host_other_pair (a host miss in every cycle of a golden pass
+       pair with 1 and 3 votes, with the pairs checked unbroken at the
+       pins, the data compared with the model and the wait bound checked),
+       and bch_host_copy_pair (the same for a source pair of a COPY
+       relocation and a read-back pair of a refresh, with the wait bound
+       taken from the bank state of each address phase and of the cycle
+       after it, since a client request pending in the address phase can
+       issue in it, section 4.2 of the interface specification).
+       bch_random runs relocations and refreshes of BCH sectors among
+       random host reads.
+   * - LB-4
+     - NOMINAL_REF moves on edge E0 and the effective code loads on E1. A
+       miss whose address phase ends on E1 sees the bank idle and settled
+       and strobes at the old code.
+     - serious
+     - A change-pending flag set on E0 takes the fast path away until the
+       sequencer settles at the new code (entry R-1, section 15.4 of the
+       interface specification). The second read of a host pair waits for
+       the new code in the same way (section 17.4 of the interface
+       specification).
+     - host_code_change, bch_code_change
+   * - LB-5
+     - The plan gave the BCH miss as at most 2 x RD_WAIT + 8 cycles and
+       measured only targets 1 to 3 in BCH mode, a figure of its own beside
+       target 4.
+     - serious
+     - Target 4 is measured in both modes. The macro access of a pair is two
+       accesses run back to back, so every BCH miss takes 2 x RD_WAIT + 4
+       cycles (7 with RD_WAIT of 0 or 1), remapped or not, for every decode
+       outcome (section 17.4 of the interface specification).
+     - bch_latency (hit and miss latency, remapped and not, for 0, 1 and 2
+       corrected bits and an uncorrectable pair, at RD_WAIT 11, 3 and 0,
+       with a SECDED bank beside the BCH bank)

@@ -87,6 +87,24 @@ repeat or lack an update. It also checks IDCODE, BYPASS for every unused
 code, the IR capture value, ``tdo_en`` against its own TAP model, the BUSY
 bound of the REG_ACCESS register and the age bound of the STATUS register.
 
+The unit bench of the program and erase engine (``dv/unit/pe``) runs the
+engine against a bank of cell thresholds with random ready stalls and read
+latencies, and predicts every command with its own model of section 7 and
+section 17.5 of the interface specification. The pair targets of the model
+come from the reference package ``cbr_ref_bch_pkg``. In BCH mode the bench
+programs 12 pairs of a main sector with stuck cells on line 2k, on line
+2k + 1 or on both, odd lines, a cell of each line that fails the blank check,
+an all-ones pair, an HV time-out in each line and a settle time-out on the
+blank check of line 2k + 1. It compares the status, both pulse counts, both
+unverified counts and every cell threshold of the pair with the model, and
+checks the order of the requests (both blank checks, then line 2k, then line
+2k + 1). Programs of an information sector and an erase run in BCH mode too.
+The top-level tests run only in SECDED mode, because the record store gives
+SECDED as the mode in use of both banks until it reads the mode from the
+records. PE_DATA_HI and the second-line fields of PE_RESULT are therefore
+checked at the top level only by their register access and by the
+single-line result of pe_exhaust.
+
 The BCH code of a line pair (section 17 of the interface specification) has
 a Python reference, ``dv/unit/bch/bch_ref.py``. It builds the field and the
 generator from the minimal polynomials, encodes with the mask and decodes by
@@ -119,6 +137,57 @@ requires each pair ``BCH_DEC_LATENCY`` cycles after its second line and
 ``out_valid`` low in every other cycle, and compares the corrected pair, the
 flips, the outcome and the tag. The encoder is checked on the data of every
 pair and on the vector set. A run takes 241,443 cycles in ``make test-unit``.
+
+The unit bench of the record store (``dv/unit/rec``) also runs logs of both
+record types. It boots logs whose top accepted record is BCH or SECDED, a
+record of another type with a good CRC above a BCH record, and a full sector
+of BCH records. It writes REC_MODE.STORE as the register block does and checks
+the type of every record that follows, from either issuer and from a store,
+and it meets a record start with a REC_MODE write on the accepting edge and on
+the edge before it. Record writes that change the mode are cut by reset in
+each copy, and compactions that change it at every step, and each is booted
+three times. The mode of every boot must be the one of the mapping it took
+and stay the same on later boots.
+
+The repair unit bench (``dv/unit/repair``) runs its SECDED cases on a real
+bank 0 and its BCH cases on bank 1, where a stand-in answers pair reads with
+the decode of the reference model of the pair code and carries out erases,
+pair programs and record writes. Source pairs hold reference codewords with
+flipped cells. After a copy every destination pair must equal the reference
+codeword of its source data, and each pair that is not all ones must have
+exactly one pair program with that data. The cases are a copy with two
+flipped cells in every pair and two pairs with one line erased, an
+uncorrectable source pair that must end UNCORRECTABLE with FAIL_LINE at line
+2k and no record, a patch that names the odd line of a pair whose source is
+uncorrectable, a copy whose first spare fails its erase and whose second
+exhausts a pair program, a refresh whose first destination reads one pair back
+as other data, so that this spare retires and the next one takes the sector,
+a refresh whose destination reads one pair back uncorrectable with its data
+cells intact, a refresh whose source pair turns uncorrectable between the copy
+and the read-back, and the refresh of a main sector through a spare in state 3
+and back. The
+stand-in counts every single-line read and every read or program at an odd
+line as an error. The real bank takes no part in the BCH cases.
+
+The margin BIST unit benches (``dv/unit/bist`` and ``dv/unit/scanbench``) scan
+BCH sectors through a pair stub in front of the scan port of each bank, so
+that these benches do not depend on the pair logic of the bank, which the
+top-level BCH tests run. The stub passes single reads
+to the bank, strips the SECDED correction from single reads of a main or
+spare sector in BCH mode, and splits a pair read into reads of line 2k and
+line 2k + 1 at the code and votes of the request. Its one response decodes the
+two voted lines with ``cbr_ref_bch_pkg``. The expected cells and counts come
+from the same reference decoder applied to the noise-free cells at nominal.
+The stub does not hold the pair as one arbitration unit and reads the two
+lines with the timing of single reads, so neither the pair timing of the bank
+nor the arbitration rule of finding LB-3 (section 8 of the design review) is
+tested by these benches. The BIST bench scans BCH sectors with one,
+three and five votes, remapped to a spare, with host reads, pairs of one and
+two corrected bits, a pair of three errors that the code miscorrects, an
+uncorrectable pair, an information sector of a BCH bank, a SECDED bank beside
+a BCH bank, a register abort in the golden pass and a search code that does
+not settle. The noise bench adds 50 BCH sectors to its 200 SECDED sectors and
+reports the fraction within one step of each mode.
 
 The top-level JTAG master drives ``tck`` only while it scans, at a set period and with a
 random stretch of each half period, so that the phase of ``tck`` against
@@ -620,6 +689,143 @@ refresh_hv_timeout   The spare erase of a main-sector refresh waits for HV ready
                      reboot.
 ===================  ==========================================================================
 
+The BCH mode tests run banks in the pair code of section 17 of the
+interface specification. The reference model takes the mode of each bank from
+the type of the record that its boot load chooses from the cells, and decodes
+a host read of a BCH bank as the pair that holds the line, each line read from
+the cells at its code, through the pair code reference ``cbr_ref_bch_pkg``. It
+predicts a miss of 2 x RD_WAIT + 4 cycles, fills only the requested line of a
+correctable pair, and keeps BITS of ECC_CORR_ADDR and S1 and S3 of
+ECC_UNCORR_SYND. The testbench puts a bank in BCH mode either by a type 0xB
+record placed in the log before reset or through REC_MODE.STORE, a record
+write and a reset. It places pairs in the macro model encoded by the
+reference and moves chosen data or check cells of either line across the
+nominal code. Each test first reads REC_MODE.USE and the model's mode of every
+bank it uses, and stops with a failure when either differs from the mode
+placed, so no later check passes against the other code. The tests compare
+the ECC log registers with every field. The older tests compare only the
+address and syndrome fields, because BITS of a SECDED correction reads 1 only
+once the BCH fields are built. The following table gives these tests.
+
+====================  ==========================================================================
+Test                  Checks
+====================  ==========================================================================
+bch_host_errors       192 pairs of a BCH bank with 0, 1, 2 and 3 errors in data and check cells
+                      of either line, one line or the check cells only. Each pair is read as
+                      the requested line twice and the other line twice, with data, response
+                      and length against the reference decode, so the second read of a
+                      correctable line hits and the first read of the other line misses. The
+                      ECC log and the ECC interrupt bits follow every pair. Each error count
+                      must give its outcome, and three errors at least one uncorrectable pair.
+bch_host_erased       Untouched sectors, pairs of all-ones data through the encoder, a sector
+                      erased in the macro model and one erased by an erase command of the BCH
+                      bank read all ones with OKAY, no log entry and no interrupt, beside an
+                      erased sector of a SECDED bank.
+bch_latency           At RD_WAIT 11, 3 and 0, a miss and a second read of pairs of each decode
+                      outcome, either line, remapped and not, in a BCH bank, and of lines of a
+                      SECDED bank beside it. Every data phase equals the model's length
+                      (2 x RD_WAIT + 4 and RD_WAIT + 3, 1 for a hit), the first strobe comes in
+                      cycle 1, and a pair miss strobes lines 2k and 2k + 1 of the mapped sector
+                      in order. The longest miss, the first strobe cycle and the strobe spacing
+                      are printed.
+bch_code_change       Both banks in BCH mode. NOMINAL_REF writes, TRIM_TABLE writes and band
+                      changes with their edge scanned from 4 cycles before the address phase
+                      of a pair miss to past its end (2 x RD_WAIT + 5 cycles after it). Data
+                      and response against the model, two strobes per miss, each at the code
+                      in force, and the extra wait at most E + 3 in the cycle after the edge
+                      and E + 2 otherwise.
+bch_suspend           Pair misses of a BCH bank during erase pulses of another sector. The two
+                      strobes of each pair follow each other, the pulse is suspended at most
+                      once in the data phase and exactly once when the read met a pulse, and
+                      it is not resumed between the strobes. The erase still ends OK.
+bch_host_other_pair   Margin scans of a BCH bank with 1 and 3 votes. A host pair miss of another
+                      sector starts in every cycle of a golden-pass pair, from its first strobe
+                      to 2V(RD_WAIT + 1) cycles on. No strobe of the host or of another sector
+                      falls inside a scan pair, no scan strobe inside a host pair, the data
+                      phase stays within 2 x RD_WAIT + 4 + 2VS + 1 and the data and response
+                      follow the model.
+bch_host_copy_pair    A COPY relocation and a main-sector refresh of a BCH bank. A host pair
+                      miss of another sector has its address phase in every cycle from 1 to
+                      2(RD_WAIT + 1) + 1 cycles after the first strobe of a source pair of the
+                      copy and of a read-back pair of the refresh spare, all read-back misses
+                      before the erase of the main sector. No strobe falls inside a pair of
+                      another owner. The bank state of each address phase is kept from the
+                      pins (pair in flight, read in flight, code not nominal or settling,
+                      program or erase pulse), and the data phase must stay within
+                      2 x RD_WAIT + 4 plus the extra wait of its row in sections 4.2 and
+                      17.4 of the interface specification, 2VS + 1 for a pair in flight and
+                      none for an idle bank. A client request pending in the address phase can
+                      issue in it (section 4.2), so the row of the cycle after the address
+                      phase counts too. Data and response follow the model, and both copied
+                      sectors read their data afterwards.
+bch_mode_store        Both banks boot SECDED from a blank part, and a REC_MODE write out of test
+                      mode is refused. Bank 0 goes to BCH through REC_MODE.STORE and a record
+                      write, whose record must carry type 0xB, and keeps SECDED until the
+                      reset. After it, a later record keeps the type, then bank 0 returns to
+                      SECDED and bank 1 goes to BCH in one reset, and a plain reset keeps the
+                      modes. REC_MODE of both banks is checked at every step, with random host
+                      reads of both banks and every field of the ECC log, BITS of a SECDED
+                      correction included.
+bch_pe_pair           Pair programs of a BCH bank at the first, an inner and the last pair of a
+                      sector. PE_STATUS.PULSES and PE_RESULT against the pulses that the macro
+                      model's thresholds need for each line, the pulses of each line counted at
+                      the pins, and both lines read back through the host. An odd line ends
+                      ODD_LINE with no read strobe, no HV request, no pulse and no candidate. A
+                      cell that must stay 1 and reads 0 in either line ends NOT_BLANK with no
+                      pulse on either line. An odd line of a SECDED bank beside it programs as
+                      one line.
+bch_pe_stuck          A stuck target-0 cell in line 2k. Line 2k takes the pulse limit, line
+                      2k + 1 still runs its own loop, the command ends EXHAUSTED with the
+                      unverified cells of each line in PE_RESULT and a program candidate on
+                      line 2k, and both lines read the data with one corrected bit and one
+                      ECC_CORR_COUNT per pair miss. A COPY of the sector programs the corrected
+                      pair on the spare with a record of type 0xB, read again after a reboot.
+                      Then a stuck cell in line 2k + 1 after a verified line 2k.
+bch_relocate          A COPY and a refresh of BCH sectors with two errors in some pairs leave
+                      every pair clean on the destination. A COPY and a refresh that meet an
+                      uncorrectable pair end UNCORRECTABLE with FAIL_LINE 2k and the mapping
+                      unchanged, the refresh with a scan candidate. A PATCH with an odd LINE is
+                      refused, and one with LINE 2k replaces the uncorrectable pair by the
+                      256 bits of REPAIR_DATA and REPAIR_DATA_HI.
+bch_scan              Scans of BCH sectors against the scan reference with its golden pass by
+                      pairs, which takes the expected cells of both lines from the corrected
+                      pair. Exact fail counts, log and edges (target 1) of random sectors, a
+                      spare, a sector with two errors in some pairs, the widest search of
+                      scan_cycles built from pairs and one with 3 votes, each
+                      scan with single reads within 230,000 cycles (target 3), and at least
+                      98% of noisy sectors with every edge within one step under a noise of
+                      0.5 step and 5 votes (target 2), on 3 sectors at the CI length and 50
+                      under +regress. A golden pass that meets an uncorrectable pair ends
+                      UNCORRECTABLE with a candidate. The figures are printed.
+bch_pe_cut            A pair program cut by reset within line 2k, between the two lines and
+                      within line 2k + 1, then boots with read noise. The bank boots in BCH
+                      mode, the other pairs read their data, the cut pair reads as the model
+                      decodes its cells, and an erase and a new program of the pair succeed.
+bch_mode_cut          Record writes and stores that change the mode in either direction, cut
+                      by reset in each copy of the record, in copy 1 of a record in the last
+                      slot and in each copy of the trim area, each followed by boots with read
+                      noise, checked as the other record tests check their boots. Every boot
+                      must show a mode that the table of section 17.3 of the interface
+                      specification allows and the mode of the boot before unless that boot
+                      became ready with the record error, and the mode of the record that the
+                      model chooses, except on a first boot whose cut record line lies within
+                      six sigma of the blank-check or nominal code. This test checks the mode
+                      itself, so it does not stop at a mode check.
+bch_random            Bank 0 in BCH mode beside bank 1 in SECDED, then bank 1 changed to BCH
+                      by erases of its sectors, REC_MODE.STORE, a record write and a reset,
+                      then both in BCH. In each phase, host reads and streams, pair programs
+                      (lines on the SECDED bank), odd-line programs that must end ODD_LINE,
+                      erases, raw reads in test mode, register scans and releases, COPY
+                      relocations and refreshes of four sectors per bank, each engine start
+                      taken at least once. The invariants are checked as in refresh_random:
+                      after every step no two CAM entries of a bank name one sector and the
+                      CAM changes since boot do not outnumber the copy 2 record writes at the
+                      pins, every read returns the latest programmed data, and every strobe
+                      of a host-only sector comes at the settled nominal code. Raw reads
+                      follow the model's cells, with no correction and no flags on the BCH
+                      bank.
+====================  ==========================================================================
+
 3 Cover points
 ==============
 
@@ -738,6 +944,17 @@ refresh ending KEPT_ON_SPARE, DROPPED and RECORD_ERROR      refresh_keep, refres
 refresh from the main sector, a spare in state 3 and 1      refresh_main, refresh_home,           cbr_refresh_plan_cov.c_sequence_main,
                                                             refresh_spare                         cbr_refresh_plan_cov.c_sequence_home,
                                                                                                   cbr_refresh_plan_cov.c_sequence_mapped
+boot in BCH mode                                            bch_mode_store, bch_pe_cut            cbr_bch_plan_cov.c_boot_bch
+host pair miss, fast and held, and uncorrectable            bch_host_errors,                      cbr_bch_plan_cov.c_host_pair_fast,
+                                                            bch_host_other_pair                   cbr_bch_plan_cov.c_host_pair_held,
+                                                                                                  cbr_bch_plan_cov.c_host_pair_uncorrectable
+client pair read with 3 or 5 votes                          bch_host_other_pair, bch_scan         cbr_bch_plan_cov.c_client_pair_votes
+golden pass by pairs                                        bch_host_other_pair, bch_scan         cbr_bch_plan_cov.c_golden_pair
+uncorrectable pair in a golden pass                         bch_scan                              test:bch_scan
+pair program with pulses on both lines                      bch_pe_pair, bch_pe_stuck             cbr_bch_plan_cov.c_pair_program_both
+pair copy read and program, uncorrectable source pair       bch_relocate, bch_pe_stuck            cbr_bch_plan_cov.c_copy_pair_read,
+                                                                                                  cbr_bch_plan_cov.c_copy_pair_program,
+                                                                                                  cbr_bch_plan_cov.c_copy_pair_uncorrectable
 ==========================================================  ====================================  ==============================================
 
 The refresh cover module also holds three cover statements of same-cycle
@@ -760,6 +977,18 @@ queue view with no take, release, clear or erase-OK of its sector in the two
 cycles before.
 The coverage target fails for the refresh points until the refresh tests
 named in the table exist and reach them.
+
+The BCH cover points are bound to ``cbr_bank``, and both banks count toward
+one point. A boot in BCH mode is the rise of the bank's ready input with the
+mode at BCH. A host pair miss is counted at the strobe of line 2k, from the
+fast path or from the held read, and its outcome at the host flag. A pair
+of a lower client starts with the first read of its vote group, and the
+golden pass and the pair copy are the pairs of the scan client and of the
+repair engine. A pair program counts when it ends OK with pulses on both
+lines, and the copy's program when a pair program that the repair engine
+issued ends OK. The module also holds c_golden_pair_uncorrectable, an
+uncorrectable pair in a golden pass, which is reported but not required
+because no run of the coverage list reaches it.
 
 A new cover point is added as a row of this table. Its cover property goes into
 the checker module of its unit, or into a bound module under ``dv/coverage``
@@ -871,19 +1100,35 @@ and the reset cleared the stage. The case of a last erased line now starts the
 second relocation without a reset, and the mutant fails it on the cycle limit
 of the bench.
 
+M53 let the command fields of the register block follow PE_ADDR, PE_DATA and
+PE_DATA_HI while the slot was busy instead of while it was idle. The register
+bench never rewrote them while a command waited, so it passed. In a new case
+the engine stub holds a program off while all three are rewritten, and the
+command that the engine takes and the pair candidate of an exhausted BCH
+program must carry the values of the start (section 6 of the register map).
+The mutant fails these checks and the command assertion of the register
+block's checker.
+
 6 Formal proofs and coverage
 ============================
 
 ``make formal`` proves the CAM, line-buffer, sense-reference, program and
 erase engine and record store properties by k-induction, the bank sequencing
 properties with bounded runs of depth 24 to 72, and the register bridge with a
-bounded run of depth 56 in which both clocks are free. The proofs are listed
+bounded run of depth 56 in which both clocks are free. Three bounded tasks of
+the bank proof run in BCH mode and check the pair rules of section 17.4 of the
+interface specification: a pair as one arbitration unit, the sector and line
+of each read, the chaining of the reads and the response cycles of a host
+pair on an idle bank. The task with the configuration and the code changes
+free found two faults of the arbiter, given in section 6.1 of the formal
+folder's README, which let a lower client's read issue between the two reads
+of a host pair. Both were fixed. The proofs are listed
 with their assumptions in the formal folder's README. The bounded proof of the
 bank found a fault in the preemption count, and the proof of the bridge found
 a fault of overlapping resets (T-7 of the design review). Both were fixed.
 The bridge proof at depth 56 no longer reaches T-7, and the jtag unit bench
 covers it.
-Each proved property also has a concurrent twin, listed in ``rtl/cbr_chk.f``,
+Each property of the SECDED tasks also has a concurrent twin, listed in ``rtl/cbr_chk.f``,
 that runs in every top-level simulation of ``make test`` and
 ``make coverage``.
 
@@ -940,6 +1185,21 @@ RTL branches                           97.2% (1,367 of 1,406)
 test plan points with cover            21 of 21
 properties
 =====================================  ============================================
+
+The runs of the BCH tests were added later, chosen by
+``dv/coverage/choose_runs.py`` from the coverage files of seed 1 of every
+BCH test with only the BCH rows of the cover point table as the plan. The
+runs of bch_pe_pair and bch_mode_store were named first, because no other
+BCH run reaches the ODD_LINE end of a pair program or the write of
+REC_MODE.STORE. The five runs (bch_relocate, bch_mode_store, bch_pe_stuck,
+bch_host_other_pair and bch_pe_pair, seed 1) take 495,389 cycles. The
+figures of the table above are those of the list without them, and make
+coverage has not been run on the extended list. Only bch_scan reaches the
+uncorrectable pair of a golden pass and the statement of the margin scan
+that keeps the golden cells of the other line of a pair in a search pass of
+a BCH sector. Its run of 3,238,313 cycles took 2,332 s in the coverage
+simulator and is kept out of the list, so that point is tied to the test
+and the statement stays uncovered in make coverage.
 
 The last coverage run over the whole list and every unit bench reached
 99.2% of the lines and 98.5% of the branches. Most of the difference lies in the
@@ -1020,13 +1280,20 @@ repair_copy           preloaded sectors written in lines 0 to     all 512 lines 
                       among them
 repair_double_error   preloaded sectors written in lines 0 to     all 512 lines written
                       255
+bch_random            200,000 cycles of traffic in each of the    1,500,000 cycles in each
+                      two phases                                  phase
 ====================  ==========================================  ===========================
 
 Each top-level run should stay within 1,000,000 simulated cycles at its CI
 length (the ``cycles=`` line of its log). The list holds 113,984,959 cycles
 in 202 runs, and 34 runs are above 1,000,000 cycles. The coverage simulator
-runs 10,000 to 14,000 cycles a second on one core, which is why the coverage
-runs are a short subset (section 6.1).
+ran 10,000 to 14,000 cycles a second on one core before the BCH pair
+decoder was added, which is why the coverage runs are a short subset
+(section 6.1). With the decoder it ran regs_map seed 1 at about 1,400 cycles
+a second on a loaded machine. A profile of that run put 77% of the time in
+one evaluation function of the sequential logic, which holds the root
+search loop of the pair decoder (274 positions) of both banks, so the
+coverage runs now take several times the CPU time given in section 7.2.
 
 7.2 Run time
 ------------
@@ -1094,6 +1361,46 @@ The jtag unit bench with its stalled TCK reset case passes in the simulator of
 record at seeds 1 to 6. With the fix of T-7 taken out of a copy of the tree,
 it fails at seeds 1 to 3 on that case: the new request is never carried out
 and the capture after it returns the result of the old one.
+
+The program and erase engine bench passes in the simulator of record at seed
+1. It was run once against a copy of the engine, in the build folder, that
+ends a pair program when line 2k reaches its pulse limit, which is the fault
+of finding LB-2 of the design review. The bench failed on the first pair with
+a stuck cell in line 2k (no pulse and no request on line 2k + 1), and so did
+the checker properties a_pair_high_loop and a_unverified_exhausted_line.
+
+The BCH mode tests of section 2 were written from the specification before
+the mode was built. Copies of them without their mode check, run once in the
+build folder on the design with the mode tied off, failed on the data,
+response and length of pair reads, on the strobes of a pair and on the record
+type, as they must on a SECDED bank. On the design with the mode built every
+BCH test passes at seeds 1 and 2 except bch_latency, whose RD_WAIT 0 case
+takes 7 cycles against 6 (a known issue of the README). The BCH task of the bank
+proof found two faults of the arbiter that let a lower read
+in between the two reads of a host pair (section 6.1 of the formal folder's
+README), both fixed.
+
+bch_host_copy_pair and bch_random were written on the design with the bank
+mode built. bch_host_copy_pair runs at the reset value of RD_WAIT only, and
+it places no address phase in the cycle of a pair's first strobe, because
+the test learns of that cycle only from the strobe itself. Its first version
+failed at seeds 1 and 2 on a miss whose address phase followed the capture of
+the last read of a pair, with the bank idle at the pins: the copy's next
+request issued in that address phase (its next pair, 49 cycles against the 26
+of an idle bank, or the code change of a program, 115 cycles). The fast path
+is off while a lower request is pending, which the SECDED rows of section 4.2
+of the interface specification already count as a read in flight. That
+section now states the rule and the pair rows of section 17.4 carry the cycle
+of such an issue (2VS + 1), and the test takes the row of the cycle after the
+address phase as well. It then passes at seeds 1 and 2, with the longest miss
+behind a pair at exactly its bound. bch_host_other_pair checks the same bound
+(it measured 49 cycles with 1 vote and 93 with 3, each equal to it).
+bch_random starts its relocations and refreshes without a prediction of
+the model, so their status, the spares they take, the ECC log and the scan
+results are not compared. It checks the invariants, the data, and the results
+of programs, erases and raw reads, and it has no reset during traffic. At
+its full length (+regress) it passes at seeds 1 and 2 in about 3,270,000
+cycles a run.
 
 The BCH pair bench passes in the simulator of record at seed 1. It was also
 run against five broken copies of the decoder, each a wrapper around the unit

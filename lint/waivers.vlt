@@ -7,9 +7,8 @@
 // testbench, so some constants are not yet read by the RTL.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/cbr_pkg.sv"
 
-// The BCH pair units are not instantiated under cbr_top yet, so that run
-// reads none of their package. The encoder alone does not read the decoder's
-// constants either.
+// The decoder latency is read only by the decoder's checker and bench, and
+// the encoder alone does not read the decoder's constants.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/cbr_bch_pkg.sv"
 
 

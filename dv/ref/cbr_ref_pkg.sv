@@ -15,6 +15,8 @@ package cbr_ref_pkg;
     bit                single;
     bit                double_error;
     logic [SYND_W-1:0] syndrome;
+    int                bits;
+    logic [SYND_W-1:0] s3;
   } decode_t;
 
   typedef struct {
@@ -24,6 +26,8 @@ package cbr_ref_pkg;
     bit                single;
     bit                double_error;
     logic [SYND_W-1:0] syndrome;
+    int                bits;
+    logic [SYND_W-1:0] s3;
     int                latency;
     int                psect;
   } host_result_t;
@@ -144,6 +148,15 @@ package cbr_ref_pkg;
     int active_sector[NUM_BANKS];
     int refresh_last_spare[NUM_BANKS];
 
+    // REC_MODE of each bank: the mode of the chosen record after a boot, and
+    // the mode of the next record, set with it at the boot and by the tests
+    // that write REC_MODE.STORE.
+    ecc_mode_e mode_use[NUM_BANKS];
+    ecc_mode_e mode_store[NUM_BANKS];
+
+    // The mode in use as a flag, read by the host-read model
+    bit bch_mode[NUM_BANKS];
+
     // Information sector whose trim word the last boot took, -1 for none.
     // The testbench sets it from the trim model at every reset release.
     int trim_sector[NUM_BANKS];
@@ -164,6 +177,8 @@ package cbr_ref_pkg;
     int uncorr_count;
     logic [HADDR_W-1:0] uncorr_addr;
     logic [SYND_W-1:0] uncorr_syndrome;
+    int corr_bits;
+    logic [SYND_W-1:0] uncorr_s3;
 
     int unsigned seed;
 
@@ -188,6 +203,9 @@ package cbr_ref_pkg;
         active_sector[bank]        = int'(PSECT_INFO_BASE);
         refresh_last_spare[bank]   = SPARES - 1;
         trimmed[bank]              = 1'b0;
+        mode_use[bank]             = MODE_SECDED;
+        mode_store[bank]           = MODE_SECDED;
+        bch_mode[bank]             = 1'b0;
       end
       void'($value$plusargs("temp_ref=%f", temp_reference));
       void'($value$plusargs("temp_prog_coef=%f", temp_prog_coefficient));
@@ -305,6 +323,7 @@ package cbr_ref_pkg;
       result.corrected    = codeword;
       result.single       = 1'b0;
       result.double_error = 1'b0;
+      result.s3           = '0;
       if (parity) begin
         if (accumulated == 0) begin
           result.corrected[CODE_W-1] = ~codeword[CODE_W-1];
@@ -319,6 +338,7 @@ package cbr_ref_pkg;
         result.double_error = 1'b1;
       end
       result.data = result.corrected[DATA_W-1:0];
+      result.bits = int'(result.single);
       return result;
     endfunction
 
@@ -371,11 +391,22 @@ package cbr_ref_pkg;
       return ~crc;
     endfunction
 
+    // Record type of a mode, 0xA for SECDED and 0xB for BCH
+    function logic [3:0] record_type(input ecc_mode_e mode);
+      return mode == MODE_BCH ? 4'hB : 4'hA;
+    endfunction
+
+    // Mode carried by an accepted record
+    function ecc_mode_e record_mode(input logic [127:0] record);
+      return record[127:124] == 4'hB ? MODE_BCH : MODE_SECDED;
+    endfunction
+
     // entries[i] is {state[1:0], lsect[7:0]} of spare i
     function logic [127:0] make_record(input int sequence_number,
-                                       input logic [9:0] entries[SPARES]);
+                                       input logic [9:0] entries[SPARES],
+                                       input ecc_mode_e mode = MODE_SECDED);
       logic [127:0] record;
-      record[127:124] = RECORD_TYPE;
+      record[127:124] = record_type(mode);
       record[123:112] = sequence_number[11:0];
       for (int spare = 0; spare < SPARES; spare++) record[32+10*spare+:10] = entries[spare];
       record[31:0] = crc32(record[127:32]);
@@ -386,7 +417,7 @@ package cbr_ref_pkg;
       logic [1:0] state_a;
       logic [1:0] state_b;
       if ($isunknown(record)) return 1'b0;
-      if (record[127:124] != RECORD_TYPE) return 1'b0;
+      if (record[127:124] != 4'hA && record[127:124] != 4'hB) return 1'b0;
       if (record[31:0] != crc32(record[127:32])) return 1'b0;
       for (int spare = 0; spare < SPARES; spare++) begin
         state_a = record[32+10*spare+8+:2];
@@ -403,8 +434,9 @@ package cbr_ref_pkg;
 
     // Codeword of a record line, ready for preload_line.
     function logic [CODE_W-1:0] record_codeword(input int sequence_number,
-                                                input logic [9:0] entries[SPARES]);
-      return encode(make_record(sequence_number, entries));
+                                                input logic [9:0] entries[SPARES],
+                                                input ecc_mode_e mode = MODE_SECDED);
+      return encode(make_record(sequence_number, entries, mode));
     endfunction
 
     // =========================================================================
@@ -464,7 +496,8 @@ package cbr_ref_pkg;
     function void sector_log(input int bank, input int psect, output int chosen,
                              output int seq_number, output int highest, output bit rewrite,
                              output logic [9:0] table_out[SPARES], output bit chosen_clean,
-                             output bit chosen_whole, output int first_seq);
+                             output bit chosen_whole, output int first_seq,
+                             output ecc_mode_e chosen_mode);
       slot_result_t result;
       bit           any_nonblank;
       first_seq    = -1;
@@ -474,6 +507,7 @@ package cbr_ref_pkg;
       any_nonblank = 1'b0;
       chosen_clean = 1'b1;
       chosen_whole = 1'b1;
+      chosen_mode  = MODE_SECDED;
       for (int spare = 0; spare < SPARES; spare++) table_out[spare] = '0;
       for (int slot = 0; slot < LOG_SLOTS; slot++) begin
         result = read_slot(bank, slot, psect);
@@ -486,6 +520,7 @@ package cbr_ref_pkg;
           seq_number   = int'(result.voted[123:112]);
           chosen_clean = result.clean;
           chosen_whole = result.whole;
+          chosen_mode  = record_mode(result.voted);
           for (int spare = 0; spare < SPARES; spare++) begin
             table_out[spare] = result.voted[32+10*spare+:10];
           end
@@ -514,6 +549,10 @@ package cbr_ref_pkg;
     // whole record unless the other sector has no accepted record. Without
     // either, the rewrite comes first and leaves a whole record, unless it
     // is itself a compaction, which is then refused.
+    //
+    // The mode in use is that of the chosen record of the active sector,
+    // SECDED without one. Every boot write carries it, so it is also the mode
+    // after any rewrite, and REC_MODE.STORE starts with it.
     function void boot_load(input int bank);
       int         chosen    [2];
       int         seq_number[2];
@@ -523,13 +562,14 @@ package cbr_ref_pkg;
       bit         clean     [2];
       bit         whole     [2];
       int         first_seq [2];
+      ecc_mode_e  modes     [2];
       bit         same_seq;
       bit         stable;
       int         winner;
       for (int index = 0; index < 2; index++) begin
         sector_log(bank, int'(PSECT_INFO_BASE) + index, chosen[index], seq_number[index],
                    highest[index], rewrite[index], tables[index], clean[index], whole[index],
-                   first_seq[index]);
+                   first_seq[index], modes[index]);
       end
       winner = 0;
       if (chosen[0] < 0 && chosen[1] >= 0) winner = 1;
@@ -540,6 +580,9 @@ package cbr_ref_pkg;
       active_sector[bank]        = int'(PSECT_INFO_BASE) + winner;
       boot_slot[bank]            = chosen[winner];
       boot_seq[bank]             = seq_number[winner];
+      mode_use[bank]             = modes[winner];
+      mode_store[bank]           = modes[winner];
+      bch_mode[bank]             = modes[winner] == MODE_BCH;
       highest_nonblank[bank]     = highest[winner];
       boot_rewrite[bank]         = rewrite[winner];
       boot_compact[bank]         = rewrite[winner] && highest[winner] == LOG_SLOTS - 1;
@@ -658,6 +701,8 @@ package cbr_ref_pkg;
       uncorr_count    = 0;
       uncorr_addr     = '0;
       uncorr_syndrome = '0;
+      corr_bits       = 0;
+      uncorr_s3       = '0;
     endfunction
 
     function int line_tag(input logic [31:0] addr);
@@ -670,7 +715,59 @@ package cbr_ref_pkg;
       int psect;
       bank  = int'(addr[21]);
       psect = phys_of[bank][addr[20:13]];
+      if (bch_mode[bank]) begin
+        return pair_line(bank, psect, int'(addr[12:4]), nominal_code(bank), nominal_code(bank));
+      end
       return decode(read_cells(bank, psect, int'(addr[12:4]), nominal_code(bank)));
+    endfunction
+
+    // =========================================================================
+    // BCH pairs
+    // =========================================================================
+    // The pair holding a line, each of its lines read at its own code and
+    // decoded by the reference of the pair code
+    function cbr_ref_bch_pkg::ref_bch_result_t pair_decode(input int bank, input int psect,
+                                                           input int line, input int code_even,
+                                                           input int code_odd);
+      cbr_ref_bch_pkg::ref_pair_t pair;
+      int first;
+      first   = line & ~1;
+      pair[0] = read_cells(bank, psect, first, code_even);
+      pair[1] = read_cells(bank, psect, first + 1, code_odd);
+      return cbr_ref_bch_pkg::ref_bch_decode(pair);
+    endfunction
+
+    // Requested line of a pair decode, in the form of a line decode: single
+    // stands for 1 or 2 bits corrected, syndrome for S1
+    function decode_t pair_line(input int bank, input int psect, input int line,
+                                input int code_even, input int code_odd);
+      cbr_ref_bch_pkg::ref_bch_result_t pair_result;
+      decode_t result;
+      pair_result         = pair_decode(bank, psect, line, code_even, code_odd);
+      result.corrected    = pair_result.code[line&1];
+      result.data         = result.corrected[DATA_W-1:0];
+      result.bits         = int'(pair_result.corrected);
+      result.single       = !pair_result.uncorrectable && pair_result.corrected != 0;
+      result.double_error = pair_result.uncorrectable;
+      result.syndrome     = pair_result.s1;
+      result.s3           = pair_result.s3;
+      return result;
+    endfunction
+
+    // Data-phase length of a miss with the bank idle
+    function int miss_latency(input int bank);
+      int wait_cycles;
+      wait_cycles = (rd_wait == 0) ? 1 : rd_wait;
+      return bch_mode[bank] ? 2 * wait_cycles + 4 : wait_cycles + 3;
+    endfunction
+
+    // ECC_CORR_ADDR and ECC_UNCORR_SYND with every field
+    function logic [31:0] corr_addr_word();
+      return {6'd0, 2'(corr_bits), 2'd0, corr_addr};
+    endfunction
+
+    function logic [31:0] uncorr_synd_word();
+      return {14'd0, uncorr_s3, uncorr_syndrome};
     endfunction
 
     function logic [31:0] host_word(input logic [31:0] addr);
@@ -700,28 +797,34 @@ package cbr_ref_pkg;
       result.single       = line.single;
       result.double_error = line.double_error;
       result.syndrome     = line.syndrome;
+      result.bits         = line.bits;
+      result.s3           = line.s3;
       if (entry >= 0) begin
         result.data         = buf_data[bank][entry][32*addr[3:2]+:32];
         result.hit          = 1'b1;
         result.resp         = 1'b0;
         result.single       = 1'b0;
         result.double_error = 1'b0;
+        result.bits         = 0;
+        result.s3           = '0;
         result.latency      = 1;
         buf_lru[bank]       = 1 - entry;
         return result;
       end
-      result.latency = ((rd_wait == 0) ? 1 : rd_wait) + 3;
+      result.latency = miss_latency(bank);
       if (line.double_error) begin
         result.resp = 1'b1;
         uncorr_count++;
         uncorr_addr     = {addr[21:2], 2'b00};
         uncorr_syndrome = line.syndrome;
+        uncorr_s3       = line.s3;
         return result;
       end
       result.resp = 1'b0;
       if (line.single) begin
         corr_count++;
         corr_addr = {addr[21:2], 2'b00};
+        corr_bits = line.bits;
       end
       if (!buf_valid[bank][0]) entry = 0;
       else if (!buf_valid[bank][1]) entry = 1;

@@ -225,9 +225,16 @@ module cbr_apb_regs
   logic   [NUM_BANKS-1:0][LSECT_W-1:0] pe_lsect;
   logic   [NUM_BANKS-1:0][ LINE_W-1:0] pe_cand_line;
   line_t  [NUM_BANKS-1:0]              pe_cand_data;
+  line_t  [NUM_BANKS-1:0]              pe_cand_data_hi;
 
   assign rec_flag_error[0] = rec_0.rec_error;
   assign rec_flag_error[1] = rec_1.rec_error;
+
+  // mode in use of each bank, fixed from boot to reset
+  ecc_mode_e [NUM_BANKS-1:0] bank_mode;
+
+  assign bank_mode[0] = rec_0.mode_use;
+  assign bank_mode[1] = rec_1.mode_use;
 
   cbr_reg_cmd #(
       .ADDR_W (ADDR_W),
@@ -270,6 +277,7 @@ module cbr_apb_regs
       .pe_lsect         (pe_lsect),
       .pe_cand_line     (pe_cand_line),
       .pe_cand_data     (pe_cand_data),
+      .pe_cand_data_hi  (pe_cand_data_hi),
       .repair_hold      (repair_hold),
       .repair_hold_lsect(repair_hold_lsect),
       .trim_table_valid (trim.table_valid),
@@ -371,12 +379,14 @@ module cbr_apb_regs
       .bank_ready          (bank_ready),
       .rec_busy            (rec_busy),
       .rec_flag_error      (rec_flag_error),
+      .bank_mode           (bank_mode),
       .pe_cand_event       (pe_cand_event),
       .pe_cand_op          (pe_cand_op),
       .pe_active           (pe_active),
       .pe_lsect            (pe_lsect),
       .pe_cand_line        (pe_cand_line),
       .pe_cand_data        (pe_cand_data),
+      .pe_cand_data_hi     (pe_cand_data_hi),
       .scan_cand_event     (scan_cand_event),
       .scan_cand_weak      (scan_cand_weak),
       .scan_cand_lsect     (scan_cand_lsect),
@@ -509,12 +519,12 @@ module cbr_apb_regs
       .trim               (trim)
   );
 
-  assign trim.nominal_ref          = cfg.nominal_ref;
-  assign trim.pv_offset            = cfg.pv_offset;
-  assign trim.ev_offset            = cfg.ev_offset;
+  assign trim.nominal_ref = cfg.nominal_ref;
+  assign trim.pv_offset   = cfg.pv_offset;
+  assign trim.ev_offset   = cfg.ev_offset;
 
-  assign trim.wdata = master_wdata;
-  assign trim.wstrb = master_strb;
+  assign trim.wdata       = master_wdata;
+  assign trim.wstrb       = master_strb;
 
   // ---------------------------------------------------------------------------
   // Interrupts and host logs

@@ -104,6 +104,8 @@ module cbr_apb_regs_tb;
   logic               log_uncorr;
   logic [HADDR_W-1:0] log_uncorr_addr;
   logic [ SYND_W-1:0] log_uncorr_syndrome;
+  logic [CORR_BITS_W-1:0] log_corr_bits;
+  logic [ SYND_W-1:0] log_uncorr_s3;
   logic               log_settle;
   logic [HADDR_W-1:0] log_settle_addr;
 
@@ -112,6 +114,8 @@ module cbr_apb_regs_tb;
   assign hostlog.uncorr_event    = log_uncorr;
   assign hostlog.uncorr_addr     = log_uncorr_addr;
   assign hostlog.uncorr_syndrome = log_uncorr_syndrome;
+  assign hostlog.corr_bits       = log_corr_bits;
+  assign hostlog.uncorr_s3       = log_uncorr_s3;
   assign hostlog.access          = '0;
   assign hostlog.settle_event    = log_settle;
   assign hostlog.settle_addr     = log_settle_addr;
@@ -125,6 +129,7 @@ module cbr_apb_regs_tb;
   pe_op_e                       seen_op            [NUM_BANKS];
   maddr_t                       seen_addr          [NUM_BANKS];
   line_t                        seen_data          [NUM_BANKS];
+  line_t                        seen_data_hi       [NUM_BANKS];
   logic                         seen_lsect_valid   [NUM_BANKS];
   logic         [  LSECT_W-1:0] seen_lsect         [NUM_BANKS];
 
@@ -150,6 +155,9 @@ module cbr_apb_regs_tb;
   logic         [NUM_BANKS-1:0] rec_active_value;
   logic                         seen_store         [NUM_BANKS];
   int                           rec_commands       [NUM_BANKS];
+  ecc_mode_e                    rec_use_value      [NUM_BANKS];
+  ecc_mode_e                    rec_store_value    [NUM_BANKS];
+  int                           mode_writes        [NUM_BANKS];
   spare_table_t                 seen_table         [NUM_BANKS];
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_stub
@@ -177,6 +185,7 @@ module cbr_apb_regs_tb;
           seen_op[bank]          <= pe[bank].cmd_op;
           seen_addr[bank]        <= pe[bank].cmd_addr;
           seen_data[bank]        <= pe[bank].cmd_data;
+          seen_data_hi[bank]     <= pe[bank].cmd_data_hi;
           seen_lsect_valid[bank] <= pe[bank].cmd_lsect_valid;
           seen_lsect[bank]       <= pe[bank].cmd_lsect;
         end
@@ -220,6 +229,18 @@ module cbr_apb_regs_tb;
     assign rec[bank].boot_rewrite = rec_rewrite_value[bank];
     assign rec[bank].rec_error = rec_error_flag[bank];
     assign rec[bank].active = rec_active_value[bank];
+    assign rec[bank].mode_use = rec_use_value[bank];
+    assign rec[bank].mode_store = rec_store_value[bank];
+
+    // REC_MODE.STORE kept as the store keeps it, set to USE by a reset
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        rec_store_value[bank] <= rec_use_value[bank];
+      end else if (rec[bank].mode_wr_valid) begin
+        rec_store_value[bank] <= rec[bank].mode_wr_data;
+        mode_writes[bank]     <= mode_writes[bank] + 1;
+      end
+    end
 
     always @(posedge clk) begin
       if (!rst_n) begin
@@ -490,6 +511,7 @@ module cbr_apb_regs_tb;
   repair_mode_e                 seen_repair_mode;
   logic           [ LINE_W-1:0] seen_repair_line;
   line_t                        seen_repair_data;
+  line_t                        seen_repair_data_hi;
   logic                         seen_repair_pe_busy;
   logic                         seen_repair_queued;
   logic           [PSECT_W-1:0] seen_repair_psect;
@@ -533,6 +555,7 @@ module cbr_apb_regs_tb;
         seen_repair_mode    <= repair.cmd_mode;
         seen_repair_line    <= repair.cmd_line;
         seen_repair_data    <= repair.cmd_data;
+        seen_repair_data_hi <= repair.cmd_data_hi;
         seen_repair_pe_busy <= pe[0].busy || pe[1].busy;
         seen_repair_queued  <= repair.cmd_queued;
         seen_repair_psect   <= repair.cmd_psect;
@@ -1119,6 +1142,53 @@ module cbr_apb_regs_tb;
     end
   endtask
 
+  // REC_MODE: read at any time, STORE written only in test mode while the
+  // bank is ready, USE never written
+  task automatic test_rec_mode();
+    logic [31:0] use_bit;
+    logic [31:0] store_bit;
+    int          writes;
+    int          other_writes;
+    rec_use_value[1]   = MODE_BCH;
+    rec_store_value[1] = MODE_BCH;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      use_bit   = (bank == 1) ? 32'h100 : 32'h0;
+      store_bit = (bank == 1) ? 32'h1 : 32'h0;
+      writes       = mode_writes[bank];
+      other_writes = mode_writes[1-bank];
+      test_off();
+      expect_reg(rec_reg(REC_MODE_OFFSET, bank), use_bit | store_bit);
+      write_reg(rec_reg(REC_MODE_OFFSET, bank), ~store_bit, 1'b1);
+      expect_reg(rec_reg(REC_MODE_OFFSET, bank), use_bit | store_bit);
+
+      test_on();
+      write_reg(rec_reg(REC_MODE_OFFSET, bank), store_bit ^ 32'h1);
+      expect_reg(rec_reg(REC_MODE_OFFSET, bank), use_bit | (store_bit ^ 32'h1));
+      check(mode_writes[bank] == writes + 1, "REC_MODE write not passed to the store once");
+      check(rec_store_value[bank] == ecc_mode_e'(!store_bit[0]), "REC_MODE.STORE data");
+
+      // USE is read only and a write without byte 0 changes nothing
+      write_reg(rec_reg(REC_MODE_OFFSET, bank), (store_bit ^ 32'h1) | (use_bit ^ 32'h100));
+      write_reg(rec_reg(REC_MODE_OFFSET, bank), store_bit, 1'b0, 4'b1110);
+      expect_reg(rec_reg(REC_MODE_OFFSET, bank), use_bit | (store_bit ^ 32'h1));
+
+      // refused while the bank is not ready, taken while the store is busy
+      rec_ready_value[bank] = 1'b0;
+      write_reg(rec_reg(REC_MODE_OFFSET, bank), store_bit, 1'b1);
+      rec_ready_value[bank] = 1'b1;
+      expect_reg(rec_reg(REC_MODE_OFFSET, bank), use_bit | (store_bit ^ 32'h1));
+      rec_hold_busy[bank] = 1'b1;
+      write_reg(rec_reg(REC_MODE_OFFSET, bank), store_bit);
+      rec_hold_busy[bank] = 1'b0;
+      expect_reg(rec_reg(REC_MODE_OFFSET, bank), use_bit | store_bit);
+      check(mode_writes[bank] == writes + 3, "REC_MODE writes passed to the store");
+      check(mode_writes[1-bank] == other_writes, "REC_MODE write reached the other bank");
+      test_off();
+    end
+    rec_use_value[1]   = MODE_SECDED;
+    rec_store_value[1] = MODE_SECDED;
+  endtask
+
   task automatic pulse_corr(input logic [HADDR_W-1:0] addr);
     @(posedge clk);
     #0.1;
@@ -1131,21 +1201,26 @@ module cbr_apb_regs_tb;
 
   task automatic test_ecc_and_interrupts();
     // counts, addresses and saturation
+    log_corr_bits = 2'd2;
     pulse_corr(22'h12344);
+    expect_reg(ECC_CORR_ADDR_OFFSET, 32'h12344 | (32'd2 << ECC_CORR_ADDR_BITS_LSB));
+    log_corr_bits = 2'd1;
     pulse_corr(22'h3FFFFC);
     expect_reg(ECC_CORR_COUNT_OFFSET, 32'd2);
-    expect_reg(ECC_CORR_ADDR_OFFSET, 32'h3FFFFC);
+    expect_reg(ECC_CORR_ADDR_OFFSET, 32'h3FFFFC | (32'd1 << ECC_CORR_ADDR_BITS_LSB));
     @(posedge clk);
     #0.1;
     log_uncorr          = 1'b1;
     log_uncorr_addr     = 22'h2A_AAA8;
     log_uncorr_syndrome = 9'h155;
+    log_uncorr_s3       = 9'h0A3;
     @(posedge clk);
     #0.1;
-    log_uncorr = 1'b0;
+    log_uncorr    = 1'b0;
+    log_uncorr_s3 = 9'h1FF;
     expect_reg(ECC_UNCORR_COUNT_OFFSET, 32'd1);
     expect_reg(ECC_UNCORR_ADDR_OFFSET, 32'h2A_AAA8);
-    expect_reg(ECC_UNCORR_SYND_OFFSET, 32'h155);
+    expect_reg(ECC_UNCORR_SYND_OFFSET, 32'h155 | (32'h0A3 << ECC_UNCORR_SYND_S3_LSB));
     write_reg(ECC_CORR_ADDR_OFFSET, 32'h0, 1'b1);
 
     @(posedge clk);
@@ -1549,6 +1624,12 @@ module cbr_apb_regs_tb;
     end
   endtask
 
+  task automatic write_patch_data_hi(input line_t data);
+    for (int word = 0; word < REPAIR_DATA_HI_COUNT; word++) begin
+      write_reg(REPAIR_DATA_HI_OFFSET + 12'(REPAIR_DATA_HI_STEP * word), data[32*word+:32]);
+    end
+  endtask
+
   task automatic write_pe_data(input int bank, input line_t data);
     for (int word = 0; word < PE_DATA_COUNT; word++) begin
       write_reg(pe_reg(PE_DATA_OFFSET, bank) + 12'(4 * word), data[32*word+:32]);
@@ -1654,6 +1735,155 @@ module cbr_apb_regs_tb;
     repair_status_value    = REPAIR_OK;
     repair_retired_value   = '0;
     repair_fail_line_value = '0;
+  endtask
+
+  // Bank 1 runs in BCH mode. A PATCH start with an odd LINE is refused there
+  // and taken in SECDED mode, and the pair data goes to the engine from
+  // REPAIR_DATA and REPAIR_DATA_HI or from a program candidate.
+  task automatic test_repair_bch();
+    line_t data;
+    line_t data_hi;
+    line_t cand_hi;
+    int    count_before;
+
+    rec_use_value[1] = MODE_BCH;
+    data              = {$urandom, $urandom, $urandom, $urandom};
+    data_hi           = {$urandom, $urandom, $urandom, $urandom};
+    write_patch_data(data);
+    write_patch_data_hi(data_hi);
+    for (int word = 0; word < REPAIR_DATA_HI_COUNT; word++) begin
+      expect_reg(REPAIR_DATA_HI_OFFSET + 12'(REPAIR_DATA_HI_STEP * word), data_hi[32*word+:32]);
+    end
+
+    // odd line refused in BCH mode only
+    count_before = repair_commands;
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(1, 20, REPAIR_PATCH, 101) | REPAIR_CTRL_START_MASK,
+              1'b1);
+    wait_cycles(6);
+    check(repair_commands == count_before, "odd PATCH line in BCH mode issued a command");
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(0, 20, REPAIR_PATCH, 101) | REPAIR_CTRL_START_MASK);
+    wait_repair_done();
+    check(
+        repair_commands == count_before + 1 && seen_repair_bank == 1'b0 &&
+          seen_repair_line == 9'd101,
+        "odd PATCH line in SECDED mode not issued");
+
+    // an odd line of another mode is no patch line
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(1, 21, REPAIR_COPY, 101) | REPAIR_CTRL_START_MASK);
+    wait_repair_done();
+    check(repair_commands == count_before + 2 && seen_repair_mode == REPAIR_COPY,
+          "COPY with an odd LINE in BCH mode not issued");
+
+    // even line, both halves of the pair passed
+    write_reg(REPAIR_CTRL_OFFSET, repair_ctrl(1, 22, REPAIR_PATCH, 100) | REPAIR_CTRL_START_MASK);
+    wait_repair_done();
+    check(
+        repair_commands == count_before + 3 && seen_repair_bank == 1'b1 &&
+          seen_repair_mode == REPAIR_PATCH && seen_repair_line == 9'd100,
+        "even PATCH line in BCH mode not issued");
+    check(seen_repair_data == data && seen_repair_data_hi == data_hi, "patch pair data not passed");
+
+    // The program registers that give the second line of a candidate are
+    // not part of this block yet, so their output is forced here.
+    cand_hi = {$urandom, $urandom, $urandom, $urandom};
+    force u_dut.pe_cand_data_hi[1] = cand_hi;
+    write_reg(REPAIR_CFG_OFFSET, 32'h0);
+    write_pe_data(1, data);
+    run_pe(1, 1'b0, 93, 64, PE_EXHAUSTED);
+    release u_dut.pe_cand_data_hi[1];
+    write_patch_data_hi(~cand_hi);
+    count_before = repair_commands;
+    write_reg(REPAIR_CFG_OFFSET, REPAIR_CFG_AUTO_REPAIR_MASK);
+    wait_repair_commands(count_before + 1);
+    check(seen_repair_bank == 1'b1 && seen_repair_mode == REPAIR_PATCH && seen_repair_line == 9'd64,
+          "pair program candidate not issued as PATCH");
+    check(seen_repair_data == data && seen_repair_data_hi == cand_hi,
+          "pair program candidate data not kept");
+    wait_repair_done();
+    write_reg(REPAIR_CFG_OFFSET, 32'h0);
+    write_reg(IRQ_RAW_OFFSET, '1);
+    rec_use_value[1] = MODE_SECDED;
+  endtask
+
+  task automatic write_pe_data_hi(input int bank, input line_t data);
+    for (int word = 0; word < PE_DATA_HI_COUNT; word++) begin
+      write_reg(pe_reg(PE_DATA_HI_OFFSET, bank) + 12'(PE_DATA_HI_STEP * word), data[32*word+:32]);
+    end
+  endtask
+
+  // A command keeps the address and data of its start. The engine holds off
+  // the command while PE_ADDR, PE_DATA and PE_DATA_HI are rewritten, and the
+  // command it takes, the pair candidate included, must carry the old values.
+  task automatic test_pe_start_capture();
+    line_t data;
+    line_t data_hi;
+    line_t late_data;
+    line_t late_hi;
+    int    count_before;
+
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      data      = {$urandom, $urandom, $urandom, $urandom};
+      data_hi   = {$urandom, $urandom, $urandom, $urandom};
+      late_data = ~data;
+      late_hi   = ~data_hi;
+      write_pe_data(bank, data);
+      write_pe_data_hi(bank, data_hi);
+      write_reg(pe_reg(PE_ADDR_OFFSET, bank), pe_address(0, 40 + bank, 10));
+      count_before            = engine_commands[bank];
+      engine_hold_ready[bank] = 1'b1;
+      write_reg(pe_reg(PE_CTRL_OFFSET, bank), PE_CTRL_START_MASK | PE_CTRL_OP_PROGRAM);
+      expect_reg(pe_reg(PE_STATUS_OFFSET, bank), PE_STATUS_BUSY_MASK, PE_STATUS_BUSY_MASK);
+
+      // rewrite the slot while the command waits
+      write_pe_data(bank, late_data);
+      write_pe_data_hi(bank, late_hi);
+      write_reg(pe_reg(PE_ADDR_OFFSET, bank), pe_address(0, 50 + bank, 12));
+      wait_cycles(3);
+      check(engine_commands[bank] == count_before, "command taken while the engine held it off");
+      engine_hold_ready[bank] = 1'b0;
+      wait_pe_done(bank);
+      check(engine_commands[bank] == count_before + 1, "waiting program not issued once");
+      check(seen_addr[bank].psect == 9'(40 + bank) && seen_addr[bank].line == 9'd10,
+            "program address changed after its start");
+      check(seen_lsect_valid[bank] && seen_lsect[bank] == 8'(40 + bank),
+            "logical sector changed after its start");
+      check(seen_data[bank] == data, "program data changed after its start");
+      check(seen_data_hi[bank] == data_hi, "pair program data changed after its start");
+    end
+
+    // exhausted pair program of bank 1 in BCH mode, repaired from its candidate
+    rec_use_value[1] = MODE_BCH;
+    write_reg(REPAIR_CFG_OFFSET, 32'h0);
+    write_pe_data(1, data);
+    write_pe_data_hi(1, data_hi);
+    write_reg(pe_reg(PE_ADDR_OFFSET, 1), pe_address(0, 95, 66));
+    engine_status[1]     = PE_EXHAUSTED;
+    engine_hold_ready[1] = 1'b1;
+    write_reg(pe_reg(PE_CTRL_OFFSET, 1), PE_CTRL_START_MASK | PE_CTRL_OP_PROGRAM);
+    write_pe_data(1, late_data);
+    write_pe_data_hi(1, late_hi);
+    engine_hold_ready[1] = 1'b0;
+    wait_pe_done(1);
+    engine_status[1] = PE_OK;
+    expect_reg(
+        pe_reg(PE_CAND_OFFSET, 1),
+        PE_CAND_VALID_MASK | (32'd1 << PE_CAND_KIND_LSB) | (32'd66 << PE_CAND_LINE_LSB) | 32'd95,
+        PE_CAND_VALID_MASK | PE_CAND_KIND_MASK | PE_CAND_LINE_MASK | PE_CAND_LSECT_MASK);
+    write_patch_data(late_data);
+    write_patch_data_hi(late_hi);
+    count_before = repair_commands;
+    write_reg(REPAIR_CFG_OFFSET, REPAIR_CFG_AUTO_REPAIR_MASK);
+    wait_repair_commands(count_before + 1);
+    check(
+        seen_repair_bank == 1'b1 && seen_repair_mode == REPAIR_PATCH &&
+          seen_repair_lsect == 8'd95 && seen_repair_line == 9'd66,
+        "pair program candidate not issued as PATCH");
+    check(seen_repair_data == data && seen_repair_data_hi == data_hi,
+          "pair program candidate data not the data of its start");
+    wait_repair_done();
+    write_reg(REPAIR_CFG_OFFSET, 32'h0);
+    write_reg(IRQ_RAW_OFFSET, '1);
+    rec_use_value[1] = MODE_SECDED;
   endtask
 
   task automatic test_repair_refusals();
@@ -3878,6 +4108,8 @@ module cbr_apb_regs_tb;
     log_uncorr = 1'b0;
     log_uncorr_addr = '0;
     log_uncorr_syndrome = '0;
+    log_corr_bits = '0;
+    log_uncorr_s3 = '0;
     log_settle = 1'b0;
     log_settle_addr = '0;
     bridge.req_valid = 1'b0;
@@ -3938,6 +4170,8 @@ module cbr_apb_regs_tb;
       engine_commands[bank] = 0;
       raw_requests[bank] = 0;
       rec_commands[bank] = 0;
+      mode_writes[bank] = 0;
+      rec_use_value[bank] = MODE_SECDED;
       disturb_requests[bank] = 0;
       disturb_takes[bank] = 0;
       rec_table_value[bank] = '0;
@@ -3961,6 +4195,7 @@ module cbr_apb_regs_tb;
     test_pe_commands();
     test_raw_read();
     test_record_write();
+    test_rec_mode();
     test_ecc_and_interrupts();
     test_cam_view();
     test_scan_run();
@@ -3968,6 +4203,8 @@ module cbr_apb_regs_tb;
     test_scan_abort_and_candidate();
     test_repair_manual();
     test_repair_refusals();
+    test_repair_bch();
+    test_pe_start_capture();
     test_auto_repair();
     test_auto_repair_order();
     test_repair_hold();

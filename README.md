@@ -59,6 +59,18 @@ counters with refresh.
   they are strobed.
 - (137,128) SECDED, affine so that an erased line is a codeword, with a
   pipelined decoder, host error logging and interrupts.
+- BCH bank mode: a bank can run a two-error-correcting BCH code over the
+  pair of lines 2k and 2k + 1 of its main and spare sectors (274 bits, 256
+  data and 18 check, affine so that an erased pair is a codeword). The mode is
+  carried in every record as its type and taken by the boot, and REC_MODE
+  chooses the mode of later records in test mode. A pair is read as one
+  arbitration unit with its two strobes back to back and decoded by a
+  pipelined bounded-distance decoder (per-position root test), so a host miss
+  takes 2 x RD_WAIT + 4 cycles for every outcome, remapped or not, and fills
+  only the requested line. Programs write pairs (PE_DATA_HI, PE_RESULT,
+  ODD_LINE), the golden pass of a scan reads pairs, and relocation and
+  refresh copy and read back pairs (REPAIR_DATA_HI). The information sectors
+  keep SECDED in both modes.
 - Per-bank arbiter, sense-reference sequencer with its own settled flag and
   1, 3 or 5 votes, macro sequencer with registered settle-done and HV ready
   inputs, HV handshake and erase suspend, and a program and erase engine with
@@ -162,6 +174,11 @@ The following table gives each figure with the make target that measured it.
 | Full two-state, two-criterion scan, single reads (target 3) | at most 230,000 cycles | 162,327 cycles | `test` (scan_cycles) |
 | Line-buffer hit, remapped and plain (target 4) | 1 cycle | 1 cycle | `test` (host_remap) |
 | Miss, good or uncorrectable, remapped and plain (target 4) | RD_WAIT + 3 | 14 cycles at RD_WAIT 11, equal for all four cases | `test` (host_remap) |
+| Fail counts, edges and margins in BCH mode, noise off (target 1, BCH) | equal to the reference model, edge within 1/16 step of its exact value | equal in the six scans of bch_scan (a main sector, a remapped sector, limits of 100, a sector with corrected pairs, the widest search and 3 votes) at seeds 1 and 2, every edge within 1/16 step | `test` (bch_scan) |
+| Edge within one step in BCH mode, noise 0.5 step, majority of 5 (target 2, BCH) | at least 98% of sectors | 100% of 3 sectors at each seed of bch_scan (50 under `+regress`) and of 50 BCH sectors of the scan noise bench, worst offset exactly 1 step | `test` (bch_scan, scan noise bench) |
+| Full scan in BCH mode, single reads (target 3, BCH) | at most 230,000 cycles | 162,073 cycles for the widest search, 143,387 for a main sector | `test` (bch_scan) |
+| BCH miss, remapped and plain, 0, 1 and 2 corrected bits and uncorrectable (target 4, BCH) | 2 x RD_WAIT + 4 | 26 cycles at RD_WAIT 11 and 10 at RD_WAIT 3 for all cases; 7 at RD_WAIT 0 against 6 (known issue); hit 1 cycle | `test` (bch_latency) |
+| Host miss behind another client's BCH pair | within 2 x RD_WAIT + 4 + 2VS + 1 (section 17.4 of the interface specification) | 49 cycles with 1 vote and 93 with 3 at RD_WAIT 11, each equal to the bound; pairs unbroken at the pins | `test` (bch_host_other_pair, bch_host_copy_pair) |
 | BCH pair decoder against its reference (unit bench) | every pattern of up to two errors corrected, outcome equal to the reference | 81,185 pairs in 241,443 cycles at seed 1 with no mismatch, among them all 37,676 patterns of weight 0 to 2 at full rate and again with gaps, abandoned first lines and stray second lines, and 4,000 patterns of weight 3 to 6 | `test` (unit bch) |
 | Host miss wait around a code change | within the bounds of section 4.2 of the interface specification | longest extra wait 89 cycles, against 91 (address phase in the cycle after the change edge) and 90 (later) | `test` (host_code_change) |
 | Counter read and head drop under host thrash at the top level | VALID within 16 cycles of the DISTURB_SEL write, a head below the threshold dropped within 16 cycles | VALID by APB poll offset 9 (17 allowed), bridge reads with VALID clear over at most 4 cycles of polls, no queue count shown over 6 cycles, over 473,252 cycles | `test` (disturb_thrash_reads) |
@@ -172,19 +189,24 @@ The following table gives each figure with the make target that measured it.
 | Formal proofs, CI depths | every proof passes | 13 of 13 pass (6 unbounded by k-induction, 7 bounded at depth 19 to 72) | `formal` |
 | Release run: full-length top-level tests, unit benches and release proof depths | all pass | 15 unit benches pass; 13 of 13 proofs pass (cbr_disturb at depth 28 in 514 s); 210 of 210 full-length top-level runs pass; scan check on the full-length dumps: 77 edges, largest difference 0.050 step; 23 minutes with 4 jobs | `regress` |
 | Whole CI run from a fresh clone with an empty HOME | under 30 minutes on 8 cores, under 100 minutes pinned to two cores | met: 62 minutes (3,719 s) pinned to two cores (`taskset -c 0,1 make ci`), and 22 minutes (1,337 s) for `.ci/run` pinned to six cores (`taskset -c 2-7`), the two runs side by side on this 8-core machine; both ended with the coverage part failing on three moved exclusions, since corrected, and all other parts passing | `ci` (`.ci/run`) |
-| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | met: worst slack +149.9 ps, 0 endpoints negative, 1 within 150 ps (spare counters of the disturb unit of bank 1); 103,179 cells, 17,927 um2 | `synth` |
-| TCK after synthesis | no negative slack at 20 ns | worst slack +2,125.6 ps, set by the bound of one clk period on the crossings | `synth` |
-| Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 116,440 of 116,440 signal nets routed, 0 violations, 0 antenna nets; 115,056 cells, 19,139 um2, die 193.7 um square, RAM macros at fixed places | `pnr` (`pnr-check`) |
-| Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +233.9 ps, hold +42.1 ps; BC setup +322.9 ps, hold +7.4 ps | `pnr` (`pnr-check`) |
-| Layout, TCK setup and hold slack at WC and BC | no negative slack at 20 ns | WC setup +2,146.6 ps, hold +43.6 ps; BC setup +2,255.7 ps, hold +8.7 ps | `pnr` (`pnr-check`) |
-| RAM macros and port delays after layout | two golden-RAM macros and two counter register files with halo, minimum and maximum delay on every port | 2 fakeram_256x128 and 2 fakeregfile_128x64 macros placed, no cell in the 2 um halo of any; 844 of 844 ports have both delays | `pnr` (`pnr-check`) |
-| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent (74 s and 71 s), with the four macros compared at their pins, glitches and crossings not checked, and an x of the RTL (a constant and an index finding) taken as any value | `equiv` |
+| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | met: worst slack +166.6 ps, 0 endpoints negative, 0 within 150 ps (repair engine start path); 144,364 cells, 23,551 um2 | `synth` |
+| TCK after synthesis | no negative slack at 20 ns | worst slack +2,125.7 ps, set by the bound of one clk period on the crossings | `synth` |
+| Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 165,015 of 165,015 signal nets routed, 0 violations, 0 antenna nets; 163,122 cells, 25,335 um2, die 221.3 um square, RAM macros at fixed places | `pnr` (`pnr-check`) |
+| Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +49.4 ps, hold +40.2 ps; BC setup +224.6 ps, hold +7.7 ps | `pnr` (`pnr-check`) |
+| Layout, TCK setup and hold slack at WC and BC | no negative slack at 20 ns | WC setup +2,148.7 ps, hold +43.7 ps; BC setup +2,254.3 ps, hold +8.9 ps | `pnr` (`pnr-check`) |
+| RAM macros and port delays after layout | two golden-RAM macros and two counter register files with halo, minimum and maximum delay on every port | 2 fakeram_256x128 (golden RAM halves of even and odd lines) and 2 fakeregfile_128x64 macros placed, no cell in the 2 um halo of any; 844 of 844 ports have both delays | `pnr` (`pnr-check`) |
+| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent (113 s and 115 s), with the four macros compared at their pins, glitches and crossings not checked, and an x of the RTL (a constant and an index finding) taken as any value | `equiv` |
 | Gate-level host and remap test (host_remap, seed 1) on the synthesized netlist | passes | passes | `gate-host` |
 | Gate-level reset from X, control outputs, tdo and tdo_en | every control output known | known in all 63 checked cycles | `gate-reset` |
 
 ## Known issues
 
-No test of the list fails.
+The following tests of the list fail.
+
+- ``bch_latency``: with RD_WAIT 0 or 1 a BCH miss takes 7 cycles against
+  the 6 of target 4 (2 x RD_WAIT + 4), because the strobe must go low between
+  the two reads of a pair, so the second strobe comes one cycle late. At
+  RD_WAIT 3 and 11 every miss takes exactly 2 x RD_WAIT + 4 cycles.
 
 Open items:
 
@@ -269,14 +291,35 @@ Open items:
   `make formal-regress`, ids 0 to 7 and 256 to 263, thresholds below 16). An
   unbounded attempt before the counter register file proved four of its
   properties but left the exact count undecided after 25 minutes.
-- Not built yet: two bits per cell, page-granular remapping and the BCH
-  bank mode. The BCH pair code is specified (section 17 of the interface
-  specification) and its encoder and one-cycle decoder are built with a
-  checker, a unit bench and a vector check against the galois package, but
-  no bank instantiates them, so every bank runs SECDED. Their timing has been
-  measured only by a synthesis of the decoder alone outside the make targets
-  (+254 ps at 2.353 ns between input and output registers), and must be
-  measured again under `make synth` once the bank holds them.
+- Not built yet: two bits per cell and page-granular remapping.
+- Target 4 in BCH mode is taken as 2 x RD_WAIT + 4, the figure of the
+  plan: the two accesses of a pair with a strobe cycle between them, plus
+  3. The two reads of a pair run back to back here, the second strobe in
+  the cycle after the first capture, so the pair's own macro access is
+  2 x RD_WAIT cycles and the miss is that access plus 4. The fourth cycle
+  holds the locator, roots and correction of the pair (section 17.4 of the
+  interface specification).
+- Of the BCH wait rows of section 17.4, only the row of another client's
+  pair is measured (bch_host_other_pair, bch_host_copy_pair). The rows with
+  a settle, the preempted client and the settle time-out bound are derived
+  and not measured in BCH mode.
+- In both modes the fast path is off while a lower client has a request
+  pending, so that request can issue in the address phase of a miss at an
+  idle bank and the miss waits for it (section 4.2 of the interface
+  specification). bch_host_copy_pair first failed on such a miss after a
+  copy pair (49 and 115 cycles against the 26 of an idle bank) before the
+  specification stated the rule.
+- The BCH cases of the scan and repair unit benches run on stand-ins that
+  answer pair reads with the reference decoder; the real bank's pairs are
+  tested by the top-level BCH tests. bch_random does not compare the status
+  of its relocations and refreshes, the spares they take, the ECC log or
+  scan results, and has no reset during traffic. A time-out during a BCH
+  copy and a PATCH of an all-ones pair are not tested.
+- The record log model has no record type, so the mode outcomes of section
+  17.3 are checked by the record store unit bench, its checker and
+  bch_mode_cut, not by the model.
+- `cbr_bank_arb.sv` holds about 790 lines of logic with the pair rules,
+  past the 600-line split rule of the house style.
 - The patrol takes a repair hold to last one cycle past its release, because
   the register block makes a refresh's UNCORRECTABLE sector the repair
   candidate in the cycle after the engine releases it (section 14.1 of the
