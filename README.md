@@ -187,8 +187,8 @@ The following table gives each figure with the make target that measured it.
 | RTL line and branch coverage under Verilator, CI lengths | 90% each | 97.7% of lines (4,040 of 4,137) and 97.2% of branches (1,374 of 1,414) over the 25 coverage runs of `dv/coverage/runs.txt`, ten exclusions with reasons (report rerun on the merged data of the last `.ci/run` after three exclusions whose lines had moved were corrected); the whole list (`coverage-all`) was not run | `coverage` |
 | Test plan cover points | every one reached | 21 of 21 points with cover properties reached in the coverage runs; 50 of 50 points named by tests passed in `make test` | `coverage`, `test` (`test-plan`) |
 | Formal proofs, CI depths | every proof passes | 13 of 13 pass (6 unbounded by k-induction, 7 bounded at depth 19 to 72) | `formal` |
-| Release run: full-length top-level tests, unit benches and release proof depths | all pass | 15 unit benches pass; 13 of 13 proofs pass (cbr_disturb at depth 28 in 514 s); 210 of 210 full-length top-level runs pass; scan check on the full-length dumps: 77 edges, largest difference 0.050 step; 23 minutes with 4 jobs | `regress` |
-| Whole CI run from a fresh clone with an empty HOME | under 30 minutes on 8 cores, under 100 minutes pinned to two cores | met: 62 minutes (3,719 s) pinned to two cores (`taskset -c 0,1 make ci`), and 22 minutes (1,337 s) for `.ci/run` pinned to six cores (`taskset -c 2-7`), the two runs side by side on this 8-core machine; both ended with the coverage part failing on three moved exclusions, since corrected, and all other parts passing | `ci` (`.ci/run`) |
+| Release run: full-length top-level tests, unit benches and release proof depths | all pass | not finished when this table was written: 15 unit benches pass and 16 of 16 release proofs pass (cbr_disturb at depth 28, bch_steady at depth 40); the full-length top-level runs were still running after 23 minutes with 5 jobs | `regress` |
+| Whole CI run from a fresh clone with an empty HOME | under 30 minutes on 8 cores, under 100 minutes pinned to two cores | not met on two cores: `taskset -c 0,1 make ci` had run 64 minutes with its mutant and test parts still running when this table was written (62 minutes in all before the BCH mode); `.ci/run` pinned to six cores (`taskset -c 2-7`) passed all 7 parts in 41 minutes (2,452 s), the two runs side by side on this 8-core machine; the 8-core time was not measured | `ci` (`.ci/run`) |
 | System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | met: worst slack +166.6 ps, 0 endpoints negative, 0 within 150 ps (repair engine start path); 144,364 cells, 23,551 um2 | `synth` |
 | TCK after synthesis | no negative slack at 20 ns | worst slack +2,125.7 ps, set by the bound of one clk period on the crossings | `synth` |
 | Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 165,015 of 165,015 signal nets routed, 0 violations, 0 antenna nets; 163,122 cells, 25,335 um2, die 221.3 um square, RAM macros at fixed places | `pnr` (`pnr-check`) |
@@ -292,6 +292,17 @@ Open items:
   unbounded attempt before the counter register file proved four of its
   properties but left the exact count undecided after 25 minutes.
 - Not built yet: two bits per cell and page-granular remapping.
+- make ci is about twice as slow with the BCH mode: `.ci/run` took 41
+  minutes on six cores (22 before), and the two-core run cannot finish
+  within its 100-minute limit: after 64 minutes it had started 13 of its
+  238 top-level runs, which alone took 71 minutes on two cores in another
+  run of make test. The simulator runs the larger design more slowly
+  (scan_exact took 67 s a run against 37 s before) and the mode added 28
+  top-level runs, 5 coverage runs, 12 mutants and three proofs. Moving the
+  long runs and second seeds of the BCH tests to the release run is the
+  next step.
+- The release run (`make regress`) had not finished when the README was
+  last written; its proofs and unit benches passed.
 - Target 4 in BCH mode is taken as 2 x RD_WAIT + 4, the figure of the
   plan: the two accesses of a pair with a strobe cycle between them, plus
   3. The two reads of a pair run back to back here, the second strobe in
