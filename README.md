@@ -182,11 +182,11 @@ The following table gives each figure with the make target that measured it.
 | BCH pair decoder against its reference (unit bench) | every pattern of up to two errors corrected, outcome equal to the reference | 81,185 pairs in 241,443 cycles at seed 1 with no mismatch, among them all 37,676 patterns of weight 0 to 2 at full rate and again with gaps, abandoned first lines and stray second lines, and 4,000 patterns of weight 3 to 6 | `test` (unit bch) |
 | Host miss wait around a code change | within the bounds of section 4.2 of the interface specification | longest extra wait 89 cycles, against 91 (address phase in the cycle after the change edge) and 90 (later) | `test` (host_code_change) |
 | Counter read and head drop under host thrash at the top level | VALID within 16 cycles of the DISTURB_SEL write, a head below the threshold dropped within 16 cycles | VALID by APB poll offset 9 (17 allowed), bridge reads with VALID clear over at most 4 cycles of polls, no queue count shown over 6 cycles, over 473,252 cycles | `test` (disturb_thrash_reads) |
-| Unit benches and top-level tests, CI lengths | all pass | 15 unit benches and 210 of 210 top-level runs pass; the BCH vectors agree with their generator and the galois package; 47 of 47 test-plan points named by tests pass | `test` (`test-bch-vectors`, `test-plan`) |
-| Mutants (deliberate test bugs) | 30, at most two waived | 41 rows: 37 killed, 0 survived, 2 waived on passing equivalence runs (M07, M09), 0 not run, 2 lines gone (M20, M21) | `mutants` |
-| RTL line and branch coverage under Verilator, CI lengths | 90% each | 97.7% of lines (4,040 of 4,137) and 97.2% of branches (1,374 of 1,414) over the 25 coverage runs of `dv/coverage/runs.txt`, ten exclusions with reasons (report rerun on the merged data of the last `.ci/run` after three exclusions whose lines had moved were corrected); the whole list (`coverage-all`) was not run | `coverage` |
-| Test plan cover points | every one reached | 21 of 21 points with cover properties reached in the coverage runs; 50 of 50 points named by tests passed in `make test` | `coverage`, `test` (`test-plan`) |
-| Formal proofs, CI depths | every proof passes | 13 of 13 pass (6 unbounded by k-induction, 7 bounded at depth 19 to 72) | `formal` |
+| Unit benches and top-level tests, CI lengths | all pass | 15 unit benches pass; 237 of 238 top-level runs pass, the other is bch_latency (known issue); the BCH vectors agree with their generator and the galois package; 51 of 51 test-plan points named by tests pass | `test` (`test-bch-vectors`, `test-plan`) |
+| Mutants (deliberate test bugs) | 30, at most two waived | 53 rows: 49 killed, 0 survived, 2 waived on passing equivalence runs (M07, M09), 0 not run, 2 lines gone (M20, M21) | `mutants` |
+| RTL line and branch coverage under Verilator, CI lengths | 90% each | 97.7% of lines (4,422 of 4,524) and 97.4% of branches (1,508 of 1,548) over the 30 coverage runs of `dv/coverage/runs.txt`, five of them BCH tests, ten exclusions with reasons; the BCH decoder 100% of lines and branches; the whole list (`coverage-all`) was not run | `coverage` |
+| Test plan cover points | every one reached | 27 of 27 points with cover properties reached in the coverage runs; 51 of 51 points named by tests passed in `make test` | `coverage`, `test` (`test-plan`) |
+| Formal proofs, CI depths | every proof passes | 16 of 16 pass (6 unbounded by k-induction, 10 bounded at depth 19 to 72, three of them in BCH mode) | `formal` |
 | Release run: full-length top-level tests, unit benches and release proof depths | all pass | not finished when this table was written: 15 unit benches pass and 16 of 16 release proofs pass (cbr_disturb at depth 28, bch_steady at depth 40); the full-length top-level runs were still running after 23 minutes with 5 jobs | `regress` |
 | Whole CI run from a fresh clone with an empty HOME | under 30 minutes on 8 cores, under 100 minutes pinned to two cores | not met on two cores: `taskset -c 0,1 make ci` had run 64 minutes with its mutant and test parts still running when this table was written (62 minutes in all before the BCH mode); `.ci/run` pinned to six cores (`taskset -c 2-7`) passed all 7 parts in 41 minutes (2,452 s), the two runs side by side on this 8-core machine; the 8-core time was not measured | `ci` (`.ci/run`) |
 | System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | met: worst slack +166.6 ps, 0 endpoints negative, 0 within 150 ps (repair engine start path); 144,364 cells, 23,551 um2 | `synth` |
