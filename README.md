@@ -52,7 +52,7 @@ counters with refresh.
 ## Features
 
 - AHB5 read port: a line-buffer hit returns in 1 cycle, a miss in RD_WAIT + 3
-  cycles, remapped or not, correctable or not. Writes get the two-cycle ERROR,
+  cycles in SECDED mode, remapped or not, correctable or not. Writes get the two-cycle ERROR,
   and so does a read whose nominal reference does not settle in time.
 - Remap CAM of 16 entries looked up in the address phase, with shadow writes
   and an atomic swap while reads continue. Held reads are looked up again until
@@ -148,7 +148,7 @@ its `JOBS` slots (default: the cores the make call may use), and then runs
 `lint`, `elab`, `test`, `mutants`, `formal` and the coverage runs side by
 side on that pool. Every part runs to its end even when another fails, and
 the run closes with a count of the parts that passed and failed. Long
-top-level tests run a CI length there, and coverage is measured on the 25
+top-level tests run a CI length there, and coverage is measured on the 30
 short runs listed in `dv/coverage/runs.txt`, while the test-plan points
 that name a test are checked on the results of `make test` (`test-plan`).
 The release run is `make regress`: every top-level test at full length
