@@ -346,6 +346,8 @@ module cbr_bank_arb
   logic    [SLOTS-1:0][PREEMPT_W-1:0] preempt_q;
   logic                               preempt_armed_q;
   client_e                            preempt_client_q;
+  logic                               host_owed_q;
+  logic                               host_next;
   logic                               pulse_busy;
   logic    [SLOTS-1:0]                lo_protect;
   logic    [SLOTS-1:0]                lo_host_wins;
@@ -354,11 +356,15 @@ module cbr_bank_arb
   assign pulse_busy   = ~pulse_idle;
   assign host_pending = host.req_valid & ready;
 
+  // A limit of 0 protects every lower read, so a lower read or group that
+  // ends while the host waits hands the bank to the host before any other.
+  assign host_next = host_owed_q & (cfg.preempt_limit == '0);
+
   // A client preempted preempt_limit times in a row goes ahead of the host
   // for one read or vote group. Pulses leave the macro to the host alone.
   always_comb begin
     for (int c = 0; c < SLOTS; c++) begin
-      lo_protect[c]   = lo_read[c] & ~pulse_busy & (preempt_q[c] >= cfg.preempt_limit);
+      lo_protect[c]   = lo_read[c] & ~pulse_busy & ~host_next & (preempt_q[c] >= cfg.preempt_limit);
       lo_host_wins[c] = host_pending & ~lo_protect[c] & ~pair_q;
     end
   end
@@ -608,6 +614,7 @@ module cbr_bank_arb
       preempt_q        <= '0;
       preempt_armed_q  <= 1'b0;
       preempt_client_q <= CL_PE;
+      host_owed_q      <= 1'b0;
     end else begin
       for (int c = 0; c < SLOTS; c++) begin
         if (lo_ready[c]) begin
@@ -624,6 +631,8 @@ module cbr_bank_arb
       end else if (host_issue || lo_ready[preempt_client_q]) begin
         preempt_armed_q <= 1'b0;
       end
+
+      host_owed_q <= host_pending & ~host_issue & (host_owed_q | (|lo_ready));
     end
   end
 
