@@ -18,6 +18,7 @@ module cbr_bank_arb_chk
     input logic                 rst_n,
     input logic [RD_WAIT_W-1:0] rd_wait,
     input ref_t                 nominal_ref,
+    input logic [PREEMPT_W-1:0] preempt_limit,
     input logic                 ready,
 
     // sense reference
@@ -49,6 +50,7 @@ module cbr_bank_arb_chk
     input logic [LOWER-1:0]            req_ready,
     input logic [LOWER-1:0][REQ_W-1:0] req_bits,
     input logic [LOWER-1:0]            rsp_valid,
+    input logic                        pe_read,
 
     // actions on the macro
     input logic rd_issue,
@@ -158,6 +160,36 @@ module cbr_bank_arb_chk
   cover property (@(posedge clk) disable iff (!rst_n) host_pair_next && !capture_now);
 
   // ---------------------------------------------------------------------------
+  // Host turn with a preemption limit of 0
+  // ---------------------------------------------------------------------------
+  // Every lower read is protected at this limit, so one lower read or group
+  // that ends while a held host read waits must be the last before it.
+  logic [LOWER-1:0] read_kind;
+  logic             lower_read_done;
+  logic             host_waits;
+  logic             lower_done_q;
+
+  assign read_kind       = {{(LOWER - 1) {1'b1}}, pe_read};
+  assign lower_read_done = |(req_valid & req_ready & read_kind);
+  assign host_waits      = host_req_valid && ready && !host_req_ready && !host_req_error;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lower_done_q <= 1'b0;
+    end else begin
+      lower_done_q <= host_waits && (lower_done_q || lower_read_done);
+    end
+  end
+
+  a_host_after_one_lower :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      preempt_limit == '0 && lower_done_q && host_waits |-> !lower_read_done);
+
+  c_host_after_one_lower :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      preempt_limit == '0 && lower_done_q && host_req_ready);
+
+  // ---------------------------------------------------------------------------
   // Nothing else acts while the host may strobe
   // ---------------------------------------------------------------------------
   a_quiet_under_fast_ok :
@@ -218,6 +250,7 @@ bind cbr_bank_arb cbr_bank_arb_chk u_bank_arb_chk (
     .rst_n(rst_n),
     .rd_wait(cfg.rd_wait),
     .nominal_ref(cfg.nominal_ref),
+    .preempt_limit(cfg.preempt_limit),
     .ready(ready),
     .ref_code(ref_code),
     .settled(settled),
@@ -259,6 +292,7 @@ bind cbr_bank_arb cbr_bank_arb_chk u_bank_arb_chk (
     .rsp_valid({
       test_rd.rsp_valid, bist_rd.rsp_valid, repair_rd.rsp_valid, rec_rd.rsp_valid, pe_rd.rsp_valid
     }),
+    .pe_read(pe_rd.req_op == OP_READ),
     .rd_issue(rd_issue),
     .code_change(code_change),
     .pulse_start(pulse_start)
