@@ -310,6 +310,35 @@ module cbr_bank_tb;
   end
 
   // ---------------------------------------------------------------------------
+  // Host and BIST turns
+  // ---------------------------------------------------------------------------
+  // Host reads served since the last BIST request ended, and BIST requests
+  // ended while one held host read waits, each with its largest value.
+  int unsigned host_turns = 0;
+  int unsigned host_turns_most = 0;
+  int unsigned bist_in_wait = 0;
+  int unsigned bist_in_wait_most = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && (host.fast_strobe || host.req_ready)) begin
+      host_turns++;
+      if (host_turns > host_turns_most) host_turns_most = host_turns;
+    end
+    if (rst_n && bist_rd.req_valid && bist_rd.req_ready) begin
+      host_turns = 0;
+    end
+
+    if (rst_n && host.req_valid && !host.req_ready) begin
+      if (bist_rd.req_valid && bist_rd.req_ready) begin
+        bist_in_wait++;
+        if (bist_in_wait > bist_in_wait_most) bist_in_wait_most = bist_in_wait;
+      end
+    end else begin
+      bist_in_wait = 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
   task automatic check(input bit condition, input string message);
@@ -742,6 +771,60 @@ module cbr_bank_tb;
           "host waited %0d cycles, bound %0d", worst_wait, bound));
     $display("wait: client preempted, worst %0d, bound %0d", worst_wait, bound);
     wait_clients_idle(4000);
+  endtask
+
+  // Margin case with a limit of 0: the bank settles in 12 cycles and reads
+  // with RD_WAIT 3, and the BIST client keeps a queue of reads at the code
+  // given while held host reads arrive at several offsets of its reads.
+  task automatic preempt_zero_run(input ref_t code, input vote_e votes, input int unsigned psect);
+    int unsigned reads;
+    int unsigned first;
+    int          bound;
+    int          worst = 0;
+    reads = (votes == VOTE_5) ? 5 : (votes == VOTE_3) ? 3 : 1;
+    bound = 2 * settle_span() + int'(reads) * (int'(cfg.rd_wait) + 1) + int'(cfg.rd_wait) + 3;
+    first = u_bist.accepted;
+    for (int i = 0; i < 48; i++) begin
+      client_read("bist", line_addr(psect, i), code, votes);
+    end
+    wait (u_bist.accepted > first + 1);
+    host_turns_most   = 0;
+    bist_in_wait_most = 0;
+
+    for (int i = 0; i < 10; i++) begin
+      host_read_check(line_addr(psect + 1, i), 1'b0, r);
+      if (r.wait_strobe > worst) worst = r.wait_strobe;
+      wait_cycles(i % 4);
+    end
+    check(!u_bist.idle(), "BIST queue ran dry under the host reads");
+    check(worst <= bound, $sformatf(
+          "code %0d, %0d votes: host waited %0d cycles, bound %0d", code, reads, worst, bound));
+    check(bist_in_wait_most <= 1, $sformatf(
+          "code %0d, %0d votes: %0d BIST requests ended while one host read waited",
+          code, reads, bist_in_wait_most));
+    check(bist_in_wait_most >= 1, "no host read waited behind a BIST request");
+    check(host_turns_most <= 1, $sformatf(
+          "code %0d, %0d votes: %0d host reads between two BIST requests, bound 1",
+          code, reads, host_turns_most));
+    $display("wait: limit 0, code %0d, %0d votes, worst %0d, bound %0d", code, reads, worst, bound);
+    wait_clients_idle(8000);
+  endtask
+
+  task automatic test_preempt_zero();
+    int unsigned settle_saved;
+    $display("test: host reads behind lower clients with PREEMPT_LIMIT 0");
+    settle_saved         = u_stub.settle_cycles;
+    u_stub.settle_cycles = 12;
+    cfg.rd_wait          = 5'd3;
+    cfg.preempt_limit    = 4'd0;
+    u_stub.noise_masks.delete();
+    preempt_zero_run(cfg.nominal_ref, VOTE_1, 110);
+    preempt_zero_run(8'd70, VOTE_1, 112);
+    preempt_zero_run(cfg.nominal_ref, VOTE_3, 114);
+    preempt_zero_run(8'd70, VOTE_3, 116);
+    cfg.preempt_limit    = PREEMPT_LIMIT_RESET;
+    cfg.rd_wait          = RD_WAIT_RESET;
+    u_stub.settle_cycles = settle_saved;
   endtask
 
   task automatic test_settle_rules();
@@ -1600,6 +1683,83 @@ module cbr_bank_tb;
     end
   endtask
 
+  // Client pairs with a limit of 0, at the nominal code and away from it:
+  // every host pair miss waits for one pair group at most.
+  task automatic test_pair_preempt_zero();
+    int unsigned  settle_saved;
+    int unsigned  first;
+    int           bound;
+    int           worst;
+    ref_t         code;
+    maddr_t       addr;
+    codeword_t    clean     [$];
+    pair_result_t host_only;
+    $display("test: host pairs behind client pairs with PREEMPT_LIMIT 0");
+    settle_saved         = u_stub.settle_cycles;
+    u_stub.settle_cycles = 12;
+    cfg.rd_wait          = 5'd3;
+    cfg.preempt_limit    = 4'd0;
+    u_stub.noise_masks.delete();
+    u_stub.noise_masks_hi.delete();
+    for (int run = 0; run < 4; run++) begin
+      int unsigned votes;
+      votes = (run >= 2) ? 3 : 1;
+      code  = run[0] ? 8'd70 : cfg.nominal_ref;
+      bound = 2 * settle_span() + 2 * int'(votes) * pair_spacing() + int'(cfg.rd_wait) + 4;
+      worst = 0;
+      clean.delete();
+      for (int i = 0; i < int'(votes); i++) clean.push_back('0);
+      first = u_bist.accepted;
+      for (int i = 0; i < 24; i++) begin
+        addr = line_addr(120 + run, 2 * i);
+        store_pair(addr, error_pattern(i % 3, i + run));
+        u_bist.send_pair(addr, code, votes == 3 ? VOTE_3 : VOTE_1, expect_pair(addr, clean, clean));
+      end
+      wait (u_bist.accepted > first + 1);
+      host_turns_most   = 0;
+      bist_in_wait_most = 0;
+
+      for (int i = 0; i < 8; i++) begin
+        addr = line_addr(124, 2 * (8 * run + i) + i % 2);
+        store_pair(addr, error_pattern(1, i));
+        host_pair_read(addr, -1, pr);
+        check(!pr.fast, "host pair took the fast path beside a busy client");
+
+        // client strobes may follow the host pair while it is decoded
+        host_only = pr;
+        host_only.strobe_at.delete();
+        host_only.strobe_addr.delete();
+        foreach (pr.strobe_at[k]) begin
+          if (pr.strobe_addr[k].psect == PSECT_W'(124)) begin
+            host_only.strobe_at.push_back(pr.strobe_at[k]);
+            host_only.strobe_addr.push_back(pr.strobe_addr[k]);
+          end
+        end
+        check_host_pair(addr, host_only, 124, stored_pair(addr), $sformatf(
+                        "limit 0, code %0d, %0d votes, read %0d", code, votes, i));
+        if (pr.issue > worst) worst = pr.issue;
+        wait_cycles(i % 4);
+      end
+      check(!u_bist.idle(), "BIST pair queue ran dry under the host reads");
+      check(worst <= bound, $sformatf(
+            "code %0d, %0d votes: host pair waited %0d cycles, bound %0d", code, votes, worst,
+            bound));
+      check(bist_in_wait_most <= 1, $sformatf(
+            "code %0d, %0d votes: %0d BIST pairs ended while one host read waited", code, votes,
+            bist_in_wait_most));
+      check(bist_in_wait_most >= 1, "no host pair waited behind a BIST pair");
+      check(host_turns_most <= 1, $sformatf(
+            "code %0d, %0d votes: %0d host reads between two BIST pairs, bound 1", code, votes,
+            host_turns_most));
+      $display("wait: limit 0, pair, code %0d, %0d votes, worst %0d, bound %0d", code, votes,
+               worst, bound);
+      wait_clients_idle(8000);
+    end
+    cfg.preempt_limit    = PREEMPT_LIMIT_RESET;
+    cfg.rd_wait          = RD_WAIT_RESET;
+    u_stub.settle_cycles = settle_saved;
+  endtask
+
   // A nominal code change between the two reads of a host pair: the second
   // strobe waits for the settle at the new code when the change is seen at
   // the capture of line 2k, else it is made at the old code.
@@ -1739,6 +1899,7 @@ module cbr_bank_tb;
     test_votes();
     test_held_behind_client();
     test_starvation();
+    test_preempt_zero();
     test_settle_rules();
     test_hv_timeout();
     test_erase_suspend();
@@ -1753,6 +1914,7 @@ module cbr_bank_tb;
     test_pair_host_timing();
     test_pair_client_votes();
     test_pair_host_in_client_pair();
+    test_pair_preempt_zero();
     test_pair_code_change();
     test_pair_erase_suspend();
     test_pair_settle_timeout();
