@@ -287,7 +287,9 @@ client preempted PREEMPT_LIMIT times       2E + V(R + 1) + R + 3
 
 A program pulse starts right after its program-verify read, and the code
 returns to nominal while the pulse runs, so a short pulse can leave the host
-waiting for the settle at nominal. A preempted client whose own code never
+waiting for the settle at nominal. With a PREEMPT_LIMIT of 0 every lower
+client that reads counts as preempted in the table above, so its row bounds
+the wait behind any lower read. A preempted client whose own code never
 settles keeps the bank for up to SETTLE_TIMEOUT cycles before its request ends
 with the settle time-out, and the host read waits for that.
 
@@ -413,10 +415,16 @@ The code returns to NOMINAL_REF at the end of every operation that changed it,
 and at once when a host read is pending, whatever code is applied. While it
 returns to nominal for a host read, every lower client is held off. A lower
 client whose code change has been preempted by host reads PREEMPT_LIMIT times
-in a row completes its next read (or vote group) before the next host read is
-served. A preemption counts when the preempting host read issues, so at most
-PREEMPT_LIMIT + 1 host reads are served between two reads of a preempted
-client. Host reads always use the nominal code and one vote.
+in a row completes its next read (or vote group, or pair group in BCH mode)
+before a waiting host read is served. Once a client has completed such a read
+while a host read waits, that host read is served before the same client's
+next read. A preemption counts when the preempting host read issues, so at
+most PREEMPT_LIMIT + 1 host reads are served between two reads of a preempted
+client. With a PREEMPT_LIMIT of 0 no code change is preempted, and every lower
+read goes ahead of a waiting host read at any code, the nominal one included.
+At most one read, vote group or pair group of a lower client is then
+completed while a host read waits, and the host read is served next. Host
+reads always use the nominal code and one vote.
 
 A write of NOMINAL_REF takes the fast path away from the cycle after its write
 edge, by the change-pending flag of section 15.4, so no host read is strobed at
@@ -2124,6 +2132,9 @@ client preempted PREEMPT_LIMIT times, whose    2E + 2VS + R + 4
 next request is a pair
 =============================================  ===============================
 
+With a PREEMPT_LIMIT of 0 the row of a preempted client applies to every
+client whose next request is a pair, at the nominal code as well.
+
 W2 is 0 unless a change of the nominal code (a NOMINAL_REF write or a band
 change, section 15.4) comes before the second read of a host pair issues. The
 second read issues in the capture cycle of line 2k at the effective nominal
@@ -2158,8 +2169,9 @@ Verification measures the data phase of every host miss in BCH mode against
 the latency table above, exactly, for every decode outcome, remapped and not.
 The rows for another client's pair, a code change between the two strobes and
 a suspended erase pulse are checked as upper bounds on every read that meets
-them. The row of a preempted client and the settle time-out bound are not
-measured in BCH mode.
+them. The row of a preempted client is checked as an upper bound with a
+PREEMPT_LIMIT of 0 only, and the settle time-out bound is not measured in BCH
+mode.
 
 17.5 Program and erase
 ----------------------
