@@ -149,6 +149,19 @@ each copy, and compactions that change it at every step, and each is booted
 three times. The mode of every boot must be the one of the mapping it took
 and stay the same on later boots.
 
+The bank unit bench (``dv/unit/bank``) runs the host priority rule of section
+6.2 of the interface specification with a PREEMPT_LIMIT of 0, a settle of 12
+cycles and an RD_WAIT of 3. The BIST client keeps a queue of single reads and
+of vote groups of three, at the nominal code and at code 70, and in BCH mode a
+queue of pairs of one and three votes at the same two codes, while held host
+reads and host pairs arrive at several offsets of its reads. Every host read
+must wait no longer than the row of a preempted client in section 4.2 or
+section 17.4, computed from the settle span of the bench. At most one client
+request may end while one host read waits, no two host reads may be served
+between two client requests, and the client queue must not run dry before the
+last host read. The bench does not run two lower clients against the host at
+this limit.
+
 The repair unit bench (``dv/unit/repair``) runs its SECDED cases on a real
 bank 0 and its BCH cases on bank 1, where a stand-in answers pair reads with
 the decode of the reference model of the pair code and carries out erases,
