@@ -569,6 +569,23 @@ module cbr_bank_seq_fv
     end
   end
 
+  // A lower read request ended while the current held host read waits. Only
+  // the engine asks for pulses.
+  logic [LOWER-1:0] lo_is_read;
+  logic             host_waits;
+  logic             lower_done_q;
+
+  always_comb begin
+    for (int c = 0; c < LOWER; c++) lo_is_read[c] = (c != 0) || (lo_op[c] == OP_READ);
+  end
+
+  assign host_waits = host_pending & ~host.req_ready & ~host.req_error;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) lower_done_q <= 1'b0;
+    else lower_done_q <= host_waits & (lower_done_q | (|(lo_ready & lo_is_read)));
+  end
+
   // ---------------------------------------------------------------------------
   // Pairs in BCH mode
   // ---------------------------------------------------------------------------
@@ -857,6 +874,9 @@ module cbr_bank_seq_fv
     if (rst_n && PREEMPT) begin
       a_lower_read_over_host :
       assert (!(lo_read_issue && host_pending) || served_q[lo_client] >= cfg.preempt_limit);
+
+      a_host_after_one_lower :
+      assert (!(cfg.preempt_limit == '0 && lower_done_q && host_waits && lo_read_issue));
     end
 
     if (rst_n && rst_q && !PREEMPT) begin
