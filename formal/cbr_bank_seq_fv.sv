@@ -87,8 +87,9 @@ module cbr_bank_seq_fv
 
   // The bank's codes follow the temperature trim as well as the register
   // writes, so NOMINAL_REF and both offsets may change in any cycle. The
-  // nominal code changes only in the cycle after a change-pending cycle, as
-  // the trim unit loads it. The rest stays fixed.
+  // nominal code changes only in a change-pending cycle, as the register of an
+  // untrimmed bank loads on the write edge, or in the cycle after it, as the
+  // trim unit loads the effective code. The rest stays fixed.
   always_comb begin
     cfg             = cfg_q;
     cfg.nominal_ref = nominal_ref;
@@ -109,7 +110,7 @@ module cbr_bank_seq_fv
   end
 
   always_comb begin
-    if (!init_q && !code_pending_q) assume (nominal_ref == nominal_q);
+    if (!init_q && !code_pending && !code_pending_q) assume (nominal_ref == nominal_q);
   end
 
   // ---------------------------------------------------------------------------
@@ -554,6 +555,11 @@ module cbr_bank_seq_fv
 
   assign host_issue = fast_strobe | host.req_ready;
 
+  // host reads and the second read of a host pair, in their issue cycle
+  logic host_read_issue;
+
+  assign host_read_issue = host_issue | u_arb.host_next_issue;
+
   logic host_strobe_q;
 
   always_ff @(posedge clk) host_strobe_q <= rst_n && host_issue;
@@ -827,9 +833,11 @@ module cbr_bank_seq_fv
       a_strobe_spacing : assert (!(macro.rd_strobe && window_q));
 
       a_host_at_nominal :
-      assert (!host_issue || (macro.ref_code == cfg.nominal_ref && pin_settled_q && !code_change));
+      assert (!host_read_issue || (macro.ref_code == cfg.nominal_ref && pin_settled_q && !code_change));
 
-      a_host_at_code_in_force : assert (!host_strobe_q || nominal_ref == ref_code_q);
+      // checked at the issue, because a read issued in the cycle that ends
+      // on the write edge is strobed after it at the old code
+      a_host_not_while_pending : assert (!host_read_issue || !code_pending);
 
       a_no_strobe_in_pulse :
       assert (!(macro.rd_strobe || window_q) || (!macro.prog_en && !macro.erase_en));

@@ -23,7 +23,9 @@ module cbr_macro_seq_chk
     // bank state
     input logic settled,
     input logic code_change,
+    input logic code_pending,
     input logic host_strobe,
+    input logic host_pair_next,
     input logic invalidate
 );
 
@@ -33,6 +35,7 @@ module cbr_macro_seq_chk
   logic                 window_q;
   logic [RD_WAIT_W-1:0] window_count_q;
   logic                 window_end;
+  logic                 host_issue;
   logic                 host_read_q;
   logic [  PULSE_W-1:0] prog_run_q;
   logic [  PULSE_W-1:0] prog_length;
@@ -43,13 +46,16 @@ module cbr_macro_seq_chk
   // the window covers strobe cycle 1 through capture cycle rd_wait
   assign window_end = window_q && (window_count_q >= rd_wait);
 
+  // host reads and the second read of a host pair, in their issue cycle
+  assign host_issue = host_strobe || host_pair_next;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       window_q       <= 1'b0;
       window_count_q <= '0;
       host_read_q    <= 1'b0;
     end else begin
-      host_read_q <= host_strobe;
+      host_read_q <= host_issue;
       if (rd_strobe) begin
         window_q       <= (rd_wait > RD_WAIT_W'(1));
         window_count_q <= RD_WAIT_W'(2);
@@ -85,14 +91,17 @@ module cbr_macro_seq_chk
   // ---------------------------------------------------------------------------
   a_host_at_nominal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      host_strobe |-> settled && !code_change && ref_code == nominal_ref);
+      host_issue |-> settled && !code_change && ref_code == nominal_ref);
 
-  // The effective codes load one edge after the change they follow, so the
-  // nominal code in force at a strobe is the one registered after it.
-  a_host_at_code_in_force :
-  assert property (@(posedge clk) disable iff (!rst_n) host_strobe |=> nominal_ref == $past(
-      ref_code
-  ));
+  // An untrimmed bank takes its nominal code from the register, loaded on the
+  // write edge, and a trimmed bank from the effective code, loaded on the next
+  // edge. In the pending cycle between them a trimmed bank still holds the old
+  // code, so no host read issues then, and from the next cycle both hold the
+  // new one. A read issued in the cycle that ends on the write edge is strobed
+  // in the pending cycle at the old code, which is legal, so the check is made
+  // at the issue.
+  a_host_not_while_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) host_issue |-> !code_pending);
 
   a_host_strobe_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -161,20 +170,22 @@ module cbr_macro_seq_chk
 endmodule
 
 bind cbr_bank cbr_macro_seq_chk u_macro_seq_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .rd_wait    (cfg.rd_wait),
-    .nominal_ref(cfg.nominal_ref),
-    .prog_pulse (cfg.prog_pulse),
-    .rd_strobe  (macro.rd_strobe),
-    .addr       (macro.addr),
-    .ref_code   (macro.ref_code),
-    .hv_req     (macro.hv_req),
-    .hv_ready   (macro.hv_ready),
-    .prog_en    (macro.prog_en),
-    .erase_en   (macro.erase_en),
-    .settled    (settled),
-    .code_change(code_change),
-    .host_strobe(host.fast_strobe || host.req_ready),
-    .invalidate (invalidate)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .rd_wait       (cfg.rd_wait),
+    .nominal_ref   (cfg.nominal_ref),
+    .prog_pulse    (cfg.prog_pulse),
+    .rd_strobe     (macro.rd_strobe),
+    .addr          (macro.addr),
+    .ref_code      (macro.ref_code),
+    .hv_req        (macro.hv_req),
+    .hv_ready      (macro.hv_ready),
+    .prog_en       (macro.prog_en),
+    .erase_en      (macro.erase_en),
+    .settled       (settled),
+    .code_change   (code_change),
+    .code_pending  (code_pending),
+    .host_strobe   (host.fast_strobe || host.req_ready),
+    .host_pair_next(u_bank_arb.host_next_issue),
+    .invalidate    (invalidate)
 );

@@ -1163,6 +1163,75 @@ module cbr_bank_tb;
     check(u_stub.strobe_code == old_nominal, "fast read not at the restored nominal");
   endtask
 
+  // A NOMINAL_REF write edge at the end of a fast read's address phase. An
+  // untrimmed bank sees the register change on that edge and a trimmed bank
+  // sees its effective code change one edge later, and the read is strobed at
+  // the old code in both. A read whose address phase follows the edge waits
+  // for the new code. The stored lines read the same at any code.
+  task automatic test_nominal_write_edge();
+    ref_t   old_nominal;
+    ref_t   new_nominal;
+    maddr_t addr;
+    line_t  data;
+    $display("test: NOMINAL_REF write edge at the end of a host address phase");
+    old_nominal = cfg.nominal_ref;
+    for (int trimmed = 0; trimmed < 2; trimmed++) begin
+      new_nominal = old_nominal + 8'(4 + trimmed);
+      addr        = line_addr(32, 2 * trimmed);
+      data        = {4{32'hC0DE_0000 | 32'(trimmed)}};
+      host_wait_fast_ok(400);
+      u_stub.programmed[int'(addr)] = ecc_encode(data);
+      wait_cycles(3);
+
+      // write edge at the end of the address phase
+      fork
+        host_read(addr, r);
+        begin
+          @(posedge clk);
+          code_pending <= 1'b1;
+          if (!trimmed) cfg.nominal_ref <= new_nominal;
+          @(posedge clk);
+          code_pending    <= 1'b0;
+          cfg.nominal_ref <= new_nominal;
+        end
+      join
+      check(r.fast && r.wait_strobe == 0, $sformatf(
+            "read ending on the write edge not strobed in cycle 1, trimmed %0d", trimmed));
+      check(u_stub.strobe_addr == addr && u_stub.strobe_code == old_nominal, $sformatf(
+            "read ending on the write edge strobed at code %0d, old nominal %0d, trimmed %0d",
+            u_stub.strobe_code,
+            old_nominal,
+            trimmed
+            ));
+      check(!r.single && !r.double_error && r.data == data, $sformatf(
+            "read ending on the write edge returned wrong data or flags, trimmed %0d", trimmed));
+
+      // write edge at the start of the address phase, back to the old code
+      host_wait_fast_ok(400);
+      wait_cycles(3);
+      code_pending <= 1'b1;
+      if (!trimmed) cfg.nominal_ref <= old_nominal;
+      fork
+        host_read_check(line_addr(32, 2 * trimmed + 1), 1'b0, r);
+        begin
+          @(posedge clk);
+          code_pending    <= 1'b0;
+          cfg.nominal_ref <= old_nominal;
+        end
+      join
+      check(u_stub.strobe_code == old_nominal, $sformatf(
+            "read after the write edge strobed at code %0d, new nominal %0d, trimmed %0d",
+            u_stub.strobe_code,
+            old_nominal,
+            trimmed
+            ));
+      check(u_stub.strobe_cycle >= u_stub.change_cycle + u_stub.settle_cycles, $sformatf(
+            "read after the write edge strobed before the new nominal settled, trimmed %0d", trimmed
+            ));
+    end
+    host_wait_fast_ok(400);
+  endtask
+
   // A lone settle-done high in cycle 4 or 5 of a new code, after lows in
   // the blanking only, must not settle it. From cycle 6 on such a high
   // follows a low past the blanking and is a valid settle. A registered pin once judged by the
@@ -1430,8 +1499,8 @@ module cbr_bank_tb;
   // BCH mode tests
   // ---------------------------------------------------------------------------
   pair_result_t pr;
-  int           PAIR_WAITS[5] = '{11, 4, 2, 1, 0};
-  int           CHANGE_AT [8] = '{2, 8, 9, 10, 11, 12, 13, 16};
+  int           PAIR_WAITS[ 5] = '{11, 4, 2, 1, 0};
+  int           CHANGE_AT [10] = '{2, 8, 9, 10, 11, 12, 13, 16, 1, 0};
 
   task automatic test_pair_host_timing();
     maddr_t addr;
@@ -1602,44 +1671,63 @@ module cbr_bank_tb;
 
   // A nominal code change between the two reads of a host pair: the second
   // strobe waits for the settle at the new code when the change is seen at
-  // the capture of line 2k, else it is made at the old code.
+  // the capture of line 2k, else it is made at the old code. A change whose
+  // edge ends the address phase leaves the first strobe at the old code, and
+  // one on the edge that opens it moves the first strobe to the new code. An
+  // untrimmed bank sees the new code on the write edge, a trimmed bank one
+  // edge later.
   task automatic test_pair_code_change();
     maddr_t addr;
     ref_t   old_nominal;
+    ref_t   prior_nominal;
     ref_t   new_nominal;
     int     w2;
     int     bound;
     $display("test: nominal code change between the reads of a host pair");
     old_nominal = cfg.nominal_ref;
-    foreach (CHANGE_AT[i]) begin
-      new_nominal = (i % 2 == 0) ? old_nominal - 8'd3 : old_nominal;
-      addr        = line_addr(110, 2 * i);
-      store_pair(addr, error_pattern(i % 3, i));
-      host_wait_fast_ok(400);
-      fork
-        host_pair_read(addr, -1, pr);
-        begin
-          wait_cycles(CHANGE_AT[i]);
-          code_pending <= 1'b1;
-          @(posedge clk);
-          code_pending    <= 1'b0;
-          cfg.nominal_ref <= new_nominal;
+    for (int trimmed = 0; trimmed < 2; trimmed++) begin
+      foreach (CHANGE_AT[i]) begin
+        prior_nominal = cfg.nominal_ref;
+        new_nominal   = (i % 2 == 0) ? old_nominal - 8'd3 : old_nominal;
+        addr          = line_addr(110, 2 * i);
+        store_pair(addr, error_pattern(i % 3, i));
+        host_wait_fast_ok(400);
+        fork
+          host_pair_read(addr, -1, pr);
+          begin
+            wait_cycles(CHANGE_AT[i]);
+            code_pending <= 1'b1;
+            if (!trimmed) cfg.nominal_ref <= new_nominal;
+            @(posedge clk);
+            code_pending    <= 1'b0;
+            cfg.nominal_ref <= new_nominal;
+          end
+        join
+        check_host_pair(addr, pr, 110, stored_pair(addr), $sformatf(
+                        "code change in cycle %0d, trimmed %0d", CHANGE_AT[i], trimmed));
+        if (CHANGE_AT[i] <= 1 && pr.strobe_at.size() != 0) begin
+          check(pr.strobe_code[0] == (CHANGE_AT[i] == 1 ? prior_nominal : new_nominal), $sformatf(
+                "first strobe at code %0d, code change in cycle %0d, trimmed %0d",
+                pr.strobe_code[0],
+                CHANGE_AT[i],
+                trimmed
+                ));
         end
-      join
-      check_host_pair(addr, pr, 110, stored_pair(addr), $sformatf(
-                      "code change in cycle %0d", CHANGE_AT[i]));
-      if (pr.strobe_at.size() == 2) begin
-        w2    = pr.strobe_at[1] - pr.strobe_at[0] - pair_spacing();
-        bound = settle_span() + 2;
-        check(w2 <= bound, $sformatf("second strobe waited %0d cycles, bound %0d", w2, bound));
-        if (w2 > 0) begin
-          check(pr.strobe_code[1] == new_nominal, "second strobe after a wait not at the new code");
+        if (pr.strobe_at.size() == 2) begin
+          w2    = pr.strobe_at[1] - pr.strobe_at[0] - pair_spacing();
+          bound = settle_span() + 2;
+          check(w2 <= bound, $sformatf("second strobe waited %0d cycles, bound %0d", w2, bound));
+          if (w2 > 0) begin
+            check(pr.strobe_code[1] == new_nominal,
+                  "second strobe after a wait not at the new code");
+          end
+          $display(
+              "wait: code change in cycle %0d, trimmed %0d, second strobe waited %0d, bound %0d",
+              CHANGE_AT[i], trimmed, w2, bound);
         end
-        $display("wait: code change in cycle %0d, second strobe waited %0d, bound %0d",
-                 CHANGE_AT[i], w2, bound);
+        // back to the nominal of the sequence for the next case
+        host_wait_fast_ok(400);
       end
-      // back to the nominal of the sequence for the next case
-      host_wait_fast_ok(400);
     end
     cfg.nominal_ref = old_nominal;
     wait_cycles(2);
@@ -1746,6 +1834,7 @@ module cbr_bank_tb;
     test_pe_issuers();
     test_hv_lost();
     test_nominal_change();
+    test_nominal_write_edge();
     test_settle_blip();
     test_reset_and_ready();
 
