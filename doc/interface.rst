@@ -29,7 +29,8 @@ Lines per sector               512
 Host byte address              22 bits: bank [21], sector [20:13], line [12:4]
 Macro line address             18 bits: physical sector [17:9], line [8:0]
 System clock                   425 MHz (2.353 ns)
-TCK                            up to 50 MHz, asynchronous to the system clock
+TCK                            up to 50 MHz and at most half the system clock,
+                               asynchronous to the system clock
 Macro access time              25 ns (RD_WAIT reset value 11)
 =============================  ==============================================
 
@@ -191,13 +192,13 @@ until it is ready. Program, erase, raw-read and record commands to it are
 refused with PSLVERR.
 
 The TCK domain holds the test access port and the TCK half of the register
-bridge. ``trst_n`` is asserted asynchronously and released through a reset
-synchronizer, so the TAP leaves Test-Logic-Reset no earlier than the second
-rising edge of ``tck`` after ``trst_n`` rises. TMS held high on those edges, as
-a conforming sequence has it, loses nothing. Five rising edges of ``tck`` with
-``tms`` high also put the TAP in Test-Logic-Reset. At power-up both resets
-must be asserted together, and ``rst_n`` must be held for at least four
-rising edges of ``clk``.
+bridge. The system clock must run at least twice as fast as TCK. ``trst_n`` is
+asserted asynchronously and released through a reset synchronizer, so the TAP
+leaves Test-Logic-Reset no earlier than the second rising edge of ``tck`` after
+``trst_n`` rises. TMS held high on those edges, as a conforming sequence has
+it, loses nothing. Five rising edges of ``tck`` with ``tms`` high also put the
+TAP in Test-Logic-Reset. At power-up both resets must be asserted together, and
+``rst_n`` must be held for at least four rising edges of ``clk``.
 
 A reset of one domain alone leaves the other domain running, and the bridge
 neither creates nor repeats a register access because of it. Section 13.4
@@ -255,11 +256,9 @@ table gives the extra wait W before its strobe, so the strobe comes in cycle
 W + 1. R stands for RD_WAIT, S for SUSPEND_CYCLES, M for RESUME_MIN, P for
 PROG_PULSE and V for the vote count of the client. E is the settle span, the
 cycles from the first cycle of a new code on ``fm_ref_code`` to the first cycle
-in which a read may issue. E is the larger of SETTLE_MIN + 1, 7 and three more
-than the cycles until ``fm_settle_done`` is first seen high again (88 with the
-macro's 200 ns settle). The pin is registered in the bank, the settled flag
-rises in the cycle after the registered high, and a read issues in the cycle
-after that. A code change is pending in the cycle after a clock edge that can
+in which a read may be strobed. E is k + 3, with k the cycle of section 6.2, so
+it is at least SETTLE_MIN + 3 and at least 9 (88 with the macro's 200 ns
+settle). A code change is pending in the cycle after a clock edge that can
 move the nominal code of the bank (section 15.4).
 
 The fast path is off while a lower client has a request pending (section 6.1),
@@ -297,10 +296,10 @@ host read that waits for it in that cycle ends with the two-cycle ERROR
 response. The first ERROR cycle is the cycle after the time-out. On a bank with
 no other client active, the data phase of such a read lasts at most
 SETTLE_TIMEOUT + RD_WAIT + 3 cycles. SETTLE_ERR_COUNT counts the read,
-SETTLE_ERR_ADDR keeps its host byte address (bit 21 the bank) and the
-HOST_SETTLE interrupt status bit is set. The sequencer then drives the nominal
-code again (section 6.2) and the next host read waits for that settle, so every
-later read tries again and is served once the macro settles.
+SETTLE_ERR_ADDR keeps the host byte address of the word read (bit 21 the bank)
+and the HOST_SETTLE interrupt status bit is set. The sequencer then drives the
+nominal code again (section 6.2) and the next host read waits for that settle,
+so every later read tries again and is served once the macro settles.
 
 4.3 Line buffers
 ----------------
@@ -398,11 +397,13 @@ cycle on ``fm_ref_code``. ``fm_settle_done`` is ignored in cycles 1 to 4,
 because the macro may take up to three cycles to drop it. After that it must
 be seen low in one cycle and high in a later cycle k, with k at least
 SETTLE_MIN. The bank registers the pin, so the flag is set at the end of cycle
-k + 1 and is high from cycle k + 2. A read is strobed only while the flag is
-set. A code that does not settle within SETTLE_TIMEOUT cycles ends the waiting
-request with a settle time-out status and the code returns to nominal. A write
-of SETTLE_MIN or SETTLE_TIMEOUT reaches a settle in progress one cycle later
-than a new one, because the bank compares the cycle count a cycle ahead.
+k + 1 and is high from cycle k + 2. A read issues only while the flag is set,
+and its strobe comes in the next cycle, so the first strobe at a code comes in
+cycle k + 3 at the earliest. A code that does not settle within SETTLE_TIMEOUT
+cycles ends the waiting request with a settle time-out status and the code
+returns to nominal. A write of SETTLE_MIN or SETTLE_TIMEOUT reaches a settle in
+progress one cycle later than a new one, because the bank compares the cycle
+count a cycle ahead.
 
 A code that times out while a request still waits for it, such as the nominal
 code for a host read, is driven again unchanged and settles by the same rule.
@@ -419,9 +420,10 @@ PREEMPT_LIMIT + 1 host reads are served between two reads of a preempted
 client. Host reads always use the nominal code and one vote.
 
 A write of NOMINAL_REF takes the fast path away from the cycle after its write
-edge, by the change-pending flag of section 15.4, so no host read is strobed at
-the old code after the change. The code then moves to the new nominal value and
-settles before the next host read.
+edge, by the change-pending flag of section 15.4, so no host read whose address
+phase follows the write edge is strobed at the old code. A read whose address
+phase ends on the write edge is strobed at the old code (section 15.4). The
+code then moves to the new nominal value and settles before the next host read.
 
 6.3 Macro sequencing
 --------------------
@@ -560,10 +562,12 @@ bracket is closed.
 The next code of a side is the midpoint, (lo + hi) >> 1, of its widest open
 bracket, with K = 1 first on a tie, so the first program pass at a nominal of
 128 is code 192 and the first erase pass code 63. After a pass at code c, each
-bracket of the side moves its end on the side where the count at c falls. A
-bracket is closed when its ends are adjacent codes. The program side runs first
-and a side ends when both brackets are closed or after 16 passes. An edge whose
-count never reached K (its end is still the virtual code) is not found.
+bracket of the side moves its end on the side where the count at c falls to c,
+but only toward its other end. Under read noise an end can so pass the other
+end. A bracket is closed when its ends are adjacent codes. The program side
+runs first and a side ends when both brackets are closed or after 16 passes. An
+edge whose count never reached K (its end is still the virtual code) is not
+found.
 
 8.3 Interpolation and results
 -----------------------------
@@ -1043,8 +1047,8 @@ A bridge access never changes PRDATA or PSLVERR.
 -----------------------
 
 A host read that ends with a settle error is counted in SETTLE_ERR_COUNT,
-leaves its host byte address in SETTLE_ERR_ADDR and sets HOST_SETTLE in
-IRQ_RAW, in the same way as the ECC log counts corrected reads.
+leaves the host byte address of the word read in SETTLE_ERR_ADDR and sets
+HOST_SETTLE in IRQ_RAW, in the same way as the ECC log counts corrected reads.
 
 11.3 Record table check
 -----------------------
@@ -2174,9 +2178,10 @@ no read and no pulse, and makes no repair candidate.
 
 A pair program runs in the following steps.
 
-1. Both lines are read at the blank-check code (section 7.1). A cell of either
-   line that must stay 1 and reads 0 ends the command with NOT_BLANK and no
-   pulse, so a refused command never leaves a pair half written.
+1. Line 2k is read at the blank-check code (section 7.1), and line 2k + 1
+   after it when line 2k is blank. A cell of either line that must stay 1 and
+   reads 0 ends the command with NOT_BLANK and no pulse, so a refused command
+   never leaves a pair half written.
 2. Line 2k runs the program loop of section 7.1. Cells that must become 0 and
    read 1 at the program-verify code are pulsed and verified again, up to
    PROG_MAX_PULSES pulses. A line with no cell to program gets no pulse.
