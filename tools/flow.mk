@@ -9,6 +9,10 @@
 SIM            ?= poppy sim --threads 1 --build-threads 1 --timescale 1ns/1ps
 SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module cbr_top
 
+# $error, $fatal and failed-assertion lines of a simulation log, the message
+# in group 1
+SIM_ERROR_LINE  = ^(?:ERROR|FATAL): (.*)
+
 # elaboration checks of the top given as $(1): no latch, loop, undriven or
 # multiply driven net
 ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches -f $(RTL_F)
