@@ -118,7 +118,7 @@ test-unit:
 test-top:
 	rm -f $(SCAN_DUMPS)
 	$(PYTHON) dv/run_tests.py --sim "$(SIM)" --random-init "$(call SIM_RANDOM_INIT,SEED)" \
-	  --build $(BUILD)/tests -j $(JOBS) --timeout $(RUN_LIMIT)
+	  --sim-error '$(SIM_ERROR_LINE)' --build $(BUILD)/tests -j $(JOBS) --timeout $(RUN_LIMIT)
 
 # interpolated edges against a double-precision evaluation
 test-scan-check: test-top
@@ -132,7 +132,7 @@ test-plan: test-top
 test-regress:
 	rm -f $(REGRESS_SCAN_DUMPS)
 	$(PYTHON) dv/run_tests.py --regress --sim "$(SIM)" \
-	  --random-init "$(call SIM_RANDOM_INIT,SEED)" \
+	  --random-init "$(call SIM_RANDOM_INIT,SEED)" --sim-error '$(SIM_ERROR_LINE)' \
 	  --build $(BUILD)/regress -j $(JOBS) --timeout $(RUN_LIMIT)
 
 test-regress-scan-check: test-regress
@@ -148,7 +148,7 @@ MUTANT_EQ_RUNS := M07:cbr_ahb_port_obs:dv/mutants/cbr_ahb_port_obs.sv M09:cbr_li
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --sim "$(SIM)" --random-init "$(call SIM_RANDOM_INIT,SEED)" \
-	  --build $(BUILD)/mutants -j $(JOBS) --timeout $(RUN_LIMIT)
+	  --sim-error '$(SIM_ERROR_LINE)' --build $(BUILD)/mutants -j $(JOBS) --timeout $(RUN_LIMIT)
 
 # -----------------------------------------------------------------------------
 # Elaboration

@@ -1334,6 +1334,51 @@ repair_reset seed 31 (92 s) and seed 1 (64 s), refresh_random (46 to 53 s per
 seed), refresh_compact and repair_during_reads (43 to 52 s), and a shorter
 CI length for them is the next step if the limits get tight.
 
+7.3 Known failures
+------------------
+
+A test or proof that fails stays in its list and is named in the
+known-issues list of the README with its reason and the signature of the one
+failure that the entry waives. An entry has the following form and may go on
+over indented lines.
+
+::
+
+   - ``name``: reason. Signature ``text``.
+
+For a test the text is part of the message of the failing check, and for a
+proof it is the name of the failed property as the SymbiYosys summary prints
+it (for example ``cbr_line_buffer_fv.a_lru_tracks``). A proof is named by its
+file and task joined by an underscore.
+
+The test runner counts a failing run of a listed test as known only when
+every failure in its log is the listed one. The following table gives the
+conditions, all of which must hold. Any other failure of a listed test, or a
+failure of a test listed without a signature, fails ``make test``.
+
+====================================  ==============================================
+Failure excluded                      Condition
+====================================  ==============================================
+time-out, crash, no start             the simulator ended by itself with a nonzero
+                                      exit code
+end without finish                    exactly one closing line ``TEST FAILED <name>
+                                      errors=<n>``
+watchdog, protocol error of a model   exactly n check lines ``[<time>] ERROR
+                                      <message>``, at least one
+any other failed check                every check message contains the signature
+failed assertion, ``$fatal``          no error line of the simulator but the
+                                      closing ``$error`` of finish
+other messages                        no other line that names an error, a fatal or
+                                      the watchdog
+====================================  ==============================================
+
+``formal/run.sh`` counts a failing listed proof as known only when every
+failed assertion in the summary of its log, the induction step included, is
+the listed property. A listed proof that fails on another property or without
+a counterexample, times out, is undecided or does not build fails ``make
+formal``. A listed test or proof that passes is printed as passing, with a
+note for a test.
+
 8 Not run
 =========
 

@@ -58,17 +58,34 @@ for tool in sby yosys yosys-abc yices-smt2 boolector; do
   fi
 done
 
-# Proofs named in the known-issues list of the README, written as
-# "- ``file_task``: reason" like the failing tests. Such a proof still runs,
-# and a failed assertion of it is printed marked KNOWN and does not fail the
-# list. An error, time-out or undecided result still does.
+# Proofs named in the known-issues list of the README, in the form of the
+# failing tests with the failed property as the signature. Such a proof still
+# runs, and it is marked KNOWN only when it fails and every failed assertion
+# that the summary of its log names is that property. Any other failed
+# assertion, an error, a time-out or an undecided result fails the list.
 readme=$root/README.md
 if [ ! -f "$readme" ]; then
   echo "FAIL  $readme not found, no known-issues list"
   exit 1
 fi
-known=$(awk '/^## / {section = (tolower(substr($0, 4)) == "known issues"); next} section' "$readme" \
-  | sed -n -E 's/^- ``([A-Za-z0-9_]+)``: .+$/\1/p')
+if ! known=$(python3 "$root/dv/run_tests.py" --known "$readme" --known-list); then
+  echo "FAIL  known-issues list of $readme not read"
+  exit 1
+fi
+
+listed() {
+  awk -F '\t' -v name="$1" '$1 == name {found = 1} END {exit !found}' <<< "$known"
+}
+
+# failed property of a listed proof, empty when the entry gives none
+known_property() {
+  awk -F '\t' -v name="$1" '$1 == name {print $2}' <<< "$known"
+}
+
+# every failed assertion named by the summary lines of a proof log
+failed_properties() {
+  sed -n -E 's/^.* summary: +failed assertion ([^ ]+) at .*$/\1/p' "$1" | sort -u
+}
 
 # value of an option in the sby file, for this task or for all tasks
 option() {
@@ -157,8 +174,19 @@ for ((i = 0; i < index; i++)); do
     name=${proofs[$i]/:/_}
     if grep -q '^[^ ]* *PASS ' "$out/result.$i"; then
       cat "$out/result.$i"
-    elif grep -q '^[^ ]* *FAIL .*failed assertion' "$out/result.$i" && grep -qx "$name" <<< "$known"; then
-      echo "$(cat "$out/result.$i")  KNOWN"
+    elif grep -q '^[^ ]* *FAIL ' "$out/result.$i" && listed "$name"; then
+      property=$(known_property "$name")
+      failed_names=$(failed_properties "$out/$name.log")
+      others=$(grep -vxF "${property:-none}" <<< "$failed_names" | paste -sd ' ')
+      if [ -z "$property" ]; then
+        echo "$(cat "$out/result.$i")  listed without a signature"
+        failed=1
+      elif [ -n "$failed_names" ] && [ -z "$others" ]; then
+        echo "$(cat "$out/result.$i")  KNOWN"
+      else
+        echo "$(cat "$out/result.$i")  not the listed failure ($property): ${others:-no failed assertion in the summary}"
+        failed=1
+      fi
     else
       cat "$out/result.$i"
       failed=1

@@ -76,14 +76,15 @@ def read_proofs(path):
 # -----------------------------------------------------------------------------
 # One mutant
 # -----------------------------------------------------------------------------
-def command_for(test, sim, random_init, limit):
+def command_for(test, sim, random_init, sim_error, limit):
     """Runner command in the copy; it runs one test on the slot of this row."""
     if test.startswith("unit:"):
         return [sys.executable, "dv/run_units.py", "--sim", sim, "--build", "build/unit",
                 "--timeout", str(limit), f"dv/unit/{test[5:]}/bench.f"], \
             f"build/unit/{test[5:]}.log"
     return [sys.executable, "dv/run_tests.py", "--sim", sim, "--random-init", random_init,
-            "--build", "build/tests", "--timeout", str(limit), test], None
+            "--sim-error", sim_error, "--build", "build/tests", "--timeout", str(limit),
+            test], None
 
 
 def classify(copy, test, result, unit_log):
@@ -122,7 +123,8 @@ def run_one(row, args, pool):
         shutil.rmtree(copy, ignore_errors=True)
         return ident, "LINE-GONE", test, f"{row['file']}:{row['line']}"
 
-    command, unit_log = command_for(test, args.sim, args.random_init, args.timeout)
+    command, unit_log = command_for(test, args.sim, args.random_init, args.sim_error,
+                                   args.timeout)
     with pool.slot():
         result = subprocess.run(command, cwd=copy, capture_output=True, text=True)
     tag, reason = classify(copy, test, result, unit_log)
@@ -143,6 +145,8 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--random-init", default="",
                         help="options for a random start state, as the test target gives them")
+    parser.add_argument("--sim-error", default="",
+                        help="pattern of the simulator's error lines, as the test target gives it")
     parser.add_argument("--waived", default=os.path.join(HERE, "waived.txt"))
     parser.add_argument("--proofs", default=os.path.join(HERE, "equivalence.txt"))
     parser.add_argument("-j", "--jobs", type=int, default=1, help="mutants at a time")
