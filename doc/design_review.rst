@@ -641,5 +641,6 @@ this review noted beside LB-1 is entry R-6.
        cycles (7 with RD_WAIT of 0 or 1), remapped or not, for every decode
        outcome (section 17.4 of the interface specification).
      - bch_latency (hit and miss latency, remapped and not, for 0, 1 and 2
-       corrected bits and an uncorrectable pair, at RD_WAIT 11, 3 and 0,
-       with a SECDED bank beside the BCH bank)
+       corrected bits and an uncorrectable pair, at RD_WAIT 11 and 3, with a
+       SECDED bank beside the BCH bank), bch_latency_low (the same at RD_WAIT
+       0 and 1)

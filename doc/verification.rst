@@ -721,13 +721,16 @@ bch_host_erased       Untouched sectors, pairs of all-ones data through the enco
                       erased in the macro model and one erased by an erase command of the BCH
                       bank read all ones with OKAY, no log entry and no interrupt, beside an
                       erased sector of a SECDED bank.
-bch_latency           At RD_WAIT 11, 3 and 0, a miss and a second read of pairs of each decode
+bch_latency           At RD_WAIT 11 and 3, a miss and a second read of pairs of each decode
                       outcome, either line, remapped and not, in a BCH bank, and of lines of a
                       SECDED bank beside it. Every data phase equals the model's length
                       (2 x RD_WAIT + 4 and RD_WAIT + 3, 1 for a hit), the first strobe comes in
                       cycle 1, and a pair miss strobes lines 2k and 2k + 1 of the mapped sector
-                      in order. The longest miss, the first strobe cycle and the strobe spacing
-                      are printed.
+                      in order. Data, response and the ECC log follow the model. The longest
+                      miss, the first strobe cycle and the strobe spacing are printed.
+bch_latency_low       The steps and checks of bch_latency at RD_WAIT 0 and 1, where the model's
+                      BCH miss is 6 cycles. A failed length check of a BCH miss prints
+                      ``BCH miss length (target 4)``.
 bch_code_change       Both banks in BCH mode. NOMINAL_REF writes, TRIM_TABLE writes and band
                       changes with their edge scanned from 4 cycles before the address phase
                       of a pair miss to past its end (2 x RD_WAIT + 5 cycles after it). Data
@@ -1419,8 +1422,8 @@ the mode was built. Copies of them without their mode check, run once in the
 build folder on the design with the mode tied off, failed on the data,
 response and length of pair reads, on the strobes of a pair and on the record
 type, as they must on a SECDED bank. On the design with the mode built every
-BCH test passes at seeds 1 and 2 except bch_latency, whose RD_WAIT 0 case
-takes 7 cycles against 6 (a known issue of the README). The BCH task of the bank
+BCH test passes at seeds 1 and 2 except bch_latency_low, whose BCH misses at
+RD_WAIT 0 and 1 take 7 cycles against 6 (a known issue of the README). The BCH task of the bank
 proof found two faults of the arbiter that let a lower read
 in between the two reads of a host pair (section 6.1 of the formal folder's
 README), both fixed.

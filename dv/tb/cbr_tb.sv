@@ -54,9 +54,9 @@
 //   ref_model    reference model (cbr_ref_pkg::cbr_ref_model), expected values
 //   jtag_model   TAP and bridge model (cbr_ref_jtag_pkg::cbr_ref_jtag)
 //   reset_dut, power_cycle, wait_cycles, wait_bank_ready, wait_bank_idle,
-//   host_read_check, apb_check, check_ecc_log, preload_sector_random,
-//   preload_record, check, check_eq, measure ("MEASURE <name> <value>"),
-//   note, finish
+//   host_read_check (the model's result in host_expected), apb_check,
+//   check_ecc_log, preload_sector_random, preload_record, check, check_eq,
+//   measure ("MEASURE <name> <value>"), note, finish
 //   BCH mode: bch_preload_mode, bch_set_mode, bch_require_mode,
 //   bch_check_mode_reg, bch_preload_pair, bch_preload_sector_random,
 //   bch_flip_cell, bch_inject
@@ -468,14 +468,19 @@ module cbr_tb;
   // Host reads against the reference model
   // ---------------------------------------------------------------------------
   // Reads one address, compares data, response and, when asked, the
-  // data-phase length with the model. Returns the measured length.
+  // data-phase length with the model. Returns the measured length, and the
+  // model's result stays in host_expected for a test that checks the length
+  // under a name of its own.
+  cbr_ref_pkg::host_result_t host_expected;
+
   task automatic host_read_check(input logic [31:0] addr, input string tag,
                                  input bit check_latency = 1'b1, input logic [2:0] size = 3'd2,
                                  output int cycles);
     cbr_ref_pkg::host_result_t        expected;
     logic                      [31:0] data;
     logic                             resp;
-    expected = ref_model.host_read(addr);
+    expected      = ref_model.host_read(addr);
+    host_expected = expected;
     u_ahb.read(addr, size, data, resp, cycles);
     check_eq(resp, expected.resp, $sformatf("%s resp @%h", tag, addr));
     if (expected.resp === 1'b0) begin

@@ -177,12 +177,12 @@ The following table gives each figure with the make target that measured it.
 | Fail counts, edges and margins in BCH mode, noise off (target 1, BCH) | equal to the reference model, edge within 1/16 step of its exact value | equal in the six scans of bch_scan (a main sector, a remapped sector, limits of 100, a sector with corrected pairs, the widest search and 3 votes) at seeds 1 and 2, every edge within 1/16 step | `test` (bch_scan) |
 | Edge within one step in BCH mode, noise 0.5 step, majority of 5 (target 2, BCH) | at least 98% of sectors | 100% of 3 sectors at each seed of bch_scan (50 under `+regress`) and of 50 BCH sectors of the scan noise bench, worst offset exactly 1 step | `test` (bch_scan, scan noise bench) |
 | Full scan in BCH mode, single reads (target 3, BCH) | at most 230,000 cycles | 162,073 cycles for the widest search, 143,387 for a main sector | `test` (bch_scan) |
-| BCH miss, remapped and plain, 0, 1 and 2 corrected bits and uncorrectable (target 4, BCH) | 2 x RD_WAIT + 4 | 26 cycles at RD_WAIT 11 and 10 at RD_WAIT 3 for all cases; 7 at RD_WAIT 0 against 6 (known issue); hit 1 cycle | `test` (bch_latency) |
+| BCH miss, remapped and plain, 0, 1 and 2 corrected bits and uncorrectable (target 4, BCH) | 2 x RD_WAIT + 4 | 26 cycles at RD_WAIT 11 and 10 at RD_WAIT 3 for all cases (bch_latency); 7 at RD_WAIT 0 and 1 against 6 (bch_latency_low, known issue); hit 1 cycle | `test` (bch_latency, bch_latency_low) |
 | Host miss behind another client's BCH pair | within 2 x RD_WAIT + 4 + 2VS + 1 (section 17.4 of the interface specification) | 49 cycles with 1 vote and 93 with 3 at RD_WAIT 11, each equal to the bound; pairs unbroken at the pins | `test` (bch_host_other_pair, bch_host_copy_pair) |
 | BCH pair decoder against its reference (unit bench) | every pattern of up to two errors corrected, outcome equal to the reference | 81,185 pairs in 241,443 cycles at seed 1 with no mismatch, among them all 37,676 patterns of weight 0 to 2 at full rate and again with gaps, abandoned first lines and stray second lines, and 4,000 patterns of weight 3 to 6 | `test` (unit bch) |
 | Host miss wait around a code change | within the bounds of section 4.2 of the interface specification | longest extra wait 89 cycles, against 91 (address phase in the cycle after the change edge) and 90 (later) | `test` (host_code_change) |
 | Counter read and head drop under host thrash at the top level | VALID within 16 cycles of the DISTURB_SEL write, a head below the threshold dropped within 16 cycles | VALID by APB poll offset 9 (17 allowed), bridge reads with VALID clear over at most 4 cycles of polls, no queue count shown over 6 cycles, over 473,252 cycles | `test` (disturb_thrash_reads) |
-| Unit benches and top-level tests, CI lengths | all pass | 15 unit benches pass; 237 of 238 top-level runs pass, the other is bch_latency (known issue); the BCH vectors agree with their generator and the galois package; 51 of 51 test-plan points named by tests pass | `test` (`test-bch-vectors`, `test-plan`) |
+| Unit benches and top-level tests, CI lengths | all pass | 15 unit benches pass; 238 of 239 top-level runs pass, the other is bch_latency_low (known issue); the BCH vectors agree with their generator and the galois package; 51 of 51 test-plan points named by tests pass | `test` (`test-bch-vectors`, `test-plan`) |
 | Mutants (deliberate test bugs) | 30, at most two waived | 53 rows: 49 killed, 0 survived, 2 waived on passing equivalence runs (M07, M09), 0 not run, 2 lines gone (M20, M21) | `mutants` |
 | RTL line and branch coverage under Verilator, CI lengths | 90% each | 97.7% of lines (4,422 of 4,524) and 97.4% of branches (1,508 of 1,548) over the 30 coverage runs of `dv/coverage/runs.txt`, five of them BCH tests, ten exclusions with reasons; the BCH decoder 100% of lines and branches; the whole list (`coverage-all`) was not run | `coverage` |
 | Test plan cover points | every one reached | 27 of 27 points with cover properties reached in the coverage runs; 51 of 51 points named by tests passed in `make test` | `coverage`, `test` (`test-plan`) |
@@ -201,12 +201,14 @@ The following table gives each figure with the make target that measured it.
 
 ## Known issues
 
-The following tests of the list fail.
+The following tests of the list fail. Each entry ends with the signature
+of its failure, and a run that fails in any other way is not waived (section
+7.3 of the verification plan).
 
-- ``bch_latency``: with RD_WAIT 0 or 1 a BCH miss takes 7 cycles against
-  the 6 of target 4 (2 x RD_WAIT + 4), because the strobe must go low between
-  the two reads of a pair, so the second strobe comes one cycle late. At
-  RD_WAIT 3 and 11 every miss takes exactly 2 x RD_WAIT + 4 cycles.
+- ``bch_latency_low``: with RD_WAIT 0 or 1 a BCH miss takes 7 cycles
+  against the 6 of target 4 (2 x RD_WAIT + 4), because the strobe must go
+  low between the two reads of a pair, so the second strobe comes one cycle
+  late. Signature ``BCH miss length (target 4): expected 6 seen 7``.
 
 Open items:
 
