@@ -1571,8 +1571,9 @@ The change-pending flag of a bank is set by a write of NOMINAL_REF or
 TRIM_CTRL, by a TRIM_TABLE write of that bank, by a boot load of its table and
 by a change of its band or of whether its band has been set. It is not set by
 PV_OFFSET or EV_OFFSET, which do not move the nominal code. While the flag is
-high the fast path of the bank is off and no host read of the bank is
-strobed. From E1 the applied code is compared with the loaded nominal code
+high the fast path of the bank is off and no host read whose address phase
+follows E0 is strobed. From E1 at the latest the applied code is compared
+with the new nominal code
 (section 6.2), so a host read that missed in the cycle after E0 waits until
 the sequencer has settled at the new code, and one whose address phase ends
 on E0 is strobed at the old code. A host read that meets the flag can wait
@@ -1601,7 +1602,7 @@ host read. A band change moves the codes of its bank as a NOMINAL_REF write
 does and falls under the rows for a code that is not nominal. Because
 TRIM_DWELL is at least 256 cycles and exceeds one settle span plus RD_WAIT + 3
 (E + R + 3, which is 122 cycles with the 200 ns settle of the macro,
-SETTLE_MIN at most 87 and RD_WAIT at most 31), no host read meets a second
+SETTLE_MIN at most 85 and RD_WAIT at most 31), no host read meets a second
 band change of its bank. With a larger SETTLE_MIN the bound holds while
 E + R + 3 stays below TRIM_DWELL.
 
@@ -2164,7 +2165,7 @@ such a read lasts at most SETTLE_TIMEOUT + 2R + 4 cycles.
 
 These bounds hold with one change of the nominal code in the data phase.
 TRIM_DWELL is at least 256 cycles and exceeds E + 2R + 4, which is 154 cycles
-with the 200 ns settle of the macro, SETTLE_MIN at most 87 and RD_WAIT at
+with the 200 ns settle of the macro, SETTLE_MIN at most 85 and RD_WAIT at
 most 31. No host read in BCH mode therefore meets a second band change of its
 bank (section 15.5). With a larger SETTLE_MIN the bound holds while
 E + 2R + 4 stays below TRIM_DWELL.
