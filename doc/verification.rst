@@ -214,7 +214,8 @@ seeds given in ``dv/tests/list.txt``.
 Area                Tests
 ==================  ===================================================================
 Host read path      host_single, host_burst, host_lru, host_erased, host_ecc,
-                    host_write, host_idle_busy, host_banks, host_random, host_rd_wait
+                    host_write, host_idle_busy, host_banks, host_random, host_rd_wait,
+                    host_preempt_zero
 Remap and swap      host_remap, host_remap_first, host_swap, host_invalidate
 Program and erase   pe_program, pe_erase, pe_exhaust, pe_hv_timeout, pe_both_banks,
                     pe_starve, host_suspend, pe_raw_vote
@@ -223,7 +224,7 @@ Records             rec_boot, rec_torn, rec_full, rec_lock, rec_power_loss, rec_
 Temperature trim    trim_reads, trim_boot_extreme, trim_first_sample, trim_clamp,
                     trim_nominal_write, trim_toggle, trim_blank_part, trim_hysteresis,
                     trim_during_ops, host_code_change, trim_store_refused,
-                    trim_area_fail, trim_band_edge
+                    trim_area_fail, trim_band_edge, host_nominal_edge
 Registers           regs_map, regs_pslverr, regs_irq, regs_first_cycle
 Resets              host_first_cycle, host_reset_short, reset_ahb_miss,
                     reset_ahb_burst, reset_ahb_held, reset_apb, reset_pe_prog,
@@ -262,6 +263,22 @@ macro model (88 cycles at 200 ns). An address phase up to the change edge
 allows no extra wait, the one in the cycle after the edge meets the
 change-pending flag and allows E + 3, and a later one allows E + 2. The
 longest extra wait is reported as a measurement.
+
+host_preempt_zero runs margin scans of logical sector 70 with RD_WAIT 3, a
+macro settle of 12 cycles (E = 15) and host misses of sector 5 of the same
+bank: PREEMPT_LIMIT 0 with 1 and 3 votes, limits 1 and 3 with 1 vote, and a
+BCH bank with limit 0 and its golden pass by pairs. The first miss comes 200
+to 400 cycles after the scan start, in the golden pass. Further misses follow
+a scan strobe of the golden pass and of a search pass by 0 to V(RD_WAIT + 1)
+cycles, and 24 misses run back to back in each. The extra wait of every miss
+must stay within the largest row of section 4.2 that a scan can cause, which
+is the preempted client's 2E + V(RD_WAIT + 1) + RD_WAIT + 3, and on the BCH
+bank within the pair rows of section 17.4 as well. The test forms the bound
+from the registers and prints the worst wait against it. From the macro pins
+it counts the host reads between two scan reads at one search code, which
+must be at least one and at most PREEMPT_LIMIT + 1. Each scan must end with
+the results of the scan reference, and the data of every miss must follow the
+model.
 
 rec_full_newest fills the log sector 264 and plants one flipped cell, or a
 reset tear, in each copy of its newest record, then boots, relocates a sector
@@ -353,6 +370,17 @@ trim_clamp          Clamps at nominal 254 and 2, a raised program-verify code an
                     table that breaks the code order, and makes no pulse.
 trim_nominal_write  48 writes of NOMINAL_REF and of the trim table entry in use, each with a
                     host miss started zero to three cycles later.
+host_nominal_edge   NOMINAL_REF writes from 128 to 132 and back with the address phase of a
+                    host miss 2 cycles before to 4 cycles after the setup phase S, on each
+                    bank in SECDED and in BCH mode, and on a BCH bank also with the capture
+                    of line 2k 2 cycles before to 2 cycles after the write edge E0 (end of
+                    cycle S + 1). A strobe up to cycle S + 2 must use the old code, which
+                    for a pair holds for the second strobe when the address phase is at
+                    most S + 1 - RD_WAIT, and every later strobe the new code after the
+                    settle. Data against the model, one strobe per SECDED miss and two per
+                    pair, and the data phase exactly as on an idle bank for an old-code
+                    read, with an extra wait of at most E + 3 in the cycle after E0 and
+                    E + 2 otherwise.
 trim_toggle         The sensor toggles between codes 45 and 56 across a bound every 40
                     cycles under host reads. No data phase exceeds 203 cycles (the wait for
                     a code change with a read in flight, one more settle span and the miss).
@@ -859,7 +887,8 @@ held read redirected by a CAM swap                           host_remap_first, h
 transfer in the first cycle after each reset                 host_first_cycle, reset_apb           cbr_top_plan_cov.c_ahb_first_cycle,
                                                                                                    cbr_top_plan_cov.c_apb_first_cycle
 host read against a pending code change                      settle_case5, settle_dr8              test:settle_case5, test:settle_dr8
-preemption limit reached by a lower client                   pe_starve, bank unit bench            test:pe_starve
+preemption limit reached by a lower client                   pe_starve, host_preempt_zero,         test:pe_starve
+                                                             bank unit bench
 erase suspended and resumed with the resume minimum          host_suspend, bank unit bench         cbr_macro_seq_chk.c_erase_suspend,
                                                                                                    test:host_suspend
 program NOT_BLANK, EXHAUSTED and HV time-out                 pe_program, pe_exhaust,               cbr_pe_engine_chk.c_not_blank,
@@ -918,7 +947,8 @@ reads at both temperature extremes, untrimmed and trimmed   trim_reads          
 boot at both extremes with a full and a near-full log       trim_boot_extreme                     test:trim_boot_extreme
 first sample inside the reset band                          trim_first_sample                     test:trim_first_sample
 clamp at each limit, refused store of each kind             trim_clamp                            test:trim_clamp
-host miss in the cycle of a nominal code write              trim_nominal_write                    test:trim_nominal_write
+host miss in the cycle of a nominal code write              trim_nominal_write,                   test:trim_nominal_write
+                                                            host_nominal_edge
 band changes under host reads at the dwell limit            trim_toggle                           test:trim_toggle
 store on a blank part and boot with the stored table        trim_blank_part                       test:trim_blank_part
 hysteresis at every bound, stale sensor, absent sensor      trim_hysteresis                       test:trim_hysteresis

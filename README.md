@@ -207,6 +207,16 @@ The following tests of the list fail.
   the 6 of target 4 (2 x RD_WAIT + 4), because the strobe must go low between
   the two reads of a pair, so the second strobe comes one cycle late. At
   RD_WAIT 3 and 11 every miss takes exactly 2 x RD_WAIT + 4 cycles.
+- ``host_preempt_zero``: with PREEMPT_LIMIT 0 a host miss behind a margin
+  scan waits until the golden pass ends (about 1,800 cycles with RD_WAIT 3
+  and one vote) or, in a search pass, until the scan ends, against the bound
+  of 40 cycles (2E + V(RD_WAIT + 1) + RD_WAIT + 3 with E = 15). Limits 1 and
+  3 meet the bound and the count of host reads between two scan reads.
+- ``host_nominal_edge``: a host miss whose address phase ends on the write
+  edge of NOMINAL_REF is strobed at the old code in the cycle after the edge,
+  as section 15.4 of the interface specification gives, and the assertion
+  a_host_at_code_in_force of the macro sequencer checker fails on that strobe.
+  Every strobe code, data and wait of the test meets the specification.
 
 Open items:
 
