@@ -186,8 +186,8 @@ module cbr_test;
     if (bound == 0) cbr_tb.check_eq(cycles, base, {tag, ": data phase of an idle bank"});
     if (extra > worst_wait) worst_wait = extra;
     if (cbr_tb.verbose) begin
-      cbr_tb.note($sformatf("%s: %0d cycles, first strobe at S+%0d code %0d", tag, cycles,
-                            strobe_cycle[0] - setup_cycle, strobe_code[0]));
+      cbr_tb.note($sformatf("%s: %0d cycles, first strobe at S%+0d code %0d", tag, cycles,
+                            longint'(strobe_cycle[0]) - longint'(setup_cycle), strobe_code[0]));
     end
   endtask
 
