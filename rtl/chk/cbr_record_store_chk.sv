@@ -16,6 +16,8 @@ module cbr_record_store_chk
     input logic      rd_rsp_valid,
     input bank_rsp_e rd_rsp_status,
     input codeword_t rd_rsp_voted,
+    input line_t     rd_rsp_data,
+    input logic      rd_rsp_double,
 
     input logic       pe_cmd_valid,
     input logic       pe_cmd_ready,
@@ -46,7 +48,6 @@ module cbr_record_store_chk
     input logic [SLOT_W:0] next_slot,
     input logic            active,
     input logic            choosing,
-    input logic            boot_stable,
     input logic            clearing,
     input logic            pick,
     input logic            other_accepted,
@@ -79,6 +80,119 @@ module cbr_record_store_chk
   function automatic logic [3:0] type_of(input ecc_mode_e mode);
     return (mode == MODE_BCH) ? RECORD_TYPE_BCH : RECORD_TYPE;
   endfunction
+
+  // zlib CRC-32 of the record body, sent most significant byte first
+  function automatic logic [31:0] body_crc(input logic [DATA_W-33:0] body);
+    logic [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    for (int byte_index = (DATA_W - 32) / 8 - 1; byte_index >= 0; byte_index--) begin
+      for (int bit_index = 0; bit_index < 8; bit_index++) begin
+        if (crc[0] ^ body[byte_index*8+bit_index]) crc = (crc >> 1) ^ 32'hEDB8_8320;
+        else crc = crc >> 1;
+      end
+    end
+    return ~crc;
+  endfunction
+
+  function automatic logic record_accepted(input line_t voted);
+    record_t fields;
+    fields = record_t'(voted);
+    return (fields.rtype == RECORD_TYPE || fields.rtype == RECORD_TYPE_BCH) &&
+        fields.crc == body_crc(voted[DATA_W-1:32]) && spare_table_ok(fields.table_);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Log as the boot reads it
+  // ---------------------------------------------------------------------------
+  // Each sector's log is read once per boot, all copies at the blank-check
+  // code first and then the slots that are not blank at nominal. The pass of
+  // a read is taken from its place in that order, because the two codes can
+  // be equal.
+  typedef struct packed {
+    logic              log;
+    logic              sector;
+    logic              blank_pass;
+    logic [1:0]        copy;
+    logic [SLOT_W-1:0] slot;
+  } log_read_t;
+
+  localparam int unsigned READS_W = 10;
+
+  log_read_t                                    log_pending     [$];
+  logic      [              1:0][  READS_W-1:0] log_reads;
+  logic      [              1:0][LOG_SLOTS-1:0] slot_nonblank;
+  logic      [              1:0][LOG_SLOTS-1:0] third_written;
+  logic      [              1:0][LOG_SLOTS-1:0] slot_accepted;
+  logic      [              1:0][LOG_SLOTS-1:0] slot_whole;
+  logic      [              1:0][LOG_SLOTS-1:0] first_two_whole;
+  line_t     [RECORD_COPIES-1:0]                copy_data;
+  logic      [RECORD_COPIES-1:0]                copy_fault;
+  logic                                         boot_safe;
+
+  // whole record in any slot, stable chosen record, or a blank active sector
+  always_comb begin
+    int chosen_slot;
+    chosen_slot = -1;
+    for (int slot = 0; slot < LOG_SLOTS; slot++) if (slot_accepted[pick][slot]) chosen_slot = slot;
+    boot_safe = !(|slot_nonblank[pick]) || (|(slot_accepted[pick] & slot_whole[pick])) ||
+        (chosen_slot >= 0 && first_two_whole[pick][chosen_slot] && third_written[pick][chosen_slot]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      log_pending.delete();
+      log_reads       <= '0;
+      slot_nonblank   <= '0;
+      third_written   <= '0;
+      slot_accepted   <= '0;
+      slot_whole      <= '0;
+      first_two_whole <= '0;
+    end else begin
+      if (rd_req_valid && rd_req_ready) begin
+        log_read_t request;
+        request.log        = rd_req_addr.line < LINE_W'(LOG_LINES);
+        request.sector     = rd_req_addr.psect != FIRST_PSECT;
+        request.blank_pass = log_reads[request.sector] < READS_W'(LOG_LINES);
+        request.copy       = rd_req_addr.line[SLOT_W+:2];
+        request.slot       = rd_req_addr.line[SLOT_W-1:0];
+        log_pending.push_back(request);
+        if (request.log) log_reads[request.sector] <= log_reads[request.sector] + 1'b1;
+      end
+
+      if (rd_rsp_valid && log_pending.size() > 0) begin
+        log_read_t response;
+        response = log_pending.pop_front();
+        if (response.log && response.blank_pass) begin
+          if (!((&rd_rsp_voted) && rd_rsp_status == RSP_OK))
+            slot_nonblank[response.sector][response.slot] <= 1'b1;
+          if (response.copy == 2'(RECORD_COPIES - 1))
+            third_written[response.sector][response.slot] <=
+                !(&rd_rsp_voted) && rd_rsp_status == RSP_OK;
+        end else if (response.log) begin
+          line_t voted;
+          line_t data  [RECORD_COPIES];
+          logic  fault [RECORD_COPIES];
+          for (int copy = 0; copy < RECORD_COPIES; copy++) begin
+            data[copy]  = copy_data[copy];
+            fault[copy] = copy_fault[copy];
+          end
+          data[response.copy]  = rd_rsp_data;
+          fault[response.copy] = rd_rsp_double || rd_rsp_status != RSP_OK;
+          copy_data[response.copy]  <= rd_rsp_data;
+          copy_fault[response.copy] <= fault[response.copy];
+          if (response.copy == 2'(RECORD_COPIES - 1)) begin
+            voted = (data[0] & data[1]) | (data[0] & data[2]) | (data[1] & data[2]);
+            slot_accepted[response.sector][response.slot] <= record_accepted(voted);
+            slot_whole[response.sector][response.slot] <=
+                !fault[0] && !fault[1] && !fault[2] && data[0] == voted && data[1] == voted &&
+                data[2] == voted;
+            first_two_whole[response.sector][response.slot] <=
+                !fault[0] && !fault[1] && data[0] == voted && data[1] == voted;
+          end
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Tracking
@@ -162,8 +276,8 @@ module cbr_record_store_chk
       reads_outstanding <= reads_outstanding + COUNT_W'(rd_req_valid && rd_req_ready) -
                            COUNT_W'(rd_rsp_valid);
 
-      // clean record of the table in the active sector, or nothing to lose
-      if (choosing) erase_allowed <= boot_stable;
+      // a record that every later boot accepts, or nothing to lose
+      if (choosing) erase_allowed <= boot_safe;
       else if (copies_ok == 2'd3) erase_allowed <= 1'b1;
 
       // a boot that finishes a cut compaction may erase a sector without records
@@ -288,7 +402,7 @@ module cbr_record_store_chk
   a_compaction_erase_allowed :
   assert property (@(posedge clk) disable iff (!rst_n)
       pe_cmd_valid && pe_cmd_op == PE_ERASE && !clearing |-> erase_allowed || erase_free)
-  else $error("compaction erase without a whole record or a blank active sector");
+  else $error("compaction erase without a whole or stable record or a blank active sector");
 
   // The sector of the trim word in use is active once the boot has settled,
   // or a boot compaction rewrote the table into the new active sector.
@@ -426,6 +540,8 @@ bind cbr_record_store cbr_record_store_chk u_record_store_chk (
     .rd_rsp_valid      (rd.rsp_valid),
     .rd_rsp_status     (rd.rsp_status),
     .rd_rsp_voted      (rd.rsp_voted),
+    .rd_rsp_data       (rd.rsp_data),
+    .rd_rsp_double     (rd.rsp_double),
     .pe_cmd_valid      (pe.cmd_valid),
     .pe_cmd_ready      (pe.cmd_ready),
     .pe_cmd_op         (pe.cmd_op),
@@ -452,7 +568,6 @@ bind cbr_record_store cbr_record_store_chk u_record_store_chk (
     .next_slot         (rec_regs.next_slot),
     .active            (rec_regs.active),
     .choosing          (state_q == ST_CHOOSE),
-    .boot_stable       (!any_nonblank_q[pick] || (best_valid_q[pick] && best_whole_q[pick])),
     .clearing          (state_q == ST_CLEAR_START || state_q == ST_CLEAR_WAIT),
     .pick              (pick),
     .other_accepted    (best_valid_q[!pick]),

@@ -42,7 +42,8 @@ module cbr_rec_log_scan
     output logic                      best_valid,
     output logic         [SLOT_W-1:0] best_slot,
     output logic                      best_clean,
-    output logic                      best_whole,
+    output logic                      best_stable,
+    output logic                      any_whole,
     output spare_table_t              best_table,
     output logic         [ SEQ_W-1:0] best_seq,
     output ecc_mode_e                 best_mode,
@@ -89,17 +90,20 @@ module cbr_rec_log_scan
   logic    [       COPY_W-1:0] resp_copy_q;
   logic                        slot_nonblank_q;
   logic    [        SLOTS-1:0] nonblank_q;
+  logic    [        SLOTS-1:0] third_written_q;
 
   line_t   [RECORD_COPIES-1:0] copy_data_q;
   logic    [RECORD_COPIES-1:0] copy_error_q;
   logic    [RECORD_COPIES-1:0] copy_fault_q;
   logic                        vote_valid_q;
   logic    [       SLOT_W-1:0] vote_slot_q;
+  logic                        vote_third_q;
   logic                        check_valid_q;
   logic    [       SLOT_W-1:0] check_slot_q;
   record_t                     check_record_q;
   logic                        check_clean_q;
   logic                        check_whole_q;
+  logic                        check_stable_q;
 
   // ---------------------------------------------------------------------------
   // Read requests
@@ -119,10 +123,12 @@ module cbr_rec_log_scan
   // Response decode
   // ---------------------------------------------------------------------------
   logic copy_blank;
+  logic copy_written;
   logic slot_nonblank;
   logic resp_last_copy;
 
   assign copy_blank     = (&rsp_voted) && (rsp_status == RSP_OK);
+  assign copy_written   = !(&rsp_voted) && (rsp_status == RSP_OK);
   assign slot_nonblank  = slot_nonblank_q || !copy_blank;
   assign resp_last_copy = (resp_copy_q == COPY_LAST);
 
@@ -132,6 +138,7 @@ module cbr_rec_log_scan
   line_t voted;
   logic  vote_clean;
   logic  vote_whole;
+  logic  vote_stable;
   logic  type_ok;
   logic  accept;
 
@@ -144,6 +151,11 @@ module cbr_rec_log_scan
   // a corrected bit leaves a copy whole
   assign vote_whole = !(|copy_fault_q) && (copy_data_q[0] == copy_data_q[1]) &&
                       (copy_data_q[0] == copy_data_q[2]);
+
+  // Copies are written in order with verify, so a third copy that read not
+  // blank proves that the first two completed. A read error proves nothing.
+  assign vote_stable = !copy_fault_q[0] && !copy_fault_q[1] &&
+                       (copy_data_q[0] == copy_data_q[1]) && vote_third_q;
 
   assign type_ok = (check_record_q.rtype == RECORD_TYPE) ||
                    (check_record_q.rtype == RECORD_TYPE_BCH);
@@ -170,32 +182,37 @@ module cbr_rec_log_scan
       resp_copy_q     <= '0;
       slot_nonblank_q <= 1'b0;
       nonblank_q      <= '0;
+      third_written_q <= '0;
       copy_error_q    <= '0;
       copy_fault_q    <= '0;
       vote_valid_q    <= 1'b0;
       vote_slot_q     <= '0;
+      vote_third_q    <= 1'b0;
       check_valid_q   <= 1'b0;
       check_slot_q    <= '0;
       check_clean_q   <= 1'b0;
       check_whole_q   <= 1'b0;
+      check_stable_q  <= 1'b0;
       any_nonblank    <= 1'b0;
       top_nonblank    <= '0;
       best_valid      <= 1'b0;
       best_slot       <= '0;
       best_clean      <= 1'b0;
-      best_whole      <= 1'b0;
+      best_stable     <= 1'b0;
+      any_whole       <= 1'b0;
       best_table      <= '0;
       best_seq        <= '0;
       best_mode       <= MODE_SECDED;
       first_seq       <= '0;
       done            <= 1'b0;
     end else begin
-      done          <= 1'b0;
-      vote_valid_q  <= 1'b0;
-      check_valid_q <= vote_valid_q;
-      check_slot_q  <= vote_slot_q;
-      check_clean_q <= vote_clean;
-      check_whole_q <= vote_whole;
+      done           <= 1'b0;
+      vote_valid_q   <= 1'b0;
+      check_valid_q  <= vote_valid_q;
+      check_slot_q   <= vote_slot_q;
+      check_clean_q  <= vote_clean;
+      check_whole_q  <= vote_whole;
+      check_stable_q <= vote_stable;
 
       // issue side of both passes
       if (rd_fire) begin
@@ -214,11 +231,14 @@ module cbr_rec_log_scan
         best_valid <= 1'b1;
         best_slot  <= check_slot_q;
         best_clean <= check_clean_q;
-        best_whole <= check_whole_q;
         best_table <= check_record_q.table_;
         best_seq   <= check_record_q.seq;
         best_mode  <= (check_record_q.rtype == RECORD_TYPE_BCH) ? MODE_BCH : MODE_SECDED;
       end
+
+      // chosen slot stable, any slot whole
+      if (accept) best_stable <= check_stable_q;
+      if (accept && check_whole_q) any_whole <= 1'b1;
 
       unique case (state_q)
         SC_IDLE: begin
@@ -230,12 +250,14 @@ module cbr_rec_log_scan
             resp_copy_q     <= '0;
             slot_nonblank_q <= 1'b0;
             nonblank_q      <= '0;
+            third_written_q <= '0;
             any_nonblank    <= 1'b0;
             top_nonblank    <= '0;
             best_valid      <= 1'b0;
             best_slot       <= '0;
             best_clean      <= 1'b0;
-            best_whole      <= 1'b0;
+            best_stable     <= 1'b0;
+            any_whole       <= 1'b0;
             best_table      <= '0;
             best_seq        <= '0;
             best_mode       <= MODE_SECDED;
@@ -248,9 +270,10 @@ module cbr_rec_log_scan
         SC_BLANK: begin
           if (rsp_valid) begin
             if (resp_last_copy) begin
-              resp_copy_q                         <= '0;
-              slot_nonblank_q                     <= 1'b0;
-              nonblank_q[resp_slot_q[SLOT_W-1:0]] <= slot_nonblank;
+              resp_copy_q                              <= '0;
+              slot_nonblank_q                          <= 1'b0;
+              nonblank_q[resp_slot_q[SLOT_W-1:0]]      <= slot_nonblank;
+              third_written_q[resp_slot_q[SLOT_W-1:0]] <= copy_written;
               if (slot_nonblank) begin
                 any_nonblank <= 1'b1;
                 top_nonblank <= resp_slot_q[SLOT_W-1:0];
@@ -282,6 +305,7 @@ module cbr_rec_log_scan
               resp_copy_q  <= '0;
               vote_valid_q <= 1'b1;
               vote_slot_q  <= resp_slot_q[SLOT_W-1:0];
+              vote_third_q <= third_written_q[resp_slot_q[SLOT_W-1:0]];
               resp_slot_q  <= next_nonblank(nonblank_q, resp_slot_q + 1'b1);
             end else begin
               resp_copy_q <= resp_copy_q + 1'b1;

@@ -251,12 +251,12 @@ module cbr_rec_writer
 
         // A failed copy gives up the slot. Past the last slot of the active
         // sector the write compacts, past the last of the new sector it fails.
-        // Without erase_ok the active sector holds no clean record of the
-        // table, and the erase would remove the only stable copy, so the
-        // write fails instead. A write that compacts after giving up a slot,
-        // and a boot rewrite that compacts, take the next number but one,
-        // because a record with the next number may stay readable in the
-        // old sector.
+        // Without erase_ok no record of the active sector is sure to be
+        // accepted on every boot, and the erase would remove the older
+        // records that stand in for it, so the write fails instead. A write
+        // that compacts after giving up a slot, and a boot rewrite that
+        // compacts, take the next number but one, because a record with the
+        // next number may stay readable in the old sector.
         WR_PROGRAM_WAIT: begin
           if (pe_done) begin
             if (pe_ok) begin

@@ -90,7 +90,8 @@ module cbr_record_store
   logic         [      SECTORS-1:0]             best_valid_q;
   logic         [      SECTORS-1:0][SLOT_W-1:0] best_slot_q;
   logic         [      SECTORS-1:0]             best_clean_q;
-  logic         [      SECTORS-1:0]             best_whole_q;
+  logic         [      SECTORS-1:0]             best_stable_q;
+  logic         [      SECTORS-1:0]             any_whole_q;
   spare_table_t [      SECTORS-1:0]             best_table_q;
   logic         [      SECTORS-1:0][ SEQ_W-1:0] best_seq_q;
   logic         [      SECTORS-1:0][ SEQ_W-1:0] first_seq_q;
@@ -215,7 +216,8 @@ module cbr_record_store
   logic                      log_best_valid;
   logic         [SLOT_W-1:0] log_best_slot;
   logic                      log_best_clean;
-  logic                      log_best_whole;
+  logic                      log_best_stable;
+  logic                      log_any_whole;
   spare_table_t              log_best_table;
   logic         [ SEQ_W-1:0] log_best_seq;
   ecc_mode_e                 log_best_mode;
@@ -253,7 +255,8 @@ module cbr_record_store
       .best_valid    (log_best_valid),
       .best_slot     (log_best_slot),
       .best_clean    (log_best_clean),
-      .best_whole    (log_best_whole),
+      .best_stable   (log_best_stable),
+      .any_whole     (log_any_whole),
       .best_table    (log_best_table),
       .best_seq      (log_best_seq),
       .best_mode     (log_best_mode),
@@ -396,14 +399,19 @@ module cbr_record_store
                           (!chosen_valid || !best_clean_q[pick] ||
                            (top_nonblank_q[pick] != best_slot_q[pick]));
 
-  assign boot_stable = !any_nonblank_q[pick] || (chosen_valid && best_whole_q[pick]);
+  // The erase of a compaction needs a record in the active sector that every
+  // later boot accepts: a whole record in any slot, or a chosen record whose
+  // first two copies are whole and whose third copy was started. A blank
+  // sector has nothing to lose.
+  assign boot_stable = !any_nonblank_q[pick] ||
+                       (chosen_valid && (any_whole_q[pick] || best_stable_q[pick]));
 
   // A trim word outside the active sector was left by a compaction cut
   // before its record committed, and a faint tear in it can read either way
   // on the next boot. The boot settles the choice it made: it finishes that
   // compaction with the chosen record, or erases an area it did not take.
   // Erasing a sector without an accepted record loses nothing, so that
-  // erase needs no whole record in the active sector. Otherwise the finish
+  // erase needs no stable record in the active sector. Otherwise the finish
   // waits for the rewrite, whose commit leaves a whole record.
   assign trim_elsewhere = (|trim_found_q) && (trim_pick != pick);
   assign complete_needed = trim_elsewhere && (boot_stable || !best_valid_q[!pick]);
@@ -462,7 +470,8 @@ module cbr_record_store
       best_valid_q      <= '0;
       best_slot_q       <= '0;
       best_clean_q      <= '0;
-      best_whole_q      <= '0;
+      best_stable_q     <= '0;
+      any_whole_q       <= '0;
       best_table_q      <= '0;
       best_seq_q        <= '0;
       first_seq_q       <= '0;
@@ -550,7 +559,8 @@ module cbr_record_store
             best_valid_q[sector_q]     <= log_best_valid;
             best_slot_q[sector_q]      <= log_best_slot;
             best_clean_q[sector_q]     <= log_best_clean;
-            best_whole_q[sector_q]     <= log_best_whole;
+            best_stable_q[sector_q]    <= log_best_stable;
+            any_whole_q[sector_q]      <= log_any_whole;
             best_table_q[sector_q]     <= log_best_table;
             best_seq_q[sector_q]       <= log_best_seq;
             best_mode_q[sector_q]      <= log_best_mode;
