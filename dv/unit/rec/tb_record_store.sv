@@ -46,6 +46,9 @@ module tb_record_store;
     int               chosen;
     bit               clean;
     bit               whole;
+    bit               stable;
+    bit               any_whole;
+    bit               uncertain_any;
     bit               uncertain_above;
     spare_table_t     table_;
     logic [SEQ_W-1:0] seq;
@@ -637,6 +640,9 @@ module tb_record_store;
     view.chosen          = -1;
     view.clean           = 1'b0;
     view.whole           = 1'b0;
+    view.stable          = 1'b0;
+    view.any_whole       = 1'b0;
+    view.uncertain_any   = 1'b0;
     view.uncertain_above = 1'b0;
     view.table_          = '0;
     view.seq             = '0;
@@ -648,6 +654,7 @@ module tb_record_store;
       bit    fault    [RECORD_COPIES];
       bit    nonblank;
       bit    uncertain;
+      bit    third_written;
       nonblank  = 1'b0;
       uncertain = 1'b0;
       for (int copy = 0; copy < RECORD_COPIES; copy++) begin
@@ -656,10 +663,12 @@ module tb_record_store;
         if (read_cells(line, 1'b1) != '1) nonblank = 1'b1;
         if (line_torn[line] != '0) uncertain = 1'b1;
       end
+      third_written = read_cells(at(sector, log_index(slot, RECORD_COPIES - 1)), 1'b1) != '1;
       if (!nonblank) continue;
       view.top = slot;
       if (slot == 0) view.zero = 1'b1;
       if (uncertain) begin
+        view.uncertain_any   = 1'b1;
         view.uncertain_above = 1'b1;
         continue;
       end
@@ -686,6 +695,9 @@ module tb_record_store;
                                data[1] == voted && data[2] == voted;
         view.whole           = !fault[0] && !fault[1] && !fault[2] && data[0] == voted &&
                                data[1] == voted && data[2] == voted;
+        view.stable          = !fault[0] && !fault[1] && data[0] == voted && data[1] == voted &&
+                               third_written;
+        if (view.whole) view.any_whole = 1'b1;
       end
     end
     return view;
@@ -780,12 +792,16 @@ module tb_record_store;
     expect_boot.finish_after    = 1'b0;
     expect_boot.finish_record   = '0;
     // A trim word taken from the other sector finishes its compaction, which
-    // needs a whole chosen record unless that sector has nothing accepted.
+    // needs a stable active sector unless that sector has nothing accepted.
     // Otherwise a sector with nothing accepted is erased first when its slot
     // 0 or its untaken trim area is written, and a rewrite that compacts
-    // needs a whole chosen record and skips one number.
+    // needs a stable active sector and skips one number. The active sector
+    // is stable when it is blank, holds a whole record in any slot, or its
+    // chosen record has whole copies 0 and 1 and a copy 2 that is not blank.
     elsewhere = expect_boot.trim_found && trim_pick != pick;
-    stable = active_view.top < 0 || (active_view.chosen >= 0 && active_view.whole);
+    stable = active_view.top < 0 ||
+             (active_view.chosen >= 0 && (active_view.any_whole || active_view.stable));
+    if (!stable && active_view.uncertain_any) expect_boot.exact = 1'b0;
     if (!expect_boot.trim_exact) expect_boot.exact = 1'b0;
     expect_boot.clear = views[!pick].chosen < 0 &&
                         (views[!pick].zero || (trims[!pick].written && !elsewhere));
@@ -800,7 +816,7 @@ module tb_record_store;
       expect_boot.active          = !pick;
       expect_boot.next_slot       = 1;
     end else if (expect_boot.rewrite) begin
-      if (active_view.top + 1 >= LOG_SLOTS && (active_view.chosen < 0 || !active_view.whole)) begin
+      if (active_view.top + 1 >= LOG_SLOTS && !stable) begin
         expect_boot.rec_error = 1'b1;
       end else if (active_view.top + 1 >= LOG_SLOTS) begin
         expect_boot.rewrite_record  = make_record(expect_boot.seq + 2'd2, expect_boot.table_,
@@ -865,6 +881,27 @@ module tb_record_store;
   function automatic void fill_slots(input int first, input int count, input int first_seq);
     for (int slot = first; slot < first + count; slot++)
     put_slot(slot, make_record(SEQ_W'(first_seq + slot - first), random_table()));
+  endfunction
+
+  // cells of a programmed line of sector 0 left erased, from bit `first` up
+  function automatic void leave_erased(input int line, input int count, input int first = 5);
+    for (int cell_index = first; cell_index < DATA_W && count > 0; cell_index++) begin
+      if (line_prog[line][cell_index]) begin
+        line_prog[line][cell_index] = 1'b0;
+        count--;
+      end
+    end
+  endfunction
+
+  // drifted cells of a programmed line: programmed data cells that read 1
+  function automatic void drift_line(input int line, input int count);
+    leave_erased(line, count, 60);
+  endfunction
+
+  function automatic void blank_line(input int line);
+    line_target[line] = '1;
+    line_prog[line]   = '0;
+    line_torn[line]   = '0;
   endfunction
 
   task automatic reset_dut(input int length);
@@ -1385,11 +1422,11 @@ module tb_record_store;
     if (chosen != new_table) fail({name, ": new record lost"});
   endtask
 
-  // Full sector whose newest record was cut in one copy. By the record log
-  // model the boot takes the old or the new mapping, compacts when the chosen
-  // record is whole and otherwise becomes ready with the record error. With
-  // change_mode the record carries BCH over a SECDED log, and the mode of
-  // every boot must follow its mapping.
+  // Full sector whose newest record was cut in one copy. The boot takes the
+  // old or the new mapping and compacts, because the whole records below the
+  // cut slot stay accepted on every boot, so no boot ends with the record
+  // error. With change_mode the record carries BCH over a SECDED log, and the
+  // mode of every boot must follow its mapping.
   task automatic case_full_torn(input int tear_copy, input int trial,
                                 input bit change_mode = 1'b0);
     spare_table_t             chosen;
@@ -1438,8 +1475,7 @@ module tb_record_store;
           fail({name, ": clean read of the torn record changed the log"});
         outcomes = {outcomes, " kept"};
       end else if (rec_regs.rec_error) begin
-        if (rec_regs.active || chosen != new_table)
-          fail({name, ": record error without the torn record chosen"});
+        fail({name, ": record error with whole records in the active sector"});
         outcomes = {outcomes, " error"};
       end else begin
         base_seq = (chosen == new_table) ? old_seq + 1'b1 : old_seq;
@@ -1452,6 +1488,126 @@ module tb_record_store;
       end
     end
     $display("%s: boots%s", name, outcomes);
+  endtask
+
+  // Full sector whose newest record in slot 63 lost cells of one copy to a
+  // reset, built cell by cell so that every boot reads it alike. Slots 0 to 62
+  // hold whole records with rising numbers. In copy 2 four cells that should
+  // be 0 are left erased (uncorrectable), and in copy 1 one cell (corrected,
+  // the vote accepts) or two cells (the vote rejects) with copy 2 blank. The
+  // boot takes the new, new or old mapping and compacts it into sector 265
+  // with the chosen number plus two, without the record error.
+  task automatic case_full_newest(input int variant);
+    spare_table_t             chosen;
+    spare_table_t             old_table;
+    spare_table_t             new_table;
+    spare_table_t             expected;
+    spare_table_t             table_in;
+    logic         [SEQ_W-1:0] first_seq;
+    logic         [SEQ_W-1:0] expected_seq;
+    int                       first_log;
+    bit                       committed;
+    bit                       error_flag;
+    string                    name;
+
+    name = $sformatf("full sector newest %s", variant == 0 ? "copy 2 cut" :
+                     variant == 1 ? "copy 1 cut, accepted" : "copy 1 cut, rejected");
+    erase_log();
+    first_seq = SEQ_W'(1 + $urandom_range(3000));
+    fill_slots(0, LOG_SLOTS - 1, int'(first_seq));
+    old_table = record_t'(read_fixed(log_index(LOG_SLOTS - 2, 0), 1'b0)).table_;
+    do new_table = random_table(); while (new_table == old_table);
+    put_slot(LOG_SLOTS - 1, make_record(first_seq + SEQ_W'(LOG_SLOTS - 1), new_table));
+    if (variant == 0) begin
+      leave_erased(log_index(LOG_SLOTS - 1, 2), 4);
+    end else begin
+      leave_erased(log_index(LOG_SLOTS - 1, 1), variant);
+      blank_line(log_index(LOG_SLOTS - 1, 2));
+    end
+    expected     = (variant == 2) ? old_table : new_table;
+    expected_seq = first_seq + SEQ_W'(LOG_SLOTS - ((variant == 2) ? 2 : 1)) + 2'd2;
+
+    boot_and_check(name, chosen);
+    if (chosen != expected || rec_regs.rec_error || rec_regs.active != 1'b1 ||
+        rec_regs.seq != expected_seq || int'(rec_regs.next_slot) != 1)
+      fail($sformatf("%s: table %s, error %0b, active %0b, seq %0d, next slot %0d", name,
+                     chosen == expected ? "as expected" : "wrong", rec_regs.rec_error,
+                     rec_regs.active, rec_regs.seq, rec_regs.next_slot));
+
+    // the bank writes records again, and later boots keep them
+    boot_and_check({name, " second boot"}, chosen);
+    if (chosen != expected || rec_regs.boot_rewrite || rec_regs.rec_error)
+      fail({name, ": second boot did not keep the compacted record"});
+    table_in  = random_table();
+    first_log = pe_log.size();
+    write_record(1'b1, table_in, committed, error_flag);
+    if (!committed || error_flag) fail({name, ": record write after the boot failed"});
+    else check_after_write({name, " write"}, first_log, 1, expected_seq + 1'b1, table_in);
+    first_log = pe_log.size();
+    write_command(1'b0, 1'b1, '0, committed, error_flag);
+    if (!committed || error_flag) fail({name, ": store after the boot failed"});
+    else check_after_compaction({name, " store"}, first_log, expected_seq + 2'd2, table_in, 1'b0,
+                                '0);
+    boot_and_check({name, " after the store"}, chosen);
+    if (chosen != table_in) fail({name, ": stored table lost"});
+  endtask
+
+  // Full sector in which no slot is whole, because copy 2 of every slot is
+  // blank, with the newest record in slot 63. A compaction erase is allowed
+  // only when that record is stable. Variant 0 leaves slot 63 as the others,
+  // variant 1 gives it four cells left erased in copy 2 and one drifted cell
+  // in copy 0, and variant 2 the same cut copy 2 with two drifted cells in
+  // copy 0. Variant 1 compacts, variants 0 and 2 end with the record error
+  // and refuse every write before its erase.
+  task automatic case_full_unwhole(input int variant);
+    spare_table_t             chosen;
+    spare_table_t             table_in;
+    spare_table_t             newest;
+    logic         [SEQ_W-1:0] first_seq;
+    int                       first_log;
+    bit                       committed;
+    bit                       error_flag;
+    string                    name;
+
+    name = $sformatf("full sector without a whole slot, %s",
+                     variant == 0 ? "newest copy 2 blank" :
+                     variant == 1 ? "newest copy 2 cut, copy 0 drifted" :
+                                    "newest copy 2 cut, copy 0 drifted twice");
+    erase_log();
+    first_seq = SEQ_W'(1 + $urandom_range(3000));
+    fill_slots(0, LOG_SLOTS, int'(first_seq));
+    newest = record_t'(read_fixed(log_index(LOG_SLOTS - 1, 0), 1'b0)).table_;
+    for (int slot = 0; slot < LOG_SLOTS; slot++) begin
+      if (slot == LOG_SLOTS - 1 && variant != 0) leave_erased(log_index(slot, 2), 4);
+      else blank_line(log_index(slot, 2));
+    end
+    if (variant != 0) drift_line(log_index(LOG_SLOTS - 1, 0), variant);
+
+    boot_and_check(name, chosen);
+    if (chosen != newest) fail({name, ": newest record not chosen"});
+    if (variant == 1) begin
+      if (rec_regs.rec_error || rec_regs.active != 1'b1 ||
+          rec_regs.seq != first_seq + SEQ_W'(LOG_SLOTS - 1) + 2'd2)
+        fail({name, ": stable newest record not compacted"});
+      table_in = random_table();
+      write_record(1'b0, table_in, committed, error_flag);
+      if (!committed || error_flag) fail({name, ": record write after the compaction failed"});
+      boot_and_check({name, " after a write"}, chosen);
+      if (chosen != table_in) fail({name, ": new record lost"});
+      return;
+    end
+
+    if (!rec_regs.rec_error || rec_regs.active != 1'b0 || int'(rec_regs.next_slot) != LOG_SLOTS)
+      fail({name, ": compacted without a whole or stable record"});
+    first_log = pe_log.size();
+    write_record(1'b1, random_table(), committed, error_flag);
+    if (committed || !error_flag || pe_log.size() != first_log)
+      fail({name, ": record write not refused before the erase"});
+    write_command(1'b0, 1'b1, '0, committed, error_flag);
+    if (committed || !error_flag || pe_log.size() != first_log)
+      fail({name, ": store not refused before the erase"});
+    boot_and_check({name, " second boot"}, chosen);
+    if (chosen != newest || !rec_regs.rec_error) fail({name, ": second boot differs"});
   endtask
 
   // Store cut in one copy of the trim area of the other sector, booted with
@@ -1702,9 +1858,11 @@ module tb_record_store;
     boot_and_check("265 unclean top", chosen);
   endtask
 
-  // The newer trim word lies in 265, which holds older records, while the
-  // top record of 264 is not whole. The boot rewrites that record and then
-  // finishes the compaction into 265.
+  // The newer trim word lies in 265, which holds older records, while 264
+  // holds no whole record and its top record is not stable, because copy 2
+  // of every slot is blank. The boot rewrites that record and then finishes
+  // the compaction into 265. With a whole record below, the boot finishes at
+  // once.
   task automatic case_finish_after_rewrite();
     spare_table_t chosen;
     int           line;
@@ -1715,15 +1873,26 @@ module tb_record_store;
     put_trim(1, make_trim_word(SEQ_W'(23), trim_vectors_good[4]));
     fill_slots(0, 3, 20);
     put_trim(0, make_trim_word(SEQ_W'(18), trim_vectors_good[5]));
-    line = at(0, log_index(2, 2));
-    line_prog[line][5] = ~line_prog[line][5];
-    line_prog[line][9] = ~line_prog[line][9];
+    for (int slot = 0; slot < 3; slot++) blank_line(log_index(slot, 2));
     boot_and_check("finish after rewrite", chosen);
     if (rec_regs.active != 1'b1 || rec_regs.seq != SEQ_W'(24))
       fail("finish after rewrite: 265 not active with number 24");
     boot_and_check("finish after rewrite, next boot", chosen);
     if (load_table_seen != trim_vectors_good[4] || rec_regs.active != 1'b1)
       fail("finish after rewrite: next boot changed the table or the sector");
+
+    erase_log();
+    for (int slot = 0; slot < 2; slot++)
+    put_slot_in(1, slot, make_record(SEQ_W'(10 + slot), random_table()));
+    put_trim(1, make_trim_word(SEQ_W'(23), trim_vectors_good[4]));
+    fill_slots(0, 3, 20);
+    put_trim(0, make_trim_word(SEQ_W'(18), trim_vectors_good[5]));
+    line = at(0, log_index(2, 2));
+    line_prog[line][5] = ~line_prog[line][5];
+    line_prog[line][9] = ~line_prog[line][9];
+    boot_and_check("finish without rewrite", chosen);
+    if (rec_regs.active != 1'b1 || rec_regs.seq != SEQ_W'(24) || int'(rec_regs.next_slot) != 1)
+      fail("finish without rewrite: 265 not active with number 24 in slot 0");
   endtask
 
   // trim area votes
@@ -2393,6 +2562,8 @@ module tb_record_store;
     case_store_meets_write();
     case_trim_vote();
     for (int copy = 0; copy < RECORD_COPIES; copy++) case_full_drift(copy);
+    for (int variant = 0; variant < 3; variant++) case_full_newest(variant);
+    for (int variant = 0; variant < 3; variant++) case_full_unwhole(variant);
     for (int tear_copy = 0; tear_copy < RECORD_COPIES; tear_copy++)
     for (int trial = 0; trial < 3; trial++) case_full_torn(tear_copy, trial);
     for (int tear_copy = 0; tear_copy < RECORD_COPIES; tear_copy++)
