@@ -836,7 +836,11 @@ A slot is clean when its three copies decode without error and equal the voted
 record. A slot is whole when its three copies decode without an uncorrectable
 error and each equals the voted record after correction, so a copy with a
 corrected bit error is whole but not clean. Each copy of a whole slot then
-passes the CRC on its own.
+passes the CRC on its own. A slot is stable when its copies 0 and 1 decode
+without an uncorrectable error and each equals the voted record after
+correction, and its copy 2 is not blank at the blank-check code in the first
+pass. A read of copy 2 that ends with an error status does not make the slot
+stable.
 
 The chosen record of the active sector is written again when it is not clean,
 when a slot that is not blank lies above it, or when no record was accepted
@@ -853,13 +857,13 @@ record, so a trim area outside the active sector belongs to a compaction that
 was cut before it committed. When the boot takes its word, it finishes that
 compaction as a boot rewrite that compacts: the other sector is erased, its
 trim area receives the table in use, and slot 0 receives the chosen record
-with the chosen sequence number plus two. The erase needs the whole record
-of section 10.5 only when the other sector holds an accepted record, because
-a sector without one holds nothing that the boot could fall back on. When
-that sector holds an accepted record and the active sector holds no whole
-record, the boot first makes the rewrite of step 5, whose commit leaves a
-whole record, and then finishes the compaction with the number after the
-rewrite's. A rewrite that is itself a compaction is then refused with the
+with the chosen sequence number plus two. The erase needs one of the
+conditions of section 10.5 only when the other sector holds an accepted
+record, because a sector without one holds nothing that the boot could fall
+back on. When that sector holds an accepted record and none of those
+conditions holds, the boot first makes the rewrite of step 5, whose commit
+leaves a whole record, and then finishes the compaction with the number after
+the rewrite's. A rewrite that is itself a compaction is then refused with the
 record error (section 10.5). When the boot does not take the word of such an area,
 step 4 erases it. Either way no later boot can find a different trim word,
 and a reset during these writes leaves the choice to the next boot, as for
@@ -909,19 +913,32 @@ slot in the other sector, ends the write with a record error and without a
 commit, and the old sector stays active. The table in use and the record are
 taken when the write starts and kept to its end.
 
-The erase is made only while the active sector holds a whole record of the
-current table, which is the chosen record when the boot found it whole, or any
-record committed since the boot, or while every slot of the active sector is
-blank, as on a blank part, because no record can then be lost. Otherwise the
-write ends at once with a record error, because a record with a torn or blank
-copy may be accepted on one boot and rejected on the next, and the erase would
-remove the older records that stand in for it. A whole record is accepted on
-every boot, since at most one of its copies can be torn and the other two are
-complete. Cell drift that leaves one corrected bit in a copy of the newest
-record therefore does not stop the compaction, and the boot rewrite of such a
-record in a full sector is a compaction that ends without a record error. A write that gave up a slot of the old sector before it compacts
-takes the current sequence number plus two, since the abandoned slot can still
-be read with the number plus one.
+The erase of a compaction is made only while every later boot is sure to find
+an accepted record in the active sector. This applies to a compacting record
+write, a store, a boot rewrite that compacts, and the boot's finish of a cut
+compaction where the other sector holds an accepted record (section 10.4).
+The erase is made when any of the following conditions holds.
+
+1. The active sector holds a whole record in any slot, as found by the boot,
+   or a record committed since the boot.
+2. The chosen record is stable (section 10.4).
+3. Every slot of the active sector is blank, as on a blank part.
+
+Otherwise the write ends at once with the record error, before the erase. The
+copies of a record are written in order, each with verify, so a copy 2 that is
+not blank at the blank-check code proves that copies 0 and 1 completed. Two
+complete copies that decode to the same record decide the vote on every boot,
+and a whole record is accepted on every boot for the same reason, since at
+most one of its copies can be torn. The erase only ever removes the other
+sector, and under condition 1 or 2 every boot still takes a record of the
+active sector, so nothing that stands in for the chosen record is lost.
+Without any of the three, a record with a torn or blank copy may be accepted
+on one boot and rejected on the next, and the erase would remove the older
+records that stand in for it. Cell drift that leaves one corrected bit in a
+copy of the newest record therefore does not stop the compaction. A write that
+gave up a slot of the old sector before it compacts takes the current sequence
+number plus two, since the abandoned slot can still be read with the number
+plus one.
 
 The record store is busy during the boot and during a write, and it refuses
 a write while it is busy or the bank is not ready. The record error flag stays
@@ -933,14 +950,18 @@ survive. Host reads and further record writes continue, and a record write
 that commits clears the doubt because its slot is the highest. The next free
 slot moves above an abandoned slot even when the write later fails.
 
-A full active sector whose newest record has a torn copy can resolve either
-way on successive boots. One boot accepts the record, finds it not whole and
-becomes ready with the new mapping and the record error. A later boot rejects
-it, takes the older record, which is whole, and compacts. No data is lost
-between the two. The relocation or refresh that wrote the new record finished
-its copy before the record write started, so both mappings hold the same data,
-and the boot with the record error took no user program or erase command
-before the next reset.
+A full active sector whose newest record (slot 63) has a torn copy 2, or a
+torn copy 1 that the vote accepts, boots with the new mapping and compacts it
+into the other sector with the chosen number plus two, without the record
+error, because the records below it are whole. When the vote rejects the torn
+slot 63, the boot takes slot 62 and compacts its record the same way. Either
+way the bank can program, erase and repair after that boot. The compaction is
+a boot rewrite and commits before ``bank_ready`` rises, so no user command
+runs under a mapping that a later boot could reverse. A full active sector in
+which no slot is whole and whose chosen record is not stable still ends the
+boot with the record error. A reset during a record write leaves the records
+below the newest whole, so that state needs faults in the older records as
+well.
 
 10.6 Store
 ----------
@@ -950,10 +971,10 @@ test mode) is a compaction of the current state. The trim area of the other
 sector receives the table in use, and slot 0 receives the current spare table
 with the next sequence number, whatever the command's table holds. It commits,
 ends and fails as a compacting record write does, including the record error
-when the active sector holds no whole record of the current table and has a
-slot that is not blank. The register
-block refuses a store when the bank has no table in use, when that table fails
-the table rules, when the store is busy and when the bank is not ready.
+before the erase when none of the conditions of section 10.5 holds. The
+register block refuses a store when the bank has no table in use, when that
+table fails the table rules, when the store is busy and when the bank is not
+ready.
 
 10.7 Outcomes of a reset during a record write
 ----------------------------------------------
@@ -967,9 +988,10 @@ Reset during                      Active sector   Mapping after the next boot
 ================================  ==============  ====================================================
 copy 0 of an appended record      old             old, the slot fails the vote or reads blank
 copy 1 or copy 2, appended        old             old or new, made final by the boot rewrite
-copy 1 or copy 2, appended in     old             old or new. The rewrite compacts when the chosen
-the last slot                                     record is whole, otherwise the bank becomes ready
-                                                  with the chosen table and the record error
+copy 1 or copy 2, appended in     new or old      old or new, compacted by the boot into the new
+the last slot                                     sector with the chosen number plus two. A torn
+                                                  copy 2 that reads clean leaves the old sector
+                                                  active until a boot reads it unclean.
 CAM swap after the commit         old             new
 compaction erase                  old             old
 compaction trim area, copy 0      old             old, the old trim table is loaded and the other
@@ -1996,9 +2018,8 @@ Reset during                         Mode at the next boot
 ===================================  ===================================================
 copy 0 of an appended record         old
 copy 1 or copy 2, appended           old or new, made final by the boot rewrite
-copy 1 or copy 2, appended in the    old or new. When the chosen record is not whole,
-last slot                            the bank becomes ready with the record error and a
-                                     later boot can take the other mode
+copy 1 or copy 2, appended in the    old or new, made final by the boot compaction
+last slot
 CAM swap after the commit, or any    new
 time before the next boot
 compaction or store erase            old

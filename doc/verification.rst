@@ -149,6 +149,41 @@ each copy, and compactions that change it at every step, and each is booted
 three times. The mode of every boot must be the one of the mapping it took
 and stay the same on later boots.
 
+The same bench checks the condition for the erase of a compaction (section
+10.5 of the interface specification) on full sectors built cell by cell, so
+that every boot reads them alike. Its model of the boot takes the erase when
+the active sector is blank, holds a whole record in any slot, or its chosen
+record is stable, and every boot is compared with that model. Cells left
+erased are cells that the record programs and that read 1 at every code. The
+following table gives the cases.
+
+===================================  =========================================================
+Case                                 Required outcome
+===================================  =========================================================
+slot 63 newest, four cells of copy   new mapping, compaction into 265 with the number plus
+2 left erased, slots 0 to 62 whole   two, no record error. A record write, a store and two
+                                     later boots keep the mapping that follows.
+slot 63 newest, one cell of copy 1   as above (the vote accepts slot 63, and only the whole
+left erased, copy 2 blank            slots below allow the erase)
+slot 63 newest, two cells of copy 1  old mapping of slot 62, compaction with its number plus
+left erased, copy 2 blank            two, then as above
+copy 2 of all 64 slots blank         record error, 264 active, next slot 64. A record write
+                                     and a store end with the error before any command to
+                                     the engine, and the next boot is the same.
+as the row above, slot 63 with four  compaction of slot 63 (stable, one drifted cell
+cells of copy 2 left erased and one  corrected), then a record write that a boot keeps
+drifted cell in copy 0
+as the row above, two drifted cells  record error as for copy 2 blank, because copy 0 is
+in copy 0                            uncorrectable
+newer trim word in 265, copy 2 of    rewrite into slot 3 of 264, then the finish of the
+every slot of 264 blank              compaction into 265 with number 24
+newer trim word in 265, slot 2 of    finish of the compaction into 265 at once, number 24 in
+264 with copy 2 uncorrectable        slot 0
+===================================  =========================================================
+
+Record writes cut by reset in each copy of slot 63 of a full sector, booted
+four times, must never end with the record error.
+
 The repair unit bench (``dv/unit/repair``) runs its SECDED cases on a real
 bank 0 and its BCH cases on bank 1, where a stand-in answers pair reads with
 the decode of the reference model of the pair code and carries out erases,
