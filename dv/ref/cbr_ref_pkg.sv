@@ -37,6 +37,7 @@ package cbr_ref_pkg;
     bit accepted;
     bit clean;
     bit whole;
+    bit stable;
     logic [127:0] voted;
   } slot_result_t;
 
@@ -463,14 +464,17 @@ package cbr_ref_pkg;
       slot_result_t result;
       logic [CODE_W-1:0] erased_view;
       decode_t copies[RECORD_COPIES];
+      bit copy_blank[RECORD_COPIES];
       result.blank = 1'b1;
       for (int copy = 0; copy < RECORD_COPIES; copy++) begin
         erased_view = read_cells(bank, psect, LOG_SLOTS * copy + slot, blank_code(bank));
-        if (erased_view != {CODE_W{1'b1}}) result.blank = 1'b0;
+        copy_blank[copy] = erased_view == {CODE_W{1'b1}};
+        if (!copy_blank[copy]) result.blank = 1'b0;
       end
       result.accepted = 1'b0;
       result.clean    = 1'b0;
       result.whole    = 1'b0;
+      result.stable   = 1'b0;
       result.voted    = '1;
       if (result.blank) return result;
       for (int copy = 0; copy < RECORD_COPIES; copy++) begin
@@ -487,27 +491,42 @@ package cbr_ref_pkg;
         end
         if (copies[copy].double_error || copies[copy].data != result.voted) result.whole = 1'b0;
       end
+
+      // Copies are written in order, each with verify, so a third copy that
+      // is not blank proves that the first two completed.
+      result.stable = !copy_blank[2];
+      for (int copy = 0; copy < 2; copy++) begin
+        if (copies[copy].double_error || copies[copy].data != result.voted) result.stable = 1'b0;
+      end
       return result;
     endfunction
 
     // Log of one sector: chosen slot and seq_number, highest non-blank slot,
-    // rewrite need, table, whether the chosen slot is clean and whole, and
-    // the number of the lowest accepted slot.
+    // rewrite need, table, whether the chosen slot is clean, whether the
+    // erase of a compaction is allowed, and the number of the lowest
+    // accepted slot.
+    //
+    // The erase is allowed when every later boot must still find an
+    // accepted record here: some accepted slot is whole, the chosen record
+    // is stable, or no slot is written.
     function void sector_log(input int bank, input int psect, output int chosen,
                              output int seq_number, output int highest, output bit rewrite,
                              output logic [9:0] table_out[SPARES], output bit chosen_clean,
-                             output bit chosen_whole, output int first_seq,
+                             output bit erase_safe, output int first_seq,
                              output ecc_mode_e chosen_mode);
       slot_result_t result;
       bit           any_nonblank;
-      first_seq    = -1;
-      chosen       = -1;
-      seq_number   = 0;
-      highest      = -1;
-      any_nonblank = 1'b0;
-      chosen_clean = 1'b1;
-      chosen_whole = 1'b1;
-      chosen_mode  = MODE_SECDED;
+      bit           any_whole;
+      bit           chosen_stable;
+      first_seq     = -1;
+      chosen        = -1;
+      seq_number    = 0;
+      highest       = -1;
+      any_nonblank  = 1'b0;
+      any_whole     = 1'b0;
+      chosen_clean  = 1'b1;
+      chosen_stable = 1'b0;
+      chosen_mode   = MODE_SECDED;
       for (int spare = 0; spare < SPARES; spare++) table_out[spare] = '0;
       for (int slot = 0; slot < LOG_SLOTS; slot++) begin
         result = read_slot(bank, slot, psect);
@@ -516,17 +535,19 @@ package cbr_ref_pkg;
         highest      = slot;
         if (result.accepted) begin
           if (first_seq < 0) first_seq = int'(result.voted[123:112]);
-          chosen       = slot;
-          seq_number   = int'(result.voted[123:112]);
-          chosen_clean = result.clean;
-          chosen_whole = result.whole;
-          chosen_mode  = record_mode(result.voted);
+          if (result.whole) any_whole = 1'b1;
+          chosen        = slot;
+          seq_number    = int'(result.voted[123:112]);
+          chosen_clean  = result.clean;
+          chosen_stable = result.stable;
+          chosen_mode   = record_mode(result.voted);
           for (int spare = 0; spare < SPARES; spare++) begin
             table_out[spare] = result.voted[32+10*spare+:10];
           end
         end
       end
-      rewrite = any_nonblank && (chosen < 0 || !chosen_clean || highest > chosen);
+      rewrite    = any_nonblank && (chosen < 0 || !chosen_clean || highest > chosen);
+      erase_safe = !any_nonblank || any_whole || (chosen >= 0 && chosen_stable);
     endfunction
 
     // Sequence a is newer than b when it is ahead by 1 to 2047, modulo 4096.
@@ -541,12 +562,12 @@ package cbr_ref_pkg;
     // numbers go to the sector whose lowest accepted record is newer.
     //
     // A rewrite with no blank slot left is a compaction with the chosen
-    // number plus two. It is refused with the record error unless the chosen
-    // record is whole or the active sector has no non-blank slot.
+    // number plus two. It is refused with the record error unless the log of
+    // the active sector allows the erase (sector_log).
     //
     // A trim word taken from the other sector makes the boot compact into
     // that sector, ending with the number plus two. Its erase needs the same
-    // whole record unless the other sector has no accepted record. Without
+    // condition unless the other sector has no accepted record. Without
     // either, the rewrite comes first and leaves a whole record, unless it
     // is itself a compaction, which is then refused.
     //
@@ -560,15 +581,14 @@ package cbr_ref_pkg;
       bit         rewrite   [2];
       logic [9:0] tables    [2] [SPARES];
       bit         clean     [2];
-      bit         whole     [2];
+      bit         erase_safe[2];
       int         first_seq [2];
       ecc_mode_e  modes     [2];
       bit         same_seq;
-      bit         stable;
       int         winner;
       for (int index = 0; index < 2; index++) begin
         sector_log(bank, int'(PSECT_INFO_BASE) + index, chosen[index], seq_number[index],
-                   highest[index], rewrite[index], tables[index], clean[index], whole[index],
+                   highest[index], rewrite[index], tables[index], clean[index], erase_safe[index],
                    first_seq[index], modes[index]);
       end
       winner = 0;
@@ -586,9 +606,8 @@ package cbr_ref_pkg;
       highest_nonblank[bank]     = highest[winner];
       boot_rewrite[bank]         = rewrite[winner];
       boot_compact[bank]         = rewrite[winner] && highest[winner] == LOG_SLOTS - 1;
-      boot_compact_refused[bank] = boot_compact[bank] && (chosen[winner] < 0 || !whole[winner]);
-      stable = highest[winner] < 0 || (chosen[winner] >= 0 && whole[winner]);
-      boot_settle_ok[bank] = stable || chosen[1-winner] < 0;
+      boot_compact_refused[bank] = boot_compact[bank] && !erase_safe[winner];
+      boot_settle_ok[bank] = erase_safe[winner] || chosen[1-winner] < 0;
       log_rewrite[bank] = boot_rewrite[bank];
       log_compact[bank] = boot_compact[bank];
       log_refused[bank] = boot_compact_refused[bank];

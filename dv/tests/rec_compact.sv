@@ -317,18 +317,20 @@ module cbr_test;
     cbr_tb.trim_power_on(STEADY);
     check_boot(INFO_SECTOR_1, entries, "boot after the rewrite");
 
-    // A chosen record of a full log with an uncorrectable copy is not whole
-    // and is not compacted at boot
+    // With copy 1 uncorrectable in every slot no slot is whole and the chosen
+    // record is not stable, so the boot is refused its compaction
     erase_info();
     spare_entries(9, entries);
     cbr_tb.preload_trim_area(BANK, INFO_SECTOR_0, 1, table_of(0));
     cbr_tb.preload_log(BANK, INFO_SECTOR_0, 0, LOG_SLOTS, 1, entries);
-    flip_cell(INFO_SECTOR_0, LOG_SLOTS + LOG_SLOTS - 1, 17);
-    flip_cell(INFO_SECTOR_0, LOG_SLOTS + LOG_SLOTS - 1, 18);
+    for (int slot = 0; slot < LOG_SLOTS; slot++) begin
+      flip_cell(INFO_SECTOR_0, LOG_SLOTS + slot, 17);
+      flip_cell(INFO_SECTOR_0, LOG_SLOTS + slot, 18);
+    end
     cbr_tb.trim_power_on(STEADY);
     cbr_tb.check(cbr_tb.ref_model.boot_rewrite[BANK] && cbr_tb.ref_model.boot_compact_refused[BANK]
                  && cbr_tb.ref_model.boot_slot[BANK] == LOG_SLOTS - 1,
-                 "model: top slot of a full log that is not whole is refused a compaction");
+                 "model: full log with no whole slot and an unstable top is refused a compaction");
     cbr_tb.trim_read(cbr_tb.rec_register(cbr_regs_pkg::REC_STATE_OFFSET, BANK), status,
                      "REC_STATE");
     cbr_tb.check_eq(status, cbr_regs_pkg::REC_STATE_READY_MASK
