@@ -263,15 +263,30 @@ allows no extra wait, the one in the cycle after the edge meets the
 change-pending flag and allows E + 3, and a later one allows E + 2. The
 longest extra wait is reported as a measurement.
 
-rec_full_newest fills the log sector 264 and plants one flipped cell, or a
-reset tear, in each copy of its newest record, then boots, relocates a sector
-and boots again, with REC_STATE, the mapping and the information block
-compared with the reference model. rec_trim_cut cuts a store by reset in each
-line of each trim copy and boots eight times with read noise. Every boot
-after the first must load the table of the first and match the model, with no
-third trim copy left within six sigma of the blank-check code. The first boot
-must match the model, or, when the model finds a third copy within that
-margin, the model's other outcome, which the test then adopts.
+rec_full_newest fills the log of sector 264 and damages its newest record in
+slot 63: one flipped cell in each copy in turn, a record write cut by reset in
+each copy, copy 2 uncorrectable with four cells left erased (in both banks at
+once), copy 1 uncorrectable with copy 2 complete, and copy 1 left short with
+copy 2 blank, once so that the vote still accepts the record and once so that
+it rejects it. Two more cases tear copy 2 of every older slot as well, so that
+no slot is whole. The boot must then compact when slot 63 is stable and refuse
+with the record error when it is not. Every other case must become ready
+without the record error, and its boot rewrite, when the model finds one, must
+compact into sector 265 with the chosen number plus two and a trim area. After
+a boot without the record error, a user erase and program, a record write
+through REC_CTRL and a relocation must succeed. After a refused boot the erase
+start must get PSLVERR, the record write must end with REC_STATUS 0xA and the
+relocation must be refused. A further boot must keep the sector and the
+mapping, and must rewrite nothing unless the compaction is refused again.
+REC_STATE, the mapping, the trim table and the information block are compared
+with the reference model after every boot.
+
+rec_trim_cut cuts a store by reset in each line of each trim copy and boots
+eight times with read noise. Every boot after the first must load the table of
+the first and match the model, with no third trim copy left within six sigma
+of the blank-check code. The first boot must match the model, or, when the
+model finds a third copy within that margin, the model's other outcome, which
+the test then adopts.
 
 In scan_hold the patrol is enabled with START_NOW and an idle threshold of 0
 while a register scan runs. The test reads every BIST result register and
@@ -391,8 +406,9 @@ trim_band_edge      A band change whose edge lies 7 cycles before to 6 cycles af
                     given below the table.
 rec_compact         Three compactions between sectors 264 and 265 with a boot after each,
                     one with no table in use, a boot rewrite of a full log that compacts
-                    with the chosen number plus two, one that is refused with the record
-                    error because the chosen record is not clean, power loss in the erase,
+                    with the chosen number plus two, one with an uncorrectable copy 1 in
+                    every slot that is refused with the record error because no slot is
+                    whole and the chosen record is not stable, power loss in the erase,
                     in the trim area write and in each copy of the slot-0 record and after
                     the commit, a trim area with one or two bad copies or torn, and power
                     loss during a store.

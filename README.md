@@ -207,18 +207,15 @@ The following tests of the list fail.
   the 6 of target 4 (2 x RD_WAIT + 4), because the strobe must go low between
   the two reads of a pair, so the second strobe comes one cycle late. At
   RD_WAIT 3 and 11 every miss takes exactly 2 x RD_WAIT + 4 cycles.
+- ``rec_full_newest``: the boot refuses the compaction of a full active
+  sector whose newest record is not whole, even when an older slot is whole
+  or the record is stable (copies 0 and 1 whole, copy 2 not blank), which
+  section 10.5 of the interface specification allows. The bank then keeps
+  REC_STATE.REC_ERROR and NEXT_SLOT 64 on every boot and refuses user
+  program and erase, relocation and refresh.
 
 Open items:
 
-- A reset in the last copy of a record appended into the last slot of the
-  active sector leaves a record that is not whole. Every boot then refuses
-  the compaction, so the bank keeps its record error and refuses every user
-  program and erase, relocation and refresh until the information block is
-  rewritten (section 10.7 of the interface specification, checked by
-  rec_full_newest). A full sector whose torn newest record reads as whole on
-  some boots comes up with the new mapping and the record error on those and
-  with the old mapping and a compaction on others, which loses no data
-  because the record error refuses every program and erase.
 - An erase cut in its pulse can leave its information sector's records
   readable, so that the sector becomes active with a trim area that reads
   either way. No boot write settles it, and the record log model leaves this
