@@ -212,15 +212,6 @@ of its failure, and a run that fails in any other way is not waived (section
 
 Open items:
 
-- A reset in the last copy of a record appended into the last slot of the
-  active sector leaves a record that is not whole. Every boot then refuses
-  the compaction, so the bank keeps its record error and refuses every user
-  program and erase, relocation and refresh until the information block is
-  rewritten (section 10.7 of the interface specification, checked by
-  rec_full_newest). A full sector whose torn newest record reads as whole on
-  some boots comes up with the new mapping and the record error on those and
-  with the old mapping and a compaction on others, which loses no data
-  because the record error refuses every program and erase.
 - An erase cut in its pulse can leave its information sector's records
   readable, so that the sector becomes active with a trim area that reads
   either way. No boot write settles it, and the record log model leaves this
