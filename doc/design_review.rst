@@ -644,3 +644,57 @@ this review noted beside LB-1 is entry R-6.
        corrected bits and an uncorrectable pair, at RD_WAIT 11 and 3, with a
        SECDED bank beside the BCH bank), bch_latency_low (the same at RD_WAIT
        0 and 1)
+
+9 Findings on the laid-out BCH design
+=====================================
+
+Cases worked through the laid-out design and its checkers found the
+following faults. Each is mended in the RTL or the checker, with a test that
+failed before the mend.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D-1
+     - With PREEMPT_LIMIT 0, RD_WAIT 3 and a settle of 12 cycles, a host
+       miss during the golden pass of a margin scan is strobed only after
+       the last line of the pass, about 1,800 cycles later, against the 40
+       cycles of the preempted-client row of section 4.2. The limit
+       protected every lower read, and the count returned to 0 after each.
+     - serious
+     - A lower read or group that ends while a host read waits hands the
+       bank to that host read when the limit is 0, so the limit means that
+       no code change is preempted and the host waits for at most one read,
+       vote group or pair group (sections 6.2, 4.2 and 17.4 of the interface
+       specification). Limits 1 to 15 are unchanged.
+     - host_preempt_zero, the bank unit bench at limit 0, the preempt task
+       of the bank proof
+   * - D-2
+     - A reset in copy 2 of a record appended into slot 63 of the active
+       sector leaves a record that is accepted but not whole. Every boot
+       refused the compaction, so the bank kept the record error and took no
+       program, erase, relocation or refresh again.
+     - serious
+     - The erase of a compaction is allowed while the active sector holds a
+       whole record in any slot or the chosen record is stable (copies 0
+       and 1 whole, copy 2 not blank), so the boot compacts the new mapping
+       (sections 10.4 to 10.7 and 17.3 of the interface specification).
+     - rec_full_newest, rec_compact, the record store unit bench, the
+       record-log model
+   * - D-3
+     - An untrimmed bank strobes a host miss whose address phase ends on
+       the write edge of NOMINAL_REF at the old code, as section 15.4 of the
+       interface specification gives, and a checker assertion that compared
+       it with the nominal code of the next cycle stopped the simulation.
+     - moderate
+     - The checker compares each host read, the second of a pair included,
+       with the nominal code of its issue cycle, and asserts that no host
+       read issues while the change-pending flag is high.
+     - host_nominal_edge, the bank unit bench case of the write edge, the
+       safety tasks of the bank proof
