@@ -6,6 +6,7 @@ set -euo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
 out=${1:-$here/../../build/murphi}
+only=${2:-}
 threads=${MURPHI_THREADS:-2}
 mkdir -p "$out"
 failures=0
@@ -27,9 +28,15 @@ set_const() {
   echo "s/^  $1: +[0-9]+;/  $1: $2;/"
 }
 
+# A second argument, an extended regular expression, picks the variants to run.
+picked() {
+  [[ -z $only || $1 =~ $only ]]
+}
+
 # A model that must pass
 check_pass() {
   local name=$1 edits=$2 rc=0
+  picked "$name" || return 0
   build "$name" "$edits"
   "$out/$name" > "$out/$name.log" 2>&1 || rc=$?
   if [[ $rc -eq 0 ]] && grep -q "No error found" "$out/$name.log"; then
@@ -43,6 +50,7 @@ check_pass() {
 # A model with one rule removed must find the expected violation.
 check_caught() {
   local name=$1 edits=$2 message=$3 rc=0
+  picked "$name" || return 0
   build "$name" "$edits"
   "$out/$name" > "$out/$name.log" 2>&1 || rc=$?
   if [[ $rc -ne 0 ]] && grep -q "$message" "$out/$name.log"; then
