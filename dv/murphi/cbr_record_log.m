@@ -24,8 +24,12 @@ const
   ERASE_OTHER:     1;
   SKIP_SEQ:        1;
   TIE_BY_FIRST:    1;
-  -- 0 clean chosen record, 1 any accepted record, 2 three whole copies
-  STABLE_RULE:     2;
+  -- erase of a compaction: 0 clean chosen record, 1 any accepted record,
+  -- 2 whole chosen record, 3 whole record in any slot, 4 whole record in any
+  -- slot or stable chosen record
+  STABLE_RULE:     4;
+  -- a stable record needs a third copy that is not blank
+  STABLE_THIRD:    1;
   -- take a trim word only when its third copy is not blank
   TRIM_THIRD:      1;
   -- settle the trim choice at boot: finish the compaction whose trim word
@@ -95,6 +99,9 @@ var
   settled_tab:     trim_t;
   settled_valid:   boolean;
 
+  -- the boot follows a reset in the last slot with no other fault in flight
+  last_tear:       boolean;
+
   -- ---------------------------------------------------------------------------
   -- Record store
   -- ---------------------------------------------------------------------------
@@ -109,7 +116,7 @@ var
   trim_sect:   sect_t;
   trim_found:  array[sect_t] of boolean;
   trim_written: array[sect_t] of boolean;
-  chosen_whole: boolean;
+  sure_record:  boolean;
 
   scan_sect:   sect_t;
   scan_slot:   slot_t;
@@ -119,6 +126,8 @@ var
   scan_first:  array[sect_t] of slot_or_none_t;
   scan_zero:   array[sect_t] of boolean;
   scan_whole:  array[sect_t] of boolean;
+  scan_stable: array[sect_t] of boolean;
+  scan_any_whole: array[sect_t] of boolean;
 
   rewrite_due:  boolean;
   clear_due:    boolean;
@@ -159,9 +168,11 @@ begin
     scan_first[s]  := NSLOTS;
     scan_zero[s]   := false;
     scan_whole[s]  := false;
+    scan_stable[s] := false;
+    scan_any_whole[s] := false;
   end;
   undefine use_trim;
-  undefine chosen_whole;
+  undefine sure_record;
   undefine table;
   undefine table_seq;
   undefine active;
@@ -214,6 +225,9 @@ begin
     undefine write_copy;
     store        := ST_ERASE;
   elsif write_boot then
+    assert !last_tear | !rec_error
+      "a boot after a reset in the last slot ends without the record error";
+    last_tear := false;
     store := ST_IDLE;
     ready := true;
     if rec_error & USER_PROGRAMS > 0 then
@@ -277,6 +291,38 @@ begin
     if whole(copies[s][k][c]) then count := count + 1; end;
   end;
   return count;
+end;
+
+-- A whole slot, or copies 0 and 1 whole under a third copy that was written,
+-- reads whole or stable on every boot.
+function sure(s: sect_t; chosen: slot_or_none_t): boolean;
+begin
+  if exists k: slot_t do good_copies(s, k) = 3 end then
+    return true;
+  end;
+  return chosen < NSLOTS
+         & whole(copies[s][chosen][0]) & whole(copies[s][chosen][1])
+         & copies[s][chosen][2] != BLANK & copies[s][chosen][2] != FAINT;
+end;
+
+-- Every slot but the one being written is blank or whole, and every trim
+-- area is blank or whole.
+function quiet_block(): boolean;
+begin
+  for s: sect_t do
+    for k: slot_t do
+      if !(s = write_sect & k = write_slot)
+         & good_copies(s, k) != 3
+         & exists c: copy_t do copies[s][k][c] != BLANK end then
+        return false;
+      end;
+    end;
+    if exists c: copy_t do trim_copies[s][c] != GOOD end
+       & exists c: copy_t do trim_copies[s][c] != BLANK end then
+      return false;
+    end;
+  end;
+  return true;
 end;
 
 -- Cells of a cut erase: a copy that was not blank reads any way at all.
@@ -365,6 +411,7 @@ begin
   undefine trim_prev;
   settled_valid   := false;
   undefine settled_tab;
+  last_tear       := false;
   start_boot();
 end;
 
@@ -377,6 +424,10 @@ rule "power loss"
 ==>
 begin
   losses_left := losses_left - 1;
+  last_tear   := false;
+  if (store = ST_CHECK | store = ST_PULSE) & !compacting & write_slot = NSLOTS - 1 then
+    last_tear := quiet_block();
+  end;
   start_boot();
 end;
 
@@ -516,6 +567,8 @@ var
   votes:   0..3;
   clean:   boolean;
   intact:  boolean;
+  correct: array[copy_t] of boolean;
+  third:   boolean;
 begin
   outcome[0] := o0;
   outcome[1] := o1;
@@ -523,21 +576,21 @@ begin
   blank := true;
   votes  := 0;
   clean  := true;
-  intact := true;
   for c: copy_t do
+    correct[c] := true;
     switch copies[scan_sect][scan_slot][c]
     case BLANK:
-      clean  := false;
-      intact := false;
+      clean      := false;
+      correct[c] := false;
     case FAINT:
       if outcome[c] = 1 then blank := false; end;
-      clean  := false;
-      intact := false;
+      clean      := false;
+      correct[c] := false;
     case PARTIAL:
       blank := false;
       if outcome[c] = 0 then votes := votes + 1; end;
       if outcome[c] = 1 then votes := votes + 1; clean := false; end;
-      if outcome[c] = 2 then clean := false; intact := false; end;
+      if outcome[c] = 2 then clean := false; correct[c] := false; end;
     case GOOD:
       blank := false;
       votes := votes + 1;
@@ -547,6 +600,9 @@ begin
       if outcome[c] = 1 then clean := false; end;
     endswitch;
   end;
+  intact := correct[0] & correct[1] & correct[2];
+  third  := copies[scan_sect][scan_slot][2] != BLANK
+            & !(copies[scan_sect][scan_slot][2] = FAINT & outcome[2] = 0);
 
   if !blank then
     scan_top[scan_sect] := scan_slot;
@@ -557,6 +613,10 @@ begin
       scan_chosen[scan_sect] := scan_slot;
       scan_clean[scan_sect]  := clean;
       scan_whole[scan_sect]  := intact;
+      scan_stable[scan_sect] := correct[0] & correct[1] & (third | STABLE_THIRD = 0);
+      if intact then
+        scan_any_whole[scan_sect] := true;
+      end;
       if scan_first[scan_sect] = NSLOTS then
         scan_first[scan_sect] := scan_slot;
       end;
@@ -642,6 +702,8 @@ begin
     "a boot resolves to a mapping that holds the latest data";
   cover USER_PROGRAMS = 0 | (!isundefined(error_tab) & error_tab != table)
     "a boot resolves to another mapping than a boot with the record error";
+  cover last_tear & chosen = NSLOTS - 1 & !scan_whole[pick]
+    "a boot after a reset in the last slot takes a record that is not whole";
 
   rewrite_due := top < NSLOTS
                & (chosen = NSLOTS | !scan_clean[pick] | top != chosen)
@@ -658,10 +720,14 @@ begin
     stable := top = NSLOTS | (chosen < NSLOTS & scan_clean[pick]);
   case 1:
     stable := true;
-  else
+  case 2:
     stable := top = NSLOTS | (chosen < NSLOTS & scan_whole[pick]);
+  case 3:
+    stable := top = NSLOTS | scan_any_whole[pick];
+  else
+    stable := top = NSLOTS | scan_any_whole[pick] | (chosen < NSLOTS & scan_stable[pick]);
   endswitch;
-  chosen_whole := chosen < NSLOTS & good_copies(pick, chosen) = 3;
+  sure_record := sure(pick, chosen);
   empty     := scan_chosen[other] = NSLOTS;
   clear_due := empty & ((CLEAR_AT_BOOT = 1 & scan_zero[other])
                         | (TRIM_SETTLE = 1 & trim_written[other] & !elsewhere));
@@ -678,6 +744,8 @@ begin
     scan_first[s]  := NSLOTS;
     scan_zero[s]   := false;
     scan_whole[s]  := false;
+    scan_stable[s] := false;
+    scan_any_whole[s] := false;
   end;
 
   write_boot   := true;
@@ -773,9 +841,9 @@ begin
   elsif compacting then
     write_error();
   elsif !stable then
-    assert !chosen_whole
-      "a compaction is refused only when the chosen record has a torn or blank copy";
     write_error();
+    assert !sure_record
+      "a compaction is refused only when no record of the active sector is sure";
   else
     compacting := true;
     write_trim := use_trim;
@@ -859,6 +927,7 @@ rule "erase exhausted"
 ==>
 begin
   erase_fails := erase_fails - 1;
+  last_tear   := false;
   erase_cells(write_sect, false);
   settled_valid := false;
   clearing    := false;
@@ -944,6 +1013,7 @@ rule "record copy exhausted"
 ==>
 begin
   fails_left   := fails_left - 1;
+  last_tear    := false;
   write_pulsed := true;
   copies[write_sect][write_slot][write_copy] := PARTIAL;
   abandon_slot();

@@ -86,7 +86,7 @@ check_caught no_boot_rewrite "$small; $(set_const BOOT_REWRITE 0)" "$boot"
 check_caught boot_stops_at_blank "$small; $(set_const BOOT_SCAN_ALL 0)" "$boot"
 check_caught no_read_only "$small; $(set_const NSLOTS 2); $(set_const READ_ONLY_ON_LOG_ERROR 0)" "$boot"
 
-# Two-sector log with compaction, two slots per sector
+# Two-sector log with compaction, two slots per sector unless set
 model=cbr_record_log
 deadlock=off
 latest="boot resolves to the latest committed mapping or the one being written"
@@ -99,10 +99,18 @@ check_pass log_drift "$(set_const WRITES 2)"
 check_pass log_drift_empty_start "$(set_const START_FULL 0)"
 check_pass log_trim_tears "$nodrift; $(set_const TRIM_TEARS 1); $(set_const WRITES 2)"
 check_pass log_user_program "$nodrift; $(set_const USER_PROGRAMS 1)"
+check_pass log_three_slots "$nodrift; $(set_const NSLOTS 3); $(set_const WRITES 2)"
+check_pass log_three_slots_empty_start "$nodrift; $(set_const NSLOTS 3); $(set_const START_FULL 0)"
 check_caught log_no_clear "$(set_const CLEAR_AT_BOOT 0); $(set_const START_FULL 0)" "$latest"
-check_caught log_clean_erase "$(set_const STABLE_RULE 0)" \
-  "a compaction is refused only when the chosen record has a torn or blank copy"
+refused="a compaction is refused only when no record of the active sector is sure"
+check_caught log_clean_erase "$(set_const STABLE_RULE 0)" "$refused"
 check_caught log_accepted_erase "$(set_const STABLE_RULE 1)" "$kept"
+# With one reset and no store or failed copy, only a tear in the last slot
+# can refuse a compaction, so this run fails on the boot after that tear.
+check_caught log_whole_chosen_erase "$(set_const STABLE_RULE 2); $(set_const POWER_LOSSES 1); $(set_const COPY_FAILS 0); $(set_const STORES 0)" \
+  "a boot after a reset in the last slot ends without the record error"
+check_caught log_whole_slot_erase "$(set_const STABLE_RULE 3)" "$refused"
+check_caught log_stable_blank_third "$(set_const STABLE_THIRD 0)" "$kept"
 check_caught trim_vote_only "$(set_const TRIM_THIRD 0); $(set_const TRIM_TEARS 1); $(set_const DRIFTS 0)" \
   "a boot loads the trim table of the boot before unless a trim area changed"
 check_caught trim_no_settle "$nodrift; $(set_const TRIM_SETTLE 0); $(set_const TRIM_TEARS 1); $(set_const WRITES 2)" \
