@@ -268,7 +268,7 @@ in the plan.
      - high
      - A compaction erases only while the active sector is blank or holds a
        clean record of the current table; otherwise the write ends with the
-       record error.
+       record error. Entry D-2 replaces this condition.
      - record log model, checker a_compaction_erase_allowed, rec_compact,
        trim_blank_part
    * - T-10
