@@ -80,9 +80,12 @@ counters with refresh.
   in two information sectors, each with a trim area, and a full active sector
   is compacted into the other one: it is erased, its trim area written and
   the new record written into its first slot, which makes it active on
-  commit. A compaction needs a whole newest record (three copies that decode
-  and agree after correction), so a corrected bit in the information block
-  does not stop it. A trim area counts only when its third copy is written,
+  commit. The compaction erases the other sector only while every later boot
+  is sure to find a record in the active sector: a whole record in any slot
+  (three copies that decode and agree after correction), a chosen record
+  whose first two copies are whole and whose third copy is written, or an
+  all-blank sector. A corrected bit in the information block or a reset in
+  the last slot therefore does not stop it. A trim area counts only when its third copy is written,
   and the boot settles its choice by finishing the compaction whose trim word
   it took or by erasing a trim area that it did not take.
   A reset anywhere in a compaction leaves a whole log behind.
@@ -134,8 +137,9 @@ counters with refresh.
   change they follow, and a change-pending flag blocks host strobes from the
   edge of the change until the sequencer has settled at the new code.
 - IEEE 1149.1 TAP with IDCODE, BYPASS, REG_ACCESS and STATUS, and a register
-  bridge that crosses to the system clock by toggle handshakes. A reset of
-  either domain alone neither repeats nor invents a register access.
+  bridge that crosses to the system clock by toggle handshakes. With the
+  clocks of section 3 of the interface specification, a reset of either
+  domain alone neither repeats nor invents a register access.
 
 The specification is `doc/interface.rst` with the register map in
 `doc/registers.rst`. The review of the plan is `doc/design_review.rst`.
@@ -222,11 +226,20 @@ Open items:
 - The first boot after a store cut in its third trim copy can take either
   table when that copy is torn within read noise. Every later boot loads the
   table of that boot (section 10.3 of the interface specification).
+- Two faults can still leave a bank with the record error on every boot: a
+  reset after copy 1 of a compaction record and before its copy 2, then a
+  reset in copy 1 of the boot rewrite into the next slot, in a sector that
+  fills before any later record commits. No slot is then whole and the
+  chosen record is not stable, so no compaction may erase (section 10.5 of
+  the interface specification). The record-log model reaches this with its
+  small sectors; with 64 slots it needs every later write to be cut or to
+  fail, which is reasoned, not run.
 - The record log model runs are cut down to finish within five minutes:
   drift is not combined with three resets, a trim tear or a user program, a
   user program is not combined with a trim tear or three resets, and three
   resets, drift from a full sector and a trim tear each run with two writes.
-  The repair model's two budgets run as six runs split on the sector of the
+  The runs with three slots per sector have no drift, and the one that starts
+  from a full sector has two writes. The repair model's two budgets run as six runs split on the sector of the
   first repair and of the first user command, which leaves nothing out, and
   the longest took 64 s under `make model`.
 - The pulse enables are gated by the HV ready pin itself, a combinational
