@@ -185,6 +185,8 @@ The following table gives each figure with the make target that measured it.
 | Host miss behind another client's BCH pair | within 2 x RD_WAIT + 4 + 2VS + 1 (section 17.4 of the interface specification) | 49 cycles with 1 vote and 93 with 3 at RD_WAIT 11, each equal to the bound; pairs unbroken at the pins | `test` (bch_host_other_pair, bch_host_copy_pair) |
 | BCH pair decoder against its reference (unit bench) | every pattern of up to two errors corrected, outcome equal to the reference | 81,185 pairs in 241,443 cycles at seed 1 with no mismatch, among them all 37,676 patterns of weight 0 to 2 at full rate and again with gaps, abandoned first lines and stray second lines, and 4,000 patterns of weight 3 to 6 | `test` (unit bch) |
 | Host miss wait around a code change | within the bounds of section 4.2 of the interface specification | longest extra wait 89 cycles, against 91 (address phase in the cycle after the change edge) and 90 (later) | `test` (host_code_change) |
+| Host miss behind a margin scan at PREEMPT_LIMIT 0, 1 and 3 | within 2E + V(RD_WAIT + 1) + RD_WAIT + 3 (section 4.2 of the interface specification), at most PREEMPT_LIMIT + 1 host reads between two scan reads | worst extra wait 31 cycles against 40 with 1 vote and 39 against 48 with 3 votes (RD_WAIT 3, E 15), 30 against 43 for a BCH golden pass at limit 0; at most 1 host read between two scan reads at limits 0 and 1 and 3 at limit 3 | `test` (host_preempt_zero) |
+| Host miss at the write edge of NOMINAL_REF | strobed at the old code when its address phase ends on the edge, at the new code after it, within the waits of section 4.2 | as required at address phases from 2 cycles before to 4 after the setup cycle, both banks, SECDED and BCH, code raised and lowered; longest extra wait 89 cycles against 90 | `test` (host_nominal_edge) |
 | Counter read and head drop under host thrash at the top level | VALID within 16 cycles of the DISTURB_SEL write, a head below the threshold dropped within 16 cycles | VALID by APB poll offset 9 (17 allowed), bridge reads with VALID clear over at most 4 cycles of polls, no queue count shown over 6 cycles, over 473,252 cycles | `test` (disturb_thrash_reads) |
 | Unit benches and top-level tests, CI lengths | all pass | 15 unit benches pass; 238 of 239 top-level runs pass, the other is bch_latency_low (known issue); the BCH vectors agree with their generator and the galois package; 51 of 51 test-plan points named by tests pass | `test` (`test-bch-vectors`, `test-plan`) |
 | Mutants (deliberate test bugs) | 30, at most two waived | 53 rows: 49 killed, 0 survived, 2 waived on passing equivalence runs (M07, M09), 0 not run, 2 lines gone (M20, M21) | `mutants` |
