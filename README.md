@@ -195,13 +195,13 @@ The following table gives each figure with the make target that measured it.
 | Formal proofs, CI depths | every proof passes | 16 of 16 pass (6 unbounded by k-induction, 10 bounded at depth 19 to 72, three of them in BCH mode) | `formal` |
 | Release run: full-length top-level tests, unit benches and release proof depths | all pass | not finished when this table was written: 15 unit benches pass and 16 of 16 release proofs pass (cbr_disturb at depth 28, bch_steady at depth 40); the full-length top-level runs were still running after 23 minutes with 5 jobs | `regress` |
 | Whole CI run from a fresh clone with an empty HOME | under 30 minutes on 8 cores, under 100 minutes pinned to two cores | not met on two cores: `taskset -c 0,1 make ci` had run 64 minutes with its mutant and test parts still running when this table was written (62 minutes in all before the BCH mode); `.ci/run` pinned to six cores (`taskset -c 2-7`) passed all 7 parts in 41 minutes (2,452 s), the two runs side by side on this 8-core machine; the 8-core time was not measured | `ci` (`.ci/run`) |
-| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | met: worst slack +166.6 ps, 0 endpoints negative, 0 within 150 ps (repair engine start path); 144,364 cells, 23,551 um2 | `synth` |
-| TCK after synthesis | no negative slack at 20 ns | worst slack +2,125.7 ps, set by the bound of one clk period on the crossings | `synth` |
-| Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 165,015 of 165,015 signal nets routed, 0 violations, 0 antenna nets; 163,122 cells, 25,335 um2, die 221.3 um square, RAM macros at fixed places | `pnr` (`pnr-check`) |
-| Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +49.4 ps, hold +40.2 ps; BC setup +224.6 ps, hold +7.7 ps | `pnr` (`pnr-check`) |
-| Layout, TCK setup and hold slack at WC and BC | no negative slack at 20 ns | WC setup +2,148.7 ps, hold +43.7 ps; BC setup +2,254.3 ps, hold +8.9 ps | `pnr` (`pnr-check`) |
+| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | met: worst slack +123.8 ps, 0 endpoints negative, 8 within 150 ps (repair engine start to the program mask of bank 0); 144,738 cells, 23,586 um2 | `synth` |
+| TCK after synthesis | no negative slack at 20 ns | worst slack +2,133.5 ps, set by the bound of one clk period on the crossings | `synth` |
+| Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 161,183 of 161,183 signal nets routed, 0 violations, 0 antenna nets; 159,296 cells, 25,064 um2, die 221.5 um square, RAM macros at fixed places | `pnr` (`pnr-check`) |
+| Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +57.1 ps, hold +42.0 ps; BC setup +224.8 ps, hold +7.5 ps | `pnr` (`pnr-check`) |
+| Layout, TCK setup and hold slack at WC and BC | no negative slack at 20 ns | WC setup +2,153.3 ps, hold +43.5 ps; BC setup +2,257.3 ps, hold +8.7 ps | `pnr` (`pnr-check`) |
 | RAM macros and port delays after layout | two golden-RAM macros and two counter register files with halo, minimum and maximum delay on every port | 2 fakeram_256x128 (golden RAM halves of even and odd lines) and 2 fakeregfile_128x64 macros placed, no cell in the 2 um halo of any; 844 of 844 ports have both delays | `pnr` (`pnr-check`) |
-| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent (113 s and 115 s), with the four macros compared at their pins, glitches and crossings not checked, and an x of the RTL (a constant and an index finding) taken as any value | `equiv` |
+| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent (38 s and 36 s), with the four macros compared at their pins, glitches and crossings not checked, and an x of the RTL (a constant and an index finding) taken as any value | `equiv` |
 | Gate-level host and remap test (host_remap, seed 1) on the synthesized netlist | passes | passes | `gate-host` |
 | Gate-level reset from X, control outputs, tdo and tdo_en | every control output known | known in all 63 checked cycles | `gate-reset` |
 
