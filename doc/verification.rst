@@ -310,7 +310,9 @@ registers and forms the settle span E from them and the settle time of the
 macro model (88 cycles at 200 ns). An address phase up to the change edge
 allows no extra wait, the one in the cycle after the edge meets the
 change-pending flag and allows E + 3, and a later one allows E + 2. The
-longest extra wait is reported as a measurement.
+longest extra wait is reported as a measurement. The test does not reach a
+miss whose address phase ends on the write edge of an untrimmed bank, whose
+nominal code loads on that edge. host_nominal_edge covers that cycle.
 
 host_preempt_zero runs margin scans of logical sector 70 with RD_WAIT 3, a
 macro settle of 12 cycles (E = 15) and host misses of sector 5 of the same
