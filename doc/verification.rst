@@ -1469,6 +1469,12 @@ other messages                        no other line that names an error, a fatal
                                       the watchdog
 ====================================  ==============================================
 
+The coverage runner applies the same conditions to the runs of ``make
+coverage`` and ``make coverage-all``, with Verilator's error lines as given in
+``dv/coverage/coverage.mk`` and without the stop line that Verilator prints
+after the closing ``$error``. Any other failure of a listed test fails the
+coverage target, and the coverage data of a known run is not merged.
+
 ``formal/run.sh`` counts a failing listed proof as known only when every
 failed assertion in the summary of its log, the induction step included, is
 the listed property. A listed proof that fails on another property or without

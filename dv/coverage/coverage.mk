@@ -9,11 +9,15 @@ COV_LINE_MIN   ?= 90
 COV_BRANCH_MIN ?= 90
 COV_SAVE_TIMES ?=
 
+# Verilator's error, fatal and failed-assertion lines, the message in group 1
+COV_ERROR_LINE = ^(?:\[[0-9]+\] )?%(?:Error|Fatal)[^:]*: (?:[^ :]+:[0-9]+: )?(?:Assertion failed in [^ ]+: )?(.*)
+
 COV_REPORT = $(PYTHON) dv/coverage/report.py $(COV_BUILD)/merged.dat \
   --line $(COV_LINE_MIN) --branch $(COV_BRANCH_MIN) --uncovered $(COV_BUILD)/uncovered.txt
 
 COV_RUN = $(PYTHON) dv/coverage/run.py --build $(COV_BUILD) -j $(COV_JOBS) --timeout $(RUN_LIMIT) \
-  --build-jobs $(COV_BUILD_JOBS) $(if $(COV_SAVE_TIMES),--save-times $(COV_SAVE_TIMES))
+  --build-jobs $(COV_BUILD_JOBS) --sim-error '$(COV_ERROR_LINE)' \
+  $(if $(COV_SAVE_TIMES),--save-times $(COV_SAVE_TIMES))
 
 .PHONY: coverage coverage-build coverage-runs coverage-all coverage-report
 

@@ -10,6 +10,11 @@ the testbench, which holds only the tests that are run, and each run chooses
 its test with +test=. Each unit bench has a build of its own. Every run
 writes its own coverage file, and the files of passing runs are merged.
 
+A failing run of a test in the known-issues list of the README is KNOWN only
+when known_failure() of run_tests.py accepts its log, with the pattern of
+Verilator's error lines given as --sim-error. Any other failure of a listed
+test is FAIL and fails the runner, and the data of a KNOWN run is not merged.
+
 The files that git tracks in the source folders are copied into the build
 folder first and every build and run works from that copy, so all coverage
 files refer to one version of the tree.
@@ -30,7 +35,7 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 sys.path.insert(0, os.path.join(ROOT, "dv", "scripts"))
-from run_tests import read_list, read_known, RANDOM_INIT_WORD  # noqa: E402
+from run_tests import read_list, read_known, known_failure, RANDOM_INIT_WORD  # noqa: E402
 from job_pool import JobPool, copy_tracked  # noqa: E402
 
 PLAN_COVERS = "dv/coverage/plan_cov.f"
@@ -65,12 +70,19 @@ TOP_GROUPS_PER_JOB = 3
 # unit benches and runs yield to the top-level build and its long runs
 UNIT_NICE = ["nice", "-n", "5"]
 
+# Verilator stops at the first $error and prints the stop on a line of its own
+# at the same place, where the error line names the file without its folder.
+# Only the stop right after the closing $error of finish is dropped before a
+# log is matched, so any other stop still fails the match.
+VERILATOR_STOP = re.compile(r"^%Error: (\S+):(\d+): Verilog \$stop$")
+
 
 class Job:
     def __init__(self, label, build_name, sources, top, plusargs, kind, file_lists=(),
-                 test_name=None):
+                 test=None):
         self.label = label
-        self.test_name = test_name
+        self.test = test
+        self.test_name = test.name if test else None
         self.build_name = build_name
         self.file_lists = list(file_lists)
         self.sources = sources
@@ -80,6 +92,7 @@ class Job:
         self.build_seconds = 0.0
         self.run_seconds = 0.0
         self.ok = False
+        self.status = "FAIL"
         self.reason = ""
 
 
@@ -156,7 +169,7 @@ def top_jobs(tests, list_path, regress=False):
         sources = [ALL_TESTS] + [f"{TESTS_DIR}/{name}.sv" for name in top_names(tests)]
         sources.append(MODEL_C)
         jobs.append(Job(test.label, TOP_BUILD, sources, TOP_MODULE, plusargs, "top",
-                        TOP_FILE_LISTS, test.name))
+                        TOP_FILE_LISTS, test))
     return jobs
 
 
@@ -412,7 +425,26 @@ def check_log(job, text, code):
     return True, ""
 
 
-def run(job, args, pool):
+def closing_stop_dropped(text, name, sim_error):
+    """The log without the stop line that follows the closing $error of finish."""
+    if not sim_error:
+        return text
+    lines = text.splitlines()
+    for index in range(1, len(lines)):
+        stop = VERILATOR_STOP.match(lines[index])
+        error = re.match(sim_error, lines[index - 1])
+        if not stop or not error:
+            continue
+        place = rf"[ /]{re.escape(os.path.basename(stop.group(1)))}:{stop.group(2)}: "
+        if (re.search(place, lines[index - 1])
+                and error.group(1).strip().endswith(f"test {name} failed")):
+            del lines[index]
+            break
+    return "\n".join(lines)
+
+
+def run(job, args, pool, known):
+    """Run one job and return its status (PASS, KNOWN or FAIL) and the reason."""
     binary = os.path.abspath(os.path.join(args.build, "obj", job.build_name, "sim"))
     data_path = os.path.abspath(os.path.join(args.build, "dat", f"{job.label}.dat"))
     log_path = os.path.join(args.build, "log", f"{job.label}.log")
@@ -437,13 +469,24 @@ def run(job, args, pool):
     # the time on a slot, without the wait for it
     job.run_seconds = time.monotonic() - start
     if code is None:
-        return False, f"run time-out after {args.timeout} s (log {log_path})"
+        return "FAIL", f"run time-out after {args.timeout} s (log {log_path})"
     with open(log_path, encoding="utf-8", errors="replace") as log:
         text = log.read()
     ok, reason = check_log(job, text, code)
-    if ok and not os.path.exists(data_path):
-        return False, f"no coverage file {data_path}"
-    return ok, reason if ok else f"{reason} (log {log_path})"
+    if ok:
+        if not os.path.exists(data_path):
+            return "FAIL", f"no coverage file {data_path}"
+        return "PASS", ""
+
+    if job.test_name in known:
+        entry = known[job.test_name]
+        matched, detail = known_failure(job.test,
+                                        closing_stop_dropped(text, job.test_name, args.sim_error),
+                                        code, entry, args.sim_error)
+        if matched:
+            return "KNOWN", f"{detail} | {entry.signature} (log {log_path})"
+        reason = f"{reason}; not the listed failure: {detail}"
+    return "FAIL", f"{reason} (log {log_path})"
 
 
 def last_seconds(build_dir):
@@ -474,19 +517,18 @@ def build_task(build_name, jobs, compile_jobs, args, pool, started=None):
     return ok
 
 
-def run_task(jobs, args, pool):
+def run_task(jobs, args, pool, known):
     for job in jobs:
-        job.ok, job.reason = run(job, args, pool)
+        job.status, job.reason = run(job, args, pool, known)
+        job.ok = job.status == "PASS"
     return jobs
 
 
 def report(jobs, known):
     for job in jobs:
-        status = "PASS" if job.ok else "FAIL"
-        if not job.ok and job.test_name in known:
-            status = "KNOWN"
-        print(f"{status:5s} {job.label:28s} build {job.build_seconds:6.1f} s  "
-              f"run {job.run_seconds:7.1f} s  {job.reason}", flush=True)
+        note = " (listed as known issue, now passes)" if job.ok and job.test_name in known else ""
+        print(f"{job.status:5s} {job.label:28s} build {job.build_seconds:6.1f} s  "
+              f"run {job.run_seconds:7.1f} s  {job.reason}{note}", flush=True)
 
 
 def schedule(units, tops, args, known):
@@ -516,7 +558,7 @@ def schedule(units, tops, args, known):
         for job in units:
             def unit(job=job):
                 if build_task(job.build_name, [job], args.build_jobs, args, pool):
-                    run_task([job], args, pool)
+                    run_task([job], args, pool, known)
                 return [job]
             pending[executor.submit(unit)] = "unit"
         while pending:
@@ -528,7 +570,7 @@ def schedule(units, tops, args, known):
                     report(future.result(), known)
                 elif future.result():
                     for job in tops:
-                        pending[executor.submit(run_task, [job], args, pool)] = "run"
+                        pending[executor.submit(run_task, [job], args, pool, known)] = "run"
                 else:
                     report(tops, known)
 
@@ -581,7 +623,7 @@ def run_stage(units, tops, args, known):
     runnable.sort(key=lambda job: -last.get(job.label, (0.0, 60.0))[1])
     pool = JobPool(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs) + 1) as executor:
-        futures = [executor.submit(run_task, [job], args, pool) for job in runnable]
+        futures = [executor.submit(run_task, [job], args, pool, known) for job in runnable]
         for future in concurrent.futures.as_completed(futures):
             report(future.result(), known)
 
@@ -594,6 +636,9 @@ def main():
     parser.add_argument("--build", default="build/cov")
     parser.add_argument("--list", default="dv/tests/list.txt")
     parser.add_argument("--known", default="README.md", help="README with the known issues")
+    parser.add_argument("--sim-error", default="",
+                        help="regular expression of Verilator's error lines, the message in "
+                             "group 1; without it no failure is known")
     parser.add_argument("--units", default="dv/unit/*/bench.f", help="glob of unit bench lists")
     parser.add_argument("-j", "--jobs", type=int, default=8,
                         help="builds and runs at a time, and compiler jobs of the top-level build")
@@ -613,6 +658,12 @@ def main():
                         help="build only, run the builds of an earlier build stage, or both")
     parser.add_argument("names", nargs="*", help="only these tests or unit_<bench> names")
     args = parser.parse_args()
+    if args.sim_error:
+        try:
+            if re.compile(args.sim_error).groups < 1:
+                parser.error("--sim-error needs a group for the message")
+        except re.error as error:
+            parser.error(f"--sim-error: {error}")
 
     os.chdir(ROOT)
     args.build = os.path.abspath(args.build)
@@ -677,7 +728,7 @@ def main():
         f"{'run':28s} {'build_s':>8s} {'run_s':>8s} result\n",
     ]
     for job in jobs:
-        result = "pass" if job.ok else "fail"
+        result = job.status.lower()
         lines.append(f"{job.label:28s} {job.build_seconds:8.1f} {job.run_seconds:8.1f} "
                      f"{result}\n")
     for path in [os.path.join(args.build, "times.txt")] + ([args.save_times]
@@ -685,9 +736,9 @@ def main():
         with open(path, "w", encoding="utf-8") as handle:
             handle.writelines(lines)
 
-    passed = [job for job in jobs if job.ok]
-    failed = [job for job in jobs if not job.ok]
-    unexpected = [job for job in failed if job.test_name not in known]
+    passed = [job for job in jobs if job.status == "PASS"]
+    failed = [job for job in jobs if job.status != "PASS"]
+    unexpected = [job for job in failed if job.status != "KNOWN"]
     print(f"{len(passed)} passed, {len(failed)} failed ({len(failed) - len(unexpected)} known)")
 
     # merge passing runs only
