@@ -188,9 +188,9 @@ The following table gives each figure with the make target that measured it.
 | Host miss behind a margin scan at PREEMPT_LIMIT 0, 1 and 3 | within 2E + V(RD_WAIT + 1) + RD_WAIT + 3 (section 4.2 of the interface specification), at most PREEMPT_LIMIT + 1 host reads between two scan reads | worst extra wait 31 cycles against 40 with 1 vote and 39 against 48 with 3 votes (RD_WAIT 3, E 15), 30 against 43 for a BCH golden pass at limit 0; at most 1 host read between two scan reads at limits 0 and 1 and 3 at limit 3 | `test` (host_preempt_zero) |
 | Host miss at the write edge of NOMINAL_REF | strobed at the old code when its address phase ends on the edge, at the new code after it, within the waits of section 4.2 | as required at address phases from 2 cycles before to 4 after the setup cycle, both banks, SECDED and BCH, code raised and lowered; longest extra wait 89 cycles against 90 | `test` (host_nominal_edge) |
 | Counter read and head drop under host thrash at the top level | VALID within 16 cycles of the DISTURB_SEL write, a head below the threshold dropped within 16 cycles | VALID by APB poll offset 9 (17 allowed), bridge reads with VALID clear over at most 4 cycles of polls, no queue count shown over 6 cycles, over 473,252 cycles | `test` (disturb_thrash_reads) |
-| Unit benches and top-level tests, CI lengths | all pass | 15 unit benches pass; 238 of 239 top-level runs pass, the other is bch_latency_low (known issue); the BCH vectors agree with their generator and the galois package; 51 of 51 test-plan points named by tests pass | `test` (`test-bch-vectors`, `test-plan`) |
+| Unit benches and top-level tests, CI lengths | all pass | 15 unit benches pass; 242 of 243 top-level runs pass, the other is bch_latency_low (known issue, failing only on its listed check); the BCH vectors agree with their generator and the galois package; 51 of 51 test-plan points named by tests pass | `test` (`test-bch-vectors`, `test-plan`) |
 | Mutants (deliberate test bugs) | 30, at most two waived | 53 rows: 49 killed, 0 survived, 2 waived on passing equivalence runs (M07, M09), 0 not run, 2 lines gone (M20, M21) | `mutants` |
-| RTL line and branch coverage under Verilator, CI lengths | 90% each | 97.7% of lines (4,422 of 4,524) and 97.4% of branches (1,508 of 1,548) over the 30 coverage runs of `dv/coverage/runs.txt`, five of them BCH tests, ten exclusions with reasons; the BCH decoder 100% of lines and branches; the whole list (`coverage-all`) was not run | `coverage` |
+| RTL line and branch coverage under Verilator, CI lengths | 90% each | 97.8% of lines (4,436 of 4,538) and 97.4% of branches (1,512 of 1,552) over the 30 coverage runs of `dv/coverage/runs.txt`, five of them BCH tests, ten exclusions with reasons; the BCH decoder 100% of lines and branches; the whole list (`coverage-all`) was not run | `coverage` |
 | Test plan cover points | every one reached | 27 of 27 points with cover properties reached in the coverage runs; 51 of 51 points named by tests passed in `make test` | `coverage`, `test` (`test-plan`) |
 | Formal proofs, CI depths | every proof passes | 16 of 16 pass (6 unbounded by k-induction, 10 bounded at depth 19 to 72, three of them in BCH mode) | `formal` |
 | Release run: full-length top-level tests, unit benches and release proof depths | all pass | not finished when this table was written: 15 unit benches pass and 16 of 16 release proofs pass (cbr_disturb at depth 28, bch_steady at depth 40); the full-length top-level runs were still running after 23 minutes with 5 jobs | `regress` |
