@@ -228,6 +228,17 @@ Open items:
 - The first boot after a store cut in its third trim copy can take either
   table when that copy is torn within read noise. Every later boot loads the
   table of that boot (section 10.3 of the interface specification).
+- With PREEMPT_LIMIT 1 to 15, two lower clients that have both reached the
+  limit each complete a read or vote group before a waiting host read, so
+  the host can wait for two groups where the preempted-client row of
+  section 4.2 of the interface specification counts one. No test builds
+  two preempted clients at once. At limit 0 one lower read or group of any
+  client hands the bank to the host, which the arbiter checker and the
+  preempt task of the bank proof check with all lower clients free; the
+  bank unit bench and host_preempt_zero run one lower client.
+- host_preempt_zero holds every miss to the largest wait row that a scan
+  can cause, not to the row of the scan's phase at the miss, and counts
+  host reads between two scan reads only within one search code.
 - Two faults can still leave a bank with the record error on every boot: a
   reset after copy 1 of a compaction record and before its copy 2, then a
   reset in copy 1 of the boot rewrite into the next slot, in a sector that
