@@ -194,7 +194,7 @@ The following table gives each figure with the make target that measured it.
 | Test plan cover points | every one reached | 27 of 27 points with cover properties reached in the coverage runs; 51 of 51 points named by tests passed in `make test` | `coverage`, `test` (`test-plan`) |
 | Formal proofs, CI depths | every proof passes | 16 of 16 pass (6 unbounded by k-induction, 10 bounded at depth 19 to 72, three of them in BCH mode) | `formal` |
 | Release run: full-length top-level tests, unit benches and release proof depths | all pass | 15 unit benches pass, 16 of 16 release proofs pass (cbr_disturb at depth 28, bch_steady at depth 40), 242 of 243 full-length top-level runs pass, the other is bch_latency_low (known issue), scan check 77 edges with a largest difference of 0.050 step; 1,113 s pinned to six cores of a fresh clone | `regress` |
-| Whole CI run from a fresh clone with an empty HOME | under 30 minutes on 8 cores, under 100 minutes pinned to two cores | not met on two cores: `taskset -c 0,1 make ci` had run 64 minutes with its mutant and test parts still running when this table was written (62 minutes in all before the BCH mode); `.ci/run` pinned to six cores (`taskset -c 2-7`) passed all 7 parts in 41 minutes (2,452 s), the two runs side by side on this 8-core machine; the 8-core time was not measured | `ci` (`.ci/run`) |
+| Whole CI run from a fresh clone with an empty HOME | under 30 minutes on 8 cores, under 100 minutes pinned to two cores | met: `taskset -c 0,1 make ci` passed all 7 parts in 49 minutes (2,951 s), side by side with `.ci/run` pinned to six cores (`taskset -c 2-7`), which passed all 7 parts in 17 minutes (1,032 s); an unpinned `.ci/run` alone on the 8-core machine ran every part in 13 minutes (759 s) | `ci` (`.ci/run`) |
 | System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | met: worst slack +123.8 ps, 0 endpoints negative, 8 within 150 ps (repair engine start to the program mask of bank 0); 144,738 cells, 23,586 um2 | `synth` |
 | TCK after synthesis | no negative slack at 20 ns | worst slack +2,133.5 ps, set by the bound of one clk period on the crossings | `synth` |
 | Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 161,183 of 161,183 signal nets routed, 0 violations, 0 antenna nets; 159,296 cells, 25,064 um2, die 221.5 um square, RAM macros at fixed places | `pnr` (`pnr-check`) |
@@ -311,15 +311,6 @@ Open items:
   unbounded attempt before the counter register file proved four of its
   properties but left the exact count undecided after 25 minutes.
 - Not built yet: two bits per cell and page-granular remapping.
-- make ci is about twice as slow with the BCH mode: `.ci/run` took 41
-  minutes on six cores (22 before), and the two-core run cannot finish
-  within its 100-minute limit: after 64 minutes it had started 13 of its
-  238 top-level runs, which alone took 71 minutes on two cores in another
-  run of make test. The simulator runs the larger design more slowly
-  (scan_exact took 67 s a run against 37 s before) and the mode added 28
-  top-level runs, 5 coverage runs, 12 mutants and three proofs. Moving the
-  long runs and second seeds of the BCH tests to the release run is the
-  next step.
 - Target 4 in BCH mode is taken as 2 x RD_WAIT + 4, the figure of the
   plan: the two accesses of a pair with a strobe cycle between them, plus
   3. The two reads of a pair run back to back here, the second strobe in
