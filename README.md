@@ -194,7 +194,7 @@ The following table gives each figure with the make target that measured it.
 | Test plan cover points | every one reached | 27 of 27 points with cover properties reached in the coverage runs; 51 of 51 points named by tests passed in `make test` | `coverage`, `test` (`test-plan`) |
 | Formal proofs, CI depths | every proof passes | 16 of 16 pass (6 unbounded by k-induction, 10 bounded at depth 19 to 72, three of them in BCH mode) | `formal` |
 | Release run: full-length top-level tests, unit benches and release proof depths | all pass | 15 unit benches pass, 16 of 16 release proofs pass (cbr_disturb at depth 28, bch_steady at depth 40), 242 of 243 full-length top-level runs pass, the other is bch_latency_low (known issue), scan check 77 edges with a largest difference of 0.050 step; 1,113 s pinned to six cores of a fresh clone | `regress` |
-| Whole CI run from a fresh clone with an empty HOME | under 30 minutes on 8 cores, under 100 minutes pinned to two cores | met: `taskset -c 0,1 make ci` passed all 7 parts in 49 minutes (2,951 s), side by side with `.ci/run` pinned to six cores (`taskset -c 2-7`), which passed all 7 parts in 17 minutes (1,032 s); an unpinned `.ci/run` alone on the 8-core machine ran every part in 13 minutes (759 s) | `ci` (`.ci/run`) |
+| Whole CI run from a fresh clone with an empty HOME | under 30 minutes on 8 cores, under 100 minutes pinned to two cores | met: `taskset -c 0,1 make ci` passed all 7 parts in 49 minutes (2,951 s), side by side with `.ci/run` pinned to six cores (`taskset -c 2-7`), which passed all 7 parts in 17 minutes (1,032 s); an unpinned `.ci/run` alone on the 8-core machine ran every part in 13 minutes (759 s), and failed only its coverage report on two exclusions whose lines had moved, corrected before the two passing runs | `ci` (`.ci/run`) |
 | System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | met: worst slack +123.8 ps, 0 endpoints negative, 8 within 150 ps (repair engine start to the program mask of bank 0); 144,738 cells, 23,586 um2 | `synth` |
 | TCK after synthesis | no negative slack at 20 ns | worst slack +2,133.5 ps, set by the bound of one clk period on the crossings | `synth` |
 | Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 161,183 of 161,183 signal nets routed, 0 violations, 0 antenna nets; 159,296 cells, 25,064 um2, die 221.5 um square, RAM macros at fixed places | `pnr` (`pnr-check`) |
