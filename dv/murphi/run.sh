@@ -11,6 +11,10 @@ threads=${MURPHI_THREADS:-2}
 mkdir -p "$out"
 failures=0
 
+for tool in rumur cc; do
+  command -v "$tool" >/dev/null || { echo "missing tool: $tool"; exit 1; }
+done
+
 # Build one model variant from sed edits of the constants. The record log
 # model ends idle once its budgets are spent, so it checks progress by its
 # liveness property instead of the deadlock check.

@@ -160,7 +160,7 @@ The release run is `make regress`: every top-level test at full length
 (`formal-regress`). The other release targets are `synth`, `pnr` (with
 `pnr-check`), `equiv`, `gate-host` and `gate-reset`. Other targets are
 `coverage-all` (coverage over the whole test list), `mutants-equivalence`,
-`model` (the Murphi protocol models) and `clean`. The tools behind each
+`model` (the Murphi protocol models, which need Debian's rumur package and are not part of `.ci/run`) and `clean`. The tools behind each
 step, with their versions, are listed in `tools/README.rst`, and the
 verification plan is `doc/verification.rst`.
 
@@ -251,10 +251,11 @@ Open items:
   drift is not combined with three resets, a trim tear or a user program, a
   user program is not combined with a trim tear or three resets, and three
   resets, drift from a full sector and a trim tear each run with two writes.
-  The runs with three slots per sector have no drift, and the one that starts
-  from a full sector has two writes. The repair model's two budgets run as six runs split on the sector of the
-  first repair and of the first user command, which leaves nothing out, and
-  the longest took 64 s under `make model`.
+  The runs with three slots per sector have no drift, and the one that
+  starts from a full sector has two writes. The repair model's two budgets
+  run as six runs split on the sector of the first repair and of the first
+  user command, which leaves nothing out, and the longest took 64 s under
+  `make model`.
 - The pulse enables are gated by the HV ready pin itself, a combinational
   path from fm_hv_ready to fm_prog_en and fm_erase_en. It is timed with the
   40% input and 40% output budgets and needs one gate, but the macro side
