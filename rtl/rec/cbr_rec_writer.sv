@@ -27,7 +27,7 @@ module cbr_rec_writer
     // outcome, one cycle
     output logic              done,
     output logic              committed,
-    output logic              cleared,
+    output logic              erased,
     output logic              commit_sector,
     output logic [SLOT_W-1:0] commit_slot,
     output logic [ SEQ_W-1:0] commit_seq,
@@ -185,7 +185,7 @@ module cbr_rec_writer
       trim_line_q   <= '0;
       done          <= 1'b0;
       committed     <= 1'b0;
-      cleared       <= 1'b0;
+      erased        <= 1'b0;
       commit_sector <= 1'b0;
       commit_slot   <= '0;
       commit_seq    <= '0;
@@ -194,7 +194,7 @@ module cbr_rec_writer
     end else begin
       done      <= 1'b0;
       committed <= 1'b0;
-      cleared   <= 1'b0;
+      erased    <= 1'b0;
       abandon   <= 1'b0;
 
       unique case (state_q)
@@ -301,9 +301,9 @@ module cbr_rec_writer
           if (pe_done) begin
             slot_q <= '0;
             copy_q <= '0;
+            erased <= pe_ok;
             if (!pe_ok || clear_q) begin
               done    <= 1'b1;
-              cleared <= pe_ok;
               state_q <= WR_IDLE;
             end else if (trim_valid_q) begin
               state_q <= WR_TRIM_CRC;

@@ -281,7 +281,7 @@ module cbr_record_store
   logic              write_clear;
   logic              write_done;
   logic              write_committed;
-  logic              write_cleared;
+  logic              write_erased;
   logic              write_commit_sector;
   logic [SLOT_W-1:0] write_commit_slot;
   logic [ SEQ_W-1:0] write_commit_seq;
@@ -310,7 +310,7 @@ module cbr_record_store
       .trim_table        (trim.use_table),
       .done              (write_done),
       .committed         (write_committed),
-      .cleared           (write_cleared),
+      .erased            (write_erased),
       .commit_sector     (write_commit_sector),
       .commit_slot       (write_commit_slot),
       .commit_seq        (write_commit_seq),
@@ -607,9 +607,9 @@ module cbr_record_store
         // the rewrite follows a clear that succeeded
         ST_CLEAR_WAIT: begin
           if (write_done) begin
-            if (!write_cleared) rec_error_q <= 1'b1;
+            if (!write_erased) rec_error_q <= 1'b1;
             shadow_index_q <= '0;
-            state_q        <= (rewrite_q && write_cleared) ? ST_WRITE_START : ST_SHADOW;
+            state_q        <= (rewrite_q && write_erased) ? ST_WRITE_START : ST_SHADOW;
           end
         end
 
