@@ -42,8 +42,9 @@ module cbr_rec_log_scan
     output logic                      best_valid,
     output logic         [SLOT_W-1:0] best_slot,
     output logic                      best_clean,
-    output logic                      best_stable,
     output logic                      any_whole,
+    output logic                      any_stable,
+    output logic                      any_third_written,
     output spare_table_t              best_table,
     output logic         [ SEQ_W-1:0] best_seq,
     output ecc_mode_e                 best_mode,
@@ -174,37 +175,38 @@ module cbr_rec_log_scan
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q         <= SC_IDLE;
-      sector_q        <= 1'b0;
-      issue_slot_q    <= '0;
-      issue_copy_q    <= '0;
-      resp_slot_q     <= '0;
-      resp_copy_q     <= '0;
-      slot_nonblank_q <= 1'b0;
-      nonblank_q      <= '0;
-      third_written_q <= '0;
-      copy_error_q    <= '0;
-      copy_fault_q    <= '0;
-      vote_valid_q    <= 1'b0;
-      vote_slot_q     <= '0;
-      vote_third_q    <= 1'b0;
-      check_valid_q   <= 1'b0;
-      check_slot_q    <= '0;
-      check_clean_q   <= 1'b0;
-      check_whole_q   <= 1'b0;
-      check_stable_q  <= 1'b0;
-      any_nonblank    <= 1'b0;
-      top_nonblank    <= '0;
-      best_valid      <= 1'b0;
-      best_slot       <= '0;
-      best_clean      <= 1'b0;
-      best_stable     <= 1'b0;
-      any_whole       <= 1'b0;
-      best_table      <= '0;
-      best_seq        <= '0;
-      best_mode       <= MODE_SECDED;
-      first_seq       <= '0;
-      done            <= 1'b0;
+      state_q           <= SC_IDLE;
+      sector_q          <= 1'b0;
+      issue_slot_q      <= '0;
+      issue_copy_q      <= '0;
+      resp_slot_q       <= '0;
+      resp_copy_q       <= '0;
+      slot_nonblank_q   <= 1'b0;
+      nonblank_q        <= '0;
+      third_written_q   <= '0;
+      copy_error_q      <= '0;
+      copy_fault_q      <= '0;
+      vote_valid_q      <= 1'b0;
+      vote_slot_q       <= '0;
+      vote_third_q      <= 1'b0;
+      check_valid_q     <= 1'b0;
+      check_slot_q      <= '0;
+      check_clean_q     <= 1'b0;
+      check_whole_q     <= 1'b0;
+      check_stable_q    <= 1'b0;
+      any_nonblank      <= 1'b0;
+      top_nonblank      <= '0;
+      best_valid        <= 1'b0;
+      best_slot         <= '0;
+      best_clean        <= 1'b0;
+      any_whole         <= 1'b0;
+      any_stable        <= 1'b0;
+      any_third_written <= 1'b0;
+      best_table        <= '0;
+      best_seq          <= '0;
+      best_mode         <= MODE_SECDED;
+      first_seq         <= '0;
+      done              <= 1'b0;
     end else begin
       done           <= 1'b0;
       vote_valid_q   <= 1'b0;
@@ -236,33 +238,34 @@ module cbr_rec_log_scan
         best_mode  <= (check_record_q.rtype == RECORD_TYPE_BCH) ? MODE_BCH : MODE_SECDED;
       end
 
-      // chosen slot stable, any slot whole
-      if (accept) best_stable <= check_stable_q;
+      // any accepted slot whole or stable
       if (accept && check_whole_q) any_whole <= 1'b1;
+      if (accept && check_stable_q) any_stable <= 1'b1;
 
       unique case (state_q)
         SC_IDLE: begin
           if (start) begin
-            sector_q        <= sector;
-            issue_slot_q    <= '0;
-            issue_copy_q    <= '0;
-            resp_slot_q     <= '0;
-            resp_copy_q     <= '0;
-            slot_nonblank_q <= 1'b0;
-            nonblank_q      <= '0;
-            third_written_q <= '0;
-            any_nonblank    <= 1'b0;
-            top_nonblank    <= '0;
-            best_valid      <= 1'b0;
-            best_slot       <= '0;
-            best_clean      <= 1'b0;
-            best_stable     <= 1'b0;
-            any_whole       <= 1'b0;
-            best_table      <= '0;
-            best_seq        <= '0;
-            best_mode       <= MODE_SECDED;
-            first_seq       <= '0;
-            state_q         <= SC_BLANK;
+            sector_q          <= sector;
+            issue_slot_q      <= '0;
+            issue_copy_q      <= '0;
+            resp_slot_q       <= '0;
+            resp_copy_q       <= '0;
+            slot_nonblank_q   <= 1'b0;
+            nonblank_q        <= '0;
+            third_written_q   <= '0;
+            any_nonblank      <= 1'b0;
+            top_nonblank      <= '0;
+            best_valid        <= 1'b0;
+            best_slot         <= '0;
+            best_clean        <= 1'b0;
+            any_whole         <= 1'b0;
+            any_stable        <= 1'b0;
+            any_third_written <= 1'b0;
+            best_table        <= '0;
+            best_seq          <= '0;
+            best_mode         <= MODE_SECDED;
+            first_seq         <= '0;
+            state_q           <= SC_BLANK;
           end
         end
 
@@ -274,6 +277,12 @@ module cbr_rec_log_scan
               slot_nonblank_q                          <= 1'b0;
               nonblank_q[resp_slot_q[SLOT_W-1:0]]      <= slot_nonblank;
               third_written_q[resp_slot_q[SLOT_W-1:0]] <= copy_written;
+
+              // Unlike the stable test, a read error counts as a written copy
+              // 2 here, so a sector whose copy 2 cannot be read is never
+              // taken for one without a committed record.
+              if (!copy_blank) any_third_written <= 1'b1;
+
               if (slot_nonblank) begin
                 any_nonblank <= 1'b1;
                 top_nonblank <= resp_slot_q[SLOT_W-1:0];

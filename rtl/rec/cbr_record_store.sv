@@ -47,6 +47,7 @@ module cbr_record_store
     ST_GO_WAIT,
     ST_LOG_START,
     ST_LOG_WAIT,
+    ST_PICK,
     ST_CHOOSE,
     ST_CLEAR_START,
     ST_CLEAR_WAIT,
@@ -90,18 +91,22 @@ module cbr_record_store
   logic         [      SECTORS-1:0]             best_valid_q;
   logic         [      SECTORS-1:0][SLOT_W-1:0] best_slot_q;
   logic         [      SECTORS-1:0]             best_clean_q;
-  logic         [      SECTORS-1:0]             best_stable_q;
   logic         [      SECTORS-1:0]             any_whole_q;
+  logic         [      SECTORS-1:0]             any_stable_q;
+  logic         [      SECTORS-1:0]             third_written_q;
   spare_table_t [      SECTORS-1:0]             best_table_q;
   logic         [      SECTORS-1:0][ SEQ_W-1:0] best_seq_q;
   logic         [      SECTORS-1:0][ SEQ_W-1:0] first_seq_q;
   ecc_mode_e    [      SECTORS-1:0]             best_mode_q;
 
+  // active sector of this boot
+  logic                                         pick_q;
+  logic                                         passed_q;
+
   // record being written
   logic                                         write_compact_q;
   logic                                         rewrite_q;
-  logic                                         stable_q;
-  logic                                         erase_free_q;
+  logic                                         erase_allowed_q;
   logic                                         finish_pending_q;
   logic                                         finish_q;
   logic         [        SEQ_W-1:0]             write_seq_q;
@@ -216,8 +221,9 @@ module cbr_record_store
   logic                      log_best_valid;
   logic         [SLOT_W-1:0] log_best_slot;
   logic                      log_best_clean;
-  logic                      log_best_stable;
   logic                      log_any_whole;
+  logic                      log_any_stable;
+  logic                      log_any_third_written;
   spare_table_t              log_best_table;
   logic         [ SEQ_W-1:0] log_best_seq;
   ecc_mode_e                 log_best_mode;
@@ -228,39 +234,40 @@ module cbr_record_store
   cbr_rec_log_scan #(
       .SLOTS(SLOTS)
   ) u_log_scan (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start         (log_scan_start),
-      .sector        (sector_q),
-      .nominal_ref   (nominal_q),
-      .blank_ref     (blank_q),
-      .done          (log_scan_done),
-      .req_valid     (log_req_valid),
-      .req_ready     (rd.req_ready),
-      .req_addr      (log_req_addr),
-      .req_ref       (log_req_ref),
-      .rsp_valid     (rd.rsp_valid),
-      .rsp_status    (rd.rsp_status),
-      .rsp_voted     (rd.rsp_voted),
-      .rsp_data      (rd.rsp_data),
-      .rsp_single    (rd.rsp_single),
-      .rsp_double    (rd.rsp_double),
-      .crc_valid     (log_crc_valid),
-      .crc_body      (log_crc_body),
-      .crc_out_valid (crc_out_valid),
-      .crc_out       (crc_out),
-      .any_nonblank  (log_any_nonblank),
-      .first_nonblank(log_first_nonblank),
-      .top_nonblank  (log_top_nonblank),
-      .best_valid    (log_best_valid),
-      .best_slot     (log_best_slot),
-      .best_clean    (log_best_clean),
-      .best_stable   (log_best_stable),
-      .any_whole     (log_any_whole),
-      .best_table    (log_best_table),
-      .best_seq      (log_best_seq),
-      .best_mode     (log_best_mode),
-      .first_seq     (log_first_seq)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (log_scan_start),
+      .sector           (sector_q),
+      .nominal_ref      (nominal_q),
+      .blank_ref        (blank_q),
+      .done             (log_scan_done),
+      .req_valid        (log_req_valid),
+      .req_ready        (rd.req_ready),
+      .req_addr         (log_req_addr),
+      .req_ref          (log_req_ref),
+      .rsp_valid        (rd.rsp_valid),
+      .rsp_status       (rd.rsp_status),
+      .rsp_voted        (rd.rsp_voted),
+      .rsp_data         (rd.rsp_data),
+      .rsp_single       (rd.rsp_single),
+      .rsp_double       (rd.rsp_double),
+      .crc_valid        (log_crc_valid),
+      .crc_body         (log_crc_body),
+      .crc_out_valid    (crc_out_valid),
+      .crc_out          (crc_out),
+      .any_nonblank     (log_any_nonblank),
+      .first_nonblank   (log_first_nonblank),
+      .top_nonblank     (log_top_nonblank),
+      .best_valid       (log_best_valid),
+      .best_slot        (log_best_slot),
+      .best_clean       (log_best_clean),
+      .any_whole        (log_any_whole),
+      .any_stable       (log_any_stable),
+      .any_third_written(log_any_third_written),
+      .best_table       (log_best_table),
+      .best_seq         (log_best_seq),
+      .best_mode        (log_best_mode),
+      .first_seq        (log_first_seq)
   );
 
   // ---------------------------------------------------------------------------
@@ -287,7 +294,11 @@ module cbr_record_store
   logic [ SEQ_W-1:0] write_commit_seq;
   logic              write_abandon;
   logic [  SLOT_W:0] write_abandon_next;
+  logic              erase_ok;
 
+  // A passed-over sector never held a committed record, so every boot
+  // compaction may erase it.
+  assign erase_ok    = erase_allowed_q || (boot_q && passed_q);
   assign write_start = (state_q == ST_WRITE_START) || (state_q == ST_CLEAR_START);
   assign write_clear = (state_q == ST_CLEAR_START);
 
@@ -298,7 +309,7 @@ module cbr_record_store
       .rst_n             (rst_n),
       .start             (write_start),
       .compact           (write_compact_q),
-      .erase_ok          (stable_q || erase_free_q),
+      .erase_ok          (erase_ok),
       .skip_seq          (boot_q && !write_compact_q),
       .clear             (write_clear),
       .sector            (active_q),
@@ -364,14 +375,37 @@ module cbr_record_store
   assign trim.load_table = (|trim_found_q) ? trim_table_q[trim_pick] : '0;
 
   // ---------------------------------------------------------------------------
-  // Active sector choice
+  // Newer sector
   // ---------------------------------------------------------------------------
-  // The sector with the newer chosen record is active. Equal numbers mean that
+  // The newer sector holds the newer chosen record. Equal numbers mean that
   // one record is readable in both sectors, and the sector whose lowest
   // accepted record is newer is the one the record was moved to.
-  logic         [SEQ_W-1:0] seq_ahead;
-  logic                     newer_1;
-  logic                     first_newer_1;
+  logic [SEQ_W-1:0] seq_ahead;
+  logic             newer_1;
+  logic             first_newer_1;
+  logic             newer;
+  logic             newer_full;
+  logic             newer_uncommitted;
+  logic             pass_over;
+
+  assign seq_ahead = best_seq_q[1] - best_seq_q[0];
+  assign newer_1 = seq_newer(best_seq_q[1], best_seq_q[0]);
+  assign first_newer_1 = seq_newer(first_seq_q[1], first_seq_q[0]);
+  assign newer = best_valid_q[1] &&
+      (!best_valid_q[0] || newer_1 || (seq_ahead == '0 && first_newer_1));
+
+  // A full newer sector in which no copy 2 was ever started holds no
+  // committed record, only the slot of a compaction cut before its commit
+  // and the rewrites of later boots. It is passed over and erased while the
+  // other sector holds an accepted record, or the bank would refuse every
+  // compaction from then on.
+  assign newer_full = any_nonblank_q[newer] && (top_nonblank_q[newer] == SLOT_W'(SLOTS - 1));
+  assign newer_uncommitted = !any_whole_q[newer] && !any_stable_q[newer] && !third_written_q[newer];
+  assign pass_over = newer_full && newer_uncommitted && best_valid_q[!newer];
+
+  // ---------------------------------------------------------------------------
+  // Boot writes
+  // ---------------------------------------------------------------------------
   logic                     pick;
   logic                     chosen_valid;
   spare_table_t             chosen_table;
@@ -380,15 +414,11 @@ module cbr_record_store
   logic         [ SLOT_W:0] log_end;
   logic                     rewrite_needed;
   logic                     clear_needed;
-  logic                     boot_stable;
+  logic                     boot_erase_allowed;
   logic                     trim_elsewhere;
   logic                     complete_needed;
 
-  assign seq_ahead = best_seq_q[1] - best_seq_q[0];
-  assign newer_1 = seq_newer(best_seq_q[1], best_seq_q[0]);
-  assign first_newer_1 = seq_newer(first_seq_q[1], first_seq_q[0]);
-  assign pick = best_valid_q[1] &&
-      (!best_valid_q[0] || newer_1 || (seq_ahead == '0 && first_newer_1));
+  assign pick = pick_q;
 
   assign chosen_valid = best_valid_q[pick];
   assign chosen_table = chosen_valid ? best_table_q[pick] : '0;
@@ -400,28 +430,28 @@ module cbr_record_store
                            (top_nonblank_q[pick] != best_slot_q[pick]));
 
   // The erase of a compaction needs a record in the active sector that every
-  // later boot accepts: a whole record in any slot, or a chosen record whose
-  // first two copies are whole and whose third copy was started. A blank
-  // sector has nothing to lose.
-  assign boot_stable = !any_nonblank_q[pick] ||
-                       (chosen_valid && (any_whole_q[pick] || best_stable_q[pick]));
+  // later boot accepts (a whole or stable slot), a blank active sector, or an
+  // other sector that holds nothing to fall back on. The boot's own erase of
+  // the other sector and every commit also allow it, further below.
+  assign boot_erase_allowed = any_whole_q[pick] || any_stable_q[pick] ||
+                              !any_nonblank_q[pick] || !best_valid_q[!pick];
 
   // A trim word outside the active sector was left by a compaction cut
   // before its record committed, and a faint tear in it can read either way
   // on the next boot. The boot settles the choice it made: it finishes that
   // compaction with the chosen record, or erases an area it did not take.
-  // Erasing a sector without an accepted record loses nothing, so that
-  // erase needs no stable record in the active sector. Otherwise the finish
-  // waits for the rewrite, whose commit leaves a whole record.
+  // When the erase is not allowed yet, the finish waits for the rewrite,
+  // whose commit leaves a whole record. A passed-over sector may always be
+  // erased.
   assign trim_elsewhere = (|trim_found_q) && (trim_pick != pick);
-  assign complete_needed = trim_elsewhere && (boot_stable || !best_valid_q[!pick]);
+  assign complete_needed = trim_elsewhere && (boot_erase_allowed || passed_q);
 
   // A compaction cut before its first record committed can leave a torn
   // record from slot 0 up in the other sector, which a later boot might
   // accept. A sector without an accepted record holds nothing else of use,
-  // so the boot erases it before any rewrite.
-  assign clear_needed = !best_valid_q[!pick] &&
-                        (first_nonblank_q[!pick] || (trim_written_q[!pick] && !trim_elsewhere));
+  // so the boot erases it before any rewrite, as it does a passed-over one.
+  assign clear_needed = passed_q || (!best_valid_q[!pick] &&
+                        (first_nonblank_q[!pick] || (trim_written_q[!pick] && !trim_elsewhere)));
 
   // ---------------------------------------------------------------------------
   // CAM shadow
@@ -470,16 +500,18 @@ module cbr_record_store
       best_valid_q      <= '0;
       best_slot_q       <= '0;
       best_clean_q      <= '0;
-      best_stable_q     <= '0;
       any_whole_q       <= '0;
+      any_stable_q      <= '0;
+      third_written_q   <= '0;
       best_table_q      <= '0;
       best_seq_q        <= '0;
       first_seq_q       <= '0;
       best_mode_q       <= {SECTORS{MODE_SECDED}};
+      pick_q            <= 1'b0;
+      passed_q          <= 1'b0;
       write_compact_q   <= 1'b0;
       rewrite_q         <= 1'b0;
-      stable_q          <= 1'b0;
-      erase_free_q      <= 1'b0;
+      erase_allowed_q   <= 1'b0;
       finish_pending_q  <= 1'b0;
       finish_q          <= 1'b0;
       write_seq_q       <= '0;
@@ -529,7 +561,7 @@ module cbr_record_store
             trim_written_q[sector_q] <= trim_scan_written;
             sector_q                 <= !sector_q;
             if (!sector_q) state_q <= ST_TRIM_START;
-            else if (area_pass_q) state_q <= ST_CHOOSE;
+            else if (area_pass_q) state_q <= ST_PICK;
             else state_q <= ST_TRIM_REPORT;
           end
         end
@@ -559,8 +591,9 @@ module cbr_record_store
             best_valid_q[sector_q]     <= log_best_valid;
             best_slot_q[sector_q]      <= log_best_slot;
             best_clean_q[sector_q]     <= log_best_clean;
-            best_stable_q[sector_q]    <= log_best_stable;
             any_whole_q[sector_q]      <= log_any_whole;
+            any_stable_q[sector_q]     <= log_any_stable;
+            third_written_q[sector_q]  <= log_any_third_written;
             best_table_q[sector_q]     <= log_best_table;
             best_seq_q[sector_q]       <= log_best_seq;
             best_mode_q[sector_q]      <= log_best_mode;
@@ -569,6 +602,14 @@ module cbr_record_store
             area_pass_q                <= sector_q;
             state_q                    <= sector_q ? ST_TRIM_START : ST_LOG_START;
           end
+        end
+
+        // The sector is registered ahead of the choice, which feeds the wide
+        // table muxes.
+        ST_PICK: begin
+          pick_q   <= newer ^ pass_over;
+          passed_q <= pass_over;
+          state_q  <= ST_CHOOSE;
         end
 
         // A finished compaction takes the number plus two, as a compacting
@@ -591,8 +632,7 @@ module cbr_record_store
           write_committed_q <= 1'b0;
           shadow_index_q    <= '0;
           rewrite_q         <= rewrite_needed;
-          stable_q          <= boot_stable;
-          erase_free_q      <= complete_needed && !best_valid_q[!pick];
+          erase_allowed_q   <= boot_erase_allowed;
           finish_pending_q  <= trim_elsewhere && !complete_needed;
           if (complete_needed) state_q <= ST_WRITE_START;
           else if (clear_needed) state_q <= ST_CLEAR_START;
@@ -604,10 +644,12 @@ module cbr_record_store
           state_q <= ST_CLEAR_WAIT;
         end
 
-        // the rewrite follows a clear that succeeded
+        // The rewrite follows a clear that succeeded, and the erased sector
+        // no longer holds anything to fall back on.
         ST_CLEAR_WAIT: begin
           if (write_done) begin
-            if (!write_erased) rec_error_q <= 1'b1;
+            if (write_erased) erase_allowed_q <= 1'b1;
+            else rec_error_q <= 1'b1;
             shadow_index_q <= '0;
             state_q        <= (rewrite_q && write_erased) ? ST_WRITE_START : ST_SHADOW;
           end
@@ -620,12 +662,12 @@ module cbr_record_store
         // The new sector of a compaction becomes active with its first record.
         // A finish after the rewrite takes the number after the rewrite's.
         ST_WRITE_WAIT: begin
+          if (boot_q && write_erased) erase_allowed_q <= 1'b1;
           if (write_done) begin
-            erase_free_q <= 1'b0;
-            finish_q     <= 1'b0;
+            finish_q <= 1'b0;
             if (write_committed) begin
               write_committed_q <= 1'b1;
-              stable_q          <= 1'b1;
+              erase_allowed_q   <= 1'b1;
               active_q          <= write_commit_sector;
               next_slot_q       <= (SLOT_W + 1)'(write_commit_slot) + 1'b1;
               write_seq_q       <= write_commit_seq;
