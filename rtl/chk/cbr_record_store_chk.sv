@@ -49,8 +49,6 @@ module cbr_record_store_chk
     input logic            active,
     input logic            choosing,
     input logic            clearing,
-    input logic            pick,
-    input logic            other_accepted,
 
     input logic trim_start,
     input logic trim_done,
@@ -122,21 +120,14 @@ module cbr_record_store_chk
   logic      [              1:0][  READS_W-1:0] log_reads;
   logic      [              1:0][LOG_SLOTS-1:0] slot_nonblank;
   logic      [              1:0][LOG_SLOTS-1:0] third_written;
+  logic      [              1:0]                third_touched;
   logic      [              1:0][LOG_SLOTS-1:0] slot_accepted;
   logic      [              1:0][LOG_SLOTS-1:0] slot_whole;
   logic      [              1:0][LOG_SLOTS-1:0] first_two_whole;
+  logic      [              1:0][    SEQ_W-1:0] chosen_seq;
+  logic      [              1:0][    SEQ_W-1:0] lowest_seq;
   line_t     [RECORD_COPIES-1:0]                copy_data;
   logic      [RECORD_COPIES-1:0]                copy_fault;
-  logic                                         boot_safe;
-
-  // whole record in any slot, stable chosen record, or a blank active sector
-  always_comb begin
-    int chosen_slot;
-    chosen_slot = -1;
-    for (int slot = 0; slot < LOG_SLOTS; slot++) if (slot_accepted[pick][slot]) chosen_slot = slot;
-    boot_safe = !(|slot_nonblank[pick]) || (|(slot_accepted[pick] & slot_whole[pick])) ||
-        (chosen_slot >= 0 && first_two_whole[pick][chosen_slot] && third_written[pick][chosen_slot]);
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -144,9 +135,12 @@ module cbr_record_store_chk
       log_reads       <= '0;
       slot_nonblank   <= '0;
       third_written   <= '0;
+      third_touched   <= '0;
       slot_accepted   <= '0;
       slot_whole      <= '0;
       first_two_whole <= '0;
+      chosen_seq      <= '0;
+      lowest_seq      <= '0;
     end else begin
       if (rd_req_valid && rd_req_ready) begin
         log_read_t request;
@@ -165,13 +159,17 @@ module cbr_record_store_chk
         if (response.log && response.blank_pass) begin
           if (!((&rd_rsp_voted) && rd_rsp_status == RSP_OK))
             slot_nonblank[response.sector][response.slot] <= 1'b1;
-          if (response.copy == 2'(RECORD_COPIES - 1))
+          if (response.copy == 2'(RECORD_COPIES - 1)) begin
             third_written[response.sector][response.slot] <=
                 !(&rd_rsp_voted) && rd_rsp_status == RSP_OK;
+            if (!((&rd_rsp_voted) && rd_rsp_status == RSP_OK))
+              third_touched[response.sector] <= 1'b1;
+          end
         end else if (response.log) begin
-          line_t voted;
-          line_t data  [RECORD_COPIES];
-          logic  fault [RECORD_COPIES];
+          line_t   voted;
+          record_t fields;
+          line_t   data  [RECORD_COPIES];
+          logic    fault [RECORD_COPIES];
           for (int copy = 0; copy < RECORD_COPIES; copy++) begin
             data[copy]  = copy_data[copy];
             fault[copy] = copy_fault[copy];
@@ -181,8 +179,15 @@ module cbr_record_store_chk
           copy_data[response.copy]  <= rd_rsp_data;
           copy_fault[response.copy] <= fault[response.copy];
           if (response.copy == 2'(RECORD_COPIES - 1)) begin
-            voted = (data[0] & data[1]) | (data[0] & data[2]) | (data[1] & data[2]);
+            voted  = (data[0] & data[1]) | (data[0] & data[2]) | (data[1] & data[2]);
+            fields = record_t'(voted);
             slot_accepted[response.sector][response.slot] <= record_accepted(voted);
+
+            // slots are read upwards, so the last accepted one is the chosen one
+            if (record_accepted(voted)) begin
+              chosen_seq[response.sector] <= fields.seq;
+              if (slot_accepted[response.sector] == '0) lowest_seq[response.sector] <= fields.seq;
+            end
             slot_whole[response.sector][response.slot] <=
                 !fault[0] && !fault[1] && !fault[2] && data[0] == voted && data[1] == voted &&
                 data[2] == voted;
@@ -192,6 +197,51 @@ module cbr_record_store_chk
         end
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Boot findings
+  // ---------------------------------------------------------------------------
+  function automatic logic seq_newer(input logic [SEQ_W-1:0] candidate,
+                                     input logic [SEQ_W-1:0] reference);
+    logic [SEQ_W-1:0] ahead;
+    ahead = candidate - reference;
+    return ahead >= SEQ_W'(1) && ahead <= SEQ_W'(2047);
+  endfunction
+
+  logic [1:0] sector_accepted;
+  logic [1:0] sector_whole;
+  logic [1:0] sector_stable;
+  logic [1:0] sector_full;
+  logic       newer;
+  logic       passed;
+  logic       pick;
+  logic       boot_allowed;
+  logic       residual;
+
+  // newer sector, a passed-over newer sector, and the active one
+  always_comb begin
+    for (int sector = 0; sector < 2; sector++) begin
+      sector_accepted[sector] = |slot_accepted[sector];
+      sector_whole[sector]    = |(slot_accepted[sector] & slot_whole[sector]);
+      sector_stable[sector]   =
+          |(slot_accepted[sector] & first_two_whole[sector] & third_written[sector]);
+      sector_full[sector]     = slot_nonblank[sector][LOG_SLOTS-1];
+    end
+    newer = sector_accepted[1] &&
+        (!sector_accepted[0] || seq_newer(chosen_seq[1], chosen_seq[0]) ||
+         (chosen_seq[1] == chosen_seq[0] && seq_newer(lowest_seq[1], lowest_seq[0])));
+    passed = sector_full[newer] && !sector_whole[newer] && !sector_stable[newer] &&
+        !third_touched[newer] && sector_accepted[!newer];
+    pick = newer ^ passed;
+
+    // erase conditions 1 to 4 as the boot finds them
+    boot_allowed = sector_whole[pick] || sector_stable[pick] || !(|slot_nonblank[pick]) ||
+        !sector_accepted[!pick];
+
+    // the only boot that may refuse its compaction
+    residual = sector_full[pick] && !sector_whole[pick] && !sector_stable[pick] &&
+        third_touched[pick] && sector_accepted[!pick];
   end
 
   // ---------------------------------------------------------------------------
@@ -210,8 +260,12 @@ module cbr_record_store_chk
   logic                     command_accept;
   logic [LINE_W-SLOT_W-1:0] done_copy;
   logic [       SLOT_W-1:0] done_slot;
+  logic                     pe_last_erase;
   logic                     erase_allowed;
-  logic                     erase_free;
+  logic                     passed_q;
+  logic                     passed_erased;
+  logic                     residual_q;
+  logic                     boot_failed;
   logic                     taken_q;
   logic                     taken_sector_q;
   logic                     pick_q;
@@ -231,12 +285,16 @@ module cbr_record_store_chk
       pe_last_line      <= '0;
       pe_last_psect     <= '0;
       pe_last_record    <= 1'b0;
+      pe_last_erase     <= 1'b0;
       copies_ok         <= '0;
       copies_slot       <= '0;
       copies_psect      <= '0;
       reads_outstanding <= '0;
       erase_allowed     <= 1'b0;
-      erase_free        <= 1'b0;
+      passed_q          <= 1'b0;
+      passed_erased     <= 1'b0;
+      residual_q        <= 1'b0;
+      boot_failed       <= 1'b0;
       taken_q           <= 1'b0;
       taken_sector_q    <= 1'b0;
       pick_q            <= 1'b0;
@@ -252,6 +310,7 @@ module cbr_record_store_chk
         pe_last_line   <= pe_cmd_addr.line;
         pe_last_psect  <= pe_cmd_addr.psect;
         pe_last_record <= pe_cmd_op == PE_PROG && pe_cmd_addr.line < LINE_W'(LOG_LINES);
+        pe_last_erase  <= pe_cmd_op == PE_ERASE;
       end else if (pe_done) begin
         pe_outstanding <= 1'b0;
       end
@@ -276,13 +335,21 @@ module cbr_record_store_chk
       reads_outstanding <= reads_outstanding + COUNT_W'(rd_req_valid && rd_req_ready) -
                            COUNT_W'(rd_rsp_valid);
 
-      // a record that every later boot accepts, or nothing to lose
-      if (choosing) erase_allowed <= boot_safe;
+      // Erase conditions 1 to 4: as found by the boot, then after a commit,
+      // or once the boot has erased the other sector itself.
+      if (choosing) erase_allowed <= boot_allowed;
       else if (copies_ok == 2'd3) erase_allowed <= 1'b1;
+      else if (!ready && pe_done && pe_last_erase && pe_status == PE_OK) erase_allowed <= 1'b1;
 
-      // a boot that finishes a cut compaction may erase a sector without records
-      if (choosing) erase_free <= taken_q && taken_sector_q != pick && !other_accepted;
-      else if (ready) erase_free <= 1'b0;
+      // passed-over sector and its erase, failed commands of the boot
+      if (choosing) begin
+        passed_q      <= passed;
+        passed_erased <= 1'b0;
+        residual_q    <= residual;
+      end else if (!ready && pe_done && pe_last_erase && pe_status == PE_OK) begin
+        passed_erased <= 1'b1;
+      end
+      if (!ready && pe_done && pe_status != PE_OK) boot_failed <= 1'b1;
 
       // trim word taken at boot, and whether its sector may stay inactive
       if (trim_report) begin
@@ -401,8 +468,28 @@ module cbr_record_store_chk
 
   a_compaction_erase_allowed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pe_cmd_valid && pe_cmd_op == PE_ERASE && !clearing |-> erase_allowed || erase_free)
-  else $error("compaction erase without a whole or stable record or a blank active sector");
+      pe_cmd_valid && pe_cmd_op == PE_ERASE && !clearing |->
+      erase_allowed || (passed_q && !ready))
+  else $error("compaction erase while none of its erase conditions holds");
+
+  // ---------------------------------------------------------------------------
+  // Passed-over sector and the record error of a boot
+  // ---------------------------------------------------------------------------
+  a_boot_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(choosing) |-> active == pick_q)
+  else $error("boot chose another active sector than the newer or the passed-over rule gives");
+
+  a_passed_erased :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(ready) && passed_q |-> passed_erased || rec_error)
+  else $error("bank ready with a passed-over sector that was not erased");
+
+  // A boot without a failed command refuses a compaction only in the
+  // residual case, and always refuses it there.
+  a_boot_refusal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(ready) && !boot_failed |-> rec_error == residual_q)
+  else $error("boot record error %0d outside the rule, residual case %0d", rec_error, residual_q);
 
   // The sector of the trim word in use is active once the boot has settled,
   // or a boot compaction rewrote the table into the new active sector.
@@ -569,8 +656,6 @@ bind cbr_record_store cbr_record_store_chk u_record_store_chk (
     .active            (rec_regs.active),
     .choosing          (state_q == ST_CHOOSE),
     .clearing          (state_q == ST_CLEAR_START || state_q == ST_CLEAR_WAIT),
-    .pick              (pick),
-    .other_accepted    (best_valid_q[!pick]),
     .trim_start        (trim_scan_start),
     .trim_done         (trim_scan_done),
     .trim_found        (trim_scan_found),
