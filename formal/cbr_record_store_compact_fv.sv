@@ -51,15 +51,15 @@ module cbr_record_store_compact_fv
 
   // State codes of the store and writer, in their declaration order. The
   // formal frontend does not take enum labels by hierarchical name.
-  localparam logic [3:0] S_CHOOSE = 4'd6;
-  localparam logic [3:0] S_CLEAR_START = 4'd7;
-  localparam logic [3:0] S_CLEAR_WAIT = 4'd8;
-  localparam logic [3:0] S_WRITE_START = 4'd9;
-  localparam logic [3:0] S_WRITE_WAIT = 4'd10;
-  localparam logic [3:0] S_SHADOW = 4'd11;
-  localparam logic [3:0] S_SWAP = 4'd12;
-  localparam logic [3:0] S_SWAP_WAIT = 4'd13;
-  localparam logic [3:0] S_IDLE = 4'd14;
+  localparam logic [3:0] S_CHOOSE = 4'd7;
+  localparam logic [3:0] S_CLEAR_START = 4'd8;
+  localparam logic [3:0] S_CLEAR_WAIT = 4'd9;
+  localparam logic [3:0] S_WRITE_START = 4'd10;
+  localparam logic [3:0] S_WRITE_WAIT = 4'd11;
+  localparam logic [3:0] S_SHADOW = 4'd12;
+  localparam logic [3:0] S_SWAP = 4'd13;
+  localparam logic [3:0] S_SWAP_WAIT = 4'd14;
+  localparam logic [3:0] S_IDLE = 4'd15;
   localparam logic [3:0] W_IDLE = 4'd0;
   localparam logic [3:0] W_CRC = 4'd1;
   localparam logic [3:0] W_CRC_WAIT = 4'd2;
@@ -174,9 +174,10 @@ module cbr_record_store_compact_fv
   // ---------------------------------------------------------------------------
   // Latest committed record
   // ---------------------------------------------------------------------------
-  // The record chosen by the boot is taken as the latest one. After that,
-  // three copies of one slot that end OK make a new latest record. Its lines
-  // must see no erase and no program until a newer record is committed.
+  // The record chosen by the boot is taken as the latest one, the record of
+  // the other sector when the newer one is passed over. After that, three
+  // copies of one slot that end OK make a new latest record. Its lines must
+  // see no erase and no program until a newer record is committed.
   logic                             pe_accept;
   logic                             pe_record;
   logic         [       COPY_W-1:0] pe_copy;
