@@ -36,6 +36,7 @@ module tb_record_store;
     bit               finish_after;
     line_t            finish_record;
     bit               clear;
+    bit               passed;
     ecc_mode_e        mode;
   } boot_expect_t;
 
@@ -48,6 +49,8 @@ module tb_record_store;
     bit               whole;
     bit               stable;
     bit               any_whole;
+    bit               any_stable;
+    bit               third_any;
     bit               uncertain_any;
     bit               uncertain_above;
     spare_table_t     table_;
@@ -642,6 +645,8 @@ module tb_record_store;
     view.whole           = 1'b0;
     view.stable          = 1'b0;
     view.any_whole       = 1'b0;
+    view.any_stable      = 1'b0;
+    view.third_any       = 1'b0;
     view.uncertain_any   = 1'b0;
     view.uncertain_above = 1'b0;
     view.table_          = '0;
@@ -664,6 +669,7 @@ module tb_record_store;
         if (line_torn[line] != '0) uncertain = 1'b1;
       end
       third_written = read_cells(at(sector, log_index(slot, RECORD_COPIES - 1)), 1'b1) != '1;
+      if (third_written) view.third_any = 1'b1;
       if (!nonblank) continue;
       view.top = slot;
       if (slot == 0) view.zero = 1'b1;
@@ -698,6 +704,7 @@ module tb_record_store;
         view.stable          = !fault[0] && !fault[1] && data[0] == voted && data[1] == voted &&
                                third_written;
         if (view.whole) view.any_whole = 1'b1;
+        if (view.stable) view.any_stable = 1'b1;
       end
     end
     return view;
@@ -756,10 +763,12 @@ module tb_record_store;
     sector_view_t views      [2];
     trim_view_t   trims      [2];
     sector_view_t active_view;
+    bit           newer;
+    bit           passed;
     bit           pick;
     bit           trim_pick;
     bit           elsewhere;
-    bit           stable;
+    bit           allowed;
 
     for (int sector = 0; sector < 2; sector++) begin
       views[sector] = view_sector(sector);
@@ -771,9 +780,14 @@ module tb_record_store;
     expect_boot.trim_found = trims[0].found || trims[1].found;
     expect_boot.trim_table = expect_boot.trim_found ? trims[trim_pick].table_ : '0;
 
-    pick = views[1].chosen >= 0 &&
-           (views[0].chosen < 0 || seq_newer(views[1].seq, views[0].seq) ||
-            (views[1].seq == views[0].seq && seq_newer(views[1].first_seq, views[0].first_seq)));
+    // A full newer sector without a whole or stable slot and without any
+    // copy 2 written is passed over when the other one holds a record.
+    newer = views[1].chosen >= 0 &&
+            (views[0].chosen < 0 || seq_newer(views[1].seq, views[0].seq) ||
+             (views[1].seq == views[0].seq && seq_newer(views[1].first_seq, views[0].first_seq)));
+    passed = views[newer].top == LOG_SLOTS - 1 && !views[newer].any_whole &&
+             !views[newer].any_stable && !views[newer].third_any && views[!newer].chosen >= 0;
+    pick = newer ^ passed;
     active_view = views[pick];
 
     expect_boot.exact           = !views[0].uncertain_above && !views[1].uncertain_above;
@@ -791,21 +805,22 @@ module tb_record_store;
     expect_boot.rewrite_sector  = pick;
     expect_boot.finish_after    = 1'b0;
     expect_boot.finish_record   = '0;
-    // A trim word taken from the other sector finishes its compaction, which
-    // needs a stable active sector unless that sector has nothing accepted.
-    // Otherwise a sector with nothing accepted is erased first when its slot
-    // 0 or its untaken trim area is written, and a rewrite that compacts
-    // needs a stable active sector and skips one number. The active sector
-    // is stable when it is blank, holds a whole record in any slot, or its
-    // chosen record has whole copies 0 and 1 and a copy 2 that is not blank.
+    expect_boot.passed          = passed;
+    // A trim word taken from the other sector finishes its compaction when
+    // its erase is allowed. Otherwise a passed-over sector, or a sector with
+    // nothing accepted whose slot 0 or untaken trim area is written, is
+    // erased first, and a rewrite that compacts needs the erase allowed and
+    // skips one number. The erase is allowed when the active sector is
+    // blank or holds a whole or stable accepted slot, when the other sector
+    // holds no accepted record, or after the boot erased a passed-over one.
     elsewhere = expect_boot.trim_found && trim_pick != pick;
-    stable = active_view.top < 0 ||
-             (active_view.chosen >= 0 && (active_view.any_whole || active_view.stable));
-    if (!stable && active_view.uncertain_any) expect_boot.exact = 1'b0;
+    allowed = active_view.top < 0 || active_view.any_whole || active_view.any_stable ||
+              views[!pick].chosen < 0 || passed;
+    if (!allowed && active_view.uncertain_any) expect_boot.exact = 1'b0;
     if (!expect_boot.trim_exact) expect_boot.exact = 1'b0;
-    expect_boot.clear = views[!pick].chosen < 0 &&
-                        (views[!pick].zero || (trims[!pick].written && !elsewhere));
-    if (elsewhere && (stable || views[!pick].chosen < 0)) begin
+    expect_boot.clear = passed || (views[!pick].chosen < 0 &&
+                        (views[!pick].zero || (trims[!pick].written && !elsewhere)));
+    if (elsewhere && allowed) begin
       expect_boot.clear           = 1'b0;
       expect_boot.rewrite         = 1'b1;
       expect_boot.rewrite_record  = make_record(expect_boot.seq + 2'd2, expect_boot.table_,
@@ -816,7 +831,7 @@ module tb_record_store;
       expect_boot.active          = !pick;
       expect_boot.next_slot       = 1;
     end else if (expect_boot.rewrite) begin
-      if (active_view.top + 1 >= LOG_SLOTS && !stable) begin
+      if (active_view.top + 1 >= LOG_SLOTS && !allowed) begin
         expect_boot.rec_error = 1'b1;
       end else if (active_view.top + 1 >= LOG_SLOTS) begin
         expect_boot.rewrite_record  = make_record(expect_boot.seq + 2'd2, expect_boot.table_,
@@ -881,6 +896,13 @@ module tb_record_store;
   function automatic void fill_slots(input int first, input int count, input int first_seq);
     for (int slot = first; slot < first + count; slot++)
     put_slot(slot, make_record(SEQ_W'(first_seq + slot - first), random_table()));
+  endfunction
+
+  // table of the record in a line as planted, with torn cells read as 0
+  function automatic spare_table_t planted_table(input int line);
+    record_t fields;
+    fields = record_t'(read_fixed(line, 1'b0));
+    return fields.table_;
   endfunction
 
   // cells of a programmed line of sector 0 left erased, from bit `first` up
@@ -1063,7 +1085,7 @@ module tb_record_store;
            "%s: record error %0b, expected %0b", name, rec_regs.rec_error, expect_boot.rec_error));
     if (expect_boot.clear) begin
       if (pe_log.size() == first_log || pe_log[first_log].op != PE_ERASE ||
-          int'(pe_log[first_log].addr.psect) != PSECT_INFO_BASE + !expect_boot.active)
+          int'(pe_log[first_log].addr.psect) != PSECT_INFO_BASE + !expect_boot.rewrite_sector)
         fail($sformatf("%s: the other sector was not cleared", name));
       first_log++;
     end
@@ -1515,7 +1537,7 @@ module tb_record_store;
     erase_log();
     first_seq = SEQ_W'(1 + $urandom_range(3000));
     fill_slots(0, LOG_SLOTS - 1, int'(first_seq));
-    old_table = record_t'(read_fixed(log_index(LOG_SLOTS - 2, 0), 1'b0)).table_;
+    old_table = planted_table(log_index(LOG_SLOTS - 2, 0));
     do new_table = random_table(); while (new_table == old_table);
     put_slot(LOG_SLOTS - 1, make_record(first_seq + SEQ_W'(LOG_SLOTS - 1), new_table));
     if (variant == 0) begin
@@ -1553,12 +1575,14 @@ module tb_record_store;
   endtask
 
   // Full sector in which no slot is whole, because copy 2 of every slot is
-  // blank, with the newest record in slot 63. A compaction erase is allowed
-  // only when that record is stable. Variant 0 leaves slot 63 as the others,
-  // variant 1 gives it four cells left erased in copy 2 and one drifted cell
-  // in copy 0, and variant 2 the same cut copy 2 with two drifted cells in
-  // copy 0. Variant 1 compacts, variants 0 and 2 end with the record error
-  // and refuse every write before its erase.
+  // blank, with the newest record in slot 63 and sector 265 holding no
+  // accepted record. Variant 0 leaves slot 63 as the others, variant 1 gives
+  // it four cells left erased in copy 2 and one drifted cell in copy 0
+  // (stable), variant 2 the same cut copy 2 with two drifted cells in copy 0
+  // (not stable), and variant 3 is variant 0 with a rejected record in slot 0
+  // of 265. The other sector holds nothing to fall back on, so every variant
+  // compacts with the number of slot 63 plus two, variant 3 after the clear
+  // of 265.
   task automatic case_full_unwhole(input int variant);
     spare_table_t             chosen;
     spare_table_t             table_in;
@@ -1572,34 +1596,219 @@ module tb_record_store;
     name = $sformatf("full sector without a whole slot, %s",
                      variant == 0 ? "newest copy 2 blank" :
                      variant == 1 ? "newest copy 2 cut, copy 0 drifted" :
-                                    "newest copy 2 cut, copy 0 drifted twice");
+                     variant == 2 ? "newest copy 2 cut, copy 0 drifted twice" :
+                                    "newest copy 2 blank, rejected slot in 265");
     erase_log();
     first_seq = SEQ_W'(1 + $urandom_range(3000));
     fill_slots(0, LOG_SLOTS, int'(first_seq));
-    newest = record_t'(read_fixed(log_index(LOG_SLOTS - 1, 0), 1'b0)).table_;
+    newest = planted_table(log_index(LOG_SLOTS - 1, 0));
     for (int slot = 0; slot < LOG_SLOTS; slot++) begin
-      if (slot == LOG_SLOTS - 1 && variant != 0) leave_erased(log_index(slot, 2), 4);
+      if (slot == LOG_SLOTS - 1 && (variant == 1 || variant == 2))
+        leave_erased(log_index(slot, 2), 4);
       else blank_line(log_index(slot, 2));
     end
-    if (variant != 0) drift_line(log_index(LOG_SLOTS - 1, 0), variant);
+    if (variant == 1 || variant == 2) drift_line(log_index(LOG_SLOTS - 1, 0), variant);
+    if (variant == 3) put_slot_in(1, 0, {$urandom, $urandom, $urandom, $urandom});
 
+    first_log = pe_log.size();
     boot_and_check(name, chosen);
-    if (chosen != newest) fail({name, ": newest record not chosen"});
-    if (variant == 1) begin
-      if (rec_regs.rec_error || rec_regs.active != 1'b1 ||
-          rec_regs.seq != first_seq + SEQ_W'(LOG_SLOTS - 1) + 2'd2)
-        fail({name, ": stable newest record not compacted"});
-      table_in = random_table();
-      write_record(1'b0, table_in, committed, error_flag);
-      if (!committed || error_flag) fail({name, ": record write after the compaction failed"});
-      boot_and_check({name, " after a write"}, chosen);
-      if (chosen != table_in) fail({name, ": new record lost"});
-      return;
+    if (chosen != newest || rec_regs.rec_error || rec_regs.active != 1'b1 ||
+        rec_regs.seq != first_seq + SEQ_W'(LOG_SLOTS - 1) + 2'd2 || !rec_regs.boot_rewrite)
+      fail({name, ": newest record not compacted into 265 with its number plus two"});
+    if (pe_log.size() == first_log || pe_log[first_log].op != PE_ERASE ||
+        int'(pe_log[first_log].addr.psect) != PSECT_INFO_BASE + 1 ||
+        (variant == 3 && (pe_log.size() < first_log + 2 || pe_log[first_log+1].op != PE_ERASE)))
+      fail({name, ": boot did not start with the erase of 265"});
+
+    table_in = random_table();
+    write_record(1'b0, table_in, committed, error_flag);
+    if (!committed || error_flag) fail({name, ": record write after the compaction failed"});
+    boot_and_check({name, " after a write"}, chosen);
+    if (chosen != table_in) fail({name, ": new record lost"});
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Passed-over sector, lower stable slot, residual record error
+  // ---------------------------------------------------------------------------
+  // Sector 264 full of whole records, with its newest record N in slot 63.
+  // Sector 265 holds what a compaction cut after copy 1 of record N + 1 in
+  // slot 0 leaves, followed by 63 boot rewrites of that record (N + 2), each
+  // cut in copy 1 with about half of its 0-cells still erased. No copy 2 of
+  // 265 is written. With trim_cut the cut compaction had written the trim
+  // area of 265 in full, with a newer word than that of 264.
+  function automatic void build_passed_over(input bit trim_cut,
+                                            output logic [SEQ_W-1:0] newest_seq,
+                                            output spare_table_t newest);
+    spare_table_t moved;
+    int           line;
+    erase_log();
+    newest_seq = SEQ_W'(1 + $urandom_range(3000));
+    fill_slots(0, LOG_SLOTS, int'(newest_seq) - (LOG_SLOTS - 1));
+    newest = planted_table(log_index(LOG_SLOTS - 1, 0));
+    do moved = random_table(); while (moved == newest);
+    for (int slot = 0; slot < LOG_SLOTS; slot++) begin
+      line_t record;
+      record = make_record(newest_seq + ((slot == 0) ? SEQ_W'(1) : SEQ_W'(2)), moved);
+      put_line(at(1, log_index(slot, 0)), record);
+      put_line(at(1, log_index(slot, 1)), record);
+      if (slot != 0) begin
+        line = at(1, log_index(slot, 1));
+        leave_erased(line, $countones(line_prog[line][DATA_W-1:0]) / 2, 0);
+      end
+    end
+    if (trim_cut) begin
+      put_trim(0, make_trim_word(newest_seq, trim_vectors_good[0]));
+      put_trim(1, make_trim_word(newest_seq + 1'b1, trim_vectors_good[1]));
+    end
+  endfunction
+
+  // The boot passes 265 over: 264 becomes active with record N, and 265 is
+  // erased before the bank is ready, by the clear or, when the trim table
+  // came from 265, by the compaction that finishes the cut one. A record
+  // write then commits, compacting into 265 after the clear.
+  task automatic case_pass_over(input bit trim_cut);
+    spare_table_t             chosen;
+    spare_table_t             newest;
+    spare_table_t             table_in;
+    sector_view_t             view;
+    logic         [SEQ_W-1:0] newest_seq;
+    logic         [SEQ_W-1:0] seq;
+    int                       first_log;
+    bit                       committed;
+    bit                       error_flag;
+    string                    name;
+
+    name = trim_cut ? "passed-over sector with its trim word taken" : "passed-over sector";
+    build_passed_over(trim_cut, newest_seq, newest);
+    if (!predict_boot().passed) fail({name, ": the bench model does not pass 265 over"});
+
+    // the planted logs as the bench model reads them
+    view = view_sector(1);
+    if (view.top != LOG_SLOTS - 1 || view.chosen != 0 || view.seq != newest_seq + 1'b1 ||
+        view.any_whole || view.any_stable || view.third_any || view.uncertain_any)
+      fail($sformatf("%s: 265 planted as top %0d chosen %0d seq %0d", name, view.top,
+                     view.chosen, view.seq));
+    view = view_sector(0);
+    if (view.chosen != LOG_SLOTS - 1 || view.seq != newest_seq || !view.clean)
+      fail({name, ": 264 not planted as a full log of clean records"});
+
+    first_log = pe_log.size();
+    boot_and_check(name, chosen);
+    if (chosen != newest || rec_regs.rec_error)
+      fail($sformatf("%s: table of record N %s, record error %0b", name,
+                     chosen == newest ? "kept" : "lost", rec_regs.rec_error));
+    if (pe_log.size() == first_log || pe_log[first_log].op != PE_ERASE ||
+        int'(pe_log[first_log].addr.psect) != PSECT_INFO_BASE + 1)
+      fail({name, ": 265 not erased before the bank was ready"});
+    if (!trim_cut) begin
+      if (rec_regs.active != 1'b0 || rec_regs.seq != newest_seq || rec_regs.boot_rewrite ||
+          int'(rec_regs.next_slot) != LOG_SLOTS || pe_log.size() != first_log + 1)
+        fail($sformatf("%s: active %0b seq %0d rewrite %0b next slot %0d, %0d commands", name,
+                       rec_regs.active, rec_regs.seq, rec_regs.boot_rewrite, rec_regs.next_slot,
+                       pe_log.size() - first_log));
+      if (view_sector(1).top >= 0) fail({name, ": 265 not blank after the boot"});
+    end else begin
+      if (load_table_seen != trim_vectors_good[1] || rec_regs.active != 1'b1 ||
+          rec_regs.seq != newest_seq + 2'd2 || !rec_regs.boot_rewrite ||
+          int'(rec_regs.next_slot) != 1)
+        fail($sformatf("%s: active %0b seq %0d rewrite %0b next slot %0d", name,
+                       rec_regs.active, rec_regs.seq, rec_regs.boot_rewrite, rec_regs.next_slot));
     end
 
-    if (!rec_regs.rec_error || rec_regs.active != 1'b0 || int'(rec_regs.next_slot) != LOG_SLOTS)
-      fail({name, ": compacted without a whole or stable record"});
+    // the bank writes records again
+    table_in  = random_table();
+    seq       = rec_regs.seq + 1'b1;
     first_log = pe_log.size();
+    write_record(1'b1, table_in, committed, error_flag);
+    if (!committed || error_flag) fail({name, ": record write after the boot failed"});
+    else if (!trim_cut)
+      check_after_compaction({name, " write"}, first_log, seq, table_in, 1'b0, '0);
+    else check_after_write({name, " write"}, first_log, 1, seq, table_in);
+    boot_and_check({name, " after the write"}, chosen);
+    if (chosen != table_in || rec_regs.active != 1'b1 || rec_regs.boot_rewrite ||
+        rec_regs.rec_error)
+      fail({name, ": the next boot lost the record"});
+  endtask
+
+  // Sector 264 full, no slot whole, slot 63 accepted but not stable (copy 1
+  // corrected, copy 2 blank), slot 20 stable (copy 2 uncorrectable) and
+  // every other copy 2 blank. Sector 265 holds older records. The stable
+  // slot allows the compaction of slot 63 with its number plus two.
+  task automatic case_lower_stable();
+    spare_table_t             chosen;
+    spare_table_t             newest;
+    spare_table_t             table_in;
+    sector_view_t             view;
+    logic         [SEQ_W-1:0] first_seq;
+    bit                       committed;
+    bit                       error_flag;
+    string                    name;
+
+    name = "stable slot below an unstable chosen record";
+    erase_log();
+    first_seq = SEQ_W'(20 + $urandom_range(3000));
+    fill_slots(0, LOG_SLOTS, int'(first_seq));
+    for (int slot = 0; slot < 5; slot++)
+    put_slot_in(1, slot, make_record(first_seq - SEQ_W'(10 - slot), random_table()));
+    newest = planted_table(log_index(LOG_SLOTS - 1, 0));
+    for (int slot = 0; slot < LOG_SLOTS; slot++) begin
+      if (slot == 20) leave_erased(log_index(slot, 2), 4);
+      else blank_line(log_index(slot, 2));
+    end
+    leave_erased(log_index(LOG_SLOTS - 1, 1), 1);
+
+    view = view_sector(0);
+    if (view.chosen != LOG_SLOTS - 1 || view.any_whole || !view.any_stable || view.stable)
+      fail({name, ": 264 not planted with one stable slot below the chosen one"});
+
+    boot_and_check(name, chosen);
+    if (chosen != newest || rec_regs.rec_error || rec_regs.active != 1'b1 ||
+        rec_regs.seq != first_seq + SEQ_W'(LOG_SLOTS - 1) + 2'd2 || int'(rec_regs.next_slot) != 1)
+      fail($sformatf("%s: record error %0b, active %0b, seq %0d, next slot %0d", name,
+                     rec_regs.rec_error, rec_regs.active, rec_regs.seq, rec_regs.next_slot));
+    table_in = random_table();
+    write_record(1'b0, table_in, committed, error_flag);
+    if (!committed || error_flag) fail({name, ": record write after the compaction failed"});
+    boot_and_check({name, " after a write"}, chosen);
+    if (chosen != table_in) fail({name, ": new record lost"});
+  endtask
+
+  // Sector 264 full, every slot with copy 2 complete and two cells of copy
+  // bad_copy (0 or 1) left erased, so no slot is whole or stable. Sector 265
+  // holds older records. Erasing either sector could remove the only copy of
+  // a committed mapping, so the boot ends with the record error and every
+  // write is refused before its erase.
+  task automatic case_residual(input int bad_copy);
+    spare_table_t             chosen;
+    spare_table_t             newest;
+    sector_view_t             view;
+    logic         [SEQ_W-1:0] first_seq;
+    int                       first_log;
+    bit                       committed;
+    bit                       error_flag;
+    string                    name;
+
+    name = $sformatf("residual record error, copy %0d uncorrectable", bad_copy);
+    erase_log();
+    first_seq = SEQ_W'(20 + $urandom_range(3000));
+    fill_slots(0, LOG_SLOTS, int'(first_seq));
+    for (int slot = 0; slot < 5; slot++)
+    put_slot_in(1, slot, make_record(first_seq - SEQ_W'(10 - slot), random_table()));
+    newest = planted_table(log_index(LOG_SLOTS - 1, 0));
+    for (int slot = 0; slot < LOG_SLOTS; slot++) leave_erased(log_index(slot, bad_copy), 2);
+
+    view = view_sector(0);
+    if (view.chosen != LOG_SLOTS - 1 || view.any_whole || view.any_stable || !view.third_any)
+      fail({name, ": 264 not planted without a whole or stable slot"});
+
+    first_log = pe_log.size();
+    boot_and_check(name, chosen);
+    if (chosen != newest || !rec_regs.rec_error || rec_regs.active != 1'b0 ||
+        rec_regs.seq != first_seq + SEQ_W'(LOG_SLOTS - 1) ||
+        int'(rec_regs.next_slot) != LOG_SLOTS || pe_log.size() != first_log)
+      fail($sformatf("%s: record error %0b, active %0b, seq %0d, next slot %0d, %0d commands",
+                     name, rec_regs.rec_error, rec_regs.active, rec_regs.seq,
+                     rec_regs.next_slot, pe_log.size() - first_log));
     write_record(1'b1, random_table(), committed, error_flag);
     if (committed || !error_flag || pe_log.size() != first_log)
       fail({name, ": record write not refused before the erase"});
@@ -1607,7 +1816,8 @@ module tb_record_store;
     if (committed || !error_flag || pe_log.size() != first_log)
       fail({name, ": store not refused before the erase"});
     boot_and_check({name, " second boot"}, chosen);
-    if (chosen != newest || !rec_regs.rec_error) fail({name, ": second boot differs"});
+    if (chosen != newest || !rec_regs.rec_error || rec_regs.active != 1'b0)
+      fail({name, ": second boot differs"});
   endtask
 
   // Store cut in one copy of the trim area of the other sector, booted with
@@ -1677,16 +1887,18 @@ module tb_record_store;
     if (rec_regs.rec_error || rec_regs.active != 1'b1)
       fail("full log unclean top: a whole record was not compacted");
 
-    // a full sector of rejected slots has something to lose, so no compaction
+    // A full sector of rejected slots with nothing accepted in 265 either:
+    // the erase loses nothing, so the empty table compacts with number 2.
     erase_log();
     for (int slot = 0; slot < LOG_SLOTS; slot++) put_slot(slot, {$urandom, $urandom, $urandom, $urandom});
     boot_and_check("full log rejected slots", chosen);
-    if (!rec_regs.rec_error || rec_regs.active != 1'b0)
-      fail("full log rejected slots: compacted without a clean record");
+    if (rec_regs.rec_error || rec_regs.active != 1'b1 || chosen != '0 || rec_regs.seq != SEQ_W'(2))
+      fail("full log rejected slots: empty table not compacted into 265 with number 2");
     first_log = pe_log.size();
+    seq       = rec_regs.seq + 1'b1;
     write_command(1'b0, 1'b1, '0, committed, error_flag);
-    if (committed || !error_flag || pe_log.size() != first_log)
-      fail("full log rejected slots: store not refused before the erase");
+    if (!committed || error_flag) fail("full log rejected slots: store after the boot failed");
+    else check_after_compaction("full log rejected slots store", first_log, seq, '0, 1'b0, '0);
 
     // a torn slot above a clean top record of a full sector: compaction at boot
     erase_log();
@@ -2563,7 +2775,11 @@ module tb_record_store;
     case_trim_vote();
     for (int copy = 0; copy < RECORD_COPIES; copy++) case_full_drift(copy);
     for (int variant = 0; variant < 3; variant++) case_full_newest(variant);
-    for (int variant = 0; variant < 3; variant++) case_full_unwhole(variant);
+    for (int variant = 0; variant < 4; variant++) case_full_unwhole(variant);
+    case_pass_over(1'b0);
+    case_pass_over(1'b1);
+    case_lower_stable();
+    for (int bad_copy = 0; bad_copy < 2; bad_copy++) case_residual(bad_copy);
     for (int tear_copy = 0; tear_copy < RECORD_COPIES; tear_copy++)
     for (int trial = 0; trial < 3; trial++) case_full_torn(tear_copy, trial);
     for (int tear_copy = 0; tear_copy < RECORD_COPIES; tear_copy++)
