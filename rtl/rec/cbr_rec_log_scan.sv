@@ -14,6 +14,7 @@ module cbr_rec_log_scan
     input  logic start,
     input  logic sector,
     input  ref_t nominal_ref,
+    input  ref_t verify_ref,
     input  ref_t blank_ref,
     output logic done,
 
@@ -55,8 +56,15 @@ module cbr_rec_log_scan
   // Constants and types
   // ---------------------------------------------------------------------------
   localparam int unsigned COPY_W = 2;
+  localparam int unsigned STEP_W = 3;
   localparam logic [SLOT_W:0] SLOT_NONE = (SLOT_W + 1)'(SLOTS);
-  localparam logic [COPY_W-1:0] COPY_LAST = COPY_W'(RECORD_COPIES - 1);
+
+  // Reads of one slot: the blank pass takes copies 0, 1 and 2, the second
+  // pass takes them at nominal and then copies 0 and 1 again at the
+  // program-verify code.
+  localparam logic [STEP_W-1:0] BLANK_LAST = STEP_W'(RECORD_COPIES - 1);
+  localparam logic [STEP_W-1:0] VERIFY_FIRST = STEP_W'(RECORD_COPIES);
+  localparam logic [STEP_W-1:0] VERIFY_LAST = STEP_W'(RECORD_COPIES + 1);
 
   typedef enum logic [1:0] {
     SC_IDLE,
@@ -68,6 +76,10 @@ module cbr_rec_log_scan
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
+  function automatic logic [COPY_W-1:0] step_copy(input logic [STEP_W-1:0] step);
+    return (step >= VERIFY_FIRST) ? COPY_W'(step - VERIFY_FIRST) : COPY_W'(step);
+  endfunction
+
   function automatic logic [SLOT_W:0] next_nonblank(input logic [SLOTS-1:0] mask,
                                                     input logic [SLOT_W:0] from);
     logic [SLOT_W:0] result;
@@ -78,7 +90,6 @@ module cbr_rec_log_scan
     return result;
   endfunction
 
-
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
@@ -86,19 +97,19 @@ module cbr_rec_log_scan
   logic                        sector_q;
 
   logic    [         SLOT_W:0] issue_slot_q;
-  logic    [       COPY_W-1:0] issue_copy_q;
+  logic    [       STEP_W-1:0] issue_step_q;
   logic    [         SLOT_W:0] resp_slot_q;
-  logic    [       COPY_W-1:0] resp_copy_q;
+  logic    [       STEP_W-1:0] resp_step_q;
   logic                        slot_nonblank_q;
   logic    [        SLOTS-1:0] nonblank_q;
-  logic    [        SLOTS-1:0] third_written_q;
 
   line_t   [RECORD_COPIES-1:0] copy_data_q;
   logic    [RECORD_COPIES-1:0] copy_error_q;
   logic    [RECORD_COPIES-1:0] copy_fault_q;
+  logic                        verify_ok_q;
   logic                        vote_valid_q;
   logic    [       SLOT_W-1:0] vote_slot_q;
-  logic                        vote_third_q;
+  logic                        vote_stable_q;
   logic                        check_valid_q;
   logic    [       SLOT_W-1:0] check_slot_q;
   record_t                     check_record_q;
@@ -109,29 +120,32 @@ module cbr_rec_log_scan
   // ---------------------------------------------------------------------------
   // Read requests
   // ---------------------------------------------------------------------------
-  logic                        scanning;
-  logic                        rd_fire;
+  logic              scanning;
+  logic              rd_fire;
+  logic [STEP_W-1:0] issue_last;
 
   assign scanning = (state_q == SC_BLANK) || (state_q == SC_READ);
   assign req_valid = scanning && (issue_slot_q != SLOT_NONE);
   assign req_addr.psect = PSECT_W'(PSECT_INFO_BASE) + PSECT_W'(sector_q);
-  assign req_addr.line = LINE_W'(issue_copy_q) * LINE_W'(LOG_SLOTS) +
+  assign req_addr.line = LINE_W'(step_copy(issue_step_q)) * LINE_W'(LOG_SLOTS) +
                          LINE_W'(issue_slot_q[SLOT_W-1:0]);
-  assign req_ref = (state_q == SC_BLANK) ? blank_ref : nominal_ref;
+  assign req_ref = (state_q == SC_BLANK) ? blank_ref :
+                   (issue_step_q >= VERIFY_FIRST) ? verify_ref : nominal_ref;
   assign rd_fire = req_valid && req_ready;
+  assign issue_last = (state_q == SC_BLANK) ? BLANK_LAST : VERIFY_LAST;
 
   // ---------------------------------------------------------------------------
   // Response decode
   // ---------------------------------------------------------------------------
-  logic copy_blank;
-  logic copy_written;
-  logic slot_nonblank;
-  logic resp_last_copy;
+  logic              copy_blank;
+  logic              slot_nonblank;
+  logic [COPY_W-1:0] resp_copy;
+  logic              resp_verify;
 
-  assign copy_blank     = (&rsp_voted) && (rsp_status == RSP_OK);
-  assign copy_written   = !(&rsp_voted) && (rsp_status == RSP_OK);
-  assign slot_nonblank  = slot_nonblank_q || !copy_blank;
-  assign resp_last_copy = (resp_copy_q == COPY_LAST);
+  assign copy_blank    = (&rsp_voted) && (rsp_status == RSP_OK);
+  assign slot_nonblank = slot_nonblank_q || !copy_blank;
+  assign resp_copy     = step_copy(resp_step_q);
+  assign resp_verify   = (resp_step_q >= VERIFY_FIRST);
 
   // ---------------------------------------------------------------------------
   // Vote and acceptance
@@ -139,7 +153,7 @@ module cbr_rec_log_scan
   line_t voted;
   logic  vote_clean;
   logic  vote_whole;
-  logic  vote_stable;
+  logic  verify_ok;
   logic  type_ok;
   logic  accept;
 
@@ -153,10 +167,11 @@ module cbr_rec_log_scan
   assign vote_whole = !(|copy_fault_q) && (copy_data_q[0] == copy_data_q[1]) &&
                       (copy_data_q[0] == copy_data_q[2]);
 
-  // Copies are written in order with verify, so a third copy that read not
-  // blank proves that the first two completed. A read error proves nothing.
-  assign vote_stable = !copy_fault_q[0] && !copy_fault_q[1] &&
-                       (copy_data_q[0] == copy_data_q[1]) && vote_third_q;
+  // A copy that reads right at the program-verify code has all its cells but
+  // one past that code, so it reads the same at nominal on every later boot
+  // whatever its history. The nominal copies of the slot are complete by the
+  // time these reads return, and the next slot's come after them.
+  assign verify_ok = (rsp_status == RSP_OK) && !rsp_double && (rsp_data == voted);
 
   assign type_ok = (check_record_q.rtype == RECORD_TYPE) ||
                    (check_record_q.rtype == RECORD_TYPE_BCH);
@@ -178,17 +193,17 @@ module cbr_rec_log_scan
       state_q           <= SC_IDLE;
       sector_q          <= 1'b0;
       issue_slot_q      <= '0;
-      issue_copy_q      <= '0;
+      issue_step_q      <= '0;
       resp_slot_q       <= '0;
-      resp_copy_q       <= '0;
+      resp_step_q       <= '0;
       slot_nonblank_q   <= 1'b0;
       nonblank_q        <= '0;
-      third_written_q   <= '0;
       copy_error_q      <= '0;
       copy_fault_q      <= '0;
+      verify_ok_q       <= 1'b0;
       vote_valid_q      <= 1'b0;
       vote_slot_q       <= '0;
-      vote_third_q      <= 1'b0;
+      vote_stable_q     <= 1'b0;
       check_valid_q     <= 1'b0;
       check_slot_q      <= '0;
       check_clean_q     <= 1'b0;
@@ -214,16 +229,16 @@ module cbr_rec_log_scan
       check_slot_q   <= vote_slot_q;
       check_clean_q  <= vote_clean;
       check_whole_q  <= vote_whole;
-      check_stable_q <= vote_stable;
+      check_stable_q <= vote_stable_q;
 
       // issue side of both passes
       if (rd_fire) begin
-        if (issue_copy_q == COPY_LAST) begin
-          issue_copy_q <= '0;
+        if (issue_step_q == issue_last) begin
+          issue_step_q <= '0;
           if (state_q == SC_BLANK) issue_slot_q <= issue_slot_q + 1'b1;
           else issue_slot_q <= next_nonblank(nonblank_q, issue_slot_q + 1'b1);
         end else begin
-          issue_copy_q <= issue_copy_q + 1'b1;
+          issue_step_q <= issue_step_q + 1'b1;
         end
       end
 
@@ -247,12 +262,11 @@ module cbr_rec_log_scan
           if (start) begin
             sector_q          <= sector;
             issue_slot_q      <= '0;
-            issue_copy_q      <= '0;
+            issue_step_q      <= '0;
             resp_slot_q       <= '0;
-            resp_copy_q       <= '0;
+            resp_step_q       <= '0;
             slot_nonblank_q   <= 1'b0;
             nonblank_q        <= '0;
-            third_written_q   <= '0;
             any_nonblank      <= 1'b0;
             top_nonblank      <= '0;
             best_valid        <= 1'b0;
@@ -272,15 +286,13 @@ module cbr_rec_log_scan
         // blank check of every copy
         SC_BLANK: begin
           if (rsp_valid) begin
-            if (resp_last_copy) begin
-              resp_copy_q                              <= '0;
-              slot_nonblank_q                          <= 1'b0;
-              nonblank_q[resp_slot_q[SLOT_W-1:0]]      <= slot_nonblank;
-              third_written_q[resp_slot_q[SLOT_W-1:0]] <= copy_written;
+            if (resp_step_q == BLANK_LAST) begin
+              resp_step_q                         <= '0;
+              slot_nonblank_q                     <= 1'b0;
+              nonblank_q[resp_slot_q[SLOT_W-1:0]] <= slot_nonblank;
 
-              // Unlike the stable test, a read error counts as a written copy
-              // 2 here, so a sector whose copy 2 cannot be read is never
-              // taken for one without a committed record.
+              // A read error counts as a written copy 2, so a sector whose
+              // copy 2 cannot be read is never passed over.
               if (!copy_blank) any_third_written <= 1'b1;
 
               if (slot_nonblank) begin
@@ -290,7 +302,7 @@ module cbr_rec_log_scan
               if (resp_slot_q == SLOT_NONE - 1'b1) state_q <= SC_READ_START;
               else resp_slot_q <= resp_slot_q + 1'b1;
             end else begin
-              resp_copy_q     <= resp_copy_q + 1'b1;
+              resp_step_q     <= resp_step_q + 1'b1;
               slot_nonblank_q <= slot_nonblank;
             end
           end
@@ -299,25 +311,28 @@ module cbr_rec_log_scan
         // the first non-blank slot is looked up from the finished mask
         SC_READ_START: begin
           issue_slot_q <= next_nonblank(nonblank_q, '0);
-          issue_copy_q <= '0;
+          issue_step_q <= '0;
           resp_slot_q  <= next_nonblank(nonblank_q, '0);
-          resp_copy_q  <= '0;
+          resp_step_q  <= '0;
           state_q      <= SC_READ;
         end
 
-        // nominal reads of the non-blank slots
+        // nominal and program-verify reads of the non-blank slots
         SC_READ: begin
           if (rsp_valid) begin
-            copy_error_q[resp_copy_q] <= rsp_single || rsp_double || (rsp_status != RSP_OK);
-            copy_fault_q[resp_copy_q] <= rsp_double || (rsp_status != RSP_OK);
-            if (resp_last_copy) begin
-              resp_copy_q  <= '0;
-              vote_valid_q <= 1'b1;
-              vote_slot_q  <= resp_slot_q[SLOT_W-1:0];
-              vote_third_q <= third_written_q[resp_slot_q[SLOT_W-1:0]];
-              resp_slot_q  <= next_nonblank(nonblank_q, resp_slot_q + 1'b1);
+            if (!resp_verify) begin
+              copy_error_q[resp_copy] <= rsp_single || rsp_double || (rsp_status != RSP_OK);
+              copy_fault_q[resp_copy] <= rsp_double || (rsp_status != RSP_OK);
+            end
+            if (resp_step_q == VERIFY_FIRST) verify_ok_q <= verify_ok;
+            if (resp_step_q == VERIFY_LAST) begin
+              resp_step_q   <= '0;
+              vote_valid_q  <= 1'b1;
+              vote_slot_q   <= resp_slot_q[SLOT_W-1:0];
+              vote_stable_q <= verify_ok_q && verify_ok;
+              resp_slot_q   <= next_nonblank(nonblank_q, resp_slot_q + 1'b1);
             end else begin
-              resp_copy_q <= resp_copy_q + 1'b1;
+              resp_step_q <= resp_step_q + 1'b1;
             end
           end else if (resp_slot_q == SLOT_NONE && !vote_valid_q && !check_valid_q) begin
             done    <= 1'b1;
@@ -332,7 +347,7 @@ module cbr_rec_log_scan
 
   // copy and vote data, used only under their valid flags
   always_ff @(posedge clk) begin
-    if (state_q == SC_READ && rsp_valid) copy_data_q[resp_copy_q] <= rsp_data;
+    if (state_q == SC_READ && rsp_valid && !resp_verify) copy_data_q[resp_copy] <= rsp_data;
     if (vote_valid_q) check_record_q <= voted;
   end
 

@@ -14,7 +14,7 @@ module cbr_record_store
     input logic clk,
     input logic rst_n,
 
-    // Only the nominal and blank-check codes are read here.
+    // Only the nominal code and the verify offsets are read here.
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -67,6 +67,13 @@ module cbr_record_store
     return (ahead != '0) && !ahead[SEQ_W-1];
   endfunction
 
+  // program-verify code, saturated as the program engine forms it
+  function automatic ref_t ref_above(input ref_t base, input ref_t offset);
+    logic [REF_W:0] sum;
+    sum = {1'b0, base} + {1'b0, offset};
+    return sum[REF_W] ? '1 : sum[REF_W-1:0];
+  endfunction
+
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
@@ -76,6 +83,7 @@ module cbr_record_store
   logic                                         owner_q;
   logic                                         sector_q;
   ref_t                                         nominal_q;
+  ref_t                                         verify_q;
   ref_t                                         blank_q;
 
   // trim areas found at boot
@@ -239,6 +247,7 @@ module cbr_record_store
       .start            (log_scan_start),
       .sector           (sector_q),
       .nominal_ref      (nominal_q),
+      .verify_ref       (verify_q),
       .blank_ref        (blank_q),
       .done             (log_scan_done),
       .req_valid        (log_req_valid),
@@ -489,6 +498,7 @@ module cbr_record_store
       owner_q           <= 1'b0;
       sector_q          <= 1'b0;
       nominal_q         <= '0;
+      verify_q          <= '0;
       blank_q           <= '0;
       trim_found_q      <= '0;
       trim_written_q    <= '0;
@@ -578,6 +588,7 @@ module cbr_record_store
         ST_LOG_START: begin
           if (!sector_q) begin
             nominal_q <= cfg.nominal_ref;
+            verify_q  <= ref_above(cfg.nominal_ref, cfg.pv_offset);
             blank_q   <= blank_ref;
           end
           state_q <= ST_LOG_WAIT;
