@@ -58,6 +58,10 @@ module cbr_record_store_chk
     input logic trim_sector,
     input ref_t blank_code,
 
+    input logic codes_taken,
+    input ref_t cfg_nominal,
+    input ref_t cfg_pv_offset,
+
     input ecc_mode_e mode_use,
     input ecc_mode_e mode_store
 );
@@ -103,54 +107,88 @@ module cbr_record_store_chk
   // Log as the boot reads it
   // ---------------------------------------------------------------------------
   // Each sector's log is read once per boot, all copies at the blank-check
-  // code first and then the slots that are not blank at nominal. The pass of
-  // a read is taken from its place in that order, because the two codes can
-  // be equal.
+  // code first. Then every slot that is not blank is read five times, copies
+  // 0, 1 and 2 at nominal and copies 0 and 1 at the program-verify code. The
+  // kind of a read is taken from its place in that order, because the codes
+  // can be equal.
   typedef struct packed {
     logic              log;
     logic              sector;
     logic              blank_pass;
+    logic              verify;
     logic [1:0]        copy;
     logic [SLOT_W-1:0] slot;
   } log_read_t;
 
   localparam int unsigned READS_W = 10;
+  localparam int unsigned SLOT_READS = RECORD_COPIES + 2;
+
+  function automatic ref_t ref_saturated(input ref_t base, input ref_t offset);
+    int unsigned sum;
+    sum = int'(base) + int'(offset);
+    return (sum >= (1 << REF_W)) ? '1 : REF_W'(sum);
+  endfunction
 
   log_read_t                                    log_pending     [$];
+  log_read_t                                    request;
   logic      [              1:0][  READS_W-1:0] log_reads;
+  logic      [              1:0][          2:0] slot_step;
   logic      [              1:0][LOG_SLOTS-1:0] slot_nonblank;
-  logic      [              1:0][LOG_SLOTS-1:0] third_written;
   logic      [              1:0]                third_touched;
   logic      [              1:0][LOG_SLOTS-1:0] slot_accepted;
   logic      [              1:0][LOG_SLOTS-1:0] slot_whole;
-  logic      [              1:0][LOG_SLOTS-1:0] first_two_whole;
+  logic      [              1:0][LOG_SLOTS-1:0] slot_stable;
   logic      [              1:0][    SEQ_W-1:0] chosen_seq;
   logic      [              1:0][    SEQ_W-1:0] lowest_seq;
   line_t     [RECORD_COPIES-1:0]                copy_data;
   logic      [RECORD_COPIES-1:0]                copy_fault;
+  line_t                                        slot_voted;
+  logic                                         verify_first_ok;
+  ref_t                                         expect_nominal;
+  ref_t                                         expect_verify;
+  ref_t                                         expect_ref;
+
+  // kind of the read being requested
+  always_comb begin
+    request.log        = rd_req_addr.line < LINE_W'(LOG_LINES);
+    request.sector     = rd_req_addr.psect != FIRST_PSECT;
+    request.blank_pass = log_reads[request.sector] < READS_W'(LOG_LINES);
+    request.verify     = !request.blank_pass && slot_step[request.sector] >= 3'(RECORD_COPIES);
+    request.copy       = rd_req_addr.line[SLOT_W+:2];
+    request.slot       = rd_req_addr.line[SLOT_W-1:0];
+    expect_ref         = request.blank_pass ? blank_code :
+                         request.verify ? expect_verify : expect_nominal;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       log_pending.delete();
       log_reads       <= '0;
+      slot_step       <= '0;
       slot_nonblank   <= '0;
-      third_written   <= '0;
       third_touched   <= '0;
       slot_accepted   <= '0;
       slot_whole      <= '0;
-      first_two_whole <= '0;
+      slot_stable     <= '0;
       chosen_seq      <= '0;
       lowest_seq      <= '0;
+      verify_first_ok <= 1'b0;
+      expect_nominal  <= '0;
+      expect_verify   <= '0;
     end else begin
+      if (codes_taken) begin
+        expect_nominal <= cfg_nominal;
+        expect_verify  <= ref_saturated(cfg_nominal, cfg_pv_offset);
+      end
+
       if (rd_req_valid && rd_req_ready) begin
-        log_read_t request;
-        request.log        = rd_req_addr.line < LINE_W'(LOG_LINES);
-        request.sector     = rd_req_addr.psect != FIRST_PSECT;
-        request.blank_pass = log_reads[request.sector] < READS_W'(LOG_LINES);
-        request.copy       = rd_req_addr.line[SLOT_W+:2];
-        request.slot       = rd_req_addr.line[SLOT_W-1:0];
         log_pending.push_back(request);
-        if (request.log) log_reads[request.sector] <= log_reads[request.sector] + 1'b1;
+        if (request.log) begin
+          log_reads[request.sector] <= log_reads[request.sector] + 1'b1;
+          if (!request.blank_pass)
+            slot_step[request.sector] <= (slot_step[request.sector] == 3'(SLOT_READS - 1)) ?
+                '0 : slot_step[request.sector] + 1'b1;
+        end
       end
 
       if (rd_rsp_valid && log_pending.size() > 0) begin
@@ -159,12 +197,14 @@ module cbr_record_store_chk
         if (response.log && response.blank_pass) begin
           if (!((&rd_rsp_voted) && rd_rsp_status == RSP_OK))
             slot_nonblank[response.sector][response.slot] <= 1'b1;
-          if (response.copy == 2'(RECORD_COPIES - 1)) begin
-            third_written[response.sector][response.slot] <=
-                !(&rd_rsp_voted) && rd_rsp_status == RSP_OK;
-            if (!((&rd_rsp_voted) && rd_rsp_status == RSP_OK))
-              third_touched[response.sector] <= 1'b1;
-          end
+          if (response.copy == 2'(RECORD_COPIES - 1) &&
+              !((&rd_rsp_voted) && rd_rsp_status == RSP_OK))
+            third_touched[response.sector] <= 1'b1;
+        end else if (response.log && response.verify) begin
+          logic read_right;
+          read_right = rd_rsp_status == RSP_OK && !rd_rsp_double && rd_rsp_data == slot_voted;
+          if (response.copy == 2'd0) verify_first_ok <= read_right;
+          else slot_stable[response.sector][response.slot] <= verify_first_ok && read_right;
         end else if (response.log) begin
           line_t   voted;
           record_t fields;
@@ -179,8 +219,9 @@ module cbr_record_store_chk
           copy_data[response.copy]  <= rd_rsp_data;
           copy_fault[response.copy] <= fault[response.copy];
           if (response.copy == 2'(RECORD_COPIES - 1)) begin
-            voted  = (data[0] & data[1]) | (data[0] & data[2]) | (data[1] & data[2]);
-            fields = record_t'(voted);
+            voted      = (data[0] & data[1]) | (data[0] & data[2]) | (data[1] & data[2]);
+            fields     = record_t'(voted);
+            slot_voted <= voted;
             slot_accepted[response.sector][response.slot] <= record_accepted(voted);
 
             // slots are read upwards, so the last accepted one is the chosen one
@@ -191,8 +232,6 @@ module cbr_record_store_chk
             slot_whole[response.sector][response.slot] <=
                 !fault[0] && !fault[1] && !fault[2] && data[0] == voted && data[1] == voted &&
                 data[2] == voted;
-            first_two_whole[response.sector][response.slot] <=
-                !fault[0] && !fault[1] && data[0] == voted && data[1] == voted;
           end
         end
       end
@@ -224,8 +263,7 @@ module cbr_record_store_chk
     for (int sector = 0; sector < 2; sector++) begin
       sector_accepted[sector] = |slot_accepted[sector];
       sector_whole[sector]    = |(slot_accepted[sector] & slot_whole[sector]);
-      sector_stable[sector]   =
-          |(slot_accepted[sector] & first_two_whole[sector] & third_written[sector]);
+      sector_stable[sector]   = |(slot_accepted[sector] & slot_stable[sector]);
       sector_full[sector]     = slot_nonblank[sector][LOG_SLOTS-1];
     end
     newer = sector_accepted[1] &&
@@ -413,6 +451,27 @@ module cbr_record_store_chk
   ) && (rd_req_addr.line < LINE_W'(LOG_LINES) ||
         (rd_req_addr.line >= LINE_W'(TRIM_AREA_LINE) && rd_req_addr.line < LINE_W'(AREA_END))))
   else $error("read request outside the record log and trim areas");
+
+  // Log reads of each pass at its own code, taken with the nominal code
+  // after boot_go, and every slot that is not blank read five times.
+  a_log_read_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid && request.log |-> rd_req_ref == expect_ref)
+  else $error("log read at code %0d, expected %0d", rd_req_ref, expect_ref);
+
+  a_log_read_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid && request.log && !request.blank_pass |->
+      request.copy == (request.verify ? 2'(slot_step[request.sector] - 3'(RECORD_COPIES)) :
+                                        2'(slot_step[request.sector])))
+  else $error("log read of copy %0d out of order", request.copy);
+
+  a_log_reads_every_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      choosing |->
+      log_reads[0] == READS_W'(LOG_LINES + SLOT_READS * $countones(slot_nonblank[0])) &&
+      log_reads[1] == READS_W'(LOG_LINES + SLOT_READS * $countones(slot_nonblank[1])))
+  else $error("boot chose before every slot that is not blank was read five times");
 
   a_no_reads_when_ready :
   assert property (@(posedge clk) disable iff (!rst_n) ready |-> !rd_req_valid)
@@ -663,6 +722,9 @@ bind cbr_record_store cbr_record_store_chk u_record_store_chk (
     .trim_taken        (trim.load_found),
     .trim_sector       (trim_pick),
     .blank_code        (blank_q),
+    .codes_taken       (state_q == ST_LOG_START && !sector_q),
+    .cfg_nominal       (cfg.nominal_ref),
+    .cfg_pv_offset     (cfg.pv_offset),
     .mode_use          (rec_regs.mode_use),
     .mode_store        (rec_regs.mode_store)
 );
