@@ -317,9 +317,10 @@ module cbr_rec_log_scan
           state_q      <= SC_READ;
         end
 
-        // nominal and program-verify reads of the non-blank slots
+        // Nominal and program-verify reads of the non-blank slots. A response
+        // after the last slot is dropped, so that it can never form a vote.
         SC_READ: begin
-          if (rsp_valid) begin
+          if (rsp_valid && resp_slot_q != SLOT_NONE) begin
             if (!resp_verify) begin
               copy_error_q[resp_copy] <= rsp_single || rsp_double || (rsp_status != RSP_OK);
               copy_fault_q[resp_copy] <= rsp_double || (rsp_status != RSP_OK);
