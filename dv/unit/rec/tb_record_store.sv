@@ -132,12 +132,14 @@ module tb_record_store;
   // Information block model
   // ---------------------------------------------------------------------------
   // Each line of the log and trim area of both sectors keeps the codeword it
-  // was last programmed with, the cells that are programmed, and torn cells
-  // that read 0 at the erase-verify code and at random at nominal. Sector 1
-  // follows sector 0 in the arrays.
+  // was last programmed with, the cells that are programmed, torn cells that
+  // read 0 at the blank-check code and at random at nominal, and weak cells
+  // among the programmed ones, which read 0 at nominal but 1 at the
+  // program-verify code. Sector 1 follows sector 0 in the arrays.
   codeword_t line_target[MODEL_LINES];
   codeword_t line_prog  [MODEL_LINES];
   codeword_t line_torn  [MODEL_LINES];
+  codeword_t line_weak  [MODEL_LINES];
 
   function automatic check_t check_bits(input line_t data);
     check_t parity;
@@ -249,6 +251,7 @@ module tb_record_store;
       line_target[line] = '1;
       line_prog[line]   = '0;
       line_torn[line]   = '0;
+      line_weak[line]   = '0;
     end
   endfunction
 
@@ -256,6 +259,7 @@ module tb_record_store;
     line_target[line] = encode(data);
     line_prog[line]   = ~line_target[line];
     line_torn[line]   = '0;
+    line_weak[line]   = '0;
   endfunction
 
   function automatic void put_slot(input int slot, input line_t data);
@@ -280,6 +284,11 @@ module tb_record_store;
   // cells as read with every torn cell at one value
   function automatic codeword_t read_fixed(input int line, input bit torn_value);
     return ~line_prog[line] & (~line_torn[line] | {CODE_W{torn_value}});
+  endfunction
+
+  // Only programmed cells that are not weak reach the program-verify code.
+  function automatic codeword_t read_verify(input int line);
+    return ~(line_prog[line] & ~line_weak[line]);
   endfunction
 
   function automatic codeword_t read_cells(input int line, input bit erase_verify);
@@ -373,13 +382,17 @@ module tb_record_store;
   int        last_due = 0;
   logic      rd_ready_random = 1'b0;
   ref_t      ev_ref;
+  ref_t      pv_ref;
   ref_t      pass_nominal;
+  ref_t      pass_verify;
   ref_t      pass_blank;
   ref_t      trim_nominal;
   ref_t      trim_blank;
   logic      go_seen_q = 1'b0;
 
   assign ev_ref = (cfg.nominal_ref >= (cfg.ev_offset >> 1)) ? cfg.nominal_ref - (cfg.ev_offset >> 1) : '0;
+  assign pv_ref = (int'(cfg.nominal_ref) + int'(cfg.pv_offset) > 255) ? 8'd255 :
+                  cfg.nominal_ref + cfg.pv_offset;
 
   // Codes of each pass: the trim pass at the codes seen when the reset ends,
   // the log pass at those seen with boot_go.
@@ -389,6 +402,7 @@ module tb_record_store;
       trim_blank   <= ev_ref;
     end else if (trim.boot_go && !go_seen_q) begin
       pass_nominal <= cfg.nominal_ref;
+      pass_verify  <= pv_ref;
       pass_blank   <= ev_ref;
     end
   end
@@ -411,6 +425,7 @@ module tb_record_store;
         int        line;
         int        sector;
         bit        erase_verify;
+        bit        program_verify;
         line   = int'(rd.req_addr.line);
         sector = int'(rd.req_addr.psect) - PSECT_INFO_BASE;
         if (sector < 0 || sector > 1 || line >= SECTOR_LINES ||
@@ -436,9 +451,14 @@ module tb_record_store;
         end
         line = at(sector, line);
 
+        program_verify = 1'b0;
         if (int'(rd.req_addr.line) < LOG_LINES && rd.req_ref == pass_blank) erase_verify = 1'b1;
         else if (int'(rd.req_addr.line) < LOG_LINES && rd.req_ref == pass_nominal)
           erase_verify = 1'b0;
+        else if (int'(rd.req_addr.line) < LOG_LINES && rd.req_ref == pass_verify) begin
+          erase_verify   = 1'b0;
+          program_verify = 1'b1;
+        end
         else if (int'(rd.req_addr.line) >= TRIM_AREA_LINE && rd.req_ref == trim_nominal)
           erase_verify = 1'b0;
         else if (int'(rd.req_addr.line) >= TRIM_AREA_LINE && rd.req_ref == trim_blank)
@@ -452,7 +472,7 @@ module tb_record_store;
           errors++;
           erase_verify = 1'b0;
         end
-        response.raw = read_cells(line, erase_verify);
+        response.raw = program_verify ? read_verify(line) : read_cells(line, erase_verify);
         decode(line, response.raw, response.data, response.single, response.double_error);
         response.due = cycle + 2 + $urandom_range(rd_latency_max);
         if (response.due <= last_due) response.due = last_due + 1;
@@ -511,23 +531,31 @@ module tb_record_store;
       end
     end
     line_prog[line] |= pulse;
+    line_weak[line] &= ~pulse;
     return fail_copy ? fail_status : PE_OK;
   endfunction
 
-  // A cut or failed erase leaves each programmed cell of the sector either
-  // programmed or erased, at random but fixed, so a later boot reads it one way.
+  // A cut or failed erase leaves each programmed cell of the sector
+  // programmed, weak or erased, at random but fixed, so a later boot reads it
+  // one way at each code.
   function automatic pe_status_e erase_sector(input int sector, input bit tear, input bit fail);
     for (int line = 0; line < SECTOR_LINES; line++) begin
       int index;
       index = at(sector, line);
       if (tear || fail) begin
-        for (int cell_index = 0; cell_index < CODE_W; cell_index++)
-        if ($urandom_range(1)) line_prog[index][cell_index] = 1'b0;
+        for (int cell_index = 0; cell_index < CODE_W; cell_index++) begin
+          int outcome;
+          outcome = $urandom_range(2);
+          if (outcome == 0) line_prog[index][cell_index] = 1'b0;
+          else if (outcome == 1 && line_prog[index][cell_index])
+            line_weak[index][cell_index] = 1'b1;
+        end
         line_torn[index] = '0;
       end else begin
         line_target[index] = '1;
         line_prog[index]   = '0;
         line_torn[index]   = '0;
+        line_weak[index]   = '0;
       end
     end
     return fail ? fail_status : PE_OK;
@@ -634,7 +662,9 @@ module tb_record_store;
   endfunction
 
   // Torn cells make a slot's nominal reads uncertain. The view of a sector is
-  // exact only when every uncertain slot lies below its chosen slot.
+  // exact only when every uncertain slot lies below its chosen slot. A slot is
+  // stable when copies 0 and 1 read at the program-verify code decode without
+  // a double error to the voted record.
   function automatic sector_view_t view_sector(input int sector);
     sector_view_t view;
     line_t        voted;
@@ -659,7 +689,7 @@ module tb_record_store;
       bit    fault    [RECORD_COPIES];
       bit    nonblank;
       bit    uncertain;
-      bit    third_written;
+      bit    stable;
       nonblank  = 1'b0;
       uncertain = 1'b0;
       for (int copy = 0; copy < RECORD_COPIES; copy++) begin
@@ -668,8 +698,8 @@ module tb_record_store;
         if (read_cells(line, 1'b1) != '1) nonblank = 1'b1;
         if (line_torn[line] != '0) uncertain = 1'b1;
       end
-      third_written = read_cells(at(sector, log_index(slot, RECORD_COPIES - 1)), 1'b1) != '1;
-      if (third_written) view.third_any = 1'b1;
+      if (read_cells(at(sector, log_index(slot, RECORD_COPIES - 1)), 1'b1) != '1)
+        view.third_any = 1'b1;
       if (!nonblank) continue;
       view.top = slot;
       if (slot == 0) view.zero = 1'b1;
@@ -687,7 +717,17 @@ module tb_record_store;
         error[copy] = single || double_error;
         fault[copy] = double_error;
       end
-      voted = (data[0] & data[1]) | (data[0] & data[2]) | (data[1] & data[2]);
+      voted  = (data[0] & data[1]) | (data[0] & data[2]) | (data[1] & data[2]);
+      stable = 1'b1;
+      for (int copy = 0; copy < 2; copy++) begin
+        line_t verify_data;
+        bit    single;
+        bit    double_error;
+        int    line;
+        line = at(sector, log_index(slot, copy));
+        decode(line, read_verify(line), verify_data, single, double_error);
+        if (double_error || verify_data != voted) stable = 1'b0;
+      end
       if (record_ok(voted)) begin
         record_t fields;
         fields               = record_t'(voted);
@@ -701,8 +741,7 @@ module tb_record_store;
                                data[1] == voted && data[2] == voted;
         view.whole           = !fault[0] && !fault[1] && !fault[2] && data[0] == voted &&
                                data[1] == voted && data[2] == voted;
-        view.stable          = !fault[0] && !fault[1] && data[0] == voted && data[1] == voted &&
-                               third_written;
+        view.stable          = stable;
         if (view.whole) view.any_whole = 1'b1;
         if (view.stable) view.any_stable = 1'b1;
       end
@@ -790,7 +829,9 @@ module tb_record_store;
     pick = newer ^ passed;
     active_view = views[pick];
 
-    expect_boot.exact           = !views[0].uncertain_above && !views[1].uncertain_above;
+    // an uncertain slot may hold the whole or stable slot that keeps it
+    expect_boot.exact           = !views[0].uncertain_above && !views[1].uncertain_above &&
+                                  !(passed && views[newer].uncertain_any);
     expect_boot.active          = pick;
     expect_boot.table_          = active_view.table_;
     expect_boot.seq             = active_view.seq;
@@ -924,6 +965,17 @@ module tb_record_store;
     line_target[line] = '1;
     line_prog[line]   = '0;
     line_torn[line]   = '0;
+    line_weak[line]   = '0;
+  endfunction
+
+  // programmed data cells of a line left weak, from bit `first` up
+  function automatic void weaken(input int line, input int count, input int first = 5);
+    for (int cell_index = first; cell_index < DATA_W && count > 0; cell_index++) begin
+      if (line_prog[line][cell_index] && !line_weak[line][cell_index]) begin
+        line_weak[line][cell_index] = 1'b1;
+        count--;
+      end
+    end
   endfunction
 
   task automatic reset_dut(input int length);
@@ -1574,19 +1626,21 @@ module tb_record_store;
     if (chosen != table_in) fail({name, ": stored table lost"});
   endtask
 
-  // Full sector in which no slot is whole, because copy 2 of every slot is
-  // blank, with the newest record in slot 63 and sector 265 holding no
-  // accepted record. Variant 0 leaves slot 63 as the others, variant 1 gives
-  // it four cells left erased in copy 2 and one drifted cell in copy 0
-  // (stable), variant 2 the same cut copy 2 with two drifted cells in copy 0
-  // (not stable), and variant 3 is variant 0 with a rejected record in slot 0
-  // of 265. The other sector holds nothing to fall back on, so every variant
-  // compacts with the number of slot 63 plus two, variant 3 after the clear
-  // of 265.
+  // Full sector in which no slot is whole, with the newest record in slot 63
+  // and sector 265 holding no accepted record. Variant 0 leaves copy 2 of
+  // every slot blank and copies 0 and 1 complete, so every slot is stable.
+  // Variants 1 to 3 leave copy 2 of slots 0 to 62 blank and two weak cells
+  // in their copy 1, so none of them is stable. Slot 63 of variant 1 has a
+  // cut copy 2 and one drifted cell in copy 0 (stable), slot 63 of variant 2
+  // the same with two drifted cells (not stable), and variant 3 is variant 2
+  // with a rejected record in slot 0 of 265. The other sector holds nothing
+  // to fall back on, so every variant compacts with the number of slot 63
+  // plus two, variant 3 after the clear of 265.
   task automatic case_full_unwhole(input int variant);
     spare_table_t             chosen;
     spare_table_t             table_in;
     spare_table_t             newest;
+    sector_view_t             view;
     logic         [SEQ_W-1:0] first_seq;
     int                       first_log;
     bit                       committed;
@@ -1594,21 +1648,27 @@ module tb_record_store;
     string                    name;
 
     name = $sformatf("full sector without a whole slot, %s",
-                     variant == 0 ? "newest copy 2 blank" :
+                     variant == 0 ? "every slot stable" :
                      variant == 1 ? "newest copy 2 cut, copy 0 drifted" :
                      variant == 2 ? "newest copy 2 cut, copy 0 drifted twice" :
-                                    "newest copy 2 blank, rejected slot in 265");
+                                    "no stable slot, rejected slot in 265");
     erase_log();
     first_seq = SEQ_W'(1 + $urandom_range(3000));
     fill_slots(0, LOG_SLOTS, int'(first_seq));
     newest = planted_table(log_index(LOG_SLOTS - 1, 0));
     for (int slot = 0; slot < LOG_SLOTS; slot++) begin
-      if (slot == LOG_SLOTS - 1 && (variant == 1 || variant == 2))
-        leave_erased(log_index(slot, 2), 4);
+      if (slot == LOG_SLOTS - 1 && variant != 0) leave_erased(log_index(slot, 2), 4);
       else blank_line(log_index(slot, 2));
+      if (slot < LOG_SLOTS - 1 && variant != 0) weaken(log_index(slot, 1), 2);
     end
-    if (variant == 1 || variant == 2) drift_line(log_index(LOG_SLOTS - 1, 0), variant);
+    if (variant != 0) drift_line(log_index(LOG_SLOTS - 1, 0), (variant == 1) ? 1 : 2);
     if (variant == 3) put_slot_in(1, 0, {$urandom, $urandom, $urandom, $urandom});
+
+    view = view_sector(0);
+    if (view.chosen != LOG_SLOTS - 1 || view.any_whole || view.any_stable != (variant <= 1) ||
+        view.stable != (variant <= 1))
+      fail($sformatf("%s: 264 planted with stable %0b, any stable %0b", name, view.stable,
+                     view.any_stable));
 
     first_log = pe_log.size();
     boot_and_check(name, chosen);
@@ -1628,19 +1688,21 @@ module tb_record_store;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Passed-over sector, lower stable slot, residual record error
+  // Cut compaction under boot rewrites, lower stable slot, residual error
   // ---------------------------------------------------------------------------
   // Sector 264 full of whole records, with its newest record N in slot 63.
-  // Sector 265 holds what a compaction cut after copy 1 of record N + 1 in
+  // Sector 265 holds what a compaction cut before copy 2 of record N + 1 in
   // slot 0 leaves, followed by 63 boot rewrites of that record (N + 2), each
   // cut in copy 1 with about half of its 0-cells still erased. No copy 2 of
-  // 265 is written. With trim_cut the cut compaction had written the trim
-  // area of 265 in full, with a newer word than that of 264.
-  function automatic void build_passed_over(input bit trim_cut,
-                                            output logic [SEQ_W-1:0] newest_seq,
-                                            output spare_table_t newest);
-    spare_table_t moved;
-    int           line;
+  // 265 is written. With torn, copy 1 of slot 0 was cut late in its pulse,
+  // with two to six cells that read right at nominal but not at the
+  // program-verify code. With trim_cut the cut compaction had written the
+  // trim area of 265 in full, with a newer word than that of 264.
+  function automatic void build_cut_compaction(input bit torn, input bit trim_cut,
+                                               output logic [SEQ_W-1:0] newest_seq,
+                                               output spare_table_t newest,
+                                               output spare_table_t moved);
+    int line;
     erase_log();
     newest_seq = SEQ_W'(1 + $urandom_range(3000));
     fill_slots(0, LOG_SLOTS, int'(newest_seq) - (LOG_SLOTS - 1));
@@ -1656,84 +1718,186 @@ module tb_record_store;
         leave_erased(line, $countones(line_prog[line][DATA_W-1:0]) / 2, 0);
       end
     end
+    if (torn) weaken(at(1, log_index(0, 1)), 2 + $urandom_range(4));
     if (trim_cut) begin
       put_trim(0, make_trim_word(newest_seq, trim_vectors_good[0]));
       put_trim(1, make_trim_word(newest_seq + 1'b1, trim_vectors_good[1]));
     end
   endfunction
 
-  // The boot passes 265 over: 264 becomes active with record N, and 265 is
-  // erased before the bank is ready, by the clear or, when the trim table
-  // came from 265, by the compaction that finishes the cut one. A record
-  // write then commits, compacting into 265 after the clear.
-  task automatic case_pass_over(input bit trim_cut);
+  // With copies 0 and 1 of slot 0 complete, slot 0 of 265 is stable, so the
+  // boot compacts record N + 1 back into 264 with the number N + 3, after the
+  // trim area when the table came from 265. With copy 1 torn, no slot of 265
+  // is stable and the boot passes 265 over: 264 becomes active with record N
+  // and 265 is erased before the bank is ready, by the clear or, when the
+  // trim table came from 265, by the compaction that finishes the cut one.
+  // The bank then writes records again and the next boot keeps them.
+  task automatic case_cut_compaction(input bit torn, input bit trim_cut);
     spare_table_t             chosen;
     spare_table_t             newest;
+    spare_table_t             moved;
+    spare_table_t             expected;
     spare_table_t             table_in;
     sector_view_t             view;
     logic         [SEQ_W-1:0] newest_seq;
-    logic         [SEQ_W-1:0] seq;
+    logic         [SEQ_W-1:0] expected_seq;
+    int                       expected_sector;
+    int                       expected_next;
     int                       first_log;
     bit                       committed;
     bit                       error_flag;
     string                    name;
 
-    name = trim_cut ? "passed-over sector with its trim word taken" : "passed-over sector";
-    build_passed_over(trim_cut, newest_seq, newest);
-    if (!predict_boot().passed) fail({name, ": the bench model does not pass 265 over"});
+    name = $sformatf("cut compaction under boot rewrites, %s%s",
+                     torn ? "copy 1 torn" : "copies 0 and 1 complete",
+                     trim_cut ? ", trim word taken" : "");
+    build_cut_compaction(torn, trim_cut, newest_seq, newest, moved);
+    if (predict_boot().passed != torn)
+      fail($sformatf("%s: the bench model %s 265 over", name, torn ? "does not pass" : "passes"));
 
     // the planted logs as the bench model reads them
     view = view_sector(1);
     if (view.top != LOG_SLOTS - 1 || view.chosen != 0 || view.seq != newest_seq + 1'b1 ||
-        view.any_whole || view.any_stable || view.third_any || view.uncertain_any)
-      fail($sformatf("%s: 265 planted as top %0d chosen %0d seq %0d", name, view.top,
-                     view.chosen, view.seq));
+        view.any_whole || view.any_stable == torn || view.third_any || view.uncertain_any)
+      fail($sformatf("%s: 265 planted as top %0d chosen %0d seq %0d stable %0b", name, view.top,
+                     view.chosen, view.seq, view.any_stable));
     view = view_sector(0);
     if (view.chosen != LOG_SLOTS - 1 || view.seq != newest_seq || !view.clean)
       fail({name, ": 264 not planted as a full log of clean records"});
 
+    if (!torn) begin
+      expected        = moved;
+      expected_seq    = newest_seq + 2'd3;
+      expected_sector = 0;
+      expected_next   = 1;
+    end else if (!trim_cut) begin
+      expected        = newest;
+      expected_seq    = newest_seq;
+      expected_sector = 0;
+      expected_next   = LOG_SLOTS;
+    end else begin
+      expected        = newest;
+      expected_seq    = newest_seq + 2'd2;
+      expected_sector = 1;
+      expected_next   = 1;
+    end
+
     first_log = pe_log.size();
     boot_and_check(name, chosen);
-    if (chosen != newest || rec_regs.rec_error)
-      fail($sformatf("%s: table of record N %s, record error %0b", name,
-                     chosen == newest ? "kept" : "lost", rec_regs.rec_error));
+    if (chosen != expected || rec_regs.rec_error || int'(rec_regs.active) != expected_sector ||
+        rec_regs.seq != expected_seq || int'(rec_regs.next_slot) != expected_next ||
+        rec_regs.boot_rewrite != (!torn || trim_cut))
+      fail($sformatf("%s: table %s, error %0b, active %0b, seq %0d, rewrite %0b, next slot %0d",
+                     name, chosen == expected ? "as expected" : "wrong", rec_regs.rec_error,
+                     rec_regs.active, rec_regs.seq, rec_regs.boot_rewrite, rec_regs.next_slot));
+    if (trim_cut && load_table_seen != trim_vectors_good[1])
+      fail({name, ": trim table of 265 not taken"});
     if (pe_log.size() == first_log || pe_log[first_log].op != PE_ERASE ||
-        int'(pe_log[first_log].addr.psect) != PSECT_INFO_BASE + 1)
-      fail({name, ": 265 not erased before the bank was ready"});
-    if (!trim_cut) begin
-      if (rec_regs.active != 1'b0 || rec_regs.seq != newest_seq || rec_regs.boot_rewrite ||
-          int'(rec_regs.next_slot) != LOG_SLOTS || pe_log.size() != first_log + 1)
-        fail($sformatf("%s: active %0b seq %0d rewrite %0b next slot %0d, %0d commands", name,
-                       rec_regs.active, rec_regs.seq, rec_regs.boot_rewrite, rec_regs.next_slot,
-                       pe_log.size() - first_log));
+        int'(pe_log[first_log].addr.psect) != PSECT_INFO_BASE + (torn ? 1 : 0))
+      fail($sformatf("%s: the boot did not start with the erase of %0d", name, torn ? 265 : 264));
+    if (torn && !trim_cut) begin
+      if (pe_log.size() != first_log + 1) fail({name, ": commands after the clear of 265"});
       if (view_sector(1).top >= 0) fail({name, ": 265 not blank after the boot"});
-    end else begin
-      if (load_table_seen != trim_vectors_good[1] || rec_regs.active != 1'b1 ||
-          rec_regs.seq != newest_seq + 2'd2 || !rec_regs.boot_rewrite ||
-          int'(rec_regs.next_slot) != 1)
-        fail($sformatf("%s: active %0b seq %0d rewrite %0b next slot %0d", name,
-                       rec_regs.active, rec_regs.seq, rec_regs.boot_rewrite, rec_regs.next_slot));
     end
 
     // the bank writes records again
     table_in  = random_table();
-    seq       = rec_regs.seq + 1'b1;
     first_log = pe_log.size();
     write_record(1'b1, table_in, committed, error_flag);
     if (!committed || error_flag) fail({name, ": record write after the boot failed"});
-    else if (!trim_cut)
-      check_after_compaction({name, " write"}, first_log, seq, table_in, 1'b0, '0);
-    else check_after_write({name, " write"}, first_log, 1, seq, table_in);
+    else if (torn && !trim_cut)
+      check_after_compaction({name, " write"}, first_log, expected_seq + 1'b1, table_in, 1'b0, '0);
+    else check_after_write({name, " write"}, first_log, 1, expected_seq + 1'b1, table_in);
     boot_and_check({name, " after the write"}, chosen);
-    if (chosen != table_in || rec_regs.active != 1'b1 || rec_regs.boot_rewrite ||
-        rec_regs.rec_error)
+    if (chosen != table_in || rec_regs.boot_rewrite || rec_regs.rec_error)
       fail({name, ": the next boot lost the record"});
   endtask
 
-  // Sector 264 full, no slot whole, slot 63 accepted but not stable (copy 1
-  // corrected, copy 2 blank), slot 20 stable (copy 2 uncorrectable) and
-  // every other copy 2 blank. Sector 265 holds older records. The stable
-  // slot allows the compaction of slot 63 with its number plus two.
+  // The boot that passes 265 over is cut in its erase of 265. Every later
+  // boot keeps record N in 264 without the record error and never erases
+  // 264, whether it clears 265, passes it over again or takes it as newer.
+  task automatic case_pass_over_cut();
+    spare_table_t             chosen;
+    spare_table_t             newest;
+    spare_table_t             moved;
+    logic         [SEQ_W-1:0] newest_seq;
+    int                       first_log;
+    int                       waited;
+    string                    name;
+
+    name = "pass-over erase cut";
+    build_cut_compaction(1'b1, 1'b0, newest_seq, newest, moved);
+    first_log = pe_log.size();
+    tear_at   = pe_count;
+    reset_dut(3);
+    waited = 0;
+    while (!power_cut && !rec_regs.ready && waited < BOOT_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    tear_at = -1;
+    if (!power_cut || pe_log.size() != first_log + 1 || pe_log[first_log].op != PE_ERASE ||
+        int'(pe_log[first_log].addr.psect) != PSECT_INFO_BASE + 1)
+      fail({name, ": the boot was not cut in the erase of 265"});
+
+    for (int boot = 0; boot < 3; boot++) begin
+      first_log = pe_log.size();
+      boot_and_check($sformatf("%s boot %0d", name, boot), chosen);
+      if (chosen != newest || rec_regs.rec_error || rec_regs.active != 1'b0 ||
+          rec_regs.seq != newest_seq)
+        fail($sformatf("%s boot %0d: record N not kept in 264, error %0b", name, boot,
+                       rec_regs.rec_error));
+      for (int index = first_log; index < pe_log.size(); index++)
+      if (pe_log[index].op == PE_ERASE && int'(pe_log[index].addr.psect) == PSECT_INFO_BASE)
+        fail($sformatf("%s boot %0d: 264 erased", name, boot));
+    end
+  endtask
+
+  // A passed-over 265 above a full 264 in which no slot is whole or stable
+  // (copy 1 weak, copy 2 blank in every slot). The clear of 265 allows the
+  // compaction of record N into 265 with the number N + 2 in the same boot.
+  task automatic case_pass_over_unwhole();
+    spare_table_t             chosen;
+    spare_table_t             newest;
+    spare_table_t             moved;
+    spare_table_t             table_in;
+    logic         [SEQ_W-1:0] newest_seq;
+    int                       first_log;
+    bit                       committed;
+    bit                       error_flag;
+    string                    name;
+
+    name = "passed-over sector above a sector without a whole or stable slot";
+    build_cut_compaction(1'b1, 1'b0, newest_seq, newest, moved);
+    for (int slot = 0; slot < LOG_SLOTS; slot++) begin
+      blank_line(log_index(slot, 2));
+      weaken(log_index(slot, 1), 2);
+    end
+    if (!predict_boot().passed || view_sector(0).any_stable || view_sector(0).any_whole)
+      fail({name, ": not planted as a pass-over onto an unstable sector"});
+
+    first_log = pe_log.size();
+    boot_and_check(name, chosen);
+    if (chosen != newest || rec_regs.rec_error || rec_regs.active != 1'b1 ||
+        rec_regs.seq != newest_seq + 2'd2 || int'(rec_regs.next_slot) != 1)
+      fail($sformatf("%s: error %0b, active %0b, seq %0d, next slot %0d", name,
+                     rec_regs.rec_error, rec_regs.active, rec_regs.seq, rec_regs.next_slot));
+    if (pe_log.size() < first_log + 2 || pe_log[first_log].op != PE_ERASE ||
+        pe_log[first_log+1].op != PE_ERASE)
+      fail({name, ": clear and compaction erase of 265 not seen"});
+
+    table_in = random_table();
+    write_record(1'b0, table_in, committed, error_flag);
+    if (!committed || error_flag) fail({name, ": record write after the boot failed"});
+    boot_and_check({name, " after a write"}, chosen);
+    if (chosen != table_in) fail({name, ": new record lost"});
+  endtask
+
+  // Sector 264 full, every copy 2 blank and copy 1 of every slot weak in two
+  // cells but that of slot 20, so slot 20 is the only stable slot and slot
+  // 63 is chosen without being stable. Sector 265 holds older records. The
+  // stable slot keeps 264 from being passed over and allows the compaction
+  // of slot 63 with its number plus two.
   task automatic case_lower_stable();
     spare_table_t             chosen;
     spare_table_t             newest;
@@ -1752,13 +1916,13 @@ module tb_record_store;
     put_slot_in(1, slot, make_record(first_seq - SEQ_W'(10 - slot), random_table()));
     newest = planted_table(log_index(LOG_SLOTS - 1, 0));
     for (int slot = 0; slot < LOG_SLOTS; slot++) begin
-      if (slot == 20) leave_erased(log_index(slot, 2), 4);
-      else blank_line(log_index(slot, 2));
+      blank_line(log_index(slot, 2));
+      if (slot != 20) weaken(log_index(slot, 1), 2);
     end
-    leave_erased(log_index(LOG_SLOTS - 1, 1), 1);
 
     view = view_sector(0);
-    if (view.chosen != LOG_SLOTS - 1 || view.any_whole || !view.any_stable || view.stable)
+    if (view.chosen != LOG_SLOTS - 1 || view.any_whole || !view.any_stable || view.stable ||
+        view.third_any)
       fail({name, ": 264 not planted with one stable slot below the chosen one"});
 
     boot_and_check(name, chosen);
@@ -1773,12 +1937,50 @@ module tb_record_store;
     if (chosen != table_in) fail({name, ": new record lost"});
   endtask
 
-  // Sector 264 full, every slot with copy 2 complete and two cells of copy
-  // bad_copy (0 or 1) left erased, so no slot is whole or stable. Sector 265
-  // holds older records. Erasing either sector could remove the only copy of
-  // a committed mapping, so the boot ends with the record error and every
-  // write is refused before its erase.
-  task automatic case_residual(input int bad_copy);
+  // Sector 264 full with no whole slot, copies 0 and 1 of slot 63 complete
+  // and its copy 2 cut with four cells left erased. The other slots have
+  // copy 1 weak in two cells and copy 2 blank, and 265 holds older records.
+  // Slot 63 is stable, so the boot compacts it with its number plus two.
+  task automatic case_third_torn();
+    spare_table_t             chosen;
+    spare_table_t             newest;
+    sector_view_t             view;
+    logic         [SEQ_W-1:0] first_seq;
+    string                    name;
+
+    name = "stable slot with copy 2 cut";
+    erase_log();
+    first_seq = SEQ_W'(20 + $urandom_range(3000));
+    fill_slots(0, LOG_SLOTS, int'(first_seq));
+    for (int slot = 0; slot < 5; slot++)
+    put_slot_in(1, slot, make_record(first_seq - SEQ_W'(10 - slot), random_table()));
+    newest = planted_table(log_index(LOG_SLOTS - 1, 0));
+    for (int slot = 0; slot < LOG_SLOTS - 1; slot++) begin
+      blank_line(log_index(slot, 2));
+      weaken(log_index(slot, 1), 2);
+    end
+    leave_erased(log_index(LOG_SLOTS - 1, 2), 4);
+
+    view = view_sector(0);
+    if (view.chosen != LOG_SLOTS - 1 || view.any_whole || !view.stable)
+      fail({name, ": slot 63 not planted stable without a whole slot"});
+
+    boot_and_check(name, chosen);
+    if (chosen != newest || rec_regs.rec_error || rec_regs.active != 1'b1 ||
+        rec_regs.seq != first_seq + SEQ_W'(LOG_SLOTS - 1) + 2'd2 || int'(rec_regs.next_slot) != 1)
+      fail($sformatf("%s: record error %0b, active %0b, seq %0d, next slot %0d", name,
+                     rec_regs.rec_error, rec_regs.active, rec_regs.seq, rec_regs.next_slot));
+  endtask
+
+  // Sector 264 full with copy 2 written in every slot and no slot whole or
+  // stable, and sector 265 holding older records. Variants 0 and 1 leave two
+  // cells of copy 0 or copy 1 erased (uncorrectable at every code) with copy
+  // 2 complete. Variant 2 leaves copy 1 weak in two cells, so it reads right
+  // at nominal only, and cuts copy 2 with two cells left erased. Erasing
+  // either sector could remove the only copy of a committed mapping, so the
+  // boot ends with the record error and every write is refused before its
+  // erase.
+  task automatic case_residual(input int variant);
     spare_table_t             chosen;
     spare_table_t             newest;
     sector_view_t             view;
@@ -1788,14 +1990,22 @@ module tb_record_store;
     bit                       error_flag;
     string                    name;
 
-    name = $sformatf("residual record error, copy %0d uncorrectable", bad_copy);
+    name = $sformatf("residual record error, %s", variant == 0 ? "copy 0 uncorrectable" :
+                     variant == 1 ? "copy 1 uncorrectable" : "copy 1 weak, copy 2 cut");
     erase_log();
     first_seq = SEQ_W'(20 + $urandom_range(3000));
     fill_slots(0, LOG_SLOTS, int'(first_seq));
     for (int slot = 0; slot < 5; slot++)
     put_slot_in(1, slot, make_record(first_seq - SEQ_W'(10 - slot), random_table()));
     newest = planted_table(log_index(LOG_SLOTS - 1, 0));
-    for (int slot = 0; slot < LOG_SLOTS; slot++) leave_erased(log_index(slot, bad_copy), 2);
+    for (int slot = 0; slot < LOG_SLOTS; slot++) begin
+      if (variant < 2) begin
+        leave_erased(log_index(slot, variant), 2);
+      end else begin
+        weaken(log_index(slot, 1), 2);
+        leave_erased(log_index(slot, 2), 2);
+      end
+    end
 
     view = view_sector(0);
     if (view.chosen != LOG_SLOTS - 1 || view.any_whole || view.any_stable || !view.third_any)
@@ -2071,10 +2281,10 @@ module tb_record_store;
   endtask
 
   // The newer trim word lies in 265, which holds older records, while 264
-  // holds no whole record and its top record is not stable, because copy 2
-  // of every slot is blank. The boot rewrites that record and then finishes
-  // the compaction into 265. With a whole record below, the boot finishes at
-  // once.
+  // holds no whole or stable slot, because copy 2 of every slot is blank and
+  // copy 1 has two weak cells. The boot rewrites the top record and then
+  // finishes the compaction into 265. With a whole record below, the boot
+  // finishes at once.
   task automatic case_finish_after_rewrite();
     spare_table_t chosen;
     int           line;
@@ -2085,7 +2295,12 @@ module tb_record_store;
     put_trim(1, make_trim_word(SEQ_W'(23), trim_vectors_good[4]));
     fill_slots(0, 3, 20);
     put_trim(0, make_trim_word(SEQ_W'(18), trim_vectors_good[5]));
-    for (int slot = 0; slot < 3; slot++) blank_line(log_index(slot, 2));
+    for (int slot = 0; slot < 3; slot++) begin
+      blank_line(log_index(slot, 2));
+      weaken(log_index(slot, 1), 2);
+    end
+    if (view_sector(0).any_stable || !predict_boot().finish_after)
+      fail("finish after rewrite: 264 not planted without a stable slot");
     boot_and_check("finish after rewrite", chosen);
     if (rec_regs.active != 1'b1 || rec_regs.seq != SEQ_W'(24))
       fail("finish after rewrite: 265 not active with number 24");
@@ -2186,6 +2401,7 @@ module tb_record_store;
     end
     repeat (40) @(negedge clk);
     cfg.nominal_ref = 8'd110;
+    cfg.pv_offset   = 8'd40;
     cfg.ev_offset   = 8'd30;
     wait_ready("codes held");
     if (rec_regs.active != 1'b0 || rec_regs.seq != SEQ_W'(605))
@@ -2434,6 +2650,10 @@ module tb_record_store;
     cfg.nominal_ref = 8'd10;
     cfg.ev_offset   = 8'd40;
     boot_and_check("erase-verify code floored", chosen);
+    cfg.nominal_ref = 8'd240;
+    cfg.pv_offset   = 8'd40;
+    cfg.ev_offset   = 8'd16;
+    boot_and_check("program-verify code saturated", chosen);
     cfg = CFG_RESET;
 
     // reads accepted at about the macro's own pace
@@ -2776,10 +2996,13 @@ module tb_record_store;
     for (int copy = 0; copy < RECORD_COPIES; copy++) case_full_drift(copy);
     for (int variant = 0; variant < 3; variant++) case_full_newest(variant);
     for (int variant = 0; variant < 4; variant++) case_full_unwhole(variant);
-    case_pass_over(1'b0);
-    case_pass_over(1'b1);
+    for (int torn = 0; torn < 2; torn++)
+    for (int trim_cut = 0; trim_cut < 2; trim_cut++) case_cut_compaction(1'(torn), 1'(trim_cut));
+    case_pass_over_cut();
+    case_pass_over_unwhole();
     case_lower_stable();
-    for (int bad_copy = 0; bad_copy < 2; bad_copy++) case_residual(bad_copy);
+    case_third_torn();
+    for (int variant = 0; variant < 3; variant++) case_residual(variant);
     for (int tear_copy = 0; tear_copy < RECORD_COPIES; tear_copy++)
     for (int trial = 0; trial < 3; trial++) case_full_torn(tear_copy, trial);
     for (int tear_copy = 0; tear_copy < RECORD_COPIES; tear_copy++)
