@@ -198,7 +198,7 @@ module cbr_record_store_chk
           if (!((&rd_rsp_voted) && rd_rsp_status == RSP_OK))
             slot_nonblank[response.sector][response.slot] <= 1'b1;
           if (response.copy == 2'(RECORD_COPIES - 1) &&
-              !((&rd_rsp_voted) && rd_rsp_status == RSP_OK))
+              (rd_rsp_status != RSP_OK || $countones(~rd_rsp_voted) >= 2))
             third_touched[response.sector] <= 1'b1;
         end else if (response.log && response.verify) begin
           logic read_right;

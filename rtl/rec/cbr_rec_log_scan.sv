@@ -80,6 +80,25 @@ module cbr_rec_log_scan
     return (step >= VERIFY_FIRST) ? COPY_W'(step - VERIFY_FIRST) : COPY_W'(step);
   endfunction
 
+  // Two or more programmed cells, by a tree of (any, several) pairs so that
+  // the depth grows with the log of the width.
+  localparam int unsigned TREE_W = 256;
+
+  function automatic logic several_programmed(input codeword_t cells);
+    logic [TREE_W-1:0] any;
+    logic [TREE_W-1:0] several;
+    any             = '0;
+    any[CODE_W-1:0] = ~cells;
+    several         = '0;
+    for (int width = TREE_W / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        several[i] = several[2*i] || several[2*i+1] || (any[2*i] && any[2*i+1]);
+        any[i]     = any[2*i] || any[2*i+1];
+      end
+    end
+    return several[0];
+  endfunction
+
   function automatic logic [SLOT_W:0] next_nonblank(input logic [SLOTS-1:0] mask,
                                                     input logic [SLOT_W:0] from);
     logic [SLOT_W:0] result;
@@ -292,8 +311,11 @@ module cbr_rec_log_scan
               nonblank_q[resp_slot_q[SLOT_W-1:0]] <= slot_nonblank;
 
               // A read error counts as a written copy 2, so a sector whose
-              // copy 2 cannot be read is never passed over.
-              if (!copy_blank) any_third_written <= 1'b1;
+              // copy 2 cannot be read is never passed over. One programmed
+              // cell does not, since an erased cell can be disturbed past
+              // the blank-check code.
+              if (rsp_status != RSP_OK || several_programmed(rsp_voted))
+                any_third_written <= 1'b1;
 
               if (slot_nonblank) begin
                 any_nonblank <= 1'b1;
