@@ -38,8 +38,28 @@ package cbr_ref_pkg;
     bit clean;
     bit whole;
     bit stable;
+    bit copy2_written;
     logic [127:0] voted;
   } slot_result_t;
+
+  // One information sector as the boot reads it. chosen is the highest
+  // accepted slot, -1 for none, and first_seq the number of the lowest.
+  typedef struct {
+    int         chosen;
+    int         seq_number;
+    int         highest;
+    int         first_seq;
+    bit         rewrite;
+    bit         chosen_clean;
+    bit         any_whole;
+    bit         any_stable;
+    bit         copy2_written;
+    bit         full;
+    bit         slot0_blank;
+    bit         trim_blank;
+    ecc_mode_e  chosen_mode;
+    logic [9:0] table_value[SPARES];
+  } sector_log_t;
 
   // ---------------------------------------------------------------------------
   // Spare states and refresh outcomes
@@ -141,10 +161,19 @@ package cbr_ref_pkg;
     bit boot_compact_refused[NUM_BANKS];
     int boot_rewrite_seq[NUM_BANKS];
     bit boot_settle[NUM_BANKS];
-    bit boot_settle_ok[NUM_BANKS];
     bit log_rewrite[NUM_BANKS];
     bit log_compact[NUM_BANKS];
     bit log_refused[NUM_BANKS];
+
+    // Erase of a compaction allowed by the log that the last boot found,
+    // the sector it passed over and the sector its clear erases, -1 for
+    // none
+    bit erase_allowed[NUM_BANKS];
+    int passed_over[NUM_BANKS];
+    int boot_clear[NUM_BANKS];
+    bit other_accepted[NUM_BANKS];
+    bit other_slot0_blank[NUM_BANKS];
+    bit other_trim_blank[NUM_BANKS];
     int highest_nonblank[NUM_BANKS];
     int active_sector[NUM_BANKS];
     int refresh_last_spare[NUM_BANKS];
@@ -199,6 +228,9 @@ package cbr_ref_pkg;
         boot_compact_refused[bank] = 1'b0;
         boot_rewrite_seq[bank]     = 0;
         boot_settle[bank]          = 1'b0;
+        erase_allowed[bank]        = 1'b1;
+        passed_over[bank]          = -1;
+        boot_clear[bank]           = -1;
         trim_sector[bank]          = -1;
         highest_nonblank[bank]     = -1;
         active_sector[bank]        = int'(PSECT_INFO_BASE);
@@ -471,11 +503,12 @@ package cbr_ref_pkg;
         copy_blank[copy] = erased_view == {CODE_W{1'b1}};
         if (!copy_blank[copy]) result.blank = 1'b0;
       end
-      result.accepted = 1'b0;
-      result.clean    = 1'b0;
-      result.whole    = 1'b0;
-      result.stable   = 1'b0;
-      result.voted    = '1;
+      result.copy2_written = !copy_blank[2];
+      result.accepted      = 1'b0;
+      result.clean         = 1'b0;
+      result.whole         = 1'b0;
+      result.stable        = 1'b0;
+      result.voted         = '1;
       if (result.blank) return result;
       for (int copy = 0; copy < RECORD_COPIES; copy++) begin
         copies[copy] = decode(read_cells(bank, psect, LOG_SLOTS * copy + slot, nominal_code(bank)));
@@ -501,53 +534,65 @@ package cbr_ref_pkg;
       return result;
     endfunction
 
-    // Log of one sector: chosen slot and seq_number, highest non-blank slot,
-    // rewrite need, table, whether the chosen slot is clean, whether the
-    // erase of a compaction is allowed, and the number of the lowest
-    // accepted slot.
-    //
-    // The erase is allowed when every later boot must still find an
-    // accepted record here: some accepted slot is whole, the chosen record
-    // is stable, or no slot is written.
-    function void sector_log(input int bank, input int psect, output int chosen,
-                             output int seq_number, output int highest, output bit rewrite,
-                             output logic [9:0] table_out[SPARES], output bit chosen_clean,
-                             output bit erase_safe, output int first_seq,
-                             output ecc_mode_e chosen_mode);
+    // Log of one sector. A slot counts as whole or stable only when its
+    // record is accepted.
+    function sector_log_t sector_log(input int bank, input int psect);
+      sector_log_t  log;
       slot_result_t result;
       bit           any_nonblank;
-      bit           any_whole;
-      bit           chosen_stable;
-      first_seq     = -1;
-      chosen        = -1;
-      seq_number    = 0;
-      highest       = -1;
-      any_nonblank  = 1'b0;
-      any_whole     = 1'b0;
-      chosen_clean  = 1'b1;
-      chosen_stable = 1'b0;
-      chosen_mode   = MODE_SECDED;
-      for (int spare = 0; spare < SPARES; spare++) table_out[spare] = '0;
+      log.first_seq     = -1;
+      log.chosen        = -1;
+      log.seq_number    = 0;
+      log.highest       = -1;
+      log.chosen_clean  = 1'b1;
+      log.any_whole     = 1'b0;
+      log.any_stable    = 1'b0;
+      log.copy2_written = 1'b0;
+      log.slot0_blank   = 1'b1;
+      log.chosen_mode   = MODE_SECDED;
+      any_nonblank      = 1'b0;
+      for (int spare = 0; spare < SPARES; spare++) log.table_value[spare] = '0;
       for (int slot = 0; slot < LOG_SLOTS; slot++) begin
         result = read_slot(bank, slot, psect);
+        if (result.copy2_written) log.copy2_written = 1'b1;
         if (result.blank) continue;
+        if (slot == 0) log.slot0_blank = 1'b0;
         any_nonblank = 1'b1;
-        highest      = slot;
-        if (result.accepted) begin
-          if (first_seq < 0) first_seq = int'(result.voted[123:112]);
-          if (result.whole) any_whole = 1'b1;
-          chosen        = slot;
-          seq_number    = int'(result.voted[123:112]);
-          chosen_clean  = result.clean;
-          chosen_stable = result.stable;
-          chosen_mode   = record_mode(result.voted);
-          for (int spare = 0; spare < SPARES; spare++) begin
-            table_out[spare] = result.voted[32+10*spare+:10];
-          end
+        log.highest  = slot;
+        if (!result.accepted) continue;
+        if (log.first_seq < 0) log.first_seq = int'(result.voted[123:112]);
+        if (result.whole) log.any_whole = 1'b1;
+        if (result.stable) log.any_stable = 1'b1;
+        log.chosen       = slot;
+        log.seq_number   = int'(result.voted[123:112]);
+        log.chosen_clean = result.clean;
+        log.chosen_mode  = record_mode(result.voted);
+        for (int spare = 0; spare < SPARES; spare++) begin
+          log.table_value[spare] = result.voted[32+10*spare+:10];
         end
       end
-      rewrite    = any_nonblank && (chosen < 0 || !chosen_clean || highest > chosen);
-      erase_safe = !any_nonblank || any_whole || (chosen >= 0 && chosen_stable);
+      log.full    = log.highest == LOG_SLOTS - 1;
+      log.rewrite = any_nonblank && (log.chosen < 0 || !log.chosen_clean || log.highest > log.chosen);
+
+      // trim area, lines 192 to 197
+      log.trim_blank = 1'b1;
+      for (int line = 3 * LOG_SLOTS; line < 3 * LOG_SLOTS + 6; line++) begin
+        if (read_cells(bank, psect, line, blank_code(bank)) != {CODE_W{1'b1}}) begin
+          log.trim_blank = 1'b0;
+        end
+      end
+      return log;
+    endfunction
+
+    // Conditions 1 to 3 of a compaction erase, from the active sector alone
+    function bit log_keeps_record(input sector_log_t log);
+      return log.highest < 0 || log.any_whole || log.any_stable;
+    endfunction
+
+    // A full sector that can hold no committed record: no slot whole or
+    // stable and no copy 2 written anywhere
+    function bit never_committed(input sector_log_t log);
+      return log.full && !log.any_whole && !log.any_stable && !log.copy2_written;
     endfunction
 
     // Sequence a is newer than b when it is ahead by 1 to 2047, modulo 4096.
@@ -561,58 +606,71 @@ package cbr_ref_pkg;
     // newer is active, and with no accepted record at all sector 264 is. Equal
     // numbers go to the sector whose lowest accepted record is newer.
     //
+    // That newer sector is passed over when it never committed a record and
+    // the other one holds an accepted record. The other sector is then
+    // active with its own chosen record, and the passed-over one is erased
+    // by the clear or by the finish of its cut compaction.
+    //
     // A rewrite with no blank slot left is a compaction with the chosen
-    // number plus two. It is refused with the record error unless the log of
-    // the active sector allows the erase (sector_log).
+    // number plus two. Every compaction erase needs a whole or stable slot
+    // in the active sector, a blank active sector, or another sector with
+    // no accepted record or erased by this boot. Otherwise the rewrite is
+    // refused with the record error.
     //
     // A trim word taken from the other sector makes the boot compact into
-    // that sector, ending with the number plus two. Its erase needs the same
-    // condition unless the other sector has no accepted record. Without
-    // either, the rewrite comes first and leaves a whole record, unless it
-    // is itself a compaction, which is then refused.
+    // that sector, ending with the number plus two. Without the erase
+    // condition the rewrite comes first and leaves a whole record, unless
+    // it is itself a compaction, which is then refused.
     //
     // The mode in use is that of the chosen record of the active sector,
     // SECDED without one. Every boot write carries it, so it is also the mode
     // after any rewrite, and REC_MODE.STORE starts with it.
     function void boot_load(input int bank);
-      int         chosen    [2];
-      int         seq_number[2];
-      int         highest   [2];
-      bit         rewrite   [2];
-      logic [9:0] tables    [2] [SPARES];
-      bit         clean     [2];
-      bit         erase_safe[2];
-      int         first_seq [2];
-      ecc_mode_e  modes     [2];
-      bit         same_seq;
-      int         winner;
+      sector_log_t logs[2];
+      bit          same_seq;
+      int          newer;
+      int          winner;
+      int          other;
       for (int index = 0; index < 2; index++) begin
-        sector_log(bank, int'(PSECT_INFO_BASE) + index, chosen[index], seq_number[index],
-                   highest[index], rewrite[index], tables[index], clean[index], erase_safe[index],
-                   first_seq[index], modes[index]);
+        logs[index] = sector_log(bank, int'(PSECT_INFO_BASE) + index);
       end
-      winner = 0;
-      if (chosen[0] < 0 && chosen[1] >= 0) winner = 1;
-      if (chosen[0] >= 0 && chosen[1] >= 0 && sequence_newer(seq_number[1], seq_number[0]))
-        winner = 1;
-      same_seq = chosen[0] >= 0 && chosen[1] >= 0 && seq_number[1] == seq_number[0];
-      if (same_seq && sequence_newer(first_seq[1], first_seq[0])) winner = 1;
-      active_sector[bank]        = int'(PSECT_INFO_BASE) + winner;
-      boot_slot[bank]            = chosen[winner];
-      boot_seq[bank]             = seq_number[winner];
-      mode_use[bank]             = modes[winner];
-      mode_store[bank]           = modes[winner];
-      bch_mode[bank]             = modes[winner] == MODE_BCH;
-      highest_nonblank[bank]     = highest[winner];
-      boot_rewrite[bank]         = rewrite[winner];
-      boot_compact[bank]         = rewrite[winner] && highest[winner] == LOG_SLOTS - 1;
-      boot_compact_refused[bank] = boot_compact[bank] && !erase_safe[winner];
-      boot_settle_ok[bank] = erase_safe[winner] || chosen[1-winner] < 0;
-      log_rewrite[bank] = boot_rewrite[bank];
-      log_compact[bank] = boot_compact[bank];
-      log_refused[bank] = boot_compact_refused[bank];
+      newer = 0;
+      if (logs[0].chosen < 0 && logs[1].chosen >= 0) newer = 1;
+      if (logs[0].chosen >= 0 && logs[1].chosen >= 0
+          && sequence_newer(logs[1].seq_number, logs[0].seq_number))
+        newer = 1;
+      same_seq = logs[0].chosen >= 0 && logs[1].chosen >= 0
+          && logs[1].seq_number == logs[0].seq_number;
+      if (same_seq && sequence_newer(logs[1].first_seq, logs[0].first_seq)) newer = 1;
+
+      // passed-over sector
+      winner = newer;
+      passed_over[bank] = -1;
+      if (never_committed(logs[newer]) && logs[1-newer].chosen >= 0) begin
+        winner            = 1 - newer;
+        passed_over[bank] = int'(PSECT_INFO_BASE) + newer;
+      end
+      other = 1 - winner;
+
+      active_sector[bank]     = int'(PSECT_INFO_BASE) + winner;
+      boot_slot[bank]         = logs[winner].chosen;
+      boot_seq[bank]          = logs[winner].seq_number;
+      mode_use[bank]          = logs[winner].chosen_mode;
+      mode_store[bank]        = logs[winner].chosen_mode;
+      bch_mode[bank]          = logs[winner].chosen_mode == MODE_BCH;
+      highest_nonblank[bank]  = logs[winner].highest;
+      other_accepted[bank]    = logs[other].chosen >= 0;
+      other_slot0_blank[bank] = logs[other].slot0_blank;
+      other_trim_blank[bank]  = logs[other].trim_blank;
+
+      // erase conditions 1 to 4
+      erase_allowed[bank] = log_keeps_record(logs[winner]) || !other_accepted[bank]
+          || passed_over[bank] >= 0;
+      log_rewrite[bank]   = logs[winner].rewrite;
+      log_compact[bank]   = log_rewrite[bank] && logs[winner].highest == LOG_SLOTS - 1;
+      log_refused[bank]   = log_compact[bank] && !erase_allowed[bank];
       apply_trim_sector(bank, trim_sector[bank]);
-      spare_table[bank]          = tables[winner];
+      spare_table[bank] = logs[winner].table_value;
       for (int sector = 0; sector < MAIN_SECTORS; sector++) phys_of[bank][sector] = sector;
       for (int spare = 0; spare < SPARES; spare++) begin
         if (state_in_use(spare_table[bank][spare][9:8])) begin
@@ -621,15 +679,31 @@ package cbr_ref_pkg;
       end
     endfunction
 
-    // Boot writes for a given trim choice, from the last log read
+    // Boot writes for a given trim choice, from the last log read. The clear
+    // erases the other sector when it was passed over, or when it holds no
+    // accepted record and its slot 0 or an untaken trim area is written.
     function void apply_trim_sector(input int bank, input int psect);
+      int other;
+      other = active_sector[bank] == int'(PSECT_INFO_BASE) ? int'(PSECT_INFO_BASE) + 1
+                                                             : int'(PSECT_INFO_BASE);
       trim_sector[bank] = psect;
-      boot_settle[bank] = psect >= 0 && psect != active_sector[bank]
-          && (boot_settle_ok[bank] || !log_refused[bank]);
+      boot_settle[bank] = psect == other && (erase_allowed[bank] || !log_refused[bank]);
       boot_rewrite[bank] = log_rewrite[bank] || boot_settle[bank];
       boot_compact[bank] = log_compact[bank] || boot_settle[bank];
       boot_compact_refused[bank] = log_refused[bank] && !boot_settle[bank];
       boot_rewrite_seq[bank] = (boot_seq[bank] + (boot_compact[bank] ? 2 : 1)) & 12'hFFF;
+      boot_clear[bank] = -1;
+      if (!boot_settle[bank] && (passed_over[bank] >= 0 || (!other_accepted[bank]
+          && (!other_slot0_blank[bank] || (!other_trim_blank[bank] && psect != other))))) begin
+        boot_clear[bank] = other;
+      end
+    endfunction
+
+    // Whether a record write or store that compacts now may erase the
+    // other sector. A record committed since the boot is whole, so a
+    // boot_load after the commit finds condition 1.
+    function bit compaction_allowed(input int bank);
+      return erase_allowed[bank];
     endfunction
 
     // Called at every reset release: buffers and log clear, records reload.
