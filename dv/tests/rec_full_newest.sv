@@ -17,9 +17,11 @@ module cbr_test;
   localparam int RELOCATED = 30;
   localparam int DRIFT_CELL = 41;
   localparam int TORN_CELLS = 4;
+  localparam int OLDER_FIRST = 4086;
 
   // Faults of slot 63, the newest record. The weak logs hold no whole slot,
-  // because copy 2 of every older slot is torn too.
+  // because copy 2 of every older slot is torn too, or copy 1 of every
+  // older slot is uncorrectable while sector 265 holds an older log.
   typedef enum int {
     DRIFTED,
     TORN,
@@ -28,6 +30,7 @@ module cbr_test;
     COPY1_KEPT,
     COPY1_LOST,
     WEAK_STABLE,
+    WEAK_UNSTABLE,
     WEAK_REFUSED
   } fault_e;
 
@@ -58,8 +61,9 @@ module cbr_test;
       COPY1_BROKEN: return "copy 1 uncorrectable, copy 2 complete";
       COPY1_KEPT:   return "copy 1 corrected, copy 2 blank";
       COPY1_LOST:   return "copy 1 rejected, copy 2 blank";
-      WEAK_STABLE:  return "no whole slot, copy 2 uncorrectable";
-      default:      return "no whole slot, copy 1 corrected, copy 2 blank";
+      WEAK_STABLE:   return "no whole slot, copy 2 uncorrectable";
+      WEAK_UNSTABLE: return "no whole slot, copy 1 corrected, copy 2 blank";
+      default:       return "no whole or stable slot, older log in 265";
     endcase
   endfunction
 
@@ -93,14 +97,21 @@ module cbr_test;
   endfunction
 
   // Sector 264 with its trim area and slots 0 to 62 holding the old table,
-  // sector 265 erased
-  function automatic void build_log(input int bank, input bit weak_log);
+  // sector 265 erased or, for the refused case, holding ten older records
+  function automatic void build_log(input int bank, input fault_e fault);
     logic [CODE_W-1:0] codeword;
     cbr_tb.u_flash.preload_sector_erased(bank, INFO_SECTOR_0);
     cbr_tb.u_flash.preload_sector_erased(bank, INFO_SECTOR_1);
     cbr_tb.preload_trim_area(bank, INFO_SECTOR_0, 1, trim_table);
     cbr_tb.preload_log(bank, INFO_SECTOR_0, 0, TOP, 1, old_entries);
-    if (!weak_log) return;
+    if (fault == WEAK_REFUSED) begin
+      cbr_tb.preload_log(bank, INFO_SECTOR_1, 0, 10, OLDER_FIRST, old_entries);
+      for (int slot = 0; slot < TOP; slot++) begin
+        cbr_tb.rec_flip_cell(bank, INFO_SECTOR_0, LOG_SLOTS + slot, DRIFT_CELL);
+        cbr_tb.rec_flip_cell(bank, INFO_SECTOR_0, LOG_SLOTS + slot, DRIFT_CELL + 1);
+      end
+    end
+    if (!(fault inside {WEAK_STABLE, WEAK_UNSTABLE})) return;
     for (int slot = 0; slot < TOP; slot++) begin
       codeword = cbr_tb.ref_model.record_codeword(1 + slot, old_entries);
       put_copy(bank, slot, 2, torn_line(codeword, 0, CODE_W - 1, TORN_CELLS));
@@ -126,7 +137,7 @@ module cbr_test;
         put_copy(bank, TOP, 1, torn_line(codeword, 0, CODE_W - 1, 2));
         put_copy(bank, TOP, 2, codeword);
       end
-      COPY1_KEPT, WEAK_REFUSED: begin
+      COPY1_KEPT, WEAK_UNSTABLE, WEAK_REFUSED: begin
         put_copy(bank, TOP, 0, codeword);
         put_copy(bank, TOP, 1, torn_line(codeword, 0, DATA_W - 1, 1));
       end
@@ -165,16 +176,21 @@ module cbr_test;
         cbr_tb.check(top.accepted && !top.whole && !top.stable, {
                      tag, " model: slot 63 accepted, neither whole nor stable"});
       end
-      COPY1_KEPT, WEAK_REFUSED: begin
+      COPY1_KEPT, WEAK_UNSTABLE, WEAK_REFUSED: begin
         cbr_tb.check(top.accepted && !top.whole && !top.stable, {
                      tag, " model: slot 63 accepted, neither whole nor stable"});
       end
       COPY1_LOST: cbr_tb.check(!top.blank && !top.accepted, {tag, " model: slot 63 rejected"});
       default: ;
     endcase
-    if (fault == WEAK_STABLE || fault == WEAK_REFUSED) begin
+    if (fault inside {WEAK_STABLE, WEAK_UNSTABLE}) begin
       cbr_tb.check(below.accepted && !below.whole && below.stable, {
                    tag, " model: slot 62 accepted and stable, not whole"});
+    end else if (fault == WEAK_REFUSED) begin
+      cbr_tb.check(below.accepted && !below.whole && !below.stable && below.copy2_written, {
+                   tag, " model: slot 62 accepted with copy 2 written, neither whole nor stable"});
+      cbr_tb.check(cbr_tb.ref_model.read_slot(bank, 0, INFO_SECTOR_1).whole, {
+                   tag, " model: slot 0 of 265 whole"});
     end else begin
       cbr_tb.check(below.accepted && below.whole, {tag, " model: slot 62 whole"});
     end
@@ -419,7 +435,7 @@ module cbr_test;
 
     for (int bank = 0; bank < 2; bank++) begin
       if (!banks[bank]) continue;
-      build_log(bank, fault == WEAK_STABLE || fault == WEAK_REFUSED);
+      build_log(bank, fault);
       if (fault != TORN) begin
         plant_top(bank, fault, copy);
         check_plant(bank, fault, $sformatf("%s bank %0d", tag, bank));
@@ -477,6 +493,7 @@ module cbr_test;
     run_case(COPY1_KEPT, 1, 2'b01);
     run_case(COPY1_LOST, 1, 2'b01);
     run_case(WEAK_STABLE, 2, 2'b01);
+    run_case(WEAK_UNSTABLE, 1, 2'b01);
     run_case(WEAK_REFUSED, 1, 2'b01);
     for (int copy = 0; copy < RECORD_COPIES; copy++) run_case(DRIFTED, copy, 2'b01);
     for (int copy = 0; copy < RECORD_COPIES; copy++) run_case(TORN, copy, 2'b01);
