@@ -317,36 +317,52 @@ module cbr_test;
     cbr_tb.trim_power_on(STEADY);
     check_boot(INFO_SECTOR_1, entries, "boot after the rewrite");
 
-    // With copy 1 uncorrectable in every slot no slot is whole and the chosen
-    // record is not stable, so the boot is refused its compaction
-    erase_info();
-    spare_entries(9, entries);
-    cbr_tb.preload_trim_area(BANK, INFO_SECTOR_0, 1, table_of(0));
-    cbr_tb.preload_log(BANK, INFO_SECTOR_0, 0, LOG_SLOTS, 1, entries);
-    for (int slot = 0; slot < LOG_SLOTS; slot++) begin
-      flip_cell(INFO_SECTOR_0, LOG_SLOTS + slot, 17);
-      flip_cell(INFO_SECTOR_0, LOG_SLOTS + slot, 18);
+    // With copy 1 uncorrectable in every slot no slot is whole or stable.
+    // The boot may still compact while sector 265 holds no accepted record,
+    // and is refused the compaction while 265 holds an older log.
+    for (int trial = 0; trial < 2; trial++) begin
+      string tag;
+      tag = trial == 0 ? "uncorrectable copies 1, 265 erased"
+                       : "uncorrectable copies 1, older log in 265";
+      erase_info();
+      spare_entries(9, entries);
+      cbr_tb.preload_trim_area(BANK, INFO_SECTOR_0, 1, table_of(0));
+      cbr_tb.preload_log(BANK, INFO_SECTOR_0, 0, LOG_SLOTS, 1, entries);
+      for (int slot = 0; slot < LOG_SLOTS; slot++) begin
+        flip_cell(INFO_SECTOR_0, LOG_SLOTS + slot, 17);
+        flip_cell(INFO_SECTOR_0, LOG_SLOTS + slot, 18);
+      end
+      if (trial == 1) cbr_tb.preload_log(BANK, INFO_SECTOR_1, 0, 10, 4000, entries);
+      cbr_tb.trim_power_on(STEADY);
+      if (trial == 0) begin
+        cbr_tb.check(cbr_tb.ref_model.boot_rewrite[BANK] && cbr_tb.ref_model.boot_compact[BANK]
+                     && !cbr_tb.ref_model.boot_compact_refused[BANK], {
+                     tag, " model: the boot compacts"});
+        cbr_tb.check_log_state(BANK, INFO_SECTOR_1, cbr_tb.ref_model.boot_rewrite_seq[BANK], 1,
+                               1'b1, entries, tag);
+        check_area(INFO_SECTOR_1, cbr_tb.ref_model.boot_rewrite_seq[BANK], table_of(0), tag);
+        cbr_tb.trim_power_on(STEADY);
+        check_boot(INFO_SECTOR_1, entries, {tag, " next boot"});
+        continue;
+      end
+      cbr_tb.check(cbr_tb.ref_model.boot_rewrite[BANK] && cbr_tb.ref_model.boot_compact_refused[BANK]
+                   && cbr_tb.ref_model.boot_slot[BANK] == LOG_SLOTS - 1, {
+                   tag, " model: the boot is refused its compaction"});
+      cbr_tb.trim_read(cbr_tb.rec_register(cbr_regs_pkg::REC_STATE_OFFSET, BANK), status,
+                       "REC_STATE");
+      cbr_tb.check_eq(status, cbr_regs_pkg::REC_STATE_READY_MASK
+                      | cbr_regs_pkg::REC_STATE_BOOT_REWRITE_MASK
+                      | cbr_regs_pkg::REC_STATE_REC_ERROR_MASK
+                      | (32'(LOG_SLOTS) << cbr_regs_pkg::REC_STATE_NEXT_SLOT_LSB)
+                      | 32'(cbr_tb.ref_model.boot_seq[BANK]), {tag, " REC_STATE"});
+      for (int line = AREA_LINE; line < AREA_LINE + 6; line++) begin
+        cbr_tb.check_eq(cbr_tb.ref_model.read_cells(BANK, INFO_SECTOR_1, line,
+                                                    cbr_tb.ref_model.blank_code(BANK)),
+                        {CODE_W{1'b1}}, $sformatf("%s: trim area line %0d blank", tag, line));
+      end
+      check_log_whole(INFO_SECTOR_1, 10, 4000, entries, {tag, " 265"});
+      check_log_whole(INFO_SECTOR_0, LOG_SLOTS, 1, entries, tag);
     end
-    cbr_tb.trim_power_on(STEADY);
-    cbr_tb.check(cbr_tb.ref_model.boot_rewrite[BANK] && cbr_tb.ref_model.boot_compact_refused[BANK]
-                 && cbr_tb.ref_model.boot_slot[BANK] == LOG_SLOTS - 1,
-                 "model: full log with no whole slot and an unstable top is refused a compaction");
-    cbr_tb.trim_read(cbr_tb.rec_register(cbr_regs_pkg::REC_STATE_OFFSET, BANK), status,
-                     "REC_STATE");
-    cbr_tb.check_eq(status, cbr_regs_pkg::REC_STATE_READY_MASK
-                    | cbr_regs_pkg::REC_STATE_BOOT_REWRITE_MASK
-                    | cbr_regs_pkg::REC_STATE_REC_ERROR_MASK
-                    | (32'(LOG_SLOTS) << cbr_regs_pkg::REC_STATE_NEXT_SLOT_LSB)
-                    | 32'(cbr_tb.ref_model.boot_seq[BANK]),
-                    "refused boot rewrite REC_STATE");
-    for (int line = AREA_LINE; line < AREA_LINE + 6; line++) begin
-      cbr_tb.check_eq(cbr_tb.ref_model.read_cells(BANK, INFO_SECTOR_1, line,
-                                                  cbr_tb.ref_model.blank_code(BANK)),
-                      {CODE_W{1'b1}}, $sformatf("refused rewrite: trim area line %0d blank", line));
-    end
-    cbr_tb.check_eq(cbr_tb.ref_model.read_slot(BANK, 0, INFO_SECTOR_1).blank, 1'b1,
-                    "refused rewrite: slot 0 of 265 blank");
-    check_log_whole(INFO_SECTOR_0, LOG_SLOTS, 1, entries, "refused rewrite");
 
     // A compaction whose erase fails raises the record error and keeps the
     // old sector
