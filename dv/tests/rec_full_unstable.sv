@@ -283,6 +283,10 @@ module cbr_test;
   // ---------------------------------------------------------------------------
   initial begin
     cbr_tb.begin_test("rec_full_unstable");
+
+    // Erased cells without the weak tail, which can reach the blank-check
+    // code and make a blank copy 2 read written
+    cbr_tb.u_flash.set_cells(88.0, 6.0, 168.0, 6.0, 0.0, 12.0);
     for (int spare = 0; spare < SPARES; spare++) begin
       old_entries[spare] = '0;
       new_entries[spare] = '0;
