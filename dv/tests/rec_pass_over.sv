@@ -16,6 +16,13 @@ module cbr_test;
   localparam int USER_LINE = 5;
   localparam int HOST_LINE = 17;
   localparam int LOCKED_BOOTS = 3;
+  localparam int DRIFT_SLOT = 14;
+  localparam int DRIFT_CELL = 43;
+
+  // Threshold of a drifted erased cell, between the blank-check code (120)
+  // and nominal (128), so that its copy reads written at the blank check
+  // and blank at nominal
+  localparam real DRIFT_LEVEL = 125.0;
 
   // Newest record of the full sector 264 in the cases that have one
   localparam int NEWEST = 100;
@@ -24,7 +31,8 @@ module cbr_test;
     TRIM_CUT,
     BLANK_PART,
     STABLE_LOWER,
-    RESIDUAL
+    RESIDUAL,
+    DRIFTED_COPY2
   } case_e;
 
   // What the rule gives for a case. The compaction goes into target with
@@ -121,7 +129,8 @@ module cbr_test;
       TRIM_CUT:     return "store cut after its trim area";
       BLANK_PART:   return "blank part, both sectors filled by cut rewrites";
       STABLE_LOWER: return "stable slot 0 under an unstable chosen record";
-      default:      return "copy 2 written over uncorrectable copies";
+      RESIDUAL:     return "copy 2 written over uncorrectable copies";
+      default:      return "drifted cell in a blank copy 2";
     endcase
   endfunction
 
@@ -195,7 +204,7 @@ module cbr_test;
 
       // Slots 0 and 63 of 265 have copy 2 written and copy 1 or copy 0
       // uncorrectable, and no slot of 265 is whole or stable
-      default: begin
+      RESIDUAL: begin
         cbr_tb.preload_log(bank, INFO_SECTOR_0, 0, LOG_SLOTS, NEWEST - TOP, old_entries);
         codeword = cbr_tb.ref_model.record_codeword(NEWEST + 1, new_entries);
         put_copy(bank, INFO_SECTOR_1, 0, 0, codeword);
@@ -213,6 +222,27 @@ module cbr_test;
         expected.refused    = 1'b1;
         expected.target     = INFO_SECTOR_1;
         expected.final_seq  = NEWEST + 2;
+        expected.entries    = new_entries;
+      end
+
+      // The cut compaction and cut rewrites of rec_full_unstable, where one
+      // erased cell of copy 2 of a cut rewrite has drifted above the
+      // blank-check code. 265 then counts as holding a written copy 2, so it
+      // is not passed over and its compaction is refused on every boot.
+      default: begin
+        cbr_tb.preload_log(bank, INFO_SECTOR_0, 0, LOG_SLOTS, NEWEST - TOP, old_entries);
+        codeword = cbr_tb.ref_model.record_codeword(NEWEST + 1, new_entries);
+        put_copy(bank, INFO_SECTOR_1, 0, 0, codeword);
+        put_copy(bank, INFO_SECTOR_1, 0, 1, codeword);
+        cut_rewrites(bank, INFO_SECTOR_1, 1, NEWEST + 2, new_entries);
+        cbr_tb.u_flash.force_threshold(bank, INFO_SECTOR_1, 2 * LOG_SLOTS + DRIFT_SLOT, DRIFT_CELL,
+                                       DRIFT_LEVEL);
+        expected.active     = INFO_SECTOR_1;
+        expected.chosen     = 0;
+        expected.chosen_seq = NEWEST + 1;
+        expected.refused    = 1'b1;
+        expected.target     = INFO_SECTOR_1;
+        expected.final_seq  = NEWEST + 1;
         expected.entries    = new_entries;
       end
     endcase
@@ -243,11 +273,12 @@ module cbr_test;
       if (slot_result.copy2_written) copy2_written++;
     end
     cbr_tb.check_eq(rejected, last_cut, {tag, " model: cut rewrites written and rejected"});
-    cbr_tb.check_eq(copy2_written, 0, {tag, " model: no copy 2 of a cut rewrite written"});
+    cbr_tb.check_eq(copy2_written, kind == DRIFTED_COPY2, {
+                    tag, " model: copies 2 of the cut rewrites written"});
 
     slot_result = cbr_tb.ref_model.read_slot(bank, 0, psect);
     case (kind)
-      TRIM_CUT, BLANK_PART: begin
+      TRIM_CUT, BLANK_PART, DRIFTED_COPY2: begin
         cbr_tb.check(slot_result.accepted && !slot_result.clean && !slot_result.stable
                      && !slot_result.copy2_written, {
                      tag, " model: slot 0 accepted, neither clean nor stable"});
@@ -256,11 +287,12 @@ module cbr_test;
         cbr_tb.check(slot_result.accepted && slot_result.stable && !slot_result.whole, {
                      tag, " model: slot 0 stable, not whole"});
       end
-      default: begin
+      RESIDUAL: begin
         cbr_tb.check(slot_result.accepted && !slot_result.stable && !slot_result.whole
                      && slot_result.copy2_written, {
                      tag, " model: slot 0 accepted with copy 2 written, neither whole nor stable"});
       end
+      default: ;
     endcase
     if (kind inside {STABLE_LOWER, RESIDUAL}) begin
       slot_result = cbr_tb.ref_model.read_slot(bank, TOP, psect);
@@ -464,8 +496,8 @@ module cbr_test;
     end
     cbr_tb.check(cbr_tb.ref_model.read_slot(bank, TOP, INFO_SECTOR_0).clean, {
                  tag, " slot 63 of 264 kept"});
-    cbr_tb.check(cbr_tb.ref_model.read_slot(bank, TOP, INFO_SECTOR_1).accepted, {
-                 tag, " slot 63 of 265 kept"});
+    cbr_tb.check(cbr_tb.ref_model.read_slot(bank, expected.chosen, INFO_SECTOR_1).accepted, {
+                 tag, " chosen slot of 265 kept"});
   endtask
 
   // ---------------------------------------------------------------------------
@@ -510,6 +542,11 @@ module cbr_test;
   // ---------------------------------------------------------------------------
   initial begin
     cbr_tb.begin_test("rec_pass_over");
+
+    // Erased cells without the weak tail, which can reach the blank-check
+    // code and make a blank copy 2 read written. That cell is planted by
+    // its own case.
+    cbr_tb.u_flash.set_cells(88.0, 6.0, 168.0, 6.0, 0.0, 12.0);
     for (int spare = 0; spare < SPARES; spare++) begin
       old_entries[spare]   = '0;
       new_entries[spare]   = '0;
@@ -521,7 +558,7 @@ module cbr_test;
     stored_table   = uniform_table(25, 28, 2, 1, 0);
 
     for (int bank = 0; bank < 2; bank++) begin
-      for (int kind = TRIM_CUT; kind <= RESIDUAL; kind++) run_case(case_e'(kind), bank);
+      for (int kind = TRIM_CUT; kind <= DRIFTED_COPY2; kind++) run_case(case_e'(kind), bank);
     end
     cbr_tb.finish();
   end
