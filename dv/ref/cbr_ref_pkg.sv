@@ -496,14 +496,21 @@ package cbr_ref_pkg;
       slot_result_t result;
       logic [CODE_W-1:0] erased_view;
       decode_t copies[RECORD_COPIES];
-      bit copy_blank[RECORD_COPIES];
+      decode_t verified;
+      int programmed[RECORD_COPIES];
       result.blank = 1'b1;
       for (int copy = 0; copy < RECORD_COPIES; copy++) begin
         erased_view = read_cells(bank, psect, LOG_SLOTS * copy + slot, blank_code(bank));
-        copy_blank[copy] = erased_view == {CODE_W{1'b1}};
-        if (!copy_blank[copy]) result.blank = 1'b0;
+        programmed[copy] = 0;
+        for (int index = 0; index < CODE_W; index++) begin
+          if (!erased_view[index]) programmed[copy]++;
+        end
+        if (programmed[copy] > 0) result.blank = 1'b0;
       end
-      result.copy2_written = !copy_blank[2];
+
+      // One programmed cell can be an erased cell disturbed past the
+      // blank-check code, so copy 2 counts as written from two on.
+      result.copy2_written = programmed[2] >= 2;
       result.accepted      = 1'b0;
       result.clean         = 1'b0;
       result.whole         = 1'b0;
@@ -525,11 +532,13 @@ package cbr_ref_pkg;
         if (copies[copy].double_error || copies[copy].data != result.voted) result.whole = 1'b0;
       end
 
-      // Copies are written in order, each with verify, so a third copy that
-      // is not blank proves that the first two completed.
-      result.stable = !copy_blank[2];
+      // Stable is measured at the program-verify code. A copy that reads
+      // right there has at most one programmed cell below that code, so it
+      // reads the same at nominal on every later boot.
+      result.stable = 1'b1;
       for (int copy = 0; copy < 2; copy++) begin
-        if (copies[copy].double_error || copies[copy].data != result.voted) result.stable = 1'b0;
+        verified = decode(read_cells(bank, psect, LOG_SLOTS * copy + slot, pv_code(bank)));
+        if (verified.double_error || verified.data != result.voted) result.stable = 1'b0;
       end
       return result;
     endfunction
