@@ -18,11 +18,22 @@ module cbr_test;
   localparam int LOCKED_BOOTS = 3;
   localparam int DRIFT_SLOT = 14;
   localparam int DRIFT_CELL = 43;
+  localparam int FAINT_CELLS = 2;
 
   // Threshold of a drifted erased cell, between the blank-check code (120)
   // and nominal (128), so that its copy reads written at the blank check
   // and blank at nominal
   localparam real DRIFT_LEVEL = 125.0;
+
+  // Threshold of a cell that a cut pulse left between nominal and the
+  // program-verify code, with or without the trim tables of the cases
+  // (nominal 128 to 130, verify code 144 or 145). It reads programmed at
+  // nominal and erased at the verify code.
+  localparam real FAINT_LEVEL = 136.0;
+
+  // Threshold of the cells of a copy 2 whose pulse was cut early, below the
+  // blank-check code, so that the copy reads blank
+  localparam real EARLY_LEVEL = 110.0;
 
   // Newest record of the full sector 264 in the cases that have one
   localparam int NEWEST = 100;
@@ -32,11 +43,16 @@ module cbr_test;
     BLANK_PART,
     STABLE_LOWER,
     RESIDUAL,
-    DRIFTED_COPY2
+    DRIFTED_COPY2,
+    TWO_CELLS_COPY2,
+    FAINT_COPY2_TOP,
+    TORN_COPY2_TOP
   } case_e;
 
   // What the rule gives for a case. The compaction goes into target with
-  // the number final_seq, and table_value is the trim table in use.
+  // the number final_seq, and table_value is the trim table in use. A boot
+  // that only passes over clears that sector. The record write after the
+  // boot commits record_seq into slot record_slot of record_sector.
   typedef struct {
     int         passed_over;
     int         active;
@@ -49,7 +65,19 @@ module cbr_test;
     bit         trim;
     table_t     table_value;
     logic [9:0] entries[SPARES];
+    int         record_sector;
+    int         record_slot;
+    int         record_seq;
   } outcome_t;
+
+  // The sector log that the case builds, as the boot reads it
+  typedef struct {
+    int psect;
+    int last_cut;
+    int cut_copy2_written;
+    bit any_stable;
+    bit copy2_written;
+  } built_t;
 
   logic [9:0] old_entries[SPARES];
   logic [9:0] new_entries[SPARES];
@@ -111,14 +139,29 @@ module cbr_test;
     end
   endfunction
 
-  // Slot 0 of a compaction or store cut in copy 1 with one cell of that
-  // copy still erased, so the vote accepts it
-  function automatic void cut_first(input int bank, input int psect, input int seq_number,
-                                    input logic [9:0] entries[SPARES]);
+  // A copy whose first count programmed cells from bit first on stopped at
+  // the given level
+  function automatic void weak_copy(input int bank, input int psect, input int slot,
+                                    input int copy, input logic [CODE_W-1:0] codeword,
+                                    input int first, input int count, input real level);
+    int left;
+    put_copy(bank, psect, slot, copy, codeword);
+    left = count;
+    for (int index = first; index < CODE_W && left > 0; index++) begin
+      if (codeword[index]) continue;
+      cbr_tb.u_flash.force_threshold(bank, psect, LOG_SLOTS * copy + slot, index, level);
+      left--;
+    end
+  endfunction
+
+  // Slot of a write cut in copy 1, whose copy 1 reads right at nominal and
+  // has two cells short of the program-verify code
+  function automatic void cut_in_copy1(input int bank, input int psect, input int slot,
+                                       input int seq_number, input logic [9:0] entries[SPARES]);
     logic [CODE_W-1:0] codeword;
     codeword = cbr_tb.ref_model.record_codeword(seq_number, entries);
-    put_copy(bank, psect, 0, 0, codeword);
-    put_copy(bank, psect, 0, 1, torn_cells(codeword, 0, 1));
+    put_copy(bank, psect, slot, 0, codeword);
+    weak_copy(bank, psect, slot, 1, codeword, 0, FAINT_CELLS, FAINT_LEVEL);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -126,23 +169,33 @@ module cbr_test;
   // ---------------------------------------------------------------------------
   function automatic string case_text(input case_e kind);
     case (kind)
-      TRIM_CUT:     return "store cut after its trim area";
-      BLANK_PART:   return "blank part, both sectors filled by cut rewrites";
-      STABLE_LOWER: return "stable slot 0 under an unstable chosen record";
-      RESIDUAL:     return "copy 2 written over uncorrectable copies";
-      default:      return "drifted cell in a blank copy 2";
+      TRIM_CUT:        return "store cut after its trim area";
+      BLANK_PART:      return "blank part, both sectors filled by cut rewrites";
+      STABLE_LOWER:    return "stable slot 0 under an unstable chosen record";
+      RESIDUAL:        return "copy 2 written over copies short of verify";
+      DRIFTED_COPY2:   return "drifted cell in a blank copy 2";
+      TWO_CELLS_COPY2: return "two drifted cells in a blank copy 2";
+      FAINT_COPY2_TOP: return "faint copy 2 in slot 63, no whole slot";
+      default:         return "torn copy 2 in slot 63, no whole slot";
     endcase
   endfunction
 
-  function automatic void build_case(input case_e kind, input int bank, output outcome_t expected);
+  function automatic void build_case(input case_e kind, input int bank, output outcome_t expected,
+                                     output built_t built);
     logic [CODE_W-1:0] codeword;
     cbr_tb.u_flash.preload_sector_erased(bank, INFO_SECTOR_0);
     cbr_tb.u_flash.preload_sector_erased(bank, INFO_SECTOR_1);
-    expected.passed_over = -1;
-    expected.refused     = 1'b0;
-    expected.compacts    = 1'b1;
-    expected.trim        = 1'b0;
-    expected.table_value = old_table;
+    expected.passed_over   = -1;
+    expected.refused       = 1'b0;
+    expected.compacts      = 1'b1;
+    expected.trim          = 1'b0;
+    expected.table_value   = old_table;
+    expected.record_slot   = 1;
+    built.psect             = INFO_SECTOR_1;
+    built.last_cut          = TOP;
+    built.cut_copy2_written = 0;
+    built.any_stable        = 1'b0;
+    built.copy2_written     = 1'b0;
     case (kind)
       // A store of 264 cut in copy 1 of its record, after the trim area of
       // 265 was written, and the rewrites of that record into 265
@@ -150,7 +203,7 @@ module cbr_test;
         cbr_tb.preload_trim_area(bank, INFO_SECTOR_0, 20, old_table);
         cbr_tb.preload_log(bank, INFO_SECTOR_0, 0, 3, 20, old_entries);
         cbr_tb.preload_trim_area(bank, INFO_SECTOR_1, 23, stored_table);
-        cut_first(bank, INFO_SECTOR_1, 23, old_entries);
+        cut_in_copy1(bank, INFO_SECTOR_1, 0, 23, old_entries);
         cut_rewrites(bank, INFO_SECTOR_1, 1, 24, old_entries);
         expected.passed_over = INFO_SECTOR_1;
         expected.active      = INFO_SECTOR_0;
@@ -167,11 +220,12 @@ module cbr_test;
       // in copy 1, and the rewrites after each filled the sector
       BLANK_PART: begin
         cbr_tb.preload_trim_area(bank, INFO_SECTOR_1, 1, stored_table);
-        cut_first(bank, INFO_SECTOR_1, 1, empty_entries);
+        cut_in_copy1(bank, INFO_SECTOR_1, 0, 1, empty_entries);
         cut_rewrites(bank, INFO_SECTOR_1, 1, 2, empty_entries);
         cbr_tb.preload_trim_area(bank, INFO_SECTOR_0, 3, stored_table);
-        cut_first(bank, INFO_SECTOR_0, 3, empty_entries);
+        cut_in_copy1(bank, INFO_SECTOR_0, 0, 3, empty_entries);
         cut_rewrites(bank, INFO_SECTOR_0, 1, 4, empty_entries);
+        built.psect          = INFO_SECTOR_0;
         expected.passed_over = INFO_SECTOR_0;
         expected.active      = INFO_SECTOR_1;
         expected.chosen      = 0;
@@ -184,7 +238,8 @@ module cbr_test;
       end
 
       // Slot 0 of 265 has copy 2 torn and is stable, the rewrites above it
-      // were cut in copy 1, and the last one keeps a correctable copy 1
+      // were cut in copy 1, and the last one keeps a copy 1 that the vote
+      // accepts but that is short of the program-verify code
       STABLE_LOWER: begin
         cbr_tb.preload_log(bank, INFO_SECTOR_0, 0, LOG_SLOTS, NEWEST - TOP, old_entries);
         codeword = cbr_tb.ref_model.record_codeword(NEWEST + 1, new_entries);
@@ -192,18 +247,22 @@ module cbr_test;
         put_copy(bank, INFO_SECTOR_1, 0, 1, codeword);
         put_copy(bank, INFO_SECTOR_1, 0, 2, torn_cells(codeword, 0, 4));
         cut_rewrites(bank, INFO_SECTOR_1, 1, NEWEST + 2, new_entries);
-        codeword = cbr_tb.ref_model.record_codeword(NEWEST + 2, new_entries);
-        put_copy(bank, INFO_SECTOR_1, TOP, 1, torn_cells(codeword, 0, 1));
-        expected.active     = INFO_SECTOR_1;
-        expected.chosen     = TOP;
-        expected.chosen_seq = NEWEST + 2;
-        expected.target     = INFO_SECTOR_0;
-        expected.final_seq  = NEWEST + 4;
-        expected.entries    = new_entries;
+        cut_in_copy1(bank, INFO_SECTOR_1, TOP, NEWEST + 2, new_entries);
+        built.last_cut       = TOP - 1;
+        built.any_stable     = 1'b1;
+        built.copy2_written  = 1'b1;
+        expected.active      = INFO_SECTOR_1;
+        expected.chosen      = TOP;
+        expected.chosen_seq  = NEWEST + 2;
+        expected.target      = INFO_SECTOR_0;
+        expected.final_seq   = NEWEST + 4;
+        expected.entries     = new_entries;
       end
 
-      // Slots 0 and 63 of 265 have copy 2 written and copy 1 or copy 0
-      // uncorrectable, and no slot of 265 is whole or stable
+      // Copy 2 written in slots 0 and 63 of 265. Copy 1 of slot 0 is
+      // uncorrectable, and copy 1 of slot 63 reads right at nominal but is
+      // short of the program-verify code under a torn copy 2, so no slot of
+      // 265 is whole or stable.
       RESIDUAL: begin
         cbr_tb.preload_log(bank, INFO_SECTOR_0, 0, LOG_SLOTS, NEWEST - TOP, old_entries);
         codeword = cbr_tb.ref_model.record_codeword(NEWEST + 1, new_entries);
@@ -211,41 +270,87 @@ module cbr_test;
         put_copy(bank, INFO_SECTOR_1, 0, 1, broken(codeword));
         put_copy(bank, INFO_SECTOR_1, 0, 2, codeword);
         cut_rewrites(bank, INFO_SECTOR_1, 1, NEWEST + 2, new_entries);
+        cut_in_copy1(bank, INFO_SECTOR_1, TOP, NEWEST + 2, new_entries);
         codeword = cbr_tb.ref_model.record_codeword(NEWEST + 2, new_entries);
-        put_copy(bank, INFO_SECTOR_1, TOP, 0, broken(codeword));
-        put_copy(bank, INFO_SECTOR_1, TOP, 1, codeword);
-        put_copy(bank, INFO_SECTOR_1, TOP, 2, codeword);
-        expected.active     = INFO_SECTOR_1;
-        expected.chosen     = TOP;
-        expected.chosen_seq = NEWEST + 2;
-        expected.compacts   = 1'b1;
-        expected.refused    = 1'b1;
-        expected.target     = INFO_SECTOR_1;
-        expected.final_seq  = NEWEST + 2;
-        expected.entries    = new_entries;
+        put_copy(bank, INFO_SECTOR_1, TOP, 2, torn_cells(codeword, 0, 4));
+        built.last_cut       = TOP - 1;
+        built.copy2_written  = 1'b1;
+        expected.active      = INFO_SECTOR_1;
+        expected.chosen      = TOP;
+        expected.chosen_seq  = NEWEST + 2;
+        expected.refused     = 1'b1;
+        expected.target      = INFO_SECTOR_1;
+        expected.final_seq   = NEWEST + 2;
+        expected.entries     = new_entries;
       end
 
-      // The cut compaction and cut rewrites of rec_full_unstable, where one
-      // erased cell of copy 2 of a cut rewrite has drifted above the
-      // blank-check code. 265 then counts as holding a written copy 2, so it
-      // is not passed over and its compaction is refused on every boot.
-      default: begin
+      // The cut compaction and cut rewrites of rec_full_unstable with copy 1
+      // of slot 0 short of the program-verify code, where erased cells of
+      // copy 2 of a cut rewrite have drifted above the blank-check code.
+      // One such cell does not make the copy written and 265 is passed
+      // over. Two make it written, so 265 is refused its compaction on
+      // every boot.
+      DRIFTED_COPY2, TWO_CELLS_COPY2: begin
         cbr_tb.preload_log(bank, INFO_SECTOR_0, 0, LOG_SLOTS, NEWEST - TOP, old_entries);
-        codeword = cbr_tb.ref_model.record_codeword(NEWEST + 1, new_entries);
-        put_copy(bank, INFO_SECTOR_1, 0, 0, codeword);
-        put_copy(bank, INFO_SECTOR_1, 0, 1, codeword);
+        cut_in_copy1(bank, INFO_SECTOR_1, 0, NEWEST + 1, new_entries);
         cut_rewrites(bank, INFO_SECTOR_1, 1, NEWEST + 2, new_entries);
         cbr_tb.u_flash.force_threshold(bank, INFO_SECTOR_1, 2 * LOG_SLOTS + DRIFT_SLOT, DRIFT_CELL,
                                        DRIFT_LEVEL);
-        expected.active     = INFO_SECTOR_1;
-        expected.chosen     = 0;
-        expected.chosen_seq = NEWEST + 1;
-        expected.refused    = 1'b1;
-        expected.target     = INFO_SECTOR_1;
-        expected.final_seq  = NEWEST + 1;
-        expected.entries    = new_entries;
+        if (kind == TWO_CELLS_COPY2) begin
+          cbr_tb.u_flash.force_threshold(bank, INFO_SECTOR_1, 2 * LOG_SLOTS + DRIFT_SLOT,
+                                         DRIFT_CELL + 1, DRIFT_LEVEL);
+          built.cut_copy2_written = 1;
+          built.copy2_written     = 1'b1;
+          expected.active         = INFO_SECTOR_1;
+          expected.chosen         = 0;
+          expected.chosen_seq     = NEWEST + 1;
+          expected.refused        = 1'b1;
+          expected.target         = INFO_SECTOR_1;
+          expected.final_seq      = NEWEST + 1;
+          expected.entries        = new_entries;
+        end else begin
+          expected.passed_over   = INFO_SECTOR_1;
+          expected.active        = INFO_SECTOR_0;
+          expected.chosen        = TOP;
+          expected.chosen_seq    = NEWEST;
+          expected.compacts      = 1'b0;
+          expected.target        = -1;
+          expected.final_seq     = NEWEST;
+          expected.entries       = old_entries;
+          expected.record_slot   = 0;
+        end
+      end
+
+      // Slot 0 of 265 cut in copy 1 and the rewrites above it cut in copy
+      // 1, but slot 63 has copies 0 and 1 complete and copy 2 cut in its
+      // pulse. That slot alone is stable, whether its copy 2 reads blank
+      // or written, so the boot compacts it into 264.
+      default: begin
+        cbr_tb.preload_log(bank, INFO_SECTOR_0, 0, LOG_SLOTS, NEWEST - TOP, old_entries);
+        cut_in_copy1(bank, INFO_SECTOR_1, 0, NEWEST + 1, new_entries);
+        cut_rewrites(bank, INFO_SECTOR_1, 1, NEWEST + 2, new_entries);
+        codeword = cbr_tb.ref_model.record_codeword(NEWEST + 2, new_entries);
+        put_copy(bank, INFO_SECTOR_1, TOP, 1, codeword);
+        if (kind == FAINT_COPY2_TOP) begin
+          weak_copy(bank, INFO_SECTOR_1, TOP, 2, codeword, 0, CODE_W, EARLY_LEVEL);
+        end else begin
+          put_copy(bank, INFO_SECTOR_1, TOP, 2, half_torn(codeword));
+          built.copy2_written = 1'b1;
+        end
+        built.last_cut       = TOP - 1;
+        built.any_stable     = 1'b1;
+        expected.active      = INFO_SECTOR_1;
+        expected.chosen      = TOP;
+        expected.chosen_seq  = NEWEST + 2;
+        expected.target      = INFO_SECTOR_0;
+        expected.final_seq   = NEWEST + 4;
+        expected.entries     = new_entries;
       end
     endcase
+    expected.record_sector = expected.compacts ? expected.target
+                                               : expected.active == INFO_SECTOR_0 ? INFO_SECTOR_1
+                                                                                  : INFO_SECTOR_0;
+    expected.record_seq    = expected.final_seq + 1;
 
     cbr_tb.preload_sector_random(bank, OLD_SECTOR, 32'h0800);
     cbr_tb.preload_sector_random(bank, NEW_SECTOR, 32'h0900);
@@ -254,52 +359,73 @@ module cbr_test;
     cbr_tb.preload_sector_random(bank, spare_psect(1), 32'h5100);
   endfunction
 
+  // A copy that reads right at nominal and is uncorrectable at the
+  // program-verify code
+  function automatic void check_short(input int bank, input int psect, input int slot,
+                                      input int copy, input string tag);
+    cbr_ref_pkg::decode_t nominal;
+    cbr_ref_pkg::decode_t verified;
+    nominal  = cbr_tb.ref_model.decode(cbr_tb.ref_model.read_cells(
+        bank, psect, LOG_SLOTS * copy + slot, cbr_tb.ref_model.nominal_code(bank)));
+    verified = cbr_tb.ref_model.decode(cbr_tb.ref_model.read_cells(
+        bank, psect, LOG_SLOTS * copy + slot, cbr_tb.ref_model.pv_code(bank)));
+    cbr_tb.check(!nominal.single && !nominal.double_error && verified.double_error, $sformatf(
+                 "%s model: copy %0d of slot %0d right at nominal, uncorrectable at verify", tag,
+                 copy, slot));
+  endfunction
+
   // The slots of a built sector as the model reads them
-  function automatic void check_cells(input case_e kind, input int bank, input string tag);
-    cbr_ref_pkg::slot_result_t slot_result;
-    int                        psect;
-    int                        rejected;
-    int                        copy2_written;
-    int                        first_cut;
-    int                        last_cut;
-    psect     = kind == BLANK_PART ? INFO_SECTOR_0 : INFO_SECTOR_1;
-    first_cut = 1;
-    last_cut  = kind inside {STABLE_LOWER, RESIDUAL} ? TOP - 1 : TOP;
+  function automatic void check_cells(input case_e kind, input int bank, input built_t built,
+                                      input string tag);
+    cbr_ref_pkg::slot_result_t   slot_result;
+    cbr_ref_pkg::sector_log_t    log;
+    int                          rejected;
+    int                          copy2_written;
     rejected      = 0;
     copy2_written = 0;
-    for (int slot = first_cut; slot <= last_cut; slot++) begin
-      slot_result = cbr_tb.ref_model.read_slot(bank, slot, psect);
+    for (int slot = 1; slot <= built.last_cut; slot++) begin
+      slot_result = cbr_tb.ref_model.read_slot(bank, slot, built.psect);
       if (!slot_result.blank && !slot_result.accepted) rejected++;
       if (slot_result.copy2_written) copy2_written++;
     end
-    cbr_tb.check_eq(rejected, last_cut, {tag, " model: cut rewrites written and rejected"});
-    cbr_tb.check_eq(copy2_written, kind == DRIFTED_COPY2, {
+    cbr_tb.check_eq(rejected, built.last_cut, {tag, " model: cut rewrites written and rejected"});
+    cbr_tb.check_eq(copy2_written, built.cut_copy2_written, {
                     tag, " model: copies 2 of the cut rewrites written"});
 
-    slot_result = cbr_tb.ref_model.read_slot(bank, 0, psect);
+    log = cbr_tb.ref_model.sector_log(bank, built.psect);
+    cbr_tb.check(log.full && !log.any_whole, {tag, " model: sector full, no slot whole"});
+    cbr_tb.check_eq(log.any_stable, built.any_stable, {tag, " model: a slot stable"});
+    cbr_tb.check_eq(log.copy2_written, built.copy2_written, {tag, " model: a copy 2 written"});
+
+    slot_result = cbr_tb.ref_model.read_slot(bank, 0, built.psect);
     case (kind)
-      TRIM_CUT, BLANK_PART, DRIFTED_COPY2: begin
-        cbr_tb.check(slot_result.accepted && !slot_result.clean && !slot_result.stable
-                     && !slot_result.copy2_written, {
-                     tag, " model: slot 0 accepted, neither clean nor stable"});
-      end
       STABLE_LOWER: begin
-        cbr_tb.check(slot_result.accepted && slot_result.stable && !slot_result.whole, {
-                     tag, " model: slot 0 stable, not whole"});
+        cbr_tb.check(slot_result.accepted && slot_result.stable && !slot_result.whole
+                     && slot_result.copy2_written, {
+                     tag, " model: slot 0 stable with copy 2 written, not whole"});
       end
       RESIDUAL: begin
         cbr_tb.check(slot_result.accepted && !slot_result.stable && !slot_result.whole
                      && slot_result.copy2_written, {
                      tag, " model: slot 0 accepted with copy 2 written, neither whole nor stable"});
       end
-      default: ;
+      default: begin
+        cbr_tb.check(slot_result.accepted && !slot_result.clean && !slot_result.stable
+                     && !slot_result.copy2_written, {
+                     tag, " model: slot 0 accepted, neither clean nor stable"});
+        check_short(bank, built.psect, 0, 1, tag);
+      end
     endcase
-    if (kind inside {STABLE_LOWER, RESIDUAL}) begin
-      slot_result = cbr_tb.ref_model.read_slot(bank, TOP, psect);
-      cbr_tb.check(slot_result.accepted && !slot_result.stable && !slot_result.whole, {
-                   tag, " model: slot 63 accepted, neither whole nor stable"});
-      cbr_tb.check_eq(slot_result.copy2_written, kind == RESIDUAL, {
+
+    if (built.last_cut < TOP) begin
+      slot_result = cbr_tb.ref_model.read_slot(bank, TOP, built.psect);
+      cbr_tb.check(slot_result.accepted && !slot_result.whole, {
+                   tag, " model: slot 63 accepted, not whole"});
+      cbr_tb.check_eq(slot_result.stable, kind inside {FAINT_COPY2_TOP, TORN_COPY2_TOP}, {
+                      tag, " model: slot 63 stable"});
+      cbr_tb.check_eq(slot_result.copy2_written, kind inside {RESIDUAL, TORN_COPY2_TOP}, {
                       tag, " model: copy 2 of slot 63 written"});
+      if (kind inside {STABLE_LOWER, RESIDUAL}) check_short(bank, built.psect, TOP, 1, tag);
     end
     if (kind == BLANK_PART) begin
       cbr_tb.check(cbr_tb.ref_model.read_slot(bank, 0, INFO_SECTOR_1).accepted, {
@@ -378,7 +504,9 @@ module cbr_test;
       cbr_tb.check_eq(cbr_tb.trim_model.boot_sector[bank], expected.target, {
                       tag, " model: table from the target's trim area"});
     end
-    if (!expected.refused) begin
+    cbr_tb.check_eq(cbr_tb.ref_model.boot_clear[bank],
+                    expected.compacts ? -1 : expected.passed_over, {tag, " model: cleared sector"});
+    if (expected.compacts && !expected.refused) begin
       cbr_tb.check_eq(cbr_tb.ref_model.boot_rewrite_seq[bank], expected.final_seq, {
                       tag, " model: compaction number"});
     end
@@ -420,8 +548,9 @@ module cbr_test;
   // ---------------------------------------------------------------------------
   // After the boot
   // ---------------------------------------------------------------------------
-  // User erase and program, a record write into slot 1 of the target, and
-  // a boot that keeps it
+  // User erase and program, a record write where the rule puts it, and a
+  // boot that keeps it. After a compaction that is slot 1 of the target,
+  // after a pass-over alone it is a compaction into the cleared sector.
   task automatic bank_works(input int bank, input outcome_t expected, input string tag);
     logic [DATA_W-1:0] data;
     logic [      31:0] status;
@@ -440,7 +569,11 @@ module cbr_test;
     entries    = expected.entries;
     entries[1] = {2'd1, 8'(TABLE_SECTOR)};
     cbr_tb.ref_model.boot_load(bank);
-    cbr_tb.check_eq(cbr_tb.ref_model.next_record_slot(bank), 1, {tag, " model: slot 1 next"});
+    cbr_tb.check_eq(cbr_tb.ref_model.next_record_slot(bank),
+                    expected.compacts ? expected.record_slot : -1, {
+                    tag, " model: slot of the record write"});
+    cbr_tb.check(cbr_tb.ref_model.compaction_allowed(bank), {
+                 tag, " model: compaction erase allowed"});
     cbr_tb.test_mode_on();
     cbr_tb.rec_write_start(bank, entries);
     cbr_tb.rec_wait_done(bank, status, TIMEOUT);
@@ -448,19 +581,21 @@ module cbr_test;
                     | cbr_regs_pkg::REC_STATUS_COMMITTED_MASK, {tag, " record write committed"});
     cbr_tb.ref_model.boot_load(bank);
     cbr_tb.ref_model.buffer_invalidate(bank);
-    cbr_tb.check(cbr_tb.ref_model.active_sector[bank] == expected.target
-                 && cbr_tb.ref_model.boot_slot[bank] == 1
-                 && cbr_tb.ref_model.boot_seq[bank] == ((expected.final_seq + 1) & 12'hFFF)
+    cbr_tb.check(cbr_tb.ref_model.active_sector[bank] == expected.record_sector
+                 && cbr_tb.ref_model.boot_slot[bank] == expected.record_slot
+                 && cbr_tb.ref_model.boot_seq[bank] == (expected.record_seq & 12'hFFF)
                  && cbr_tb.ref_model.spare_table[bank] == entries, {
-                 tag, " model: record in slot 1 of the target"});
-    cbr_tb.check_log_state(bank, expected.target, expected.final_seq + 1, 2, 1'b1, entries, {
+                 tag, " model: record where the rule puts it"});
+    cbr_tb.check_log_state(bank, expected.record_sector, expected.record_seq,
+                           expected.record_slot + 1, expected.compacts, entries, {
                            tag, " record write"});
     check_mapping(bank, {tag, " record write"});
 
     cbr_tb.trim_power_on(STEADY);
     check_boot(bank, {tag, " next boot"});
-    cbr_tb.check(cbr_tb.ref_model.active_sector[bank] == expected.target
-                 && cbr_tb.ref_model.boot_slot[bank] == 1 && !cbr_tb.ref_model.boot_rewrite[bank]
+    cbr_tb.check(cbr_tb.ref_model.active_sector[bank] == expected.record_sector
+                 && cbr_tb.ref_model.boot_slot[bank] == expected.record_slot
+                 && !cbr_tb.ref_model.boot_rewrite[bank]
                  && cbr_tb.ref_model.passed_over[bank] < 0, {
                  tag, " next boot model: record kept without a rewrite"});
     check_mapping(bank, {tag, " next boot"});
@@ -505,14 +640,16 @@ module cbr_test;
   // ---------------------------------------------------------------------------
   task automatic run_case(input case_e kind, input int bank);
     outcome_t expected;
+    built_t   built;
     string    tag;
     int       erases[2];
+    int       erased;
     tag = $sformatf("%s bank %0d", case_text(kind), bank);
     cbr_tb.u_flash.preload_sector_erased(1 - bank, INFO_SECTOR_0);
     cbr_tb.u_flash.preload_sector_erased(1 - bank, INFO_SECTOR_1);
     cbr_tb.preload_log(1 - bank, INFO_SECTOR_0, 0, 1, 1, old_entries);
-    build_case(kind, bank, expected);
-    check_cells(kind, bank, tag);
+    build_case(kind, bank, expected, built);
+    check_cells(kind, bank, built, tag);
     for (int index = 0; index < 2; index++) begin
       erases[index] = cbr_tb.rf_erase_rises[bank][INFO_SECTOR_0+index];
     end
@@ -530,9 +667,19 @@ module cbr_test;
       bank_locked(bank, expected, tag);
       return;
     end
-    check_compacted(bank, expected, tag);
-    cbr_tb.check(cbr_tb.rf_erase_rises[bank][expected.target] > erases[expected.target-INFO_SECTOR_0],
-                 {tag, " target erased by the boot"});
+    if (expected.compacts) begin
+      check_compacted(bank, expected, tag);
+      erased = expected.target;
+    end else begin
+      erased = expected.passed_over;
+      cbr_tb.check(cbr_tb.ref_model.erase_verified(bank, erased), {
+                   tag, " passed-over sector erased by the boot"});
+    end
+    cbr_tb.check(cbr_tb.rf_erase_rises[bank][erased] > erases[erased-INFO_SECTOR_0], $sformatf(
+                 "%s: erase pulse on %0d", tag, erased));
+    cbr_tb.check_eq(cbr_tb.rf_erase_rises[bank][INFO_SECTOR_0+INFO_SECTOR_1-erased],
+                    erases[INFO_SECTOR_1-erased], $sformatf(
+                    "%s: no erase pulse on %0d", tag, INFO_SECTOR_0 + INFO_SECTOR_1 - erased));
     check_mapping(bank, {tag, " boot"});
     bank_works(bank, expected, tag);
   endtask
@@ -544,8 +691,8 @@ module cbr_test;
     cbr_tb.begin_test("rec_pass_over");
 
     // Erased cells without the weak tail, which can reach the blank-check
-    // code and make a blank copy 2 read written. That cell is planted by
-    // its own case.
+    // code and make a blank copy 2 read written. Such cells are planted by
+    // their own cases.
     cbr_tb.u_flash.set_cells(88.0, 6.0, 168.0, 6.0, 0.0, 12.0);
     for (int spare = 0; spare < SPARES; spare++) begin
       old_entries[spare]   = '0;
@@ -558,7 +705,7 @@ module cbr_test;
     stored_table   = uniform_table(25, 28, 2, 1, 0);
 
     for (int bank = 0; bank < 2; bank++) begin
-      for (int kind = TRIM_CUT; kind <= DRIFTED_COPY2; kind++) run_case(case_e'(kind), bank);
+      for (int kind = TRIM_CUT; kind <= TORN_COPY2_TOP; kind++) run_case(case_e'(kind), bank);
     end
     cbr_tb.finish();
   end
