@@ -18,10 +18,18 @@ module cbr_test;
   localparam int DRIFT_CELL = 41;
   localparam int TORN_CELLS = 4;
   localparam int OLDER_FIRST = 4086;
+  localparam int FAINT_CELLS = 2;
+
+  // Threshold of a cell that a cut pulse left between nominal (129 with the
+  // trim table) and the program-verify code (145). It reads programmed at
+  // nominal and erased at the verify code.
+  localparam real FAINT_LEVEL = 136.0;
 
   // Faults of slot 63, the newest record. The weak logs hold no whole slot,
   // because copy 2 of every older slot is torn too, or copy 1 of every
-  // older slot is uncorrectable while sector 265 holds an older log.
+  // older slot is uncorrectable while sector 265 holds an older log. Their
+  // slot 63 has copy 1 short of the program-verify code, so it is not
+  // stable.
   typedef enum int {
     DRIFTED,
     TORN,
@@ -62,7 +70,7 @@ module cbr_test;
       COPY1_KEPT:   return "copy 1 corrected, copy 2 blank";
       COPY1_LOST:   return "copy 1 rejected, copy 2 blank";
       WEAK_STABLE:   return "no whole slot, copy 2 uncorrectable";
-      WEAK_UNSTABLE: return "no whole slot, copy 1 corrected, copy 2 blank";
+      WEAK_UNSTABLE: return "no whole slot, copy 1 below verify, copy 2 blank";
       default:       return "no whole or stable slot, older log in 265";
     endcase
   endfunction
@@ -94,6 +102,20 @@ module cbr_test;
   function automatic void put_copy(input int bank, input int slot, input int copy,
                                    input logic [CODE_W-1:0] codeword);
     cbr_tb.u_flash.preload_line(bank, INFO_SECTOR_0, LOG_SLOTS * copy + slot, codeword);
+  endfunction
+
+  // A copy whose first count programmed cells stopped at the faint level
+  function automatic void faint_copy(input int bank, input int slot, input int copy,
+                                     input logic [CODE_W-1:0] codeword, input int count);
+    int left;
+    put_copy(bank, slot, copy, codeword);
+    left = count;
+    for (int index = 0; index < CODE_W && left > 0; index++) begin
+      if (codeword[index]) continue;
+      cbr_tb.u_flash.force_threshold(bank, INFO_SECTOR_0, LOG_SLOTS * copy + slot, index,
+                                     FAINT_LEVEL);
+      left--;
+    end
   endfunction
 
   // Sector 264 with its trim area and slots 0 to 62 holding the old table,
@@ -137,9 +159,13 @@ module cbr_test;
         put_copy(bank, TOP, 1, torn_line(codeword, 0, CODE_W - 1, 2));
         put_copy(bank, TOP, 2, codeword);
       end
-      COPY1_KEPT, WEAK_UNSTABLE, WEAK_REFUSED: begin
+      COPY1_KEPT: begin
         put_copy(bank, TOP, 0, codeword);
         put_copy(bank, TOP, 1, torn_line(codeword, 0, DATA_W - 1, 1));
+      end
+      WEAK_UNSTABLE, WEAK_REFUSED: begin
+        put_copy(bank, TOP, 0, codeword);
+        faint_copy(bank, TOP, 1, codeword, FAINT_CELLS);
       end
       COPY1_LOST: begin
         put_copy(bank, TOP, 0, codeword);
@@ -155,6 +181,7 @@ module cbr_test;
     cbr_ref_pkg::slot_result_t below;
     cbr_ref_pkg::decode_t      copy_one;
     cbr_ref_pkg::decode_t      copy_two;
+    cbr_ref_pkg::decode_t      verified;
     top   = cbr_tb.ref_model.read_slot(bank, TOP, INFO_SECTOR_0);
     below = cbr_tb.ref_model.read_slot(bank, TOP - 1, INFO_SECTOR_0);
     case (fault)
@@ -176,7 +203,18 @@ module cbr_test;
         cbr_tb.check(top.accepted && !top.whole && !top.stable, {
                      tag, " model: slot 63 accepted, neither whole nor stable"});
       end
-      COPY1_KEPT, WEAK_UNSTABLE, WEAK_REFUSED: begin
+      // One cell short of the program-verify code is corrected there
+      COPY1_KEPT: begin
+        cbr_tb.check(top.accepted && !top.whole && top.stable, {
+                     tag, " model: slot 63 accepted and stable, not whole"});
+      end
+      WEAK_UNSTABLE, WEAK_REFUSED: begin
+        copy_one = cbr_tb.ref_model.decode(cbr_tb.ref_model.read_cells(
+            bank, INFO_SECTOR_0, LOG_SLOTS + TOP, cbr_tb.ref_model.nominal_code(bank)));
+        verified = cbr_tb.ref_model.decode(cbr_tb.ref_model.read_cells(
+            bank, INFO_SECTOR_0, LOG_SLOTS + TOP, cbr_tb.ref_model.pv_code(bank)));
+        cbr_tb.check(!copy_one.single && !copy_one.double_error && verified.double_error, {
+                     tag, " model: copy 1 of slot 63 right at nominal, uncorrectable at verify"});
         cbr_tb.check(top.accepted && !top.whole && !top.stable, {
                      tag, " model: slot 63 accepted, neither whole nor stable"});
       end
