@@ -35,6 +35,10 @@ module cbr_test;
   // blank-check code, so that the copy reads blank
   localparam real EARLY_LEVEL = 110.0;
 
+  // Threshold just above the program-verify code of the stored table (145)
+  // and below its nominal code plus PV_OFFSET (146)
+  localparam real EDGE_LEVEL = 145.5;
+
   // Newest record of the full sector 264 in the cases that have one
   localparam int NEWEST = 100;
 
@@ -46,13 +50,15 @@ module cbr_test;
     DRIFTED_COPY2,
     TWO_CELLS_COPY2,
     FAINT_COPY2_TOP,
-    TORN_COPY2_TOP
+    TORN_COPY2_TOP,
+    TRIM_VERIFY_EDGE
   } case_e;
 
   // What the rule gives for a case. The compaction goes into target with
-  // the number final_seq, and table_value is the trim table in use. A boot
-  // that only passes over clears that sector. The record write after the
-  // boot commits record_seq into slot record_slot of record_sector.
+  // the number final_seq, and table_value is the trim table in use, loaded
+  // from the trim area of trim_sector. A boot that only passes over clears
+  // that sector. The record write after the boot commits record_seq into
+  // slot record_slot of record_sector.
   typedef struct {
     int         passed_over;
     int         active;
@@ -63,6 +69,7 @@ module cbr_test;
     int         target;
     int         final_seq;
     bit         trim;
+    int         trim_sector;
     table_t     table_value;
     logic [9:0] entries[SPARES];
     int         record_sector;
@@ -176,7 +183,8 @@ module cbr_test;
       DRIFTED_COPY2:   return "drifted cell in a blank copy 2";
       TWO_CELLS_COPY2: return "two drifted cells in a blank copy 2";
       FAINT_COPY2_TOP: return "faint copy 2 in slot 63, no whole slot";
-      default:         return "torn copy 2 in slot 63, no whole slot";
+      TORN_COPY2_TOP:  return "torn copy 2 in slot 63, no whole slot";
+      default:         return "copy 1 just above the trimmed verify code";
     endcase
   endfunction
 
@@ -321,6 +329,31 @@ module cbr_test;
         end
       end
 
+      // The store of the cut store case, with two cells of copy 1 of slot 0
+      // between the program-verify code of the stored table and its
+      // nominal code plus PV_OFFSET. Read at the verify code of the program
+      // engine the slot is stable, so 265 is kept and compacts into 264
+      // with the table it loaded.
+      TRIM_VERIFY_EDGE: begin
+        cbr_tb.preload_trim_area(bank, INFO_SECTOR_0, 20, old_table);
+        cbr_tb.preload_log(bank, INFO_SECTOR_0, 0, 3, 20, old_entries);
+        cbr_tb.preload_trim_area(bank, INFO_SECTOR_1, 23, stored_table);
+        codeword = cbr_tb.ref_model.record_codeword(23, old_entries);
+        put_copy(bank, INFO_SECTOR_1, 0, 0, codeword);
+        weak_copy(bank, INFO_SECTOR_1, 0, 1, codeword, 0, FAINT_CELLS, EDGE_LEVEL);
+        cut_rewrites(bank, INFO_SECTOR_1, 1, 24, old_entries);
+        built.any_stable     = 1'b1;
+        expected.active      = INFO_SECTOR_1;
+        expected.chosen      = 0;
+        expected.chosen_seq  = 23;
+        expected.target      = INFO_SECTOR_0;
+        expected.final_seq   = 25;
+        expected.trim        = 1'b1;
+        expected.trim_sector = INFO_SECTOR_1;
+        expected.table_value = stored_table;
+        expected.entries     = old_entries;
+      end
+
       // Slot 0 of 265 cut in copy 1 and the rewrites above it cut in copy
       // 1, but slot 63 has copies 0 and 1 complete and copy 2 cut in its
       // pulse. That slot alone is stable, whether its copy 2 reads blank
@@ -347,6 +380,7 @@ module cbr_test;
         expected.entries     = new_entries;
       end
     endcase
+    if (kind != TRIM_VERIFY_EDGE) expected.trim_sector = expected.target;
     expected.record_sector = expected.compacts ? expected.target
                                                : expected.active == INFO_SECTOR_0 ? INFO_SECTOR_1
                                                                                   : INFO_SECTOR_0;
@@ -372,6 +406,31 @@ module cbr_test;
     cbr_tb.check(!nominal.single && !nominal.double_error && verified.double_error, $sformatf(
                  "%s model: copy %0d of slot %0d right at nominal, uncorrectable at verify", tag,
                  copy, slot));
+  endfunction
+
+  // Copies 0 and 1 of slot 0 of 265 read right at the program-verify code
+  // of the stored table, and copy 1 is uncorrectable one code above, at its
+  // nominal code plus PV_OFFSET
+  function automatic void check_edge(input int bank, input string tag);
+    codes_t               codes;
+    cbr_ref_pkg::decode_t verified;
+    cbr_ref_pkg::decode_t above;
+    logic [127:0]         record;
+    codes  = cbr_tb.trim_model.trimmed_codes(cbr_tb.ref_model.nominal_ref,
+                                             cbr_tb.ref_model.pv_offset,
+                                             cbr_tb.ref_model.ev_offset, stored_table[0]);
+    record = cbr_tb.ref_model.make_record(23, old_entries);
+    cbr_tb.check_eq(codes.pv + 1, codes.nominal + cbr_tb.ref_model.pv_offset, {
+                    tag, " model: verify code one below nominal plus PV_OFFSET"});
+    for (int copy = 0; copy < 2; copy++) begin
+      verified = cbr_tb.ref_model.decode(cbr_tb.ref_model.read_cells(
+          bank, INFO_SECTOR_1, LOG_SLOTS * copy, codes.pv));
+      cbr_tb.check(!verified.double_error && verified.data == record, $sformatf(
+                   "%s model: copy %0d of slot 0 right at the verify code", tag, copy));
+    end
+    above = cbr_tb.ref_model.decode(cbr_tb.ref_model.read_cells(
+        bank, INFO_SECTOR_1, LOG_SLOTS, codes.nominal + cbr_tb.ref_model.pv_offset));
+    cbr_tb.check(above.double_error, {tag, " model: copy 1 of slot 0 uncorrectable one code above"});
   endfunction
 
   // The slots of a built sector as the model reads them
@@ -408,6 +467,12 @@ module cbr_test;
         cbr_tb.check(slot_result.accepted && !slot_result.stable && !slot_result.whole
                      && slot_result.copy2_written, {
                      tag, " model: slot 0 accepted with copy 2 written, neither whole nor stable"});
+      end
+      TRIM_VERIFY_EDGE: begin
+        cbr_tb.check(slot_result.accepted && !slot_result.clean && slot_result.stable
+                     && !slot_result.copy2_written, {
+                     tag, " model: slot 0 accepted and stable, not clean"});
+        check_edge(bank, tag);
       end
       default: begin
         cbr_tb.check(slot_result.accepted && !slot_result.clean && !slot_result.stable
@@ -501,8 +566,8 @@ module cbr_test;
     cbr_tb.check(cbr_tb.ref_model.spare_table[bank] == expected.entries, {tag, " model: mapping"});
     cbr_tb.check_eq(cbr_tb.trim_model.in_use[bank], expected.trim, {tag, " model: trim table"});
     if (expected.trim) begin
-      cbr_tb.check_eq(cbr_tb.trim_model.boot_sector[bank], expected.target, {
-                      tag, " model: table from the target's trim area"});
+      cbr_tb.check_eq(cbr_tb.trim_model.boot_sector[bank], expected.trim_sector, {
+                      tag, " model: sector of the loaded trim table"});
     end
     cbr_tb.check_eq(cbr_tb.ref_model.boot_clear[bank],
                     expected.compacts ? -1 : expected.passed_over, {tag, " model: cleared sector"});
@@ -705,7 +770,7 @@ module cbr_test;
     stored_table   = uniform_table(25, 28, 2, 1, 0);
 
     for (int bank = 0; bank < 2; bank++) begin
-      for (int kind = TRIM_CUT; kind <= TORN_COPY2_TOP; kind++) run_case(case_e'(kind), bank);
+      for (int kind = TRIM_CUT; kind <= TRIM_VERIFY_EDGE; kind++) run_case(case_e'(kind), bank);
     end
     cbr_tb.finish();
   end
