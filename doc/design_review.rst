@@ -650,7 +650,8 @@ this review noted beside LB-1 is entry R-6.
 
 Cases worked through the laid-out design and its checkers found the
 following faults. Each is mended in the RTL or the checker, with a test that
-failed before the mend.
+failed before the mend, except D-5, a case worked through the bank rules of
+the specification, which corrects a bound of the specification alone.
 
 .. list-table::
    :header-rows: 1
@@ -698,3 +699,21 @@ failed before the mend.
        read issues while the change-pending flag is high.
      - host_nominal_edge, the bank unit bench case of the write edge, the
        safety tasks of the bank proof
+   * - D-5
+     - With RD_WAIT 2, E 26 and PREEMPT_LIMIT 0, the program pass of a
+       register margin scan with one vote ends at code 192, and the code
+       returns to 128 in cycle t, the address phase of a host miss. The
+       scan's next pass moves the code to 160 in cycle t + 13 and strobes in
+       cycle t + 38, the code is back at 128 in cycle t + 41, and the host
+       read is strobed in cycle t + 66. W is 65, against the 60 of the
+       preempted-client row, which section 4.2 of the interface
+       specification gave as the bound at this limit.
+     - moderate
+     - The design is unchanged. At limit 0 a lower read can also take the
+       bank while the code settles back to nominal for the host read, so the
+       wait is bounded by one settle span more than the row, 3E + V(R + 1) +
+       R + 3, and 3E + 2VS + R + 4 behind a pair (sections 4.2 and 17.4 of
+       the interface specification).
+     - No test builds the case. host_preempt_zero and the bank unit bench
+       hold every host read at limit 0 to the row of a preempted client, one
+       settle span below the bound, and pass.

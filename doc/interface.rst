@@ -287,8 +287,10 @@ client preempted PREEMPT_LIMIT times       2E + V(R + 1) + R + 3
 A program pulse starts right after its program-verify read, and the code
 returns to nominal while the pulse runs, so a short pulse can leave the host
 waiting for the settle at nominal. With a PREEMPT_LIMIT of 0 every lower
-client that reads counts as preempted in the table above, so its row bounds
-the wait behind any lower read. A preempted client whose own code never
+client that reads counts as preempted in the table above, and the wait behind
+any lower read is at most 3E + V(R + 1) + R + 3, one settle span more than
+that row, because a lower read can also take the bank while the code settles
+back to nominal for the host read. A preempted client whose own code never
 settles keeps the bank for up to SETTLE_TIMEOUT cycles before its request ends
 with the settle time-out, and the host read waits for that.
 
@@ -2158,8 +2160,11 @@ client preempted PREEMPT_LIMIT times, whose    2E + 2VS + R + 4
 next request is a pair
 =============================================  ===============================
 
-With a PREEMPT_LIMIT of 0 the row of a preempted client applies to every
-client whose next request is a pair, at the nominal code as well.
+With a PREEMPT_LIMIT of 0 every client whose next request is a pair counts
+as preempted in the table above, at the nominal code as well, and W1 behind
+it is at most 3E + 2VS + R + 4, one settle span more than that row, because
+its pair can also take the bank while the code settles back to nominal for
+the host pair.
 
 W2 is 0 unless a change of the nominal code (a NOMINAL_REF write or a band
 change, section 15.4) comes before the second read of a host pair issues. The
@@ -2196,8 +2201,8 @@ the latency table above, exactly, for every decode outcome, remapped and not.
 The rows for another client's pair, a code change between the two strobes and
 a suspended erase pulse are checked as upper bounds on every read that meets
 them. The row of a preempted client is checked as an upper bound with a
-PREEMPT_LIMIT of 0 only, and the settle time-out bound is not measured in BCH
-mode.
+PREEMPT_LIMIT of 0 only, where it is one settle span tighter than the bound
+for that limit. The settle time-out bound is not measured in BCH mode.
 
 17.5 Program and erase
 ----------------------

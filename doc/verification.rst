@@ -191,7 +191,9 @@ of vote groups of three, at the nominal code and at code 70, and in BCH mode a
 queue of pairs of one and three votes at the same two codes, while held host
 reads and host pairs arrive at several offsets of its reads. Every host read
 must wait no longer than the row of a preempted client in section 4.2 or
-section 17.4, computed from the settle span of the bench. At most one client
+section 17.4, computed from the settle span of the bench. At this limit the
+row is one settle span below the bound of the specification, so the bench is
+the stricter of the two. At most one client
 request may end while one host read waits, no two host reads may be served
 between two client requests, and the client queue must not run dry before the
 last host read. The bench does not run two lower clients against the host at
@@ -321,10 +323,12 @@ BCH bank with limit 0 and its golden pass by pairs. The first miss comes 200
 to 400 cycles after the scan start, in the golden pass. Further misses follow
 a scan strobe of the golden pass and of a search pass by 0 to V(RD_WAIT + 1)
 cycles, and 24 misses run back to back in each. The extra wait of every miss
-must stay within the largest row of section 4.2 that a scan can cause, which
-is the preempted client's 2E + V(RD_WAIT + 1) + RD_WAIT + 3, and on the BCH
-bank within the pair rows of section 17.4 as well. The test forms the bound
-from the registers and prints the worst wait against it. From the macro pins
+must stay within the row of a preempted client in section 4.2,
+2E + V(RD_WAIT + 1) + RD_WAIT + 3, and on the BCH bank within the pair rows
+of section 17.4 as well, at every limit. At limit 0 the specification allows
+one settle span more (3E in place of 2E), so the test holds every miss to the
+smaller figure there. The test forms the bound from the registers and prints
+the worst wait against it. From the macro pins
 it counts the host reads between two scan reads at one search code, which
 must be at least one and at most PREEMPT_LIMIT + 1. Each scan must end with
 the results of the scan reference, and the data of every miss must follow the

@@ -185,7 +185,7 @@ The following table gives each figure with the make target that measured it.
 | Host miss behind another client's BCH pair | within 2 x RD_WAIT + 4 + 2VS + 1 (section 17.4 of the interface specification) | 49 cycles with 1 vote and 93 with 3 at RD_WAIT 11, each equal to the bound; pairs unbroken at the pins | `test` (bch_host_other_pair, bch_host_copy_pair) |
 | BCH pair decoder against its reference (unit bench) | every pattern of up to two errors corrected, outcome equal to the reference | 81,185 pairs in 241,443 cycles at seed 1 with no mismatch, among them all 37,676 patterns of weight 0 to 2 at full rate and again with gaps, abandoned first lines and stray second lines, and 4,000 patterns of weight 3 to 6 | `test` (unit bch) |
 | Host miss wait around a code change | within the bounds of section 4.2 of the interface specification | longest extra wait 89 cycles, against 91 (address phase in the cycle after the change edge) and 90 (later) | `test` (host_code_change) |
-| Host miss behind a margin scan at PREEMPT_LIMIT 0, 1 and 3 | within 2E + V(RD_WAIT + 1) + RD_WAIT + 3 (section 4.2 of the interface specification), at most PREEMPT_LIMIT + 1 host reads between two scan reads | worst extra wait 31 cycles against 40 with 1 vote and 39 against 48 with 3 votes (RD_WAIT 3, E 15), 30 against 43 for a BCH golden pass at limit 0; at most 1 host read between two scan reads at limits 0 and 1 and 3 at limit 3 | `test` (host_preempt_zero) |
+| Host miss behind a margin scan at PREEMPT_LIMIT 0, 1 and 3 | within 3E + V(RD_WAIT + 1) + RD_WAIT + 3 at limit 0 (3E + 2VS + RD_WAIT + 4 behind a pair) and 2E + V(RD_WAIT + 1) + RD_WAIT + 3 at limits 1 and 3 (sections 4.2 and 17.4 of the interface specification), at most PREEMPT_LIMIT + 1 host reads between two scan reads. The test holds every miss to the 2E figures at every limit. | worst extra wait 31 cycles against the test's 40 with 1 vote and 39 against 48 with 3 votes (RD_WAIT 3, E 15), 30 against 43 for a BCH golden pass at limit 0; at most 1 host read between two scan reads at limits 0 and 1 and 3 at limit 3 | `test` (host_preempt_zero) |
 | Host miss at the write edge of NOMINAL_REF | strobed at the old code when its address phase ends on the edge, at the new code after it, within the waits of section 4.2 | as required at address phases from 2 cycles before to 4 after the setup cycle, both banks, SECDED and BCH, code raised and lowered; longest extra wait 89 cycles against 90 | `test` (host_nominal_edge) |
 | Counter read and head drop under host thrash at the top level | VALID within 16 cycles of the DISTURB_SEL write, a head below the threshold dropped within 16 cycles | VALID by APB poll offset 9 (17 allowed), bridge reads with VALID clear over at most 4 cycles of polls, no queue count shown over 6 cycles, over 473,252 cycles | `test` (disturb_thrash_reads) |
 | Unit benches and top-level tests, CI lengths | all pass | 15 unit benches pass; 242 of 243 top-level runs pass, the other is bch_latency_low (known issue, failing only on its listed check); the BCH vectors agree with their generator and the galois package; 51 of 51 test-plan points named by tests pass | `test` (`test-bch-vectors`, `test-plan`) |
@@ -236,9 +236,15 @@ Open items:
   client hands the bank to the host, which the arbiter checker and the
   preempt task of the bank proof check with all lower clients free; the
   bank unit bench and host_preempt_zero run one lower client.
-- host_preempt_zero holds every miss to the largest wait row that a scan
-  can cause, not to the row of the scan's phase at the miss, and counts
-  host reads between two scan reads only within one search code.
+- host_preempt_zero at every limit, and the bank unit bench at limit 0, hold
+  every host read to the row of a preempted client, 2E + V(RD_WAIT + 1) +
+  RD_WAIT + 3 (and its pair row in BCH mode). At limit 0 the specification
+  allows one settle span more, because a lower read can also take the bank
+  while the code settles back to nominal for the host read (section 4.2 of
+  the interface specification), so these checks could fail on a wait that
+  the specification allows. host_preempt_zero also takes the largest row
+  that a scan can cause, not the row of the scan's phase at the miss, and
+  counts host reads between two scan reads only within one search code.
 - Two faults can still leave a bank with the record error on every boot: a
   reset after copy 1 of a compaction record and before its copy 2, then a
   reset in copy 1 of the boot rewrite into the next slot, in a sector that
