@@ -686,6 +686,7 @@ the specification, which corrects a bound of the specification alone.
        whole record in any slot or the chosen record is stable (copies 0
        and 1 whole, copy 2 not blank), so the boot compacts the new mapping
        (sections 10.4 to 10.7 and 17.3 of the interface specification).
+       Entry D-4 widens this condition.
      - rec_full_newest, rec_compact, the record store unit bench, the
        record-log model
    * - D-3
@@ -699,6 +700,31 @@ the specification, which corrects a bound of the specification alone.
        read issues while the change-pending flag is high.
      - host_nominal_edge, the bank unit bench case of the write edge, the
        safety tasks of the bank proof
+   * - D-4
+     - Sector 264 is full of whole records. A record write compacts into
+       265 and is cut by reset before copy 2 of its record, and each later
+       boot rewrites that record into the next slot of 265 and is cut in
+       copy 1, until 265 is full. No slot of 265 is then whole and its
+       chosen record is not stable, so every boot refused the compaction and
+       became ready with the record error, and the bank never took a program
+       or erase again.
+     - serious
+     - A full newer sector with no whole or stable slot and no copy 2
+       written is passed over at boot when the other sector holds an
+       accepted record, and the boot erases it. A stable record in any slot
+       of the active sector allows the erase of a compaction, and so does an
+       other sector that held no accepted record at boot or was passed over
+       or erased by the boot (sections 10.4, 10.5 and 10.7 of the interface
+       specification). A full sector with no whole or stable slot in which
+       some copy 2 is written still keeps the record error while the other
+       sector holds an accepted record. It needs an uncorrectable copy 0 or
+       1, or a read error, in every slot whose copy 2 is written.
+     - rec_full_unstable (the case above in both banks), rec_pass_over (the
+       pass-over finished by a compaction, the pass-over followed by
+       condition 4, a stable slot below an unstable chosen record, and the
+       case that keeps the record error), the record store unit bench cases
+       of the pass-over and of conditions 2 and 4, the record-log model with
+       variants that each leave out one part of the mend
    * - D-5
      - With RD_WAIT 2, E 26 and PREEMPT_LIMIT 0, the program pass of a
        register margin scan with one vote ends at code 192, and the code

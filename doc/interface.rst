@@ -744,7 +744,9 @@ holds three copies of a trim word in lines 192 to 197. Copy c is lines
 data of one codeword. Records are appended to the active sector, and its
 slots are never erased while it is active. The record interface publishes
 the active sector (``active`` 0 for sector 264, 1 for 265), and
-REC_STATE.NEXT_SLOT gives the next blank slot of the active sector.
+REC_STATE.NEXT_SLOT gives the next blank slot of the active sector. Records go
+only above the highest slot that is not blank, so a sector is full when its
+slot 63 is not blank at the blank-check code of section 10.4.
 
 Sequence numbers are compared modulo 4096. A number is newer than another
 when it is ahead of it by 1 to 2047. The trim table held in the trim areas is
@@ -811,17 +813,19 @@ order. The bank becomes ready at the end.
 2. The store waits for ``boot_go`` from the trim unit.
 3. The logs of both sectors are read at the codes sampled when ``boot_go`` is
    seen, which are the bank's effective codes. Each log is read by the rules
-   below, and the sector whose chosen record is newer becomes active. A sector
-   without an accepted record is never active, and with no record in either
-   sector, sector 264 is active. When both chosen records have the same
-   sequence number, the sector whose lowest accepted record is newer becomes
-   active, and with equal numbers there too, sector 264. Both trim areas are
-   then read again at the same codes, only to find whether each is blank,
-   because the untrimmed codes of step 1 can make an erased area look
+   below. The newer sector is the one whose chosen record is newer. A sector
+   without an accepted record is never the newer one while the other holds
+   one, and with no record in either sector, sector 264 is the newer one.
+   When both chosen records have the same sequence number, the newer sector
+   is the one whose lowest accepted record is newer, and with equal numbers
+   there too, sector 264. The newer sector becomes active unless it is
+   passed over (below), and the other sector then becomes active. Both trim
+   areas are then read again at the same codes, only to find whether each is
+   blank, because the untrimmed codes of step 1 can make an erased area look
    written at extreme temperatures.
-4. The other sector is erased when none of its slots holds an accepted
-   record and either its slot 0 is not blank or its trim area is not blank
-   and did not give the table.
+4. The other sector is erased when it was passed over in step 3, or when
+   none of its slots holds an accepted record and either its slot 0 is not
+   blank or its trim area is not blank and did not give the table.
 5. The chosen record is written again when the log of the active sector needs
    it (below). When the table came from the trim area of the other sector,
    steps 4 and 5 are replaced by a compaction into that sector (below).
@@ -854,7 +858,23 @@ passes the CRC on its own. A slot is stable when its copies 0 and 1 decode
 without an uncorrectable error and each equals the voted record after
 correction, and its copy 2 is not blank at the blank-check code in the first
 pass. A read of copy 2 that ends with an error status does not make the slot
-stable.
+stable. Copy 2 of a sector is written when copy 2 of any of its slots is not
+blank at the blank-check code in the first pass, or its read there ends with
+an error status. A record commits only when its copy 2 ends OK, so a sector in
+which no copy 2 is written holds no committed record.
+
+The newer sector is passed over when it is full, none of its slots is whole or
+stable, no copy 2 of it is written, and the other sector holds an accepted
+record. The other sector then becomes active, and its own chosen record gives
+the table, the sequence number and the log end. A compaction cut before its
+copy 2, followed by boot rewrites that are each cut in turn until the sector
+fills, leaves such a sector. It holds no committed record, so no user program,
+erase or committed record write has run under its mapping, and the mapping of
+the other sector is an outcome that section 10.7 allows for the writes that
+were cut. The passed-over sector is erased before ``bank_ready`` rises, by
+step 4 or, when the table came from its trim area, by the compaction of step
+5. Without the pass-over no compaction could erase (section 10.5), and every
+boot would end with the record error.
 
 The chosen record of the active sector is written again when it is not clean,
 when a slot that is not blank lies above it, or when no record was accepted
@@ -871,25 +891,25 @@ record, so a trim area outside the active sector belongs to a compaction that
 was cut before it committed. When the boot takes its word, it finishes that
 compaction as a boot rewrite that compacts: the other sector is erased, its
 trim area receives the table in use, and slot 0 receives the chosen record
-with the chosen sequence number plus two. The erase needs one of the
-conditions of section 10.5 only when the other sector holds an accepted
-record, because a sector without one holds nothing that the boot could fall
-back on. When that sector holds an accepted record and none of those
-conditions holds, the boot first makes the rewrite of step 5, whose commit
-leaves a whole record, and then finishes the compaction with the number after
-the rewrite's. A rewrite that is itself a compaction is then refused with the
-record error (section 10.5). When the boot does not take the word of such an area,
-step 4 erases it. Either way no later boot can find a different trim word,
-and a reset during these writes leaves the choice to the next boot, as for
-the rewrite of a torn record. A failed erase or trim line ends the boot with
-the record error and can leave the choice open.
+with the chosen sequence number plus two. Its erase needs one of the
+conditions of section 10.5, as every compaction does, and condition 4 holds
+whenever the other sector holds no accepted record or was passed over. When
+none holds, the boot first makes the rewrite of step 5, whose commit leaves a
+whole record, and then finishes the compaction with the number after the
+rewrite's. A rewrite that is itself a compaction is then refused with the
+record error (section 10.5). When the boot does not take the word of such an
+area, step 4 erases it. Either way no later boot can find a different trim
+word, and a reset during these writes leaves the choice to the next boot, as
+for the rewrite of a torn record. A failed erase or trim line ends the boot
+with the record error and can leave the choice open.
 
 The erase of step 4 removes a compaction that was cut before its record
 committed. Its record can be torn in a way that the vote accepts on one boot
 and rejects on another, so it would otherwise take over the bank at some later
-boot after newer records were written to the active sector. A sector that
-holds an accepted record is kept, because all of its records are older than
-those of the active sector.
+boot after newer records were written to the active sector. A passed-over
+sector is erased for the same reason. Any other sector that holds an accepted
+record is kept, because all of its records are older than those of the active
+sector.
 
 A torn record costs at most one extra slot, because the rewrite makes a clean
 slot that is the highest one, and later boots choose it without a rewrite. A
@@ -927,32 +947,35 @@ slot in the other sector, ends the write with a record error and without a
 commit, and the old sector stays active. The table in use and the record are
 taken when the write starts and kept to its end.
 
-The erase of a compaction is made only while every later boot is sure to find
-an accepted record in the active sector. This applies to a compacting record
-write, a store, a boot rewrite that compacts, and the boot's finish of a cut
-compaction where the other sector holds an accepted record (section 10.4).
-The erase is made when any of the following conditions holds.
+The erase of a compaction is made only when it cannot remove records that a
+later boot may need in place of the chosen record. This applies to every
+compaction: a compacting record write, a store, a boot rewrite that compacts
+and the boot's finish of a cut compaction (section 10.4). The erase is made
+when any of the following conditions holds.
 
 1. The active sector holds a whole record in any slot, as found by the boot,
    or a record committed since the boot.
-2. The chosen record is stable (section 10.4).
+2. The active sector holds a stable record in any slot, as found by the
+   boot (section 10.4).
 3. Every slot of the active sector is blank, as on a blank part.
+4. The other sector held no accepted record when the boot read it, or the
+   boot passed it over or erased it in step 4.
 
 Otherwise the write ends at once with the record error, before the erase. The
 copies of a record are written in order, each with verify, so a copy 2 that is
 not blank at the blank-check code proves that copies 0 and 1 completed. Two
 complete copies that decode to the same record decide the vote on every boot,
-and a whole record is accepted on every boot for the same reason, since at
+so a stable slot is accepted on every boot, and a whole slot is too, since at
 most one of its copies can be torn. The erase only ever removes the other
-sector, and under condition 1 or 2 every boot still takes a record of the
-active sector, so nothing that stands in for the chosen record is lost.
-Without any of the three, a record with a torn or blank copy may be accepted
-on one boot and rejected on the next, and the erase would remove the older
-records that stand in for it. Cell drift that leaves one corrected bit in a
-copy of the newest record therefore does not stop the compaction. A write that
-gave up a slot of the old sector before it compacts takes the current sequence
-number plus two, since the abandoned slot can still be read with the number
-plus one.
+sector. Under condition 1 or 2 every boot still takes a record of the active
+sector, and under condition 3 or 4 the other sector holds nothing that could
+stand in for the chosen record, so nothing is lost. Without any of the four, a
+record with a torn or blank copy may be accepted on one boot and rejected on
+the next, and the erase would remove the older records that stand in for it.
+Cell drift that leaves one corrected bit in a copy of the newest record
+therefore does not stop the compaction. A write that gave up a slot of the old
+sector before it compacts takes the current sequence number plus two, since
+the abandoned slot can still be read with the number plus one.
 
 The record store is busy during the boot and during a write, and it refuses
 a write while it is busy or the bank is not ready. The record error flag stays
@@ -971,11 +994,25 @@ error, because the records below it are whole. When the vote rejects the torn
 slot 63, the boot takes slot 62 and compacts its record the same way. Either
 way the bank can program, erase and repair after that boot. The compaction is
 a boot rewrite and commits before ``bank_ready`` rises, so no user command
-runs under a mapping that a later boot could reverse. A full active sector in
-which no slot is whole and whose chosen record is not stable still ends the
-boot with the record error. A reset during a record write leaves the records
-below the newest whole, so that state needs faults in the older records as
-well.
+runs under a mapping that a later boot could reverse. A stable slot below the
+chosen record allows the compaction in the same way when the chosen record
+itself is not stable.
+
+A full newer sector with no whole or stable slot and no copy 2 written ends
+the boot without the record error. The boot passes it over and keeps the
+mapping of the other sector (section 10.4), or, when the other sector holds no
+accepted record, compacts the chosen record under condition 4.
+
+One case still ends every boot with the record error. It is a full active
+sector with no whole or stable slot in which some copy 2 is written, while the
+other sector holds an accepted record. Resets, failed copies and correctable
+drift alone cannot leave it, because a written copy 2 means that copies 0 and
+1 completed, and two complete copies that decode to the same record make the
+slot stable. Every slot whose copy 2 is written needs a further fault, an
+uncorrectable copy 0 or 1 (a retention or disturb fault of two or more bits)
+or a read that ends with an error status. The boot neither passes that sector
+over nor erases the other one, because either could remove the only copy of a
+committed mapping.
 
 10.6 Store
 ----------
@@ -1023,8 +1060,17 @@ CAM swap after a compaction       new             new
 The compaction rows assume that the old sector holds a trim area and that
 the compaction writes one with a table that passes the table rules. Without
 a table in use the new trim area stays blank, and a cut in copy 0 or copy 1
-of the record leaves the old sector active with the other sector erased at
-boot.
+of the record that the vote rejects leaves the old sector active with the
+other sector erased at boot.
+
+A compaction record that is cut before its copy 2 and that the vote accepts,
+followed by boot rewrites that are each cut before their own copy 2, can fill
+the new sector with slots that are neither whole nor stable. The next boot
+passes that sector over (section 10.4). The old sector becomes active with the
+old mapping, and the new sector is erased before ``bank_ready`` rises. When
+that boot takes the trim word of the new sector, it finishes the compaction
+into that sector with the old mapping instead, and the new sector becomes
+active.
 
 A store follows the compaction rows with its own table in the trim area. When
 a store is cut in the third copy of its trim area or later, the next boot

@@ -270,7 +270,7 @@ Remap and swap      host_remap, host_remap_first, host_swap, host_invalidate
 Program and erase   pe_program, pe_erase, pe_exhaust, pe_hv_timeout, pe_both_banks,
                     pe_starve, host_suspend, pe_raw_vote
 Records             rec_boot, rec_torn, rec_full, rec_lock, rec_power_loss, rec_compact,
-                    rec_full_newest, rec_trim_cut
+                    rec_full_newest, rec_full_unstable, rec_pass_over, rec_trim_cut
 Temperature trim    trim_reads, trim_boot_extreme, trim_first_sample, trim_clamp,
                     trim_nominal_write, trim_toggle, trim_blank_part, trim_hysteresis,
                     trim_during_ops, host_code_change, trim_store_refused,
@@ -351,6 +351,49 @@ relocation must be refused. A further boot must keep the sector and the
 mapping, and must rewrite nothing unless the compaction is refused again.
 REC_STATE, the mapping, the trim table and the information block are compared
 with the reference model after every boot.
+
+rec_full_unstable builds in both banks, cell by cell, the log that a
+compaction cut before its copy 2 leaves when every later boot rewrite is cut
+too. Sector 264 is full of whole records, with the newest, N, in slot 63.
+Slot 0 of sector 265 holds record N + 1 with another spare table, copies 0
+and 1 complete and copy 2 blank. Slots 1 to 63 of 265 hold boot rewrites cut
+in copy 1, with about half of the cells that copy 1 programs left erased and
+copy 2 blank, so that the vote rejects them. Neither trim area is written.
+The boot after the reset must pass sector 265 over and erase it, and become
+ready with sector 264 active, record N in force, NEXT_SLOT 64, BOOT_REWRITE 0
+and no record error. Host reads of a sector that only N remaps and of one
+that only N + 1 remaps must follow the mapping of N. A user erase and program
+must then complete, a record write through REC_CTRL must compact into 265 and
+commit in its slot 0 with N + 1, and the boot after a further reset must keep
+that record. REC_STATE, the mapping and the information block are compared
+with the reference model after every boot.
+
+rec_pass_over builds the other cases of the pass-over and of the erase
+conditions of section 10.5 of the interface specification from cell states,
+and compares every boot with the reference model. The following table gives
+the cases.
+
+=========================================  =====================================================
+Case                                       Required outcome
+=========================================  =====================================================
+a store cut in copy 1 of its record        the table of the new trim area, the new sector passed
+after its trim area, then cut boot         over, and the compaction into it finished with the
+rewrites until the new sector is full      old mapping, which makes it active
+on a blank part, a store cut in copy 1     264 passed over, and the chosen record of 265
+and cut rewrites that fill 265, then a     compacted into 264 under condition 4, which makes
+compaction into 264 cut in copy 1 and      264 active
+cut rewrites that fill 264
+a full newer sector with no whole slot,    the chosen record compacted into the other sector
+slot 0 stable (copy 2 torn) under an       with its number plus two under condition 2
+accepted chosen record that is not
+stable
+a full newer sector whose written copies   record error on every boot, the newer sector active,
+2 sit in slots with copy 0 or 1            both sectors kept
+uncorrectable, records in the other
+sector
+=========================================  =====================================================
+
+Every case but the last must become ready without the record error.
 
 rec_trim_cut cuts a store by reset in each line of each trim copy and boots
 eight times with read noise. Every boot after the first must load the table of
@@ -1030,6 +1073,8 @@ store refused while the bank loads and while it is busy     trim_store_refused  
 store ending in a failed trim line                          trim_area_fail                        test:trim_area_fail
 band change on each edge around a register command start    trim_band_edge                        test:trim_band_edge
 compaction, power loss at each of its phases                rec_compact                           test:rec_compact
+full newer sector passed over, erase conditions 2 and 4      rec_full_unstable, rec_pass_over      test:rec_full_unstable,
+                                                                                                   test:rec_pass_over
 counter read answered in a cycle with a strobe of its bank  disturb_counts                        cbr_refresh_plan_cov.c_count_read_strobe
 full refresh queue, take, head dropped below the threshold  disturb_queue, disturb_threshold,     cbr_refresh_plan_cov.c_queue_full,
                                                             refresh_auto                          cbr_refresh_plan_cov.c_queue_take,

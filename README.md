@@ -75,20 +75,24 @@ counters with refresh.
   1, 3 or 5 votes, macro sequencer with registered settle-done and HV ready
   inputs, HV handshake and erase suspend, and a program and erase engine with
   verify, retry and pulse limits.
-- Record store with boot load by vote and CRC-32, highest accepted slot, boot
-  rewrite of torn records, and record writes of three copies. The log lives
-  in two information sectors, each with a trim area, and a full active sector
-  is compacted into the other one: it is erased, its trim area written and
-  the new record written into its first slot, which makes it active on
-  commit. The compaction erases the other sector only while every later boot
-  is sure to find a record in the active sector: a whole record in any slot
-  (three copies that decode and agree after correction), a chosen record
-  whose first two copies are whole and whose third copy is written, or an
-  all-blank sector. A corrected bit in the information block or a reset in
-  the last slot therefore does not stop it. A trim area counts only when its third copy is written,
-  and the boot settles its choice by finishing the compaction whose trim word
-  it took or by erasing a trim area that it did not take.
-  A reset anywhere in a compaction leaves a whole log behind.
+- Record store with boot load by vote and CRC-32, highest accepted slot,
+  boot rewrite of torn records, and record writes of three copies. The log
+  lives in two information sectors, each with a trim area, and a full active
+  sector is compacted into the other one: it is erased, its trim area
+  written and the new record written into its first slot, which makes it
+  active on commit. The compaction erases the other sector only when no
+  record that a later boot may need is lost: the active sector holds a whole
+  record in any slot (three copies that decode and agree after correction)
+  or a stable one (first two copies whole, third copy written), or it is
+  blank, or the other sector held no accepted record at boot or was erased
+  by it. A corrected bit in the information block or a reset in the last
+  slot therefore does not stop it. A full sector left by a cut compaction
+  and cut boot rewrites, with no whole or stable slot and no third copy
+  written, is passed over at boot and erased, and the bank keeps the mapping
+  of the other sector. A trim area counts only when its third copy is
+  written, and the boot settles its choice by finishing the compaction whose
+  trim word it took or by erasing a trim area that it did not take. A reset
+  anywhere in a compaction leaves a whole log behind.
 - Margin BIST: golden pass, program and erase edge search for 1 and 16 fail
   bits, 64-entry step log and interpolation to 1/16 step.
 - Repair engine: allocates the lowest free spare, erases it, copies the sector
@@ -245,14 +249,18 @@ Open items:
   the specification allows. host_preempt_zero also takes the largest row
   that a scan can cause, not the row of the scan's phase at the miss, and
   counts host reads between two scan reads only within one search code.
-- Two faults can still leave a bank with the record error on every boot: a
-  reset after copy 1 of a compaction record and before its copy 2, then a
-  reset in copy 1 of the boot rewrite into the next slot, in a sector that
-  fills before any later record commits. No slot is then whole and the
-  chosen record is not stable, so no compaction may erase (section 10.5 of
-  the interface specification). The record-log model reaches this with its
-  small sectors; with 64 slots it needs every later write to be cut or to
-  fail, which is reasoned, not run.
+- A full active sector with no whole or stable slot in which some copy 2 is
+  written, while the other sector holds an accepted record, still ends every
+  boot with the record error, and the bank then takes no user program or
+  erase (section 10.5 of the interface specification). Resets, failed copies
+  and correctable drift alone cannot leave it, because a written copy 2
+  means that copies 0 and 1 completed, and two complete copies that decode
+  to the same record make the slot stable. Every slot whose copy 2 is
+  written needs an uncorrectable copy 0 or 1 (a retention or disturb fault
+  of two or more bits) or a read that ends with an error status. The boot
+  leaves both sectors as they are, because erasing either could remove the
+  only copy of a committed mapping. rec_pass_over builds one such log and
+  expects the record error.
 - The record log model runs are cut down to finish within five minutes:
   drift is not combined with three resets, a trim tear or a user program, a
   user program is not combined with a trim tear or three resets, and three
