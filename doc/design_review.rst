@@ -686,7 +686,8 @@ the specification, which corrects a bound of the specification alone.
        whole record in any slot or the chosen record is stable (copies 0
        and 1 whole, copy 2 not blank), so the boot compacts the new mapping
        (sections 10.4 to 10.7 and 17.3 of the interface specification).
-       Entry D-4 widens this condition.
+       Entry D-4 replaces this definition of a stable record and widens the
+       condition.
      - rec_full_newest, rec_compact, the record store unit bench, the
        record-log model
    * - D-3
@@ -709,16 +710,21 @@ the specification, which corrects a bound of the specification alone.
        became ready with the record error, and the bank never took a program
        or erase again.
      - serious
-     - A full newer sector with no whole or stable slot and no copy 2
-       written is passed over at boot when the other sector holds an
-       accepted record, and the boot erases it. A stable record in any slot
-       of the active sector allows the erase of a compaction, and so does an
-       other sector that held no accepted record at boot or was passed over
-       or erased by the boot (sections 10.4, 10.5 and 10.7 of the interface
-       specification). A full sector with no whole or stable slot in which
-       some copy 2 is written still keeps the record error while the other
-       sector holds an accepted record. It needs an uncorrectable copy 0 or
-       1, or a read error, in every slot whose copy 2 is written.
+     - A slot is stable when its copies 0 and 1 read right at the
+       program-verify code, a measurement of their margin, so the
+       compaction record of the case, whose copies 0 and 1 completed, is
+       stable and the boot compacts its mapping into 264. A stable record in
+       any slot of the active sector allows the erase of a compaction, and
+       so does an other sector that held no accepted record at boot or was
+       erased by the boot. A full newer sector with no whole or stable slot
+       and no copy 2 written, as left when the compaction record is cut in
+       copy 1, is passed over at boot when the other sector holds an
+       accepted record, and the boot erases it (sections 10.4, 10.5 and 10.7
+       of the interface specification). A full sector with no whole or
+       stable slot in which some copy 2 is written still keeps the record
+       error while the other sector holds an accepted record. It needs a
+       copy 0 or 1 that lost its program-verify margin in two or more
+       cells, or a read error, in every slot whose copy 2 is written.
      - rec_full_unstable (the case above in both banks), rec_pass_over (the
        pass-over finished by a compaction, the pass-over followed by
        condition 4, a stable slot below an unstable chosen record, and the

@@ -844,8 +844,10 @@ and a record written over it must first pass the program blank check at the
 same code, or the record moves to the next slot.
 
 Each log is read in two passes. The first reads all 192 copies at the
-blank-check code and the second reads the copies of the slots that are not
-blank at the nominal code. The three copies of a slot are corrected, voted bit
+blank-check code. The second reads the copies of the slots that are not blank
+at the nominal code, and copies 0 and 1 of those slots again at the
+program-verify code, NOMINAL_REF plus PV_OFFSET taken from the same codes as
+the program engine forms it. The three copies of a slot are corrected, voted bit
 by bit (an uncorrectable copy votes with its data bits as read) and tested for
 acceptance. A read that ends with an error status counts as not blank in the
 first pass and as unclean in the second. The accepted record in the highest
@@ -854,27 +856,37 @@ A slot is clean when its three copies decode without error and equal the voted
 record. A slot is whole when its three copies decode without an uncorrectable
 error and each equals the voted record after correction, so a copy with a
 corrected bit error is whole but not clean. Each copy of a whole slot then
-passes the CRC on its own. A slot is stable when its copies 0 and 1 decode
-without an uncorrectable error and each equals the voted record after
-correction, and its copy 2 is not blank at the blank-check code in the first
-pass. A read of copy 2 that ends with an error status does not make the slot
-stable. Copy 2 of a sector is written when copy 2 of any of its slots is not
-blank at the blank-check code in the first pass, or its read there ends with
-an error status. A record commits only when its copy 2 ends OK, so a sector in
-which no copy 2 is written holds no committed record.
+passes the CRC on its own. A slot is stable when its copies 0 and 1, read at
+the program-verify code, decode without an uncorrectable error and each equals
+the voted record after correction. A read at that code that ends with an error
+status does not make the slot stable. A copy that reads right at the
+program-verify code has every programmed cell but at most one at or above that
+code, and the code corrects the one, so the copy reads the same at nominal on
+every later boot, whatever happened to it before. A stable slot is therefore
+accepted on every boot. Copies written with verify read right there, so a
+reset in copy 2 of a record leaves a stable slot.
+
+Copy 2 of a sector is written when copy 2 of any of its slots reads two or
+more programmed cells at the blank-check code in the first pass, or its read
+there ends with an error status. A single programmed cell, such as an erased
+cell disturbed past that code, does not count. A record commits only when its
+copy 2 ends OK, and a complete copy 2 holds dozens of programmed cells, so a
+sector in which no copy 2 is written holds no committed record.
 
 The newer sector is passed over when it is full, none of its slots is whole or
 stable, no copy 2 of it is written, and the other sector holds an accepted
 record. The other sector then becomes active, and its own chosen record gives
-the table, the sequence number and the log end. A compaction cut before its
-copy 2, followed by boot rewrites that are each cut in turn until the sector
-fills, leaves such a sector. It holds no committed record, so no user program,
+the table, the sequence number and the log end. A compaction cut in copy 1 of
+its record, followed by boot rewrites that are each cut in turn until the
+sector fills, leaves such a sector. It holds no committed record, so no user program,
 erase or committed record write has run under its mapping, and the mapping of
 the other sector is an outcome that section 10.7 allows for the writes that
 were cut. The passed-over sector is erased before ``bank_ready`` rises, by
 step 4 or, when the table came from its trim area, by the compaction of step
-5. Without the pass-over no compaction could erase (section 10.5), and every
-boot would end with the record error.
+5. An erase of it that is cut leaves a sector that a later boot clears, passes
+over again, or takes as the newer sector without a whole or stable slot,
+because its copies 2 stay blank and its copies 0 and 1 only lose margin. Its
+slots therefore never allow a compaction to erase the other sector.
 
 The chosen record of the active sector is written again when it is not clean,
 when a slot that is not blank lies above it, or when no record was accepted
@@ -961,13 +973,10 @@ when any of the following conditions holds.
 4. The other sector held no accepted record when the boot read it, or the
    boot passed it over or erased it in step 4.
 
-Otherwise the write ends at once with the record error, before the erase. The
-copies of a record are written in order, each with verify, so a copy 2 that is
-not blank at the blank-check code proves that copies 0 and 1 completed. Two
-complete copies that decode to the same record decide the vote on every boot,
-so a stable slot is accepted on every boot, and a whole slot is too, since at
-most one of its copies can be torn. The erase only ever removes the other
-sector. Under condition 1 or 2 every boot still takes a record of the active
+Otherwise the write ends at once with the record error, before the erase. A
+stable slot is accepted on every boot (section 10.4), and a whole slot is too,
+since at most one of its copies can be torn. The erase only ever removes the
+other sector. Under condition 1 or 2 every boot still takes a record of the active
 sector, and under condition 3 or 4 the other sector holds nothing that could
 stand in for the chosen record, so nothing is lost. Without any of the four, a
 record with a torn or blank copy may be accepted on one boot and rejected on
@@ -1007,10 +1016,9 @@ One case still ends every boot with the record error. It is a full active
 sector with no whole or stable slot in which some copy 2 is written, while the
 other sector holds an accepted record. Resets, failed copies and correctable
 drift alone cannot leave it, because a written copy 2 means that copies 0 and
-1 completed, and two complete copies that decode to the same record make the
-slot stable. Every slot whose copy 2 is written needs a further fault, an
-uncorrectable copy 0 or 1 (a retention or disturb fault of two or more bits)
-or a read that ends with an error status. The boot neither passes that sector
+1 completed with verify, which makes the slot stable. Every slot whose copy 2 is written needs a further fault, a copy
+0 or 1 that has lost its program-verify margin in two or more cells (a
+retention or disturb fault) or a read that ends with an error status. The boot neither passes that sector
 over nor erases the other one, because either could remove the only copy of a
 committed mapping.
 
@@ -1063,14 +1071,15 @@ a table in use the new trim area stays blank, and a cut in copy 0 or copy 1
 of the record that the vote rejects leaves the old sector active with the
 other sector erased at boot.
 
-A compaction record that is cut before its copy 2 and that the vote accepts,
-followed by boot rewrites that are each cut before their own copy 2, can fill
-the new sector with slots that are neither whole nor stable. The next boot
-passes that sector over (section 10.4). The old sector becomes active with the
-old mapping, and the new sector is erased before ``bank_ready`` rises. When
-that boot takes the trim word of the new sector, it finishes the compaction
-into that sector with the old mapping instead, and the new sector becomes
-active.
+Boot rewrites that are each cut in turn can fill the new sector of a cut
+compaction. When the compaction record was cut after its copy 1 completed,
+its slot is stable, and the next boot compacts the new mapping back into the
+old sector (section 10.5). When it was cut in copy 1 and the vote accepts it,
+no slot is whole or stable, and the next boot passes the new sector over
+(section 10.4): the old sector becomes active with the old mapping, and the
+new sector is erased before ``bank_ready`` rises. When that boot takes the
+trim word of the new sector, it finishes the compaction into that sector with
+the old mapping instead, and the new sector becomes active.
 
 A store follows the compaction rows with its own table in the trim area. When
 a store is cut in the third copy of its trim area or later, the next boot

@@ -83,16 +83,16 @@ counters with refresh.
   active on commit. The compaction erases the other sector only when no
   record that a later boot may need is lost: the active sector holds a whole
   record in any slot (three copies that decode and agree after correction)
-  or a stable one (first two copies whole, third copy written), or it is
-  blank, or the other sector held no accepted record at boot or was erased
-  by it. A corrected bit in the information block or a reset in the last
-  slot therefore does not stop it. A full sector left by a cut compaction
-  and cut boot rewrites, with no whole or stable slot and no third copy
-  written, is passed over at boot and erased, and the bank keeps the mapping
-  of the other sector. A trim area counts only when its third copy is
-  written, and the boot settles its choice by finishing the compaction whose
-  trim word it took or by erasing a trim area that it did not take. A reset
-  anywhere in a compaction leaves a whole log behind.
+  or a stable one (copies 0 and 1 that read right at the program-verify
+  code), or it is blank, or the other sector held no accepted record at boot
+  or was erased by it. A corrected bit in the information block or a reset
+  in a record write therefore does not stop it. A full newer sector with no
+  whole or stable slot and no copy 2 written, as left by a compaction cut in
+  copy 1 and cut boot rewrites, is passed over at boot and erased, and the
+  bank keeps the mapping of the other sector. A trim area counts only when
+  its third copy is written, and the boot settles its choice by finishing
+  the compaction whose trim word it took or by erasing a trim area that it
+  did not take. A reset anywhere in a compaction leaves a whole log behind.
 - Margin BIST: golden pass, program and erase edge search for 1 and 16 fail
   bits, 64-entry step log and interpolation to 1/16 step.
 - Repair engine: allocates the lowest free spare, erases it, copies the sector
@@ -253,14 +253,13 @@ Open items:
   written, while the other sector holds an accepted record, still ends every
   boot with the record error, and the bank then takes no user program or
   erase (section 10.5 of the interface specification). Resets, failed copies
-  and correctable drift alone cannot leave it, because a written copy 2
-  means that copies 0 and 1 completed, and two complete copies that decode
-  to the same record make the slot stable. Every slot whose copy 2 is
-  written needs an uncorrectable copy 0 or 1 (a retention or disturb fault
-  of two or more bits) or a read that ends with an error status. The boot
-  leaves both sectors as they are, because erasing either could remove the
-  only copy of a committed mapping. rec_pass_over builds one such log and
-  expects the record error.
+  and one-cell drift alone cannot leave it, because a written copy 2 means
+  that copies 0 and 1 completed with verify, which makes the slot stable.
+  Every slot whose copy 2 is written needs copy 0 or 1 to lose its
+  program-verify margin in two or more cells (a retention or disturb fault)
+  or a read error at that code. The boot leaves both sectors as they are,
+  because erasing either could remove the only copy of a committed mapping.
+  rec_pass_over builds such a log and expects the record error.
 - The record log model runs are cut down to finish within five minutes:
   drift is not combined with three resets, a trim tear or a user program, a
   user program is not combined with a trim tear or three resets, and three
