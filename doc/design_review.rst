@@ -650,7 +650,8 @@ this review noted beside LB-1 is entry R-6.
 
 Cases worked through the laid-out design and its checkers found the
 following faults. Each is mended in the RTL or the checker, with a test that
-failed before the mend.
+failed before the mend, except D-5, a case worked through the bank rules of
+the specification, which corrects a bound of the specification alone.
 
 .. list-table::
    :header-rows: 1
@@ -685,6 +686,8 @@ failed before the mend.
        whole record in any slot or the chosen record is stable (copies 0
        and 1 whole, copy 2 not blank), so the boot compacts the new mapping
        (sections 10.4 to 10.7 and 17.3 of the interface specification).
+       Entry D-4 replaces this definition of a stable record and widens the
+       condition.
      - rec_full_newest, rec_compact, the record store unit bench, the
        record-log model
    * - D-3
@@ -698,3 +701,51 @@ failed before the mend.
        read issues while the change-pending flag is high.
      - host_nominal_edge, the bank unit bench case of the write edge, the
        safety tasks of the bank proof
+   * - D-4
+     - Sector 264 is full of whole records. A record write compacts into
+       265 and is cut by reset before copy 2 of its record, and each later
+       boot rewrites that record into the next slot of 265 and is cut in
+       copy 1, until 265 is full. No slot of 265 is then whole and its
+       chosen record is not stable, so every boot refused the compaction and
+       became ready with the record error, and the bank never took a program
+       or erase again.
+     - serious
+     - A slot is stable when its copies 0 and 1 read right at the
+       program-verify code, a measurement of their margin, so the
+       compaction record of the case, whose copies 0 and 1 completed, is
+       stable and the boot compacts its mapping into 264. A stable record in
+       any slot of the active sector allows the erase of a compaction, and
+       so does an other sector that held no accepted record at boot or was
+       erased by the boot. A full newer sector with no whole or stable slot
+       and no copy 2 written, as left when the compaction record is cut in
+       copy 1, is passed over at boot when the other sector holds an
+       accepted record, and the boot erases it (sections 10.4, 10.5 and 10.7
+       of the interface specification). A full sector with no whole or
+       stable slot in which some copy 2 is written still keeps the record
+       error while the other sector holds an accepted record. It needs a
+       copy 0 or 1 that lost its program-verify margin in two or more
+       cells, or a read error, in every slot whose copy 2 is written.
+     - rec_full_unstable (the case above in both banks), rec_pass_over (the
+       pass-over finished by a compaction, the pass-over followed by
+       condition 4, a stable slot below an unstable chosen record, and the
+       case that keeps the record error), the record store unit bench cases
+       of the pass-over and of conditions 2 and 4, the record-log model with
+       variants that each leave out one part of the mend
+   * - D-5
+     - With RD_WAIT 2, E 26 and PREEMPT_LIMIT 0, the program pass of a
+       register margin scan with one vote ends at code 192, and the code
+       returns to 128 in cycle t, the address phase of a host miss. The
+       scan's next pass moves the code to 160 in cycle t + 13 and strobes in
+       cycle t + 38, the code is back at 128 in cycle t + 41, and the host
+       read is strobed in cycle t + 66. W is 65, against the 60 of the
+       preempted-client row, which section 4.2 of the interface
+       specification gave as the bound at this limit.
+     - moderate
+     - The design is unchanged. At limit 0 a lower read can also take the
+       bank while the code settles back to nominal for the host read, so the
+       wait is bounded by one settle span more than the row, 3E + V(R + 1) +
+       R + 3, and 3E + 2VS + R + 4 behind a pair (sections 4.2 and 17.4 of
+       the interface specification).
+     - No test builds the case. host_preempt_zero and the bank unit bench
+       hold every host read at limit 0 to the row of a preempted client, one
+       settle span below the bound, and pass.

@@ -75,20 +75,24 @@ counters with refresh.
   1, 3 or 5 votes, macro sequencer with registered settle-done and HV ready
   inputs, HV handshake and erase suspend, and a program and erase engine with
   verify, retry and pulse limits.
-- Record store with boot load by vote and CRC-32, highest accepted slot, boot
-  rewrite of torn records, and record writes of three copies. The log lives
-  in two information sectors, each with a trim area, and a full active sector
-  is compacted into the other one: it is erased, its trim area written and
-  the new record written into its first slot, which makes it active on
-  commit. The compaction erases the other sector only while every later boot
-  is sure to find a record in the active sector: a whole record in any slot
-  (three copies that decode and agree after correction), a chosen record
-  whose first two copies are whole and whose third copy is written, or an
-  all-blank sector. A corrected bit in the information block or a reset in
-  the last slot therefore does not stop it. A trim area counts only when its third copy is written,
-  and the boot settles its choice by finishing the compaction whose trim word
-  it took or by erasing a trim area that it did not take.
-  A reset anywhere in a compaction leaves a whole log behind.
+- Record store with boot load by vote and CRC-32, highest accepted slot,
+  boot rewrite of torn records, and record writes of three copies. The log
+  lives in two information sectors, each with a trim area, and a full active
+  sector is compacted into the other one: it is erased, its trim area
+  written and the new record written into its first slot, which makes it
+  active on commit. The compaction erases the other sector only when no
+  record that a later boot may need is lost: the active sector holds a whole
+  record in any slot (three copies that decode and agree after correction)
+  or a stable one (copies 0 and 1 that read right at the program-verify
+  code), or it is blank, or the other sector held no accepted record at boot
+  or was erased by it. A corrected bit in the information block or a reset
+  in a record write therefore does not stop it. A full newer sector with no
+  whole or stable slot and no copy 2 written, as left by a compaction cut in
+  copy 1 and cut boot rewrites, is passed over at boot and erased, and the
+  bank keeps the mapping of the other sector. A trim area counts only when
+  its third copy is written, and the boot settles its choice by finishing
+  the compaction whose trim word it took or by erasing a trim area that it
+  did not take. A reset anywhere in a compaction leaves a whole log behind.
 - Margin BIST: golden pass, program and erase edge search for 1 and 16 fail
   bits, 64-entry step log and interpolation to 1/16 step.
 - Repair engine: allocates the lowest free spare, erases it, copies the sector
@@ -185,7 +189,7 @@ The following table gives each figure with the make target that measured it.
 | Host miss behind another client's BCH pair | within 2 x RD_WAIT + 4 + 2VS + 1 (section 17.4 of the interface specification) | 49 cycles with 1 vote and 93 with 3 at RD_WAIT 11, each equal to the bound; pairs unbroken at the pins | `test` (bch_host_other_pair, bch_host_copy_pair) |
 | BCH pair decoder against its reference (unit bench) | every pattern of up to two errors corrected, outcome equal to the reference | 81,185 pairs in 241,443 cycles at seed 1 with no mismatch, among them all 37,676 patterns of weight 0 to 2 at full rate and again with gaps, abandoned first lines and stray second lines, and 4,000 patterns of weight 3 to 6 | `test` (unit bch) |
 | Host miss wait around a code change | within the bounds of section 4.2 of the interface specification | longest extra wait 89 cycles, against 91 (address phase in the cycle after the change edge) and 90 (later) | `test` (host_code_change) |
-| Host miss behind a margin scan at PREEMPT_LIMIT 0, 1 and 3 | within 2E + V(RD_WAIT + 1) + RD_WAIT + 3 (section 4.2 of the interface specification), at most PREEMPT_LIMIT + 1 host reads between two scan reads | worst extra wait 31 cycles against 40 with 1 vote and 39 against 48 with 3 votes (RD_WAIT 3, E 15), 30 against 43 for a BCH golden pass at limit 0; at most 1 host read between two scan reads at limits 0 and 1 and 3 at limit 3 | `test` (host_preempt_zero) |
+| Host miss behind a margin scan at PREEMPT_LIMIT 0, 1 and 3 | within 3E + V(RD_WAIT + 1) + RD_WAIT + 3 at limit 0 (3E + 2VS + RD_WAIT + 4 behind a pair) and 2E + V(RD_WAIT + 1) + RD_WAIT + 3 at limits 1 and 3 (sections 4.2 and 17.4 of the interface specification), at most PREEMPT_LIMIT + 1 host reads between two scan reads. The test holds every miss to the 2E figures at every limit. | worst extra wait 31 cycles against the test's 40 with 1 vote and 39 against 48 with 3 votes (RD_WAIT 3, E 15), 30 against 43 for a BCH golden pass at limit 0; at most 1 host read between two scan reads at limits 0 and 1 and 3 at limit 3 | `test` (host_preempt_zero) |
 | Host miss at the write edge of NOMINAL_REF | strobed at the old code when its address phase ends on the edge, at the new code after it, within the waits of section 4.2 | as required at address phases from 2 cycles before to 4 after the setup cycle, both banks, SECDED and BCH, code raised and lowered; longest extra wait 89 cycles against 90 | `test` (host_nominal_edge) |
 | Counter read and head drop under host thrash at the top level | VALID within 16 cycles of the DISTURB_SEL write, a head below the threshold dropped within 16 cycles | VALID by APB poll offset 9 (17 allowed), bridge reads with VALID clear over at most 4 cycles of polls, no queue count shown over 6 cycles, over 473,252 cycles | `test` (disturb_thrash_reads) |
 | Unit benches and top-level tests, CI lengths | all pass | 15 unit benches pass; 242 of 243 top-level runs pass, the other is bch_latency_low (known issue, failing only on its listed check); the BCH vectors agree with their generator and the galois package; 51 of 51 test-plan points named by tests pass | `test` (`test-bch-vectors`, `test-plan`) |
@@ -236,17 +240,26 @@ Open items:
   client hands the bank to the host, which the arbiter checker and the
   preempt task of the bank proof check with all lower clients free; the
   bank unit bench and host_preempt_zero run one lower client.
-- host_preempt_zero holds every miss to the largest wait row that a scan
-  can cause, not to the row of the scan's phase at the miss, and counts
-  host reads between two scan reads only within one search code.
-- Two faults can still leave a bank with the record error on every boot: a
-  reset after copy 1 of a compaction record and before its copy 2, then a
-  reset in copy 1 of the boot rewrite into the next slot, in a sector that
-  fills before any later record commits. No slot is then whole and the
-  chosen record is not stable, so no compaction may erase (section 10.5 of
-  the interface specification). The record-log model reaches this with its
-  small sectors; with 64 slots it needs every later write to be cut or to
-  fail, which is reasoned, not run.
+- host_preempt_zero at every limit, and the bank unit bench at limit 0, hold
+  every host read to the row of a preempted client, 2E + V(RD_WAIT + 1) +
+  RD_WAIT + 3 (and its pair row in BCH mode). At limit 0 the specification
+  allows one settle span more, because a lower read can also take the bank
+  while the code settles back to nominal for the host read (section 4.2 of
+  the interface specification), so these checks could fail on a wait that
+  the specification allows. host_preempt_zero also takes the largest row
+  that a scan can cause, not the row of the scan's phase at the miss, and
+  counts host reads between two scan reads only within one search code.
+- A full active sector with no whole or stable slot in which some copy 2 is
+  written, while the other sector holds an accepted record, still ends every
+  boot with the record error, and the bank then takes no user program or
+  erase (section 10.5 of the interface specification). Resets, failed copies
+  and one-cell drift alone cannot leave it, because a written copy 2 means
+  that copies 0 and 1 completed with verify, which makes the slot stable.
+  Every slot whose copy 2 is written needs copy 0 or 1 to lose its
+  program-verify margin in two or more cells (a retention or disturb fault)
+  or a read error at that code. The boot leaves both sectors as they are,
+  because erasing either could remove the only copy of a committed mapping.
+  rec_pass_over builds such a log and expects the record error.
 - The record log model runs are cut down to finish within five minutes:
   drift is not combined with three resets, a trim tear or a user program, a
   user program is not combined with a trim tear or three resets, and three
