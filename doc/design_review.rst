@@ -725,12 +725,14 @@ the specification, which corrects a bound of the specification alone.
        error while the other sector holds an accepted record. It needs a
        copy 0 or 1 that lost its program-verify margin in two or more
        cells, or a read error, in every slot whose copy 2 is written.
-     - rec_full_unstable (the case above in both banks), rec_pass_over (the
-       pass-over finished by a compaction, the pass-over followed by
-       condition 4, a stable slot below an unstable chosen record, and the
-       case that keeps the record error), the record store unit bench cases
-       of the pass-over and of conditions 2 and 4, the record-log model with
-       variants that each leave out one part of the mend
+     - rec_full_unstable (the case above, and the same with copy 1 of slot 0
+       torn, in each bank and both), rec_pass_over (the pass-over finished
+       by a compaction, the pass-over followed by condition 4, a stable
+       slot below an unstable chosen record, a drifted cell in a blank copy
+       2, and the cases that keep the record error), rec_cut_random, the
+       record store unit bench cases of the pass-over and of conditions 2
+       and 4, the record-log model with variants that each leave out one
+       part of the mend
    * - D-5
      - With RD_WAIT 2, E 26 and PREEMPT_LIMIT 0, the program pass of a
        register margin scan with one vote ends at code 192, and the code

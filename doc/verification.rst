@@ -149,36 +149,45 @@ each copy, and compactions that change it at every step, and each is booted
 three times. The mode of every boot must be the one of the mapping it took
 and stay the same on later boots.
 
-The unit bench of the record store also checks the condition for the erase of a compaction (section
-10.5 of the interface specification) on full sectors built cell by cell, so
-that every boot reads them alike. Its model of the boot takes the erase when
-the active sector is blank, holds a whole record in any slot, or its chosen
-record is stable, and every boot is compared with that model. Cells left
-erased are cells that the record programs and that read 1 at every code. The
-following table gives the cases.
+The unit bench of the record store also checks the pass-over and the
+conditions for the erase of a compaction (sections 10.4 and 10.5 of the
+interface specification) on logs built cell by cell. Its model of the flash
+gives each cell one of three levels: erased, weak (0 at the blank-check and
+nominal codes, 1 at the program-verify code) and programmed. A verified
+program leaves every cell it programs at the programmed level, and an erase
+cut or failed in its pulse leaves each cell programmed, weak or erased. The
+bench forms the program-verify code itself, and its model of the boot, which
+follows the rules of the specification, is compared with every boot. The
+following table gives the cases of the pass-over and of the erase
+conditions.
 
 ===================================  =========================================================
 Case                                 Required outcome
 ===================================  =========================================================
-slot 63 newest, four cells of copy   new mapping, compaction into 265 with the number plus
-2 left erased, slots 0 to 62 whole   two, no record error. A record write, a store and two
-                                     later boots keep the mapping that follows.
-slot 63 newest, one cell of copy 1   as above (the vote accepts slot 63, and only the whole
-left erased, copy 2 blank            slots below allow the erase)
-slot 63 newest, two cells of copy 1  old mapping of slot 62, compaction with its number plus
-left erased, copy 2 blank            two, then as above
-copy 2 of all 64 slots blank         record error, 264 active, next slot 64. A record write
-                                     and a store end with the error before any command to
-                                     the engine, and the next boot is the same.
-as the row above, slot 63 with four  compaction of slot 63 (stable, one drifted cell
-cells of copy 2 left erased and one  corrected), then a record write that a boot keeps
-drifted cell in copy 0
-as the row above, two drifted cells  record error as for copy 2 blank, because copy 0 is
-in copy 0                            uncorrectable
-newer trim word in 265, copy 2 of    rewrite into slot 3 of 264, then the finish of the
-every slot of 264 blank              compaction into 265 with number 24
-newer trim word in 265, slot 2 of    finish of the compaction into 265 at once, number 24 in
-264 with copy 2 uncorrectable        slot 0
+264 full of whole records, copies 0  slot 0 stable: record N + 1 compacted into 264 with N +
+and 1 of N + 1 complete in slot 0    3, no record error, the trim area first when the table
+of 265, copy 2 blank, slots 1 to 63  came from 265. Later writes and boots keep the mapping.
+cut rewrites
+as above, copy 1 of slot 0 with two  265 passed over: 264 active with N, 265 erased before
+to six weak cells                    ready by the clear, or by the finishing compaction when
+                                     the table came from 265. No record error.
+as above, the erase of 265 cut       the next boot clears or passes 265 over again, and never
+                                     erases 264 on its account
+pass-over onto a sector without a    264 erased by the clear, then the rewrite of the other
+stable slot                          sector compacts under condition 4
+stable lower slot under a chosen     compaction under condition 2
+record that is not stable
+slot 63 with copy 2 cut, copies 0    stable, compaction of slot 63
+and 1 complete
+full sector without a whole slot,    compaction with the number of slot 63 plus two under
+265 without an accepted record       condition 4, after the clear of 265 when it holds a
+(four variants)                      rejected slot
+copy 2 written, copy 0 or 1          record error, both sectors kept. A record write and a
+uncorrectable, or copy 1 weak under  store end with the error before any command to the
+a cut copy 2, other sector with      engine, and the next boot is the same.
+records
+program-verify code changed during   the code sampled at boot_go is used for the whole pass,
+the pass, and a saturated code       and a saturated code still reads
 ===================================  =========================================================
 
 Record writes cut by reset in each copy of slot 63 of a full sector, booted
@@ -339,9 +348,12 @@ slot 63: one flipped cell in each copy in turn, a record write cut by reset in
 each copy, copy 2 uncorrectable with four cells left erased (in both banks at
 once), copy 1 uncorrectable with copy 2 complete, and copy 1 left short with
 copy 2 blank, once so that the vote still accepts the record and once so that
-it rejects it. Two more cases tear copy 2 of every older slot as well, so that
-no slot is whole. The boot must then compact when slot 63 is stable and refuse
-with the record error when it is not. Every other case must become ready
+it rejects it. Two weak logs hold no whole slot: copy 2 of every older slot
+is torn, or copy 1 of every older slot is uncorrectable while sector 265
+holds ten older records, and slot 63 has copy 1 short of the program-verify
+code, so it is not stable. The boot must compact the first under the stable
+older slots (condition 2) and refuse the second with the record error, the
+residual case of section 10.5 of the interface specification. Every other case must become ready
 without the record error, and its boot rewrite, when the model finds one, must
 compact into sector 265 with the chosen number plus two and a trim area. After
 a boot without the record error, a user erase and program, a record write
@@ -352,21 +364,24 @@ mapping, and must rewrite nothing unless the compaction is refused again.
 REC_STATE, the mapping, the trim table and the information block are compared
 with the reference model after every boot.
 
-rec_full_unstable builds in both banks, cell by cell, the log that a
-compaction cut before its copy 2 leaves when every later boot rewrite is cut
-too. Sector 264 is full of whole records, with the newest, N, in slot 63.
-Slot 0 of sector 265 holds record N + 1 with another spare table, copies 0
-and 1 complete and copy 2 blank. Slots 1 to 63 of 265 hold boot rewrites cut
-in copy 1, with about half of the cells that copy 1 programs left erased and
-copy 2 blank, so that the vote rejects them. Neither trim area is written.
-The boot after the reset must pass sector 265 over and erase it, and become
-ready with sector 264 active, record N in force, NEXT_SLOT 64, BOOT_REWRITE 0
-and no record error. Host reads of a sector that only N remaps and of one
-that only N + 1 remaps must follow the mapping of N. A user erase and program
-must then complete, a record write through REC_CTRL must compact into 265 and
-commit in its slot 0 with N + 1, and the boot after a further reset must keep
-that record. REC_STATE, the mapping and the information block are compared
-with the reference model after every boot.
+rec_full_unstable builds, cell by cell, the log that a compaction cut before
+its copy 2 leaves when every later boot rewrite is cut too, in bank 0, in bank
+1 and in both at once. Sector 264 is full of whole records, with the newest,
+N, in slot 63. Slot 0 of sector 265 holds record N + 1 with another spare
+table and copy 2 blank. Slots 1 to 63 of 265 hold boot rewrites cut in copy
+1, with about half of the cells that copy 1 programs left erased and copy 2
+blank, so that the vote rejects them. Neither trim area is written. In the
+first case copies 0 and 1 of slot 0 are complete, so slot 0 is stable, and
+the boot must compact N + 1 into 264 with the number N + 3 and become ready
+with that mapping and no record error. In the second case copy 1 of slot 0
+has every second programmed cell between nominal and the program-verify code,
+so no slot of 265 is stable, and the boot must pass 265 over, erase it and
+become ready with 264 active, record N in force, NEXT_SLOT 64, BOOT_REWRITE 0
+and no record error. Host reads of a sector that only one of the two tables
+remaps must follow the mapping in force. A user erase and program must then
+complete, a record write through REC_CTRL must commit, and the boot after a
+further reset must keep that record. REC_STATE, the mapping and the
+information block are compared with the reference model after every boot.
 
 rec_pass_over builds the other cases of the pass-over and of the erase
 conditions of section 10.5 of the interface specification from cell states,
@@ -376,24 +391,34 @@ the cases.
 =========================================  =====================================================
 Case                                       Required outcome
 =========================================  =====================================================
-a store cut in copy 1 of its record        the table of the new trim area, the new sector passed
-after its trim area, then cut boot         over, and the compaction into it finished with the
-rewrites until the new sector is full      old mapping, which makes it active
-on a blank part, a store cut in copy 1     264 passed over, and the chosen record of 265
-and cut rewrites that fill 265, then a     compacted into 264 under condition 4, which makes
-compaction into 264 cut in copy 1 and      264 active
-cut rewrites that fill 264
-a full newer sector with no whole slot,    the chosen record compacted into the other sector
-slot 0 stable (copy 2 torn) under an       with its number plus two under condition 2
-accepted chosen record that is not
-stable
-a full newer sector whose written copies   record error on every boot, the newer sector active,
-2 sit in slots with copy 0 or 1            both sectors kept
-uncorrectable, records in the other
-sector
+(a) a store cut in copy 1 of its record    the table of the new trim area, the new sector passed
+after its trim area, copy 1 short of the   over, and the compaction into it finished with the
+program-verify code, then cut boot         old mapping, which makes it active
+rewrites until the new sector is full
+(b) on a blank part, a store cut in copy   264 passed over, and the chosen record of 265
+1 and cut rewrites that fill 265, then a   compacted into 264 under condition 4, which makes
+compaction into 264 cut in copy 1 and cut  264 active
+rewrites that fill 264
+(c) a full newer sector with no whole      the chosen record compacted into the other sector
+slot, slot 0 stable under an accepted      with its number plus two under condition 2
+chosen record that is not stable
+(d) written copies 2 in slots whose copy   record error on every boot, the newer sector active,
+0 or 1 is uncorrectable or short of the    both sectors kept
+program-verify code, records in the
+other sector
+(e) the log of the second case of          pass-over, and a record write that then compacts into
+rec_full_unstable with one drifted         265
+erased cell in a blank copy 2
+(f) as (e) with two drifted cells          record error on every boot (copy 2 written)
+the last slot of a full sector without a   stable, compaction of its record, with copy 2 cut early
+whole slot, copies 0 and 1 complete and    (reads blank) and torn (reads written)
+copy 2 cut
+copy 1 between the trimmed program-verify  stable, compaction (the code of the program engine
+code and nominal plus PV_OFFSET            decides)
 =========================================  =====================================================
 
-Every case but the last must become ready without the record error.
+Every case but (d) and (f) must become ready without the record error. Each
+case runs on each bank.
 
 rec_trim_cut cuts a store by reset in each line of each trim copy and boots
 eight times with read noise. Every boot after the first must load the table of
@@ -532,8 +557,9 @@ trim_band_edge      A band change whose edge lies 7 cycles before to 6 cycles af
 rec_compact         Three compactions between sectors 264 and 265 with a boot after each,
                     one with no table in use, a boot rewrite of a full log that compacts
                     with the chosen number plus two, one with an uncorrectable copy 1 in
-                    every slot that is refused with the record error because no slot is
-                    whole and the chosen record is not stable, power loss in the erase,
+                    every slot, which compacts when 265 is erased (condition 4) and is
+                    refused with the record error when 265 holds an older log, because
+                    no slot is whole or stable and copy 2 is written, power loss in the erase,
                     in the trim area write and in each copy of the slot-0 record and after
                     the commit, a trim area with one or two bad copies or torn, and power
                     loss during a store.
