@@ -260,6 +260,18 @@ Open items:
   or a read error at that code. The boot leaves both sectors as they are,
   because erasing either could remove the only copy of a committed mapping.
   rec_pass_over builds such a log and expects the record error.
+- A passed-over sector whose copies 0 and 1 lost their program-verify
+  margin to retention can also hold a copy 2 torn within read noise of the
+  blank-check code. When the erase of that sector at the pass-over is cut, a
+  later boot that reads the torn copy 2 written finds the residual case and
+  ends with the record error under that sector's uncommitted mapping, until
+  a boot reads the copy blank again. This is reasoned, not built by a test,
+  because the cell model of the record store bench has no faint level.
+- No test builds a read that ends with an error status in the blank-check or
+  program-verify reads of a boot, and no top-level test boots with a
+  PV_OFFSET other than its reset value (the record store bench changes the
+  code and saturates it). The block and its checker count such an error as a
+  written copy 2 and as a slot that is not stable.
 - The record log model runs are cut down to finish within five minutes:
   drift is not combined with three resets, a trim tear or a user program, a
   user program is not combined with a trim tear or three resets, and three
