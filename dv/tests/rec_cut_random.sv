@@ -78,8 +78,8 @@ module cbr_test;
   // The table of the last committed record, and those of the writes cut or
   // failed since then. A boot that ends without the record error settles
   // on one of them.
-  logic [9:0]        committed[SPARES];
-  spare_table_t          candidates[$];
+  logic [9:0]        committed [SPARES];
+  spare_table_t      candidates[$];
   log_state_t        state;
   bit                settled_state;
 
@@ -219,6 +219,17 @@ module cbr_test;
     return plan;
   endfunction
 
+  // The middle of the third pulse of copy 1 leaves most of its cells
+  // between the nominal and the program-verify codes. The vote then takes
+  // the record, but the slot is not stable, which a pass-over needs.
+  function automatic cut_t torn_copy_cut();
+    cut_t plan;
+    plan       = copy_cut(1);
+    plan.pulse = 3;
+    plan.delay = $urandom_range(58, 32);
+    return plan;
+  endfunction
+
   // A write that compacts, and a boot, can also be cut in an erase or in
   // its trim area
   function automatic cut_t random_cut(input int length, input bit compacting);
@@ -229,10 +240,12 @@ module cbr_test;
     if (draw < 35) begin
       plan.kind  = CUT_CYCLE;
       plan.delay = $urandom_range(length, 1);
-    end else if (compacting && draw < 60) begin
+    end else if (compacting && draw < 55) begin
       plan = random_erase_cut();
-    end else if (compacting && draw < 75) begin
+    end else if (compacting && draw < 65) begin
       plan = trim_cut();
+    end else if (compacting && draw < 80) begin
+      plan = torn_copy_cut();
     end
     return plan;
   endfunction
@@ -246,8 +259,9 @@ module cbr_test;
     int draw;
     draw = $urandom_range(99, 0);
     if (cbr_tb.ref_model.highest_nonblank[bank] == TOP_SLOT) begin
-      if (draw < 25) return random_erase_cut();
-      if (draw < 40) return trim_cut();
+      if (draw < 20) return random_erase_cut();
+      if (draw < 30) return trim_cut();
+      if (draw < 50) return torn_copy_cut();
     end
     return copy_cut(run_copy());
   endfunction
@@ -258,11 +272,11 @@ module cbr_test;
     return copy;
   endfunction
 
-  function automatic void start_run(input int length, input string tag);
+  function automatic void start_run(input int length, input int all_copies, input string tag);
     int draw;
     draw       = $urandom_range(99, 0);
     run_left   = length;
-    run_copies = draw < 40 ? 3'b111 : (draw < 70 ? 3'b010 : 3'b011);
+    run_copies = draw < all_copies ? 3'b111 : (draw % 2 == 1 ? 3'b010 : 3'b011);
     cbr_tb.note($sformatf("%s: run of %0d cut boots in copies %b", tag, run_left, run_copies));
   endfunction
 
@@ -633,7 +647,8 @@ module cbr_test;
     logic [ 9:0] shown[SPARES];
     read_state(value, tag);
     read_table(shown, tag);
-    cbr_tb.check(value.ready && !value.failed, {tag, ": REC_STATE ready without the record error"});
+    cbr_tb.check(value.ready && value.failed == record_error_seen, {
+                 tag, ": REC_STATE ready, the record error flag kept until reset"});
     cbr_tb.check_eq(value.active, compacting ? !state.active : state.active, {
                     tag, ": ACTIVE after the commit"});
     cbr_tb.check_eq(value.next_slot, compacting ? 1 : state.next_slot + 1, {
@@ -645,8 +660,7 @@ module cbr_test;
     check_mapping(shown, tag);
     check_cells(value, shown, tag);
     if (compacting) compactions++;
-    state             = value;
-    record_error_seen = 1'b0;
+    state = value;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -693,8 +707,10 @@ module cbr_test;
         streak++;
         if (streak > longest_streak) longest_streak = streak;
         if (run_left > 0) run_left--;
-        if (cut_line >= 0 && cut_line < RECORD_COPIES * LOG_SLOTS && cut_line % LOG_SLOTS == TOP_SLOT)
+        if (cut_line >= 0 && cut_line < RECORD_COPIES * LOG_SLOTS
+            && cut_line % LOG_SLOTS == TOP_SLOT) begin
           top_slot_cuts++;
+        end
         if (cbr_tb.verbose || attempt < 2) begin
           cbr_tb.note($sformatf("%s: boot %0d %s (line %0d)", tag, attempt, plan_text(plan),
                                 cut_line));
@@ -724,11 +740,14 @@ module cbr_test;
     reg_read(TRIM_STATUS_OFFSET, value, {tag, " TRIM_STATUS"});
     if (!renew && value[8+bank]) return;
 
-    // Zero offsets keep every code at its untrimmed value whichever table
-    // a boot loads, so the cells read the same to the test and the design
-    cbr_tb.trim_write_table(bank, uniform_table($urandom_range(60, 4), $urandom_range(25, 4), 0,
-                                                0, 0));
+    cbr_tb.trim_write_table(bank, random_trim_table());
   endtask
+
+  // Zero offsets keep every code at its untrimmed value whichever table a
+  // boot loads, so the cells read the same to the test and the design
+  function automatic table_t random_trim_table();
+    return uniform_table($urandom_range(60, 4), $urandom_range(25, 4), 0, 0, 0);
+  endfunction
 
   task automatic write_step(input bit store, input cut_t plan, input string tag, output bit cut);
     logic [ 9:0] entries[SPARES];
@@ -780,7 +799,7 @@ module cbr_test;
       else writes_cut++;
       if (!store) candidates.push_back(entries);
       if (compacting && run_left == 0 && $urandom_range(1, 0)) begin
-        start_run(LOG_SLOTS + $urandom_range(16, 0), tag);
+        start_run(LOG_SLOTS + $urandom_range(16, 0), 20, tag);
       end
       cut_now();
       boot(1'b1, {tag, " boot"});
@@ -852,8 +871,7 @@ module cbr_test;
                          $urandom_range(LOG_SLOTS, 1), (first_seq - 300) & 12'hFFF, entries);
     end
     if ($urandom_range(1, 0)) begin
-      cbr_tb.preload_trim_area(bank, psect, (first_seq + count - 1) & 12'hFFF,
-                               uniform_table($urandom_range(60, 4), $urandom_range(25, 4), 0, 0, 0));
+      cbr_tb.preload_trim_area(bank, psect, (first_seq + count - 1) & 12'hFFF, random_trim_table());
     end
     cbr_tb.note($sformatf("part: %0d records from %0d in sector %0d,%s", count, first_seq, psect,
                           cbr_tb.rf_table_text(committed)));
@@ -885,19 +903,20 @@ module cbr_test;
 
     // The first run is long enough to fill the active log with cut
     // rewrites and then the log of the compaction that follows
-    start_run(2 * LOG_SLOTS - state.next_slot + 8, "power-on");
-    steps = cbr_tb.tb_length(200, 1000);
+    start_run(2 * LOG_SLOTS - state.next_slot + 8, 40, "power-on");
+    steps = cbr_tb.tb_length(200, 800);
     for (int step = 0; step < steps; step++) begin
       tag  = $sformatf("step %0d", step);
       draw = $urandom_range(99, 0);
       if (run_left == 0 && draw < 4) begin
-        start_run($urandom_range(cbr_tb.tb_length(LOG_SLOTS + 8, 2 * LOG_SLOTS + 16), 8), tag);
+        start_run($urandom_range(cbr_tb.tb_length(LOG_SLOTS + 8, 2 * LOG_SLOTS + 16), 8), 40,
+                  tag);
       end
-      // A run write that ends uncut shortens the run, so that a log which
-      // refuses every write cannot hold the campaign
+      // Every run write shortens the run, so that a log which refuses
+      // every write, or a boot that never rewrites, cannot hold the campaign
       if (run_left > 0) begin
         write_step(1'b0, copy_cut(run_copy()), tag, cut);
-        if (!cut) run_left = run_left > 8 ? run_left - 8 : 0;
+        run_left = run_left > (cut ? 2 : 8) ? run_left - (cut ? 2 : 8) : 0;
       end else if (draw < 40) begin
         write_step(1'b0, $urandom_range(99, 0) < 45 ?
                    random_cut(state.next_slot >= LOG_SLOTS ? last_compact_cycles :
