@@ -16,9 +16,9 @@ module cbr_test;
   localparam int SENSOR_PERIOD = 400;
   localparam int TOP_SLOT      = LOG_SLOTS - 1;
 
-  // Bounds from the reset values of the timing registers and the macro
-  // model: a code settles within 96 cycles (200 ns and the bank's own
-  // registering), and high voltage is ready 430 cycles after the request.
+  // The macro model settles a code in 200 ns and raises high voltage
+  // 1000 ns after the request, taken here as 96 and 430 cycles with the
+  // bank's own registering. The other figures are register reset values.
   localparam int READ_CYCLES   = int'(RD_WAIT_RESET) + 1;
   localparam int SETTLE_CYCLES = 96;
   localparam int HV_CYCLES     = 430;
@@ -28,16 +28,15 @@ module cbr_test;
   localparam int ERASE_BOUND   = HV_CYCLES + int'(ERASE_MAX_PULSES_RESET)
                                  * (int'(ERASE_PULSE_RESET) + SETTLE_CYCLES + LINES * READ_CYCLES);
 
-  // Boot: both trim areas and their blank checks, the blank-check,
-  // nominal and program-verify passes of both logs, 16 code changes, the
-  // wait for a sensor sample, and at most two erases and twelve lines
-  // (a rewrite, then the finish of a cut compaction with its trim area).
+  // A boot reads both trim areas and both logs in three passes, waits for
+  // a sensor sample, and writes at most two erases and twelve lines (a
+  // rewrite, then the finish of a cut compaction with its trim area).
   localparam int BOOT_READS    = 2 * (6 + 2 + 6) + 2 * (3 + 3 + 2) * LOG_SLOTS;
   localparam int BOOT_BOUND    = BOOT_READS * READ_CYCLES + 16 * SETTLE_CYCLES
                                + 2 * SENSOR_PERIOD + 2 * ERASE_BOUND + 12 * PROGRAM_BOUND
                                + int'(DISTURB_SECTORS) + 1000;
 
-  // Record write or store: one erase, a trim area and three copies
+  // Record write or store
   localparam int WRITE_BOUND   = ERASE_BOUND + 9 * PROGRAM_BOUND + 1000;
 
   typedef enum int {
@@ -45,17 +44,17 @@ module cbr_test;
     CUT_CYCLE,
     CUT_COPY,
     CUT_TRIM,
-    CUT_ERASE
+    CUT_ERASE,
+    CUT_TORN
   } cut_kind_e;
 
-  // A cut comes delay cycles after the start of the operation (CUT_CYCLE),
-  // after the start of the pulse-th pulse of a line of a log copy or trim
-  // copy, or after the first erase pulse on an information sector.
+  // Cut point of an operation
   typedef struct {
     cut_kind_e kind;
     int        delay;
     int        copy;
     int        pulse;
+    bit        torn;
   } cut_t;
 
   typedef struct {
@@ -98,6 +97,7 @@ module cbr_test;
   int       boots;
   int       boots_cut;
   int       pass_overs;
+  int       newer_erases;
   int       compactions;
   int       user_programs;
   int       user_erases;
@@ -120,11 +120,14 @@ module cbr_test;
   int     pulse_psect  = -1;
   int     pulse_line   = -1;
   int     pulse_index;
+  int     pulse_ends;
   longint pulse_cycle;
   int     erase_events;
+  int     erase_psect;
   longint erase_cycle;
   bit     prog_on;
   bit     erase_on;
+  bit     info_pulse_on;
 
   always @(posedge cbr_tb.clk) begin
     int psect;
@@ -136,16 +139,22 @@ module cbr_test;
       pulse_psect = -1;
     end else if (psect == INFO_SECTOR_0 || psect == INFO_SECTOR_1) begin
       if (cbr_tb.fm_prog_en[bank] === 1'b1 && !prog_on) begin
-        pulse_index = (psect == pulse_psect && line == pulse_line) ? pulse_index + 1 : 1;
-        pulse_psect = psect;
-        pulse_line  = line;
-        pulse_cycle = longint'(cbr_tb.cycle);
+        pulse_index   = (psect == pulse_psect && line == pulse_line) ? pulse_index + 1 : 1;
+        pulse_psect   = psect;
+        pulse_line    = line;
+        pulse_cycle   = longint'(cbr_tb.cycle);
+        info_pulse_on = 1'b1;
         pulse_events++;
       end
       if (cbr_tb.fm_erase_en[bank] === 1'b1 && !erase_on) begin
         erase_cycle = longint'(cbr_tb.cycle);
+        erase_psect = psect;
         erase_events++;
       end
+    end
+    if (info_pulse_on && cbr_tb.fm_prog_en[bank] !== 1'b1) begin
+      info_pulse_on = 1'b0;
+      if (cbr_tb.rst_n === 1'b1) pulse_ends++;
     end
     prog_on  = cbr_tb.fm_prog_en[bank] === 1'b1;
     erase_on = cbr_tb.fm_erase_en[bank] === 1'b1;
@@ -156,12 +165,14 @@ module cbr_test;
   // ---------------------------------------------------------------------------
   longint due_cycle;
   int     seen_pulses;
+  int     seen_ends;
   int     seen_erases;
   int     cut_line;
 
   function automatic void arm(input cut_t plan);
     due_cycle   = plan.kind == CUT_CYCLE ? longint'(cbr_tb.cycle) + plan.delay : -1;
     seen_pulses = pulse_events;
+    seen_ends   = pulse_ends;
     seen_erases = erase_events;
     cut_line    = -1;
   endfunction
@@ -171,6 +182,14 @@ module cbr_test;
     if (plan.kind == CUT_NONE) return 1'b0;
     if (due_cycle < 0 && plan.kind == CUT_ERASE && erase_events != seen_erases) begin
       due_cycle = erase_cycle + plan.delay;
+    end
+    if (due_cycle < 0 && plan.kind == CUT_TORN && pulse_ends != seen_ends) begin
+      seen_ends = pulse_ends;
+      if (pulse_line / LOG_SLOTS == 1 && pulse_line < 2 * LOG_SLOTS
+          && torn_copy(pulse_psect, pulse_line)) begin
+        due_cycle = longint'(cbr_tb.cycle);
+        cut_line  = pulse_line;
+      end
     end
     if (due_cycle < 0 && pulse_events != seen_pulses) begin
       seen_pulses = pulse_events;
@@ -197,6 +216,7 @@ module cbr_test;
       CUT_TRIM:  return $sformatf("cut %0d cycles into pulse %0d of trim copy %0d", plan.delay,
                                   plan.pulse, plan.copy);
       CUT_ERASE: return $sformatf("cut %0d cycles after the erase start", plan.delay);
+      CUT_TORN:  return "cut after the pulse of copy 1 that leaves it torn but voted";
       default:   return "no cut";
     endcase
   endfunction
@@ -207,11 +227,13 @@ module cbr_test;
     plan.delay = 0;
     plan.copy  = 0;
     plan.pulse = 0;
+    plan.torn  = 1'b0;
     return plan;
   endfunction
 
   function automatic cut_t copy_cut(input int copy);
     cut_t plan;
+    plan       = no_cut();
     plan.kind  = CUT_COPY;
     plan.copy  = copy;
     plan.pulse = $urandom_range(3, 1);
@@ -219,19 +241,39 @@ module cbr_test;
     return plan;
   endfunction
 
-  // The middle of the third pulse of copy 1 leaves most of its cells
-  // between the nominal and the program-verify codes. The vote then takes
-  // the record, but the slot is not stable, which a pass-over needs.
+  // Copy 1 with at most one cell below the nominal code and two or more
+  // below the program-verify code is voted with copy 0 but leaves the slot
+  // not stable, which a pass-over needs. How many pulses reach that state
+  // differs from line to line, so the cells are read after every pulse of
+  // copy 1, after the macro model has applied it, to steer the cut.
+  function automatic bit torn_copy(input int psect, input int line);
+    logic [CODE_W-1:0] whole;
+    logic [CODE_W-1:0] nominal_view;
+    logic [CODE_W-1:0] verify_view;
+    int                below_nominal;
+    int                below_verify;
+    whole         = cbr_tb.u_flash.read_ideal(bank, psect, line - LOG_SLOTS, RESET_NOMINAL);
+    nominal_view  = cbr_tb.u_flash.read_ideal(bank, psect, line, RESET_NOMINAL);
+    verify_view   = cbr_tb.u_flash.read_ideal(bank, psect, line, RESET_NOMINAL + RESET_PV);
+    below_nominal = 0;
+    below_verify  = 0;
+    for (int index = 0; index < CODE_W; index++) begin
+      if (whole[index]) continue;
+      if (nominal_view[index]) below_nominal++;
+      if (verify_view[index]) below_verify++;
+    end
+    return below_nominal <= 1 && below_verify >= 2;
+  endfunction
+
   function automatic cut_t torn_copy_cut();
     cut_t plan;
-    plan       = copy_cut(1);
-    plan.pulse = 3;
-    plan.delay = $urandom_range(58, 32);
+    plan      = copy_cut(1);
+    plan.kind = CUT_TORN;
+    plan.torn = 1'b1;
     return plan;
   endfunction
 
-  // A write that compacts, and a boot, can also be cut in an erase or in
-  // its trim area
+  // Cut of a write or boot
   function automatic cut_t random_cut(input int length, input bit compacting);
     cut_t plan;
     int   draw;
@@ -250,11 +292,9 @@ module cbr_test;
     return plan;
   endfunction
 
-  // A run cuts boot rewrites in the copies of its own mask, and the
-  // compaction that follows once a log is full. A run without copy 2 cuts
-  // leaves no slot whose third copy is written, as a full log needs for a
-  // pass-over. The reference model read the log at the reset, and only the
-  // choice of the cut depends on it.
+  // A run without copy 2 cuts leaves no written third copy, as a
+  // pass-over needs. The full log is the reference model's view at the
+  // reset, which steers the stimulus only.
   function automatic cut_t run_cut();
     int draw;
     draw = $urandom_range(99, 0);
@@ -368,8 +408,7 @@ module cbr_test;
     return lsect;
   endfunction
 
-  // Spares in state 1 or 3 take distinct sectors of the pool, the others
-  // keep a random sector number, which carries no meaning
+  // Random valid spare table
   function automatic void random_table(output logic [9:0] entries[SPARES]);
     int order[$];
     int taken;
@@ -386,7 +425,7 @@ module cbr_test;
     end while (same_table(entries, committed));
   endfunction
 
-  // Sequence numbers compare modulo 4096
+  // Sequence order modulo 4096
   function automatic bit newer(input int first, input int second);
     int ahead;
     ahead = (first - second) & 12'hFFF;
@@ -411,8 +450,7 @@ module cbr_test;
   // ---------------------------------------------------------------------------
   // Log cells
   // ---------------------------------------------------------------------------
-  // Highest slot that is not blank, highest accepted slot with its record,
-  // and the slots that are written but not clean
+  // Written, accepted and cut slots
   function automatic void scan_log(input int psect, output int highest, output int top,
                                    output logic [127:0] record, output int cut_slots);
     cbr_ref_pkg::slot_result_t result;
@@ -432,9 +470,7 @@ module cbr_test;
     end
   endfunction
 
-  // REC_STATE against the cells: NEXT_SLOT is one above the highest
-  // written slot of the active sector, whose highest accepted record holds
-  // SEQ and the table shown, and the other sector holds nothing newer.
+  // REC_STATE against the cells
   function automatic void check_cells(input log_state_t value, input logic [9:0] shown[SPARES],
                                       input string tag);
     logic [127:0] record;
@@ -484,7 +520,7 @@ module cbr_test;
     return {10'd0, 1'(bank), 8'(sector), 9'(line), 2'(word), 2'b00};
   endfunction
 
-  // CAM entries and one host read of every sector of the pool
+  // CAM entries and pool reads
   task automatic check_mapping(input logic [9:0] shown[SPARES], input string tag);
     logic [31:0] value;
     logic        resp;
@@ -527,8 +563,7 @@ module cbr_test;
                     {tag, " status OK"});
   endtask
 
-  // Erase and program starts must be taken after a boot without the record
-  // error, and refused while it is set
+  // User erase or program
   task automatic user_command(input bit erase, input bit refused, input string tag);
     logic [31:0] status;
     logic [31:0] value;
@@ -574,8 +609,7 @@ module cbr_test;
   // ---------------------------------------------------------------------------
   // Checks after a boot and after a commit
   // ---------------------------------------------------------------------------
-  // Sector whose highest accepted record was the newer one at the reset
-  // that started the boot, -1 without one
+  // Newer sector at the reset
   int reset_newer = -1;
   int reset_newer_seq;
 
@@ -598,9 +632,9 @@ module cbr_test;
     end
   endfunction
 
-  // A boot that leaves the sector that was newer at its reset without
-  // compacting out of it has passed that sector over. Any other change of
-  // ACTIVE goes to a newer record, as a compaction.
+  // A boot that leaves the newer sector without compacting out of it has
+  // passed it over. A boot that erases the newer sector, cut or not, has
+  // begun a pass-over.
   function automatic void count_change(input log_state_t value);
     if (reset_newer >= 0 && INFO_SECTOR_0 + int'(value.active) != reset_newer
         && !newer(value.seq, reset_newer_seq)) begin
@@ -666,8 +700,7 @@ module cbr_test;
   // ---------------------------------------------------------------------------
   // Resets and boots
   // ---------------------------------------------------------------------------
-  // Power loss, which ends a pulse in the macro at once, or a reset of the
-  // design alone, which drops the pulse on the next edge
+  // Power loss or design reset
   task automatic cut_now();
     if ($urandom_range(1, 0)) cbr_tb.power_cycle();
     else cbr_tb.reset_dut();
@@ -679,29 +712,34 @@ module cbr_test;
     return random_cut(last_boot_cycles, 1'b0);
   endfunction
 
-  // Boots until one ends without a cut, then checks it. The reset that
-  // starts the first boot has already been made when after_cut is set.
+  // Boots until one is not cut
   task automatic boot(input bit after_cut, input string tag);
     cut_t   plan;
     longint start;
     bit     cut;
+    bit     passed;
     int     attempt;
+    int     erases;
     attempt = 0;
     if (!after_cut) cut_now();
     do begin
       find_newer();
-      plan  = boot_cut();
-      start = longint'(cbr_tb.cycle);
+      plan   = boot_cut();
+      start  = longint'(cbr_tb.cycle);
+      erases = erase_events;
+      passed = 1'b0;
       arm(plan);
       boots++;
       cut = 1'b0;
       while (cbr_tb.bank_ready[bank] !== 1'b1 && longint'(cbr_tb.cycle) - start < BOOT_BOUND) begin
+        if (erase_events != erases && erase_psect == reset_newer) passed = 1'b1;
         if (cut_due(plan)) begin
           cut = 1'b1;
           break;
         end
         cbr_tb.wait_cycles(1);
       end
+      if (passed) newer_erases++;
       if (cut) begin
         boots_cut++;
         streak++;
@@ -792,14 +830,13 @@ module cbr_test;
       cbr_tb.wait_cycles(1);
     end
 
-    // A cut compaction is often followed by enough cut rewrites to fill
-    // the sector it was writing
+    // Runs after cut compactions
     if (cut) begin
       if (store) stores_cut++;
       else writes_cut++;
       if (!store) candidates.push_back(entries);
-      if (compacting && run_left == 0 && $urandom_range(1, 0)) begin
-        start_run(LOG_SLOTS + $urandom_range(16, 0), 20, tag);
+      if (compacting && run_left == 0 && (plan.torn || $urandom_range(1, 0))) begin
+        start_run(LOG_SLOTS + $urandom_range(16, 0), plan.torn ? 0 : 20, tag);
       end
       cut_now();
       boot(1'b1, {tag, " boot"});
@@ -836,9 +873,7 @@ module cbr_test;
   // ---------------------------------------------------------------------------
   // Part
   // ---------------------------------------------------------------------------
-  // Sectors of the pool and the spares each hold a line of their own, and
-  // the log starts blank, part full or full in either sector, sometimes
-  // beside an older log and a trim area.
+  // Pool, spares and first log
   task automatic build_part();
     logic [       9:0] entries[SPARES];
     logic [DATA_W-1:0] data;
@@ -901,8 +936,7 @@ module cbr_test;
                           BOOT_BOUND, WRITE_BOUND));
     boot(1'b0, "power-on");
 
-    // The first run is long enough to fill the active log with cut
-    // rewrites and then the log of the compaction that follows
+    // First run fills two logs
     start_run(2 * LOG_SLOTS - state.next_slot + 8, 40, "power-on");
     steps = cbr_tb.tb_length(200, 800);
     for (int step = 0; step < steps; step++) begin
@@ -912,8 +946,8 @@ module cbr_test;
         start_run($urandom_range(cbr_tb.tb_length(LOG_SLOTS + 8, 2 * LOG_SLOTS + 16), 8), 40,
                   tag);
       end
-      // Every run write shortens the run, so that a log which refuses
-      // every write, or a boot that never rewrites, cannot hold the campaign
+      // Every run write shortens the run, so that a log that refuses
+      // every write cannot hold the campaign
       if (run_left > 0) begin
         write_step(1'b0, copy_cut(run_copy()), tag, cut);
         run_left = run_left > (cut ? 2 : 8) ? run_left - (cut ? 2 : 8) : 0;
@@ -934,12 +968,12 @@ module cbr_test;
 
     cbr_tb.note($sformatf({"SUMMARY bank %0d: writes committed %0d, writes cut %0d, ",
                            "stores committed %0d, stores cut %0d, not committed %0d, boots %0d, ",
-                           "boots cut %0d, pass-overs %0d, compactions %0d, ",
-                           "longest cut run %0d, cut rewrites in slot 63 %0d, ",
+                           "boots cut %0d, pass-overs %0d, boots erasing the newer sector %0d, ",
+                           "compactions %0d, longest cut run %0d, cut rewrites in slot 63 %0d, ",
                            "most cut slots in a sector %0d, user programs %0d, user erases %0d, ",
                            "longest boot %0d cycles"},
                           bank, writes_committed, writes_cut, stores_committed, stores_cut,
-                          writes_failed, boots, boots_cut, pass_overs, compactions,
+                          writes_failed, boots, boots_cut, pass_overs, newer_erases, compactions,
                           longest_streak, top_slot_cuts, most_cut_slots, user_programs,
                           user_erases, longest_boot));
     cbr_tb.measure("rec_cut_random_boots_cut", boots_cut);
