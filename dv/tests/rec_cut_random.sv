@@ -293,15 +293,17 @@ module cbr_test;
   endfunction
 
   // A run without copy 2 cuts leaves no written third copy, as a
-  // pass-over needs. The full log is the reference model's view at the
-  // reset, which steers the stimulus only.
+  // pass-over needs. Once a log is full, some boots are left to end, so
+  // that a pass-over or compaction is checked. The full log is the
+  // reference model's view at the reset, which steers the stimulus only.
   function automatic cut_t run_cut();
     int draw;
     draw = $urandom_range(99, 0);
     if (cbr_tb.ref_model.highest_nonblank[bank] == TOP_SLOT) begin
-      if (draw < 20) return random_erase_cut();
-      if (draw < 30) return trim_cut();
-      if (draw < 50) return torn_copy_cut();
+      if (draw < 15) return random_erase_cut();
+      if (draw < 25) return trim_cut();
+      if (draw < 45) return torn_copy_cut();
+      if (draw < 70) return no_cut();
     end
     return copy_cut(run_copy());
   endfunction
@@ -632,12 +634,12 @@ module cbr_test;
     end
   endfunction
 
-  // A boot that leaves the newer sector without compacting out of it has
-  // passed it over. A boot that erases the newer sector, cut or not, has
-  // begun a pass-over.
+  // A boot that ends with a record older than the newest one accepted at
+  // its reset has passed that sector over, whether the older record stays
+  // in the other sector or a finished compaction brings it back. A boot
+  // that erases the newer sector, cut or not, has begun a pass-over.
   function automatic void count_change(input log_state_t value);
-    if (reset_newer >= 0 && INFO_SECTOR_0 + int'(value.active) != reset_newer
-        && !newer(value.seq, reset_newer_seq)) begin
+    if (reset_newer >= 0 && newer(reset_newer_seq, value.seq)) begin
       pass_overs++;
       cbr_tb.note($sformatf("sector %0d passed over", reset_newer));
     end else if (settled_state && value.active != state.active && newer(value.seq, state.seq)) begin
@@ -739,7 +741,11 @@ module cbr_test;
         end
         cbr_tb.wait_cycles(1);
       end
-      if (passed) newer_erases++;
+      if (passed) begin
+        newer_erases++;
+        cbr_tb.note($sformatf("%s: boot %0d erased sector %0d, newer at the reset with %0d%s", tag,
+                              attempt, reset_newer, reset_newer_seq, cut ? ", cut" : ""));
+      end
       if (cut) begin
         boots_cut++;
         streak++;
