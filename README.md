@@ -197,15 +197,15 @@ The following table gives each figure with the make target that measured it.
 | RTL line and branch coverage under Verilator, CI lengths | 90% each | 97.8% of lines (4,436 of 4,538) and 97.4% of branches (1,512 of 1,552) over the 30 coverage runs of `dv/coverage/runs.txt`, five of them BCH tests, ten exclusions with reasons; the BCH decoder 100% of lines and branches; the whole list (`coverage-all`) was not run | `coverage` |
 | Test plan cover points | every one reached | 27 of 27 points with cover properties reached in the coverage runs; 51 of 51 points named by tests passed in `make test` | `coverage`, `test` (`test-plan`) |
 | Formal proofs, CI depths | every proof passes | 16 of 16 pass (6 unbounded by k-induction, 10 bounded at depth 19 to 72, three of them in BCH mode) | `formal` |
-| Release run: full-length top-level tests, unit benches and release proof depths | all pass | 15 unit benches pass, 16 of 16 release proofs pass (cbr_disturb at depth 28, bch_steady at depth 40), 242 of 243 full-length top-level runs pass, the other is bch_latency_low (known issue), scan check 77 edges with a largest difference of 0.050 step; 1,113 s pinned to six cores of a fresh clone | `regress` |
+| Release run: full-length top-level tests, unit benches and release proof depths | all pass | 15 unit benches pass, 16 of 16 release proofs pass (cbr_disturb at depth 28, bch_steady at depth 40), 246 of 247 full-length top-level runs pass, the other is bch_latency_low (known issue), rec_cut_random was added after this run and passed both seeds at full length on its own (145.3 M and 113.8 M cycles), scan check 77 edges with a largest difference of 0.050 step; 1,751 s with JOBS=4 on a fresh clone while the machine ran other work at a load of about 10 | `regress` |
 | Whole CI run from a fresh clone with an empty HOME | under 30 minutes on 8 cores, under 100 minutes pinned to two cores | met: `taskset -c 0,1 make ci` passed all 7 parts in 49 minutes (2,951 s), side by side with `.ci/run` pinned to six cores (`taskset -c 2-7`), which passed all 7 parts in 17 minutes (1,032 s); an unpinned `.ci/run` alone on the 8-core machine ran every part in 13 minutes (759 s), and failed only its coverage report on two exclusions whose lines had moved, corrected before the two passing runs | `ci` (`.ci/run`) |
-| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | met: worst slack +123.8 ps, 0 endpoints negative, 8 within 150 ps (repair engine start to the program mask of bank 0); 144,738 cells, 23,586 um2 | `synth` |
-| TCK after synthesis | no negative slack at 20 ns | worst slack +2,133.5 ps, set by the bound of one clk period on the crossings | `synth` |
-| Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 161,183 of 161,183 signal nets routed, 0 violations, 0 antenna nets; 159,296 cells, 25,064 um2, die 221.5 um square, RAM macros at fixed places | `pnr` (`pnr-check`) |
-| Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +57.1 ps, hold +42.0 ps; BC setup +224.8 ps, hold +7.5 ps | `pnr` (`pnr-check`) |
-| Layout, TCK setup and hold slack at WC and BC | no negative slack at 20 ns | WC setup +2,153.3 ps, hold +43.5 ps; BC setup +2,257.3 ps, hold +8.7 ps | `pnr` (`pnr-check`) |
+| System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | met: worst slack +107.3 ps, 0 endpoints negative, 6 within 150 ps (half select of the disturb counter pair of bank 0 to its strobe and way counts); 145,008 cells, 23,605 um2 | `synth` |
+| TCK after synthesis | no negative slack at 20 ns | worst slack +2,132.2 ps, set by the bound of one clk period on the crossings | `synth` |
+| Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 172,143 of 172,143 signal nets routed, 0 violations, 0 antenna nets; 170,239 cells, 25,968 um2, die 221.6 um square, RAM macros at fixed places | `pnr` (`pnr-check`) |
+| Layout, clk setup and hold slack at WC and BC | no negative slack at 2.353 ns | WC setup +44.9 ps, hold +41.7 ps; BC setup +226.3 ps, hold +7.6 ps | `pnr` (`pnr-check`) |
+| Layout, TCK setup and hold slack at WC and BC | no negative slack at 20 ns | WC setup +2,148.8 ps, hold +47.9 ps; BC setup +2,254.9 ps, hold +10.6 ps | `pnr` (`pnr-check`) |
 | RAM macros and port delays after layout | two golden-RAM macros and two counter register files with halo, minimum and maximum delay on every port | 2 fakeram_256x128 (golden RAM halves of even and odd lines) and 2 fakeregfile_128x64 macros placed, no cell in the 2 um halo of any; 844 of 844 ports have both delays | `pnr` (`pnr-check`) |
-| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent (38 s and 36 s), with the four macros compared at their pins, glitches and crossings not checked, and an x of the RTL (a constant and an index finding) taken as any value | `equiv` |
+| Equivalence of the synthesized and the routed netlist with the RTL | proved | both equivalent (57 s and 53 s), with the four macros compared at their pins, glitches and crossings not checked, and an x of the RTL (a constant and an index finding) taken as any value | `equiv` |
 | Gate-level host and remap test (host_remap, seed 1) on the synthesized netlist | passes | passes | `gate-host` |
 | Gate-level reset from X, control outputs, tdo and tdo_en | every control output known | known in all 63 checked cycles | `gate-reset` |
 
@@ -272,6 +272,11 @@ Open items:
   PV_OFFSET other than its reset value (the record store bench changes the
   code and saturates it). The block and its checker count such an error as a
   written copy 2 and as a slot that is not stable.
+- rec_cut_random accepts the old table as well as the new one after a reset
+  that falls between the commit and the CAM swap, where the specification
+  allows only the new one. It does not check the trim table that a boot
+  loads, makes no retention or disturb fault, and programs and erases only a
+  sector that no table maps.
 - The record log model runs are cut down to finish within five minutes:
   drift is not combined with three resets, a trim tear or a user program, a
   user program is not combined with a trim tear or three resets, and three
