@@ -192,13 +192,13 @@ The following table gives each figure with the make target that measured it.
 | Host miss behind a margin scan at PREEMPT_LIMIT 0, 1 and 3 | within 3E + V(RD_WAIT + 1) + RD_WAIT + 3 at limit 0 (3E + 2VS + RD_WAIT + 4 behind a pair) and 2E + V(RD_WAIT + 1) + RD_WAIT + 3 at limits 1 and 3 (sections 4.2 and 17.4 of the interface specification), at most PREEMPT_LIMIT + 1 host reads between two scan reads. The test holds every miss to the 2E figures at every limit. | worst extra wait 31 cycles against the test's 40 with 1 vote and 39 against 48 with 3 votes (RD_WAIT 3, E 15), 30 against 43 for a BCH golden pass at limit 0; at most 1 host read between two scan reads at limits 0 and 1 and 3 at limit 3 | `test` (host_preempt_zero) |
 | Host miss at the write edge of NOMINAL_REF | strobed at the old code when its address phase ends on the edge, at the new code after it, within the waits of section 4.2 | as required at address phases from 2 cycles before to 4 after the setup cycle, both banks, SECDED and BCH, code raised and lowered; longest extra wait 89 cycles against 90 | `test` (host_nominal_edge) |
 | Counter read and head drop under host thrash at the top level | VALID within 16 cycles of the DISTURB_SEL write, a head below the threshold dropped within 16 cycles | VALID by APB poll offset 9 (17 allowed), bridge reads with VALID clear over at most 4 cycles of polls, no queue count shown over 6 cycles, over 473,252 cycles | `test` (disturb_thrash_reads) |
-| Unit benches and top-level tests, CI lengths | all pass | 15 unit benches pass; 242 of 243 top-level runs pass, the other is bch_latency_low (known issue, failing only on its listed check); the BCH vectors agree with their generator and the galois package; 51 of 51 test-plan points named by tests pass | `test` (`test-bch-vectors`, `test-plan`) |
-| Mutants (deliberate test bugs) | 30, at most two waived | 53 rows: 49 killed, 0 survived, 2 waived on passing equivalence runs (M07, M09), 0 not run, 2 lines gone (M20, M21) | `mutants` |
-| RTL line and branch coverage under Verilator, CI lengths | 90% each | 97.8% of lines (4,436 of 4,538) and 97.4% of branches (1,512 of 1,552) over the 30 coverage runs of `dv/coverage/runs.txt`, five of them BCH tests, ten exclusions with reasons; the BCH decoder 100% of lines and branches; the whole list (`coverage-all`) was not run | `coverage` |
-| Test plan cover points | every one reached | 27 of 27 points with cover properties reached in the coverage runs; 51 of 51 points named by tests passed in `make test` | `coverage`, `test` (`test-plan`) |
+| Unit benches and top-level tests, CI lengths | all pass | 15 unit benches pass; 248 of 249 top-level runs pass, the other is bch_latency_low (known issue, failing only on its listed check); the BCH vectors agree with their generator and the galois package; 52 of 52 test-plan points named by tests pass | `test` (`test-bch-vectors`, `test-plan`) |
+| Mutants (deliberate test bugs) | 30, at most two waived | 55 rows: 51 killed, 0 survived, 2 waived on passing equivalence runs (M07, M09), 0 not run, 2 lines gone (M20, M21) | `mutants` |
+| RTL line and branch coverage under Verilator, CI lengths | 90% each | 97.7% of lines (4,467 of 4,570) and 97.4% of branches (1,527 of 1,568) over the 30 coverage runs of `dv/coverage/runs.txt`, five of them BCH tests, ten exclusions with reasons; the BCH decoder 100% of lines and branches; the whole list (`coverage-all`) was not run | `coverage` |
+| Test plan cover points | every one reached | 27 of 27 points with cover properties reached in the coverage runs; 52 of 52 points named by tests passed in `make test` | `coverage`, `test` (`test-plan`) |
 | Formal proofs, CI depths | every proof passes | 16 of 16 pass (6 unbounded by k-induction, 10 bounded at depth 19 to 72, three of them in BCH mode) | `formal` |
 | Release run: full-length top-level tests, unit benches and release proof depths | all pass | 15 unit benches pass, 16 of 16 release proofs pass (cbr_disturb at depth 28, bch_steady at depth 40), 246 of 247 full-length top-level runs pass, the other is bch_latency_low (known issue), rec_cut_random was added after this run and passed both seeds at full length on its own (145.3 M and 113.8 M cycles), scan check 77 edges with a largest difference of 0.050 step; 1,751 s with JOBS=4 on a fresh clone while the machine ran other work at a load of about 10 | `regress` |
-| Whole CI run from a fresh clone with an empty HOME | under 30 minutes on 8 cores, under 100 minutes pinned to two cores | met: `taskset -c 0,1 make ci` passed all 7 parts in 49 minutes (2,951 s), side by side with `.ci/run` pinned to six cores (`taskset -c 2-7`), which passed all 7 parts in 17 minutes (1,032 s); an unpinned `.ci/run` alone on the 8-core machine ran every part in 13 minutes (759 s), and failed only its coverage report on two exclusions whose lines had moved, corrected before the two passing runs | `ci` (`.ci/run`) |
+| Whole CI run from a fresh clone with an empty HOME | under 30 minutes on 8 cores, under 100 minutes pinned to two cores | met: `taskset -c 0,1 make ci` passed all 7 parts in 60 minutes (3,618 s), side by side with `.ci/run` pinned to six cores (`taskset -c 2-7`), which passed all 7 parts in 26 minutes (1,567 s) while the record-log model also ran on the machine; no unpinned run of this tree was made | `ci` (`.ci/run`) |
 | System clock at the slow corner after synthesis, with 100 ps of clock uncertainty | no negative slack at 2.353 ns | met: worst slack +107.3 ps, 0 endpoints negative, 6 within 150 ps (half select of the disturb counter pair of bank 0 to its strobe and way counts); 145,008 cells, 23,605 um2 | `synth` |
 | TCK after synthesis | no negative slack at 20 ns | worst slack +2,132.2 ps, set by the bound of one clk period on the crossings | `synth` |
 | Layout of the whole design on ASAP7, routing | every net routed, no router DRC violation | 172,143 of 172,143 signal nets routed, 0 violations, 0 antenna nets; 170,239 cells, 25,968 um2, die 221.6 um square, RAM macros at fixed places | `pnr` (`pnr-check`) |
