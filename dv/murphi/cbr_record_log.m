@@ -15,6 +15,9 @@ const
   DRIFTS:        1;
   TRIM_TEARS:    0;
   USER_PROGRAMS: 0;
+  -- first record write or store after power-on: 0 a record write, 1 a
+  -- store, 2 either
+  FIRST_COMMAND: 2;
 
   -- Protocol switches. The values below are the rules the model signs off;
   -- run.sh flips each one to show that the checks catch its absence.
@@ -26,10 +29,17 @@ const
   TIE_BY_FIRST:    1;
   -- erase of a compaction: 0 clean chosen record, 1 any accepted record,
   -- 2 whole chosen record, 3 whole record in any slot, 4 whole record in any
-  -- slot or stable chosen record
-  STABLE_RULE:     4;
-  -- a stable record needs a third copy that is not blank
-  STABLE_THIRD:    1;
+  -- slot or stable chosen record, 5 whole or stable record in any slot
+  STABLE_RULE:     5;
+  -- erase of a compaction when the other sector holds no accepted record or
+  -- the boot erased it: 0 only in the finish of a cut compaction, 1 always
+  EMPTY_OTHER:     1;
+  -- pass over a full newer sector with no whole or stable slot and no copy 2
+  -- written when the other sector holds an accepted record
+  PASS_OVER:       1;
+  -- read that shows a stable slot: 0 copies 0 and 1 right at nominal, 1 as 0
+  -- with copy 2 not blank, 2 copies 0 and 1 right at the program-verify code
+  STABLE_READ:     2;
   -- take a trim word only when its third copy is not blank
   TRIM_THIRD:      1;
   -- settle the trim choice at boot: finish the compaction whose trim word
@@ -49,10 +59,15 @@ type
   budget_t:       0..3;
   trim_t:         0..2;
 
-  -- DRIFT is a good copy with one cell drifted, which reads corrected or clean
+  -- DRIFT is a good copy with one cell moved below the program-verify code
   copy_state_t:  enum {BLANK, FAINT, PARTIAL, GOOD, DRIFT};
-  store_state_t: enum {ST_TRIM, ST_SCAN, ST_DECIDE, ST_CLEAR, ST_WRITE, ST_ERASE, ST_TRIM_PULSE,
-                       ST_CHECK, ST_PULSE, ST_IDLE};
+  -- read of a slot at the boot: blank, rejected, accepted clean, whole,
+  -- with copies 0 and 1 right, or damaged, with or without copy 2 written
+  -- where that is open
+  read_t:        enum {READ_BLANK, READ_REJECTED, READ_REJECTED_THIRD, READ_CLEAN, READ_WHOLE,
+                       READ_RIGHT, READ_RIGHT_THIRD, READ_DAMAGED_THIRD};
+  store_state_t: enum {ST_TRIM, ST_SCAN, ST_CLEAR, ST_WRITE, ST_ERASE, ST_ERASE_CUT,
+                       ST_ERASE_FAILED, ST_TRIM_PULSE, ST_CHECK, ST_PULSE, ST_IDLE};
 
 var
   -- ---------------------------------------------------------------------------
@@ -99,8 +114,11 @@ var
   settled_tab:     trim_t;
   settled_valid:   boolean;
 
-  -- the boot follows a reset in the last slot with no other fault in flight
-  last_tear:       boolean;
+  -- a copy or an erase failed since the boot started
+  faulted:         boolean;
+
+  -- a record write or store has started since power-on
+  commanded:       boolean;
 
   -- ---------------------------------------------------------------------------
   -- Record store
@@ -114,20 +132,22 @@ var
   next_slot:   slot_or_none_t;
   use_trim:    trim_t;
   trim_sect:   sect_t;
-  trim_found:  array[sect_t] of boolean;
+  trim_found:   array[sect_t] of boolean;
   trim_written: array[sect_t] of boolean;
   sure_record:  boolean;
 
-  scan_sect:   sect_t;
-  scan_slot:   slot_t;
-  scan_top:    array[sect_t] of slot_or_none_t;
-  scan_chosen: array[sect_t] of slot_or_none_t;
-  scan_clean:  array[sect_t] of boolean;
-  scan_first:  array[sect_t] of slot_or_none_t;
-  scan_zero:   array[sect_t] of boolean;
-  scan_whole:  array[sect_t] of boolean;
-  scan_stable: array[sect_t] of boolean;
+  scan_sect:      sect_t;
+  scan_slot:      slot_t;
+  scan_top:       array[sect_t] of slot_or_none_t;
+  scan_chosen:    array[sect_t] of slot_or_none_t;
+  scan_clean:     array[sect_t] of boolean;
+  scan_first:     array[sect_t] of slot_or_none_t;
+  scan_zero:      array[sect_t] of boolean;
+  scan_whole:     array[sect_t] of boolean;
+  scan_stable:    array[sect_t] of boolean;
   scan_any_whole: array[sect_t] of boolean;
+  scan_any_firm:  array[sect_t] of boolean;
+  scan_written:   array[sect_t] of boolean;
 
   rewrite_due:  boolean;
   clear_due:    boolean;
@@ -145,6 +165,11 @@ var
   write_trim:   trim_t;
   abandoned:    boolean;
 
+  -- copy reached by the outcome of a cut or failed erase
+  cut_sect:     sect_t;
+  cut_slot:     slot_t;
+  cut_copy:     copy_t;
+
 -- =============================================================================
 -- Helpers
 -- =============================================================================
@@ -159,17 +184,20 @@ begin
   end;
   ready     := false;
   rec_error := false;
+  faulted   := false;
   scan_sect := 0;
-  scan_slot := 0;
+  scan_slot := NSLOTS - 1;
   for s: sect_t do
-    scan_top[s]    := NSLOTS;
-    scan_chosen[s] := NSLOTS;
-    scan_clean[s]  := true;
-    scan_first[s]  := NSLOTS;
-    scan_zero[s]   := false;
-    scan_whole[s]  := false;
-    scan_stable[s] := false;
+    scan_top[s]       := NSLOTS;
+    scan_chosen[s]    := NSLOTS;
+    scan_clean[s]     := true;
+    scan_first[s]     := NSLOTS;
+    scan_zero[s]      := false;
+    scan_whole[s]     := false;
+    scan_stable[s]    := false;
     scan_any_whole[s] := false;
+    scan_any_firm[s]  := false;
+    scan_written[s]   := false;
   end;
   undefine use_trim;
   undefine sure_record;
@@ -192,6 +220,9 @@ begin
   undefine write_pulsed;
   undefine write_trim;
   abandoned := false;
+  undefine cut_sect;
+  undefine cut_slot;
+  undefine cut_copy;
 end;
 
 procedure end_write();
@@ -225,9 +256,8 @@ begin
     undefine write_copy;
     store        := ST_ERASE;
   elsif write_boot then
-    assert !last_tear | !rec_error
-      "a boot after a reset in the last slot ends without the record error";
-    last_tear := false;
+    assert faulted | !rec_error
+      "a boot without a failed copy or erase ends without the record error";
     store := ST_IDLE;
     ready := true;
     if rec_error & USER_PROGRAMS > 0 then
@@ -278,7 +308,10 @@ begin
   return a > b;
 end;
 
-function whole(state: copy_state_t): boolean;
+-- A good copy, or one with a single cell below the program-verify code,
+-- reads right there after correction. Every other state is two or more cells
+-- short.
+function verifies(state: copy_state_t): boolean;
 begin
   return state = GOOD | state = DRIFT;
 end;
@@ -288,71 +321,145 @@ var count: 0..3;
 begin
   count := 0;
   for c: copy_t do
-    if whole(copies[s][k][c]) then count := count + 1; end;
+    if verifies(copies[s][k][c]) then count := count + 1; end;
   end;
   return count;
 end;
 
--- A whole slot, or copies 0 and 1 whole under a third copy that was written,
--- reads whole or stable on every boot.
-function sure(s: sect_t; chosen: slot_or_none_t): boolean;
+-- a slot that reads stable on every boot
+function sure(s: sect_t): boolean;
 begin
-  if exists k: slot_t do good_copies(s, k) = 3 end then
-    return true;
-  end;
-  return chosen < NSLOTS
-         & whole(copies[s][chosen][0]) & whole(copies[s][chosen][1])
-         & copies[s][chosen][2] != BLANK & copies[s][chosen][2] != FAINT;
+  return exists k: slot_t do
+           verifies(copies[s][k][0]) & verifies(copies[s][k][1])
+         end;
 end;
 
--- Every slot but the one being written is blank or whole, and every trim
--- area is blank or whole.
-function quiet_block(): boolean;
-begin
-  for s: sect_t do
-    for k: slot_t do
-      if !(s = write_sect & k = write_slot)
-         & good_copies(s, k) != 3
-         & exists c: copy_t do copies[s][k][c] != BLANK end then
-        return false;
-      end;
-    end;
-    if exists c: copy_t do trim_copies[s][c] != GOOD end
-       & exists c: copy_t do trim_copies[s][c] != BLANK end then
-      return false;
-    end;
-  end;
-  return true;
-end;
-
--- Cells of a cut erase: a copy that was not blank reads any way at all.
-procedure erase_cells(s: sect_t; final: boolean);
+-- erase verified
+procedure erase_sector(s: sect_t);
 begin
   for k: slot_t do
     for c: copy_t do
-      if final then
-        copies[s][k][c] := BLANK;
-      elsif copies[s][k][c] != BLANK then
-        copies[s][k][c] := PARTIAL;
-      end;
+      copies[s][k][c] := BLANK;
     end;
-    if final then
-      undefine rec_tab[s][k];
-      undefine rec_seq[s][k];
-    end;
+    undefine rec_tab[s][k];
+    undefine rec_seq[s][k];
   end;
   for c: copy_t do
-    if final then
-      trim_copies[s][c] := BLANK;
-    elsif trim_copies[s][c] != BLANK then
+    trim_copies[s][c] := BLANK;
+  end;
+  trim_tab[s] := 0;
+  undefine trim_seq[s];
+  trim_touched := true;
+end;
+
+-- A trim copy cut in its erase reads any way at all.
+procedure erase_trim_cut(s: sect_t);
+begin
+  for c: copy_t do
+    if trim_copies[s][c] != BLANK then
       trim_copies[s][c] := PARTIAL;
     end;
   end;
-  if final then
-    trim_tab[s] := 0;
-    undefine trim_seq[s];
-  end;
   trim_touched := true;
+end;
+
+procedure erase_done();
+begin
+  erase_sector(write_sect);
+  if clearing then
+    clearing := false;
+    start_rewrite();
+  elsif write_trim != 0 then
+    write_copy := 0;
+    store      := ST_TRIM_PULSE;
+  else
+    write_slot := 0;
+    write_copy := 0;
+    store      := ST_CHECK;
+  end;
+end;
+
+-- An erase that no reset or failure can cut ends in the step that starts
+-- it, to merge states.
+procedure start_erase();
+begin
+  store := ST_ERASE;
+  if losses_left = 0 & erase_fails = 0 then
+    erase_done();
+  end;
+end;
+
+-- a copy that is never blank and can vote
+function readable(state: copy_state_t): boolean;
+begin
+  return state = PARTIAL | state = GOOD | state = DRIFT;
+end;
+
+-- No boot reads the record of a slot with fewer than two readable copies,
+-- and a write sets it again first, so it is dropped at a reset to merge
+-- states.
+procedure drop_unread_records();
+begin
+  for s: sect_t do
+    for k: slot_t do
+      if !exists c: copy_t do exists d: copy_t do
+            c < d & readable(copies[s][k][c]) & readable(copies[s][k][d])
+          end end then
+        undefine rec_tab[s][k];
+        undefine rec_seq[s][k];
+      end;
+    end;
+  end;
+end;
+
+function rank(state: copy_state_t): 0..4;
+begin
+  switch state
+  case BLANK:   return 0;
+  case FAINT:   return 1;
+  case PARTIAL: return 2;
+  case DRIFT:   return 3;
+  else          return 4;
+  endswitch;
+end;
+
+-- Outcome of a record copy under a cut erase. Erase only lowers cells, and
+-- a good copy either keeps its program-verify margin or loses it and then
+-- reads as a partly erased copy.
+function cut_ok(state: copy_state_t; next: copy_state_t): boolean;
+begin
+  switch state
+  case GOOD:    return next = GOOD | next = PARTIAL;
+  case DRIFT:   return next = DRIFT | next = PARTIAL;
+  case PARTIAL: return next = PARTIAL | next = FAINT | next = BLANK;
+  case FAINT:   return next = FAINT | next = BLANK;
+  else          return next = BLANK;
+  endswitch;
+end;
+
+-- A slot that can never read blank is not written again before a verified
+-- erase, and every read and check counts its copies 0 and 1 alike, so the
+-- two are kept in rank order. Copy 2, and a copy 0 or 1 beside one without
+-- margin, cannot make the slot stable. There the outcome that loses margin
+-- reads every way the one that keeps it does and counts one good copy fewer
+-- in the invariant, so only that outcome is kept. Both merge states.
+procedure settle_cut_slot(s: sect_t; k: slot_t);
+var
+  first: copy_state_t;
+begin
+  if exists c: copy_t do readable(copies[s][k][c]) end
+     & rank(copies[s][k][1]) > rank(copies[s][k][0]) then
+    first           := copies[s][k][1];
+    copies[s][k][1] := copies[s][k][0];
+    copies[s][k][0] := first;
+  end;
+  if !(verifies(copies[s][k][0]) & verifies(copies[s][k][1])) then
+    for c: copy_t do
+      if verifies(copies[s][k][c]) then copies[s][k][c] := PARTIAL; end;
+    end;
+  elsif verifies(copies[s][k][2]) then
+    copies[s][k][2] := PARTIAL;
+  end;
 end;
 
 -- =============================================================================
@@ -410,43 +517,342 @@ begin
   trim_touched    := false;
   undefine trim_prev;
   settled_valid   := false;
+  commanded       := false;
   undefine settled_tab;
-  last_tear       := false;
   start_boot();
 end;
 
 -- =============================================================================
--- Power loss
+-- Boot load of both logs
 -- =============================================================================
 
-rule "power loss"
-  losses_left > 0
-==>
+procedure choose_active();
+var
+  pick:      sect_t;
+  valid:     array[sect_t] of boolean;
+  seq:       array[sect_t] of seq_t;
+  top:       slot_or_none_t;
+  chosen:    slot_or_none_t;
+  other:     sect_t;
+  passed:    boolean;
+  elsewhere: boolean;
+  empty:     boolean;
+  finish:    boolean;
 begin
-  losses_left := losses_left - 1;
-  last_tear   := false;
-  if (store = ST_CHECK | store = ST_PULSE) & !compacting & write_slot = NSLOTS - 1 then
-    last_tear := quiet_block();
+  for s: sect_t do
+    valid[s] := scan_chosen[s] < NSLOTS;
+    if valid[s] then
+      seq[s] := rec_seq[s][scan_chosen[s]];
+    else
+      seq[s] := 0;
+    end;
   end;
-  start_boot();
+  pick := 0;
+  if valid[1] then
+    if !valid[0] then
+      pick := 1;
+    elsif ACTIVE_BY_SEQ = 1 then
+      if newer(seq[1], seq[0]) then
+        pick := 1;
+      elsif seq[1] = seq[0] & TIE_BY_FIRST = 1
+            & newer(rec_seq[1][scan_first[1]], rec_seq[0][scan_first[0]]) then
+        pick := 1;
+      end;
+    elsif scan_chosen[1] > scan_chosen[0] then
+      pick := 1;
+    end;
+  end;
+  other := 1 - pick;
+
+  -- pass over a newer sector that never committed
+  passed := PASS_OVER = 1 & valid[other] & scan_top[pick] = NSLOTS - 1
+            & !scan_any_firm[pick] & !scan_written[pick];
+  if passed then
+    pick  := other;
+    other := 1 - pick;
+  end;
+  active := pick;
+  cover PASS_OVER = 0 | passed
+    "a boot passes over the newer sector";
+
+  -- the trim word taken lies outside the active sector
+  elsewhere := false;
+  if TRIM_SETTLE = 1 & (trim_found[0] | trim_found[1]) then
+    if trim_found[1] & (!trim_found[0] | newer(trim_seq[1], trim_seq[0])) then
+      elsewhere := pick = 0;
+    else
+      elsewhere := pick = 1;
+    end;
+  end;
+  top    := scan_top[pick];
+  chosen := scan_chosen[pick];
+
+  if chosen < NSLOTS then
+    table     := rec_tab[pick][chosen];
+    table_seq := rec_seq[pick][chosen];
+  else
+    table     := 0;
+    table_seq := 0;
+  end;
+
+  assert table = durable | (pending_valid & table = pending)
+    "boot resolves to the latest committed mapping or the one being written";
+  assert holds[table]
+    "a boot resolves to a mapping that holds the latest data";
+  cover USER_PROGRAMS = 0 | (!isundefined(error_tab) & error_tab != table)
+    "a boot resolves to another mapping than a boot with the record error";
+
+  rewrite_due := top < NSLOTS
+               & (chosen = NSLOTS | !scan_clean[pick] | top != chosen)
+               & BOOT_REWRITE = 1;
+  if top < NSLOTS then
+    next_slot := top + 1;
+  else
+    next_slot := 0;
+  end;
+
+  -- erase rule of a compaction
+  switch STABLE_RULE
+  case 0:
+    stable := top = NSLOTS | (chosen < NSLOTS & scan_clean[pick]);
+  case 1:
+    stable := true;
+  case 2:
+    stable := top = NSLOTS | (chosen < NSLOTS & scan_whole[pick]);
+  case 3:
+    stable := top = NSLOTS | scan_any_whole[pick];
+  case 4:
+    stable := top = NSLOTS | scan_any_whole[pick] | (chosen < NSLOTS & scan_stable[pick]);
+  else
+    stable := top = NSLOTS | scan_any_firm[pick];
+  endswitch;
+
+  -- other sector with nothing to stand in for the chosen record
+  empty := scan_chosen[other] = NSLOTS;
+  if EMPTY_OTHER = 1 & (empty | passed) then
+    stable := true;
+  end;
+  sure_record := sure(pick) & !stable;
+  clear_due := passed
+             | (empty & ((CLEAR_AT_BOOT = 1 & scan_zero[other])
+                         | (TRIM_SETTLE = 1 & trim_written[other] & !elsewhere)));
+
+  -- The finish erases a sector without an accepted record under either
+  -- setting of EMPTY_OTHER.
+  finish := elsewhere & (stable | empty);
+  finish_due := elsewhere & !finish;
+
+  for s: sect_t do
+    scan_top[s]       := NSLOTS;
+    scan_chosen[s]    := NSLOTS;
+    scan_clean[s]     := true;
+    scan_first[s]     := NSLOTS;
+    scan_zero[s]      := false;
+    scan_whole[s]     := false;
+    scan_stable[s]    := false;
+    scan_any_whole[s] := false;
+    scan_any_firm[s]  := false;
+    scan_written[s]   := false;
+  end;
+
+  write_boot   := true;
+  write_pulsed := false;
+  if finish then
+    cover TRIM_SETTLE = 0 | empty
+      "a boot finishes a compaction cut before its record";
+    clear_due   := false;
+    rewrite_due := false;
+    compacting  := true;
+    write_tab   := table;
+    write_seq   := table_seq + 2;
+    write_trim  := use_trim;
+    write_sect  := other;
+    start_erase();
+  elsif clear_due then
+    clear_due  := false;
+    clearing   := true;
+    write_sect := other;
+    start_erase();
+  else
+    start_rewrite();
+  end;
 end;
 
--- =============================================================================
--- Cell drift of a committed copy
--- =============================================================================
+-- Reads of one copy on a boot. A blank copy reads blank at the blank-check
+-- code, and a faint one blank or written. Neither votes at nominal. A partial
+-- copy reads clean, corrected or unreadable, a good one clean and a drifted
+-- one clean or corrected.
+function may_be_blank(state: copy_state_t): boolean;
+begin
+  return state = BLANK | state = FAINT;
+end;
 
--- Drift is placed at the start of a boot, which is the only time the store
--- reads committed copies. The good copies of a slot are always its first
--- ones and a scan counts them alike, so only copy 0 drifts. A drifted trim
--- copy is corrected in every read and votes like a good one, so trim copies
--- do not drift.
-ruleset s: sect_t; k: slot_t do
-rule "record copy drifts"
-  drifts_left > 0 & copies[s][k][0] = GOOD & store = ST_TRIM & trim_sect = 0
+function may_vote(state: copy_state_t): boolean;
+begin
+  return state = PARTIAL | state = GOOD | state = DRIFT;
+end;
+
+function may_be_corrected(state: copy_state_t): boolean;
+begin
+  return state = PARTIAL | state = DRIFT;
+end;
+
+function may_fail(state: copy_state_t): boolean;
+begin
+  return state = BLANK | state = FAINT | state = PARTIAL;
+end;
+
+-- reads written without voting
+function may_be_noise(state: copy_state_t): boolean;
+begin
+  return state = FAINT | state = PARTIAL;
+end;
+
+-- The slot can read as code on this boot. Two votes need copy 2 whenever
+-- copy 0 or 1 fails, so a damaged slot always has copy 2 written.
+function read_ok(s: sect_t; k: slot_t; code: read_t): boolean;
+var
+  a: copy_state_t;
+  b: copy_state_t;
+  c: copy_state_t;
+begin
+  a := copies[s][k][0];
+  b := copies[s][k][1];
+  c := copies[s][k][2];
+  switch code
+  case READ_BLANK:
+    return may_be_blank(a) & may_be_blank(b) & may_be_blank(c);
+  case READ_REJECTED:
+    return may_be_blank(c)
+           & ((a != BLANK & may_fail(b)) | (b != BLANK & may_fail(a)));
+  case READ_REJECTED_THIRD:
+    return (may_vote(c) & may_fail(a) & may_fail(b))
+           | (may_be_noise(c) & (may_fail(a) | may_fail(b)));
+  case READ_CLEAN:
+    return may_vote(a) & may_vote(b) & may_vote(c);
+  case READ_WHOLE:
+    return may_vote(a) & may_vote(b) & may_vote(c)
+           & (may_be_corrected(a) | may_be_corrected(b) | may_be_corrected(c));
+  case READ_RIGHT:
+    return may_vote(a) & may_vote(b) & may_be_blank(c);
+  case READ_RIGHT_THIRD:
+    return may_vote(a) & may_vote(b) & may_be_noise(c);
+  else
+    return may_vote(c) & ((may_vote(a) & may_fail(b)) | (may_vote(b) & may_fail(a)));
+  endswitch;
+end;
+
+-- The lowest accepted record breaks a tie of the chosen numbers only, which
+-- needs one number in slots of both sectors that can be accepted.
+function tie_open(): boolean;
+begin
+  return exists k: slot_t do exists m: slot_t do
+           !isundefined(rec_seq[0][k]) & !isundefined(rec_seq[1][m])
+           & rec_seq[0][k] = rec_seq[1][m]
+         end end;
+end;
+
+-- Slots are taken from the top down. Flags that the choice of the active
+-- sector will not read stay at their start values, to merge states.
+procedure take_slot(s: sect_t; k: slot_t; code: read_t);
+var
+  third:  boolean;
+  right:  boolean;
+  intact: boolean;
+  steady: boolean;
+begin
+  third  := code = READ_REJECTED_THIRD | code = READ_CLEAN | code = READ_WHOLE
+            | code = READ_RIGHT_THIRD | code = READ_DAMAGED_THIRD;
+  right  := code = READ_CLEAN | code = READ_WHOLE | code = READ_RIGHT | code = READ_RIGHT_THIRD;
+  intact := code = READ_CLEAN | code = READ_WHOLE;
+  if code = READ_BLANK then
+    return;
+  end;
+
+  if scan_top[s] = NSLOTS then
+    scan_top[s] := k;
+  end;
+  if code != READ_REJECTED & code != READ_REJECTED_THIRD then
+    switch STABLE_READ
+    case 0:
+      steady := right;
+    case 1:
+      steady := right & third;
+    else
+      steady := verifies(copies[s][k][0]) & verifies(copies[s][k][1]);
+    endswitch;
+    if scan_chosen[s] = NSLOTS then
+      scan_chosen[s] := k;
+      if STABLE_RULE = 0 | k = scan_top[s] then
+        scan_clean[s] := code = READ_CLEAN;
+      end;
+      if STABLE_RULE = 2 then
+        scan_whole[s] := intact;
+      end;
+      if STABLE_RULE = 4 then
+        scan_stable[s] := steady;
+      end;
+    end;
+    if intact & (STABLE_RULE = 3 | STABLE_RULE = 4) then
+      scan_any_whole[s] := true;
+    end;
+    if intact | steady then
+      scan_any_firm[s] := true;
+      scan_written[s]  := false;
+    end;
+    if tie_open() then
+      scan_first[s] := k;
+    end;
+  end;
+  if third & scan_top[s] = NSLOTS - 1 & !scan_any_firm[s] then
+    scan_written[s] := true;
+  end;
+  if k = 0 & scan_chosen[s] = NSLOTS then
+    scan_zero[s] := true;
+  end;
+end;
+
+-- next slot down, and the choice of the active sector after the last one
+procedure scan_next();
+begin
+  if scan_slot = 0 then
+    scan_slot := NSLOTS - 1;
+    if scan_sect = 1 then
+      choose_active();
+    else
+      scan_sect := 1;
+    end;
+  else
+    scan_slot := scan_slot - 1;
+  end;
+end;
+
+-- A slot of blank and good copies reads one way only, so it is read in the
+-- step before it to merge states.
+procedure scan_fixed();
+var
+  code: read_t;
+begin
+  while store = ST_SCAN
+        & forall c: copy_t do
+            copies[scan_sect][scan_slot][c] = BLANK | copies[scan_sect][scan_slot][c] = GOOD
+          end do
+    for r: read_t do
+      if read_ok(scan_sect, scan_slot, r) then code := r; end;
+    end;
+    take_slot(scan_sect, scan_slot, code);
+    scan_next();
+  end;
+end;
+
+ruleset code: read_t do
+rule "boot scan slot"
+  store = ST_SCAN & read_ok(scan_sect, scan_slot, code)
 ==>
 begin
-  drifts_left := drifts_left - 1;
-  copies[s][k][0] := DRIFT;
+  take_slot(scan_sect, scan_slot, code);
+  scan_next();
+  scan_fixed();
 end;
 end;
 
@@ -477,27 +883,41 @@ begin
   endswitch;
 end;
 
-ruleset r0: boolean; r1: boolean; r2: boolean; written: boolean; marked: boolean do
-rule "boot trim area"
-  store = ST_TRIM
-  & trim_right_ok(trim_copies[trim_sect][0], r0)
-  & trim_right_ok(trim_copies[trim_sect][1], r1)
-  & trim_right_ok(trim_copies[trim_sect][2], r2)
-  & trim_written_ok(trim_copies[trim_sect][2], written)
-  & (!marked | trim_copies[trim_sect][0] = FAINT | trim_copies[trim_sect][1] = FAINT)
-==>
+-- The trim area of sector s can load its word (found) and count as written
+-- (flagged) this way on this boot.
+function trim_ok(s: sect_t; found: boolean; flagged: boolean): boolean;
 var
   right: 0..3;
-  pick:  sect_t;
+begin
+  for r0: boolean do for r1: boolean do for r2: boolean do
+    for written: boolean do for marked: boolean do
+      if trim_right_ok(trim_copies[s][0], r0) & trim_right_ok(trim_copies[s][1], r1)
+         & trim_right_ok(trim_copies[s][2], r2) & trim_written_ok(trim_copies[s][2], written)
+         & (!marked | trim_copies[s][0] = FAINT | trim_copies[s][1] = FAINT) then
+        right := 0;
+        if r0 then right := right + 1; end;
+        if r1 then right := right + 1; end;
+        if r2 then right := right + 1; end;
+        if found = (right >= 2 & (written | TRIM_THIRD = 0))
+           & flagged = (written | marked
+                        | exists c: copy_t do
+                            trim_copies[s][c] != BLANK & trim_copies[s][c] != FAINT
+                          end) then
+          return true;
+        end;
+      end;
+    end; end;
+  end; end; end;
+  return false;
+end;
+
+procedure trim_read(found: boolean; flagged: boolean);
+var
+  pick:   sect_t;
   loaded: trim_t;
 begin
-  right := 0;
-  if r0 then right := right + 1; end;
-  if r1 then right := right + 1; end;
-  if r2 then right := right + 1; end;
-  trim_found[trim_sect] := right >= 2 & (written | TRIM_THIRD = 0);
-  trim_written[trim_sect] := written | marked
-    | exists c: copy_t do trim_copies[trim_sect][c] != BLANK & trim_copies[trim_sect][c] != FAINT end;
+  trim_found[trim_sect]   := found;
+  trim_written[trim_sect] := flagged;
   if trim_sect = 0 then
     trim_sect := 1;
   else
@@ -532,243 +952,72 @@ begin
     use_trim        := loaded;
     undefine trim_sect;
     store := ST_SCAN;
+    scan_fixed();
   end;
+end;
+
+-- A trim area of blank and good copies reads one way only, so it is read in
+-- the step before it. The start of the boot stays a state of its own while
+-- a copy can still drift there.
+procedure trim_fixed();
+var
+  good: 0..3;
+begin
+  while store = ST_TRIM & (trim_sect = 1 | drifts_left = 0)
+        & forall c: copy_t do
+            trim_copies[trim_sect][c] = BLANK | trim_copies[trim_sect][c] = GOOD
+          end do
+    good := 0;
+    for c: copy_t do
+      if trim_copies[trim_sect][c] = GOOD then good := good + 1; end;
+    end;
+    trim_read(good >= 2 & (trim_copies[trim_sect][2] = GOOD | TRIM_THIRD = 0), good > 0);
+  end;
+end;
+
+ruleset found: boolean; flagged: boolean do
+rule "boot trim area"
+  store = ST_TRIM & trim_ok(trim_sect, found, flagged)
+==>
+begin
+  trim_read(found, flagged);
+  trim_fixed();
 end;
 end;
 
 -- =============================================================================
--- Boot load of both logs
+-- Power loss
 -- =============================================================================
 
--- Outcome per copy: FAINT 0 blank, 1 not blank at the blank-check code;
--- PARTIAL 0 clean record, 1 record after correction, 2 unreadable; DRIFT 0
--- clean, 1 corrected.
-function outcome_ok(state: copy_state_t; o: outcome_t): boolean;
-begin
-  switch state
-  case BLANK:   return o = 0;
-  case FAINT:   return o < 2;
-  case PARTIAL: return true;
-  case DRIFT:   return o < 2;
-  else          return o = 0;
-  endswitch;
-end;
-
-ruleset o0: outcome_t; o1: outcome_t; o2: outcome_t do
-rule "boot scan slot"
-  store = ST_SCAN
-  & outcome_ok(copies[scan_sect][scan_slot][0], o0)
-  & outcome_ok(copies[scan_sect][scan_slot][1], o1)
-  & outcome_ok(copies[scan_sect][scan_slot][2], o2)
+-- A reset within the outcome of an erase would repeat an outcome in which
+-- the remaining copies kept their state.
+rule "power loss"
+  losses_left > 0 & store != ST_ERASE_CUT & store != ST_ERASE_FAILED
 ==>
-var
-  outcome: array[copy_t] of outcome_t;
-  blank:   boolean;
-  votes:   0..3;
-  clean:   boolean;
-  intact:  boolean;
-  correct: array[copy_t] of boolean;
-  third:   boolean;
 begin
-  outcome[0] := o0;
-  outcome[1] := o1;
-  outcome[2] := o2;
-  blank := true;
-  votes  := 0;
-  clean  := true;
-  for c: copy_t do
-    correct[c] := true;
-    switch copies[scan_sect][scan_slot][c]
-    case BLANK:
-      clean      := false;
-      correct[c] := false;
-    case FAINT:
-      if outcome[c] = 1 then blank := false; end;
-      clean      := false;
-      correct[c] := false;
-    case PARTIAL:
-      blank := false;
-      if outcome[c] = 0 then votes := votes + 1; end;
-      if outcome[c] = 1 then votes := votes + 1; clean := false; end;
-      if outcome[c] = 2 then clean := false; correct[c] := false; end;
-    case GOOD:
-      blank := false;
-      votes := votes + 1;
-    case DRIFT:
-      blank := false;
-      votes := votes + 1;
-      if outcome[c] = 1 then clean := false; end;
-    endswitch;
-  end;
-  intact := correct[0] & correct[1] & correct[2];
-  third  := copies[scan_sect][scan_slot][2] != BLANK
-            & !(copies[scan_sect][scan_slot][2] = FAINT & outcome[2] = 0);
-
-  if !blank then
-    scan_top[scan_sect] := scan_slot;
-    if scan_slot = 0 then
-      scan_zero[scan_sect] := true;
-    end;
-    if votes >= 2 then
-      scan_chosen[scan_sect] := scan_slot;
-      scan_clean[scan_sect]  := clean;
-      scan_whole[scan_sect]  := intact;
-      scan_stable[scan_sect] := correct[0] & correct[1] & (third | STABLE_THIRD = 0);
-      if intact then
-        scan_any_whole[scan_sect] := true;
-      end;
-      if scan_first[scan_sect] = NSLOTS then
-        scan_first[scan_sect] := scan_slot;
-      end;
-    end;
-  end;
-  if scan_slot = NSLOTS - 1 then
-    scan_slot := 0;
-    if scan_sect = 1 then
-      store := ST_DECIDE;
-    else
-      scan_sect := 1;
-    end;
-  else
-    scan_slot := scan_slot + 1;
-  end;
-end;
+  losses_left := losses_left - 1;
+  start_boot();
+  drop_unread_records();
+  trim_fixed();
 end;
 
-rule "boot choose active sector"
-  store = ST_DECIDE
+-- =============================================================================
+-- Cell drift of a committed copy
+-- =============================================================================
+
+-- Drift is placed at the start of a boot, which is the only time the store
+-- reads committed copies. The good copies of a slot are always its first
+-- ones, after a cut erase as well, and a scan counts them alike, so only
+-- copy 0 drifts. A drifted trim copy is corrected in every read and votes
+-- like a good one, so trim copies do not drift.
+ruleset s: sect_t; k: slot_t do
+rule "record copy drifts"
+  drifts_left > 0 & copies[s][k][0] = GOOD & store = ST_TRIM & trim_sect = 0
 ==>
-var
-  pick:     sect_t;
-  valid:    array[sect_t] of boolean;
-  seq:      array[sect_t] of seq_t;
-  top:      slot_or_none_t;
-  chosen:   slot_or_none_t;
-  other:    sect_t;
-  full:     boolean;
-  elsewhere: boolean;
-  empty:    boolean;
-  finish:   boolean;
 begin
-  for s: sect_t do
-    valid[s] := scan_chosen[s] < NSLOTS;
-    if valid[s] then
-      seq[s] := rec_seq[s][scan_chosen[s]];
-    else
-      seq[s] := 0;
-    end;
-  end;
-  pick := 0;
-  if valid[1] then
-    if !valid[0] then
-      pick := 1;
-    elsif ACTIVE_BY_SEQ = 1 then
-      if newer(seq[1], seq[0]) then
-        pick := 1;
-      elsif seq[1] = seq[0] & TIE_BY_FIRST = 1
-            & newer(rec_seq[1][scan_first[1]], rec_seq[0][scan_first[0]]) then
-        pick := 1;
-      end;
-    elsif scan_chosen[1] > scan_chosen[0] then
-      pick := 1;
-    end;
-  end;
-  other  := 1 - pick;
-  active := pick;
-
-  -- the trim word taken lies outside the active sector
-  elsewhere := false;
-  if TRIM_SETTLE = 1 & (trim_found[0] | trim_found[1]) then
-    if trim_found[1] & (!trim_found[0] | newer(trim_seq[1], trim_seq[0])) then
-      elsewhere := pick = 0;
-    else
-      elsewhere := pick = 1;
-    end;
-  end;
-  top    := scan_top[pick];
-  chosen := scan_chosen[pick];
-
-  if chosen < NSLOTS then
-    table     := rec_tab[pick][chosen];
-    table_seq := rec_seq[pick][chosen];
-  else
-    table     := 0;
-    table_seq := 0;
-  end;
-
-  assert table = durable | (pending_valid & table = pending)
-    "boot resolves to the latest committed mapping or the one being written";
-  assert holds[table]
-    "a boot resolves to a mapping that holds the latest data";
-  cover USER_PROGRAMS = 0 | (!isundefined(error_tab) & error_tab != table)
-    "a boot resolves to another mapping than a boot with the record error";
-  cover last_tear & chosen = NSLOTS - 1 & !scan_whole[pick]
-    "a boot after a reset in the last slot takes a record that is not whole";
-
-  rewrite_due := top < NSLOTS
-               & (chosen = NSLOTS | !scan_clean[pick] | top != chosen)
-               & BOOT_REWRITE = 1;
-  if top < NSLOTS then
-    next_slot := top + 1;
-  else
-    next_slot := 0;
-  end;
-  full      := next_slot = NSLOTS;
-  -- erase rule of a compaction, by STABLE_RULE
-  switch STABLE_RULE
-  case 0:
-    stable := top = NSLOTS | (chosen < NSLOTS & scan_clean[pick]);
-  case 1:
-    stable := true;
-  case 2:
-    stable := top = NSLOTS | (chosen < NSLOTS & scan_whole[pick]);
-  case 3:
-    stable := top = NSLOTS | scan_any_whole[pick];
-  else
-    stable := top = NSLOTS | scan_any_whole[pick] | (chosen < NSLOTS & scan_stable[pick]);
-  endswitch;
-  sure_record := sure(pick, chosen);
-  empty     := scan_chosen[other] = NSLOTS;
-  clear_due := empty & ((CLEAR_AT_BOOT = 1 & scan_zero[other])
-                        | (TRIM_SETTLE = 1 & trim_written[other] & !elsewhere));
-
-  -- A sector without an accepted record holds nothing to fall back on, so
-  -- finishing its compaction needs no whole record in the active sector.
-  finish := elsewhere & (stable | empty);
-  finish_due := elsewhere & !finish;
-
-  for s: sect_t do
-    scan_top[s]    := NSLOTS;
-    scan_chosen[s] := NSLOTS;
-    scan_clean[s]  := true;
-    scan_first[s]  := NSLOTS;
-    scan_zero[s]   := false;
-    scan_whole[s]  := false;
-    scan_stable[s] := false;
-    scan_any_whole[s] := false;
-  end;
-
-  write_boot   := true;
-  write_pulsed := false;
-  if finish then
-    cover TRIM_SETTLE = 0 | empty
-      "a boot finishes a compaction cut before its record";
-    clear_due   := false;
-    rewrite_due := false;
-    compacting  := true;
-    write_tab   := table;
-    write_seq   := table_seq + 2;
-    write_trim  := use_trim;
-    write_sect  := other;
-    store       := ST_ERASE;
-  elsif clear_due then
-    clear_due  := false;
-    clearing   := true;
-    write_sect := other;
-    store      := ST_ERASE;
-  else
-    start_rewrite();
-  end;
+  drifts_left := drifts_left - 1;
+  copies[s][k][0] := DRIFT;
+end;
 end;
 
 -- =============================================================================
@@ -777,8 +1026,10 @@ end;
 
 rule "record write"
   store = ST_IDLE & ready & !rec_error & writes_left > 0 & fresh < MAXTAB
+  & (commanded | FIRST_COMMAND != 1)
 ==>
 begin
+  commanded     := FIRST_COMMAND != 2;
   writes_left   := writes_left - 1;
   write_tab     := fresh;
   -- the copy of a relocation or refresh ends before its record is written
@@ -810,8 +1061,10 @@ end;
 -- the current table into a new sector
 rule "store"
   store = ST_IDLE & ready & !rec_error & stores_left > 0 & stable
+  & (commanded | FIRST_COMMAND != 0)
 ==>
 begin
+  commanded     := FIRST_COMMAND != 2;
   stores_left   := stores_left - 1;
   settled_valid := false;
   write_tab     := table;
@@ -828,7 +1081,7 @@ begin
   else
     write_sect := active;
   end;
-  store := ST_ERASE;
+  start_erase();
 end;
 
 rule "record slot"
@@ -842,8 +1095,8 @@ begin
     write_error();
   elsif !stable then
     write_error();
-    assert !sure_record
-      "a compaction is refused only when no record of the active sector is sure";
+    assert !sure_record & faulted
+      "a compaction is refused only after a failed copy or erase and with no slot that keeps its margin";
   else
     compacting := true;
     write_trim := use_trim;
@@ -857,42 +1110,94 @@ begin
     else
       write_sect := active;
     end;
-    store := ST_ERASE;
+    start_erase();
   end;
 end;
 
--- A cut may come between the two steps, leaving any copy of the sector in
--- any state.
-rule "erase pulse, partial"
-  store = ST_ERASE
+-- The outcome of a pulse matters only when a reset or a failed erase
+-- follows, so it is chosen after either. A reset starts the boot first, so
+-- the outcome is chosen without the state of the cut write.
+rule "erase cut by a reset"
+  store = ST_ERASE & losses_left > 0
+==>
+var
+  sect: sect_t;
+begin
+  sect        := write_sect;
+  losses_left := losses_left - 1;
+  start_boot();
+  erase_trim_cut(sect);
+  cut_sect := sect;
+  cut_slot := 0;
+  cut_copy := 0;
+  store    := ST_ERASE_CUT;
+end;
+
+-- The record error stops every write until the next boot, so the outcome
+-- of a failed erase is chosen only while a reset is left to read it.
+rule "erase exhausted"
+  store = ST_ERASE & erase_fails > 0
 ==>
 begin
-  erase_cells(write_sect, false);
+  erase_fails   := erase_fails - 1;
+  faulted       := true;
+  settled_valid := false;
+  clearing      := false;
+  rewrite_due   := false;
+  erase_trim_cut(write_sect);
+  if losses_left > 0 then
+    cut_sect := write_sect;
+    cut_slot := 0;
+    cut_copy := 0;
+    store    := ST_ERASE_FAILED;
+  else
+    write_error();
+  end;
+end;
+
+-- The outcome is chosen copy by copy.
+ruleset next: copy_state_t do
+rule "erase cut, record copy"
+  (store = ST_ERASE_CUT | store = ST_ERASE_FAILED)
+  & cut_ok(copies[cut_sect][cut_slot][cut_copy], next)
+==>
+begin
+  copies[cut_sect][cut_slot][cut_copy] := next;
+  if cut_copy < 2 then
+    cut_copy := cut_copy + 1;
+  else
+    settle_cut_slot(cut_sect, cut_slot);
+    cut_copy := 0;
+    if cut_slot < NSLOTS - 1 then
+      cut_slot := cut_slot + 1;
+    else
+      undefine cut_slot;
+      undefine cut_copy;
+      undefine cut_sect;
+      if store = ST_ERASE_CUT then
+        store := ST_TRIM;
+        drop_unread_records();
+        trim_fixed();
+      else
+        write_error();
+      end;
+    end;
+  end;
+end;
 end;
 
 rule "erase verified"
   store = ST_ERASE
 ==>
 begin
-  erase_cells(write_sect, true);
-  if clearing then
-    clearing := false;
-    start_rewrite();
-  elsif write_trim != 0 then
-    write_copy := 0;
-    store      := ST_TRIM_PULSE;
-  else
-    write_slot := 0;
-    write_copy := 0;
-    store      := ST_CHECK;
-  end;
+  erase_done();
 end;
 
 -- Trim area copies in order, each line a program with verify. Outcome 0
 -- faint, 1 partial, 2 verified. A tear stays only when a power loss follows.
 ruleset outcome: outcome_t do
 rule "trim copy pulse"
-  store = ST_TRIM_PULSE & (outcome = 2 | tears_left > 0)
+  store = ST_TRIM_PULSE & (outcome = 2 | (tears_left > 0 & losses_left > 0))
 ==>
 begin
   trim_touched := true;
@@ -920,19 +1225,6 @@ begin
     end;
   endswitch;
 end;
-end;
-
-rule "erase exhausted"
-  store = ST_ERASE & erase_fails > 0
-==>
-begin
-  erase_fails := erase_fails - 1;
-  last_tear   := false;
-  erase_cells(write_sect, false);
-  settled_valid := false;
-  clearing    := false;
-  rewrite_due := false;
-  write_error();
 end;
 
 procedure abandon_slot();
@@ -967,14 +1259,17 @@ begin
   if store = ST_PULSE then
     rec_tab[write_sect][write_slot] := write_tab;
     rec_seq[write_sect][write_slot] := write_seq;
+  else
+    faulted := true;
   end;
 end;
 end;
 
--- Outcome 0 faint, 1 partial, 2 verified.
+-- Outcome 0 faint, 1 partial, 2 verified. A tear stays only when a power
+-- loss follows, since a failed copy leaves the copy partial either way.
 ruleset outcome: outcome_t do
 rule "record copy pulse"
-  store = ST_PULSE
+  store = ST_PULSE & (outcome = 2 | losses_left > 0)
 ==>
 begin
   write_pulsed := true;
@@ -1013,7 +1308,7 @@ rule "record copy exhausted"
 ==>
 begin
   fails_left   := fails_left - 1;
-  last_tear    := false;
+  faulted      := true;
   write_pulsed := true;
   copies[write_sect][write_slot][write_copy] := PARTIAL;
   abandon_slot();

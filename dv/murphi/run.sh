@@ -8,6 +8,7 @@ here=$(cd "$(dirname "$0")" && pwd)
 out=${1:-$here/../../build/murphi}
 only=${2:-}
 threads=${MURPHI_THREADS:-2}
+caught_threads=$threads
 mkdir -p "$out"
 failures=0
 
@@ -22,9 +23,10 @@ model=cbr_repair
 deadlock=stuck
 
 build() {
-  local name=$1 edits=$2
+  local name=$1 edits=$2 count=$3
+  shift 3
   sed -E "$edits" "$here/$model.m" > "$out/$name.m"
-  rumur --threads "$threads" --deadlock-detection "$deadlock" "$out/$name.m" -o "$out/$name.c"
+  rumur --threads "$count" --deadlock-detection "$deadlock" "$@" "$out/$name.m" -o "$out/$name.c"
   cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
 }
 
@@ -41,7 +43,7 @@ picked() {
 check_pass() {
   local name=$1 edits=$2 rc=0
   picked "$name" || return 0
-  build "$name" "$edits"
+  build "$name" "$edits" "$threads"
   "$out/$name" > "$out/$name.log" 2>&1 || rc=$?
   if [[ $rc -eq 0 ]] && grep -q "No error found" "$out/$name.log"; then
     echo "PASS $name: $(grep -E 'states, .* rules fired' "$out/$name.log" | head -1 | tr -s ' \t' ' ')"
@@ -51,13 +53,25 @@ check_pass() {
   fi
 }
 
-# A model with one rule removed must find the expected violation.
+# A model with one rule removed must find the expected violation, on
+# caught_threads threads. With a fourth argument the checker runs on past
+# other violations and then ends with status 0, so the error count of its
+# status line decides.
 check_caught() {
-  local name=$1 edits=$2 message=$3 rc=0
+  local name=$1 edits=$2 message=$3 past=${4:-} rc=0 found=0
   picked "$name" || return 0
-  build "$name" "$edits"
+  if [[ -n $past ]]; then
+    build "$name" "$edits" "$caught_threads" --max-errors 1000000
+  else
+    build "$name" "$edits" "$caught_threads"
+  fi
   "$out/$name" > "$out/$name.log" 2>&1 || rc=$?
-  if [[ $rc -ne 0 ]] && grep -q "$message" "$out/$name.log"; then
+  if [[ -n $past ]]; then
+    grep -Eq '^[[:space:]]*[1-9][0-9]* error\(s\) found' "$out/$name.log" && found=1
+  else
+    [[ $rc -ne 0 ]] && found=1
+  fi
+  if [[ $found -eq 1 ]] && grep -q "$message" "$out/$name.log"; then
     echo "PASS $name: caught \"$message\""
   else
     echo "FAIL $name: expected \"$message\", see $out/$name.log"
@@ -90,36 +104,56 @@ check_caught no_boot_rewrite "$small; $(set_const BOOT_REWRITE 0)" "$boot"
 check_caught boot_stops_at_blank "$small; $(set_const BOOT_SCAN_ALL 0)" "$boot"
 check_caught no_read_only "$small; $(set_const NSLOTS 2); $(set_const READ_ONLY_ON_LOG_ERROR 0)" "$boot"
 
-# Two-sector log with compaction, two slots per sector unless set
+# Two-sector log with compaction, two slots per sector unless set. Several
+# violations of a log variant lie at one depth, so its variants that must
+# fail run on one thread, which finds the same one first on every run.
 model=cbr_record_log
 deadlock=off
+caught_threads=1
 latest="boot resolves to the latest committed mapping or the one being written"
 kept="the latest committed mapping has a slot that every boot accepts"
 nodrift="$(set_const DRIFTS 0)"
 check_pass log_compaction "$nodrift"
 check_pass log_compaction_empty_start "$nodrift; $(set_const START_FULL 0)"
-check_pass log_compaction_three_resets "$nodrift; $(set_const POWER_LOSSES 3); $(set_const WRITES 2)"
+# The two largest runs are split on the first record write or store after
+# power-on, which a trace takes once.
+for first in 0 1; do
+  [[ $first -eq 0 ]] && kind=write || kind=store
+  check_pass "log_compaction_three_resets_${kind}_first" \
+    "$nodrift; $(set_const POWER_LOSSES 3); $(set_const WRITES 2); $(set_const FIRST_COMMAND "$first")"
+done
 check_pass log_drift "$(set_const WRITES 2)"
 check_pass log_drift_empty_start "$(set_const START_FULL 0)"
 check_pass log_trim_tears "$nodrift; $(set_const TRIM_TEARS 1); $(set_const WRITES 2)"
 check_pass log_user_program "$nodrift; $(set_const USER_PROGRAMS 1)"
-check_pass log_three_slots "$nodrift; $(set_const NSLOTS 3); $(set_const WRITES 2)"
+for first in 0 1; do
+  [[ $first -eq 0 ]] && kind=write || kind=store
+  check_pass "log_three_slots_${kind}_first" \
+    "$nodrift; $(set_const NSLOTS 3); $(set_const WRITES 2); $(set_const FIRST_COMMAND "$first")"
+done
 check_pass log_three_slots_empty_start "$nodrift; $(set_const NSLOTS 3); $(set_const START_FULL 0)"
 check_caught log_no_clear "$(set_const CLEAR_AT_BOOT 0); $(set_const START_FULL 0)" "$latest"
-refused="a compaction is refused only when no record of the active sector is sure"
+refused="a compaction is refused only after a failed copy or erase and with no slot that keeps its margin"
+faultless="a boot without a failed copy or erase ends without the record error"
 check_caught log_clean_erase "$(set_const STABLE_RULE 0)" "$refused"
 check_caught log_accepted_erase "$(set_const STABLE_RULE 1)" "$kept"
-# With one reset and no store or failed copy, only a tear in the last slot
-# can refuse a compaction, so this run fails on the boot after that tear.
 check_caught log_whole_chosen_erase "$(set_const STABLE_RULE 2); $(set_const POWER_LOSSES 1); $(set_const COPY_FAILS 0); $(set_const STORES 0)" \
-  "a boot after a reset in the last slot ends without the record error"
+  "$faultless"
 check_caught log_whole_slot_erase "$(set_const STABLE_RULE 3)" "$refused"
-check_caught log_stable_blank_third "$(set_const STABLE_THIRD 0)" "$kept"
+# With a failed copy the old rule first trips the refusal check, over a slot
+# whose copies 0 and 1 are complete, so this run has none.
+check_caught log_old_rule "$(set_const STABLE_RULE 4); $(set_const STABLE_READ 1); $(set_const PASS_OVER 0); $(set_const EMPTY_OTHER 0); $(set_const COPY_FAILS 0)" \
+  "$faultless"
+check_caught log_no_pass_over "$(set_const PASS_OVER 0)" "$faultless"
+check_caught log_stable_chosen "$(set_const STABLE_RULE 4)" "$faultless"
+check_caught log_no_empty_other "$(set_const EMPTY_OTHER 0); $(set_const START_FULL 0)" "$faultless"
+check_caught log_stable_by_third "$nodrift; $(set_const STABLE_READ 1)" "$kept" past
+check_caught log_stable_nominal "$(set_const STABLE_READ 0)" "$kept"
 check_caught trim_vote_only "$(set_const TRIM_THIRD 0); $(set_const TRIM_TEARS 1); $(set_const DRIFTS 0)" \
   "a boot loads the trim table of the boot before unless a trim area changed"
 check_caught trim_no_settle "$nodrift; $(set_const TRIM_SETTLE 0); $(set_const TRIM_TEARS 1); $(set_const WRITES 2)" \
   "a boot loads the trim table of the last boot that completed"
-check_caught log_no_skip "$(set_const SKIP_SEQ 0)" "$kept"
+check_caught log_no_skip "$nodrift; $(set_const SKIP_SEQ 0)" "$faultless"
 check_caught log_highest_slot "$(set_const ACTIVE_BY_SEQ 0)" "$latest"
 check_caught log_erase_active "$(set_const ERASE_OTHER 0)" "$kept"
 check_caught log_no_boot_rewrite "$(set_const BOOT_REWRITE 0)" "$kept"
@@ -129,6 +163,7 @@ check_caught log_program_on_error "$nodrift; $(set_const USER_PROGRAMS 1); $(set
 # Refresh sequences beside relocations, user programs and resets
 model=cbr_refresh
 deadlock=off
+caught_threads=$threads
 check_pass refresh_three_spares ""
 check_pass refresh_two_relocations "$(set_const RELOCATIONS 2); $(set_const WEAK_SPARES 2)"
 check_pass refresh_two_spares_three_resets "$(set_const NSP 2); $(set_const POWER_LOSSES 3)"
